@@ -1,0 +1,107 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SEED ?= 1
+
+export TMPDIR ?= /tmp
+
+RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
+BIND_SRC := $(sort $(wildcard dv/bind/*.sv))
+MODEL_SRC := $(sort $(wildcard dv/model/*.c))
+TB_SRC := $(sort $(wildcard dv/tb/*.sv))
+
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -CFLAGS -O2 -Idv/tb -Idv/model -Irtl
+
+# UNIT TESTS
+# Each entry is unit:test; the unit testbench is dv/unit/<unit>/tb_<unit>.sv.
+UNIT_TESTS := \
+	kd_ingest:default \
+	kd_cdcomp:default \
+	kd_timing:default \
+	kd_mimo:default \
+	kd_foe:default \
+	kd_cpr:default \
+	kd_frame:default \
+	kd_demap:default \
+	kd_ctrl:default
+
+# TOP-LEVEL TESTS
+TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
+	invalid_words commit_in_flight apb_regs
+TOP_TESTS_P128 := smoke_qpsk
+
+# Tests that fail today, listed in the README known issues; they run but do not fail the target.
+KNOWN_FAIL :=
+
+TEST_TIMEOUT ?= 900
+
+.SECONDEXPANSION:
+
+.PHONY: all lint elab test theory unit top16 top128 synth pnr clean
+
+all: lint elab test
+
+# LINT
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
+	$(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
+	slang -q -f rtl/kd_p128.f --top kd_top
+	slang -q -f rtl/kd_p16.f --top kd_top
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/p16.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# THEORY CHECK OF THE DOUBLE-PRECISION MODEL
+theory: $(BUILD)/theory/theory_check
+	$(BUILD)/theory/theory_check
+
+$(BUILD)/theory/theory_check: $(MODEL_SRC) dv/model/kd_model.h
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ $(MODEL_SRC) -lm
+
+# SIMULATION BUILDS
+$(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
+		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
+		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+$(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_SRC) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
+		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
+		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
+	@fail=0; for t in $(UNIT_TESTS); do \
+	  u=$${t%%:*}; n=$${t##*:}; \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
+	  dv/run_test.sh $$u:$$n $(BUILD)/unit/$$u/$$n.log $$k $(TEST_TIMEOUT) \
+	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
+	done; exit $$fail
+
+top%: $(BUILD)/top%/Vtb
+	@fail=0; for n in $(TOP_TESTS_P$*); do \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" top$*:$$n "* ]] && k=1; \
+	  extra=; [ $$n = random_init ] && extra=+verilator+rand+reset+2; \
+	  dv/run_test.sh top$*:$$n $(BUILD)/top$*/$$n.log $$k $(TEST_TIMEOUT) \
+	    $(BUILD)/top$*/Vtb +test=$$n +seed=$(SEED) $$extra || fail=1; \
+	done; exit $$fail
+
+test: theory unit top16 top128
+
+# SYNTHESIS AND LAYOUT, OUTSIDE CI
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,315 @@
+Interface specification
+=======================
+
+Kiama-DSP is the receive equalizer and carrier-recovery block of a dual-polarization coherent
+receiver. It takes four 8-bit ADC lanes at 5/4 samples per symbol and hands max-log soft bits
+to the FEC, at P symbols per polarization per clock. Everything runs on one clock, ``clk``, at
+384 MHz. The sampling clock is steered by the block's own timing loop, so every input word of S
+samples per lane holds exactly P symbols per polarization, and every output beat carries exactly
+P symbols per polarization.
+
+The shipped build has P = 128 (S = 160). The reduced build has P = 16 (S = 20) and is used for
+fast tests and per-unit layout. Every rate of the signal scales with P, because the clock stays
+at 384 MHz: the symbol rate is P x 384 MHz (49.152 GBd at P = 128) and the sample rate is
+5/4 of it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock. APB PCLK is ``clk``.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously and released through a two-flop
+       synchronizer. APB PRESETn is ``rst_n``.
+   * - ``adc_valid``
+     - in
+     - 1
+     - The ADC word of this clock is valid.
+   * - ``adc_tag``
+     - in
+     - 1
+     - Latency tag, carried to ``m_axis_tuser``.
+   * - ``adc_xi``, ``adc_xq``, ``adc_yi``, ``adc_yq``
+     - in
+     - S x 8
+     - Signed samples of the four lanes. Sample 0 (bits 7:0) is the earliest.
+   * - ``clkctl_word``
+     - out
+     - 16
+     - Signed frequency-control word to the sampling-clock synthesizer, every clock. Zero in
+       reset.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Output beat valid. There is no TREADY.
+   * - ``m_axis_tdata``
+     - out
+     - 2 x P x 24
+     - Soft bits, four 6-bit LLRs per symbol.
+   * - ``m_axis_tuser``
+     - out
+     - 2P + 2
+     - Superframe start and known-symbol flags per lane, ``locked`` and the tag.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``,
+       ``pprot[2:0]``
+     - in
+     -
+     - APB4 requester signals.
+   * - ``pready``, ``prdata[31:0]``, ``pslverr``
+     - out
+     -
+     - APB4 completer signals.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_MASK``.
+
+Clock and reset
+---------------
+
+There is one clock domain, so the reset of a domain is the reset of the whole block. When
+``rst_n`` falls, in mid-traffic or not, every control register, every sideband bit, the loop
+states and all configuration return to their reset values at once. Data registers of the path
+are not reset, but their contents never reach the output, because the valid bits travelling
+beside them are cleared.
+
+While the synchronized reset is asserted:
+
+- ``m_axis_tvalid`` is low and ``m_axis_tuser`` is zero.
+- ADC words are ignored. A word is accepted only in a clock in which the synchronized reset is
+  released, which is the second rising edge of ``clk`` after ``rst_n`` rises.
+- ``pready`` is low. An APB transfer that is in its access phase while the synchronized reset is
+  asserted is held with wait states and completes in the first cycle after the release, with its
+  normal effect. An access in the first cycle after the release completes with zero wait states.
+- ``clkctl_word`` is zero.
+
+After the release the first output beat that carries data is the one for the first accepted
+ADC word, L clocks later. Tags that entered before or during reset never come out.
+
+ADC interface
+-------------
+
+The ADC word of a clock is taken when ``adc_valid`` is high. A word with ``adc_valid`` low is
+processed as zeros, its output beat has TVALID low, and its neighbours that depend on it through
+filter history leave as erasures (zero LLRs) with TVALID high. Loops, estimators and adaptation
+hold on every word that is not clean. A sample at +127 or -128 counts as a clip. Clips are an
+input event, counted in ``CLIPS``, and are not an internal saturation.
+
+Test signals have an RMS of about 30 LSB per lane. The specified input range for the saturation
+invariant is an RMS between 15 and 45 LSB per lane with no more than one clip in 10^4 samples.
+
+Output stream
+-------------
+
+The output follows AXI4-Stream with no TREADY, which the protocol treats as always high. The
+FEC must accept every beat. The block cannot hold a beat back, because it has no elastic buffer
+and dropping a beat would lose a tag.
+
+TVALID is high exactly when the ADC word of L clocks earlier was valid, in every mode and
+acquisition state. The ``locked`` bit tells the FEC when the LLRs mean something.
+
+.. list-table:: TDATA layout
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - ``24j+23 : 24j``
+     - Symbol j of polarization X, j = 0 .. P-1, lane 0 earliest
+   * - ``24(P+j)+23 : 24(P+j)``
+     - Symbol j of polarization Y
+   * - ``6k+5 : 6k`` within a symbol
+     - LLR slot k
+
+.. list-table:: LLR slots
+   :header-rows: 1
+
+   * - Slot
+     - Bit
+     - 16QAM
+     - QPSK
+   * - 0
+     - c0
+     - I sign
+     - I sign
+   * - 1
+     - c1
+     - Q sign
+     - Q sign
+   * - 2
+     - c2
+     - I magnitude
+     - zero
+   * - 3
+     - c3
+     - Q magnitude
+     - zero
+
+The mapping is Gray per dimension. The I level of a symbol is ``(1 - 2 c0)(1 + 2 c2)`` and the
+Q level is ``(1 - 2 c1)(1 + 2 c3)`` in 16QAM, and ``1 - 2 c0`` and ``1 - 2 c1`` in QPSK.
+
+An LLR is ``ln(P(c = 0) / P(c = 1))`` in max-log form, so a positive value means that the bit is
+more likely 0. LLRs are 6-bit two's complement, saturated symmetrically to the range -31 to +31,
+so -32 never appears. Zero is an erasure. The scale is the LLR register (1.0 is 0x0100), or the
+noise-based scale from the pilots once that estimator exists. The exact scaling of each slot is
+given in the kd_demap unit note.
+
+.. list-table:: TUSER layout
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - ``P-1 : 0``
+     - ``sf_start``
+     - Lane j holds superframe symbol 0
+   * - ``2P-1 : P``
+     - ``known``
+     - Lane j holds a training or pilot symbol
+   * - ``2P``
+     - ``locked``
+     - Superframe lock, the flags and LLRs are meaningful
+   * - ``2P+1``
+     - ``tag``
+     - The tag of the ADC word of L clocks earlier
+
+The flags describe polarization X. Both polarizations share the superframe timing after the
+symbol aligner, so the flags hold for Y as well.
+
+Latency
+-------
+
+The latency L is 105 clocks at every P, in every mode, CD setting and acquisition state: a tag
+that is high in input clock n is high on ``m_axis_tuser`` in clock n + 105. The specification's
+limit is 120 clocks (312.5 ns). No stage is ever bypassed, so the figure holds by construction
+and every top-level test measures it.
+
+.. list-table:: Path depth
+   :header-rows: 1
+
+   * - Unit
+     - Clocks
+   * - kd_ingest
+     - 12
+   * - kd_cdcomp
+     - 30
+   * - kd_timing
+     - 16
+   * - kd_mimo
+     - 9
+   * - kd_foe
+     - 6
+   * - kd_cpr
+     - 26
+   * - kd_demap
+     - 5
+   * - output register
+     - 1
+   * - total
+     - 105
+
+The data itself is delayed by the filters' group delays as well, which are fixed and do not
+depend on CD (the overlap-save filter is zero phase). The testbench finds the symbol alignment
+from the superframe start flag and does not rely on a group-delay figure.
+
+Framing
+-------
+
+A superframe has 16,384 symbols per polarization, which is 128 words at P = 128 and 1,024 words
+at P = 16. It starts on any lane.
+
+- Symbols 0 to 255 are training: two identical halves of 128 QPSK symbols, with different
+  sequences on X and Y.
+- Symbol s, for s of 256 or more, is a QPSK pilot when s mod 64 is 0. There are 252 pilots,
+  and the pilot sequence is the same in every superframe.
+- Every other symbol carries data in the configured modulation.
+
+Known symbols come from the PRBS15 generator x^15 + x^14 + 1. The state s is 15 bits, and each
+step computes ``b = s[14] xor s[13]``, shifts ``s = (s << 1 | b) mod 2^15`` and outputs b. A
+known symbol takes two successive output bits, c0 then c1.
+
+.. list-table:: Known-symbol seeds
+   :header-rows: 1
+
+   * - Sequence
+     - Seed
+     - Symbols
+   * - Training X
+     - 0x4E37
+     - 128, sent twice
+   * - Training Y
+     - 0x2A5A
+     - 128, sent twice
+   * - Pilots X
+     - 0x1D0F
+     - 252
+   * - Pilots Y
+     - 0x6B3C
+     - 252
+
+In QPSK mode a known symbol is the QPSK point ``(1 - 2 c0, 1 - 2 c1)``, at the same power as
+data. In 16QAM mode it is the corner point ``3 (1 - 2 c0, 1 - 2 c1)`` of the 16QAM grid, which is
+1.8 times the mean data power. Corner points keep the 16QAM phase search at the true angle inside
+the training sequence, where a QPSK point at mean power would pull it 26.6 degrees off.
+
+Data symbols in the testbench come from an independent PRBS31 (x^31 + x^28 + 1) per
+polarization. The block does not depend on the data pattern.
+
+Clock control
+-------------
+
+``clkctl_word`` is a signed frequency-control word. The synthesizer, which is a testbench model
+of the analog PLL, sets the sample period of clock n to
+
+``Ts(n) = Ts0 (1 + f0 - w(n - 2) 2^-24)``
+
+where w is the word driven two clocks earlier, Ts0 is the nominal sample period and f0 is the
+initial frequency error of the sampling clock. A positive word therefore raises the sampling
+frequency. One LSB is 0.0596 ppm and the pull range is +/-1,953 ppm. The synthesizer always
+delivers exactly S samples per lane per clock. Unless a test states otherwise, f0 is +20 ppm and
+the initial sampling phase is 0.3 of a sample. The timing loop must lock from there within the
+TIMING bound of 512 clocks.
+
+Registers
+---------
+
+The register map, its access rules and the staging and COMMIT protocol are given below.
+
+.. include:: units/kd_ctrl_regmap.rst
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Response
+   * - ``adc_valid`` low
+     - Word processed as zeros, TVALID low on its beat, spoiled neighbours leave as erasures,
+       loops and estimators hold
+   * - ADC sample at full scale
+     - ``CLIPS`` counts it, no other effect
+   * - Internal overflow
+     - The value saturates and the unit's saturation counter counts the word
+   * - Loss of signal
+     - ``STATUS.LOS``, IRQ bit LOS, loops frozen, the sequencer waits and reacquires on return
+   * - Frame loss of lock
+     - ``LOCK_LOSSES`` counts it, IRQ bit LOCK_LOST, a one-shot capture starts if armed
+   * - APB unmapped address, write to a read-only register, partial write
+     - PSLVERR, no effect
+   * - Staging write while ``STAGING_LOCKED``
+     - PSLVERR, no effect
+   * - Capture-window read while a capture runs
+     - PSLVERR, PRDATA zero

@@ -1,0 +1,62 @@
+/* C model of the transmitter, channel, clock synthesizer and reference receivers, called over DPI. */
+#ifndef KD_MODEL_H
+#define KD_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* CONFIGURATION
+ * Keys, all doubles, set before kd_model_start:
+ *   p               symbols per polarization per clock (16, 32, 64, 128)
+ *   mode_16qam      0 QPSK, 1 16QAM
+ *   seed            random seed of data, noise and channel
+ *   esn0_db         Es/N0 per polarization, large (99) for no noise
+ *   cd_ps_nm        chromatic dispersion
+ *   dgd_ps          differential group delay
+ *   sop_theta_deg   initial SOP, polar angle on the Poincare sphere
+ *   sop_phi_deg     initial SOP, azimuth
+ *   sop_rate_rad_s  SOP rotation rate on the Poincare sphere
+ *   pdl_db          polarization dependent loss
+ *   linewidth_hz    combined laser linewidth (Wiener phase noise)
+ *   fo_hz           carrier frequency offset
+ *   phase_rad       constant carrier phase
+ *   clock_ppm       initial sampling-clock frequency error f0
+ *   clock_phase     initial sampling phase, fraction of a sample
+ *   adc_rms         RMS of each ADC lane in LSB (default 30)
+ *   dc_xi, dc_xq, dc_yi, dc_yq          DC offset per lane in LSB
+ *   iq_gain_db      Q-lane gain error against I, both polarizations
+ *   iq_phase_deg    I/Q phase error, both polarizations
+ *   skew_xq, skew_yi, skew_yq           lane delay against XI, in samples (fractional allowed)
+ */
+void kd_model_set(const char *key, double value);
+void kd_model_start(void);
+
+/* SAMPLE STREAM
+ * One call per clock: makes the next ADC word with S = 5p/4 samples per lane. clkctl is the
+ * word the design drove in this clock; the synthesizer applies it two clocks later. */
+void kd_model_step(int clkctl);
+/* Sample index (0 = earliest) of lane (0 XI, 1 XQ, 2 YI, 3 YQ) of the last word, -128..127. */
+int kd_model_adc(int lane, int index);
+
+/* TRANSMITTED SYMBOLS
+ * Global symbol index counts from 0 at the first transmitted symbol, the same on X and Y.
+ * Bits c0..c3 of the symbol in bits 0..3, or -1 when the index is no longer kept. */
+int kd_model_tx_bits(int pol, long long symbol_index);
+long long kd_model_tx_count(void);  /* symbols per polarization sent so far */
+
+/* STATIC EQUALIZER
+ * Matched-filter taps that bring the design's MIMO output to the decision grid, for the
+ * current channel settings. Returns re in bits 11:0 and im in bits 27:16. */
+int kd_model_static_tap(int out_pol, int in_pol, int tap);
+
+/* THEORY AND DOUBLE-PRECISION REFERENCES */
+double kd_model_theory_ber(int mode_16qam, double esn0_db);
+double kd_model_esn0_for_ber(int mode_16qam, double ber);
+double kd_model_ideal_ber(int mode_16qam, double esn0_db, long long symbols, int seed);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,2 @@
++define+KD_P=128
+-f rtl/kd_units.f

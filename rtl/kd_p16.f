@@ -1,0 +1,2 @@
++define+KD_P=16
+-f rtl/kd_units.f
