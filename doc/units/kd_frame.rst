@@ -1,0 +1,283 @@
+kd_frame
+========
+
+kd_frame finds the superframe on the two equalizer outputs, keeps the superframe position of
+the MIMO output word, and decides lock. It watches the MIMO output (``mimo_frame_data``) and
+the phase-search output (``cpr_frame_data``) and drives positions, the aligner setting, the
+coarse frequency offset, the reference map and the initial quadrant back into the path. It sits
+beside the data path and adds no cycle to it.
+
+Acquisition runs in three steps on each output separately:
+
+- A sliding autocorrelation between the two 128-symbol training halves gives a coarse start.
+  It is blind to frequency offset, SOP, swap and conjugation.
+- At the next training, a differential correlation against four references (X, Y, conj X,
+  conj Y) over +/-8 symbols around the coarse start gives the exact start, the swap and the
+  conjugation, and the coarse frequency offset. This is the first lock confirmation.
+- The training after that, correlated the same way at the expected start, is the second
+  confirmation, and lock is declared.
+
+The autocorrelation has a flat top. In QPSK the symbol just before the training matches the
+last symbol of the first half one time in four, and the window one symbol early then scores
+exactly as high as the true one. We therefore use the autocorrelation only as a coarse
+position. The differential correlation has no such ambiguity, because one symbol early it
+compares every symbol with its neighbour's reference.
+
+Quantized symbols
+-----------------
+
+Both searches work on a 6-bit copy of every MIMO output symbol, per component:
+
+``zq = sat((z + 32) >>> 6)``, saturated to [-32, 31].
+
+QPSK decisions (+/-512) become +/-8 and 16QAM corners (+/-768) become +/-12. We round rather
+than truncate, because a floor bias distorts a rotated constellation unevenly and shows up as a
+frequency error of about 0.004 rad/symbol. A word with ``valid`` low enters as zeros. A word
+counts as clean when ``valid`` and ``clean`` are both high and ``ctrl_all_seq.freeze`` is low.
+
+Training detection
+------------------
+
+For symbol n of one output we form
+
+- ``d(n) = zq(n) conj(zq(n-128))``, each component at most 2048 in magnitude,
+- ``C(n) = sum d(i)`` for i = n-127 .. n, the correlation of the two halves when n is the last
+  training symbol,
+- ``E(n) = sum |zq(i)|^2`` for i = n-255 .. n, the energy of both halves.
+
+All products use three real multiplies (``k1 = br(ar + ai)``, ``k2 = ar(-bi - br)``,
+``k3 = ai(br - bi)``, real part ``k1 - k3``, imaginary part ``k1 + k2``).
+
+The sums run in 22-bit two's complement, modulo 2^22. Per lane the update is
+``d(n) - d(n-128)`` and ``|zq(n)|^2 - |zq(n-256)|^2``. An inclusive prefix sum across the P
+lanes (Hillis-Steele, registered after every two levels) turns the updates into the window
+values at every lane, and a carry register adds the value at lane P-1 of the previous word.
+``d(n-128)`` is recomputed from ``zq(n-128)`` and ``zq(n-256)``, so only the quantized symbols
+are stored. Two ``kd_ram_1r1w`` delay lines per output, 12P bits wide, hold them. They are 256/P
+and 512/P words deep and are read 128/P and 256/P words back (9,216 bits per output). Words from before
+the first write after reset read as zero on both sides of the sums, so the sums stay exact.
+
+The test per position is
+
+``16 (Cr'^2 + Ci'^2) >= E'^2``, with ``Cr' = Cr >>> 5``, ``Ci' = Ci >>> 5`` (15-bit signed) and
+``E' = E >> 5`` (15-bit unsigned),
+
+which is a normalized correlation ``|C| / (E/2)`` of at least 1/2. The squares take a stage of
+their own. Random data reaches 1/2 with a probability near ``exp(-32)`` per position. A position
+also needs the word holding n and the 256/P words before it to be clean.
+
+Peak rule:
+
+- The first word with a position over the threshold opens a peak window. The window holds that
+  word and the next 128/P words.
+- The peak is the over-threshold position with the largest ``Cr'^2 + Ci'^2`` in the window.
+  Within a word the lowest lane wins a tie, and a later word replaces the peak only when it is
+  strictly larger.
+- The coarse start is the peak position minus 255. After a report the detector ignores
+  crossings for 256/P words, because the far slope of the same peak stays over threshold for up
+  to 64 positions.
+
+While searching, both outputs must report. A report is kept for 128/P + 2 words. When both are
+held and their coarse starts differ by at most 8 symbols (modulo 16,384), the fine search is
+armed on each output around its own coarse start. Otherwise both reports are dropped. The
+search listens only while ``ctrl_all_seq.frame_search`` is high.
+
+All positions in the unit are kept in a free-running 14-bit stream count (lane 0 of the word
+at the MIMO output, +P every clock from reset), so a start found in one superframe is expected
+at the same count in the next.
+
+Fine search
+-----------
+
+For an expected start c the unit correlates 272 symbols, from c - 8 to c + 263. With the
+differential symbol ``u(n) = (zq(n) conj(zq(n-1))) >>> 2`` (11-bit components) and the
+reference step ``R(k) = t(k) conj(t(k-1)) / 2 = j^m(k)``, where ``t(k)`` is training symbol
+k mod 128 of the X or Y table, the metric for candidate offset delta (-8..+8) and reference r is
+
+``M(delta, r) = sum u(c + delta + k) j^-m_r(k)`` for k = 1 .. 255.
+
+The step of the X and Y references is ``m(k) = q(k) - q(k-1) mod 4``, with ``q`` the quadrant of
+the training symbol (0 for (+,+), 1 for (-,+), 2 for (-,-), 3 for (+,-)). The conjugate
+references use ``-m(k)``. Multiplying by ``j^-m`` is a swap and negation, so there are no
+multiplies. A frequency offset turns every term by the same angle, so it costs nothing.
+
+The data are rotated across two words so that c - 8 lands on lane 0 (a log shifter, registered
+after every two levels). Then each of the 68 metrics is a P-lane adder tree, registered after
+every two levels, accumulated over 272/P words (rounded up) in 20-bit registers. The energy
+``F = sum |zq(c + k)|^2`` for k = 1 .. 255 is summed alongside (21 bits).
+
+Decision per output:
+
+- The winner has the largest ``max(|Re M|, |Im M|) + min(|Re M|, |Im M|) / 2``, lowest index
+  ``4 (delta + 8) + r`` on a tie, with r = 0 (X), 1 (Y), 2 (conj X), 3 (conj Y).
+- It is over threshold when ``(Re M >>> 3)^2 + (Im M >>> 3)^2 >= (F >> 6)^2``, again a
+  normalized correlation of about 1/2 (``|M|`` in these units is ``F/4`` for a clean signal).
+- The result is clean when every word from the one holding c - 8 to the one holding c + 263 was
+  clean.
+
+A result of both outputs is evaluated once both have reported. The result is a hold when either
+side is not clean. It is a good first confirmation when both are over threshold, the two
+references are of different polarizations with the same conjugation, and the exact starts
+``f = c + delta`` differ by at most 4 symbols. It is a good later confirmation when both are over
+threshold, both offsets are 0, output X matches reference ``{conj, swap}`` and output Y matches
+``{conj, not swap}``. Anything else is a miss.
+
+Position and aligner
+--------------------
+
+At a good first confirmation with exact starts ``fX`` and ``fY`` and skew ``s = fX - fY``:
+
+- ``align[Y] = (s + 1) >>> 1`` and ``align[X] = align[Y] - s``, both in -2..+2. A positive value
+  delays that polarization by that many symbols, so both trainings then start at
+  ``origin = fX + align[X]``.
+- ``frame_mimo_pos`` is loaded so that it equals the superframe position of lane 0 of the word
+  that ``mimo_frame_data`` shows one clock later, and it advances by P every clock from then on
+  (valid or not). ``frame_mimo_pos_valid`` rises in the same clock.
+- ``frame_demap_swap`` is set when output X carries the Y training, ``frame_demap_conj`` when
+  the conjugate references win, and ``frame_cpr_ref_map`` is ``{swap, conj}``.
+
+kd_mimo applies a new aligner setting a few words after it stamps the new position, so the first
+few stamped words after a first confirmation can be a symbol or two off. Nothing in kd_frame
+depends on when the setting takes effect, because the next training is expected at ``origin``
+and the aligner has settled long before it. The aligner is only moved at a first confirmation
+and is reset to 0 whenever the unit returns to search.
+
+Lock
+----
+
+.. list-table:: Lock state per evaluated training
+   :header-rows: 1
+
+   * - State
+     - Good
+     - Miss
+     - Not clean
+   * - SEARCH
+     - (paired coarse reports arm the fine search, go to FINE)
+     -
+     -
+   * - FINE
+     - set position, aligner, swap, conj, start the offset estimate, go to CONFIRM
+     - go to SEARCH
+     - stay, same window next superframe
+   * - CONFIRM
+     - lock, ``frame_ctrl_lock_gained`` for one clock, go to LOCKED
+     - position invalid, aligner 0, go to SEARCH
+     - stay
+   * - LOCKED
+     - miss count to 0
+     - miss count +1, on the fourth miss in a row ``frame_ctrl_lock_lost`` for one clock,
+       position invalid, aligner 0, go to SEARCH
+     - no change to the miss count
+
+A training that is not clean is therefore neither a good confirmation nor a miss. A pulse on
+``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock, clears
+the lock, the position and the aligner, and drops any window in progress. It does not pulse
+``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is high
+in LOCKED only.
+
+Coarse frequency offset
+-----------------------
+
+At a good first confirmation the two winning metrics are summed (21 bits) and turned into an
+angle by an 18-step vectoring CORDIC, two steps per stage. A vector in the left half plane is
+first turned by pi. Step i turns by ``atan(2^-i)``, taken from a table in NCO units
+(2*pi = 2^24), towards the positive real axis. The result is the per-symbol phase advance of
+the MIMO output, ``inc = angle / (2 pi) * 2^24``, and leaves on ``frame_foe_coarse_inc`` with
+a one-clock ``frame_foe_coarse_valid``, 12 clocks after the decision. kd_foe removes this phase
+(it multiplies by ``exp(-j 2 pi phase / 2^24)``). The range is +/-pi per symbol. The step error
+of the CORDIC is below 20 NCO units, far below the noise of the estimate.
+
+Initial quadrant
+----------------
+
+Every superframe each phase-search output is correlated with its resolved training reference
+(polarization ``o xor swap``, conjugated when ``conj``) over the 256 training symbols, using the
+position stamped in ``cpr_frame_sb``: ``Q = sum c(k) conj(t(k))`` in 24 bits. The quadrant is
+0 when ``|Re Q| >= |Im Q|`` and ``Re Q >= 0``, 2 when ``|Re Q| >= |Im Q|`` and ``Re Q < 0``, and
+otherwise 1 for ``Im Q >= 0`` and 3 for ``Im Q < 0``. Quadrant q means the training appears
+turned by ``q * 90`` degrees, so kd_cpr adds q to its quadrant state. The first result after
+lock that is clean on both outputs is driven on ``frame_cpr_quadrant`` with a one-clock
+``frame_cpr_quadrant_valid``.
+
+Not built yet
+-------------
+
+The pilot noise and SNR estimate, the Newton reciprocal for the LLR scale and the
+same-polarization report are a later work item. Until then:
+
+- ``frame_demap_scale`` is 0x0100 (1.0) on both polarizations,
+- ``frame_ctrl_snr`` is 0,
+- ``frame_adapt_same_pol`` is 0. Both outputs on one polarization show up only as failed
+  first confirmations (same reference polarization), and the unit keeps searching.
+
+``cpr_frame_data`` is used only for the initial quadrant, and no field of ``ctrl_all_cfg`` is
+used.
+
+Pipeline and size
+-----------------
+
+The unit has no fixed depth against the path budget, because its outputs are control. Its
+internal latencies grow with log2(P) through the prefix sums, trees and rotations. A fine
+result of both outputs is evaluated within about 25 clocks after the word holding c + 263 has
+left the MIMO. These times do not limit anything, because the next use is one superframe away.
+
+Storage behind wrappers is the two detector delay lines per output. Everything else is
+pipeline, the 136 fine accumulators and control. The fine search dominates the area. It has
+136 P-lane adder trees of 11-bit terms per output, which is about 2,000 adders per output at
+P = 16.
+
+Unit testbench
+--------------
+
+``dv/unit/kd_frame/tb_kd_frame.sv`` drives the unit with symbols made at the decision grid,
+with superframes (training, pilots and PRBS31 data), an unknown start, a constant carrier phase
+per output, a frequency offset, AWGN, swap, conjugation and a skew between the outputs. It
+models kd_mimo's aligner (new setting four words after it is driven) and stamps the sideband
+position as kd_mimo does. A phase-search output is modelled as the ideal symbols turned by a
+chosen quadrant and delayed by the FOE and CPR depths. The expected values come from the
+channel that the testbench built, not from the design:
+
+- every stamped position is compared with the superframe symbol that lane 0 carries, on both
+  outputs, which also checks the start and known-symbol flags derived from it,
+- the first confirmation must follow the second training and lock the third,
+- swap, conjugation, reference map and quadrant must match the channel,
+- the coarse offset must lie within 0.005 rad/symbol of a double-precision differential
+  correlation of the same noisy symbols, and within 0.05 rad/symbol of the true offset,
+- three corrupted trainings must not lose lock, four counted misses with a not-clean corrupted
+  training between them must lose it within a superframe of the fourth miss, and reacquire
+  must drop lock at once without ``lock_lost``,
+- with the symbols before the training equal to the end of the first half, the coarse start
+  must be one (or two) symbols early and the position still exact.
+
+The bound checker ``kd_frame_checker`` asserts that the position advances by P, the aligner
+setting stays in range and steady while the position is valid, the pulses last one clock,
+lock rises one superframe or more after the first confirmation and falls only on a loss or
+reacquire (a loss no sooner than three superframes after lock), the fixed outputs keep their
+values, and no output is unknown.
+
+.. list-table:: Unit test results
+   :header-rows: 1
+
+   * - Scenario
+     - P = 16
+     - P = 128
+   * - QPSK, 12 dB, +0.2 rad/symbol, swap and conj, Y one symbol ahead, loss and reacquire
+     - pass
+     - pass
+   * - 16QAM, 18 dB, -0.3 rad/symbol, conj, Y two symbols behind
+     - pass
+     - pass
+   * - QPSK noiseless, coarse start one symbol early
+     - pass
+     - pass
+   * - QPSK noiseless, coarse start two symbols early, swap, Y one symbol behind
+     - pass
+     - pass
+   * - Build and run time
+     - 33 s and 3 s
+     - 1 min 45 s and 5 s
+
+The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
+noisy case. The test was also run from random initial state (``--x-initial unique`` with three
+seeds) at P = 16. It was not run in a four-state simulator.

@@ -1,0 +1,190 @@
+// Bound assertions for kd_frame.
+module kd_frame_checker
+  import kd_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    // Data values are checked by the testbench reference, not here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kd_sym_t     [    NPOL-1:0][      P-1:0] mimo_frame_data,
+    input kd_sb_t                                  mimo_frame_sb,
+    input kd_sym_t     [    NPOL-1:0][      P-1:0] cpr_frame_data,
+    input kd_sb_t                                  cpr_frame_sb,
+    input kd_cfg_t                                 ctrl_all_cfg,
+    input kd_seq_t                                 ctrl_all_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [SF_POS_W-1:0]              frame_mimo_pos,
+    input logic                                    frame_mimo_pos_valid,
+    input logic        [    NPOL-1:0][        2:0] frame_mimo_align,
+    input logic signed [   NCO_W-1:0]              frame_foe_coarse_inc,
+    input logic                                    frame_foe_coarse_valid,
+    input logic        [         1:0]              frame_cpr_ref_map,
+    input logic        [    NPOL-1:0][        1:0] frame_cpr_quadrant,
+    input logic                                    frame_cpr_quadrant_valid,
+    input logic                                    frame_demap_swap,
+    input logic                                    frame_demap_conj,
+    input logic        [    NPOL-1:0][SCALE_W-1:0] frame_demap_scale,
+    input logic                                    frame_demap_locked,
+    input logic                                    frame_adapt_same_pol,
+    input logic                                    frame_ctrl_lock_lost,
+    input logic                                    frame_ctrl_lock_gained,
+    input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr
+);
+
+  // The history below resets with the unit and also disables the assertions.
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HISTORY
+  // Clocks since the position became valid and since lock was gained, saturating.
+  localparam int COUNT_W = 24;
+
+  logic [COUNT_W-1:0] pos_valid_clocks;
+  logic [COUNT_W-1:0] locked_clocks;
+  logic               started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_valid_clocks <= '0;
+      locked_clocks    <= '0;
+      started          <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      if (!frame_mimo_pos_valid) begin
+        pos_valid_clocks <= '0;
+      end else if (!(&pos_valid_clocks)) begin
+        pos_valid_clocks <= pos_valid_clocks + 1'b1;
+      end
+      if (!frame_demap_locked) begin
+        locked_clocks <= '0;
+      end else if (!(&locked_clocks)) begin
+        locked_clocks <= locked_clocks + 1'b1;
+      end
+    end
+  end
+
+  // POSITION
+  a_pos_advances :
+  assert property (started && frame_mimo_pos_valid && $past(
+      frame_mimo_pos_valid
+  ) |-> frame_mimo_pos == $past(
+      frame_mimo_pos
+  ) + SF_POS_W'(P))
+  else $error("kd_frame: position did not advance by P");
+
+  a_locked_has_pos :
+  assert property (frame_demap_locked |-> frame_mimo_pos_valid)
+  else $error("kd_frame: locked without a valid position");
+
+  a_align_range :
+  assert property ($signed(
+      frame_mimo_align[0]
+  ) >= -3'sd2 && $signed(
+      frame_mimo_align[0]
+  ) <= 3'sd2 && $signed(
+      frame_mimo_align[1]
+  ) >= -3'sd2 && $signed(
+      frame_mimo_align[1]
+  ) <= 3'sd2)
+  else $error("kd_frame: aligner setting outside -2..+2");
+
+  a_align_steady :
+  assert property (started && frame_mimo_pos_valid && $past(
+      frame_mimo_pos_valid
+  ) |-> frame_mimo_align == $past(
+      frame_mimo_align
+  ))
+  else $error("kd_frame: aligner moved while the position was valid");
+
+  // LOCK
+  a_gained_is_rise :
+  assert property (started |-> frame_ctrl_lock_gained == (frame_demap_locked && !$past(
+      frame_demap_locked
+  )))
+  else $error("kd_frame: lock_gained does not match the rise of locked");
+
+  a_lost_is_fall :
+  assert property (started && frame_ctrl_lock_lost |-> !frame_demap_locked && $past(
+      frame_demap_locked
+  ))
+  else $error("kd_frame: lock_lost without a fall of locked");
+
+  a_fall_has_cause :
+  assert property (started && !frame_demap_locked && $past(
+      frame_demap_locked
+  ) |-> frame_ctrl_lock_lost || $past(
+      ctrl_all_seq.reacquire
+  ))
+  else $error("kd_frame: lock fell without loss or reacquire");
+
+  // A second confirmation is one training after the first, which also set the position.
+  a_gain_after_two :
+  assert property (frame_ctrl_lock_gained |-> pos_valid_clocks >= COUNT_W'(SF_WORDS - 2 * TRAIN_LEN / P))
+  else $error("kd_frame: lock gained less than a superframe after the first confirmation");
+
+  // Four misses in a row take at least three superframes after the lock.
+  a_loss_after_four :
+  assert property (frame_ctrl_lock_lost |-> $past(locked_clocks) >= COUNT_W'(3 * SF_WORDS))
+  else $error("kd_frame: lock lost sooner than four misses allow");
+
+  // PULSES
+  a_gained_pulse :
+  assert property (frame_ctrl_lock_gained |=> !frame_ctrl_lock_gained)
+  else $error("kd_frame: lock_gained longer than one clock");
+
+  a_lost_pulse :
+  assert property (frame_ctrl_lock_lost |=> !frame_ctrl_lock_lost)
+  else $error("kd_frame: lock_lost longer than one clock");
+
+  a_coarse_pulse :
+  assert property (frame_foe_coarse_valid |=> !frame_foe_coarse_valid)
+  else $error("kd_frame: coarse_valid longer than one clock");
+
+  a_quadrant_pulse :
+  assert property (frame_cpr_quadrant_valid |=> !frame_cpr_quadrant_valid)
+  else $error("kd_frame: quadrant_valid longer than one clock");
+
+  a_quadrant_when_locked :
+  assert property (frame_cpr_quadrant_valid |-> frame_demap_locked)
+  else $error("kd_frame: quadrant given without lock");
+
+  // MAP
+  a_ref_map :
+  assert property (frame_cpr_ref_map == {frame_demap_swap, frame_demap_conj})
+  else $error("kd_frame: reference map differs from the demap swap and conj");
+
+  // NOT BUILT
+  a_fixed_outputs :
+  assert property (frame_demap_scale == {NPOL{16'h0100}} && !frame_adapt_same_pol
+                   && frame_ctrl_snr == '0)
+  else $error("kd_frame: scale, same_pol or snr left their fixed values");
+
+  // KNOWN VALUES
+  a_known :
+  assert property (!$isunknown(
+      {
+        frame_mimo_pos,
+        frame_mimo_pos_valid,
+        frame_mimo_align,
+        frame_foe_coarse_inc,
+        frame_foe_coarse_valid,
+        frame_cpr_ref_map,
+        frame_cpr_quadrant,
+        frame_cpr_quadrant_valid,
+        frame_demap_swap,
+        frame_demap_conj,
+        frame_demap_scale,
+        frame_demap_locked,
+        frame_adapt_same_pol,
+        frame_ctrl_lock_lost,
+        frame_ctrl_lock_gained,
+        frame_ctrl_snr
+      }
+  ))
+  else $error("kd_frame: unknown value on an output");
+
+endmodule

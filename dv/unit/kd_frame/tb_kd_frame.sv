@@ -1,0 +1,633 @@
+// Unit testbench of kd_frame with a symbol-level channel model.
+module tb_kd_frame;
+  import kd_pkg::*;
+  import kd_seq_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int CPR_DELAY = FOE_DEPTH + CPR_DEPTH;
+  localparam int ALIGN_DELAY = 4;  // kd_mimo applies a new setting four words later
+  localparam int POS_DELAY = 1;
+  localparam int MAX_SF = 40;
+  localparam int NSYM = MAX_SF * SF_SYMBOLS;
+  localparam int HISTORY = 8;
+  localparam longint WATCHDOG = 64'd80 * SF_WORDS;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  kd_sym_t     [    NPOL-1:0][      P-1:0] mimo_frame_data;
+  kd_sb_t                                  mimo_frame_sb;
+  kd_sym_t     [    NPOL-1:0][      P-1:0] cpr_frame_data;
+  kd_sb_t                                  cpr_frame_sb;
+  kd_cfg_t                                 ctrl_all_cfg;
+  kd_seq_t                                 ctrl_all_seq;
+  logic        [SF_POS_W-1:0]              frame_mimo_pos;
+  logic                                    frame_mimo_pos_valid;
+  logic        [    NPOL-1:0][        2:0] frame_mimo_align;
+  logic signed [   NCO_W-1:0]              frame_foe_coarse_inc;
+  logic                                    frame_foe_coarse_valid;
+  logic        [         1:0]              frame_cpr_ref_map;
+  logic        [    NPOL-1:0][        1:0] frame_cpr_quadrant;
+  logic                                    frame_cpr_quadrant_valid;
+  logic                                    frame_demap_swap;
+  logic                                    frame_demap_conj;
+  logic        [    NPOL-1:0][SCALE_W-1:0] frame_demap_scale;
+  logic                                    frame_demap_locked;
+  logic                                    frame_adapt_same_pol;
+  logic                                    frame_ctrl_lock_lost;
+  logic                                    frame_ctrl_lock_gained;
+  logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr;
+
+  kd_frame u_dut (.*);
+
+  bind kd_frame kd_frame_checker u_checker (.*);
+
+  // SCENARIO
+  int mode_16qam;
+  real esn0_db;
+  real omega;  // rad per symbol
+  real phase[NPOL];
+  int swap;
+  int conj;
+  int skew_y;  // Y output runs this many symbols ahead
+  int quadrant[NPOL];
+  int early;  // symbols before each training that repeat the end of the first half
+  longint base;  // transmitted index of stream symbol 0
+  bit corrupt_sf[MAX_SF];
+  bit nonclean_sf[MAX_SF];
+  int failures;
+
+  // TRANSMITTER
+  logic [3:0] data_bits[NPOL][];
+
+  task automatic make_data();
+    logic [30:0] state;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      data_bits[pol] = new[NSYM];
+      state = (pol == 0) ? 31'h2545_F491 : 31'h1D87_2B41;
+      for (int sym = 0; sym < NSYM; sym++) begin
+        logic [3:0] bits;
+        for (int bit_index = 0; bit_index < 4; bit_index++) begin
+          bits[bit_index] = state[30] ^ state[27];
+          state = {state[29:0], bits[bit_index]};
+        end
+        data_bits[pol][sym] = bits;
+      end
+    end
+  endtask
+
+  function automatic void known_symbol(input logic c0, input logic c1, output real re,
+                                       output real im);
+    real level;
+    level = mode_16qam ? 768.0 : 512.0;
+    re = c0 ? -level : level;
+    im = c1 ? -level : level;
+  endfunction
+
+  function automatic bit is_training(input longint index);
+    longint sf;
+    longint sym;
+    sf  = index / SF_SYMBOLS;
+    sym = index % SF_SYMBOLS;
+    return sym < TRAIN_LEN && !corrupt_sf[sf];
+  endfunction
+
+  function automatic void tx_symbol(input int pol, input longint index, output real re,
+                                    output real im);
+    longint sf;
+    int sym;
+    logic [3:0] bits;
+    sf  = index / SF_SYMBOLS;
+    sym = int'(index % SF_SYMBOLS);
+    if (sym < TRAIN_LEN && !corrupt_sf[sf]) begin
+      int k;
+      k = sym % TRAIN_HALF;
+      if (pol == 0) known_symbol(TRAIN_X[2*k], TRAIN_X[2*k+1], re, im);
+      else known_symbol(TRAIN_Y[2*k], TRAIN_Y[2*k+1], re, im);
+    end else if (sym >= SF_SYMBOLS - early) begin
+      int k;
+      k = TRAIN_HALF - (SF_SYMBOLS - sym);
+      if (pol == 0) known_symbol(TRAIN_X[2*k], TRAIN_X[2*k+1], re, im);
+      else known_symbol(TRAIN_Y[2*k], TRAIN_Y[2*k+1], re, im);
+    end else if (sym >= TRAIN_LEN && sym % PILOT_SPACING == 0) begin
+      int k;
+      k = (sym - TRAIN_LEN) / PILOT_SPACING;
+      if (pol == 0) known_symbol(PILOT_X[2*k], PILOT_X[2*k+1], re, im);
+      else known_symbol(PILOT_Y[2*k], PILOT_Y[2*k+1], re, im);
+    end else begin
+      bits = data_bits[pol][index];
+      if (mode_16qam) begin
+        re = (bits[0] ? -1.0 : 1.0) * (bits[2] ? 3.0 : 1.0) * 256.0;
+        im = (bits[1] ? -1.0 : 1.0) * (bits[3] ? 3.0 : 1.0) * 256.0;
+      end else begin
+        re = bits[0] ? -512.0 : 512.0;
+        im = bits[1] ? -512.0 : 512.0;
+      end
+    end
+  endfunction
+
+  // Differential reference step of training index k, as a unit phasor j^m.
+  function automatic int train_quadrant(input int pol, input int k);
+    logic c0;
+    logic c1;
+    int   index;
+    index = k % TRAIN_HALF;
+    c0 = pol ? TRAIN_Y[2*index] : TRAIN_X[2*index];
+    c1 = pol ? TRAIN_Y[2*index+1] : TRAIN_X[2*index+1];
+    if (!c0 && !c1) return 0;
+    if (c0 && !c1) return 1;
+    if (c0 && c1) return 2;
+    return 3;
+  endfunction
+
+  // NOISE
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic logic signed [SYM_W-1:0] quantize(input real value);
+    real rounded;
+    rounded = (value >= 0.0) ? $floor(value + 0.5) : -$floor(-value + 0.5);
+    if (rounded > 2047.0) rounded = 2047.0;
+    if (rounded < -2048.0) rounded = -2048.0;
+    return SYM_W'($rtoi(rounded));
+  endfunction
+
+  // STREAM AND HISTORY OF DUT OUTPUTS
+  longint cycle;
+  logic [SF_POS_W-1:0] pos_history[HISTORY];
+  logic pos_valid_history[HISTORY];
+  logic [NPOL-1:0][2:0] align_history[HISTORY];
+  kd_sym_t [NPOL-1:0][P-1:0] cpr_pipe[CPR_DELAY];
+  kd_sb_t cpr_sb_pipe[CPR_DELAY];
+  real last_re[NPOL];
+  real last_im[NPOL];
+  real ref_re[MAX_SF];  // double-precision differential correlation
+  real ref_im[MAX_SF];
+  int train_ends;  // trainings completed on output X
+  longint train_end_sf;
+  longint pos_checks;
+  longint pos_skips;
+  bit drive_reacquire;
+
+  function automatic longint tx_index(input int out_pol, input longint stream_index,
+                                      input logic [2:0] align);
+    longint skew;
+    skew = (out_pol == 1) ? skew_y : 0;
+    return stream_index + base + skew - longint'($signed(align));
+  endfunction
+
+  task automatic reset_stream();
+    cycle = 0;
+    train_ends = 0;
+    train_end_sf = -1;
+    pos_checks = 0;
+    pos_skips = 0;
+    for (int index = 0; index < HISTORY; index++) begin
+      pos_history[index] = '0;
+      pos_valid_history[index] = 1'b0;
+      align_history[index] = '0;
+    end
+    for (int index = 0; index < CPR_DELAY; index++) begin
+      cpr_pipe[index] = '0;
+      cpr_sb_pipe[index] = '0;
+    end
+    for (int index = 0; index < MAX_SF; index++) begin
+      ref_re[index] = 0.0;
+      ref_im[index] = 0.0;
+    end
+    for (int pol = 0; pol < NPOL; pol++) begin
+      last_re[pol] = 0.0;
+      last_im[pol] = 0.0;
+    end
+  endtask
+
+  // One word per clock, driven at the falling edge. The DUT outputs seen at this edge belong
+  // to the current cycle. The word driven now uses the position of the cycle before and the
+  // aligner setting of ALIGN_DELAY cycles before, as kd_mimo does.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic    [SF_POS_W-1:0]        word_pos;
+      logic                          word_pos_valid;
+      logic    [    NPOL-1:0][  2:0] word_align;
+      real                           sigma;
+      real                           level;
+      kd_sb_t                        sb;
+      kd_sym_t [    NPOL-1:0][P-1:0] cpr_word;
+      bit                            skip;
+
+      word_pos       = pos_history[POS_DELAY-1];
+      word_pos_valid = pos_valid_history[POS_DELAY-1];
+      word_align     = align_history[ALIGN_DELAY-1];
+      level          = mode_16qam ? 655360.0 : 524288.0;
+      sigma          = $sqrt(level / (2.0 * (10.0 ** (esn0_db / 10.0))));
+
+      sb             = '0;
+      sb.valid       = 1'b1;
+      sb.clean       = 1'b1;
+      sb.pos         = word_pos;
+      sb.pos_valid   = word_pos_valid;
+
+      skip           = word_align != frame_mimo_align_now();
+      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+        int source;
+        source = out_pol ^ swap;
+        for (int lane = 0; lane < P; lane++) begin
+          longint stream_index;
+          longint index;
+          int sym;
+          real re;
+          real im;
+          real angle;
+          real rx_re;
+          real rx_im;
+          stream_index = cycle * P + lane;
+          index = tx_index(out_pol, stream_index, word_align[out_pol]);
+          sym = int'(index % SF_SYMBOLS);
+          tx_symbol(source, index, re, im);
+          if (conj) im = -im;
+
+          // Position against the superframe symbol really carried
+          if (lane == 0 && word_pos_valid) begin
+            if (skip) begin
+              pos_skips++;
+            end else begin
+              pos_checks++;
+              if (int'(word_pos) != sym) begin
+                failures++;
+                $display("ERROR cycle %0d output %0d: position %0d, carries symbol %0d", cycle,
+                         out_pol, word_pos, sym);
+              end
+            end
+          end
+
+          // Ideal phase-search output, turned by the quadrant under test
+          case (quadrant[out_pol])
+            0: begin
+              cpr_word[out_pol][lane].re = quantize(re);
+              cpr_word[out_pol][lane].im = quantize(im);
+            end
+            1: begin
+              cpr_word[out_pol][lane].re = quantize(-im);
+              cpr_word[out_pol][lane].im = quantize(re);
+            end
+            2: begin
+              cpr_word[out_pol][lane].re = quantize(-re);
+              cpr_word[out_pol][lane].im = quantize(-im);
+            end
+            default: begin
+              cpr_word[out_pol][lane].re = quantize(im);
+              cpr_word[out_pol][lane].im = quantize(-re);
+            end
+          endcase
+
+          // Channel: carrier phase, offset and noise
+          angle = omega * real'(stream_index) + phase[out_pol];
+          rx_re = re * $cos(angle) - im * $sin(angle) + sigma * gauss();
+          rx_im = re * $sin(angle) + im * $cos(angle) + sigma * gauss();
+          mimo_frame_data[out_pol][lane].re = quantize(rx_re);
+          mimo_frame_data[out_pol][lane].im = quantize(rx_im);
+
+          // Double-precision differential correlation of every complete training
+          if (sym >= 1 && sym < TRAIN_LEN && is_training(index)) begin
+            int  step;
+            real diff_re;
+            real diff_im;
+            real ref_cos;
+            real ref_sin;
+            step = (train_quadrant(source, sym) - train_quadrant(source, sym - 1) + 4) % 4;
+            if (conj) step = (4 - step) % 4;
+            diff_re = rx_re * last_re[out_pol] + rx_im * last_im[out_pol];
+            diff_im = rx_im * last_re[out_pol] - rx_re * last_im[out_pol];
+            ref_cos = $cos(-PI / 2.0 * step);
+            ref_sin = $sin(-PI / 2.0 * step);
+            ref_re[index/SF_SYMBOLS] += diff_re * ref_cos - diff_im * ref_sin;
+            ref_im[index/SF_SYMBOLS] += diff_re * ref_sin + diff_im * ref_cos;
+          end
+          last_re[out_pol] = rx_re;
+          last_im[out_pol] = rx_im;
+
+          if (out_pol == 0 && sym == TRAIN_LEN - 1) begin
+            train_ends++;
+            train_end_sf = index / SF_SYMBOLS;
+          end
+          if (out_pol == 0 && sym == 100 && nonclean_sf[index/SF_SYMBOLS]) begin
+            sb.clean = 1'b0;
+          end
+        end
+      end
+      mimo_frame_sb  = sb;
+
+      cpr_frame_data = cpr_pipe[CPR_DELAY-1];
+      cpr_frame_sb   = cpr_sb_pipe[CPR_DELAY-1];
+      for (int index = CPR_DELAY - 1; index > 0; index--) begin
+        cpr_pipe[index]    = cpr_pipe[index-1];
+        cpr_sb_pipe[index] = cpr_sb_pipe[index-1];
+      end
+      cpr_pipe[0]    = cpr_word;
+      cpr_sb_pipe[0] = sb;
+
+      for (int index = HISTORY - 1; index > 0; index--) begin
+        pos_history[index]       = pos_history[index-1];
+        pos_valid_history[index] = pos_valid_history[index-1];
+        align_history[index]     = align_history[index-1];
+      end
+      pos_history[0]         = frame_mimo_pos;
+      pos_valid_history[0]   = frame_mimo_pos_valid;
+      align_history[0]       = frame_mimo_align;
+
+      ctrl_all_seq.reacquire = drive_reacquire;
+      drive_reacquire        = 1'b0;
+      cycle++;
+      if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles in one scenario", cycle);
+    end
+  end
+
+  // The word is checked only once kd_mimo applies the setting that goes with the position.
+  function automatic logic [NPOL-1:0][2:0] frame_mimo_align_now();
+    return align_history[POS_DELAY-1];
+  endfunction
+
+  // EXPECTATIONS
+  function automatic int true_start_stream(input int out_pol);
+    longint skew;
+    longint first;
+    skew  = (out_pol == 1) ? skew_y : 0;
+    first = (SF_SYMBOLS - ((base + skew) % SF_SYMBOLS)) % SF_SYMBOLS;
+    return int'(first % SF_SYMBOLS);
+  endfunction
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      failures++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  task automatic start_scenario(input string name);
+    rst_n = 1'b0;
+    ctrl_all_seq = '0;
+    ctrl_all_seq.frame_search = 1'b1;
+    ctrl_all_cfg = '0;
+    drive_reacquire = 1'b0;
+    mimo_frame_sb = '0;
+    cpr_frame_sb = '0;
+    repeat (4) @(negedge clk);
+    reset_stream();
+    @(posedge clk);
+    #2;
+    $display("SCENARIO %s: P=%0d esn0=%0.1f dB omega=%0.3f swap=%0d conj=%0d skew=%0d early=%0d",
+             name, P, esn0_db, omega, swap, conj, skew_y, early);
+    rst_n = 1'b1;
+  endtask
+
+  // Waits for one clock of the named pulse, counting trainings, and gives up after a bound.
+  task automatic wait_lock_gained(input longint limit, output longint at_cycle);
+    at_cycle = -1;
+    while (cycle < limit) begin
+      @(negedge clk);
+      if (frame_ctrl_lock_gained) begin
+        at_cycle = cycle;
+        return;
+      end
+      if (frame_ctrl_lock_lost) check(0, "lock lost while waiting for lock");
+    end
+  endtask
+
+  longint coarse_seen;
+  real    coarse_angle;
+  int     quadrant_seen;
+  int     early_seen;
+  int     early_expected;
+
+  // Coarse offset, quadrant and coarse detection monitors
+  always @(negedge clk) begin
+    if (rst_n && frame_foe_coarse_valid) begin
+      real expected;
+      real reference;
+      real measured;
+      real error_true;
+      real error_reference;
+      longint sf;
+      sf = train_end_sf;
+      measured = real'(frame_foe_coarse_inc) * 2.0 * PI / 16777216.0;
+      expected = omega;
+      reference = $atan2(ref_im[sf], ref_re[sf]);
+      error_true = measured - expected;
+      error_reference = measured - reference;
+      $display("RESULT coarse offset: %0.5f rad/symbol, double reference %0.5f, true %0.5f",
+               measured, reference, expected);
+      check(error_reference < 0.005 && error_reference > -0.005, $sformatf(
+            "coarse offset %0.5f is off the double reference %0.5f", measured, reference));
+      check(error_true < 0.05 && error_true > -0.05, $sformatf(
+            "coarse offset %0.5f is off the true %0.5f", measured, expected));
+      coarse_seen++;
+      coarse_angle = measured;
+    end
+    if (rst_n && frame_cpr_quadrant_valid) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        check(
+            int'(frame_cpr_quadrant[pol]) == quadrant[pol], $sformatf(
+            "quadrant of output %0d: %0d, expected %0d", pol, frame_cpr_quadrant[pol], quadrant[pol]
+            ));
+      end
+      quadrant_seen++;
+    end
+    if (rst_n && u_dut.g_pol[0].u_detect.detect_frame_peak) begin
+      int found;
+      found = int'(u_dut.g_pol[0].u_detect.detect_frame_start);
+      $display("RESULT coarse start X: stream %0d, training at %0d", found, true_start_stream(0));
+      if (found == (true_start_stream(0) - early_expected + SF_SYMBOLS) % SF_SYMBOLS) begin
+        early_seen++;
+      end
+    end
+  end
+
+  // MAIN FLOW
+  task automatic acquire(input string name, output longint lock_cycle);
+    int ends_at_pos;
+    longint start;
+    start_scenario(name);
+    coarse_seen = 0;
+    quadrant_seen = 0;
+    early_seen = 0;
+    while (!frame_mimo_pos_valid && cycle < 4 * SF_WORDS) @(negedge clk);
+    ends_at_pos = train_ends;
+    check(frame_mimo_pos_valid, "no first confirmation within four superframes");
+    check(ends_at_pos == 2, $sformatf(
+          "first confirmation after %0d trainings, expected 2", ends_at_pos));
+    check(frame_demap_swap == swap[0] && frame_demap_conj == conj[0], $sformatf(
+          "swap %0d conj %0d, expected %0d %0d", frame_demap_swap, frame_demap_conj, swap, conj));
+    start = cycle;
+    wait_lock_gained(cycle + 2 * SF_WORDS, lock_cycle);
+    check(lock_cycle >= 0, "no lock within two superframes of the first confirmation");
+    check(train_ends == 3, $sformatf("lock after %0d trainings, expected 3", train_ends));
+    check(coarse_seen == 1, "no coarse offset at the first confirmation");
+    $display("RESULT %s: first confirmation at cycle %0d, lock at cycle %0d", name, start,
+             lock_cycle);
+    // The quadrant is taken from the next clean training at the phase-search output.
+    repeat (SF_WORDS + 64) @(negedge clk);
+    check(quadrant_seen == 1, $sformatf("quadrant reported %0d times after lock", quadrant_seen));
+  endtask
+
+  // First superframe whose training has not started on either output.
+  function automatic longint next_free_sf();
+    return (cycle * P + base + 300) / SF_SYMBOLS + 1;
+  endfunction
+
+  task automatic expect_no_loss_until(input longint until_cycle);
+    while (cycle < until_cycle) begin
+      @(negedge clk);
+      check(!frame_ctrl_lock_lost, $sformatf("lock lost at cycle %0d too early", cycle));
+    end
+  endtask
+
+  task automatic wait_train_ends(input int count);
+    int target;
+    target = train_ends + count;
+    while (train_ends < target) @(negedge clk);
+  endtask
+
+  task automatic run_loss_test();
+    longint first_bad;
+    longint lost_cycle;
+    int ends_before;
+    // Three misses, one good training, then still locked
+    first_bad = next_free_sf();
+    for (int sf = 0; sf < 3; sf++) corrupt_sf[first_bad+sf] = 1'b1;
+    while (train_end_sf < first_bad + 3) begin
+      @(negedge clk);
+      check(!frame_ctrl_lock_lost, "lock lost after fewer than four misses");
+    end
+    repeat (SF_WORDS / 2) @(negedge clk);
+    check(frame_demap_locked, "not locked after three misses and a good training");
+
+    // Two misses, a corrupt training that is not clean, then two more misses
+    first_bad = next_free_sf();
+    for (int sf = 0; sf < 5; sf++) corrupt_sf[first_bad+sf] = 1'b1;
+    nonclean_sf[first_bad+2] = 1'b1;
+    while (train_end_sf < first_bad + 4) begin
+      @(negedge clk);
+      check(!frame_ctrl_lock_lost, "lock lost before the fourth counted miss");
+    end
+    ends_before = train_ends;
+    lost_cycle  = -1;
+    while (train_ends < ends_before + 2 && lost_cycle < 0) begin
+      @(negedge clk);
+      if (frame_ctrl_lock_lost) lost_cycle = cycle;
+    end
+    check(lost_cycle >= 0 && train_ends == ends_before,
+          "lock not lost within a superframe of the fourth counted miss");
+    $display("RESULT loss after four misses at cycle %0d", lost_cycle);
+    check(!frame_mimo_pos_valid, "position still valid after loss of lock");
+  endtask
+
+  task automatic relock(input string name);
+    longint lock_cycle;
+    int ends;
+    ends = train_ends;
+    wait_lock_gained(cycle + 5 * SF_WORDS, lock_cycle);
+    check(lock_cycle >= 0, $sformatf("%s: no relock", name));
+    check(train_ends - ends == 3, $sformatf(
+          "%s: relock after %0d trainings, expected 3", name, train_ends - ends));
+  endtask
+
+  task automatic clear_flags();
+    for (int sf = 0; sf < MAX_SF; sf++) begin
+      corrupt_sf[sf]  = 1'b0;
+      nonclean_sf[sf] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    longint lock_cycle;
+    failures = 0;
+    early_expected = 0;
+    make_data();
+    clear_flags();
+
+    // QPSK, swapped and conjugated, Y one symbol ahead, loss and reacquire
+    mode_16qam = 0;
+    esn0_db = 12.0;
+    omega = 0.2;
+    phase[0] = 0.7;
+    phase[1] = -2.1;
+    swap = 1;
+    conj = 1;
+    skew_y = 1;
+    quadrant[0] = 1;
+    quadrant[1] = 3;
+    early = 0;
+    base = 64'd13001;
+    acquire("qpsk_swap_conj", lock_cycle);
+    run_loss_test();
+    clear_flags();
+    relock("after loss");
+    repeat (SF_WORDS / 3) @(negedge clk);
+    drive_reacquire = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    check(!frame_demap_locked && !frame_mimo_pos_valid, "still locked after reacquire");
+    relock("after reacquire");
+    // Three first confirmations, each with ALIGN_DELAY - POS_DELAY words on both outputs
+    check(pos_skips <= 3 * (ALIGN_DELAY - POS_DELAY) * NPOL, $sformatf(
+          "%0d position checks skipped", pos_skips));
+    $display("RESULT qpsk_swap_conj: %0d positions checked", pos_checks);
+
+    // 16QAM, conjugated only, Y two symbols behind, negative offset
+    mode_16qam = 1;
+    esn0_db = 18.0;
+    omega = -0.3;
+    phase[0] = -0.4;
+    phase[1] = 2.5;
+    swap = 0;
+    conj = 1;
+    skew_y = -2;
+    quadrant[0] = 2;
+    quadrant[1] = 0;
+    base = 64'd7777;
+    acquire("qam16_conj", lock_cycle);
+    $display("RESULT qam16_conj: %0d positions checked", pos_checks);
+
+    // One symbol early: the symbol before each training repeats the end of the first half, so
+    // the autocorrelation ties one symbol early and the earlier position wins.
+    mode_16qam = 0;
+    esn0_db = 200.0;
+    omega = 0.0;
+    phase[0] = 0.3;
+    phase[1] = 0.3;
+    swap = 0;
+    conj = 0;
+    skew_y = 0;
+    quadrant[0] = 0;
+    quadrant[1] = 2;
+    early = 1;
+    early_expected = 1;
+    base = 64'd5000 + P / 2;
+    acquire("one_early", lock_cycle);
+    check(early_seen >= 1, "the coarse start was never one symbol early");
+    $display("RESULT one_early: coarse start one early %0d times, %0d positions checked",
+             early_seen, pos_checks);
+
+    // Two symbols early, Y swapped and one symbol behind
+    swap = 1;
+    skew_y = -1;
+    early = 2;
+    early_expected = 2;
+    base = 64'd9000 + 3;
+    acquire("two_early", lock_cycle);
+    check(early_seen >= 1, "the coarse start was never two symbols early");
+
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,441 @@
+// Superframe search, position counter and lock with swap and conjugation resolved.
+module kd_frame
+  import kd_pkg::*;
+  import kd_frame_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input kd_sym_t [NPOL-1:0][P-1:0] mimo_frame_data,
+    // Only valid and clean are read at the MIMO output, the position is our own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kd_sb_t                    mimo_frame_sb,
+    input kd_sym_t [NPOL-1:0][P-1:0] cpr_frame_data,
+    input kd_sb_t                    cpr_frame_sb,
+    // No configuration field is used yet, the search is blind to the modulation.
+    input kd_cfg_t                   ctrl_all_cfg,
+    input kd_seq_t                   ctrl_all_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [SF_POS_W-1:0]      frame_mimo_pos,
+    output logic                     frame_mimo_pos_valid,
+    output logic [    NPOL-1:0][2:0] frame_mimo_align,
+
+    output logic signed [NCO_W-1:0] frame_foe_coarse_inc,
+    output logic                    frame_foe_coarse_valid,
+
+    output logic [     1:0]      frame_cpr_ref_map,
+    output logic [NPOL-1:0][1:0] frame_cpr_quadrant,
+    output logic                 frame_cpr_quadrant_valid,
+
+    output logic                         frame_demap_swap,
+    output logic                         frame_demap_conj,
+    output logic [NPOL-1:0][SCALE_W-1:0] frame_demap_scale,
+    output logic                         frame_demap_locked,
+    output logic                         frame_adapt_same_pol,
+    output logic                         frame_ctrl_lock_lost,
+    output logic                         frame_ctrl_lock_gained,
+    output logic [NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr
+);
+
+  localparam int MISS_LIMIT = 4;
+  localparam int PAIR_WORDS = HALF_WORDS + 2;  // detector reports of one training
+  localparam int MAX_SKEW = 4;  // output start difference the aligner can take up
+  localparam int AGE_W = $clog2(PAIR_WORDS + 1);
+  localparam logic [SCALE_W-1:0] SCALE_ONE = SCALE_W'(16'h0100);
+
+  typedef logic [SF_POS_W-1:0] pos_t;
+  typedef logic signed [SF_POS_W-1:0] signed_pos_t;
+
+  // STREAM POSITION
+  // Free-running position of lane 0 of the word at the MIMO output. Every search result and
+  // expected training start is kept in this count.
+  pos_t stream_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_s0 <= '0;
+    end else begin
+      stream_s0 <= stream_s0 + pos_t'(P);
+    end
+  end
+
+  // QUANTIZED INPUT
+  // Rounded, not truncated, because a floor bias skews the differential angle of a rotated
+  // constellation. Invalid words enter as zeros, and LOS counts as not clean.
+  kd_frame_zq_t [NPOL-1:0][P-1:0] zq_s1;
+  logic                           live_s1;
+  logic                           clean_s1;
+  pos_t                           stream_s1;
+
+  function automatic logic signed [ZQ_W-1:0] quantize(input logic signed [SYM_W-1:0] value);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [SYM_W:0] rounded;  // the low bits are rounded away
+    /* verilator lint_on UNUSEDSIGNAL */
+    rounded = (SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1));
+    if (rounded[SYM_W:SYM_W-1] == 2'b01) begin
+      return ZQ_W'(2 ** (ZQ_W - 1) - 1);
+    end
+    return rounded[SYM_W-1:ZQ_SHIFT];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        if (mimo_frame_sb.valid) begin
+          zq_s1[pol][lane].re <= quantize(mimo_frame_data[pol][lane].re);
+          zq_s1[pol][lane].im <= quantize(mimo_frame_data[pol][lane].im);
+        end else begin
+          zq_s1[pol][lane] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s1   <= 1'b0;
+      clean_s1  <= 1'b0;
+      stream_s1 <= '0;
+    end else begin
+      live_s1   <= 1'b1;
+      clean_s1  <= mimo_frame_sb.valid && mimo_frame_sb.clean && !ctrl_all_seq.freeze;
+      stream_s1 <= stream_s0;
+    end
+  end
+
+  // PER-OUTPUT SEARCH
+  logic        [NPOL-1:0]                 peak;
+  pos_t        [NPOL-1:0]                 peak_start;
+  logic        [NPOL-1:0]                 fine_arm;
+  logic                                   fine_cancel;
+  pos_t        [NPOL-1:0]                 fine_centre;
+  logic        [NPOL-1:0]                 fine_done;
+  logic        [NPOL-1:0]                 fine_clean;
+  logic        [NPOL-1:0]                 fine_over;
+  logic signed [NPOL-1:0][           4:0] fine_offset;
+  logic        [NPOL-1:0][           1:0] fine_ref;
+  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_re;
+  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_im;
+  logic        [NPOL-1:0]                 quadrant_done;
+  logic        [NPOL-1:0]                 quadrant_clean;
+  logic        [NPOL-1:0][           1:0] quadrant_value;
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    kd_frame_detect u_detect (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .frame_detect_zq_s1    (zq_s1[pol]),
+        .frame_detect_live_s1  (live_s1),
+        .frame_detect_clean_s1 (clean_s1),
+        .frame_detect_stream_s1(stream_s1),
+        .detect_frame_peak     (peak[pol]),
+        .detect_frame_start    (peak_start[pol])
+    );
+
+    kd_frame_fine u_fine (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .frame_fine_zq_s1    (zq_s1[pol]),
+        .frame_fine_live_s1  (live_s1),
+        .frame_fine_clean_s1 (clean_s1),
+        .frame_fine_stream_s1(stream_s1),
+        .frame_fine_arm      (fine_arm[pol]),
+        .frame_fine_cancel   (fine_cancel),
+        .frame_fine_centre   (fine_centre[pol]),
+        .fine_frame_done     (fine_done[pol]),
+        .fine_frame_clean    (fine_clean[pol]),
+        .fine_frame_over     (fine_over[pol]),
+        .fine_frame_offset   (fine_offset[pol]),
+        .fine_frame_ref      (fine_ref[pol]),
+        .fine_frame_metric_re(fine_metric_re[pol]),
+        .fine_frame_metric_im(fine_metric_im[pol])
+    );
+
+    kd_frame_quadrant u_quadrant (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .cpr_quadrant_data   (cpr_frame_data[pol]),
+        .cpr_quadrant_sb     (cpr_frame_sb),
+        .frame_quadrant_hold (ctrl_all_seq.freeze),
+        .frame_quadrant_pol  (frame_demap_swap ^ 1'(pol)),
+        .frame_quadrant_conj (frame_demap_conj),
+        .quadrant_frame_done (quadrant_done[pol]),
+        .quadrant_frame_clean(quadrant_clean[pol]),
+        .quadrant_frame_value(quadrant_value[pol])
+    );
+  end
+
+  // PAIRING
+  // Both outputs must report a peak within PAIR_WORDS words of each other, with starts no
+  // more than SPAN symbols apart.
+  logic        [NPOL-1:0]            pair_seen;
+  pos_t        [NPOL-1:0]            pair_start;
+  logic        [NPOL-1:0][AGE_W-1:0] pair_age;
+  signed_pos_t                       pair_skew;
+  logic                              pair_ready;
+  logic                              pair_close;
+
+  assign pair_skew  = signed_pos_t'(pair_start[0] - pair_start[1]);
+  assign pair_ready = &pair_seen;
+  assign pair_close = pair_skew <= signed_pos_t'(SPAN) && pair_skew >= -signed_pos_t'(SPAN);
+
+  // FINE RESULTS
+  // Both windows report once per training, possibly a word apart.
+  logic        [NPOL-1:0] result_seen;
+  logic                   result_ready;
+  logic                   result_clean;
+  logic                   result_over;
+  pos_t        [NPOL-1:0] found_start;
+  signed_pos_t            found_skew;
+  logic                   first_good;
+  logic                   confirm_good;
+  logic signed [     2:0] align_y_next;
+  logic signed [     2:0] align_x_next;
+  pos_t                   origin_next;
+
+  assign result_ready = &result_seen;
+  assign result_clean = &fine_clean;
+  assign result_over  = &fine_over;
+
+  always_comb begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'($signed(fine_offset[pol])));
+    end
+    found_skew = signed_pos_t'(found_start[0] - found_start[1]);
+    first_good = result_over && fine_ref[0][0] != fine_ref[1][0]
+        && fine_ref[0][1] == fine_ref[1][1]
+        && found_skew <= signed_pos_t'(MAX_SKEW) && found_skew >= -signed_pos_t'(MAX_SKEW);
+    confirm_good = result_over && fine_offset[0] == '0 && fine_offset[1] == '0
+        && fine_ref[0] == {frame_demap_conj, frame_demap_swap}
+        && fine_ref[1] == {frame_demap_conj, !frame_demap_swap};
+    // Y is delayed by ceil(skew / 2) and X takes the rest, so both starts land on one origin.
+    align_y_next = 3'((found_skew + signed_pos_t'(1)) >>> 1);
+    align_x_next = align_y_next - 3'(found_skew);
+    origin_next = found_start[0] + pos_t'(signed_pos_t'(align_x_next));
+  end
+
+  // LOCK STATE
+  typedef enum logic [1:0] {
+    LOCK_SEARCH,
+    LOCK_FINE,
+    LOCK_CONFIRM,
+    LOCK_LOCKED
+  } lock_state_e;
+
+  lock_state_e       lock_state;
+  logic        [1:0] misses;
+  logic              quadrant_pending;
+  logic              cordic_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_state             <= LOCK_SEARCH;
+      misses                 <= '0;
+      quadrant_pending       <= 1'b0;
+      pair_seen              <= '0;
+      pair_start             <= '0;
+      pair_age               <= '0;
+      result_seen            <= '0;
+      fine_arm               <= '0;
+      fine_centre            <= '0;
+      cordic_start           <= 1'b0;
+      frame_mimo_pos         <= '0;
+      frame_mimo_pos_valid   <= 1'b0;
+      frame_mimo_align       <= '0;
+      frame_demap_swap       <= 1'b0;
+      frame_demap_conj       <= 1'b0;
+      frame_demap_locked     <= 1'b0;
+      frame_ctrl_lock_gained <= 1'b0;
+      frame_ctrl_lock_lost   <= 1'b0;
+    end else begin
+      fine_arm               <= '0;
+      cordic_start           <= 1'b0;
+      frame_ctrl_lock_gained <= 1'b0;
+      frame_ctrl_lock_lost   <= 1'b0;
+      frame_mimo_pos         <= frame_mimo_pos + pos_t'(P);
+
+      // Fine results of both outputs
+      for (int pol = 0; pol < NPOL; pol++) begin
+        if (fine_done[pol]) begin
+          result_seen[pol] <= 1'b1;
+        end
+      end
+
+      // Detector reports, only while searching
+      for (int pol = 0; pol < NPOL; pol++) begin
+        if (lock_state != LOCK_SEARCH || !ctrl_all_seq.frame_search) begin
+          pair_seen[pol] <= 1'b0;
+        end else if (peak[pol]) begin
+          pair_seen[pol]  <= 1'b1;
+          pair_start[pol] <= peak_start[pol];
+          pair_age[pol]   <= '0;
+        end else if (pair_seen[pol]) begin
+          pair_age[pol] <= pair_age[pol] + 1'b1;
+          if (pair_age[pol] == AGE_W'(PAIR_WORDS)) begin
+            pair_seen[pol] <= 1'b0;
+          end
+        end
+      end
+
+      if (ctrl_all_seq.reacquire) begin
+        lock_state           <= LOCK_SEARCH;
+        misses               <= '0;
+        quadrant_pending     <= 1'b0;
+        pair_seen            <= '0;
+        result_seen          <= '0;
+        frame_mimo_pos_valid <= 1'b0;
+        frame_mimo_align     <= '0;
+        frame_demap_locked   <= 1'b0;
+      end else begin
+        case (lock_state)
+          LOCK_SEARCH: begin
+            if (pair_ready && !(|peak)) begin
+              pair_seen <= '0;
+              if (pair_close) begin
+                lock_state  <= LOCK_FINE;
+                fine_arm    <= '1;
+                fine_centre <= pair_start;
+              end
+            end
+          end
+
+          LOCK_FINE: begin
+            if (result_ready) begin
+              result_seen <= '0;
+              if (!result_clean) begin
+                fine_arm <= '1;
+              end else if (first_good) begin
+                lock_state           <= LOCK_CONFIRM;
+                fine_arm             <= '1;
+                fine_centre          <= {origin_next, origin_next};
+                cordic_start         <= 1'b1;
+                frame_mimo_pos       <= stream_s0 + pos_t'(2 * P) - origin_next;
+                frame_mimo_pos_valid <= 1'b1;
+                frame_mimo_align[0]  <= align_x_next;
+                frame_mimo_align[1]  <= align_y_next;
+                frame_demap_swap     <= fine_ref[0][0];
+                frame_demap_conj     <= fine_ref[0][1];
+              end else begin
+                lock_state <= LOCK_SEARCH;
+              end
+            end
+          end
+
+          LOCK_CONFIRM: begin
+            if (result_ready) begin
+              result_seen <= '0;
+              if (!result_clean) begin
+                fine_arm <= '1;
+              end else if (confirm_good) begin
+                lock_state             <= LOCK_LOCKED;
+                misses                 <= '0;
+                quadrant_pending       <= 1'b1;
+                fine_arm               <= '1;
+                frame_demap_locked     <= 1'b1;
+                frame_ctrl_lock_gained <= 1'b1;
+              end else begin
+                lock_state           <= LOCK_SEARCH;
+                frame_mimo_pos_valid <= 1'b0;
+                frame_mimo_align     <= '0;
+              end
+            end
+          end
+
+          default: begin
+            if (quadrant_pending && (&quadrant_done) && (&quadrant_clean)) begin
+              quadrant_pending <= 1'b0;
+            end
+            if (result_ready) begin
+              result_seen <= '0;
+              if (!result_clean) begin
+                fine_arm <= '1;
+              end else if (confirm_good) begin
+                misses   <= '0;
+                fine_arm <= '1;
+              end else if (misses == 2'(MISS_LIMIT - 1)) begin
+                lock_state           <= LOCK_SEARCH;
+                misses               <= '0;
+                quadrant_pending     <= 1'b0;
+                frame_mimo_pos_valid <= 1'b0;
+                frame_mimo_align     <= '0;
+                frame_demap_locked   <= 1'b0;
+                frame_ctrl_lock_lost <= 1'b1;
+              end else begin
+                misses   <= misses + 1'b1;
+                fine_arm <= '1;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign fine_cancel = ctrl_all_seq.reacquire;
+
+  // COARSE OFFSET
+  logic                          cordic_done;
+  logic signed [      NCO_W-1:0] cordic_angle;
+  logic signed [CORDIC_IN_W-1:0] cordic_re;
+  logic signed [CORDIC_IN_W-1:0] cordic_im;
+
+  always_ff @(posedge clk) begin
+    cordic_re <= CORDIC_IN_W'($signed(
+        fine_metric_re[0]
+    )) + CORDIC_IN_W'($signed(
+        fine_metric_re[1]
+    ));
+    cordic_im <= CORDIC_IN_W'($signed(
+        fine_metric_im[0]
+    )) + CORDIC_IN_W'($signed(
+        fine_metric_im[1]
+    ));
+  end
+
+  kd_frame_cordic u_cordic (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_cordic_start(cordic_start),
+      .frame_cordic_re   (cordic_re),
+      .frame_cordic_im   (cordic_im),
+      .cordic_frame_done (cordic_done),
+      .cordic_frame_angle(cordic_angle)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_foe_coarse_inc   <= '0;
+      frame_foe_coarse_valid <= 1'b0;
+    end else begin
+      frame_foe_coarse_valid <= cordic_done && !ctrl_all_seq.reacquire;
+      if (cordic_done) begin
+        frame_foe_coarse_inc <= cordic_angle;
+      end
+    end
+  end
+
+  // INITIAL QUADRANT
+  // Taken from the first clean training at the phase-search output once locked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_cpr_quadrant       <= '0;
+      frame_cpr_quadrant_valid <= 1'b0;
+    end else begin
+      frame_cpr_quadrant_valid <= 1'b0;
+      if (lock_state == LOCK_LOCKED && quadrant_pending && (&quadrant_done) && (&quadrant_clean)
+          && !ctrl_all_seq.reacquire) begin
+        frame_cpr_quadrant       <= quadrant_value;
+        frame_cpr_quadrant_valid <= 1'b1;
+      end
+    end
+  end
+
+  // FIXED OUTPUTS
+  // The pilot noise estimate, the LLR scale and the same-polarization report are not built.
+  assign frame_cpr_ref_map    = {frame_demap_swap, frame_demap_conj};
+  assign frame_demap_scale    = {NPOL{SCALE_ONE}};
+  assign frame_adapt_same_pol = 1'b0;
+  assign frame_ctrl_snr       = '0;
+
+endmodule

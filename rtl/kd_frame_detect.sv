@@ -1,0 +1,415 @@
+// Sliding autocorrelation between the two training halves on one equalizer output.
+module kd_frame_detect
+  import kd_pkg::*;
+  import kd_frame_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input kd_frame_zq_t [       P-1:0] frame_detect_zq_s1,
+    input logic                        frame_detect_live_s1,   // first word after reset on
+    input logic                        frame_detect_clean_s1,
+    input logic         [SF_POS_W-1:0] frame_detect_stream_s1, // stream position of lane 0
+
+    output logic                detect_frame_peak,  // one clock
+    output logic [SF_POS_W-1:0] detect_frame_start  // stream position of training symbol 0
+);
+
+  localparam int WORD_W = P * 2 * ZQ_W;
+  localparam int DEPTH_HALF = 2 * HALF_WORDS;
+  localparam int DEPTH_FULL = 4 * HALF_WORDS;
+  localparam int ADDR_HALF_W = $clog2(DEPTH_HALF);
+  localparam int ADDR_FULL_W = $clog2(DEPTH_FULL);
+  localparam int PREFIX_STAGES = ($clog2(P) + 1) / 2;
+  localparam int ARGMAX_STAGES = ($clog2(P) + 1) / 2;
+  localparam int CLEAN_WORDS = 2 * HALF_WORDS + 1;
+  localparam int CLEAN_W = $clog2(CLEAN_WORDS + 1);
+
+  typedef logic signed [WINDOW_W-1:0] window_t;
+
+  // HISTORY
+  // Both delay lines are written with the word at s1 and read HALF_WORDS and 2*HALF_WORDS
+  // words back, so the read data lines up with that word at s2.
+  logic [ADDR_FULL_W-1:0] write_addr;
+  logic [    CLEAN_W-1:0] fill_words;
+  logic [     WORD_W-1:0] history_half_s2;
+  logic [     WORD_W-1:0] history_full_s2;
+  logic                   mask_half_s2;
+  logic                   mask_full_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr   <= '0;
+      fill_words   <= '0;
+      mask_half_s2 <= 1'b1;
+      mask_full_s2 <= 1'b1;
+    end else begin
+      write_addr   <= write_addr + 1'b1;
+      mask_half_s2 <= fill_words < CLEAN_W'(HALF_WORDS);
+      mask_full_s2 <= fill_words < CLEAN_W'(2 * HALF_WORDS);
+      if (fill_words != CLEAN_W'(2 * HALF_WORDS)) begin
+        fill_words <= fill_words + 1'b1;
+      end
+    end
+  end
+
+  kd_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(DEPTH_HALF)
+  ) u_history_half (
+      .clk      (clk),
+      .ram_write(1'b1),
+      .ram_waddr(write_addr[ADDR_HALF_W-1:0]),
+      .ram_wdata(frame_detect_zq_s1),
+      .ram_read (1'b1),
+      .ram_raddr(write_addr[ADDR_HALF_W-1:0] - ADDR_HALF_W'(HALF_WORDS)),
+      .ram_rdata(history_half_s2)
+  );
+
+  kd_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(DEPTH_FULL)
+  ) u_history_full (
+      .clk      (clk),
+      .ram_write(1'b1),
+      .ram_waddr(write_addr),
+      .ram_wdata(frame_detect_zq_s1),
+      .ram_read (1'b1),
+      .ram_raddr(write_addr - ADDR_FULL_W'(2 * HALF_WORDS)),
+      .ram_rdata(history_full_s2)
+  );
+
+  // WORD PIPELINE
+  kd_frame_zq_t [P-1:0] zq_s2;
+  kd_frame_zq_t [P-1:0] zq_half_s2;
+  kd_frame_zq_t [P-1:0] zq_full_s2;
+
+  always_ff @(posedge clk) begin
+    zq_s2 <= frame_detect_zq_s1;
+  end
+
+  // Words from before the first write read as zero on both sides of the running sums, which
+  // keeps the sums consistent and keeps unwritten RAM out of them.
+  assign zq_half_s2 = mask_half_s2 ? '0 : history_half_s2;
+  assign zq_full_s2 = mask_full_s2 ? '0 : history_full_s2;
+
+  // CLEAN RUN
+  // A window of 256 symbols ending in this word reaches back at most 2*HALF_WORDS words.
+  logic [ CLEAN_W-1:0] clean_run;
+  logic                live_s2;
+  logic                window_clean_s2;
+  logic [SF_POS_W-1:0] stream_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_run       <= '0;
+      live_s2         <= 1'b0;
+      window_clean_s2 <= 1'b0;
+      stream_s2       <= '0;
+    end else begin
+      live_s2   <= frame_detect_live_s1;
+      stream_s2 <= frame_detect_stream_s1;
+      if (!frame_detect_clean_s1 || !frame_detect_live_s1) begin
+        clean_run       <= '0;
+        window_clean_s2 <= 1'b0;
+      end else begin
+        if (clean_run != CLEAN_W'(CLEAN_WORDS)) begin
+          clean_run <= clean_run + 1'b1;
+        end
+        window_clean_s2 <= clean_run >= CLEAN_W'(CLEAN_WORDS - 1);
+      end
+    end
+  end
+
+  // PRODUCTS
+  // a * conj(b) with three multiplies: k1 = br(ar + ai), k2 = ar(-bi - br), k3 = ai(br - bi).
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef struct packed {
+    product_t k1;
+    product_t k2;
+    product_t k3;
+  } gauss_t;
+
+  function automatic gauss_t conj_product(input kd_frame_zq_t a, input kd_frame_zq_t b);
+    gauss_t result;
+    result.k1 = PRODUCT_W'(b.re * (PRODUCT_W'(a.re) + PRODUCT_W'(a.im)));
+    result.k2 = PRODUCT_W'(a.re * (-PRODUCT_W'(b.im) - PRODUCT_W'(b.re)));
+    result.k3 = PRODUCT_W'(a.im * (PRODUCT_W'(b.re) - PRODUCT_W'(b.im)));
+    return result;
+  endfunction
+
+  gauss_t [P-1:0]                   lag_new_s3;  // z(n) conj(z(n-128))
+  gauss_t [P-1:0]                   lag_old_s3;  // z(n-128) conj(z(n-256))
+  logic   [P-1:0][1:0][POWER_W-1:0] power_new_s3;
+  logic   [P-1:0][1:0][POWER_W-1:0] power_old_s3;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      lag_new_s3[lane]      <= conj_product(zq_s2[lane], zq_half_s2[lane]);
+      lag_old_s3[lane]      <= conj_product(zq_half_s2[lane], zq_full_s2[lane]);
+      power_new_s3[lane][0] <= POWER_W'(zq_s2[lane].re * zq_s2[lane].re);
+      power_new_s3[lane][1] <= POWER_W'(zq_s2[lane].im * zq_s2[lane].im);
+      power_old_s3[lane][0] <= POWER_W'(zq_full_s2[lane].re * zq_full_s2[lane].re);
+      power_old_s3[lane][1] <= POWER_W'(zq_full_s2[lane].im * zq_full_s2[lane].im);
+    end
+  end
+
+  // WINDOW UPDATES
+  // Per symbol the correlation window gains d(n) and loses d(n-128), and the energy window
+  // (256 symbols) gains |z(n)|^2 and loses |z(n-256)|^2.
+  window_t [P-1:0] step_re_s4;
+  window_t [P-1:0] step_im_s4;
+  window_t [P-1:0] step_energy_s4;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      step_re_s4[lane] <= WINDOW_W'(lag_new_s3[lane].k1 - lag_new_s3[lane].k3)
+          - WINDOW_W'(lag_old_s3[lane].k1 - lag_old_s3[lane].k3);
+      step_im_s4[lane] <= WINDOW_W'(lag_new_s3[lane].k1 + lag_new_s3[lane].k2)
+          - WINDOW_W'(lag_old_s3[lane].k1 + lag_old_s3[lane].k2);
+      step_energy_s4[lane] <= WINDOW_W'(power_new_s3[lane][0]) + WINDOW_W'(power_new_s3[lane][1])
+          - WINDOW_W'(power_old_s3[lane][0]) - WINDOW_W'(power_old_s3[lane][1]);
+    end
+  end
+
+  // PREFIX SUMS
+  window_t [P-1:0] prefix_re;
+  window_t [P-1:0] prefix_im;
+  window_t [P-1:0] prefix_energy;
+
+  kd_frame_prefix #(
+      .LANES(P),
+      .WIDTH(WINDOW_W)
+  ) u_prefix_re (
+      .clk       (clk),
+      .prefix_in (step_re_s4),
+      .prefix_out(prefix_re)
+  );
+
+  kd_frame_prefix #(
+      .LANES(P),
+      .WIDTH(WINDOW_W)
+  ) u_prefix_im (
+      .clk       (clk),
+      .prefix_in (step_im_s4),
+      .prefix_out(prefix_im)
+  );
+
+  kd_frame_prefix #(
+      .LANES(P),
+      .WIDTH(WINDOW_W)
+  ) u_prefix_energy (
+      .clk       (clk),
+      .prefix_in (step_energy_s4),
+      .prefix_out(prefix_energy)
+  );
+
+  // Control bits that ride along with the data stages s2 to the prefix output.
+  localparam int TRACK_STAGES = 2 + PREFIX_STAGES;
+  logic [TRACK_STAGES-1:0]               live_track;
+  logic [TRACK_STAGES-1:0]               clean_track;
+  logic [TRACK_STAGES-1:0][SF_POS_W-1:0] stream_track;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_track   <= '0;
+      clean_track  <= '0;
+      stream_track <= '0;
+    end else begin
+      live_track   <= {live_track[TRACK_STAGES-2:0], live_s2};
+      clean_track  <= {clean_track[TRACK_STAGES-2:0], window_clean_s2};
+      stream_track <= {stream_track[TRACK_STAGES-2:0], stream_s2};
+    end
+  end
+
+  // RUNNING SUMS
+  // The carry holds the windows that end on the last lane of the previous word.
+  window_t                carry_re;
+  window_t                carry_im;
+  window_t                carry_energy;
+  window_t [       P-1:0] window_re_w0;
+  window_t [       P-1:0] window_im_w0;
+  window_t [       P-1:0] window_energy_w0;
+  logic                   clean_w0;
+  logic    [SF_POS_W-1:0] stream_w0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_re     <= '0;
+      carry_im     <= '0;
+      carry_energy <= '0;
+      clean_w0     <= 1'b0;
+      stream_w0    <= '0;
+    end else begin
+      clean_w0  <= clean_track[TRACK_STAGES-1];
+      stream_w0 <= stream_track[TRACK_STAGES-1];
+      if (live_track[TRACK_STAGES-1]) begin
+        carry_re     <= carry_re + prefix_re[P-1];
+        carry_im     <= carry_im + prefix_im[P-1];
+        carry_energy <= carry_energy + prefix_energy[P-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      window_re_w0[lane]     <= carry_re + prefix_re[lane];
+      window_im_w0[lane]     <= carry_im + prefix_im[lane];
+      window_energy_w0[lane] <= carry_energy + prefix_energy[lane];
+    end
+  end
+
+  // SQUARES
+  typedef logic signed [SQUARE_IN_W-1:0] square_in_t;
+  typedef logic [SQUARE_IN_W-1:0] energy_in_t;
+  typedef logic [2*SQUARE_IN_W-1:0] square_t;
+
+  square_t [       P-1:0] square_re_w1;
+  square_t [       P-1:0] square_im_w1;
+  square_t [       P-1:0] square_energy_w1;
+  logic                   clean_w1;
+  logic    [SF_POS_W-1:0] stream_w1;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      square_in_t re;
+      square_in_t im;
+      energy_in_t energy;
+      re     = square_in_t'(window_re_w0[lane] >>> SQUARE_SHIFT);
+      im     = square_in_t'(window_im_w0[lane] >>> SQUARE_SHIFT);
+      energy = window_energy_w0[lane][SQUARE_SHIFT+:SQUARE_IN_W];
+      square_re_w1[lane]     <= square_t'(re * re);
+      square_im_w1[lane]     <= square_t'(im * im);
+      square_energy_w1[lane] <= square_t'(energy * energy);
+    end
+  end
+
+  // THRESHOLD
+  // A position counts when 16 |C|^2 >= E^2, where E sums |z|^2 over both halves.
+  logic [P-1:0][MAGNITUDE_W-1:0] magnitude_w1;
+
+  always_comb begin
+    for (int lane = 0; lane < P; lane++) begin
+      magnitude_w1[lane] = MAGNITUDE_W'(square_re_w1[lane]) + MAGNITUDE_W'(square_im_w1[lane]);
+    end
+  end
+
+  logic [       P-1:0]                  over_w2;
+  logic [       P-1:0][MAGNITUDE_W-1:0] magnitude_w2;
+  logic [SF_POS_W-1:0]                  stream_w2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_w1  <= 1'b0;
+      stream_w1 <= '0;
+      over_w2   <= '0;
+      stream_w2 <= '0;
+    end else begin
+      clean_w1  <= clean_w0;
+      stream_w1 <= stream_w0;
+      stream_w2 <= stream_w1;
+      for (int lane = 0; lane < P; lane++) begin
+        over_w2[lane] <= clean_w1 && ((MAGNITUDE_W + DETECT_SHIFT)'(magnitude_w1[lane])
+            << DETECT_SHIFT) >= (MAGNITUDE_W + DETECT_SHIFT)'(square_energy_w1[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    magnitude_w2 <= magnitude_w1;
+  end
+
+  // BEST LANE OF THE WORD
+  logic                                   word_over;
+  logic [  MAGNITUDE_W-1:0]               word_magnitude;
+  logic [       LANE_W-1:0]               word_lane;
+  logic [ARGMAX_STAGES-1:0][SF_POS_W-1:0] stream_argmax;
+
+  kd_frame_argmax #(
+      .COUNT  (P),
+      .VALUE_W(MAGNITUDE_W)
+  ) u_argmax (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .argmax_valid     (over_w2),
+      .argmax_value     (magnitude_w2),
+      .argmax_best_valid(word_over),
+      .argmax_best_value(word_magnitude),
+      .argmax_best_index(word_lane)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_argmax <= '0;
+    end else begin
+      stream_argmax[0] <= stream_w2;
+      for (int stage = 1; stage < ARGMAX_STAGES; stage++) begin
+        stream_argmax[stage] <= stream_argmax[stage-1];
+      end
+    end
+  end
+
+  // PEAK
+  // The peak is the largest over-threshold |C|^2 in the word of the first crossing and the
+  // HALF_WORDS words after it. The window ends on the last training symbol. The far slope of
+  // the same peak stays over threshold for up to 64 positions, so crossings are ignored for
+  // HOLDOFF_WORDS after a report.
+  typedef enum logic {
+    PEAK_IDLE,
+    PEAK_TRACK
+  } peak_state_e;
+
+  localparam int HOLDOFF_WORDS = 2 * HALF_WORDS;
+  localparam int COUNT_W = $clog2(HOLDOFF_WORDS + 1);
+
+  peak_state_e                   peak_state;
+  logic        [    COUNT_W-1:0] peak_words;
+  logic        [MAGNITUDE_W-1:0] peak_magnitude;
+  logic        [   SF_POS_W-1:0] peak_end;
+  logic        [   SF_POS_W-1:0] word_end;
+
+  assign word_end = stream_argmax[ARGMAX_STAGES-1] + SF_POS_W'(word_lane);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_state         <= PEAK_IDLE;
+      peak_words         <= '0;
+      peak_magnitude     <= '0;
+      peak_end           <= '0;
+      detect_frame_peak  <= 1'b0;
+      detect_frame_start <= '0;
+    end else begin
+      detect_frame_peak <= 1'b0;
+      case (peak_state)
+        PEAK_IDLE: begin
+          if (peak_words != '0) begin
+            peak_words <= peak_words - 1'b1;
+          end else if (word_over) begin
+            peak_state     <= PEAK_TRACK;
+            peak_words     <= COUNT_W'(HALF_WORDS);
+            peak_magnitude <= word_magnitude;
+            peak_end       <= word_end;
+          end
+        end
+        default: begin
+          if (word_over && word_magnitude > peak_magnitude) begin
+            peak_magnitude <= word_magnitude;
+            peak_end       <= word_end;
+          end
+          peak_words <= peak_words - 1'b1;
+          if (peak_words == COUNT_W'(1)) begin
+            peak_state        <= PEAK_IDLE;
+            peak_words        <= COUNT_W'(HOLDOFF_WORDS);
+            detect_frame_peak <= 1'b1;
+            if (word_over && word_magnitude > peak_magnitude) begin
+              detect_frame_start <= word_end - SF_POS_W'(TRAIN_LEN - 1);
+            end else begin
+              detect_frame_start <= peak_end - SF_POS_W'(TRAIN_LEN - 1);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

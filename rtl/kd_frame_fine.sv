@@ -1,0 +1,468 @@
+// Differential training correlation against four references around an expected start.
+module kd_frame_fine
+  import kd_pkg::*;
+  import kd_frame_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input kd_frame_zq_t [       P-1:0] frame_fine_zq_s1,
+    input logic                        frame_fine_live_s1,
+    input logic                        frame_fine_clean_s1,
+    input logic         [SF_POS_W-1:0] frame_fine_stream_s1,
+
+    input logic                frame_fine_arm,     // one clock, takes the centre
+    input logic                frame_fine_cancel,
+    input logic [SF_POS_W-1:0] frame_fine_centre,  // expected stream position of symbol 0
+
+    output logic                         fine_frame_done,       // one clock
+    output logic                         fine_frame_clean,
+    output logic                         fine_frame_over,
+    output logic signed [           4:0] fine_frame_offset,     // -SPAN..+SPAN
+    output logic        [           1:0] fine_frame_ref,        // [0] polarization Y, [1] conjugate
+    output logic signed [FINE_SUM_W-1:0] fine_frame_metric_re,
+    output logic signed [FINE_SUM_W-1:0] fine_frame_metric_im
+);
+
+  localparam int ROTATE_STAGES = ($clog2(P) + 1) / 2;
+  localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
+  localparam int ARGMAX_STAGES = ($clog2(NMETRIC) + 1) / 2;
+  localparam int COLUMNS = P + 2 * SPAN;  // lane minus candidate, shifted to 0..
+  localparam int TERM_W = DIFF_W;
+  localparam int TREE_W = TERM_W + LANE_W;
+  localparam int ENERGY_IN_W = POWER_W + 1;
+  localparam int ENERGY_TREE_W = ENERGY_IN_W + LANE_W;
+  localparam int LANE_DATA_W = 2 * DIFF_W + POWER_W;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // DIFFERENTIAL PRODUCTS
+  // u(n) = z(n) conj(z(n-1)) with three multiplies, as in the detector.
+  kd_frame_zq_t                           last_s1;  // lane P-1 of the previous word
+  product_t     [P-1:0]                   k1_s2;
+  product_t     [P-1:0]                   k2_s2;
+  product_t     [P-1:0]                   k3_s2;
+  logic         [P-1:0][1:0][POWER_W-1:0] power_s2;
+
+  always_ff @(posedge clk) begin
+    last_s1 <= frame_fine_zq_s1[P-1];
+    for (int lane = 0; lane < P; lane++) begin
+      kd_frame_zq_t a;
+      kd_frame_zq_t b;
+      a = frame_fine_zq_s1[lane];
+      b = (lane == 0) ? last_s1 : frame_fine_zq_s1[(lane+P-1)%P];
+      k1_s2[lane] <= PRODUCT_W'(b.re * (PRODUCT_W'(a.re) + PRODUCT_W'(a.im)));
+      k2_s2[lane] <= PRODUCT_W'(a.re * (-PRODUCT_W'(b.im) - PRODUCT_W'(b.re)));
+      k3_s2[lane] <= PRODUCT_W'(a.im * (PRODUCT_W'(b.re) - PRODUCT_W'(b.im)));
+      power_s2[lane][0] <= POWER_W'(a.re * a.re);
+      power_s2[lane][1] <= POWER_W'(a.im * a.im);
+    end
+  end
+
+  logic [P-1:0][LANE_DATA_W-1:0] lane_s3;  // u.re, u.im, |z|^2
+  logic [P-1:0][LANE_DATA_W-1:0] lane_prev_s3;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      product_t re;
+      product_t im;
+      re = k1_s2[lane] - k3_s2[lane];
+      im = k1_s2[lane] + k2_s2[lane];
+      lane_s3[lane] <= {
+        diff_t'(re >>> DIFF_SHIFT),
+        diff_t'(im >>> DIFF_SHIFT),
+        power_s2[lane][0] + power_s2[lane][1]
+      };
+    end
+    lane_prev_s3 <= lane_s3;
+  end
+
+  logic                live_s2;
+  logic                live_s3;
+  logic                clean_s2;
+  logic                clean_s3;
+  logic                clean_prev_s3;
+  logic [SF_POS_W-1:0] stream_s2;
+  logic [SF_POS_W-1:0] stream_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s2       <= 1'b0;
+      live_s3       <= 1'b0;
+      clean_s2      <= 1'b0;
+      clean_s3      <= 1'b0;
+      clean_prev_s3 <= 1'b0;
+      stream_s2     <= '0;
+      stream_s3     <= '0;
+    end else begin
+      live_s2       <= frame_fine_live_s1;
+      live_s3       <= live_s2;
+      clean_s2      <= frame_fine_clean_s1 && frame_fine_live_s1;
+      clean_s3      <= clean_s2;
+      clean_prev_s3 <= clean_s3;
+      stream_s2     <= frame_fine_stream_s1;
+      stream_s3     <= stream_s2;
+    end
+  end
+
+  // WINDOW CONTROL
+  // Aligned word 0 starts at stream position centre - SPAN. It is formed from the word that
+  // holds that position and the one after it, so it is ready when the later one is at s3.
+  typedef enum logic [1:0] {
+    FINE_IDLE,
+    FINE_ARMED,
+    FINE_RUN
+  } fine_state_e;
+
+  fine_state_e                   state;
+  logic        [   SF_POS_W-1:0] window_first;  // stream position of aligned symbol 0
+  logic        [FINE_WORD_W-1:0] word_index;
+  logic        [   SF_POS_W-1:0] start_stream;
+  logic                          run_now;
+  logic        [FINE_WORD_W-1:0] index_now;
+
+  assign start_stream = {window_first[SF_POS_W-1:LANE_W], LANE_W'(0)} + SF_POS_W'(P);
+  assign run_now = (state == FINE_RUN)
+      || (state == FINE_ARMED && live_s3 && stream_s3 == start_stream);
+  assign index_now = (state == FINE_RUN) ? word_index : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= FINE_IDLE;
+      window_first <= '0;
+      word_index   <= '0;
+    end else begin
+      if (frame_fine_cancel) begin
+        state <= FINE_IDLE;
+      end else if (frame_fine_arm) begin
+        state        <= FINE_ARMED;
+        window_first <= frame_fine_centre - SF_POS_W'(SPAN);
+      end else if (run_now) begin
+        if (index_now == FINE_WORD_W'(FINE_WORDS - 1)) begin
+          state <= FINE_IDLE;
+        end else begin
+          state      <= FINE_RUN;
+          word_index <= index_now + 1'b1;
+        end
+      end
+    end
+  end
+
+  // REFERENCE COLUMNS
+  // Lane l against candidate d uses column l - d + 2*SPAN, so one lookup per column serves
+  // every candidate.
+  code_t [  1:0][COLUMNS-1:0] column_s3;
+  logic  [P-1:0]              energy_lane_s3;
+
+  always_comb begin
+    for (int column = 0; column < COLUMNS; column++) begin
+      column_s3[0][column] = DIFF_X[int'(index_now)*P+column];
+      column_s3[1][column] = DIFF_Y[int'(index_now)*P+column];
+    end
+    for (int lane = 0; lane < P; lane++) begin
+      int aligned;
+      aligned = int'(index_now) * P + lane;
+      energy_lane_s3[lane] = aligned >= ENERGY_FIRST && aligned <= ENERGY_LAST;
+    end
+  end
+
+  // ALIGNMENT
+  logic [P-1:0][LANE_DATA_W-1:0] aligned_a0;
+
+  kd_frame_rotate #(
+      .LANES(P),
+      .WIDTH(LANE_DATA_W)
+  ) u_rotate (
+      .clk         (clk),
+      .rotate_in   ({lane_s3, lane_prev_s3}),
+      .rotate_shift(window_first[LANE_W-1:0]),
+      .rotate_out  (aligned_a0)
+  );
+
+  typedef struct packed {
+    logic                     active;
+    logic                     first;
+    logic                     last;
+    logic                     clean;
+    code_t [1:0][COLUMNS-1:0] column;
+    logic [P-1:0]             energy_lane;
+  } control_t;
+
+  control_t                     control_s3;
+  control_t [ROTATE_STAGES-1:0] control_rotate;
+  control_t                     control_a0;
+
+  always_comb begin
+    control_s3.active      = run_now;
+    control_s3.first       = index_now == '0;
+    control_s3.last        = index_now == FINE_WORD_W'(FINE_WORDS - 1);
+    control_s3.clean       = clean_s3 && clean_prev_s3;
+    control_s3.column      = column_s3;
+    control_s3.energy_lane = energy_lane_s3;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_rotate <= '0;
+    end else begin
+      control_rotate[0] <= control_s3;
+      for (int stage = 1; stage < ROTATE_STAGES; stage++) begin
+        control_rotate[stage] <= control_rotate[stage-1];
+      end
+    end
+  end
+
+  assign control_a0 = control_rotate[ROTATE_STAGES-1];
+
+  // TERMS
+  // Reference step j^m removes as a multiply by j^-m. The conjugate reference has step -m.
+  function automatic logic [2*TERM_W-1:0] rotate_term(input diff_t re, input diff_t im,
+                                                      input logic [1:0] step);
+    case (step)
+      2'd0:    return {re, im};
+      2'd1:    return {im, -re};
+      2'd2:    return {-re, -im};
+      default: return {-im, re};
+    endcase
+  endfunction
+
+  logic signed [NMETRIC-1:0][          P-1:0][TERM_W-1:0] term_re;
+  logic signed [NMETRIC-1:0][          P-1:0][TERM_W-1:0] term_im;
+  logic signed [      P-1:0][ENERGY_IN_W-1:0]             term_energy;
+
+  always_comb begin
+    for (int candidate = 0; candidate < NCAND; candidate++) begin
+      for (int reference = 0; reference < NREF; reference++) begin
+        for (int lane = 0; lane < P; lane++) begin
+          code_t code;
+          diff_t re;
+          diff_t im;
+          logic [1:0] step;
+          int metric;
+          metric = candidate * NREF + reference;
+          code = control_a0.column[reference%2][lane-candidate+2*SPAN];
+          step = (reference >= 2) ? 2'(-code[1:0]) : code[1:0];
+          re = aligned_a0[lane][LANE_DATA_W-1-:DIFF_W];
+          im = aligned_a0[lane][POWER_W+:DIFF_W];
+          if (code[2]) begin
+            {term_re[metric][lane], term_im[metric][lane]} = rotate_term(re, im, step);
+          end else begin
+            term_re[metric][lane] = '0;
+            term_im[metric][lane] = '0;
+          end
+        end
+      end
+    end
+    for (int lane = 0; lane < P; lane++) begin
+      term_energy[lane] = control_a0.energy_lane[lane]
+          ? ENERGY_IN_W'(aligned_a0[lane][POWER_W-1:0]) : '0;
+    end
+  end
+
+  // LANE SUMS
+  logic signed [      NMETRIC-1:0][TREE_W-1:0] word_re;
+  logic signed [      NMETRIC-1:0][TREE_W-1:0] word_im;
+  logic signed [ENERGY_TREE_W-1:0]             word_energy;
+
+  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
+    kd_frame_tree #(
+        .COUNT(P),
+        .IN_W (TERM_W)
+    ) u_tree_re (
+        .clk     (clk),
+        .tree_in (term_re[metric]),
+        .tree_out(word_re[metric])
+    );
+
+    kd_frame_tree #(
+        .COUNT(P),
+        .IN_W (TERM_W)
+    ) u_tree_im (
+        .clk     (clk),
+        .tree_in (term_im[metric]),
+        .tree_out(word_im[metric])
+    );
+  end
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (ENERGY_IN_W)
+  ) u_tree_energy (
+      .clk     (clk),
+      .tree_in (term_energy),
+      .tree_out(word_energy)
+  );
+
+  logic [TREE_STAGES-1:0] active_tree;
+  logic [TREE_STAGES-1:0] first_tree;
+  logic [TREE_STAGES-1:0] last_tree;
+  logic [TREE_STAGES-1:0] clean_tree;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_tree <= '0;
+      first_tree  <= '0;
+      last_tree   <= '0;
+      clean_tree  <= '0;
+    end else begin
+      active_tree <= {active_tree[TREE_STAGES-2:0], control_a0.active};
+      first_tree  <= {first_tree[TREE_STAGES-2:0], control_a0.first};
+      last_tree   <= {last_tree[TREE_STAGES-2:0], control_a0.last};
+      clean_tree  <= {clean_tree[TREE_STAGES-2:0], control_a0.clean};
+    end
+  end
+
+  // ACCUMULATION
+  typedef logic signed [FINE_SUM_W-1:0] sum_t;
+
+  sum_t [      NMETRIC-1:0] sum_re;
+  sum_t [      NMETRIC-1:0] sum_im;
+  logic [FINE_ENERGY_W-1:0] sum_energy;
+  logic                     sum_clean;
+  logic                     sum_done;
+
+  always_ff @(posedge clk) begin
+    if (active_tree[TREE_STAGES-1]) begin
+      for (int metric = 0; metric < NMETRIC; metric++) begin
+        sum_re[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_re[metric]) + FINE_SUM_W'($signed(
+            word_re[metric]
+        ));
+        sum_im[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_im[metric]) + FINE_SUM_W'($signed(
+            word_im[metric]
+        ));
+      end
+      sum_energy <= (first_tree[TREE_STAGES-1] ? '0 : sum_energy) + FINE_ENERGY_W'(word_energy);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_clean <= 1'b0;
+      sum_done  <= 1'b0;
+    end else begin
+      sum_done <= active_tree[TREE_STAGES-1] && last_tree[TREE_STAGES-1];
+      if (active_tree[TREE_STAGES-1]) begin
+        sum_clean <= clean_tree[TREE_STAGES-1] && (first_tree[TREE_STAGES-1] || sum_clean);
+      end
+    end
+  end
+
+  // MAGNITUDES
+  // max(|re|, |im|) + min(|re|, |im|) / 2 ranks the candidates, within 12 percent.
+  typedef logic [FINE_SUM_W-1:0] abs_t;
+
+  abs_t [NMETRIC-1:0]                 abs_re_m1;
+  abs_t [NMETRIC-1:0]                 abs_im_m1;
+  logic [NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
+
+  always_ff @(posedge clk) begin
+    for (int metric = 0; metric < NMETRIC; metric++) begin
+      abs_re_m1[metric] <= sum_re[metric][FINE_SUM_W-1] ? abs_t'(-sum_re[metric])
+          : abs_t'(sum_re[metric]);
+      abs_im_m1[metric] <= sum_im[metric][FINE_SUM_W-1] ? abs_t'(-sum_im[metric])
+          : abs_t'(sum_im[metric]);
+      if (abs_re_m1[metric] >= abs_im_m1[metric]) begin
+        magnitude_m2[metric] <= FINE_MAG_W'(abs_re_m1[metric]) + FINE_MAG_W'(abs_im_m1[metric] >> 1);
+      end else begin
+        magnitude_m2[metric] <= FINE_MAG_W'(abs_im_m1[metric]) + FINE_MAG_W'(abs_re_m1[metric] >> 1);
+      end
+    end
+  end
+
+  logic [METRIC_INDEX_W-1:0] best_index;
+
+  // Every candidate takes part, and the decision squares the winner itself.
+  /* verilator lint_off PINCONNECTEMPTY */
+  kd_frame_argmax #(
+      .COUNT  (NMETRIC),
+      .VALUE_W(FINE_MAG_W)
+  ) u_argmax (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .argmax_valid     ({NMETRIC{1'b1}}),
+      .argmax_value     (magnitude_m2),
+      .argmax_best_valid(),
+      .argmax_best_value(),
+      .argmax_best_index(best_index)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // DECISION
+  // The winner counts when |M >>> 3|^2 >= (F >> 6)^2, a normalized correlation of 1/2.
+  localparam int DONE_STAGES = 2 + ARGMAX_STAGES + 2;
+  typedef logic signed [FINE_SQUARE_IN_W-1:0] square_in_t;
+  typedef logic [2*FINE_SQUARE_IN_W-1:0] square_t;
+
+  logic    [   DONE_STAGES-1:0] done_pipe;
+  logic                         clean_hold;
+  sum_t                         winner_re_d0;
+  sum_t                         winner_im_d0;
+  logic    [ FINE_ENERGY_W-1:0] winner_energy_d0;
+  logic    [METRIC_INDEX_W-1:0] winner_index_d0;
+  square_t                      square_re_d1;
+  square_t                      square_im_d1;
+  square_t                      square_energy_d1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pipe  <= '0;
+      clean_hold <= 1'b0;
+    end else begin
+      done_pipe <= {done_pipe[DONE_STAGES-2:0], sum_done};
+      if (sum_done) begin
+        clean_hold <= sum_clean;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    winner_re_d0 <= sum_re[best_index];
+    winner_im_d0 <= sum_im[best_index];
+    winner_energy_d0 <= sum_energy;
+    winner_index_d0 <= best_index;
+    square_re_d1     <= square_t'(square_in_t'(winner_re_d0 >>> FINE_METRIC_SHIFT)
+        * square_in_t'(winner_re_d0 >>> FINE_METRIC_SHIFT));
+    square_im_d1     <= square_t'(square_in_t'(winner_im_d0 >>> FINE_METRIC_SHIFT)
+        * square_in_t'(winner_im_d0 >>> FINE_METRIC_SHIFT));
+    square_energy_d1 <= square_t'(FINE_SQUARE_IN_W'(winner_energy_d0 >> FINE_ENERGY_SHIFT))
+        * square_t'(FINE_SQUARE_IN_W'(winner_energy_d0 >> FINE_ENERGY_SHIFT));
+  end
+
+  // The argmax result is held from one window to the next, so the d0 and d1 registers keep
+  // the winner until the next window ends.
+  logic [METRIC_INDEX_W-1:0] winner_index_d1;
+  sum_t                      winner_re_d1;
+  sum_t                      winner_im_d1;
+
+  always_ff @(posedge clk) begin
+    winner_index_d1 <= winner_index_d0;
+    winner_re_d1    <= winner_re_d0;
+    winner_im_d1    <= winner_im_d0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_frame_done      <= 1'b0;
+      fine_frame_clean     <= 1'b0;
+      fine_frame_over      <= 1'b0;
+      fine_frame_offset    <= '0;
+      fine_frame_ref       <= '0;
+      fine_frame_metric_re <= '0;
+      fine_frame_metric_im <= '0;
+    end else begin
+      fine_frame_done <= done_pipe[DONE_STAGES-1] && !frame_fine_cancel;
+      if (done_pipe[DONE_STAGES-1]) begin
+        fine_frame_clean <= clean_hold;
+        fine_frame_over      <= (2 * FINE_SQUARE_IN_W + 1)'(square_re_d1)
+            + (2 * FINE_SQUARE_IN_W + 1)'(square_im_d1)
+            >= (2 * FINE_SQUARE_IN_W + 1)'(square_energy_d1);
+        fine_frame_offset <= 5'(int'(winner_index_d1) / NREF - SPAN);
+        fine_frame_ref <= 2'(int'(winner_index_d1) % NREF);
+        fine_frame_metric_re <= winner_re_d1;
+        fine_frame_metric_im <= winner_im_d1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,119 @@
+// Sizes, types and known-symbol tables of the superframe search.
+package kd_frame_pkg;
+
+  import kd_pkg::*;
+  import kd_seq_pkg::*;
+
+  // QUANTIZED SYMBOLS
+  localparam int ZQ_W = 6;  // z / 64, rounded and saturated
+  localparam int ZQ_SHIFT = SYM_W - ZQ_W;
+  localparam int PRODUCT_W = 2 * ZQ_W + 2;  // one component of a * conj(b)
+  localparam int POWER_W = 2 * ZQ_W;  // |a|^2, at most 2048
+
+  typedef struct packed {
+    logic signed [ZQ_W-1:0] re;
+    logic signed [ZQ_W-1:0] im;
+  } kd_frame_zq_t;
+
+  // AUTOCORRELATION
+  localparam int HALF_WORDS = TRAIN_HALF / P;  // words in one training half
+  localparam int WINDOW_W = 22;  // modular window sums
+  localparam int SQUARE_IN_W = 15;  // window sums >>> 5 before squaring
+  localparam int SQUARE_SHIFT = 5;
+  localparam int MAGNITUDE_W = 2 * SQUARE_IN_W + 1;
+  localparam int DETECT_SHIFT = 4;  // 16 |C|^2 >= E^2, normalized correlation 1/2
+  localparam int LANE_W = $clog2(P);
+
+  // FINE SEARCH
+  localparam int SPAN = 8;  // +/- symbols around the expected start
+  localparam int NCAND = 2 * SPAN + 1;
+  localparam int NREF = 4;  // X, Y, conj X, conj Y
+  localparam int NMETRIC = NCAND * NREF;
+  localparam int METRIC_INDEX_W = $clog2(NMETRIC);
+  localparam int FINE_LEN = TRAIN_LEN + 2 * SPAN;  // aligned symbols 0..271
+  localparam int FINE_WORDS = (FINE_LEN - 1) / P + 1;
+  localparam int FINE_WORD_W = $clog2(FINE_WORDS + 1);
+  localparam int DIFF_W = 11;  // z(n) conj(z(n-1)) >>> 2
+  localparam int DIFF_SHIFT = 2;
+  localparam int FINE_SUM_W = 20;
+  localparam int FINE_ENERGY_W = 21;
+  localparam int FINE_MAG_W = FINE_SUM_W + 1;
+  localparam int FINE_METRIC_SHIFT = 3;
+  localparam int FINE_ENERGY_SHIFT = 6;
+  localparam int FINE_SQUARE_IN_W = 16;
+  localparam int ENERGY_FIRST = SPAN + 1;  // aligned index of k = 1 at offset 0
+  localparam int ENERGY_LAST = SPAN + TRAIN_LEN - 1;
+  localparam int CODE_LEN = FINE_WORDS * P + 2 * SPAN;
+
+  // QUADRANT
+  localparam int QUAD_SUM_W = 24;
+
+  // CORDIC
+  localparam int CORDIC_IN_W = FINE_SUM_W + 1;
+  localparam int CORDIC_W = CORDIC_IN_W + 3;
+  localparam int CORDIC_STEPS = 18;
+  localparam int CORDIC_STAGES = CORDIC_STEPS / 2;
+
+  // atan(2^-i) in NCO units, 2*pi = 2^24
+  localparam logic [CORDIC_STEPS-1:0][NCO_W-1:0] CORDIC_ATAN = {
+    24'd20,
+    24'd41,
+    24'd81,
+    24'd163,
+    24'd326,
+    24'd652,
+    24'd1304,
+    24'd2608,
+    24'd5215,
+    24'd10430,
+    24'd20860,
+    24'd41718,
+    24'd83416,
+    24'd166669,
+    24'd332050,
+    24'd654136,
+    24'd1238021,
+    24'd2097152
+  };
+
+  // TRAINING TABLES
+  typedef logic [2:0] code_t;  // valid, quadrant step
+  typedef code_t [CODE_LEN-1:0] code_table_t;
+
+  // Quadrant of training symbol k: 0 for (+,+), 1 for (-,+), 2 for (-,-), 3 for (+,-).
+  function automatic logic [1:0] train_quadrant(input logic pol, input int k);
+    int   index;
+    logic c0;
+    logic c1;
+    index = k % TRAIN_HALF;
+    c0 = pol ? TRAIN_Y[2*index] : TRAIN_X[2*index];
+    c1 = pol ? TRAIN_Y[2*index+1] : TRAIN_X[2*index+1];
+    case ({
+      c0, c1
+    })
+      2'b00:   return 2'd0;
+      2'b10:   return 2'd1;
+      2'b11:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  // Entry t holds the differential reference of training index k = t - 2*SPAN.
+  function automatic code_table_t diff_table(input logic pol);
+    code_table_t table_out;
+    for (int entry = 0; entry < CODE_LEN; entry++) begin
+      int k;
+      k = entry - 2 * SPAN;
+      if (k >= 1 && k < TRAIN_LEN) begin
+        table_out[entry] = {1'b1, 2'(train_quadrant(pol, k) - train_quadrant(pol, k - 1))};
+      end else begin
+        table_out[entry] = '0;
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam code_table_t DIFF_X = diff_table(1'b0);
+  localparam code_table_t DIFF_Y = diff_table(1'b1);
+
+endpackage

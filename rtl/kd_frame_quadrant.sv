@@ -1,0 +1,187 @@
+// Training correlation at the phase-search output, for the initial quadrant.
+module kd_frame_quadrant
+  import kd_pkg::*;
+  import kd_seq_pkg::*;
+  import kd_frame_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input kd_sym_t [P-1:0] cpr_quadrant_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kd_sb_t          cpr_quadrant_sb,      // tag and commit are not used
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            frame_quadrant_hold,  // loss of signal
+    input logic            frame_quadrant_pol,   // reference polarization, 1 = Y
+    input logic            frame_quadrant_conj,
+
+    output logic       quadrant_frame_done,   // one clock
+    output logic       quadrant_frame_clean,
+    output logic [1:0] quadrant_frame_value
+);
+
+  localparam int TERM_W = SYM_W + 1;
+  localparam int TREE_W = TERM_W + LANE_W;
+  localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
+  localparam int TABLE_W = 2 * TRAIN_HALF;
+
+  // REFERENCE AND MASK
+  // Lane l holds superframe symbol pos + l, so the training table is rotated by pos.
+  logic [2*TABLE_W-1:0] table_twice;
+  logic [      2*P-1:0] reference_bits;
+  logic [        P-1:0] in_training;
+  logic                 has_first;
+  logic                 has_last;
+
+  always_comb begin
+    table_twice    = frame_quadrant_pol ? {TRAIN_Y, TRAIN_Y} : {TRAIN_X, TRAIN_X};
+    reference_bits = (2 * P)'(table_twice >> (2 * cpr_quadrant_sb.pos[6:0]));
+    has_first      = 1'b0;
+    has_last       = 1'b0;
+    for (int lane = 0; lane < P; lane++) begin
+      logic [SF_POS_W-1:0] symbol;
+      symbol            = cpr_quadrant_sb.pos + SF_POS_W'(lane);
+      in_training[lane] = cpr_quadrant_sb.pos_valid && symbol < SF_POS_W'(TRAIN_LEN);
+      if (cpr_quadrant_sb.pos_valid && symbol == '0) begin
+        has_first = 1'b1;
+      end
+      if (cpr_quadrant_sb.pos_valid && symbol == SF_POS_W'(TRAIN_LEN - 1)) begin
+        has_last = 1'b1;
+      end
+    end
+  end
+
+  // TERMS
+  // c conj(t) for t = (1 - 2 c0) + j (1 - 2 c1), with the Q sign flipped for the conjugate.
+  logic signed [P-1:0][TERM_W-1:0] term_re_q1;
+  logic signed [P-1:0][TERM_W-1:0] term_im_q1;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < P; lane++) begin
+      logic signed [TERM_W-1:0] re;
+      logic signed [TERM_W-1:0] im;
+      logic negative_i;
+      logic negative_q;
+      re = TERM_W'(cpr_quadrant_data[lane].re);
+      im = TERM_W'(cpr_quadrant_data[lane].im);
+      negative_i = reference_bits[2*lane];
+      negative_q = reference_bits[2*lane+1] ^ frame_quadrant_conj;
+      if (!in_training[lane]) begin
+        term_re_q1[lane] <= '0;
+        term_im_q1[lane] <= '0;
+      end else begin
+        term_re_q1[lane] <= (negative_i ? -re : re) + (negative_q ? -im : im);
+        term_im_q1[lane] <= (negative_i ? -im : im) - (negative_q ? -re : re);
+      end
+    end
+  end
+
+  logic signed [TREE_W-1:0] word_re;
+  logic signed [TREE_W-1:0] word_im;
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (TERM_W)
+  ) u_tree_re (
+      .clk     (clk),
+      .tree_in (term_re_q1),
+      .tree_out(word_re)
+  );
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (TERM_W)
+  ) u_tree_im (
+      .clk     (clk),
+      .tree_in (term_im_q1),
+      .tree_out(word_im)
+  );
+
+  // CONTROL
+  localparam int CONTROL_STAGES = 1 + TREE_STAGES;
+  logic [CONTROL_STAGES-1:0] active_pipe;
+  logic [CONTROL_STAGES-1:0] first_pipe;
+  logic [CONTROL_STAGES-1:0] last_pipe;
+  logic [CONTROL_STAGES-1:0] clean_pipe;
+  logic                      word_clean;
+
+  assign word_clean = cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_pipe <= '0;
+      first_pipe  <= '0;
+      last_pipe   <= '0;
+      clean_pipe  <= '0;
+    end else begin
+      active_pipe <= {active_pipe[CONTROL_STAGES-2:0], |in_training};
+      first_pipe  <= {first_pipe[CONTROL_STAGES-2:0], has_first};
+      last_pipe   <= {last_pipe[CONTROL_STAGES-2:0], has_last};
+      clean_pipe  <= {clean_pipe[CONTROL_STAGES-2:0], word_clean};
+    end
+  end
+
+  // ACCUMULATION
+  // The window opens on the word with symbol 0 and closes on the word with symbol 255.
+  logic signed [QUAD_SUM_W-1:0] sum_re;
+  logic signed [QUAD_SUM_W-1:0] sum_im;
+  logic                         sum_open;
+  logic                         sum_clean;
+  logic                         sum_done;
+
+  always_ff @(posedge clk) begin
+    if (active_pipe[CONTROL_STAGES-1]) begin
+      sum_re <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_re) + QUAD_SUM_W'(word_re);
+      sum_im <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_im) + QUAD_SUM_W'(word_im);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_open  <= 1'b0;
+      sum_clean <= 1'b0;
+      sum_done  <= 1'b0;
+    end else begin
+      sum_done <= 1'b0;
+      if (active_pipe[CONTROL_STAGES-1]) begin
+        if (first_pipe[CONTROL_STAGES-1]) begin
+          sum_open  <= 1'b1;
+          sum_clean <= clean_pipe[CONTROL_STAGES-1];
+        end else begin
+          sum_clean <= sum_clean && clean_pipe[CONTROL_STAGES-1];
+        end
+        if (last_pipe[CONTROL_STAGES-1]) begin
+          sum_open <= 1'b0;
+          sum_done <= sum_open || first_pipe[CONTROL_STAGES-1];
+        end
+      end
+    end
+  end
+
+  // DECISION
+  // Quadrant q means the training shows up turned by q * 90 degrees.
+  logic [QUAD_SUM_W-1:0] abs_re;
+  logic [QUAD_SUM_W-1:0] abs_im;
+
+  assign abs_re = sum_re[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_re) : QUAD_SUM_W'(sum_re);
+  assign abs_im = sum_im[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_im) : QUAD_SUM_W'(sum_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quadrant_frame_done  <= 1'b0;
+      quadrant_frame_clean <= 1'b0;
+      quadrant_frame_value <= '0;
+    end else begin
+      quadrant_frame_done <= sum_done;
+      if (sum_done) begin
+        quadrant_frame_clean <= sum_clean;
+        if (abs_re >= abs_im) begin
+          quadrant_frame_value <= sum_re[QUAD_SUM_W-1] ? 2'd2 : 2'd0;
+        end else begin
+          quadrant_frame_value <= sum_im[QUAD_SUM_W-1] ? 2'd3 : 2'd1;
+        end
+      end
+    end
+  end
+
+endmodule
