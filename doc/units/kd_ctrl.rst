@@ -1,0 +1,298 @@
+kd_ctrl
+=======
+
+kd_ctrl holds the APB4 register port, the staging registers and their commit to the data
+path, the monitors and counters, the interrupt, the capture buffer and the sequencer outputs.
+It sits beside the data path and adds no cycle to it. The register map itself is in the
+register-map section of the interface specification. This note covers the behaviour behind it.
+
+The unit is split into files by function:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``kd_ctrl.sv``
+     - top, interrupt event decode
+   * - ``kd_ctrl_apb.sv``
+     - address decode, error response, wait states, read return, tap window
+   * - ``kd_ctrl_regs.sv``
+     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, register read mux
+   * - ``kd_ctrl_commit.sv``
+     - boundary prediction, commit state, pending set, marker
+   * - ``kd_ctrl_counter.sv``, ``kd_ctrl_counters.sv``
+     - saturating counters
+   * - ``kd_ctrl_capture.sv``
+     - capture control and the ``kd_ram_sp`` buffer
+   * - ``kd_ctrl_seq.sv``
+     - sequencer outputs
+   * - ``kd_regs_pkg.sv``
+     - addresses, field positions, reset values (``CFG_RESET``)
+
+APB port
+--------
+
+Every transfer completes with zero wait states: PREADY is high in the access phase and low
+in every other cycle. While ``rst_n`` is low PREADY stays low, so a master holding an access
+phase across a reset waits for it. PADDR[1:0] and PPROT are ignored. PRDATA is zero except
+in the access phase of a read that completes without an error.
+
+The tap store and the capture RAM both return data one clock after their address. We drive
+both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
+PADDR stable across the two), so the data is ready when the access phase arrives and no wait
+state is needed. One wait state is inserted in two rare cases, when the setup phase of a
+window read fell in reset and when the capture wrote its last word in the setup phase and
+held the RAM port. PSLVERR and PREADY still come together in the final access cycle.
+
+A write that gets PSLVERR has no effect on any register, command, tap or counter. The
+error cases are:
+
+* an unmapped address, read or write (a tap index of 60 to 63 included);
+* a write to a read-only register or to the capture window;
+* a write with PSTRB other than 4'hF, to any address;
+* a write to a staging register while STATUS.STAGING_LOCKED is 1;
+* a tap write while ADAPT_ENABLE is 1 in the pending set or in the set in use;
+* a capture-window read while STATUS.CAPTURE_BUSY is 1.
+
+A read of CMD returns zero without an error. The "set in use" for the tap-write rule is the
+pending set as it stood when the last marker left kd_demap. Both values are checked because
+kd_adapt switches ADAPT_ENABLE somewhere between launch and the marker leaving.
+
+Commit
+------
+
+Software writes the staging registers (MODE to LLR) and then sets CMD.COMMIT. The staging
+values reach the units through the pending set ``ctrl_all_cfg``, which only changes when the
+commit marker is launched. Each unit copies the fields it uses into its own active copy when
+the marker passes its input, so every word is processed under one configuration from input
+to output.
+
+From the COMMIT command until its launch, STATUS.STAGING_LOCKED is 1 and staging writes get
+PSLVERR. We launch the marker on the input word that reaches the MIMO output as the first
+word after a superframe boundary. With ``mimo_ctrl_sb.pos_valid`` high, the launch decision
+is taken in clock *t* for the word entering in clock *t* + 1, which is launched when
+
+    (``mimo_ctrl_sb.pos``\ (*t*) + (INPUT_TO_MIMO_OUT + 1) · P) mod 16384 < P
+
+with INPUT_TO_MIMO_OUT = 67. The word's lane 0 then holds a position between 0 and P - 1 at
+the MIMO output, which is superframe symbol 0 whenever the superframe starts on lane 0. The
+formula assumes that the frame counter advances P symbols every clock. Before frame lock
+(``pos_valid`` low) a free-running SF_WORDS timer stands in, and the marker can only be
+launched in clocks *c* with *c* mod SF_WORDS = 0, where *c* counts from 0 in the first clock
+after reset.
+
+In the launch clock ``ctrl_ingest_commit`` is high for one clock and ``ctrl_all_cfg`` takes
+the staging values in the same clock. From then on the pending set is frozen until
+``demap_ctrl_commit_done`` reports that the marker has left kd_demap. The staging lock is
+released at launch, so software can prepare the next set while the marker is in flight.
+
+A COMMIT while COMMIT_PENDING is high behaves as follows:
+
+* before launch it merges with the waiting commit, because staging is already locked;
+* after launch it is held, STAGING_LOCKED rises again, and the held commit waits for the
+  first boundary after ``demap_ctrl_commit_done``;
+* in the clock of ``demap_ctrl_commit_done`` it is held in the same way.
+
+COMMIT_PENDING reads 1 from the command until the last marker has left, so it stays high
+across a held commit. IRQ COMMIT_DONE sets in the clock COMMIT_PENDING falls. From the
+command to COMMIT_DONE takes at most SF_WORDS + 106 clocks for one commit.
+
+ADAPT_ENABLE and TAP_LOAD follow the plain rules. CAPTURE_AT_CPR has an active copy in
+kd_ctrl that loads when the marker reaches the MIMO output (``mimo_ctrl_sb.commit``). SEQ_ENABLE
+is read from the pending set directly, because the sequencer is not part of the data path.
+
+Commands
+--------
+
+CMD bits act in the clock of the APB access phase and can be combined in one write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - effect
+   * - COMMIT
+     - starts or holds a commit, as above
+   * - REACQUIRE
+     - one-clock ``ctrl_all_seq.reacquire`` in the next clock, counted in REACQS
+   * - CAPTURE_START
+     - starts a capture, restarting one that is running
+   * - COUNTER_CLEAR
+     - clears every counter at the end of the access clock, and pulses
+       ``ctrl_all_seq.counter_clear`` in the next clock
+   * - CAPTURE_REARM
+     - arms the loss-of-lock trigger
+   * - TAP_LOAD
+     - ``ctrl_adapt_tap_load`` high in the access clock
+
+Counters
+--------
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. Each one adds the value of its source in
+every clock. CLIPS adds ``ingest_ctrl_clips`` and SLIPS adds ``cpr_ctrl_slips``. The other
+sources are single bits, so SAT_* counts words with the event. REACQS counts pulses of
+``ctrl_all_seq.reacquire``, whether from the command or from the sequencer. REINITS counts
+``adapt_ctrl_reinit`` and LOCK_LOSSES counts ``frame_ctrl_lock_lost``. A clear in the same
+clock as an increment wins, and the increment is lost.
+
+Interrupt
+---------
+
+IRQ_STATUS bits set on these events, each sampled once per clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - sets when
+   * - LOS
+     - ``ingest_ctrl_los`` rises
+   * - LOCK_LOST
+     - ``frame_ctrl_lock_lost`` is high
+   * - LOCK_GAINED
+     - ``frame_ctrl_lock_gained`` is high
+   * - REACQ
+     - ``ctrl_all_seq.reacquire`` is high
+   * - CAPTURE_DONE
+     - a capture writes its last word and is not restarted in that clock
+   * - SLIP
+     - ``cpr_ctrl_slips`` is not zero
+   * - SAT
+     - any unit's ``*_ctrl_sat`` is high
+   * - COMMIT_DONE
+     - COMMIT_PENDING falls
+
+Writing 1 clears a bit, and a set in the same clock wins. ``irq`` is the OR of IRQ_STATUS AND
+IRQ_MASK, taken straight from the two registers without a further flop.
+
+Capture
+-------
+
+The buffer holds 4096 consecutive symbols of both polarizations, which is 4096/P words of one
+clock each, in a ``kd_ram_sp`` of width 2 · P · 24 bits and depth 4096/P. A capture starts on
+CAPTURE_START or on ``frame_ctrl_lock_lost`` while the trigger is armed and no capture runs.
+If the start is seen in clock *c*, the words present at the tap point in clocks *c* + 1 to
+*c* + 4096/P are stored, whatever their valid bit. CAPTURE_DONE and the interrupt follow one
+clock after the last word.
+
+The tap point is the active CAPTURE_AT_CPR at the start (0 for the MIMO output
+``mimo_ctrl_data``, 1 for the CPR output ``cpr_ctrl_data``), and it does not change during the
+capture.
+
+The loss-of-lock trigger is one-shot. It is spent when it fires, and every capture that
+completes disarms it, including one started by command. CAPTURE_REARM arms it again and wins
+over a completion in the same clock. A rearm written while a capture runs is therefore
+cancelled by that capture's completion, and software should rearm after reading the buffer.
+The trigger is armed after reset.
+
+A read of CAPTURE[j] returns symbol j / 2 (integer division) of polarization j mod 2, taken
+from word (j / 2) / P, lane (j / 2) mod P. Symbol 0 is lane 0 of the first stored word. Reads
+during a capture get PSLVERR. CAPTURE_START always starts a capture, even while software is
+reading the buffer. The reads that follow get PSLVERR until the capture completes and then
+return the new contents, so software that issues the command owns that outcome. The RAM is not
+reset, and a read before the first capture returns undefined data.
+
+Monitors
+--------
+
+CD_IN_USE, CD_SCAN_RESULT, FOE_INC_MON, SNR_X, SNR_Y and CLKCTL return the unit ports as they
+are in the access clock, zero-extended, so software sign-extends the signed ones. SF_POS returns
+``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD reads 0, because the DGD engine that estimates it
+from the taps is not built yet.
+
+Sequencer outputs
+-----------------
+
+``ctrl_all_seq`` is registered, so each field lags its cause by one clock. With
+MODE.SEQ_ENABLE at 0 (reset) the outputs are fixed apart from three fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - state
+     - SEQ_IDLE
+   * - freeze
+     - ``ingest_ctrl_los``
+   * - reacquire
+     - REACQUIRE command pulse
+   * - counter_clear
+     - COUNTER_CLEAR command pulse
+   * - timing_track, frame_search
+     - 1
+   * - adapt_run, foe_track, scan_start
+     - 0
+   * - adapt_mode
+     - ADAPT_CMA
+
+The acquisition sequencer behind SEQ_ENABLE (CD_SCAN, TIMING, CMA, FOE, FRAME and DD with
+their bounds, reacquisition on timeout, LOS wait) is not built yet, and SEQ_ENABLE has no
+effect. ``ingest_ctrl_low_power`` and ``cdcomp_ctrl_scan_done`` are reserved for it.
+
+Reset values
+------------
+
+We chose these reset values for the fields the map leaves open. They are starting points, and
+the units that use them define their scale in their own notes. Every unit resets its active
+copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+   * - AGC.SHIFT
+     - 10
+   * - LOS.THRESHOLD
+     - 64 (an ADC RMS of 8 LSB if the detector compares mean power per real component)
+   * - LOS.COUNT
+     - 256 clocks
+   * - TIMING.KP_SHIFT, TIMING.KI_SHIFT
+     - 7, 10
+   * - ADAPT.MU_SHIFT, ADAPT.LEAK_SHIFT
+     - 10, 14
+   * - FOE_LOOP.KP_SHIFT, FOE_LOOP.KI_SHIFT
+     - 6, 12
+   * - LLR.SCALE
+     - 0x0100 (1.0)
+
+Verification
+------------
+
+The unit testbench (``dv/unit/kd_ctrl``) drives the APB port and stands in for the data path
+(a marker delay of 67 clocks to the MIMO output and 104 to ``demap_ctrl_commit_done``, a frame
+counter advancing P symbols per clock, a tap store with one-clock read data). A reference model
+written from the register map runs every clock and checks each completed transfer (PREADY,
+PSLVERR and PRDATA), every strobe to kd_adapt, the marker, the pending set, ``ctrl_all_seq``
+and ``irq``. A separate monitor checks that every marker reaches the MIMO output at a position
+below P. Directed sequences cover reset values, access types, every error case, counter
+saturation (through CLIPS at 0xFFFF per clock) and clear-wins, hardware set against a
+software clear, commits at several frame offsets and before lock, a commit held behind a
+commit in flight (configuration A then B, never a mix), a COMMIT in the clock the marker
+leaves, the tap window, captures at both tap points, the one-shot trigger and rearm, reads that
+meet the end of a capture, an access in the first clock after reset and a reset in the middle of
+a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - unit test, P = 16, seeds 1 to 5
+     - pass, about 35,000 checked transfers, 0.5 s each
+   * - unit test, P = 128, seed 1
+     - pass, 27 s build, 1.4 s run
+   * - bound checker ``kd_ctrl_checker`` in both runs
+     - no failure
+   * - SymbiYosys ``kd_ctrl_commit.sby``, task bmc (smtbmc, bitwuzla), P = 16
+     - pass to depth 24, about 100 s
+   * - SymbiYosys ``kd_ctrl_commit.sby``, task prove (abc pdr), P = 16
+     - proved, about 3.5 minutes
+
+The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
+APB rules of the checker written as one-expression assertions over helper registers. The
+proof starts in reset and assumes only that the marker leaves after it was launched and that
+the master keeps the APB4 phase order. The capture RAM is replaced by a black box whose read
+data is free, which keeps the model small and covers every value the RAM could return.

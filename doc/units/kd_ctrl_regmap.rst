@@ -1,0 +1,501 @@
+Register map
+------------
+
+The registers sit on an APB4 port clocked by ``clk`` and reset by ``rst_n``. Addresses are
+byte addresses of 32-bit words, and PADDR[1:0] is ignored. Every transfer completes in its
+first access clock (PREADY high), apart from the two window-read cases given under
+"Collisions and ordering". While ``rst_n`` is low PREADY is low. PPROT is ignored.
+
+Access types used below:
+
+* RW: read and write;
+* RO: read only, a write gets PSLVERR and has no effect;
+* WO: write only, reads return 0 without an error;
+* RW1C: writing 1 clears a bit, writing 0 leaves it;
+* RWS: read and write staging register, applied to the data path by CMD.COMMIT.
+
+Bits not listed read 0 and ignore writes. A write must have PSTRB = 4'hF. Any other PSTRB
+gets PSLVERR and has no effect. An address not listed gets PSLVERR on read and on write.
+A transfer that gets PSLVERR has no effect and reads 0.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+ID (0x0000)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - ID
+     - 31:0
+     - RO
+     - 0x4B440001
+     - block identity and version
+
+PARAM (0x0004)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - P
+     - 7:0
+     - RO
+     - P
+     - symbols per polarization per clock (16, 32, 64 or 128)
+   * - NTAP
+     - 15:8
+     - RO
+     - 15
+     - equalizer taps per filter
+   * - LATENCY
+     - 23:16
+     - RO
+     - 105
+     - tag latency in clocks
+
+CMD (0x0008)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - COMMIT
+     - 0
+     - WO
+     - 0
+     - apply the staging registers at the next superframe boundary
+   * - REACQUIRE
+     - 1
+     - WO
+     - 0
+     - start a reacquisition at once
+   * - CAPTURE_START
+     - 2
+     - WO
+     - 0
+     - start a capture at once, restarting a running one
+   * - COUNTER_CLEAR
+     - 3
+     - WO
+     - 0
+     - clear every counter
+   * - CAPTURE_REARM
+     - 4
+     - WO
+     - 0
+     - arm the loss-of-lock capture trigger
+   * - TAP_LOAD
+     - 5
+     - WO
+     - 0
+     - hand the shadow tap set to the equalizer between two words
+
+Command bits are pulses in the access clock and may be combined in one write.
+
+STATUS (0x000C)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - COMMIT_PENDING
+     - 0
+     - RO
+     - 0
+     - a commit is waiting for its boundary or its marker is still in the data path
+   * - STAGING_LOCKED
+     - 1
+     - RO
+     - 0
+     - staging writes are refused (a commit waits for launch)
+   * - LOS
+     - 2
+     - RO
+     - input
+     - loss of signal from kd_ingest
+   * - LOCKED
+     - 3
+     - RO
+     - input
+     - superframe lock from kd_frame
+   * - TIMING_LOCKED
+     - 4
+     - RO
+     - input
+     - timing loop lock from kd_timing
+   * - CAPTURE_BUSY
+     - 5
+     - RO
+     - 0
+     - a capture is running
+   * - CAPTURE_DONE
+     - 6
+     - RO
+     - 0
+     - the last capture completed, cleared by the next start
+   * - CAPTURE_ARMED
+     - 7
+     - RO
+     - 1
+     - the loss-of-lock trigger is armed
+   * - SCAN_BUSY
+     - 8
+     - RO
+     - input
+     - the CD scan is running
+   * - SEQ_STATE
+     - 14:12
+     - RO
+     - 0
+     - sequencer state (0 IDLE, 1 CD_SCAN, 2 TIMING, 3 CMA, 4 FOE, 5 FRAME, 6 DD,
+       7 LOS_WAIT)
+
+IRQ_STATUS (0x0010) and IRQ_MASK (0x0014)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - sets when
+   * - LOS
+     - 0
+     - RW1C / RW
+     - 0 / 0
+     - LOS rises
+   * - LOCK_LOST
+     - 1
+     - RW1C / RW
+     - 0 / 0
+     - kd_frame loses lock
+   * - LOCK_GAINED
+     - 2
+     - RW1C / RW
+     - 0 / 0
+     - kd_frame gains lock
+   * - REACQ
+     - 3
+     - RW1C / RW
+     - 0 / 0
+     - a reacquisition starts
+   * - CAPTURE_DONE
+     - 4
+     - RW1C / RW
+     - 0 / 0
+     - a capture completes
+   * - SLIP
+     - 5
+     - RW1C / RW
+     - 0 / 0
+     - kd_cpr corrects a cycle slip
+   * - SAT
+     - 6
+     - RW1C / RW
+     - 0 / 0
+     - any unit reports a saturation
+   * - COMMIT_DONE
+     - 7
+     - RW1C / RW
+     - 0 / 0
+     - COMMIT_PENDING falls
+
+The ``irq`` output is high while any bit is set in both IRQ_STATUS and IRQ_MASK.
+
+Staging registers
+~~~~~~~~~~~~~~~~~
+
+MODE (0x0100)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - MODE_16QAM
+     - 0
+     - RWS
+     - 0
+     - 16QAM, else QPSK
+   * - SEQ_ENABLE
+     - 1
+     - RWS
+     - 0
+     - run the acquisition sequencer (not built yet, no effect)
+   * - CD_SCAN_ENABLE
+     - 2
+     - RWS
+     - 0
+     - CD from the blind scan, else from CD
+   * - TIMING_ENABLE
+     - 3
+     - RWS
+     - 1
+     - timing loop on
+   * - ADAPT_ENABLE
+     - 4
+     - RWS
+     - 0
+     - tap adaptation on
+   * - FOE_TRACK_ENABLE
+     - 5
+     - RWS
+     - 0
+     - fine frequency tracking on
+   * - CPR_ENABLE
+     - 6
+     - RWS
+     - 1
+     - carrier phase recovery on
+   * - LLR_SCALE_AUTO
+     - 7
+     - RWS
+     - 0
+     - LLR scale from the noise estimate, else from LLR
+   * - CAPTURE_AT_CPR
+     - 8
+     - RWS
+     - 0
+     - capture at the CPR output, else at the MIMO output
+   * - DC_ENABLE
+     - 9
+     - RWS
+     - 1
+     - DC removal on
+   * - AGC_ENABLE
+     - 10
+     - RWS
+     - 1
+     - gain control on
+   * - IQ_ENABLE
+     - 11
+     - RWS
+     - 1
+     - IQ-imbalance correction on
+
+Register reset value 0x00000E48.
+
+Other staging registers
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - CD (0x0104)
+     - CD_VALUE
+     - 15:0
+     - RWS
+     - 0
+     - dispersion to compensate, signed ps/nm
+   * - DESKEW (0x0108)
+     - XI, XQ, YI, YQ
+     - 4:0, 12:8, 20:16, 28:24
+     - RWS
+     - 0
+     - lane delay, signed samples, -8 to +8
+   * - IQSKEW (0x010C)
+     - XI, XQ, YI, YQ
+     - 6:0, 14:8, 22:16, 30:24
+     - RWS
+     - 0
+     - fractional lane delay, signed 1/64 sample, -32 to +32
+   * - AGC (0x0110)
+     - TARGET
+     - 15:0
+     - RWS
+     - 4096
+     - mean power per real component after ingest
+   * - AGC (0x0110)
+     - SHIFT
+     - 19:16
+     - RWS
+     - 10
+     - loop gain shift
+   * - LOS (0x0114)
+     - THRESHOLD
+     - 15:0
+     - RWS
+     - 64
+     - input power below which a clock counts as low
+   * - LOS (0x0114)
+     - COUNT
+     - 31:16
+     - RWS
+     - 256
+     - low clocks in a row before LOS
+   * - TIMING (0x0118)
+     - KP_SHIFT, KI_SHIFT
+     - 3:0, 7:4
+     - RWS
+     - 7, 10
+     - timing loop gains as shifts
+   * - ADAPT (0x011C)
+     - MU_SHIFT, LEAK_SHIFT
+     - 3:0, 7:4
+     - RWS
+     - 10, 14
+     - step size and leakage as shifts
+   * - FOE (0x0120)
+     - INC
+     - 23:0
+     - RWS
+     - 0
+     - signed NCO increment per symbol
+   * - FOE_LOOP (0x0124)
+     - KP_SHIFT, KI_SHIFT
+     - 3:0, 7:4
+     - RWS
+     - 6, 12
+     - frequency loop gains as shifts
+   * - LLR (0x0128)
+     - SCALE
+     - 15:0
+     - RWS
+     - 0x0100
+     - unsigned LLR scale, 1.0 = 0x0100
+
+Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
+TIMING 0x000000A7, ADAPT 0x000000EA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
+DESKEW and IQSKEW values are stored as written.
+
+Monitors
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - access
+     - meaning
+   * - CD_IN_USE (0x0200)
+     - 15:0
+     - RO
+     - CD applied by kd_cdcomp, signed ps/nm
+   * - CD_SCAN_RESULT (0x0204)
+     - 15:0
+     - RO
+     - result of the last CD scan, signed ps/nm
+   * - FOE_INC_MON (0x0208)
+     - 23:0
+     - RO
+     - NCO increment in use, signed
+   * - SNR_X (0x020C)
+     - 15:0
+     - RO
+     - SNR of polarization X from kd_frame
+   * - SNR_Y (0x0210)
+     - 15:0
+     - RO
+     - SNR of polarization Y from kd_frame
+   * - DGD (0x0214)
+     - 15:0
+     - RO
+     - reads 0, the DGD engine is not built yet
+   * - CLKCTL (0x0218)
+     - 15:0
+     - RO
+     - ``clkctl_word``, signed
+   * - SF_POS (0x021C)
+     - 13:0, 16
+     - RO
+     - superframe position of lane 0 at the MIMO output, and its valid bit
+
+Monitors show their source in the access clock. Signed fields are not sign-extended.
+
+Counters
+~~~~~~~~
+
+All counters are RO, 32 bits, reset 0, saturate at 0xFFFFFFFF and clear on CMD.COUNTER_CLEAR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - counts
+   * - SLIPS (0x0300)
+     - cycle slips corrected by kd_cpr (the per-clock count is added)
+   * - REINITS (0x0304)
+     - singularity reinitializations in kd_adapt
+   * - REACQS (0x0308)
+     - reacquisitions, by command or by the sequencer
+   * - CLIPS (0x030C)
+     - ADC samples at full scale (the per-clock count is added)
+   * - LOCK_LOSSES (0x0310)
+     - superframe lock losses
+   * - SAT_INGEST to SAT_DEMAP (0x0320 to 0x033C)
+     - words with a saturation event in kd_ingest, kd_cdcomp, kd_timing, kd_mimo, kd_adapt,
+       kd_foe, kd_cpr and kd_demap, in that address order
+
+Windows
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - address
+     - access
+     - word layout
+   * - TAP[i], i = 0 to 59
+     - 0x1000 + 4i
+     - RW
+     - RE 11:0, IM 27:16, both signed Q1.10
+   * - CAPTURE[j], j = 0 to 8191
+     - 0x8000 + 4j
+     - RO
+     - RE 11:0, IM 27:16, both signed
+
+The tap index is i = (out_pol · 2 + in_pol) · 15 + tap. Tap writes go to the shadow set in
+kd_adapt and CMD.TAP_LOAD hands the whole shadow set to the equalizer. Tap reads return the
+set in use, and their reset values belong to kd_adapt. The capture index is j = 2 · symbol +
+pol, where symbol 0 is the first captured symbol.
+
+Collisions and ordering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* Hardware set against software clear: an IRQ_STATUS bit that is set by its event in the
+  clock of a write-one-to-clear stays set.
+* Counter increment against clear: the clear wins and the increment of that clock is lost.
+* Capture-window read during a capture: PSLVERR, no data. A read whose setup clock carries the
+  last capture write gets one wait state and then the new data.
+* COMMIT against a boundary: the marker of a COMMIT accepted in clock c is launched at the
+  first boundary launch clock at or after c + 2. A COMMIT while COMMIT_PENDING is 1 joins a commit that has not launched yet, or is
+  held for the first boundary after the marker in flight has left, and STAGING_LOCKED is 1
+  until the held commit launches.
+* Staging write while STAGING_LOCKED is 1: PSLVERR and no effect. The pending set is never a
+  mixture of two staging states.
+* Tap write while ADAPT_ENABLE is 1 in the pending set or in the set in use: PSLVERR and no
+  effect.
+* CAPTURE_START during a running capture or while software reads the buffer: the capture
+  restarts, and later reads get PSLVERR until it completes.
+* Loss of lock during a capture: ignored. After any completed capture the loss-of-lock trigger
+  stays disarmed until CMD.CAPTURE_REARM. A rearm in the clock a capture completes wins.
+* Window read whose setup clock was in reset: one wait state.

@@ -1,0 +1,1309 @@
+module tb_kd_ctrl;
+  import kd_pkg::*;
+
+  // ENVIRONMENT
+  localparam int CAP_WORDS = 4096 / P;
+  localparam int TO_MIMO = INGEST_DEPTH + CDCOMP_DEPTH + TIMING_DEPTH + MIMO_DEPTH;
+  localparam int TO_DONE = TO_MIMO + FOE_DEPTH + CPR_DEPTH + DEMAP_DEPTH;
+  localparam int NUM_TAPS = 60;
+  localparam int SF_LEN = 16384;
+  localparam longint WATCHDOG = 3_000_000;
+
+  // REGISTER MAP, TYPED IN FROM THE MAP
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_PARAM = 16'h0004;
+  localparam logic [15:0] A_CMD = 16'h0008;
+  localparam logic [15:0] A_STATUS = 16'h000C;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_MASK = 16'h0014;
+  localparam logic [15:0] A_MODE = 16'h0100;
+  localparam logic [15:0] A_CD = 16'h0104;
+  localparam logic [15:0] A_DESKEW = 16'h0108;
+  localparam logic [15:0] A_AGC = 16'h0110;
+  localparam logic [15:0] A_LOS = 16'h0114;
+  localparam logic [15:0] A_LLR = 16'h0128;
+  localparam logic [15:0] A_CLIPS = 16'h030C;
+  localparam logic [15:0] A_SLIPS = 16'h0300;
+  localparam logic [15:0] A_REACQS = 16'h0308;
+  localparam logic [15:0] A_TAP = 16'h1000;
+  localparam logic [15:0] A_CAPTURE = 16'h8000;
+
+  localparam int NUM_STAGED = 11;
+  localparam logic [31:0] STAGED_MASK[NUM_STAGED] = '{
+      32'h0000_0FFF,
+      32'h0000_FFFF,
+      32'h1F1F_1F1F,
+      32'h7F7F_7F7F,
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'h0000_00FF,
+      32'h00FF_FFFF,
+      32'h0000_00FF,
+      32'h0000_FFFF
+  };
+  localparam logic [31:0] STAGED_RESET[NUM_STAGED] = '{
+      32'h0000_0E48,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h000A_1000,
+      32'h0100_0040,
+      32'h0000_00A7,
+      32'h0000_00EA,
+      32'h0000_0000,
+      32'h0000_00C6,
+      32'h0000_0100
+  };
+
+  localparam logic [15:0] MONITOR_ADDR[8] = '{
+      16'h0200,
+      16'h0204,
+      16'h0208,
+      16'h020C,
+      16'h0210,
+      16'h0214,
+      16'h0218,
+      16'h021C
+  };
+  localparam logic [15:0] COUNTER_ADDR[13] = '{
+      16'h0300,
+      16'h0304,
+      16'h0308,
+      16'h030C,
+      16'h0310,
+      16'h0320,
+      16'h0324,
+      16'h0328,
+      16'h032C,
+      16'h0330,
+      16'h0334,
+      16'h0338,
+      16'h033C
+  };
+
+  typedef enum {
+    K_NONE,
+    K_RO,
+    K_WO,
+    K_RW,
+    K_RW1C,
+    K_STAGED,
+    K_TAP,
+    K_CAPTURE
+  } kind_e;
+
+  typedef enum {
+    C_IDLE,
+    C_WAIT,
+    C_FLIGHT
+  } commit_state_e;
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  kd_cfg_t ctrl_all_cfg;
+  kd_seq_t ctrl_all_seq;
+  logic ctrl_ingest_commit;
+  logic ingest_ctrl_los = 1'b0;
+  logic ingest_ctrl_low_power = 1'b0;
+  logic [15:0] ingest_ctrl_clips = '0;
+  logic ingest_ctrl_sat = 1'b0;
+  logic signed [CD_W-1:0] cdcomp_ctrl_cd_in_use = '0;
+  logic signed [CD_W-1:0] cdcomp_ctrl_scan_result = '0;
+  logic cdcomp_ctrl_scan_busy = 1'b0;
+  logic cdcomp_ctrl_scan_done = 1'b0;
+  logic cdcomp_ctrl_sat = 1'b0;
+  logic signed [CLKCTL_W-1:0] timing_ctrl_clkctl = '0;
+  logic timing_ctrl_locked = 1'b0;
+  logic timing_ctrl_sat = 1'b0;
+  kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data;
+  kd_sb_t mimo_ctrl_sb;
+  logic mimo_ctrl_sat = 1'b0;
+  logic signed [NCO_W-1:0] foe_ctrl_inc = '0;
+  logic foe_ctrl_sat = 1'b0;
+  kd_sym_t [NPOL-1:0][P-1:0] cpr_ctrl_data;
+  kd_sb_t cpr_ctrl_sb;
+  logic [7:0] cpr_ctrl_slips = '0;
+  logic cpr_ctrl_sat = 1'b0;
+  logic frame_ctrl_locked = 1'b0;
+  logic frame_ctrl_lock_lost = 1'b0;
+  logic frame_ctrl_lock_gained = 1'b0;
+  logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr = '0;
+  logic demap_ctrl_commit_done;
+  logic demap_ctrl_sat = 1'b0;
+  logic ctrl_adapt_tap_write;
+  logic [5:0] ctrl_adapt_tap_addr;
+  kd_tap_t ctrl_adapt_tap_wdata;
+  logic ctrl_adapt_tap_load;
+  kd_tap_t adapt_ctrl_tap_rdata;
+  logic adapt_ctrl_reinit = 1'b0;
+  logic adapt_ctrl_sat = 1'b0;
+
+  kd_ctrl u_dut (.*);
+
+  // CLOCK, CYCLE COUNT AND WATCHDOG
+  longint cycle = 0;
+  int errors = 0;
+  longint checks = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // DATA PATH STAND-IN
+  // The marker reaches the MIMO output TO_MIMO clocks after launch and leaves demap after
+  // TO_DONE clocks. Superframe positions run P symbols per clock from sf_offset.
+  logic [TO_DONE-1:0] marker_line;
+  logic pos_valid_drive = 1'b0;
+  int sf_offset = 5;
+  bit random_data = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_line <= '0;
+    end else begin
+      marker_line <= {marker_line[TO_DONE-2:0], ctrl_ingest_commit};
+    end
+  end
+
+  assign demap_ctrl_commit_done = marker_line[TO_DONE-1];
+
+  always @(posedge clk) begin
+    #1;
+    mimo_ctrl_sb           = '0;
+    mimo_ctrl_sb.valid     = 1'b1;
+    mimo_ctrl_sb.clean     = 1'b1;
+    mimo_ctrl_sb.commit    = marker_line[TO_MIMO-1];
+    mimo_ctrl_sb.pos_valid = pos_valid_drive;
+    mimo_ctrl_sb.pos       = SF_POS_W'((longint'(sf_offset) + longint'(P) * cycle) % SF_LEN);
+    cpr_ctrl_sb            = '0;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
+        cpr_ctrl_data[pol][lane]  = random_data ? 24'($urandom) : '0;
+      end
+    end
+  end
+
+  // TAP STORE STAND-IN
+  kd_tap_t tap_store[64];
+
+  initial begin
+    for (int index = 0; index < 64; index++) begin
+      tap_store[index] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl_adapt_tap_write) begin
+      tap_store[ctrl_adapt_tap_addr] <= ctrl_adapt_tap_wdata;
+    end
+    adapt_ctrl_tap_rdata <= tap_store[ctrl_adapt_tap_addr];
+  end
+
+  // MAP DECODE
+  function automatic kind_e kind_of(input logic [15:0] address);
+    logic [15:0] word;
+    word = {address[15:2], 2'b00};
+    if (word >= A_CAPTURE) return K_CAPTURE;
+    if (word >= A_TAP && word < A_TAP + 16'(4 * NUM_TAPS)) return K_TAP;
+    if (word == A_ID || word == A_PARAM || word == A_STATUS) return K_RO;
+    if (word == A_CMD) return K_WO;
+    if (word == A_IRQ_STATUS) return K_RW1C;
+    if (word == A_IRQ_MASK) return K_RW;
+    if (word >= A_MODE && word <= A_LLR) return K_STAGED;
+    for (int index = 0; index < 8; index++) begin
+      if (word == MONITOR_ADDR[index]) return K_RO;
+    end
+    for (int index = 0; index < 13; index++) begin
+      if (word == COUNTER_ADDR[index]) return K_RO;
+    end
+    return K_NONE;
+  endfunction
+
+  function automatic kd_cfg_t cfg_from_regs(input logic [31:0] regs[NUM_STAGED]);
+    kd_cfg_t cfg;
+    cfg.mode_16qam       = regs[0][0];
+    cfg.seq_enable       = regs[0][1];
+    cfg.cd_scan_enable   = regs[0][2];
+    cfg.timing_enable    = regs[0][3];
+    cfg.adapt_enable     = regs[0][4];
+    cfg.foe_track_enable = regs[0][5];
+    cfg.cpr_enable       = regs[0][6];
+    cfg.llr_scale_auto   = regs[0][7];
+    cfg.capture_at_cpr   = regs[0][8];
+    cfg.dc_enable        = regs[0][9];
+    cfg.agc_enable       = regs[0][10];
+    cfg.iq_enable        = regs[0][11];
+    cfg.cd_value         = regs[1][15:0];
+    for (int lane = 0; lane < 4; lane++) begin
+      cfg.deskew[lane]  = regs[2][8*lane+:5];
+      cfg.iq_skew[lane] = regs[3][8*lane+:7];
+    end
+    cfg.agc_target       = regs[4][15:0];
+    cfg.agc_shift        = regs[4][19:16];
+    cfg.los_threshold    = regs[5][15:0];
+    cfg.los_count        = regs[5][31:16];
+    cfg.timing_kp_shift  = regs[6][3:0];
+    cfg.timing_ki_shift  = regs[6][7:4];
+    cfg.adapt_mu_shift   = regs[7][3:0];
+    cfg.adapt_leak_shift = regs[7][7:4];
+    cfg.foe_inc          = regs[8][23:0];
+    cfg.foe_kp_shift     = regs[9][3:0];
+    cfg.foe_ki_shift     = regs[9][7:4];
+    cfg.llr_scale        = regs[10][15:0];
+    return cfg;
+  endfunction
+
+  // REFERENCE MODEL STATE
+  logic [31:0] m_staged[NUM_STAGED];
+  logic [7:0] m_irq_status;
+  logic [7:0] m_irq_mask;
+  logic [31:0] m_counter[13];
+  commit_state_e m_commit;
+  bit m_held;
+  kd_cfg_t m_pending;
+  bit m_marker;
+  bit m_adapt_in_use;
+  longint m_timer;
+  bit m_cap_busy;
+  bit m_cap_done;
+  bit m_cap_armed;
+  bit m_cap_at_cpr;
+  bit m_cap_source;
+  int m_cap_index;
+  kd_sym_t [NPOL-1:0][P-1:0] m_cap_buffer[CAP_WORDS];
+  bit m_prev_tap_read;
+  bit m_prev_cap_read;
+  bit m_los_prev;
+  kd_seq_t m_seq;
+  longint m_marker_cycle[$];
+  longint m_cap_finish_count;
+  longint m_launch_checked;
+
+  // Events seen by directed tests
+  longint last_marker_cycle = -1;
+  longint marker_count = 0;
+
+  function automatic void model_reset();
+    for (int index = 0; index < NUM_STAGED; index++) begin
+      m_staged[index] = STAGED_RESET[index];
+    end
+    m_irq_status = '0;
+    m_irq_mask   = '0;
+    for (int index = 0; index < 13; index++) begin
+      m_counter[index] = '0;
+    end
+    m_commit           = C_IDLE;
+    m_held             = 1'b0;
+    m_pending          = cfg_from_regs(STAGED_RESET);
+    m_marker           = 1'b0;
+    m_adapt_in_use     = 1'b0;
+    m_timer            = 0;
+    m_cap_busy         = 1'b0;
+    m_cap_done         = 1'b0;
+    m_cap_armed        = 1'b1;
+    m_cap_at_cpr       = 1'b0;
+    m_cap_source       = 1'b0;
+    m_cap_index        = 0;
+    m_prev_tap_read    = 1'b0;
+    m_prev_cap_read    = 1'b0;
+    m_los_prev         = 1'b0;
+    m_seq              = '0;
+    m_seq.state        = SEQ_IDLE;
+    m_seq.timing_track = 1'b1;
+    m_seq.frame_search = 1'b1;
+    m_seq.adapt_mode   = ADAPT_CMA;
+  endfunction
+
+  function automatic logic [31:0] symbol_word(input kd_sym_t symbol);
+    return {4'h0, symbol.im, 4'h0, symbol.re};
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [15:0] address);
+    logic [15:0] word;
+    int index;
+    int symbol;
+    word = {address[15:2], 2'b00};
+    case (kind_of(
+        address
+    ))
+      K_CAPTURE: begin
+        index  = int'(address[14:2]);
+        symbol = index / 2;
+        return symbol_word(m_cap_buffer[symbol/P][index%2][symbol%P]);
+      end
+      K_TAP: return {4'h0, tap_store[(word-A_TAP)/4].im, 4'h0, tap_store[(word-A_TAP)/4].re};
+      K_STAGED: return m_staged[(word-A_MODE)/4];
+      default: ;
+    endcase
+    case (word)
+      A_ID: return 32'h4B44_0001;
+      A_PARAM: return {8'd0, 8'd105, 8'd15, 8'(P)};
+      A_CMD: return '0;
+      A_STATUS:
+      return {
+        17'd0,
+        3'(m_seq.state),
+        3'd0,
+        cdcomp_ctrl_scan_busy,
+        m_cap_armed,
+        m_cap_done,
+        m_cap_busy,
+        timing_ctrl_locked,
+        frame_ctrl_locked,
+        ingest_ctrl_los,
+        (m_commit == C_WAIT) || m_held,
+        m_commit != C_IDLE
+      };
+      A_IRQ_STATUS: return {24'd0, m_irq_status};
+      A_IRQ_MASK: return {24'd0, m_irq_mask};
+      16'h0200: return {16'd0, cdcomp_ctrl_cd_in_use};
+      16'h0204: return {16'd0, cdcomp_ctrl_scan_result};
+      16'h0208: return {8'd0, foe_ctrl_inc};
+      16'h020C: return {16'd0, frame_ctrl_snr[0]};
+      16'h0210: return {16'd0, frame_ctrl_snr[1]};
+      16'h0214: return '0;
+      16'h0218: return {16'd0, timing_ctrl_clkctl};
+      16'h021C: return {15'd0, mimo_ctrl_sb.pos_valid, 2'd0, mimo_ctrl_sb.pos};
+      default: ;
+    endcase
+    for (int counter = 0; counter < 13; counter++) begin
+      if (word == COUNTER_ADDR[counter]) return m_counter[counter];
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [31:0] saturate_add(input logic [31:0] value, input int increment);
+    longint sum;
+    sum = longint'(value) + longint'(increment);
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  // REFERENCE MODEL
+  // Runs at the falling edge, where inputs and the bus are settled, and computes what the
+  // next rising edge will do.
+  always @(negedge clk) begin
+    kind_e kind;
+    bit access;
+    bit expect_ready;
+    bit expect_error;
+    bit write_done;
+    bit read_done;
+    logic [5:0] cmd;
+    logic [31:0] irq_clear;
+    logic [7:0] irq_set;
+    bit launch;
+    bit boundary;
+    bit finish;
+    bit commit_done;
+    bit auto_start;
+    bit capture_start;
+    bit capture_last;
+    kd_seq_t seq_next;
+    int increment[13];
+
+    if (!rst_n) begin
+      if (pready !== 1'b0) fail("PREADY high in reset");
+      if (pslverr !== 1'b0) fail("PSLVERR high in reset");
+      model_reset();
+    end else begin
+      kind         = kind_of(paddr);
+      access       = psel && penable;
+      expect_ready = 1'b1;
+      if (access && !pwrite && kind == K_TAP && !m_prev_tap_read) expect_ready = 1'b0;
+      if (access && !pwrite && kind == K_CAPTURE && !m_cap_busy && !m_prev_cap_read) begin
+        expect_ready = 1'b0;
+      end
+
+      if (pwrite) begin
+        expect_error = pstrb != 4'hF || kind == K_NONE || kind == K_RO || kind == K_CAPTURE
+                    || (kind == K_STAGED && (m_commit == C_WAIT || m_held))
+                    || (kind == K_TAP && (m_adapt_in_use || m_pending.adapt_enable));
+      end else begin
+        expect_error = kind == K_NONE || (kind == K_CAPTURE && m_cap_busy);
+      end
+
+      write_done = 1'b0;
+      read_done  = 1'b0;
+
+      // BUS CHECKS
+      if (!access) begin
+        if (pready !== 1'b0) fail("PREADY outside the access phase");
+        if (pslverr !== 1'b0) fail("PSLVERR outside the access phase");
+      end else if (pready !== expect_ready) begin
+        fail($sformatf("PREADY %b, expected %b at 0x%04h", pready, expect_ready, paddr));
+      end else if (pready) begin
+        checks++;
+        if (pslverr !== expect_error) begin
+          fail($sformatf(
+               "PSLVERR %b, expected %b, %s 0x%04h",
+               pslverr,
+               expect_error,
+               pwrite ? "write" : "read",
+               paddr
+               ));
+        end
+        if (!pwrite && !expect_error && prdata !== model_read(paddr)) begin
+          fail($sformatf(
+               "read 0x%04h returned 0x%08h, expected 0x%08h", paddr, prdata, model_read(paddr)));
+        end
+        if (!pwrite && expect_error && prdata !== '0) fail("PRDATA not zero on an error");
+        write_done = pwrite && !expect_error;
+        read_done  = !pwrite;
+      end
+
+      // OUTPUT CHECKS
+      cmd = (write_done && kind == K_WO) ? pwdata[5:0] : '0;
+
+      if (ctrl_adapt_tap_load !== cmd[5]) fail("TAP_LOAD pulse");
+      if (ctrl_adapt_tap_write !== (write_done && kind == K_TAP)) fail("tap write strobe");
+      if (write_done && kind == K_TAP) begin
+        if (ctrl_adapt_tap_addr !== 6'((paddr - A_TAP) / 4)) fail("tap write address");
+        if (ctrl_adapt_tap_wdata.re !== pwdata[11:0] || ctrl_adapt_tap_wdata.im !== pwdata[27:16])
+          fail("tap write data");
+      end
+      if (ctrl_ingest_commit !== m_marker) begin
+        fail($sformatf("marker %b, expected %b", ctrl_ingest_commit, m_marker));
+      end
+      if (ctrl_all_cfg !== m_pending) fail("pending set differs from the model");
+      if (ctrl_all_seq !== m_seq) fail("sequencer outputs differ from the model");
+      if (irq !== |(m_irq_status & m_irq_mask)) fail("irq is not status AND mask");
+
+      // COMMIT
+      boundary = pos_valid_drive
+               ? ((longint'(mimo_ctrl_sb.pos) + longint'(TO_MIMO + 1) * P) % SF_LEN < P)
+               : ((m_timer + 1) % SF_WORDS == 0);
+      launch = m_commit == C_WAIT && boundary;
+      finish = m_commit == C_FLIGHT && demap_ctrl_commit_done;
+      commit_done = finish && !m_held && !cmd[0];
+      if (demap_ctrl_commit_done && m_commit != C_FLIGHT) fail("marker left without a commit");
+
+      // CAPTURE
+      auto_start = frame_ctrl_lock_lost && m_cap_armed && !m_cap_busy;
+      capture_start = cmd[2] || auto_start;
+      capture_last = m_cap_busy && m_cap_index == CAP_WORDS - 1;
+
+      // INTERRUPT SETS
+      irq_set = '0;
+      irq_set[0] = ingest_ctrl_los && !m_los_prev;
+      irq_set[1] = frame_ctrl_lock_lost;
+      irq_set[2] = frame_ctrl_lock_gained;
+      irq_set[3] = m_seq.reacquire;
+      irq_set[4] = capture_last && !capture_start;
+      irq_set[5] = cpr_ctrl_slips != 0;
+      irq_set[6] = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat || mimo_ctrl_sat
+                || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat || demap_ctrl_sat;
+      irq_set[7] = commit_done;
+      irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata : '0;
+
+      // UPDATE: REGISTERS
+      if (write_done && kind == K_STAGED) begin
+        m_staged[(paddr[15:2]-A_MODE[15:2])] = pwdata & STAGED_MASK[paddr[15:2]-A_MODE[15:2]];
+      end
+      if (write_done && paddr[15:2] == A_IRQ_MASK[15:2]) m_irq_mask = pwdata[7:0];
+      m_irq_status = (m_irq_status & ~irq_clear[7:0]) | irq_set;
+
+      // UPDATE: COUNTERS
+      increment = '{
+          int'(cpr_ctrl_slips),
+          int'(adapt_ctrl_reinit),
+          int'(m_seq.reacquire),
+          int'(ingest_ctrl_clips),
+          int'(frame_ctrl_lock_lost),
+          int'(ingest_ctrl_sat),
+          int'(cdcomp_ctrl_sat),
+          int'(timing_ctrl_sat),
+          int'(mimo_ctrl_sat),
+          int'(adapt_ctrl_sat),
+          int'(foe_ctrl_sat),
+          int'(cpr_ctrl_sat),
+          int'(demap_ctrl_sat)
+      };
+      for (int counter = 0; counter < 13; counter++) begin
+        m_counter[counter] = cmd[3] ? '0 : saturate_add(m_counter[counter], increment[counter]);
+      end
+
+      // UPDATE: COMMIT
+      if (launch) m_pending = cfg_from_regs(m_staged);
+      m_marker = launch;
+      if (finish) m_adapt_in_use = m_pending.adapt_enable;
+      case (m_commit)
+        C_IDLE: if (cmd[0]) m_commit = C_WAIT;
+        C_WAIT: if (launch) m_commit = C_FLIGHT;
+        default: begin
+          if (finish) begin
+            m_commit = (m_held || cmd[0]) ? C_WAIT : C_IDLE;
+            m_held   = 1'b0;
+          end else if (cmd[0]) begin
+            m_held = 1'b1;
+          end
+        end
+      endcase
+      m_timer++;
+
+      // UPDATE: CAPTURE
+      if (m_cap_busy) begin
+        m_cap_buffer[m_cap_index] = m_cap_source ? cpr_ctrl_data : mimo_ctrl_data;
+      end
+      m_prev_cap_read = psel && !pwrite && kind == K_CAPTURE && !m_cap_busy;
+      if (cmd[4]) m_cap_armed = 1'b1;
+      else if (auto_start || (capture_last && !capture_start)) m_cap_armed = 1'b0;
+      if (capture_start) begin
+        m_cap_busy   = 1'b1;
+        m_cap_done   = 1'b0;
+        m_cap_index  = 0;
+        m_cap_source = m_cap_at_cpr;
+      end else if (capture_last) begin
+        m_cap_busy = 1'b0;
+        m_cap_done = 1'b1;
+        m_cap_finish_count++;
+      end else if (m_cap_busy) begin
+        m_cap_index++;
+      end
+      if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
+
+      // UPDATE: SEQUENCER AND MISCELLANEOUS
+      seq_next               = m_seq;
+      seq_next.freeze        = ingest_ctrl_los;
+      seq_next.reacquire     = cmd[1];
+      seq_next.counter_clear = cmd[3];
+      m_seq                  = seq_next;
+      m_los_prev             = ingest_ctrl_los;
+      m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
+    end
+  end
+
+  // MARKER ALIGNMENT
+  // Independent of the launch rule: the marker must meet the word after a boundary at the
+  // MIMO output.
+  always @(negedge clk) begin
+    if (rst_n && ctrl_ingest_commit) begin
+      last_marker_cycle = cycle;
+      marker_count++;
+    end
+    if (rst_n && mimo_ctrl_sb.commit && mimo_ctrl_sb.pos_valid) begin
+      m_launch_checked++;
+      if (mimo_ctrl_sb.pos >= P) begin
+        fail($sformatf("marker reached the MIMO output at position %0d", mimo_ctrl_sb.pos));
+      end
+    end
+  end
+
+  bit commit_at_done;
+
+  always @(negedge clk) begin
+    if (psel && penable && pwrite && paddr == A_CMD && pwdata[0] && demap_ctrl_commit_done) begin
+      commit_at_done = 1'b1;
+    end
+  end
+
+  // APB MASTER
+  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] rdata, output logic error,
+                            output int waits);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = strobe;
+    pprot   = 3'($urandom);
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 8) $fatal(1, "APB transfer to 0x%04h never completed", address);
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 16'($urandom);
+    pwdata  = $urandom;
+    pwrite  = 1'($urandom);
+  endtask
+
+  task automatic write_reg(input logic [15:0] address, input logic [31:0] data,
+                           input bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    logic error;
+    int waits;
+    apb_access(1'b1, address, data, 4'hF, rdata, error, waits);
+    if (error !== expect_error) begin
+      fail($sformatf("write 0x%04h: PSLVERR %b, expected %b", address, error, expect_error));
+    end
+  endtask
+
+  task automatic read_reg(input logic [15:0] address, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    logic error;
+    int   waits;
+    apb_access(1'b0, address, '0, 4'h0, data, error, waits);
+    if (error !== expect_error) begin
+      fail($sformatf("read 0x%04h: PSLVERR %b, expected %b", address, error, expect_error));
+    end
+  endtask
+
+  task automatic expect_reg(input logic [15:0] address, input logic [31:0] expected,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    read_reg(address, data);
+    if ((data & mask) !== (expected & mask)) begin
+      fail($sformatf("0x%04h reads 0x%08h, expected 0x%08h", address, data, expected));
+    end
+  endtask
+
+  task automatic idle(input int clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(input int clocks = 4);
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (clocks) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_commit_idle();
+    logic [31:0] status;
+    int polls = 0;
+    do begin
+      read_reg(A_STATUS, status);
+      polls++;
+      if (polls > 2000) $fatal(1, "COMMIT_PENDING never cleared");
+    end while (status[0]);
+  endtask
+
+  task automatic wait_capture_idle();
+    logic [31:0] status;
+    int polls = 0;
+    do begin
+      read_reg(A_STATUS, status);
+      polls++;
+      if (polls > 2000) $fatal(1, "capture never finished");
+    end while (status[5]);
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    logic [31:0] data;
+    $display("test: reset values");
+    for (int index = 0; index < NUM_STAGED; index++) begin
+      expect_reg(A_MODE + 16'(4 * index), STAGED_RESET[index]);
+    end
+    expect_reg(A_ID, 32'h4B44_0001);
+    expect_reg(A_PARAM, {8'd0, 8'd105, 8'd15, 8'(P)});
+    expect_reg(A_CMD, '0);
+    expect_reg(A_STATUS, 32'h0000_0080);
+    expect_reg(A_IRQ_STATUS, '0);
+    expect_reg(A_IRQ_MASK, '0);
+    for (int index = 0; index < 8; index++) begin
+      read_reg(MONITOR_ADDR[index], data);
+    end
+    for (int index = 0; index < 13; index++) begin
+      expect_reg(COUNTER_ADDR[index], '0);
+    end
+    expect_reg(16'h0002, 32'h4B44_0001);
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    logic [31:0] value;
+    $display("test: access types");
+
+    // Staging read back through the field masks
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < NUM_STAGED; index++) begin
+        value = $urandom;
+        write_reg(A_MODE + 16'(4 * index), value);
+        expect_reg(A_MODE + 16'(4 * index), value & STAGED_MASK[index]);
+      end
+    end
+    for (int index = 0; index < NUM_STAGED; index++) begin
+      write_reg(A_MODE + 16'(4 * index), STAGED_RESET[index]);
+    end
+
+    // Read-only registers refuse writes
+    write_reg(A_ID, 32'h1234_5678, 1'b1);
+    write_reg(A_STATUS, '1, 1'b1);
+    for (int index = 0; index < 8; index++) write_reg(MONITOR_ADDR[index], '1, 1'b1);
+    for (int index = 0; index < 13; index++) write_reg(COUNTER_ADDR[index], '1, 1'b1);
+    write_reg(A_CAPTURE + 16'h0100, '1, 1'b1);
+    expect_reg(A_ID, 32'h4B44_0001);
+
+    // Write-only command reads zero
+    expect_reg(A_CMD, '0);
+
+    // Interrupt mask and write-one-to-clear
+    write_reg(A_IRQ_MASK, 32'hFFFF_FF5A);
+    expect_reg(A_IRQ_MASK, 32'h0000_005A);
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost   = 1'b1;
+    frame_ctrl_lock_gained = 1'b1;
+    cpr_ctrl_slips         = 8'd3;
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost   = 1'b0;
+    frame_ctrl_lock_gained = 1'b0;
+    cpr_ctrl_slips         = 8'd0;
+    expect_reg(A_IRQ_STATUS, 32'h0000_0026);
+    if (irq !== 1'b1) fail("irq low with LOCK_LOST unmasked");
+    write_reg(A_IRQ_STATUS, 32'h0000_0004);
+    expect_reg(A_IRQ_STATUS, 32'h0000_0022);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expect_reg(A_IRQ_STATUS, '0);
+    if (irq !== 1'b0) fail("irq high with an empty status");
+
+    // Hardware set in the clearing cycle wins
+    fork
+      write_reg(A_IRQ_STATUS, 32'h0000_0004);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        frame_ctrl_lock_gained = 1'b1;
+        @(posedge clk);
+        #1;
+        frame_ctrl_lock_gained = 1'b0;
+      end
+    join
+    expect_reg(A_IRQ_STATUS, 32'h0000_0004);
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    write_reg(A_IRQ_MASK, '0);
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] data;
+    logic error;
+    int waits;
+    $display("test: error responses");
+    read_reg(16'h0018, data, 1'b1);
+    read_reg(16'h012C, data, 1'b1);
+    read_reg(16'h0220, data, 1'b1);
+    read_reg(16'h0314, data, 1'b1);
+    read_reg(16'h0340, data, 1'b1);
+    read_reg(16'h10F0, data, 1'b1);
+    read_reg(16'h2000, data, 1'b1);
+    write_reg(16'h0018, '1, 1'b1);
+    write_reg(16'h10FC, '1, 1'b1);
+    write_reg(16'h4000, '1, 1'b1);
+
+    // Partial writes have no effect
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      apb_access(1'b1, A_CD, 32'h0000_5A5A, 4'(strobe), data, error, waits);
+      if (error !== 1'b1) fail("partial write accepted");
+      apb_access(1'b1, A_IRQ_MASK, 32'h0000_00FF, 4'(strobe), data, error, waits);
+      apb_access(1'b1, A_CMD, 32'h0000_0008, 4'(strobe), data, error, waits);
+    end
+    expect_reg(A_CD, '0);
+    expect_reg(A_IRQ_MASK, '0);
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] data;
+    $display("test: counters");
+
+    // Random events
+    for (int step = 0; step < 400; step++) begin
+      @(posedge clk);
+      #1;
+      cpr_ctrl_slips       = ($urandom % 4 == 0) ? 8'($urandom) : 8'd0;
+      adapt_ctrl_reinit    = 1'($urandom);
+      ingest_ctrl_clips    = ($urandom % 2 == 0) ? 16'($urandom) : 16'd0;
+      frame_ctrl_lock_lost = ($urandom % 8 == 0);
+      ingest_ctrl_sat      = 1'($urandom);
+      cdcomp_ctrl_sat      = 1'($urandom);
+      timing_ctrl_sat      = 1'($urandom);
+      mimo_ctrl_sat        = 1'($urandom);
+      adapt_ctrl_sat       = 1'($urandom);
+      foe_ctrl_sat         = 1'($urandom);
+      cpr_ctrl_sat         = 1'($urandom);
+      demap_ctrl_sat       = 1'($urandom);
+    end
+    for (int index = 0; index < 13; index++) read_reg(COUNTER_ADDR[index], data);
+
+    // Clear while every event fires, then read while they keep firing
+    write_reg(A_CMD, 32'h0000_0008);
+    for (int index = 0; index < 13; index++) read_reg(COUNTER_ADDR[index], data);
+
+    // REACQUIRE pulses count
+    write_reg(A_CMD, 32'h0000_0002);
+    write_reg(A_CMD, 32'h0000_0002);
+
+    @(posedge clk);
+    #1;
+    {cpr_ctrl_slips, adapt_ctrl_reinit, frame_ctrl_lock_lost} = '0;
+    {ingest_ctrl_sat, cdcomp_ctrl_sat, timing_ctrl_sat, mimo_ctrl_sat} = '0;
+    {adapt_ctrl_sat, foe_ctrl_sat, cpr_ctrl_sat, demap_ctrl_sat} = '0;
+    ingest_ctrl_clips = '0;
+    write_reg(A_CMD, 32'h0000_0008);
+    expect_reg(A_SLIPS, '0);
+    write_reg(A_CMD, 32'h0000_0002);
+    expect_reg(A_REACQS, 32'd1);
+
+    // Saturation through the widest increment
+    @(posedge clk);
+    #1;
+    ingest_ctrl_clips = 16'hFFFF;
+    repeat (65540) @(posedge clk);
+    #1;
+    expect_reg(A_CLIPS, 32'hFFFF_FFFF);
+    idle(20);
+    expect_reg(A_CLIPS, 32'hFFFF_FFFF);
+    write_reg(A_CMD, 32'h0000_0008);
+    read_reg(A_CLIPS, data);
+    if (data == 32'hFFFF_FFFF || data == 0) fail("CLIPS did not restart after the clear");
+    ingest_ctrl_clips = 16'h0000;
+    write_reg(A_CMD, 32'h0000_0008);
+    expect_reg(A_CLIPS, '0);
+  endtask
+
+  task automatic write_config(input logic [31:0] regs[NUM_STAGED]);
+    for (int index = 0; index < NUM_STAGED; index++) begin
+      write_reg(A_MODE + 16'(4 * index), regs[index]);
+    end
+  endtask
+
+  function automatic void random_config(output logic [31:0] regs[NUM_STAGED]);
+    for (int index = 0; index < NUM_STAGED; index++) begin
+      regs[index] = $urandom & STAGED_MASK[index];
+    end
+    regs[0][1] = 1'b0;  // manual sequencing
+    regs[0][4] = 1'b0;  // keep taps writable
+  endfunction
+
+  task automatic test_commit_locked();
+    logic [31:0] config_a[NUM_STAGED];
+    logic [31:0] config_b[NUM_STAGED];
+    logic [31:0] stray;
+    longint first_marker;
+    kd_cfg_t seen;
+    $display("test: commit with the frame position");
+    pos_valid_drive = 1'b1;
+    random_config(config_a);
+    random_config(config_b);
+
+    // A: staging locked from the command to the launch
+    write_config(config_a);
+    write_reg(A_CMD, 32'h0000_0001);
+    expect_reg(A_STATUS, 32'h0000_0003, 32'h0000_0003);
+    write_reg(A_CD, 32'h0000_7777, 1'b1);
+    write_reg(A_LLR, 32'h0000_7777, 1'b1);
+    if (ctrl_all_cfg !== cfg_from_regs(STAGED_RESET)) fail("pending set changed before launch");
+    wait (ctrl_ingest_commit === 1'b1);
+    @(negedge clk);
+    first_marker = cycle;
+    if (ctrl_all_cfg !== cfg_from_regs(config_a)) fail("pending set is not A at launch");
+
+    // B: written while A is in flight, then held behind A
+    expect_reg(A_STATUS, 32'h0000_0001, 32'h0000_0003);
+    write_config(config_b);
+    write_reg(A_CMD, 32'h0000_0001);
+    expect_reg(A_STATUS, 32'h0000_0003, 32'h0000_0003);
+    stray = ~config_b[1] & STAGED_MASK[1];
+    write_reg(A_CD, stray, 1'b1);
+    write_reg(A_MODE, ~config_b[0] & STAGED_MASK[0], 1'b1);
+    if (ctrl_all_cfg !== cfg_from_regs(config_a)) fail("pending set changed in flight");
+
+    // The held commit launches at the next boundary, exactly one superframe later
+    seen = ctrl_all_cfg;
+    while (!(ctrl_ingest_commit === 1'b1 && cycle > first_marker)) begin
+      @(negedge clk);
+      if (ctrl_ingest_commit !== 1'b1 && ctrl_all_cfg !== seen) begin
+        fail("pending set moved without a marker");
+      end
+    end
+    if (cycle - first_marker != SF_WORDS) begin
+      fail($sformatf("held commit launched %0d clocks after the first", cycle - first_marker));
+    end
+    if (ctrl_all_cfg !== cfg_from_regs(config_b)) fail("pending set is not B at launch");
+    wait_commit_idle();
+    expect_reg(A_IRQ_STATUS, 32'h0000_0080, 32'h0000_0080);
+    write_reg(A_IRQ_STATUS, 32'h0000_0080);
+    if (ctrl_all_cfg !== cfg_from_regs(config_b)) fail("pending set is not B after the commit");
+  endtask
+
+  task automatic test_commit_offsets();
+    logic [31:0] config_c[NUM_STAGED];
+    $display("test: commit at several frame offsets");
+    pos_valid_drive = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      sf_offset = $urandom % SF_LEN;
+      random_config(config_c);
+      write_config(config_c);
+      idle($urandom % 300);
+      write_reg(A_CMD, 32'h0000_0001);
+      wait_commit_idle();
+      if (ctrl_all_cfg !== cfg_from_regs(config_c)) fail("commit did not apply");
+    end
+  endtask
+
+  task automatic test_commit_unlocked();
+    logic [31:0] config_d[NUM_STAGED];
+    longint launch_cycle;
+    $display("test: commit on the free-running timer");
+    pos_valid_drive = 1'b0;
+    random_config(config_d);
+    write_config(config_d);
+    write_reg(A_CMD, 32'h0000_0001);
+    wait (ctrl_ingest_commit === 1'b1);
+    launch_cycle = cycle;
+    wait_commit_idle();
+    if (ctrl_all_cfg !== cfg_from_regs(config_d)) fail("commit did not apply before lock");
+
+    // A COMMIT in the clock the marker leaves is held for the next boundary
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    write_reg(A_CMD, 32'h0000_0001);
+    wait (ctrl_ingest_commit === 1'b1);
+    @(negedge clk);
+    launch_cycle   = cycle;
+    commit_at_done = 1'b0;
+    while (cycle < launch_cycle + TO_DONE - 2) @(negedge clk);
+    write_reg(A_CMD, 32'h0000_0001);
+    if (!commit_at_done) fail("COMMIT did not meet the marker leaving");
+    expect_reg(A_STATUS, 32'h0000_0003, 32'h0000_0003);
+    expect_reg(A_IRQ_STATUS, 32'h0000_0000, 32'h0000_0080);
+    while (cycle < launch_cycle + SF_WORDS) @(negedge clk);
+    if (ctrl_ingest_commit !== 1'b1) fail("held COMMIT missed the next boundary");
+    wait_commit_idle();
+    expect_reg(A_IRQ_STATUS, 32'h0000_0080, 32'h0000_0080);
+  endtask
+
+  task automatic test_taps();
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [31:0] adapt_on[NUM_STAGED];
+    logic error;
+    int waits;
+    $display("test: tap window");
+    for (int index = 0; index < NUM_TAPS; index++) begin
+      value = $urandom & 32'h0FFF_0FFF;
+      write_reg(A_TAP + 16'(4 * index), value);
+    end
+    for (int index = NUM_TAPS - 1; index >= 0; index--) begin
+      apb_access(1'b0, A_TAP + 16'(4 * index), '0, 4'h0, data, error, waits);
+      if (waits != 0) fail("tap read took a wait state");
+    end
+    write_reg(A_CMD, 32'h0000_0020);
+
+    // ADAPT_ENABLE blocks tap writes from the launch until it is committed off again
+    pos_valid_drive = 1'b1;
+    for (int index = 0; index < NUM_STAGED; index++) adapt_on[index] = STAGED_RESET[index];
+    adapt_on[0][4] = 1'b1;
+    write_config(adapt_on);
+    write_reg(A_CMD, 32'h0000_0001);
+    wait_commit_idle();
+    write_reg(A_TAP, 32'h0123_0456, 1'b1);
+    read_reg(A_TAP, data);
+    adapt_on[0][4] = 1'b0;
+    write_config(adapt_on);
+    write_reg(A_CMD, 32'h0000_0001);
+    wait (ctrl_ingest_commit === 1'b1);
+    idle(2);
+    write_reg(A_TAP, 32'h0123_0456, 1'b1);
+    wait_commit_idle();
+    write_reg(A_TAP, 32'h0123_0456);
+    expect_reg(A_TAP, 32'h0123_0456);
+  endtask
+
+  task automatic read_capture_all();
+    logic [31:0] data;
+    for (int index = 0; index < 2 * 4096; index++) begin
+      read_reg(A_CAPTURE + 16'(4 * index), data);
+    end
+  endtask
+
+  task automatic test_capture();
+    logic [31:0] data;
+    logic error;
+    int waits;
+    logic [31:0] regs[NUM_STAGED];
+    longint finished;
+    $display("test: capture buffer");
+
+    // Command start at the MIMO output, read refused while running
+    wait_capture_idle();
+    write_reg(A_CMD, 32'h0000_0010);
+    expect_reg(A_STATUS, 32'h0000_00C0, 32'h0000_00E0);
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    write_reg(A_CMD, 32'h0000_0004);
+    expect_reg(A_STATUS, 32'h0000_00A0, 32'h0000_00E0);
+    read_reg(A_CAPTURE, data, 1'b1);
+    read_reg(A_CAPTURE + 16'h1234, data, 1'b1);
+    wait_capture_idle();
+    expect_reg(A_STATUS, 32'h0000_0040, 32'h0000_00E0);
+    expect_reg(A_IRQ_STATUS, 32'h0000_0010, 32'h0000_0010);
+    read_capture_all();
+
+    // Rearm, then loss of lock fires once
+    write_reg(A_CMD, 32'h0000_0010);
+    expect_reg(A_STATUS, 32'h0000_00C0, 32'h0000_00E0);
+    finished = m_cap_finish_count;
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost = 1'b1;
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost = 1'b0;
+    expect_reg(A_STATUS, 32'h0000_0020, 32'h0000_00E0);
+    wait_capture_idle();
+    if (m_cap_finish_count != finished + 1) fail("loss of lock did not capture");
+    read_capture_all();
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost = 1'b1;
+    @(posedge clk);
+    #1;
+    frame_ctrl_lock_lost = 1'b0;
+    expect_reg(A_STATUS, 32'h0000_0040, 32'h0000_00E0);
+
+    // CPR tap point, selected by a commit
+    pos_valid_drive = 1'b1;
+    for (int index = 0; index < NUM_STAGED; index++) regs[index] = STAGED_RESET[index];
+    regs[0][8] = 1'b1;
+    write_config(regs);
+    write_reg(A_CMD, 32'h0000_0001);
+    wait_commit_idle();
+    write_reg(A_CMD, 32'h0000_0014);
+    wait_capture_idle();
+    read_capture_all();
+
+    // A command capture also disarms, and a restart while running begins again
+    expect_reg(A_STATUS, 32'h0000_0040, 32'h0000_00E0);
+    write_reg(A_CMD, 32'h0000_0004);
+    idle(CAP_WORDS / 2);
+    write_reg(A_CMD, 32'h0000_0004);
+
+    // A read whose setup meets the last capture write waits one clock
+    @(negedge clk);
+    while (!(m_cap_busy && m_cap_index == CAP_WORDS - 2)) @(negedge clk);
+    apb_access(1'b0, A_CAPTURE + 16'h0044, '0, 4'h0, data, error, waits);
+    if (waits != 1 || error) fail("capture read at the end of a capture");
+    read_capture_all();
+    regs[0][8] = 1'b0;
+    write_config(regs);
+    write_reg(A_CMD, 32'h0000_0011);
+    wait_commit_idle();
+  endtask
+
+  task automatic test_reset_cases();
+    logic [31:0] data;
+    int waits;
+    $display("test: reset in a transfer and first access after reset");
+
+    // Reset arrives in the access phase of a staging write
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_CD;
+    pwdata  = 32'h0000_1234;
+    pstrb   = 4'hF;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (pready !== 1'b0) fail("PREADY high after reset asserted");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (3) @(posedge clk);
+
+    // Setup in the last reset clock, access in the first clock after it
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_CD;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1 || prdata !== 32'h0) fail("first register read after reset");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // Tap read with its setup in reset takes one wait state
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_TAP + 16'd8;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 4) $fatal(1, "tap read after reset never completed");
+    end
+    if (waits != 1) fail($sformatf("tap read after reset took %0d wait states", waits));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // The same for the capture window, whose contents survive the reset
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_CAPTURE + 16'h0F0C;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 4) $fatal(1, "capture read after reset never completed");
+    end
+    if (waits != 1) fail($sformatf("capture read after reset took %0d wait states", waits));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // Writes in the first clock after reset
+    apply_reset();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_IRQ_MASK;
+    pwdata = 32'h0000_0003;
+    pstrb = 4'hF;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b0) fail("write after reset");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(A_IRQ_MASK, 32'h0000_0003);
+    write_reg(A_IRQ_MASK, '0);
+    expect_reg(A_CD, '0);
+  endtask
+
+  task automatic test_monitors();
+    logic [31:0] data;
+    $display("test: monitors and status inputs");
+    @(posedge clk);
+    #1;
+    cdcomp_ctrl_cd_in_use   = -16'sd1234;
+    cdcomp_ctrl_scan_result = 16'sd777;
+    foe_ctrl_inc            = -24'sd99999;
+    frame_ctrl_snr          = {16'h2345, 16'h1234};
+    timing_ctrl_clkctl      = -16'sd5;
+    timing_ctrl_locked      = 1'b1;
+    frame_ctrl_locked       = 1'b1;
+    cdcomp_ctrl_scan_busy   = 1'b1;
+    ingest_ctrl_los         = 1'b1;
+    pos_valid_drive         = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      read_reg(MONITOR_ADDR[index], data);
+    end
+    expect_reg(A_STATUS, 32'h0000_011C, 32'h0000_011C);
+    expect_reg(A_IRQ_STATUS, 32'h0000_0001, 32'h0000_0001);
+    if (ctrl_all_seq.freeze !== 1'b1) fail("freeze does not follow LOS");
+    @(posedge clk);
+    #1;
+    ingest_ctrl_los       = 1'b0;
+    timing_ctrl_locked    = 1'b0;
+    frame_ctrl_locked     = 1'b0;
+    cdcomp_ctrl_scan_busy = 1'b0;
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    string test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "default";
+    void'($urandom(seed));
+    $display("kd_ctrl unit test, P = %0d, seed %0d, test %s", P, seed, test_name);
+
+    apply_reset();
+    test_reset_values();
+    test_access_types();
+    test_errors();
+    test_monitors();
+    test_counters();
+    test_commit_locked();
+    test_commit_offsets();
+    test_commit_unlocked();
+    test_taps();
+    test_capture();
+    test_reset_cases();
+    test_reset_values();
+    idle(10);
+
+    $display("RESULT kd_ctrl checked_transfers=%0d markers=%0d aligned_markers=%0d captures=%0d",
+             checks, marker_count, m_launch_checked, m_cap_finish_count);
+    if (checks < 30000) fail("too few transfers were checked");
+    if (m_launch_checked < 8) fail("too few markers were checked against the frame position");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

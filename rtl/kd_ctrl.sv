@@ -1,0 +1,263 @@
+// Register port, configuration commit, monitors, capture and sequencing.
+module kd_ctrl
+  import kd_pkg::*;
+  import kd_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [15:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [ 2:0] pprot,    // every access is served alike
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
+    output logic        irq,
+
+    // Configuration and sequencing
+    output kd_cfg_t ctrl_all_cfg,
+    output kd_seq_t ctrl_all_seq,
+    output logic    ctrl_ingest_commit,
+
+    // Unit reports
+    input logic ingest_ctrl_los,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic ingest_ctrl_low_power,  // reserved for the sequencer
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [15:0] ingest_ctrl_clips,
+    input logic ingest_ctrl_sat,
+    input logic signed [CD_W-1:0] cdcomp_ctrl_cd_in_use,
+    input logic signed [CD_W-1:0] cdcomp_ctrl_scan_result,
+    input logic cdcomp_ctrl_scan_busy,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic cdcomp_ctrl_scan_done,  // reserved for the sequencer
+    // verilator lint_on UNUSEDSIGNAL
+    input logic cdcomp_ctrl_sat,
+    input logic signed [CLKCTL_W-1:0] timing_ctrl_clkctl,
+    input logic timing_ctrl_locked,
+    input logic timing_ctrl_sat,
+    input kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data,
+    // verilator lint_off UNUSEDSIGNAL
+    input kd_sb_t mimo_ctrl_sb,  // valid, clean and tag unused
+    // verilator lint_on UNUSEDSIGNAL
+    input logic mimo_ctrl_sat,
+    input logic signed [NCO_W-1:0] foe_ctrl_inc,
+    input logic foe_ctrl_sat,
+    input kd_sym_t [NPOL-1:0][P-1:0] cpr_ctrl_data,
+    // verilator lint_off UNUSEDSIGNAL
+    input kd_sb_t cpr_ctrl_sb,  // capture takes whole clocks
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [7:0] cpr_ctrl_slips,
+    input logic cpr_ctrl_sat,
+    input logic frame_ctrl_locked,
+    input logic frame_ctrl_lock_lost,
+    input logic frame_ctrl_lock_gained,
+    input logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
+    input logic demap_ctrl_commit_done,
+    input logic demap_ctrl_sat,
+
+    // Tap store
+    output logic          ctrl_adapt_tap_write,
+    output logic    [5:0] ctrl_adapt_tap_addr,
+    output kd_tap_t       ctrl_adapt_tap_wdata,
+    output logic          ctrl_adapt_tap_load,
+    input  kd_tap_t       adapt_ctrl_tap_rdata,
+    input  logic          adapt_ctrl_reinit,
+    input  logic          adapt_ctrl_sat
+);
+
+  // APB FRONT END
+  logic                                 apb_regs_write;
+  logic [                         15:0] apb_regs_addr;
+  logic [                         31:0] apb_regs_wdata;
+  logic [                         31:0] regs_apb_rdata;
+  logic                                 apb_capture_read;
+  logic [$clog2(2*CAPTURE_SYMBOLS)-1:0] apb_capture_index;
+  logic [                         31:0] capture_apb_rdata;
+  logic                                 capture_apb_rdata_valid;
+  logic                                 commit_pending;
+  logic                                 staging_locked;
+  logic                                 commit_done;
+  logic                                 commit_apb_tap_write_blocked;
+  logic                                 capture_busy;
+  logic                                 capture_done;
+  logic                                 capture_armed;
+  logic                                 capture_finished;
+
+  kd_ctrl_apb u_apb (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .psel                        (psel),
+      .penable                     (penable),
+      .pwrite                      (pwrite),
+      .paddr                       (paddr),
+      .pwdata                      (pwdata),
+      .pstrb                       (pstrb),
+      .pready                      (pready),
+      .prdata                      (prdata),
+      .pslverr                     (pslverr),
+      .commit_apb_staging_locked   (staging_locked),
+      .capture_apb_busy            (capture_busy),
+      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
+      .apb_regs_write              (apb_regs_write),
+      .apb_regs_addr               (apb_regs_addr),
+      .apb_regs_wdata              (apb_regs_wdata),
+      .regs_apb_rdata              (regs_apb_rdata),
+      .ctrl_adapt_tap_write        (ctrl_adapt_tap_write),
+      .ctrl_adapt_tap_addr         (ctrl_adapt_tap_addr),
+      .ctrl_adapt_tap_wdata        (ctrl_adapt_tap_wdata),
+      .adapt_ctrl_tap_rdata        (adapt_ctrl_tap_rdata),
+      .apb_capture_read            (apb_capture_read),
+      .apb_capture_index           (apb_capture_index),
+      .capture_apb_rdata           (capture_apb_rdata),
+      .capture_apb_rdata_valid     (capture_apb_rdata_valid)
+  );
+
+  // REGISTER FILE
+  kd_cfg_t                               regs_staging;
+  kd_cmd_t                               regs_cmd;
+  kd_irq_t                               irq_set;
+  // Only the bound checker reads these two.
+  // verilator lint_off UNUSEDSIGNAL
+  kd_irq_t                               irq_status;
+  kd_irq_t                               irq_mask;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  seq_reacquire;
+  logic                                  los_q;
+  logic    [NUM_COUNTERS-1:0][CNT_W-1:0] counters;
+
+  kd_ctrl_regs u_regs (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_regs_write         (apb_regs_write),
+      .apb_regs_addr          (apb_regs_addr),
+      .apb_regs_wdata         (apb_regs_wdata),
+      .regs_apb_rdata         (regs_apb_rdata),
+      .regs_staging           (regs_staging),
+      .regs_cmd               (regs_cmd),
+      .commit_pending         (commit_pending),
+      .staging_locked         (staging_locked),
+      .ingest_ctrl_los        (ingest_ctrl_los),
+      .frame_ctrl_locked      (frame_ctrl_locked),
+      .timing_ctrl_locked     (timing_ctrl_locked),
+      .capture_busy           (capture_busy),
+      .capture_done           (capture_done),
+      .capture_armed          (capture_armed),
+      .cdcomp_ctrl_scan_busy  (cdcomp_ctrl_scan_busy),
+      .seq_state              (ctrl_all_seq.state),
+      .cdcomp_ctrl_cd_in_use  (cdcomp_ctrl_cd_in_use),
+      .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
+      .foe_ctrl_inc           (foe_ctrl_inc),
+      .frame_ctrl_snr         (frame_ctrl_snr),
+      .timing_ctrl_clkctl     (timing_ctrl_clkctl),
+      .sf_pos_valid           (mimo_ctrl_sb.pos_valid),
+      .sf_pos                 (mimo_ctrl_sb.pos),
+      .counters               (counters),
+      .irq_set                (irq_set),
+      .irq_status             (irq_status),
+      .irq_mask               (irq_mask),
+      .irq                    (irq)
+  );
+
+  // INTERRUPT EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      los_q <= 1'b0;
+    end else begin
+      los_q <= ingest_ctrl_los;
+    end
+  end
+
+  always_comb begin
+    irq_set.los = ingest_ctrl_los && !los_q;
+    irq_set.lock_lost = frame_ctrl_lock_lost;
+    irq_set.lock_gained = frame_ctrl_lock_gained;
+    irq_set.reacq = seq_reacquire;
+    irq_set.capture_done = capture_finished;
+    irq_set.slip = cpr_ctrl_slips != '0;
+    irq_set.sat          = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat
+                        || mimo_ctrl_sat || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat
+                        || demap_ctrl_sat;
+    irq_set.commit_done = commit_done;
+  end
+
+  assign ctrl_adapt_tap_load = regs_cmd.tap_load;
+
+  // COMMIT
+  kd_ctrl_commit u_commit (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_commit                 (regs_cmd.commit),
+      .regs_staging                (regs_staging),
+      .mimo_ctrl_pos_valid         (mimo_ctrl_sb.pos_valid),
+      .mimo_ctrl_pos               (mimo_ctrl_sb.pos),
+      .demap_ctrl_commit_done      (demap_ctrl_commit_done),
+      .ctrl_all_cfg                (ctrl_all_cfg),
+      .ctrl_ingest_commit          (ctrl_ingest_commit),
+      .commit_pending              (commit_pending),
+      .staging_locked              (staging_locked),
+      .commit_done                 (commit_done),
+      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked)
+  );
+
+  // COUNTERS
+  kd_ctrl_counters u_counters (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .counter_clear       (regs_cmd.counter_clear),
+      .cpr_ctrl_slips      (cpr_ctrl_slips),
+      .adapt_ctrl_reinit   (adapt_ctrl_reinit),
+      .seq_reacquire       (seq_reacquire),
+      .ingest_ctrl_clips   (ingest_ctrl_clips),
+      .frame_ctrl_lock_lost(frame_ctrl_lock_lost),
+      .ingest_ctrl_sat     (ingest_ctrl_sat),
+      .cdcomp_ctrl_sat     (cdcomp_ctrl_sat),
+      .timing_ctrl_sat     (timing_ctrl_sat),
+      .mimo_ctrl_sat       (mimo_ctrl_sat),
+      .adapt_ctrl_sat      (adapt_ctrl_sat),
+      .foe_ctrl_sat        (foe_ctrl_sat),
+      .cpr_ctrl_sat        (cpr_ctrl_sat),
+      .demap_ctrl_sat      (demap_ctrl_sat),
+      .counters            (counters)
+  );
+
+  // CAPTURE
+  kd_ctrl_capture u_capture (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_capture_start     (regs_cmd.capture_start),
+      .regs_capture_rearm     (regs_cmd.capture_rearm),
+      .frame_ctrl_lock_lost   (frame_ctrl_lock_lost),
+      .pending_capture_at_cpr (ctrl_all_cfg.capture_at_cpr),
+      .mimo_ctrl_data         (mimo_ctrl_data),
+      .mimo_ctrl_commit       (mimo_ctrl_sb.commit),
+      .cpr_ctrl_data          (cpr_ctrl_data),
+      .apb_capture_read       (apb_capture_read),
+      .apb_capture_index      (apb_capture_index),
+      .capture_apb_rdata      (capture_apb_rdata),
+      .capture_apb_rdata_valid(capture_apb_rdata_valid),
+      .capture_busy           (capture_busy),
+      .capture_done           (capture_done),
+      .capture_armed          (capture_armed),
+      .capture_finished       (capture_finished)
+  );
+
+  // SEQUENCER
+  kd_ctrl_seq u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_reacquire    (regs_cmd.reacquire),
+      .regs_counter_clear(regs_cmd.counter_clear),
+      .ingest_ctrl_los   (ingest_ctrl_los),
+      .ctrl_all_seq      (ctrl_all_seq),
+      .seq_reacquire     (seq_reacquire)
+  );
+
+endmodule

@@ -1,0 +1,168 @@
+// APB4 slave front end: decode, error response and read return.
+module kd_ctrl_apb
+  import kd_pkg::*;
+  import kd_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [15:0] paddr,    // byte lanes [1:0] are ignored
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
+
+    // Conditions that reject an access
+    input logic commit_apb_staging_locked,
+    input logic capture_apb_busy,
+    input logic commit_apb_tap_write_blocked,
+
+    // Register file
+    output logic        apb_regs_write,
+    output logic [15:0] apb_regs_addr,
+    output logic [31:0] apb_regs_wdata,
+    input  logic [31:0] regs_apb_rdata,
+
+    // Tap window
+    output logic          ctrl_adapt_tap_write,
+    output logic    [5:0] ctrl_adapt_tap_addr,
+    output kd_tap_t       ctrl_adapt_tap_wdata,
+    input  kd_tap_t       adapt_ctrl_tap_rdata,
+
+    // Capture window
+    output logic                                 apb_capture_read,
+    output logic [$clog2(2*CAPTURE_SYMBOLS)-1:0] apb_capture_index,
+    input  logic [                         31:0] capture_apb_rdata,
+    input  logic                                 capture_apb_rdata_valid
+);
+
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_RO,
+    KIND_WO,
+    KIND_RW,
+    KIND_RW1C,
+    KIND_STAGED,
+    KIND_TAP,
+    KIND_CAPTURE
+  } kd_reg_kind_e;
+
+  kd_reg_kind_e        kind;
+  logic         [15:0] word_addr;
+  logic                setup;
+  logic                access;
+  logic                read_error;
+  logic                write_error;
+  logic                error;
+  logic                ready;
+  logic                tap_rdata_valid_q;
+
+  // DECODE
+  assign word_addr = {paddr[15:2], 2'b00};
+
+  always_comb begin
+    case (word_addr)
+      ADDR_ID, ADDR_PARAM, ADDR_STATUS: kind = KIND_RO;
+      ADDR_CMD: kind = KIND_WO;
+      ADDR_IRQ_STATUS: kind = KIND_RW1C;
+      ADDR_IRQ_MASK: kind = KIND_RW;
+      ADDR_MODE, ADDR_CD, ADDR_DESKEW, ADDR_IQSKEW, ADDR_AGC, ADDR_LOS, ADDR_TIMING,
+      ADDR_ADAPT, ADDR_FOE, ADDR_FOE_LOOP, ADDR_LLR:
+      kind = KIND_STAGED;
+      ADDR_CD_IN_USE, ADDR_CD_SCAN_RESULT, ADDR_FOE_INC_MON, ADDR_SNR_X, ADDR_SNR_Y,
+      ADDR_DGD, ADDR_CLKCTL, ADDR_SF_POS:
+      kind = KIND_RO;
+      ADDR_SLIPS, ADDR_REINITS, ADDR_REACQS, ADDR_CLIPS, ADDR_LOCK_LOSSES,
+      ADDR_SAT_INGEST, ADDR_SAT_CDCOMP, ADDR_SAT_TIMING, ADDR_SAT_MIMO,
+      ADDR_SAT_ADAPT, ADDR_SAT_FOE, ADDR_SAT_CPR, ADDR_SAT_DEMAP:
+      kind = KIND_RO;
+      default: kind = KIND_NONE;
+    endcase
+
+    if (word_addr >= ADDR_CAPTURE_BASE) begin
+      kind = KIND_CAPTURE;
+    end else if (paddr[15:8] == ADDR_TAP_BASE[15:8] && 32'(paddr[7:2]) < NUM_TAP_REGS) begin
+      kind = KIND_TAP;
+    end
+  end
+
+  // PHASES AND ERRORS
+  assign setup = psel && !penable;
+  assign access = psel && penable && rst_n;
+
+  assign read_error = (kind == KIND_NONE) || (kind == KIND_CAPTURE && capture_apb_busy);
+
+  assign write_error = (pstrb != 4'hF)
+                    || (kind == KIND_NONE)
+                    || (kind == KIND_RO)
+                    || (kind == KIND_CAPTURE)
+                    || (kind == KIND_STAGED && commit_apb_staging_locked)
+                    || (kind == KIND_TAP && commit_apb_tap_write_blocked);
+
+  assign error = pwrite ? write_error : read_error;
+
+  // Window reads take data that was addressed in the cycle before, which is normally the setup
+  // phase. Straight after reset, or when a capture held the RAM in that cycle, one wait state
+  // is inserted instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_rdata_valid_q <= 1'b0;
+    end else begin
+      tap_rdata_valid_q <= psel && !pwrite && kind == KIND_TAP;
+    end
+  end
+
+  always_comb begin
+    ready = 1'b1;
+    if (!pwrite && !error) begin
+      if (kind == KIND_TAP) begin
+        ready = tap_rdata_valid_q;
+      end else if (kind == KIND_CAPTURE) begin
+        ready = capture_apb_rdata_valid;
+      end
+    end
+  end
+
+  assign pready  = access && ready;
+  assign pslverr = access && ready && error;
+
+  // READ RETURN
+  always_comb begin
+    prdata = '0;
+    if (access && ready && !pwrite && !error) begin
+      case (kind)
+        KIND_TAP: begin
+          prdata[11:0]  = adapt_ctrl_tap_rdata.re;
+          prdata[27:16] = adapt_ctrl_tap_rdata.im;
+        end
+        KIND_CAPTURE: prdata = capture_apb_rdata;
+        default: prdata = regs_apb_rdata;
+      endcase
+    end
+  end
+
+  // REGISTER FILE
+  assign apb_regs_write = access && pwrite && !write_error
+                       && (kind == KIND_WO || kind == KIND_RW || kind == KIND_RW1C
+                           || kind == KIND_STAGED);
+  assign apb_regs_addr = word_addr;
+  assign apb_regs_wdata = pwdata;
+
+  // TAP WINDOW
+  assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind == KIND_TAP;
+  assign ctrl_adapt_tap_addr = psel ? paddr[7:2] : '0;
+  assign ctrl_adapt_tap_wdata.re = pwdata[11:0];
+  assign ctrl_adapt_tap_wdata.im = pwdata[27:16];
+
+  // CAPTURE WINDOW
+  assign apb_capture_read = (setup || access) && !pwrite && kind == KIND_CAPTURE;
+  assign apb_capture_index = paddr[14:2];
+
+endmodule

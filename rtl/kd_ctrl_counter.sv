@@ -1,0 +1,28 @@
+// Saturating event counter with a clear that beats the increment.
+module kd_ctrl_counter
+  import kd_pkg::*;
+#(
+    parameter int INC_W = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             counter_clear,
+    input  logic [INC_W-1:0] counter_inc,
+    output logic [CNT_W-1:0] counter_value
+);
+
+  logic [CNT_W:0] sum;
+
+  assign sum = {1'b0, counter_value} + (CNT_W + 1)'(counter_inc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_value <= '0;
+    end else if (counter_clear) begin
+      counter_value <= '0;
+    end else if (counter_inc != '0) begin
+      counter_value <= sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+    end
+  end
+
+endmodule
