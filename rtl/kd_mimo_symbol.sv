@@ -1,0 +1,137 @@
+// One equalizer output symbol, the complex dot product of 30 taps with 30 T/2 samples.
+module kd_mimo_symbol
+  import kd_pkg::*;
+#(
+    localparam int SUM_W     = SMP_W + 1,
+    localparam int TAP_SUM_W = TAP_W + 1,
+    localparam int PROD_W    = SMP_W + TAP_SUM_W,
+    localparam int TERMS     = NPOL * NTAP,
+    localparam int ACC_W     = PROD_W + $clog2(TERMS)
+) (
+    input  logic                        clk,
+    input  logic signed [    SMP_W-1:0] sample_re_s1  [NPOL][NTAP],
+    input  logic signed [    SUM_W-1:0] sample_sum_s1 [NPOL][NTAP],  // re + im
+    input  logic signed [    SUM_W-1:0] sample_diff_s1[NPOL][NTAP],  // im - re
+    input  logic signed [    TAP_W-1:0] tap_re        [NPOL][NTAP],
+    input  logic signed [    TAP_W-1:0] tap_im        [NPOL][NTAP],
+    input  logic signed [TAP_SUM_W-1:0] tap_sum       [NPOL][NTAP],  // re + im
+    output kd_sym_t                     symbol_s6,
+    output logic                        sat_s6
+);
+
+  // The output is the sum shifted right by 7, not 10, which gives the butterfly a fixed gain
+  // of 8. Samples arrive at an RMS of 64 and the decision grid sits at 256 to 768, so a unity
+  // tap must already land near the grid.
+  localparam int GAIN_SHIFT = 7;
+  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (GAIN_SHIFT - 1);
+  localparam logic signed [ACC_W-1:0] SYM_MAX = ACC_W'(2 ** (SYM_W - 1) - 1);
+  localparam logic signed [ACC_W-1:0] SYM_MIN = -SYM_MAX;
+
+  localparam int PAIRS = TERMS / 2;  // 15
+  localparam int QUADS = (PAIRS + 1) / 2;  // 8
+  localparam int OCTS = QUADS / 2;  // 4
+
+  // PRODUCTS
+  // Three multiplies per complex product: k1 = a(c + d), k2 = d(a + b), k3 = c(b - a),
+  // with x = a + jb and w = c + jd, so re = k1 - k2 and im = k1 + k3.
+  logic signed [PROD_W-1:0] k1_s2[TERMS];
+  logic signed [PROD_W-1:0] k2_s2[TERMS];
+  logic signed [PROD_W-1:0] k3_s2[TERMS];
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int tap = 0; tap < NTAP; tap++) begin
+        k1_s2[pol*NTAP+tap] <= sample_re_s1[pol][tap] * tap_sum[pol][tap];
+        k2_s2[pol*NTAP+tap] <= tap_im[pol][tap] * sample_sum_s1[pol][tap];
+        k3_s2[pol*NTAP+tap] <= tap_re[pol][tap] * sample_diff_s1[pol][tap];
+      end
+    end
+  end
+
+  // TREE LEVELS 1 AND 2
+  logic signed [ACC_W-1:0] pair_re_s3[PAIRS];
+  logic signed [ACC_W-1:0] pair_im_s3[PAIRS];
+
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_re_s3[pair] <= ACC_W'(k1_s2[2*pair] - k2_s2[2*pair])
+          + ACC_W'(k1_s2[2*pair+1] - k2_s2[2*pair+1]);
+      pair_im_s3[pair] <= ACC_W'(k1_s2[2*pair] + k3_s2[2*pair])
+          + ACC_W'(k1_s2[2*pair+1] + k3_s2[2*pair+1]);
+    end
+  end
+
+  // TREE LEVELS 3 AND 4
+  logic signed [ACC_W-1:0] quad_re  [QUADS];
+  logic signed [ACC_W-1:0] quad_im  [QUADS];
+  logic signed [ACC_W-1:0] oct_re_s4[ OCTS];
+  logic signed [ACC_W-1:0] oct_im_s4[ OCTS];
+
+  always_comb begin
+    for (int quad = 0; quad < QUADS; quad++) begin
+      if (2 * quad + 1 < PAIRS) begin
+        quad_re[quad] = pair_re_s3[2*quad] + pair_re_s3[2*quad+1];
+        quad_im[quad] = pair_im_s3[2*quad] + pair_im_s3[2*quad+1];
+      end else begin
+        quad_re[quad] = pair_re_s3[2*quad];
+        quad_im[quad] = pair_im_s3[2*quad];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int oct = 0; oct < OCTS; oct++) begin
+      oct_re_s4[oct] <= quad_re[2*oct] + quad_re[2*oct+1];
+      oct_im_s4[oct] <= quad_im[2*oct] + quad_im[2*oct+1];
+    end
+  end
+
+  // TREE LEVELS 5 AND 6
+  logic signed [ACC_W-1:0] acc_re_s5;
+  logic signed [ACC_W-1:0] acc_im_s5;
+
+  always_ff @(posedge clk) begin
+    acc_re_s5 <= (oct_re_s4[0] + oct_re_s4[1]) + (oct_re_s4[2] + oct_re_s4[3]);
+    acc_im_s5 <= (oct_im_s4[0] + oct_im_s4[1]) + (oct_im_s4[2] + oct_im_s4[3]);
+  end
+
+  // ROUND AND SATURATE
+  // Round half up, then clamp symmetrically to +/-2047 so a later negation cannot overflow.
+  logic signed [ACC_W-1:0] round_re;
+  logic signed [ACC_W-1:0] round_im;
+  logic signed [SYM_W-1:0] clamp_re;
+  logic signed [SYM_W-1:0] clamp_im;
+  logic                    over_re;
+  logic                    over_im;
+
+  always_comb begin
+    round_re = (acc_re_s5 + ROUND_HALF) >>> GAIN_SHIFT;
+    round_im = (acc_im_s5 + ROUND_HALF) >>> GAIN_SHIFT;
+
+    over_re  = (round_re > SYM_MAX) || (round_re < SYM_MIN);
+    over_im  = (round_im > SYM_MAX) || (round_im < SYM_MIN);
+
+    if (round_re > SYM_MAX) begin
+      clamp_re = SYM_W'(SYM_MAX);
+    end else if (round_re < SYM_MIN) begin
+      clamp_re = SYM_W'(SYM_MIN);
+    end else begin
+      clamp_re = SYM_W'(round_re);
+    end
+
+    if (round_im > SYM_MAX) begin
+      clamp_im = SYM_W'(SYM_MAX);
+    end else if (round_im < SYM_MIN) begin
+      clamp_im = SYM_W'(SYM_MIN);
+    end else begin
+      clamp_im = SYM_W'(round_im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    symbol_s6.re <= clamp_re;
+    symbol_s6.im <= clamp_im;
+    sat_s6       <= over_re || over_im;
+  end
+
+endmodule
