@@ -1,0 +1,75 @@
+// Bound assertions for the frequency offset NCO.
+module kd_foe_checker
+  import kd_pkg::*;
+(
+    // The checker takes every port of the unit and uses a few of them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           clk,
+    input logic                           rst_n,
+    input kd_sym_t     [ NPOL-1:0][P-1:0] mimo_foe_data,
+    input kd_sb_t                         mimo_foe_sb,
+    input kd_cfg_t                        ctrl_all_cfg,
+    input kd_seq_t                        ctrl_all_seq,
+    input logic signed [NCO_W-1:0]        frame_foe_coarse_inc,
+    input logic                           frame_foe_coarse_valid,
+    input kd_sym_t     [ NPOL-1:0][P-1:0] foe_cpr_data,
+    input kd_sb_t                         foe_cpr_sb,
+    input logic        [NCO_W-1:0]        foe_adapt_phase,
+    input logic signed [NCO_W-1:0]        foe_adapt_inc,
+    input logic signed [NCO_W-1:0]        foe_ctrl_inc,
+    input logic                           foe_ctrl_sat
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The settle counter resets with the unit, and the reset also disables the assertions.
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [3:0] settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else if (settled != 4'(FOE_DEPTH + 1)) begin
+      settled <= settled + 4'd1;
+    end
+  end
+
+  logic full;
+  assign full = settled >= 4'(FOE_DEPTH);
+
+  // SIDEBAND DEPTH
+  a_sb_depth :
+  assert property (full |-> foe_cpr_sb == $past(mimo_foe_sb, FOE_DEPTH));
+
+  // NCO
+  // Every word advances the phase by P increments of the word before it, valid or not.
+  a_phase_step :
+  assert property (settled == 4'(FOE_DEPTH + 1) |-> foe_adapt_phase == $past(
+      foe_adapt_phase
+  ) + ($past(
+      foe_adapt_inc
+  ) << $clog2(
+      P
+  )));
+  a_inc_on_commit :
+  assert property (full && foe_adapt_inc != $past(foe_adapt_inc) |-> foe_cpr_sb.commit);
+  a_inc_monitor :
+  assert property (foe_ctrl_inc == foe_adapt_inc);
+
+  // SATURATION
+  a_sat_valid :
+  assert property (foe_ctrl_sat |-> foe_cpr_sb.valid);
+
+  // CONTROL OUTPUTS
+  a_known :
+  assert property (!$isunknown(
+      {foe_cpr_sb, foe_adapt_phase, foe_adapt_inc, foe_ctrl_inc, foe_ctrl_sat}
+  ));
+
+endmodule
+
+bind kd_foe kd_foe_checker u_kd_foe_checker (.*);
