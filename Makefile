@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 
 RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
 BIND_SRC := $(sort $(wildcard dv/bind/*.sv))
-MODEL_SRC := $(sort $(wildcard dv/model/*.c))
+MODEL_SRC := $(sort $(wildcard dv/model/kd_model*.c))
 TB_SRC := $(sort $(wildcard dv/tb/*.sv))
 
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -61,9 +61,9 @@ elab:
 theory: $(BUILD)/theory/theory_check
 	$(BUILD)/theory/theory_check
 
-$(BUILD)/theory/theory_check: $(MODEL_SRC) dv/model/kd_model.h
+$(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
-	gcc -std=c99 -O2 -Wall -Idv/model -o $@ $(MODEL_SRC) -lm
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
 
 # SIMULATION BUILDS
 $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)

@@ -3,6 +3,8 @@
 `define KD_P 128
 `endif
 
+// Shared constants, so a build need not use every one.
+/* verilator lint_off UNUSEDPARAM */
 package kd_pkg;
 
   // SIZES
@@ -174,3 +176,4 @@ package kd_pkg;
   } kd_seq_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

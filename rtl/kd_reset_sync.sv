@@ -7,7 +7,11 @@ module kd_reset_sync #(
   output logic rst_out_n
 );
 
+  // The last stage drives the asynchronous reset of the block, which is what a reset
+  // synchronizer is for.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin

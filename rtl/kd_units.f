@@ -1,7 +1,63 @@
 rtl/kd_pkg.sv
 rtl/kd_seq_pkg.sv
-rtl/kd_reset_sync.sv
-rtl/kd_ram_sp.sv
+rtl/kd_regs_pkg.sv
+rtl/kd_cdcomp_pkg.sv
+rtl/kd_cdcomp_table_pkg.sv
+rtl/kd_cpr_pkg.sv
+rtl/kd_cpr_table_pkg.sv
+rtl/kd_foe_table_pkg.sv
+rtl/kd_frame_pkg.sv
+rtl/kd_ingest_pkg.sv
+rtl/kd_ingest_skew_pkg.sv
+rtl/kd_timing_pkg.sv
+rtl/kd_adapt.sv
+rtl/kd_adapt_tap_store.sv
+rtl/kd_cdcomp.sv
+rtl/kd_cdcomp_bfly2.sv
+rtl/kd_cdcomp_bfly4.sv
+rtl/kd_cdcomp_coef.sv
+rtl/kd_cdcomp_fft.sv
+rtl/kd_cdcomp_twiddle.sv
+rtl/kd_cpr.sv
+rtl/kd_cpr_argmin.sv
+rtl/kd_cpr_coarse.sv
+rtl/kd_cpr_fine.sv
+rtl/kd_cpr_rotate.sv
+rtl/kd_cpr_unwrap.sv
+rtl/kd_ctrl.sv
+rtl/kd_ctrl_apb.sv
+rtl/kd_ctrl_capture.sv
+rtl/kd_ctrl_commit.sv
+rtl/kd_ctrl_counter.sv
+rtl/kd_ctrl_counters.sv
+rtl/kd_ctrl_regs.sv
+rtl/kd_ctrl_seq.sv
+rtl/kd_demap.sv
+rtl/kd_foe.sv
+rtl/kd_frame.sv
+rtl/kd_frame_argmax.sv
+rtl/kd_frame_cordic.sv
+rtl/kd_frame_detect.sv
+rtl/kd_frame_fine.sv
+rtl/kd_frame_prefix.sv
+rtl/kd_frame_quadrant.sv
+rtl/kd_frame_rotate.sv
+rtl/kd_frame_tree.sv
+rtl/kd_ingest.sv
+rtl/kd_ingest_iq.sv
+rtl/kd_ingest_lane.sv
+rtl/kd_ingest_monitor.sv
+rtl/kd_ingest_sum.sv
+rtl/kd_mimo.sv
+rtl/kd_mimo_symbol.sv
 rtl/kd_ram_1r1w.sv
+rtl/kd_ram_sp.sv
+rtl/kd_reset_sync.sv
 rtl/kd_sb_pipe.sv
+rtl/kd_timing.sv
+rtl/kd_timing_farrow.sv
+rtl/kd_timing_loop.sv
+rtl/kd_timing_resamp.sv
+rtl/kd_timing_ted.sv
+rtl/kd_timing_weights.sv
 rtl/kd_top.sv

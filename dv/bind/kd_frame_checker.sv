@@ -188,3 +188,5 @@ module kd_frame_checker
   else $error("kd_frame: unknown value on an output");
 
 endmodule
+
+bind kd_frame kd_frame_checker u_kd_frame_checker (.*);

@@ -43,7 +43,6 @@ module tb_kd_frame;
 
   kd_frame u_dut (.*);
 
-  bind kd_frame kd_frame_checker u_checker (.*);
 
   // SCENARIO
   int mode_16qam;

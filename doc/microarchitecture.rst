@@ -1,0 +1,173 @@
+Microarchitecture
+=================
+
+The data path is one straight pipeline from the ADC lanes to the output register. Every unit
+takes one word per clock and emits one word per clock, and every unit has a fixed depth, so
+the path has no elastic buffer and no stall. kd_adapt, kd_frame and kd_ctrl sit beside the path.
+They read words off it and feed coefficients, taps, positions and configuration back, but never
+add a cycle to it.
+
+.. code-block:: text
+
+   ADC lanes
+      |
+   kd_ingest -> kd_cdcomp -> kd_timing -> kd_mimo -> kd_foe -> kd_cpr -> kd_demap -> output
+   deskew,      overlap-save  TED, loop,   2x2 x 15   NCO        blind     max-log     register
+   DC, AGC,     FFT, CD,      8/5 resamp,  taps,      derotate   phase     LLRs
+   IQ, skew     IFFT          Farrow       aligner               search
+                    ^   bins      |  clkctl_word        ^    |       |          ^
+                    |   metric    v                     |    v       v          |
+                    +------------ kd_adapt (taps) ------+  kd_frame (position, lock, swap)
+                                      kd_ctrl (APB, staging, commit, monitors, capture)
+
+Sizes
+-----
+
+We call the symbols per polarization per clock P. The samples per lane per clock are
+S = 5P/4, the overlap-save block has N = 2P points and the overlap is N - S. Every unit is
+written for P in {16, 32, 64, 128}. The shipped build has P = 128, and the reduced build has
+P = 16. All sizes, widths and depths are in ``kd_pkg``.
+
+.. list-table:: Word formats
+   :header-rows: 1
+
+   * - Point
+     - Format
+   * - ADC input
+     - 4 lanes x S x 8-bit signed
+   * - ingest, cdcomp, timing outputs
+     - 2 polarizations x complex 10-bit (``kd_smp_t``). The AGC target is a mean power of 4096
+       per real component (RMS 64 LSB).
+   * - compensated bins to the TED
+     - 2 x N x complex 12-bit (``kd_bin_t``)
+   * - timing output
+     - 2 x 2P T/2 samples, complex 10-bit
+   * - MIMO output on
+     - 2 x P symbols, complex 12-bit (``kd_sym_t``). Decisions lie on +/-256 and +/-768
+       (16QAM) or +/-512 (QPSK).
+   * - taps
+     - complex 12-bit, 1.0 = 1024
+
+Sideband
+--------
+
+Every data register has a sideband register beside it (``kd_sb_t``). Sideband registers are
+reset and data registers are not, so nothing unknown reaches a loop or the output after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The ADC word was valid
+   * - ``clean``
+     - Every ADC word this word depends on was valid
+   * - ``tag``
+     - Latency tag
+   * - ``commit``
+     - Configuration marker
+   * - ``pos_valid``, ``pos``
+     - Superframe position of lane 0, stamped at the MIMO output
+
+A stage with history (deskew, fractional skew, overlap, resampler, Farrow, MIMO, phase-search
+window) ANDs the clean bits of every word it used. No estimator, loop or adaptation updates on a
+word that is not clean, and kd_demap sends zero LLRs for it. TVALID always follows the word's own
+valid bit, so a spoiled neighbour of an invalid word leaves as an erasure with TVALID high.
+
+Depth budget
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget
+     - Built
+   * - kd_ingest
+     - 12
+     - 12
+   * - kd_cdcomp
+     - 30
+     - 30
+   * - kd_timing
+     - 16
+     - 16
+   * - kd_mimo
+     - 9
+     - 9
+   * - kd_foe
+     - 6
+     - 6
+   * - kd_cpr
+     - 26
+     - 26
+   * - kd_demap
+     - 5
+     - 5
+   * - output register
+     - 1
+     - 1
+   * - total
+     - 105
+     - 105
+
+Each unit pads itself to its own figure, so the depth does not depend on P, and the tag latency
+is the path depth by construction. The figures are constants in ``kd_pkg`` and each unit's
+checker asserts that its sideband leaves exactly that many clocks after it entered.
+
+Configuration and commit
+------------------------
+
+Software writes staging registers and issues COMMIT. kd_ctrl launches a one-clock marker in the
+``commit`` bit of the input sideband and at the same time copies staging into a pending set,
+which stays frozen until the marker has left kd_demap. Every unit keeps its own active copy of
+the fields it uses and loads it from the pending set in the clock in which the marker is at its
+input. Every word is therefore processed under exactly one configuration from input to output.
+
+The launch is placed so that the marker reaches the MIMO output on the first word of a
+superframe. kd_ctrl predicts the position of the input word from the position at the MIMO
+output plus the input-to-MIMO depth (67 words). Before lock a free-running timer of one
+superframe stands in. From COMMIT until the launch, staging writes are refused, so the launched
+set is exactly what software committed.
+
+Loops
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Path
+     - Status
+   * - Timing
+     - cdcomp bins, TED, loop filter, ``clkctl_word``, synthesizer, ADC
+     - built
+   * - Tap update
+     - MIMO output, FOE and CPR phase, gradient, taps
+     - tap store only, adaptation not built
+   * - Fine frequency
+     - FOE differential-phase estimator, NCO
+     - not built, increment from the FOE register
+   * - CD scan
+     - cdcomp hypothesis, timing metric
+     - ports only, scan not built
+
+Unit notes
+----------
+
+The exact arithmetic of each unit is in its own note.
+
+.. toctree::
+   :maxdepth: 1
+
+   units/kd_ingest
+   units/kd_cdcomp
+   units/kd_timing
+   units/kd_mimo
+   units/kd_adapt
+   units/kd_foe
+   units/kd_cpr
+   units/kd_frame
+   units/kd_demap
+   units/kd_ctrl
