@@ -1,0 +1,486 @@
+kd_cdcomp
+=========
+
+kd_cdcomp removes chromatic dispersion with an overlap-save filter in the frequency domain.
+Every clock it joins the last ``N - S`` samples of the previous word and the ``S`` new samples of
+each polarization into an ``N``-point block, transforms it with a fully parallel FFT, multiplies
+bin ``k`` by ``H(k) = exp(-j K D f_k^2)``, transforms back and keeps the middle ``S`` samples.
+The filter is zero-phase, so the group delay is ``(N - S) / 2`` samples at every CD setting and
+the unit depth is exactly ``CDCOMP_DEPTH`` (30 clocks) at every ``P``.
+
+The compensated bins (after the ``H`` multiply, before the inverse FFT) also leave on
+``cdcomp_timing_bins`` for the timing error detector, with their own sideband.
+
+Coefficients come from a generator that computes the quadratic phase from the CD in use and
+fills the inactive one of two coefficient banks. The banks swap on the block that carries the
+commit marker, so no block ever mixes two sets.
+
+The blind CD scan is not built yet. Its ports exist and are wired at the top, but the unit
+drives ``cdcomp_ctrl_scan_busy = 0``, ``cdcomp_ctrl_scan_done = 0`` and
+``cdcomp_ctrl_scan_result = 0``, ignores ``ctrl_all_seq.scan_start`` and the timing metric, and
+always uses the committed CD register value.
+
+Pipeline
+--------
+
+A word that is on the input ports in cycle ``n`` leaves in cycle ``n + 30``. Its bins leave in
+cycle ``n + 15`` at every ``P``. We pad the input side so that the bin multiply always reads the
+coefficient bank at register 12, which gives the generator the time it needs at ``P = 128``, and
+pad the output side up to 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - content
+   * - 1 to ``WORD_PAD``
+     - input words, with the overlap history register beside the last one
+   * - ``WORD_PAD + 1`` to 12
+     - forward FFT, ``FFT_DEPTH`` registers
+   * - 13
+     - bin multiply pre-adds, coefficient bank read
+   * - 14
+     - bin multiply products
+   * - 15
+     - rounded bins to the inverse FFT, exported bins and ``cdcomp_timing_bins_sb``
+   * - 16 to ``15 + FFT_DEPTH``
+     - inverse FFT
+   * - ``16 + FFT_DEPTH``
+     - output rounding, saturation and keep window
+   * - up to 30
+     - output padding
+
+The FFT has ``NSTAGE = ceil(log2(N) / 2)`` stages. Each stage has one butterfly register, and
+each stage except the last is followed by a twiddle multiply with two registers (products, then
+the rounded sum), so ``FFT_DEPTH = 3 NSTAGE - 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - N
+     - S
+     - overlap
+     - radices
+     - FFT_DEPTH
+     - DATA_W
+     - WORD_PAD
+     - output registers
+     - fill clocks
+   * - 16
+     - 32
+     - 20
+     - 12
+     - 4, 4, 2
+     - 7
+     - 16
+     - 5
+     - 8
+     - 1
+   * - 32
+     - 64
+     - 40
+     - 24
+     - 4, 4, 4
+     - 7
+     - 16
+     - 5
+     - 8
+     - 2
+   * - 64
+     - 128
+     - 80
+     - 48
+     - 4, 4, 4, 2
+     - 10
+     - 17
+     - 2
+     - 5
+     - 4
+   * - 128
+     - 256
+     - 160
+     - 96
+     - 4, 4, 4, 4
+     - 10
+     - 17
+     - 2
+     - 5
+     - 8
+
+Block and clean bit
+-------------------
+
+Block sample ``b[n]`` is sample ``S - (N - S) + n`` of the previous word for ``n < N - S`` and
+sample ``n - (N - S)`` of the current word otherwise. Output sample ``j`` of a word is block
+position ``(N - S) / 2 + j`` after the inverse transform, so the output is delayed by
+``(N - S) / 2`` samples against the input.
+
+Every output word uses the previous input word, so its clean bit is
+``clean(this word) AND clean(previous word)``. The previous clean bit is held in a register that
+resets to 0, which makes the first word after reset unclean. Both sidebands carry this clean bit.
+Every other sideband field passes unchanged.
+
+Arithmetic
+----------
+
+All values are two's complement integers. ``x >> k`` is an arithmetic shift (floor division by
+``2^k``), and rounding always adds half an LSB before the shift (round half up). Complex values
+are handled per component.
+
+Formats
+~~~~~~~
+
+* Internal data has ``FRAC_W = 2`` fraction bits below the input LSB and ``DATA_W = 11 + NSTAGE
+  + FRAC_W`` bits. An input sample ``s`` enters as ``s * 4``.
+* Twiddles are 12-bit with 1.0 = 2048, coefficients ``H`` are 12-bit with 1.0 = 1024.
+* The phase word is 40 bits with one turn = ``2^40``.
+
+Forward and inverse FFT
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both transforms are the same decimation-in-frequency structure, with ``W = exp(-j 2 pi / M)``
+in the forward transform and its conjugate in the inverse. Stage ``s`` (from 0) works on
+sub-transforms of ``M = N / 4^s`` points. Its radix is ``R = 2`` when it is the last stage and
+``log2(N)`` is odd, otherwise ``R = 4``, and its stride is ``Q = M / R``. For every group ``g``
+and offset ``i < Q`` the butterfly reads ``x_m = a[g M + i + m Q]`` and writes output ``k`` to
+the same place with ``m`` replaced by ``k``.
+
+Radix-4 butterfly, with ``u = -j`` forward and ``u = +j`` inverse::
+
+    y_k = (x_0 + u^k x_1 + u^(2k) x_2 + u^(3k) x_3 + (1 + j)) >> 1
+
+Radix-2 butterfly, forward (no scaling) and inverse::
+
+    forward:  y_0 = x_0 + x_1               y_1 = x_0 - x_1
+    inverse:  y_0 = (x_0 + x_1 + 1) >> 1    y_1 = (x_0 - x_1 + 1) >> 1
+
+After every stage except the last, the value at position ``p`` is multiplied by the twiddle of
+index ``t = (i k 256 / M) mod 256``, where ``i = (p mod M) mod Q`` and ``k = (p mod M) div Q``.
+
+* If ``t`` is a multiple of 64 the twiddle is an exact rotation by ``(-j)^(t/64)`` forward or
+  ``(+j)^(t/64)`` inverse.
+* Otherwise ``c = round(2048 cos(2 pi t / 256))`` and ``s = round(2048 sin(2 pi t / 256))``,
+  rounded half away from zero, and the product ``z = x (c - j s)`` forward or ``x (c + j s)``
+  inverse is formed exactly and reduced as ``(z + 1024) >> 11``.
+
+After the last stage, bin ``k`` sits at position ``pos(k)``. Write ``k`` in mixed radix with the
+least significant digit first, ``k = d_0 + R_0 (d_1 + R_1 (d_2 + ...))``. Then
+``pos(k) = (...((d_0 R_1 + d_1) R_2 + d_2)...)``. The inverse transform returns block position
+``n`` at ``pos(n)`` in the same way.
+
+The radix-4 stages halve, the forward radix-2 stage does not and the inverse one does, so the
+overall gain from input to output is one. The forward transform returns
+``DFT / 2^floor(log2(N) / 2)``.
+
+Range
+~~~~~
+
+No internal value can overflow, so the FFT, the bin multiply and the inverse FFT have no
+saturation logic. A value in the forward transform is a sum of ``m`` block samples with
+unit-magnitude weights, divided by ``sqrt(m)``, or by ``sqrt(m / 2)`` after a forward radix-2
+stage. By Cauchy-Schwarz it is at most the norm of the block, or ``sqrt 2`` times it, and a block
+of 10-bit samples has a norm of at most ``724 sqrt(N)``. The inverse transform sees bins whose
+norm is within that bound and its radix-2 stage halves, so the same bound holds there. Every
+internal magnitude is therefore below ``724 * 2^NSTAGE`` input LSBs, against a range of
+``1024 * 2^NSTAGE``. The rounding and the twiddle and coefficient magnitudes (at most 1.0007) use a small
+part of that margin. The only saturation is at the two outputs.
+
+Bin multiply
+~~~~~~~~~~~~
+
+For bin ``X = a + j b`` and coefficient ``H = c + j d`` we form, with three multiplies,
+``c (a + b) - b (c + d)`` and ``c (a + b) + a (d - c)``, which are exactly
+``z = X H``. Then:
+
+* to the inverse transform: ``(z + 512) >> 10``, kept in ``DATA_W`` bits,
+* to ``cdcomp_timing_bins``: ``(z + 1024) >> 11`` saturated to ``[-2048, 2047]``.
+
+An exported bin therefore counts half input LSBs and is about
+``2 DFT(block)(k) H(k) / 2^floor(log2(N) / 2)``. A white input with an RMS of 64 LSB per component
+gives exported bins with an RMS of 128 LSB (``P`` = 32, 128) or 181 LSB (``P`` = 16, 64), which
+leaves 24 or 21 dB to full scale. The bins are in natural order, index ``k`` of
+``cdcomp_timing_bins[pol]`` is the frequency ``k * 240 MHz`` for ``k < N/2`` and
+``(k - N) * 240 MHz`` otherwise.
+
+Output
+~~~~~~
+
+Output sample ``j`` is block position ``(N - S) / 2 + j`` of the inverse transform, reduced as
+``(y + 2) >> 2`` and saturated to ``[-512, 511]``.
+
+Coefficient generator
+---------------------
+
+Phase
+~~~~~
+
+For the CD value ``D`` in use (16-bit signed, ps/nm) and signed bin ``k_s`` (``k`` below
+``N/2``, ``k - N`` otherwise) the phase word is::
+
+    phi(k) = (D * 253767 * k_s^2) mod 2^40
+
+``253767 = round(2^40 lambda^2 (240 MHz)^2 10^-3 / (2 c))`` is ``K D f^2 / (2 pi)`` for
+``D = 1`` ps/nm and one bin, in units of ``2^-40`` turn, with ``lambda = 1550`` nm and
+``c = 299 792 458`` m/s. It is written into the generated table package.
+
+The hardware never multiplies by ``k_s^2``. Lane ``l`` (of 32) handles
+``k_s = l - N/2 + 32 f`` in fill clock ``f``. At the start it loads
+``phi = D (C (l - N/2)^2)``, a step ``D (64 C (l - N/2))`` and a shared bias ``D (1024 C)``,
+where ``C = 253767`` and the bracketed products are constants. Each later fill adds step and bias
+to the phase and ``D (2048 C)`` to the bias, all modulo ``2^40``. This is exact, so the model can
+use the closed form above.
+
+Lookup
+~~~~~~
+
+The phase is rounded to 1/1024 turn, ``i = (((phi >> 29) + 1) >> 1) mod 1024``, and split into
+quadrant ``q = i >> 8`` and offset ``c = i mod 256``. The quarter table holds
+``T[m] = round(1024 sin(2 pi m / 1024))`` for ``m = 0 .. 256``, rounded half away from zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - Re H
+     - Im H
+   * - 0
+     - ``T[256 - c]``
+     - ``-T[c]``
+   * - 1
+     - ``-T[c]``
+     - ``-T[256 - c]``
+   * - 2
+     - ``-T[256 - c]``
+     - ``T[c]``
+   * - 3
+     - ``T[c]``
+     - ``T[256 - c]``
+
+This is ``H = cos(phi) - j sin(phi)``, so ``D = 0`` gives exactly ``1024 + 0j`` on every bin.
+
+Fill, banks and swap
+~~~~~~~~~~~~~~~~~~~~
+
+* The active CD copy loads from ``ctrl_all_cfg.cd_value`` in the cycle when the input sideband
+  carries ``commit``, whatever ``valid`` is. ``cdcomp_ctrl_cd_in_use`` shows it from the next
+  cycle on.
+* Every commit restarts the generator, also when the value did not change. With the marker on
+  the input in cycle ``n``, the generator loads its lanes in cycle ``n + 1`` and writes 32 bins per
+  clock into the inactive bank at the ends of cycles ``n + 3`` to ``n + 2 + N/32``.
+* The marker block reaches the bin multiply in cycle ``n + 12``. The bank select flips in that
+  cycle, so the marker block and every later block use the new set and every earlier block the
+  old one. At ``P = 128`` this leaves one spare clock between the last write and the read.
+* Markers must be at least 30 clocks apart. The commit protocol keeps them much further apart
+  (the pending set stays frozen until the marker has left the last unit), and the checker
+  asserts it.
+* The banks are registers, not a RAM, because all ``N`` entries are read in every clock. Bank 0
+  resets to ``1024 + 0j``, which is the set of the reset CD value 0, and the select resets to
+  bank 0. Bank 1 is always written before its first use.
+
+Saturation event
+----------------
+
+``cdcomp_ctrl_sat`` is high in a cycle when the output word leaving in that cycle had a
+saturated sample or the bins leaving in that cycle had a saturated bin, counting only words
+whose clean bit is set. Unclean words can carry unknown history after reset, and gating them
+keeps the event known. For in-range inputs (RMS 64 LSB) neither output saturates.
+
+Checker
+-------
+
+``kd_cdcomp_checker`` is bound into every ``kd_cdcomp`` and asserts:
+
+* the output and bins sidebands equal the input sideband 30 and 15 clocks earlier, with the
+  clean rule applied, and the output is idle until the pipeline has refilled after reset,
+* sideband and control outputs are never unknown after reset,
+* the bank flip is on the marker block only, and the generator never writes the bank that is
+  being read,
+* the CD in use changes only in the cycle after a marker,
+* commit markers are at least 30 clocks apart.
+
+Verification
+------------
+
+The unit testbench compares the design with a double-precision overlap-save reference written in
+C (``dv/unit/kd_cdcomp``). The reference takes exactly the words that were driven, forms the
+same blocks, applies ``exp(-j K D f_k^2)`` with the exact constant and keeps the same window. Test
+signals are band-limited Gaussian noise (flat to 0.45 of the sample rate, RMS 64 LSB per
+component), dispersed by a circular channel with ``exp(+j K D f^2)`` and quantized to 10 bits.
+
+The bounds are:
+
+* output against the reference, error power at least 40 dB below the signal per case and 34 dB
+  per word, largest error 3 LSB,
+* exported bins against the reference scaled as above, 40 dB per case, largest error 4 half-LSBs,
+* in the overload case the largest errors may reach 6 LSB and 8 half-LSBs, because its impulses
+  are 37 times the in-range RMS and the twiddle and coefficient errors scale with the signal,
+* compensated output against the undispersed field, 30 dB (this includes the overlap-save
+  truncation, which the double reference shows on its own in the last column below),
+* across a CD change, every word must match its own set and stay at least 25 dB away from the
+  other one,
+* no saturation event on an in-range word, and an event on every word whose reference leaves
+  the output or bin range.
+
+Further cases are invalid words (clean bits and a marker on an invalid word), the register
+extremes +32767 and -32768 ps/nm (many phase wraps, against the reference only), an overload case
+(sparse impulses of amplitude 2400, dispersed, which must saturate), and a reset in mid-traffic
+with valid words from the first clock after it. The sidebands are checked in every cycle.
+
+Run at ``P = 16`` (``CD_LARGE`` = 8000 ps/nm, which spreads about 3.4 samples against an overlap
+of 12), errors in dB against the signal:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - words
+     - output dB
+     - max LSB
+     - bins dB
+     - ideal dB
+     - double vs ideal dB
+   * - CD 0
+     - 239
+     - -61.2
+     - 1.00
+     - -51.1
+     - -46.7
+     - -46.9
+   * - CD +1600
+     - 240
+     - -44.2
+     - 1.32
+     - -50.0
+     - -41.9
+     - -45.8
+   * - CD -1600
+     - 240
+     - -44.1
+     - 1.38
+     - -50.0
+     - -41.8
+     - -45.6
+   * - CD +8000
+     - 240
+     - -44.4
+     - 1.23
+     - -50.9
+     - -36.6
+     - -37.3
+   * - CD -8000
+     - 240
+     - -44.3
+     - 1.29
+     - -50.9
+     - -36.5
+     - -37.3
+   * - CD +32767
+     - 60
+     - -44.3
+     - 1.19
+     - -51.2
+     -
+     -
+   * - CD -32768
+     - 60
+     - -44.4
+     - 1.09
+     - -51.1
+     -
+     -
+   * - overload
+     - 30
+     - -50.4
+     - 1.69
+     - -54.1
+     -
+     -
+
+At ``P = 16`` the CD of 1600 ps/nm spreads less than one sample, so the larger value is what
+exercises the overlap.
+
+Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sample overlap and
+``CD_LARGE`` is 2400 ps/nm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - words
+     - output dB
+     - max LSB
+     - bins dB
+     - ideal dB
+     - double vs ideal dB
+   * - CD 0
+     - 119
+     - -47.9
+     - 1.00
+     - -46.2
+     - -44.4
+     - -46.9
+   * - CD +1600
+     - 120
+     - -43.5
+     - 1.64
+     - -47.4
+     - -41.2
+     - -45.2
+   * - CD -1600
+     - 120
+     - -43.5
+     - 1.57
+     - -47.4
+     - -41.2
+     - -45.1
+   * - CD +2400
+     - 120
+     - -43.5
+     - 1.55
+     - -47.4
+     - -39.9
+     - -42.3
+   * - CD -2400
+     - 120
+     - -43.4
+     - 1.64
+     - -47.4
+     - -39.8
+     - -42.4
+   * - CD +32767
+     - 60
+     - -43.2
+     - 1.62
+     - -47.4
+     -
+     -
+   * - CD -32768
+     - 60
+     - -43.1
+     - 1.62
+     - -47.5
+     -
+     -
+   * - overload
+     - 30
+     - -46.3
+     - 1.67
+     - -49.9
+     -
+     -
+
+The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
+``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
+set to better than -42 dB, every earlier word matches the old set as well, and the other set
+leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
+
+Known limits
+------------
+
+* The blind CD scan is not built (ports only, see above).
+* A second commit marker within 30 clocks of the previous one would overwrite the set that is
+  about to become active. The commit protocol excludes it and the checker flags it.
+* Overlap-save with ``N = 2P`` truncates the chirp response of a sharply band-limited signal,
+  which limits the match to the undispersed field (about -37 dB at 8000 ps/nm and ``P = 16``)
+  even in double precision. This is a property of the algorithm, not of the fixed point.

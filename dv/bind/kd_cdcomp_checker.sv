@@ -1,0 +1,137 @@
+// Assertions on the kd_cdcomp sideband, clean rule and coefficient banks.
+module kd_cdcomp_checker
+  import kd_pkg::*;
+  import kd_cdcomp_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Data ports are listed to keep the unit's port set, the data itself is checked by the testbench.
+    input kd_smp_t     [    NPOL-1:0][S-1:0] ingest_cdcomp_data,
+    input kd_sb_t                            ingest_cdcomp_sb,
+    input kd_cfg_t                           ctrl_all_cfg,
+    input kd_seq_t                           ctrl_all_seq,
+    input logic        [METRIC_W-1:0]        timing_cdcomp_metric,
+    input logic                              timing_cdcomp_metric_valid,
+    input kd_smp_t     [    NPOL-1:0][S-1:0] cdcomp_timing_data,
+    input kd_sb_t                            cdcomp_timing_sb,
+    input kd_bin_t     [    NPOL-1:0][N-1:0] cdcomp_timing_bins,
+    // verilator lint_on UNUSEDSIGNAL
+    input kd_sb_t                            cdcomp_timing_bins_sb,
+    input logic signed [    CD_W-1:0]        cdcomp_ctrl_cd_in_use,
+    input logic signed [    CD_W-1:0]        cdcomp_ctrl_scan_result,
+    input logic                              cdcomp_ctrl_scan_busy,
+    input logic                              cdcomp_ctrl_scan_done,
+    input logic                              cdcomp_ctrl_sat,
+    // Internal bank controls, connected by name through the bind
+    input logic                              cdcomp_coef_flip,
+    input logic                              cdcomp_coef_read_bank,
+    input logic                              cdcomp_coef_write,
+    input logic                              cdcomp_coef_write_bank
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HISTORY
+  // Input sideband with the clean rule applied, and the clocks since reset, so the depth checks
+  // only start once every stage has been loaded after reset.
+  kd_sb_t entry_sb;
+  logic   clean_last;
+  int     settled;
+
+  always_comb begin
+    entry_sb       = ingest_cdcomp_sb;
+    entry_sb.clean = ingest_cdcomp_sb.clean & clean_last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_last <= 1'b0;
+      settled    <= 0;
+    end else begin
+      clean_last <= ingest_cdcomp_sb.clean;
+      if (settled <= CDCOMP_DEPTH) begin
+        settled <= settled + 1;
+      end
+    end
+  end
+
+  // SIDEBAND DEPTH AND CLEAN RULE
+  // verilator lint_off TICKCOUNT
+  // The long $past matches the unit depth, which is the point of the check.
+  a_data_sideband :
+  assert property (settled >= CDCOMP_DEPTH |-> cdcomp_timing_sb == $past(entry_sb, CDCOMP_DEPTH))
+  else
+    $error("kd_cdcomp: output sideband is not the input sideband %0d clocks earlier", CDCOMP_DEPTH);
+
+  a_bins_sideband :
+  assert property (settled >= BINS_DEPTH |-> cdcomp_timing_bins_sb == $past(entry_sb, BINS_DEPTH))
+  else $error("kd_cdcomp: bins sideband is not the input sideband %0d clocks earlier", BINS_DEPTH);
+
+  // verilator lint_on TICKCOUNT
+
+  a_idle_after_reset :
+  assert property (settled < CDCOMP_DEPTH |-> !cdcomp_timing_sb.valid && !cdcomp_timing_sb.clean)
+  else $error("kd_cdcomp: output word valid before the pipeline refilled after reset");
+
+  // KNOWN CONTROL OUTPUTS
+  a_known :
+  assert property (!$isunknown(
+      {
+        cdcomp_timing_sb,
+        cdcomp_timing_bins_sb,
+        cdcomp_ctrl_cd_in_use,
+        cdcomp_ctrl_scan_result,
+        cdcomp_ctrl_scan_busy,
+        cdcomp_ctrl_scan_done,
+        cdcomp_ctrl_sat
+      }
+  ))
+  else $error("kd_cdcomp: unknown sideband or control output");
+
+  // COEFFICIENT BANKS
+  // The read bank changes only on the marker block, and the generator never writes the bank
+  // that the bin multiply reads.
+  // verilator lint_off TICKCOUNT
+  a_flip_on_marker :
+  assert property (cdcomp_coef_flip == $past(
+      ingest_cdcomp_sb.commit, COEF_READ_STAGE
+  ) || settled < COEF_READ_STAGE)
+  else $error("kd_cdcomp: bank flip is not on the marker block");
+  // verilator lint_on TICKCOUNT
+
+  a_flip_between_blocks :
+  assert property ($past(
+      rst_n
+  ) && cdcomp_coef_read_bank != $past(
+      cdcomp_coef_read_bank
+  ) |-> cdcomp_coef_flip)
+  else $error("kd_cdcomp: read bank changed without a marker");
+
+  a_write_inactive :
+  assert property (cdcomp_coef_write |-> cdcomp_coef_write_bank != cdcomp_coef_read_bank)
+  else $error("kd_cdcomp: generator writes the bank in use");
+
+  a_cd_on_marker :
+  assert property ($past(
+      rst_n
+  ) && cdcomp_ctrl_cd_in_use != $past(
+      cdcomp_ctrl_cd_in_use
+  ) |-> $past(
+      ingest_cdcomp_sb.commit
+  ))
+  else $error("kd_cdcomp: CD in use changed without a marker");
+
+  // INPUT RULE
+  // A new set takes COEF_READ_STAGE clocks to reach the multiply, and the commit protocol keeps
+  // markers further apart than that.
+  a_marker_spacing :
+  assert property (ingest_cdcomp_sb.commit |=> !ingest_cdcomp_sb.commit [* CDCOMP_DEPTH - 1])
+  else $error("kd_cdcomp: two commit markers closer than %0d clocks", CDCOMP_DEPTH);
+
+endmodule
+
+bind kd_cdcomp kd_cdcomp_checker u_kd_cdcomp_checker (.*);

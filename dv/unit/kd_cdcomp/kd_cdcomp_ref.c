@@ -1,0 +1,251 @@
+/* Double-precision overlap-save reference and test signals for the kd_cdcomp testbench.
+ * Plain C that also builds as C++, because Verilator compiles it with the C++ compiler. */
+#include <math.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SOURCES 8
+#define SOURCE_LEN 16384
+#define MAX_WORDS 16384
+#define MAX_S 160
+#define MAX_N 256
+#define NPOL 2
+
+typedef struct {
+    double re;
+    double im;
+} cplx;
+
+static const double pi = 3.14159265358979323846;
+static const double wavelength_m = 1550e-9;
+static const double light_speed_m_s = 299792458.0;
+static const double bin_spacing_hz = 240e6;
+static const double clock_hz = 384e6;
+
+static int samples, points, overlap;
+
+/* SOURCES
+ * Periodic test signals: the ideal field and its dispersed, quantized copy. */
+static cplx ideal[SOURCES][NPOL][SOURCE_LEN];
+static int quantized[SOURCES][NPOL][SOURCE_LEN][2];
+
+/* FED STREAM
+ * Every word the testbench drove, so the reference sees exactly what the design saw. */
+static int fed[MAX_WORDS][NPOL][MAX_S][2];
+
+static cplx block_out[NPOL][MAX_S];
+static cplx block_bins[NPOL][MAX_N];
+
+static uint64_t rng_state;
+
+static cplx make(double re, double im)
+{
+    cplx value;
+    value.re = re;
+    value.im = im;
+    return value;
+}
+
+static cplx add(cplx a, cplx b) { return make(a.re + b.re, a.im + b.im); }
+static cplx sub(cplx a, cplx b) { return make(a.re - b.re, a.im - b.im); }
+static cplx mul(cplx a, cplx b) { return make(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re); }
+static cplx scale(cplx a, double factor) { return make(a.re * factor, a.im * factor); }
+static cplx expj(double angle) { return make(cos(angle), sin(angle)); }
+
+static double uniform(void)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gaussian(void)
+{
+    return sqrt(-2.0 * log(uniform())) * cos(2.0 * pi * uniform());
+}
+
+static void fft(cplx *data, int len, int inverse)
+{
+    for (int i = 1, j = 0; i < len; i++) {
+        int bit = len >> 1;
+        for (; j & bit; bit >>= 1)
+            j ^= bit;
+        j ^= bit;
+        if (i < j) {
+            cplx swap = data[i];
+            data[i] = data[j];
+            data[j] = swap;
+        }
+    }
+    for (int size = 2; size <= len; size <<= 1) {
+        double angle = (inverse ? 2.0 : -2.0) * pi / size;
+        for (int start = 0; start < len; start += size) {
+            for (int k = 0; k < size / 2; k++) {
+                cplx a = data[start + k];
+                cplx b = mul(data[start + k + size / 2], expj(angle * k));
+                data[start + k] = add(a, b);
+                data[start + k + size / 2] = sub(a, b);
+            }
+        }
+    }
+    if (inverse)
+        for (int i = 0; i < len; i++)
+            data[i] = scale(data[i], 1.0 / len);
+}
+
+/* Phase of exp(j*K*D*f^2) in radians, f in Hz, D in ps/nm */
+static double cd_phase(double cd_ps_nm, double freq_hz)
+{
+    return pi * wavelength_m * wavelength_m / light_speed_m_s * cd_ps_nm * 1e-3 * freq_hz * freq_hz;
+}
+
+static int quantize(double value)
+{
+    long rounded = lround(value);
+    if (rounded > 511)
+        rounded = 511;
+    if (rounded < -512)
+        rounded = -512;
+    return (int)rounded;
+}
+
+static int wrap(int time)
+{
+    return ((time % SOURCE_LEN) + SOURCE_LEN) % SOURCE_LEN;
+}
+
+void cdref_setup(int p)
+{
+    samples = 5 * p / 4;
+    points = 2 * p;
+    overlap = points - samples;
+}
+
+/* kind 0: band-limited Gaussian noise with the given RMS per component.
+ * kind 1: sparse impulses of the given amplitude, one every 2*samples. */
+void cdref_make_source(int id, int seed, double channel_cd, int kind, double level)
+{
+    static cplx spectrum[SOURCE_LEN];
+    double sample_rate = samples * clock_hz;
+
+    rng_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)seed * 0x2545F4914F6CDD1Dull);
+    for (int pol = 0; pol < NPOL; pol++) {
+        if (kind == 0) {
+            for (int k = 0; k < SOURCE_LEN; k++) {
+                int signed_k = k < SOURCE_LEN / 2 ? k : k - SOURCE_LEN;
+                double freq = signed_k * sample_rate / SOURCE_LEN;
+                double re = gaussian();
+                double im = gaussian();
+                spectrum[k] = fabs(freq) < 0.45 * sample_rate ? make(re, im) : make(0.0, 0.0);
+            }
+            fft(spectrum, SOURCE_LEN, 1);
+            double power = 0.0;
+            for (int t = 0; t < SOURCE_LEN; t++)
+                power += spectrum[t].re * spectrum[t].re + spectrum[t].im * spectrum[t].im;
+            double factor = level / sqrt(power / (2.0 * SOURCE_LEN));
+            for (int t = 0; t < SOURCE_LEN; t++)
+                ideal[id][pol][t] = scale(spectrum[t], factor);
+        } else {
+            for (int t = 0; t < SOURCE_LEN; t++)
+                ideal[id][pol][t] = make(0.0, 0.0);
+            for (int t = 0; t + 2 * samples <= SOURCE_LEN; t += 2 * samples) {
+                int offset = (int)(uniform() * samples);
+                ideal[id][pol][t + offset] = scale(expj(2.0 * pi * uniform()), level);
+            }
+        }
+
+        for (int t = 0; t < SOURCE_LEN; t++)
+            spectrum[t] = ideal[id][pol][t];
+        fft(spectrum, SOURCE_LEN, 0);
+        for (int k = 0; k < SOURCE_LEN; k++) {
+            int signed_k = k < SOURCE_LEN / 2 ? k : k - SOURCE_LEN;
+            double freq = signed_k * sample_rate / SOURCE_LEN;
+            spectrum[k] = mul(spectrum[k], expj(cd_phase(channel_cd, freq)));
+        }
+        fft(spectrum, SOURCE_LEN, 1);
+        for (int t = 0; t < SOURCE_LEN; t++) {
+            quantized[id][pol][t][0] = quantize(spectrum[t].re);
+            quantized[id][pol][t][1] = quantize(spectrum[t].im);
+        }
+    }
+}
+
+int cdref_source_sample(int id, int pol, int part, int time_index)
+{
+    return quantized[id][pol][wrap(time_index)][part];
+}
+
+double cdref_ideal(int id, int pol, int part, int time_index)
+{
+    cplx value = ideal[id][pol][wrap(time_index)];
+    return part ? value.im : value.re;
+}
+
+void cdref_feed(int word, int pol, int part, int index, int value)
+{
+    fed[word % MAX_WORDS][pol][index][part] = value;
+}
+
+/* Overlap-save of one fed word with CD register cd: the block is the tail of word-1 and word.
+ * Bins are scaled as the design exports them, 2 * DFT / 2**floor(log2(N)/2). */
+void cdref_block(int word, double cd)
+{
+    static cplx block[MAX_N];
+    static cplx spectrum[MAX_N];
+    static cplx root[MAX_N];
+    int log2n = 0;
+
+    while ((1 << log2n) < points)
+        log2n++;
+    double bins_scale = 2.0 / (double)(1 << (log2n / 2));
+    for (int m = 0; m < points; m++)
+        root[m] = expj(-2.0 * pi * m / points);
+
+    for (int pol = 0; pol < NPOL; pol++) {
+        int previous = (word - 1 + MAX_WORDS) % MAX_WORDS;
+        for (int n = 0; n < overlap; n++) {
+            int *sample = fed[previous][pol][samples - overlap + n];
+            block[n] = make(sample[0], sample[1]);
+        }
+        for (int n = 0; n < samples; n++) {
+            int *sample = fed[word % MAX_WORDS][pol][n];
+            block[overlap + n] = make(sample[0], sample[1]);
+        }
+        for (int k = 0; k < points; k++) {
+            cplx sum = make(0.0, 0.0);
+            for (int n = 0; n < points; n++)
+                sum = add(sum, mul(block[n], root[(k * n) % points]));
+            int signed_k = k < points / 2 ? k : k - points;
+            spectrum[k] = mul(sum, expj(-cd_phase(cd, signed_k * bin_spacing_hz)));
+            block_bins[pol][k] = scale(spectrum[k], bins_scale);
+        }
+        for (int j = 0; j < samples; j++) {
+            int n = overlap / 2 + j;
+            cplx sum = make(0.0, 0.0);
+            for (int k = 0; k < points; k++) {
+                cplx inverse_root = root[(k * n) % points];
+                inverse_root.im = -inverse_root.im;
+                sum = add(sum, mul(spectrum[k], inverse_root));
+            }
+            block_out[pol][j] = scale(sum, 1.0 / points);
+        }
+    }
+}
+
+double cdref_out(int pol, int part, int index)
+{
+    return part ? block_out[pol][index].im : block_out[pol][index].re;
+}
+
+double cdref_bin(int pol, int part, int bin)
+{
+    return part ? block_bins[pol][bin].im : block_bins[pol][bin].re;
+}
+
+#ifdef __cplusplus
+}
+#endif
