@@ -281,6 +281,17 @@ delivers exactly S samples per lane per clock. Unless a test states otherwise, f
 the initial sampling phase is 0.3 of a sample. The timing loop must lock from there within the
 TIMING bound of 512 clocks.
 
+Chromatic dispersion
+--------------------
+
+The CD register holds the accumulated dispersion D of the link in ps/nm. A channel with
+dispersion D multiplies the field spectrum by ``exp(+j K D f^2)``, with
+``K = pi lambda^2 / c``, lambda = 1550 nm and c = 299,792,458 m/s, and kd_cdcomp multiplies
+bin k by ``exp(-j K D f_k^2)``. The bin frequency f_k is k x 240 MHz for k < N/2 and
+(k - N) x 240 MHz otherwise, because the sample rate is S x 384 MHz at every P. The
+specification's range is +/-1,600 ps/nm at P = 128. At P = 16 the same register value spreads
+the pulse over one eighth of the samples, so reduced-build tests use larger values.
+
 Registers
 ---------
 

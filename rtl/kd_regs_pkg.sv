@@ -120,8 +120,10 @@ package kd_regs_pkg;
   localparam logic [3:0] AGC_SHIFT_RESET = 4'd10;
   localparam logic [15:0] LOS_THRESHOLD_RESET = 16'd64;
   localparam logic [15:0] LOS_COUNT_RESET = 16'd256;
-  localparam logic [3:0] TIMING_KP_SHIFT_RESET = 4'd7;
-  localparam logic [3:0] TIMING_KI_SHIFT_RESET = 4'd10;
+  // The reduced build has fewer bin pairs per block and a noisier detector, so it resets to
+  // lower loop gains to lock within the TIMING bound.
+  localparam logic [3:0] TIMING_KP_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd7 : 4'd6;
+  localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd10 : 4'd8;
   localparam logic [3:0] ADAPT_MU_SHIFT_RESET = 4'd10;
   localparam logic [3:0] ADAPT_LEAK_SHIFT_RESET = 4'd14;
   localparam logic [3:0] FOE_KP_SHIFT_RESET = 4'd6;

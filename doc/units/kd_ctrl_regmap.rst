@@ -354,7 +354,7 @@ Other staging registers
      - KP_SHIFT, KI_SHIFT
      - 3:0, 7:4
      - RWS
-     - 7, 10
+     - 6, 8 (7, 10 at P = 16)
      - timing loop gains as shifts
    * - ADAPT (0x011C)
      - MU_SHIFT, LEAK_SHIFT

@@ -1,0 +1,375 @@
+kd_timing
+=========
+
+kd_timing recovers the symbol timing. Its detector works on the compensated bins that kd_cdcomp
+hands over, and a second-order loop on the detector error steers the sampling-clock synthesizer
+through ``timing_synth_clkctl``. The data path resamples the S samples per polarization of each
+word (5/4 samples per symbol) to 2P samples at T/2 with a fixed 8/5 polyphase filter, and then a
+four-tap cubic interpolator applies a fine phase derived from the same loop error. The data path
+is 16 clocks deep at every P. The detector is a loop and not part of the data path, so its own
+latency is longer, but it is one constant per build.
+
+The RTL is split into ``kd_timing`` (configuration copy, sideband, padding),
+``kd_timing_resamp`` and ``kd_timing_farrow`` (one polarization each), ``kd_timing_ted``,
+``kd_timing_loop`` and ``kd_timing_weights``. The constant tables live in ``kd_timing_pkg``,
+which ``rtl/gen/gen_kd_timing.py`` writes.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - stages
+     - clocks
+   * - data (cdcomp word to MIMO word)
+     - pad 10, resampler 4, interpolator 2
+     - 16 (``TIMING_DEPTH``)
+   * - bins to detector error
+     - B1 to B22
+     - 22
+   * - bins to ``timing_cdcomp_metric``
+     - B1 to B22
+     - 22
+   * - error to ``timing_synth_clkctl``
+     - L1 (unwrap, sum with COG), L2 (integrator), L3 (output word)
+     - 3
+   * - bins to control word
+     -
+     - 25
+
+The padding sits ahead of the resampler, where a word is S samples wide rather than 2P. The
+output sideband is the input sideband delayed by 16 clocks, except that ``clean`` is the AND of
+the clean bits of the word and of the word before it, because both the resampler (15 samples of
+history) and the interpolator (4 samples of history, all from the same previous input word) reach
+back exactly one word.
+
+Configuration
+-------------
+
+The unit keeps an active copy of ``timing_enable``, ``timing_kp_shift`` and
+``timing_ki_shift``. It is loaded from ``ctrl_all_cfg`` in every cycle in which
+``cdcomp_timing_sb.commit`` is set. The reset values are ``timing_enable`` = 1,
+KP_SHIFT = 6 and KI_SHIFT = 8 (7 and 10 in the reduced build), the reset values of the TIMING
+register.
+
+The loop runs when the active ``timing_enable`` is set or ``ctrl_all_seq.timing_track`` is high,
+and ``ctrl_all_seq.freeze`` is low. While it runs, it updates only on detector words whose whole
+window was clean and that pass the confidence test below. While ``freeze`` is high every loop
+state holds, including the lock indicator. While the loop is not running and not frozen, the
+integrator, the control word and the fine phase hold, the unwrap count is cleared and the lock
+indicator is cleared. ``ctrl_all_seq.reacquire`` also clears the unwrap count and the lock
+indicator.
+
+Resampler
+---------
+
+Output ``m`` of a polarization (global index, ``m = 2P*w + i`` for sample ``i`` of word ``w``)
+is
+
+.. code-block:: text
+
+   phase = (5*m) mod 8,   base = floor(5*m/8)
+   acc   = sum over j = 0..15 of x[base - j] * RESAMP_COEF[phase][j]
+   y     = sat511((acc + 512) >>> 10)
+
+Here ``x`` is the cdcomp sample stream of that polarization, real and imaginary parts are
+filtered separately, ``>>>`` is an arithmetic shift (floor) and ``sat511`` clamps to
+[-511, +511]. Because 2P is a multiple of 8, ``phase`` and ``base - S*w`` depend only on ``i``.
+The products are exact (10 by 12 bits), the sum is exact in 26 bits, and no other rounding
+takes place.
+
+``RESAMP_COEF`` is a 128-tap Kaiser-windowed sinc (attenuation parameter 48 dB, cutoff at half
+the input sample rate, gain 8), split into 8 phases of 16 taps and quantized to 12 bits with
+1.0 = 1024. Each phase is rounded and then its largest taps are moved by one LSB until the phase
+sums to exactly 1024, so DC passes every phase at unity gain. The group delay is 63.5/8 input
+samples. The designed response at P = 128, scaled by P/128 at other sizes, is:
+
+- passband to 24.6 GHz (0.4004 of the input rate) within -0.018 to +0.040 dB,
+- stopband from 36.8 GHz (0.599 of the input rate) at -47.4 dB or lower.
+
+Interpolator
+------------
+
+The fine phase ``mu`` (below) is one value per clock in units of 2\ :sup:`-10` of a T/2 sample,
+in [-512, +512]. A non-negative phase uses the stencil that ends at the current sample, a
+negative phase uses the stencil one sample earlier, so the position ``t`` inside the stencil is
+always in [0, 1]:
+
+.. code-block:: text
+
+   back = (mu < 0),   t = back ? mu + 1024 : mu          (0..1024)
+   y[i] = sat511((w0*x[i-3-back] + w1*x[i-2-back] + w2*x[i-1-back] + w3*x[i-back] + 512) >>> 10)
+
+Output ``i`` therefore sits at resampled position ``i - 2 + mu/1024``. Indices below zero come
+from the previous resampled word.
+
+The weights are the cubic Lagrange weights for nodes -1, 0, 1, 2, evaluated once per clock in
+seven registered stages (W1 to W7) with these integer operations:
+
+.. code-block:: text
+
+   t2 = (t*t + 512) >> 10
+   t3 = (t2*t + 512) >> 10
+   a  = -t3 + 3*t2 - 2*t              (6 * weight of node -1, times 1024)
+   c  = 3*(-t3 + t2 + 2*t)            (6 * weight of node +1)
+   d  = t3 - t                        (6 * weight of node +2)
+   w0 = (a*10923 + 32768) >>> 16
+   w2 = (c*10923 + 32768) >>> 16
+   w3 = (d*10923 + 32768) >>> 16
+   w1 = 1024 - w0 - w2 - w3
+
+The weights sum to exactly 1024, and ``mu = 0`` gives ``w = (0, 1024, 0, 0)``, a pure delay of
+two samples. After reset the weight pipeline holds that set. The phase reaches the data
+multipliers seven clocks after it is formed, and a word always uses one weight set for all of
+its samples.
+
+At ``|mu|`` = 512 the cubic stencil loses about 1.1 dB at the passband edge. In tracking the
+fine phase returns to zero, where the interpolator is flat.
+
+Timing detector
+---------------
+
+Bin ``k`` is paired with bin ``(k - LAG) mod N`` for ``k = FIRST..LAST``. ``LAG`` is
+``round(1.6P)``, and ``FIRST..LAST`` covers every bin whose pair can carry signal with 0.1
+roll-off and up to 2.5 GHz offset (scaled by P/128).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - LAG
+     - FIRST
+     - LAST
+     - pairs
+     - WINDOW
+     - BIAS
+   * - 16
+     - 26
+     - 10
+     - 15
+     - 6
+     - 16
+     - 747110
+   * - 32
+     - 51
+     - 20
+     - 31
+     - 12
+     - 8
+     - 730726
+   * - 64
+     - 102
+     - 40
+     - 62
+     - 23
+     - 4
+     - 730726
+   * - 128
+     - 205
+     - 81
+     - 124
+     - 44
+     - 2
+     - 734822
+
+Per clean block the unit forms the four cyclic correlations exactly, with ``X`` and ``Y`` the 12-bit
+bins of the two polarizations and ``k' = (k - LAG) mod N``:
+
+.. code-block:: text
+
+   C_fg = sum over k of F[k] * conj(G[k'])     for (f, g) = XX, XY, YX, YY
+
+Each product is a three-multiply complex product (B1 pre-add, B2 multiply, B3 post-add), so the
+result is exact. A block that is not clean (``valid & clean`` of ``cdcomp_timing_bins_sb``) enters
+as zero. The four sums are then summed again over the last ``WINDOW`` blocks with an exact
+running sum (B7, B8), so the window holds about 100 bin pairs at P = 16 and the estimate is not
+dominated by single blocks.
+
+Normalization and determinant:
+
+.. code-block:: text
+
+   M1 = OR over the 8 real components v of (v XOR sign(v)), in 35 bits
+   s1 = 0 if M1 < 2**15, else (index of the highest set bit of M1) - 14
+   Cn = C >>> s1                          (16-bit signed per component)
+   det = Cn_XX * Cn_YY - Cn_XY * Cn_YX    (exact, 35-bit signed per component)
+   M2 = (re XOR sign(re)) OR (im XOR sign(im))
+   s2 = 0 if M2 < 2**19, else (index of the highest set bit of M2) - 18
+   v  = det >>> s2                        (20-bit signed per component)
+
+The vector ``v`` goes through a vectoring CORDIC with a 20-bit angle (2\ :sup:`20` = 2 pi).
+Pre-rotation uses one's complement and is therefore exact only to one LSB:
+
+.. code-block:: text
+
+   re >= 0:            (x, y, z) = (re, im, 0)
+   re < 0, im >= 0:    (x, y, z) = (im, ~re, 2**18)
+   re < 0, im < 0:     (x, y, z) = (~im, re, 3 * 2**18)
+   for i = 0..11:
+     if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + ATAN[i]
+     else:       x, y, z = x - (y >>> i), y + (x >>> i), z - ATAN[i]
+   ATAN = 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81
+
+``x`` and ``y`` are 22-bit signed, ``z`` wraps modulo 2\ :sup:`20`. The detector error, in
+2\ :sup:`-16` of a T/2 sample, is
+
+.. code-block:: text
+
+   e = (M2 == 0) ? 0 : signed20(z - BIAS) >>> 4
+
+The determinant phase is twice the timing phase, so one turn of ``z`` is one T/2 sample and the
+loop settles at one of two points T/2 apart. ``BIAS`` removes the pairing misalignment
+``delta = LAG - 1.6P`` and sets the lock point so that T/2 outputs land on the symbol grid:
+
+.. code-block:: text
+
+   BIAS = round(frac(2 * (0.35 - 0.3*P - delta*(N-1)/(2N))) * 2**20)
+
+The 0.35 symbol is the sampling phase, against the cdcomp output sample times, at which the
+resampler delay (63.5/8 input samples) and the interpolator delay (2 T/2 samples) put the outputs
+on the grid. The 0.3P symbols are the offset of the block start, (N-S)/2 samples ahead of the
+first kept sample.
+
+Metric and confidence
+---------------------
+
+The CD-scan metric is the determinant magnitude of one window, scaled back to per-block units:
+
+.. code-block:: text
+
+   mag    = x_final * 39797                                  (2**16 / CORDIC gain)
+   metric = sat32(((((mag + 2**15) >> 16) << (2*s1 + s2)) >> (16 + 2*log2(WINDOW))))
+
+``timing_cdcomp_metric_valid`` is high when every block of the window was clean. The metric
+follows the bins by 22 clocks and needs no averaging in kd_cdcomp beyond what the scan does.
+
+The determinant can collapse for a few windows when the data pattern leaves the matrix nearly
+singular, and its angle is then meaningless. We keep a running mean of the metric
+(``sum += metric - sum >> 4`` on every metric word, ``mean = sum >> 4``) and withhold the error
+from the loop when the metric is below ``mean >> 1``.
+
+Loop
+----
+
+All loop quantities are in 2\ :sup:`-16` of a T/2 sample. Positive error means the samples are
+late, and the loop then raises the control word, which shortens the sample period.
+
+Unwrap. The loop works on an unwrapped error so that a frequency offset cannot make it slip
+cycles during acquisition. A turn is counted when the previous error was above +16384 and the new
+one is below -16384 (turns + 1), or the reverse (turns - 1). No turn is counted while the lock
+indicator is set. The count is limited to +/-3, and reaching the limit is a saturation event.
+
+.. code-block:: text
+
+   u   = turns * 65536 + e                              (19-bit signed)
+   err = u + adapt_timing_cog                           (20-bit signed, exact)
+
+``adapt_timing_cog`` uses the same unit and sign: a positive COG moves the sampling earlier.
+
+PI filter. With ``pn = log2(128/P)`` the gains are scaled so that a register value gives the same
+loop dynamics in clocks at every P. The integrator ``acc`` is 38-bit signed with 22 fraction bits
+(units of control-word LSBs):
+
+.. code-block:: text
+
+   acc  = clamp(acc + (err << (16 + pn - KI_SHIFT)), -(2**37 - 1), 2**37 - 1)
+   prop = err << (22 + pn - KP_SHIFT)                   (registered with acc)
+   word = clamp((acc + prop + 2**21) >>> 22, -32768, 32767)
+
+``acc`` and ``prop`` update only on loop updates. ``word`` is registered every clock and is zero
+in reset. The effective gains are ``Kp = 2**(pn - KP_SHIFT)`` and ``Ki = 2**(pn - KI_SHIFT - 6)``
+control-word LSBs per error LSB.
+
+Lock. A filter ``f`` with 5 fraction bits follows ``|err|``
+(``f = f - (f >> 5) + |err|`` on every update, reset to all ones). ``timing_ctrl_locked`` is set
+after ``f >> 5`` has stayed below 6554 (0.1 T/2) for 32 updates in a row, and it is cleared when
+``f >> 5`` reaches 13107 (0.2 T/2).
+
+Fine phase. The same ``err`` is smoothed and fed forward:
+
+.. code-block:: text
+
+   sm = sm - (sm >>> 5) + err                           (on every update, 25-bit)
+   mu = clamp(-((sm >>> 5) >>> 6), -512, 512)           (registered every clock)
+
+The smoothed error goes to zero as the loop settles, so the fine phase returns to zero. Because
+the interpolator and the PLL take the same combined error, the COG steer moves both together and
+the interpolator never has to hold it on its own.
+
+Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
+a valid word, unwrap count at its limit, integrator clamp and control-word clamp.
+
+Loop gains, delay and lock time
+-------------------------------
+
+The loop delay from a control word to its effect on the detector error is the synthesizer (2
+clocks) plus the path to the bins (kd_ingest 12 clocks and the kd_cdcomp bin latency) plus 25
+clocks in this unit, plus half a window of averaging, (WINDOW - 1)/2 clocks. The unit testbench
+models the first two parts with 28 clocks, which gives about 54 clocks in total at P = 128 and
+61 at P = 16.
+
+With ``Kvco = 2P * 2**-24`` T/2 samples per clock per control-word LSB and a detector gain of
+2\ :sup:`16` per T/2 sample, the proportional loop gain per update is ``2**-KP_SHIFT`` at every P.
+The reset values (KP_SHIFT 6, KI_SHIFT 8) give a loop gain of 1/64 per clock and a damping factor
+of about 1. From +20 ppm (control word 336 at the end) and 0.3 sample of initial phase we expect
+and measure lock in about 360 clocks at P = 128. At P = 16 the detector has only six bin pairs
+and is much noisier, so the testbench commits KP_SHIFT 7 and KI_SHIFT 10, which lock in about
+300 clocks. Both are inside the specification's TIMING bound of 512 clocks.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/kd_timing``) drives the unit directly from a double-precision model
+in C: random QPSK on both polarizations, RRC pulses with 0.1 roll-off, DGD and SOP, sampling at
+5/4 samples per symbol with a synthesizer that follows the interface contract, and bins formed
+from the same samples by a DFT as kd_cdcomp would hand them over at zero dispersion. The words
+reach the unit 26 clocks after they are made. The checker ``kd_timing_checker`` is bound in every
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+     - P = 16
+     - P = 128
+   * - resampler mask
+     - tones over the band, gain within 0.1 dB to 24.6 GHz, every image 40 dB down
+     - 0.038 dB, -48.8 dB
+     - 0.026 dB, -54.7 dB
+   * - detector against the reference
+     - per window, error within 64 LSB and metric within 1 %
+     - 6 LSB, 0.3 %
+     - 6 LSB, 0.01 %
+   * - Godard case (30 ps DGD, 45 degree SOP)
+     - determinant keeps at least 0.5 of its magnitude, plain Godard sum falls below 0.25
+     - not judged
+     - 1.06 and 0.11
+   * - closed loop, +20 ppm and 0.3 sample, and -20 ppm and -0.3 sample
+     - lock within 512 clocks, integrator within 20 % of the ppm value, outputs within 0.05 T/2
+       of the grid
+     - 310 and 276 clocks, 0.03 T/2
+     - 354 and 364 clocks, 0.004 T/2
+   * - static bias of 0.2 T/2 through a COG integrator
+     - output reaches the COG target, COG settles, fine phase near zero
+     - output 0.198, COG -0.240, fine phase -0.002
+     - output 0.199, COG -0.203, fine phase 0.000
+
+The P = 16 build compiles in about 15 seconds and runs in about 4 seconds. The P = 128 build
+compiles in about 45 seconds and runs in about 75 seconds.
+
+We do not judge the Godard case at P = 16. With six pairs the window leakage between bins six
+apart dominates both sums, and the plain Godard sum keeps about half its magnitude there while
+the determinant grows. At P = 32 and above the reference shows the expected behaviour
+(determinant 0.92 to 1.07, Godard sum 0.08 to 0.13).
+
+Known limits
+------------
+
+- At P = 16 the detector reads about 0.03 T/2 off the true lock point, and its frequency estimate
+  wanders by a few ppm. P = 128 is unbiased to within 0.005 T/2.
+- At P = 16 the reset gains lock in about 600 clocks from +20 ppm. The faster KP_SHIFT 7,
+  KI_SHIFT 10 must be committed for the reduced build to meet 512 clocks.
+- P = 32 and P = 64 are lint-clean but have not been run closed loop.

@@ -1,0 +1,531 @@
+module tb_kd_timing;
+  import kd_pkg::*;
+  import kd_timing_pkg::*;
+
+  import "DPI-C" function void tbt_setup(
+    input int  p,
+    input int  seed,
+    input real ppm,
+    input real phase,
+    input real dgd,
+    input real sop_deg,
+    input real noise
+  );
+  import "DPI-C" function void tbt_step(input int clkctl);
+  import "DPI-C" function int tbt_data(
+    input int pol,
+    input int index,
+    input int imag
+  );
+  import "DPI-C" function int tbt_bin(
+    input int pol,
+    input int index,
+    input int imag
+  );
+  import "DPI-C" function void tbt_cyclic_config(
+    input int lag,
+    input int first,
+    input int last,
+    input int window
+  );
+  import "DPI-C" function void tbt_cyclic_update(input int valid);
+  import "DPI-C" function real tbt_cyclic(input int which);
+  import "DPI-C" function void tbt_out_sample(
+    input int pol,
+    input int index,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function real tbt_out_timing(
+    input longint word,
+    input int which
+  );
+  import "DPI-C" function real tbt_phase();
+
+  // SETTINGS
+  localparam int UPSTREAM = 26;  // clocks from the synthesizer to the bins, as in kd_top
+  localparam int METRIC_DEPTH = 22;
+  localparam int ERROR_DEPTH = 22;
+  localparam int WINDOW = 256 / P;
+  localparam int RING = 64;
+  localparam int P_INDEX = $clog2(P / 16);
+  localparam int LAG = TED_LAG[P_INDEX];
+  localparam int FIRST = TED_FIRST[P_INDEX];
+  localparam int LAST = TED_LAST[P_INDEX];
+  localparam real PPM = 20.0e-6;
+  localparam real DGD_SYMBOLS = 30.0e-12 * 49.152e9;
+  localparam int WATCHDOG = 40000;
+
+  // Mask, the P = 128 frequencies over the input sample rate of 61.44 GS/s
+  localparam real PASS_EDGE = 24.6 / 61.44;
+  localparam real STOP_EDGE = 36.8 / 61.44;
+  localparam real PASS_TOL_DB = 0.1;
+  localparam real STOP_DB = -40.0;
+
+  // Godard fading case
+  localparam real DET_MIN_RATIO = 0.5;
+  localparam real TRACE_MAX_RATIO = 0.25;
+
+  // Tones
+  localparam int WORDS = 20;
+  localparam int M = WORDS * T2;
+  localparam real AMPLITUDE = 400.0;
+
+  // Static bias, outputs wanted this far behind the TED lock point
+  localparam real TARGET = 0.2;
+
+  // Closed loop
+  localparam int LOCK_BOUND = 512;
+  localparam real CLKCTL_EXPECT = PPM * 16777216.0;
+
+  // DUT
+  logic                               clk;
+  logic                               rst_n;
+  kd_smp_t     [    NPOL-1:0][ S-1:0] cdcomp_timing_data;
+  kd_sb_t                             cdcomp_timing_sb;
+  kd_bin_t     [    NPOL-1:0][ N-1:0] cdcomp_timing_bins;
+  kd_sb_t                             cdcomp_timing_bins_sb;
+  kd_cfg_t                            ctrl_all_cfg;
+  kd_seq_t                            ctrl_all_seq;
+  logic signed [   COG_W-1:0]         adapt_timing_cog;
+  kd_smp_t     [    NPOL-1:0][T2-1:0] timing_mimo_data;
+  kd_sb_t                             timing_mimo_sb;
+  logic        [METRIC_W-1:0]         timing_cdcomp_metric;
+  logic                               timing_cdcomp_metric_valid;
+  logic signed [CLKCTL_W-1:0]         timing_synth_clkctl;
+  logic                               timing_ctrl_locked;
+  logic                               timing_ctrl_sat;
+
+  kd_timing u_dut (.*);
+
+  bind kd_timing kd_timing_checker u_checker (.*);
+
+  // CLOCK AND WATCHDOG
+  int cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.3 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // STIMULUS RING
+  // Words are made at the synthesizer and reach the unit UPSTREAM clocks later.
+  kd_smp_t [NPOL-1:0][S-1:0] ring_data                     [RING];
+  kd_bin_t [NPOL-1:0][N-1:0] ring_bins                     [RING];
+  real                       ring_det                      [RING];
+  real                       ring_angle                    [RING];
+  real                       ring_trace_re                 [RING];
+  real                       ring_trace_im                 [RING];
+  longint                    word_made;
+  int                        errors;
+  bit                        trace;
+  // Six bin pairs leave the P = 16 detector noisy, and its settings trade speed for damping.
+  int                        kp_shift = (P == 16) ? 7 : 6;
+  int                        ki_shift = (P == 16) ? 10 : 8;
+
+  task automatic make_word();
+    int slot = int'(word_made % RING);
+    tbt_step(int'(timing_synth_clkctl));
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int i = 0; i < S; i++) begin
+        ring_data[slot][pol][i].re = SMP_W'(tbt_data(pol, i, 0));
+        ring_data[slot][pol][i].im = SMP_W'(tbt_data(pol, i, 1));
+      end
+      for (int k = 0; k < N; k++) begin
+        ring_bins[slot][pol][k].re = BIN_W'(tbt_bin(pol, k, 0));
+        ring_bins[slot][pol][k].im = BIN_W'(tbt_bin(pol, k, 1));
+      end
+    end
+    tbt_cyclic_update(1);
+    ring_det[slot]      = tbt_cyclic(0);
+    ring_angle[slot]    = tbt_cyclic(1);
+    ring_trace_re[slot] = tbt_cyclic(2);
+    ring_trace_im[slot] = tbt_cyclic(3);
+    word_made++;
+  endtask
+
+  // Drives the word made UPSTREAM words ago, or an invalid word while the pipe fills.
+  task automatic drive_word(input bit commit, input bit drop = 1'b0);
+    longint word = word_made - 1 - UPSTREAM;
+    cdcomp_timing_sb        = SB_IDLE;
+    cdcomp_timing_sb.commit = commit;
+    if (word >= 0 && !drop) begin
+      cdcomp_timing_data     = ring_data[int'(word%RING)];
+      cdcomp_timing_bins     = ring_bins[int'(word%RING)];
+      cdcomp_timing_sb.valid = 1'b1;
+      cdcomp_timing_sb.clean = 1'b1;
+      cdcomp_timing_sb.tag   = word[0];
+    end else begin
+      cdcomp_timing_data = '0;
+      cdcomp_timing_bins = '0;
+    end
+    cdcomp_timing_bins_sb = cdcomp_timing_sb;
+  endtask
+
+  task automatic reset_dut();
+    rst_n                 = 1'b0;
+    cdcomp_timing_data    = '0;
+    cdcomp_timing_bins    = '0;
+    cdcomp_timing_sb      = SB_IDLE;
+    cdcomp_timing_bins_sb = SB_IDLE;
+    ctrl_all_seq          = '0;
+    adapt_timing_cog      = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic set_config(input bit timing_enable);
+    ctrl_all_cfg                 = '0;
+    ctrl_all_cfg.timing_enable   = timing_enable;
+    ctrl_all_cfg.timing_kp_shift = 4'(kp_shift);
+    ctrl_all_cfg.timing_ki_shift = 4'(ki_shift);
+  endtask
+
+  function automatic real wrap(input real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  function automatic real absr(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real db(input real value);
+    return 20.0 * $log10(value);
+  endfunction
+
+  // RESAMPLER MASK
+  // A complex tone on X and its mirror on Y, with the loop off so the fine phase stays at zero.
+  task automatic test_resampler();
+    int fails = 0;
+    real worst_pass = 0.0, worst_stop = -200.0;
+
+    $display("resampler mask: pass |f| <= %0.4f, stop from %0.4f of the input rate", PASS_EDGE,
+             STOP_EDGE);
+    reset_dut();
+    set_config(1'b0);
+    for (int r = -200; r <= 200; r += 8) begin
+      real f_in = 1.6 * r / M;
+      real acc_re[NPOL][8], acc_im[NPOL][8];
+      longint n = 0;
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int k = 0; k < 8; k++) begin
+          acc_re[pol][k] = 0.0;
+          acc_im[pol][k] = 0.0;
+        end
+      end
+      for (int clock = 0; clock < WORDS + TIMING_DEPTH + 4; clock++) begin
+        cdcomp_timing_sb        = SB_IDLE;
+        cdcomp_timing_sb.valid  = 1'b1;
+        cdcomp_timing_sb.clean  = 1'b1;
+        cdcomp_timing_sb.commit = (r == -200 && clock == 0);
+        cdcomp_timing_bins_sb   = SB_IDLE;
+        cdcomp_timing_bins      = '0;
+        for (int i = 0; i < S; i++) begin
+          real arg = 2.0 * 3.14159265358979 * f_in * real'(n + i);
+          cdcomp_timing_data[0][i].re = SMP_W'($rtoi($floor(AMPLITUDE * $cos(arg) + 0.5)));
+          cdcomp_timing_data[0][i].im = SMP_W'($rtoi($floor(AMPLITUDE * $sin(arg) + 0.5)));
+          cdcomp_timing_data[1][i].re = cdcomp_timing_data[0][i].re;
+          cdcomp_timing_data[1][i].im = -cdcomp_timing_data[0][i].im;
+        end
+        n += S;
+        if (clock >= TIMING_DEPTH + 4) begin
+          int word = clock - TIMING_DEPTH - 4;
+          for (int pol = 0; pol < NPOL; pol++) begin
+            for (int q = 0; q < T2; q++) begin
+              int index = word * T2 + q;
+              for (int k = 0; k < 8; k++) begin
+                // output bin of prototype image k, the Y tone sits at the mirrored bins
+                real f_out = (pol == 0 ? 1.0 : -1.0) * (f_in + real'(k)) / 1.6;
+                real arg = -2.0 * 3.14159265358979 * f_out * real'(index);
+                real y_re = real'(timing_mimo_data[pol][q].re);
+                real y_im = real'(timing_mimo_data[pol][q].im);
+                acc_re[pol][k] += y_re * $cos(arg) - y_im * $sin(arg);
+                acc_im[pol][k] += y_re * $sin(arg) + y_im * $cos(arg);
+              end
+            end
+          end
+        end
+        @(negedge clk);
+      end
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int k = 0; k < 8; k++) begin
+          real image = (k < 4) ? f_in + real'(k) : f_in + real'(k) - 8.0;
+          real gain_db = db(
+              $sqrt(acc_re[pol][k] ** 2 + acc_im[pol][k] ** 2) / (M * AMPLITUDE) + 1.0e-9
+          );
+          if (k == 0 && absr(f_in) <= PASS_EDGE) begin
+            if (absr(gain_db) > worst_pass) worst_pass = absr(gain_db);
+            if (absr(gain_db) > PASS_TOL_DB) begin
+              $display("ERROR: pol %0d tone %0.4f: passband gain %0.3f dB", pol, f_in, gain_db);
+              fails++;
+            end
+          end
+          if (k != 0 && absr(image) >= STOP_EDGE) begin
+            if (gain_db > worst_stop) worst_stop = gain_db;
+            if (gain_db > STOP_DB) begin
+              $display("ERROR: pol %0d tone %0.4f: image at %0.4f is %0.1f dB", pol, f_in, image,
+                       gain_db);
+              fails++;
+            end
+          end
+        end
+      end
+    end
+    $display("resampler mask: worst passband deviation %0.3f dB, worst stopband %0.1f dB",
+             worst_pass, worst_stop);
+    if (timing_ctrl_sat) begin
+      $display("ERROR: saturation event on an in-range tone");
+      fails++;
+    end
+    errors += fails;
+  endtask
+
+  // TED AGAINST THE DOUBLE-PRECISION CYCLIC CORRELATION
+  // Per block the metric and the error must match the reference, then the average
+  // magnitudes at zero DGD and at 30 ps with a 45 degree SOP are compared.
+  task automatic run_open_loop(input real dgd, input real sop_deg, input int blocks,
+                               output real mean_metric, output real mean_trace);
+    int count = 0;
+    int fails = 0;
+    real sum_metric = 0.0, sum_trace_re = 0.0, sum_trace_im = 0.0;
+    real worst_rel = 0.0, worst_angle = 0.0;
+
+    reset_dut();
+    set_config(1'b0);
+    tbt_setup(P, 7, 0.0, 0.3, dgd, sop_deg, 0.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made = 0;
+    for (int clock = 0; clock < blocks + UPSTREAM + METRIC_DEPTH + 4; clock++) begin
+      make_word();
+      drive_word(clock == 0);
+      if (u_dut.u_ted.ted_loop_valid) begin
+        longint word = word_made - 1 - UPSTREAM - ERROR_DEPTH;
+        int slot = int'(word % RING);
+        real expect_error = wrap(ring_angle[slot] - real'(TED_BIAS[P_INDEX]) / 1048576.0) * 65536.0;
+        real diff = absr(
+            wrap((real'(u_dut.u_ted.ted_loop_error) - expect_error) / 65536.0)
+        ) * 65536.0;
+        if (diff > worst_angle) worst_angle = diff;
+        if (diff > 64.0) begin
+          $display("ERROR: block %0d: TED error %0d, reference %0.1f", word,
+                   u_dut.u_ted.ted_loop_error, expect_error);
+          fails++;
+        end
+      end
+      if (timing_cdcomp_metric_valid) begin
+        longint word = word_made - 1 - UPSTREAM - METRIC_DEPTH;
+        int slot = int'(word % RING);
+        real expect_metric = ring_det[slot] / 65536.0 / real'(WINDOW * WINDOW);
+        real rel = absr(real'(timing_cdcomp_metric) - expect_metric) / (expect_metric + 64.0);
+        if (rel > worst_rel) worst_rel = rel;
+        if (rel > 0.01) begin
+          $display("ERROR: block %0d: metric %0d, reference %0.1f", word, timing_cdcomp_metric,
+                   expect_metric);
+          fails++;
+        end
+        sum_metric += real'(timing_cdcomp_metric);
+        sum_trace_re += ring_trace_re[slot];
+        sum_trace_im += ring_trace_im[slot];
+        count++;
+      end
+      @(negedge clk);
+    end
+    if (count < blocks - WINDOW - 8) begin
+      $display("ERROR: only %0d metric words", count);
+      fails++;
+    end
+    mean_metric = sum_metric / count;
+    mean_trace  = $sqrt(sum_trace_re ** 2 + sum_trace_im ** 2) / count;
+    $display(
+        "open loop dgd %0.3f T sop %0.0f: %0d blocks, metric %0.1f, Godard sum %0.1f, worst metric error %0.4f, worst angle error %0.1f LSB",
+        dgd, sop_deg, count, mean_metric, mean_trace, worst_rel, worst_angle);
+    errors += fails;
+  endtask
+
+  task automatic test_ted();
+    real metric_plain, trace_plain, metric_dgd, trace_dgd;
+    run_open_loop(0.0, 0.0, 200, metric_plain, trace_plain);
+    run_open_loop(DGD_SYMBOLS, 45.0, 200, metric_dgd, trace_dgd);
+    $display("Godard case: determinant keeps %0.3f, plain Godard sum keeps %0.3f",
+             metric_dgd / metric_plain, trace_dgd / trace_plain);
+    // At P = 16 only six bin pairs remain and window leakage dominates both sums, so the
+    // fading case is judged in the P = 32 and P = 128 builds.
+    if (P == 16) begin
+      $display("Godard case not judged at P = 16");
+    end else begin
+      if (metric_dgd / metric_plain < DET_MIN_RATIO) begin
+        $display("ERROR: determinant magnitude fell to %0.3f at 30 ps DGD",
+                 metric_dgd / metric_plain);
+        errors++;
+      end
+      if (trace_dgd / trace_plain > TRACE_MAX_RATIO) begin
+        $display("ERROR: plain Godard sum did not fade (%0.3f)", trace_dgd / trace_plain);
+        errors++;
+      end
+    end
+  endtask
+
+  // CLOSED LOOP
+  // The synthesizer model follows the interface contract, +20 ppm and 0.3 sample at start.
+  // With cog_gain > 0 the testbench closes the equalizer centre-of-gravity loop as well: the
+  // measured output phase against cog_target is integrated into adapt_timing_cog.
+  task automatic run_closed_loop(input real ppm, input real phase, input int clocks,
+                                 input bit use_track, input real cog_target, input real cog_gain,
+                                 input bit disturb, output int lock_clock, output real mean_clkctl,
+                                 output real mean_out_phase, output real mean_fine,
+                                 output real mean_cog, output real cog_drift);
+    int sat_count = 0;
+    int unlock_after = 0;
+    real sum_clkctl = 0.0, sum_phase = 0.0, sum_fine = 0.0, sum_cog = 0.0;
+    int n_clkctl = 0, n_phase = 0, n_fine = 0;
+    real cog_state = 0.0;
+    real cog_early = 0.0;
+    int  n_early = 0;
+    int  tail = 1000;
+
+    reset_dut();
+    set_config(!use_track);
+    ctrl_all_seq.timing_track = use_track;
+    tbt_setup(P, 11, ppm, phase, 0.0, 0.0, 2.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made  = 0;
+    lock_clock = -1;
+    for (int clock = 0; clock < clocks; clock++) begin
+      make_word();
+      // One invalid word, then a freeze, both after lock and well ahead of the measured tail.
+      drive_word(clock == 0, disturb && clock == 700);
+      ctrl_all_seq.freeze = disturb && clock >= 760 && clock < 800;
+      adapt_timing_cog = COG_W'($rtoi(cog_state));
+      if (trace && clock % 16 == 0) begin
+        $display("clock %0d phase %0.3f clkctl %0d ted %0d turns %0d err %0d fine %0d locked %0d",
+                 clock, tbt_phase(), timing_synth_clkctl, u_dut.u_ted.ted_loop_error,
+                 u_dut.u_loop.loop_turns, u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_phase_w0,
+                 timing_ctrl_locked, " metric %0d weak %0d", timing_cdcomp_metric,
+                 u_dut.u_ted.ted_weak_b22);
+      end
+      if (timing_ctrl_locked && lock_clock < 0) lock_clock = clock;
+      if (lock_clock >= 0 && !timing_ctrl_locked) unlock_after++;
+      if (timing_ctrl_sat) sat_count++;
+      if (timing_mimo_sb.clean && clock % 8 == 0) begin
+        longint word = word_made - 1 - UPSTREAM - TIMING_DEPTH;
+        real out_phase;
+        for (int pol = 0; pol < NPOL; pol++) begin
+          for (int q = 0; q < T2; q++) begin
+            tbt_out_sample(pol, q, int'(timing_mimo_data[pol][q].re),
+                           int'(timing_mimo_data[pol][q].im));
+          end
+        end
+        out_phase = tbt_out_timing(word, 0);
+        if (cog_gain > 0.0 && clock > clocks / 8) begin
+          cog_state += cog_gain * wrap(out_phase - cog_target) * 65536.0;
+        end
+        if (clock >= clocks - tail) begin
+          sum_phase += out_phase;
+          n_phase++;
+        end
+      end
+      if (clock >= clocks - tail) begin
+        sum_clkctl += real'(u_dut.u_loop.loop_acc) / 4194304.0;
+        sum_fine += real'(u_dut.u_loop.loop_phase_w0);
+        sum_cog += cog_state;
+        n_clkctl++;
+        n_fine++;
+      end
+      if (clock >= clocks - 2 * tail && clock < clocks - tail) begin
+        cog_early += cog_state;
+        n_early++;
+      end
+      @(negedge clk);
+    end
+    mean_clkctl = sum_clkctl / n_clkctl;
+    mean_out_phase = sum_phase / n_phase;
+    mean_fine = sum_fine / n_fine / 1024.0;
+    mean_cog = sum_cog / n_clkctl / 65536.0;
+    cog_drift = mean_cog - cog_early / n_early / 65536.0;
+    if (sat_count != 0) begin
+      $display("ERROR: %0d saturation events in the closed loop", sat_count);
+      errors++;
+    end
+    if (lock_clock >= 0 && unlock_after != 0) begin
+      $display("ERROR: lock dropped for %0d clocks after it was first reached", unlock_after);
+      errors++;
+    end
+  endtask
+
+  task automatic test_closed_loop(input real ppm, input real phase);
+    int lock_clock;
+    real mean_clkctl, mean_phase, mean_fine, mean_cog, cog_drift;
+    run_closed_loop(ppm, phase, 2000, 1'b0, 0.0, 0.0, 1'b1, lock_clock, mean_clkctl, mean_phase,
+                    mean_fine, mean_cog, cog_drift);
+    $display(
+        "closed loop %0.1f ppm, phase %0.2f: lock at clock %0d, integral %0.1f (expect %0.1f), output phase %0.4f T/2, fine phase %0.4f T/2",
+        ppm * 1.0e6, phase, lock_clock, mean_clkctl, ppm * 16777216.0, mean_phase, mean_fine);
+    if (lock_clock < 0 || lock_clock > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks (lock at %0d)", LOCK_BOUND, lock_clock);
+      errors++;
+    end
+    if (absr(mean_clkctl - ppm * 16777216.0) > 0.2 * absr(ppm * 16777216.0)) begin
+      $display("ERROR: loop integral settled at %0.1f", mean_clkctl);
+      errors++;
+    end
+    if (absr(mean_phase) > 0.05) begin
+      $display("ERROR: output T/2 samples sit %0.4f T/2 off the symbol grid", mean_phase);
+      errors++;
+    end
+  endtask
+
+  // STATIC TED BIAS
+  // The equalizer model wants the outputs 0.2 T/2 later than the TED lock point; the COG term
+  // must absorb the offset while the fine phase returns to the middle of its range.
+  task automatic test_static_bias();
+    int lock_clock;
+    real mean_clkctl, mean_phase, mean_fine, mean_cog, cog_drift;
+    run_closed_loop(PPM, 0.3, 5000, 1'b1, TARGET, 1.0 / 32.0, 1'b0, lock_clock, mean_clkctl,
+                    mean_phase, mean_fine, mean_cog, cog_drift);
+    $display(
+        "static bias %0.2f T/2: output phase %0.4f, COG %0.4f T/2 (drift %0.4f), fine phase %0.4f T/2, clkctl %0.1f",
+        TARGET, mean_phase, mean_cog, cog_drift, mean_fine, mean_clkctl);
+    if (absr(mean_phase - TARGET) > 0.05) begin
+      $display("ERROR: output phase %0.4f did not reach the COG target", mean_phase);
+      errors++;
+    end
+    if (absr(mean_cog + TARGET) > 0.08 || absr(cog_drift) > 0.01) begin
+      $display("ERROR: COG term did not settle (%0.4f, drift %0.4f)", mean_cog, cog_drift);
+      errors++;
+    end
+    if (absr(mean_fine) > 0.05) begin
+      $display("ERROR: fine phase pinned at %0.4f T/2", mean_fine);
+      errors++;
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    string which;
+    errors = 0;
+    trace  = $test$plusargs("trace");
+    void'($value$plusargs("kp=%d", kp_shift));
+    void'($value$plusargs("ki=%d", ki_shift));
+    if (!$value$plusargs("test=%s", which)) which = "all";
+    set_config(1'b1);
+    reset_dut();
+    if (which == "all" || which == "resampler") test_resampler();
+    if (which == "all" || which == "ted") test_ted();
+    if (which == "all" || which == "loop") begin
+      test_closed_loop(PPM, 0.3);
+      test_closed_loop(-PPM, -0.3);
+    end
+    if (which == "all" || which == "bias") test_static_bias();
+    if (errors != 0) $fatal(1, "%0d checks failed", errors);
+    $display("%0d cycles", cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

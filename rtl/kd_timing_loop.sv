@@ -1,0 +1,251 @@
+// Second-order timing loop, lock indicator and the fine phase of the interpolator.
+module kd_timing_loop
+  import kd_pkg::*;
+#(
+    parameter int WEIGHT_W = 12
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic signed [        15:0]               ted_loop_error,
+    input  logic                                     ted_loop_valid,
+    input  logic signed [   COG_W-1:0]               adapt_loop_cog,
+    input  logic                                     loop_enable,
+    input  logic        [         3:0]               loop_kp_shift,
+    input  logic        [         3:0]               loop_ki_shift,
+    /* verilator lint_off UNUSEDSIGNAL */  // only freeze, reacquire and timing_track are used
+    input  kd_seq_t                                  ctrl_loop_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed [CLKCTL_W-1:0]               loop_out_clkctl,
+    output logic                                     loop_out_locked,
+    output logic        [         3:0][WEIGHT_W-1:0] loop_farrow_weight,
+    output logic                                     loop_farrow_back,
+    output logic                                     loop_out_sat
+);
+
+  // SIZES
+  localparam int P_NORM = $clog2(128 / P);  // gains keep the same loop dynamics at every P
+  localparam int TURN_W = 3;
+  localparam int TURN_MAX = 3;
+  localparam int UNWRAP_W = 16 + TURN_W;
+  localparam int ERR_W = UNWRAP_W + 1;
+  localparam int ACC_FRAC = 22;
+  localparam int ACC_W = CLKCTL_W + ACC_FRAC;
+  localparam int PROP_W = ERR_W + ACC_FRAC + 3;
+  localparam int SUM_W = PROP_W + 1;
+  localparam int SMOOTH_SHIFT = 5;
+  localparam int SMOOTH_W = ERR_W + SMOOTH_SHIFT;
+  localparam int LOCK_SHIFT = 5;
+  localparam int LOCK_W = ERR_W + LOCK_SHIFT;
+  localparam int LOCK_THRESHOLD = 6554;  // 0.1 of a T/2 sample
+  localparam int LOCK_WORDS = 32;
+  localparam int COUNT_W = $clog2(LOCK_WORDS) + 1;
+  localparam int PHASE_ONE = 1024;  // fine phase, 2**-10 of a T/2 sample
+  localparam int FINE_W = 12;
+
+  // RUN RULE
+  // The loop runs when the active configuration enables it or the sequencer asks for tracking.
+  logic loop_run;
+  logic loop_update;
+
+  assign loop_run    = (loop_enable | ctrl_loop_seq.timing_track) & ~ctrl_loop_seq.freeze;
+  assign loop_update = loop_run & ted_loop_valid;
+
+  // L1 UNWRAP AND COMBINED ERROR
+  // A wrap is counted only from the outer quarter on one side to the outer quarter on the other,
+  // and never while locked, so a burst of bad windows in tracking cannot add a turn.
+  logic signed [        15:0] loop_prev_error;
+  logic signed [  TURN_W-1:0] loop_turns;
+  logic signed [  TURN_W-1:0] loop_turns_next;
+  logic signed [UNWRAP_W-1:0] loop_unwrapped;
+  logic signed [   ERR_W-1:0] loop_error_l1;
+  logic                       loop_update_l1;
+  logic                       loop_turn_sat;
+  logic                       loop_wrap_up;
+  logic                       loop_wrap_down;
+  logic                       loop_locked;
+
+  assign loop_wrap_up   = (loop_prev_error > 16'sd16384) && (ted_loop_error < -16'sd16384);
+  assign loop_wrap_down = (loop_prev_error < -16'sd16384) && (ted_loop_error > 16'sd16384);
+
+  always_comb begin
+    loop_turns_next = loop_turns;
+    loop_turn_sat   = 1'b0;
+    if (ctrl_loop_seq.freeze) begin
+      loop_turns_next = loop_turns;
+    end else if (!loop_run || ctrl_loop_seq.reacquire) begin
+      loop_turns_next = '0;
+    end else if (loop_locked) begin
+      loop_turns_next = loop_turns;
+    end else if (loop_wrap_up) begin
+      if (loop_turns == TURN_W'(TURN_MAX)) begin
+        loop_turn_sat = 1'b1;
+      end else begin
+        loop_turns_next = loop_turns + 1'b1;
+      end
+    end else if (loop_wrap_down) begin
+      if (loop_turns == -TURN_W'(TURN_MAX)) begin
+        loop_turn_sat = 1'b1;
+      end else begin
+        loop_turns_next = loop_turns - 1'b1;
+      end
+    end
+    loop_unwrapped = {loop_turns_next, 16'b0} + UNWRAP_W'(ted_loop_error);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_prev_error <= '0;
+      loop_turns      <= '0;
+      loop_error_l1   <= '0;
+      loop_update_l1  <= 1'b0;
+    end else begin
+      loop_update_l1 <= loop_update;
+      if (ted_loop_valid && !ctrl_loop_seq.freeze) begin
+        loop_prev_error <= ted_loop_error;
+        loop_turns      <= loop_turns_next;
+      end
+      if (loop_update) begin
+        loop_error_l1 <= ERR_W'(loop_unwrapped) + ERR_W'(adapt_loop_cog);
+      end
+    end
+  end
+
+  // L2 INTEGRAL AND PROPORTIONAL PATHS
+  logic signed [ ACC_W-1:0] loop_acc;
+  logic signed [ ACC_W+1:0] loop_acc_next;
+  logic signed [PROP_W-1:0] loop_prop_l2;
+  logic                     loop_acc_sat;
+
+  localparam logic signed [ACC_W+1:0] ACC_MAX = (ACC_W + 2)'(signed'({1'b0, {(ACC_W - 1) {1'b1}}}));
+
+  always_comb begin
+    loop_acc_next = (ACC_W + 2)'(loop_acc)
+        + (ACC_W + 2)'((ACC_W + 2)'(loop_error_l1) <<< (16 + P_NORM - int'(loop_ki_shift)));
+    loop_acc_sat = 1'b0;
+    if (loop_acc_next > ACC_MAX) begin
+      loop_acc_next = ACC_MAX;
+      loop_acc_sat  = 1'b1;
+    end else if (loop_acc_next < -ACC_MAX) begin
+      loop_acc_next = -ACC_MAX;
+      loop_acc_sat  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_acc     <= '0;
+      loop_prop_l2 <= '0;
+    end else if (loop_update_l1) begin
+      loop_acc     <= ACC_W'(loop_acc_next);
+      loop_prop_l2 <= PROP_W'(loop_error_l1) <<< (ACC_FRAC + P_NORM - int'(loop_kp_shift));
+    end
+  end
+
+  // L3 CONTROL WORD
+  logic signed [SUM_W-1:0] loop_sum;
+  logic signed [SUM_W-1:0] loop_word;
+  logic                    loop_word_sat;
+
+  always_comb begin
+    loop_sum      = SUM_W'(loop_acc) + SUM_W'(loop_prop_l2) + SUM_W'(1 << (ACC_FRAC - 1));
+    loop_word     = loop_sum >>> ACC_FRAC;
+    loop_word_sat = 1'b0;
+    if (loop_word > SUM_W'(2 ** (CLKCTL_W - 1) - 1)) begin
+      loop_word     = SUM_W'(2 ** (CLKCTL_W - 1) - 1);
+      loop_word_sat = 1'b1;
+    end else if (loop_word < -SUM_W'(2 ** (CLKCTL_W - 1))) begin
+      loop_word     = -SUM_W'(2 ** (CLKCTL_W - 1));
+      loop_word_sat = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_out_clkctl <= '0;
+    end else begin
+      loop_out_clkctl <= CLKCTL_W'(loop_word);
+    end
+  end
+
+  // LOCK INDICATOR
+  // Lock needs the filtered |error| under the threshold for LOCK_WORDS clean words in a row, and
+  // is lost only above twice the threshold, so noise at the threshold does not toggle it.
+  logic [ LOCK_W-1:0] loop_lock_filter;
+  logic [ LOCK_W-1:0] loop_lock_level;
+  logic [  ERR_W-1:0] loop_error_abs;
+  logic [COUNT_W-1:0] loop_lock_count;
+
+  assign loop_error_abs  = loop_error_l1[ERR_W-1] ? ERR_W'(-loop_error_l1) : ERR_W'(loop_error_l1);
+  assign loop_lock_level = loop_lock_filter >> LOCK_SHIFT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_lock_filter <= '1;
+      loop_lock_count  <= '0;
+      loop_locked      <= 1'b0;
+    end else if (ctrl_loop_seq.freeze) begin
+      loop_lock_filter <= loop_lock_filter;
+    end else if (!loop_run || ctrl_loop_seq.reacquire) begin
+      loop_lock_filter <= '1;
+      loop_lock_count  <= '0;
+      loop_locked      <= 1'b0;
+    end else if (loop_update_l1) begin
+      loop_lock_filter <= loop_lock_filter - loop_lock_level + LOCK_W'(loop_error_abs);
+      if (loop_lock_level >= LOCK_W'(LOCK_THRESHOLD)) begin
+        loop_lock_count <= '0;
+      end else if (loop_lock_count != COUNT_W'(LOCK_WORDS)) begin
+        loop_lock_count <= loop_lock_count + 1'b1;
+      end
+      if (loop_lock_level >= LOCK_W'(2 * LOCK_THRESHOLD)) begin
+        loop_locked <= 1'b0;
+      end else if (loop_lock_count == COUNT_W'(LOCK_WORDS)) begin
+        loop_locked <= 1'b1;
+      end
+    end
+  end
+
+  assign loop_out_locked = loop_locked;
+
+  // SMOOTHED FINE PHASE
+  logic signed [SMOOTH_W-1:0] loop_smooth;
+  logic signed [ERR_W-1:0]    loop_smooth_error;
+  logic signed [ERR_W-1:0]    loop_phase_neg;
+  logic signed [FINE_W-1:0]  loop_phase_w0;
+
+  assign loop_smooth_error = ERR_W'(loop_smooth >>> SMOOTH_SHIFT);
+  assign loop_phase_neg    = -(loop_smooth_error >>> 6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_smooth   <= '0;
+      loop_phase_w0 <= '0;
+    end else begin
+      if (loop_update_l1) begin
+        loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
+      end
+      if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
+        loop_phase_w0 <= FINE_W'(PHASE_ONE / 2);
+      end else if (loop_phase_neg < -ERR_W'(PHASE_ONE / 2)) begin
+        loop_phase_w0 <= -FINE_W'(PHASE_ONE / 2);
+      end else begin
+        loop_phase_w0 <= FINE_W'(loop_phase_neg);
+      end
+    end
+  end
+
+  // CUBIC WEIGHTS
+  kd_timing_weights #(
+      .WEIGHT_W(WEIGHT_W),
+      .PHASE_W (FINE_W)
+  ) u_weights (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .weights_phase   (loop_phase_w0),
+      .weights_out     (loop_farrow_weight),
+      .weights_out_back(loop_farrow_back)
+  );
+
+  // SATURATION EVENTS
+  assign loop_out_sat = (loop_update & loop_turn_sat) | (loop_update_l1 & loop_acc_sat) | loop_word_sat;
+
+endmodule
