@@ -19,7 +19,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 UNIT_TESTS := \
 	kd_ingest:default \
 	kd_cdcomp:default \
-	kd_timing:default \
+	kd_timing:all \
 	kd_mimo:default \
 	kd_foe:default \
 	kd_cpr:default \

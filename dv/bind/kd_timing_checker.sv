@@ -109,3 +109,5 @@ module kd_timing_checker
   ));
 
 endmodule
+
+bind kd_timing kd_timing_checker u_kd_timing_checker (.*);

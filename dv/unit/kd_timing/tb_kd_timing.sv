@@ -98,7 +98,6 @@ module tb_kd_timing;
 
   kd_timing u_dut (.*);
 
-  bind kd_timing kd_timing_checker u_checker (.*);
 
   // CLOCK AND WATCHDOG
   int cycle;
@@ -522,6 +521,9 @@ module tb_kd_timing;
       test_closed_loop(-PPM, -0.3);
     end
     if (which == "all" || which == "bias") test_static_bias();
+    if (!(which inside {"all", "resampler", "ted", "loop", "bias"})) begin
+      $fatal(1, "unknown test %s", which);
+    end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");

@@ -1,0 +1,111 @@
+module kd_cpr_checker
+  import kd_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input kd_sym_t   [  NPOL-1:0][     P-1:0] foe_cpr_data,
+    input kd_sb_t                             foe_cpr_sb,
+    input kd_cfg_t                            ctrl_all_cfg,
+    input kd_seq_t                            ctrl_all_seq,
+    input logic      [       1:0]             frame_cpr_ref_map,
+    input logic      [  NPOL-1:0][       1:0] frame_cpr_quadrant,
+    input logic                               frame_cpr_quadrant_valid,
+    input kd_sym_t   [  NPOL-1:0][     P-1:0] cpr_demap_data,
+    input kd_sb_t                             cpr_demap_sb,
+    input kd_phase_t [  NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase,
+    input logic      [NBLOCK-1:0]             cpr_adapt_phase_valid,
+    input logic      [       7:0]             cpr_ctrl_slips,
+    input logic                               cpr_ctrl_sat
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  // The input history before reset is not part of any word, so depth checks wait for it to drain.
+  localparam int SETTLE = CPR_DEPTH + 1;
+
+  logic [5:0] cycles;
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles <= '0;
+    end else if (cycles != 6'(SETTLE)) begin
+      cycles <= cycles + 1'b1;
+    end
+  end
+
+  assign settled = (cycles == 6'(SETTLE));
+
+  // SIDEBAND DEPTH
+  assert property (settled |-> cpr_demap_sb.valid == $past(foe_cpr_sb.valid, CPR_DEPTH))
+  else $error("cpr: valid not delayed by %0d", CPR_DEPTH);
+
+  assert property (settled |-> cpr_demap_sb.tag == $past(foe_cpr_sb.tag, CPR_DEPTH))
+  else $error("cpr: tag not delayed by %0d", CPR_DEPTH);
+
+  assert property (settled |-> cpr_demap_sb.commit == $past(foe_cpr_sb.commit, CPR_DEPTH))
+  else $error("cpr: commit not delayed by %0d", CPR_DEPTH);
+
+  assert property (settled |-> cpr_demap_sb.pos_valid == $past(
+      foe_cpr_sb.pos_valid, CPR_DEPTH
+  ) && cpr_demap_sb.pos == $past(
+      foe_cpr_sb.pos, CPR_DEPTH
+  ))
+  else $error("cpr: position not delayed by %0d", CPR_DEPTH);
+
+  // CLEAN RULE
+  // Previous, own and next word, because the first and last windows reach into both.
+  assert property (settled |-> cpr_demap_sb.clean == ($past(
+      foe_cpr_sb.clean, CPR_DEPTH + 1
+  ) && $past(
+      foe_cpr_sb.clean, CPR_DEPTH
+  ) && $past(
+      foe_cpr_sb.clean, CPR_DEPTH - 1
+  )))
+  else $error("cpr: clean is not the AND of the three words");
+
+  assert property (cpr_demap_sb.clean |-> cpr_demap_sb.valid)
+  else $error("cpr: clean without valid");
+
+  // EARLY ESTIMATES
+  assert property (!cpr_adapt_phase_valid[NBLOCK-1])
+  else $error("cpr: last block handed out early");
+
+  assert property (settled && cpr_adapt_phase_valid[0] |-> $past(
+      foe_cpr_sb.clean, 15
+  ) && $past(
+      foe_cpr_sb.clean, 16
+  ))
+  else $error("cpr: early estimate valid from a word that was not clean");
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar block = 0; block < NBLOCK; block++) begin : g_block
+      assert property (cpr_adapt_phase_valid[block] |-> cpr_adapt_phase[pol][block][9:8] == 2'b00)
+      else $error("cpr: early estimate outside the first quadrant");
+    end
+  end
+
+  // KNOWN VALUES
+  assert property (!$isunknown(cpr_demap_sb))
+  else $error("cpr: unknown sideband");
+
+  assert property (!$isunknown({cpr_adapt_phase_valid, cpr_ctrl_slips, cpr_ctrl_sat}))
+  else $error("cpr: unknown control output");
+
+  assert property (cpr_demap_sb.clean |-> !$isunknown(cpr_demap_data))
+  else $error("cpr: unknown data in a clean word");
+
+  assert property (cpr_adapt_phase_valid != '0 |-> !$isunknown(cpr_adapt_phase))
+  else $error("cpr: unknown early estimate");
+
+  // SLIPS
+  assert property (cpr_ctrl_slips == '0)
+  else $error("cpr: slip counted while pilot correction is not built");
+
+endmodule
+
+bind kd_cpr kd_cpr_checker u_kd_cpr_checker (.*);

@@ -1,0 +1,320 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_P 128
+#define MAX_BLOCK 8
+#define NPOL 2
+#define RING 64
+#define DEPTH 26
+#define EARLY 15
+#define HOLD_AT 15
+#define UNWRAP_AT 17
+#define NANGLE 8
+#define WINDOW 33
+#define BLOCK 16
+
+typedef struct {
+  int re;
+  int im;
+} cplx_t;
+
+typedef struct {
+  long long index;
+  cplx_t symbol[NPOL][MAX_P];
+  int valid, clean, tag, commit, pos_valid, pos;
+  int mode_16qam, enable;
+  int raw[NPOL][MAX_BLOCK];
+  int hold;
+  int jump[NPOL][MAX_BLOCK];
+  int phase[NPOL][MAX_BLOCK];
+} word_t;
+
+static int p = 16;
+static int nblock = 1;
+static word_t ring[RING];
+static long long now = -1;
+static int active_mode_16qam, active_enable;
+static int raw_last[NPOL];
+static int quadrant_state[NPOL];
+static cplx_t pending[NPOL][MAX_P];
+
+static int coarse_cos[NANGLE], coarse_sin[NANGLE], fine_cos[NANGLE], fine_sin[NANGLE];
+static int table_cos[64], table_sin[64];
+
+/* ARITHMETIC */
+static long long floor_div(long long value, long long divisor) {
+  long long quotient = value / divisor;
+  if ((value % divisor != 0) && ((value < 0) != (divisor < 0))) quotient--;
+  return quotient;
+}
+
+static int to_fixed(double value) { return (int)floor(value * 1024.0 + 0.5); }
+
+static int wrap(long long value, int bits) {
+  long long span = 1LL << bits;
+  long long result = ((value % span) + span) % span;
+  if (result >= span / 2) result -= span;
+  return (int)result;
+}
+
+static cplx_t rotate(cplx_t x, int c, int s) {
+  cplx_t y;
+  y.re = wrap(floor_div((long long)x.re * c + (long long)x.im * s + 512, 1024), 13);
+  y.im = wrap(floor_div((long long)x.im * c - (long long)x.re * s + 512, 1024), 13);
+  return y;
+}
+
+static int level_error(int x, int mode_16qam) {
+  int error, magnitude;
+  if (mode_16qam) {
+    int level = (x >= 512) ? 768 : (x >= 0) ? 256 : (x >= -512) ? -256 : -768;
+    error = x - level;
+    magnitude = abs(error) >> 2;
+  } else {
+    error = x - ((x >= 0) ? 512 : -512);
+    magnitude = abs(error) >> 3;
+  }
+  return magnitude > 63 ? 63 : magnitude;
+}
+
+static int distance(cplx_t x, int mode_16qam) {
+  int a = level_error(x.re, mode_16qam);
+  int b = level_error(x.im, mode_16qam);
+  return a * a + b * b;
+}
+
+static word_t *slot(long long index) { return &ring[((index % RING) + RING) % RING]; }
+
+static int known(long long index) { return index >= 0 && index <= now && slot(index)->index == index; }
+
+/* Symbol at lane offset from the start of word index; words before reset read as zero. */
+static cplx_t symbol_at(long long index, int offset, int pol, int *mode_16qam) {
+  long long global = index * p + offset;
+  long long word = floor_div(global, p);
+  int lane = (int)(global - word * p);
+  cplx_t zero = {0, 0};
+  if (!known(word)) {
+    *mode_16qam = 0;
+    return zero;
+  }
+  *mode_16qam = slot(word)->mode_16qam;
+  return slot(word)->symbol[pol][lane];
+}
+
+static int clean_of(long long index) { return known(index) ? slot(index)->clean : 0; }
+
+/* SEARCH */
+static void search(long long index) {
+  word_t *w = slot(index);
+  for (int pol = 0; pol < NPOL; pol++) {
+    for (int block = 0; block < nblock; block++) {
+      cplx_t z[WINDOW];
+      int mode[WINDOW];
+      for (int k = 0; k < WINDOW; k++) z[k] = symbol_at(index, BLOCK * block - 24 + k, pol, &mode[k]);
+
+      int best_coarse = 0;
+      long long best_metric = -1;
+      for (int c = 0; c < NANGLE; c++) {
+        long long metric = 0;
+        for (int k = 0; k < WINDOW; k++) metric += distance(rotate(z[k], coarse_cos[c], coarse_sin[c]), mode[k]);
+        if (best_metric < 0 || metric < best_metric) {
+          best_metric = metric;
+          best_coarse = c;
+        }
+      }
+
+      int best_fine = 0;
+      best_metric = -1;
+      for (int f = 0; f < NANGLE; f++) {
+        long long metric = 0;
+        for (int k = 0; k < WINDOW; k++) {
+          cplx_t v = rotate(z[k], coarse_cos[best_coarse], coarse_sin[best_coarse]);
+          metric += distance(rotate(v, fine_cos[f], fine_sin[f]), w->mode_16qam);
+        }
+        if (best_metric < 0 || metric < best_metric) {
+          best_metric = metric;
+          best_fine = f;
+        }
+      }
+      w->raw[pol][block] = 32 * best_coarse + 4 * best_fine + 2;
+    }
+  }
+}
+
+/* UNWRAP */
+static void jumps(long long index, int freeze) {
+  word_t *w = slot(index);
+  int batch_clean = clean_of(index) && clean_of(index - 1) && (p > BLOCK || clean_of(index - 2));
+  w->hold = freeze || !batch_clean;
+  for (int pol = 0; pol < NPOL; pol++) {
+    for (int block = 0; block < nblock; block++) {
+      int previous = block == 0 ? raw_last[pol] : w->raw[pol][block - 1];
+      int step = w->raw[pol][block] - previous;
+      w->jump[pol][block] = step > 128 ? 3 : step < -128 ? 1 : 0;
+    }
+    if (!w->hold) raw_last[pol] = w->raw[pol][nblock - 1];
+  }
+}
+
+static void unwrap(long long index, int quadrant_valid, const int *quadrant) {
+  for (int pol = 0; pol < NPOL; pol++) {
+    int total = 0;
+    if (known(index)) {
+      word_t *w = slot(index);
+      int prefix = 0;
+      for (int block = 0; block < nblock; block++) {
+        prefix = (prefix + w->jump[pol][block]) & 3;
+        int q = (quadrant_state[pol] + prefix) & 3;
+        w->phase[pol][block] = (w->raw[pol][block] + 256 * q) & 1023;
+      }
+      total = w->hold ? 0 : prefix;
+    }
+    quadrant_state[pol] = (quadrant_state[pol] + total + (quadrant_valid ? quadrant[pol] : 0)) & 3;
+  }
+}
+
+/* OUTPUT ROTATION */
+static int saturation;
+
+static int saturate(long long value) {
+  if (value > 2047) {
+    saturation = 1;
+    return 2047;
+  }
+  if (value < -2048) {
+    saturation = 1;
+    return -2048;
+  }
+  return (int)value;
+}
+
+static cplx_t correct(cplx_t z, int phase, int enable) {
+  int c = 1024, s = 0;
+  if (enable) {
+    int k = (phase >> 2) & 63;
+    int base_c = table_cos[k], base_s = table_sin[k];
+    switch (phase >> 8) {
+      case 0: c = base_c; s = base_s; break;
+      case 1: c = -base_s; s = base_c; break;
+      case 2: c = -base_c; s = -base_s; break;
+      default: c = base_s; s = -base_c; break;
+    }
+  }
+  cplx_t y;
+  y.re = saturate(floor_div((long long)z.re * c + (long long)z.im * s + 512, 1024));
+  y.im = saturate(floor_div((long long)z.im * c - (long long)z.re * s + 512, 1024));
+  return y;
+}
+
+/* DPI */
+void cpr_ref_reset(int symbols_per_clock) {
+  p = symbols_per_clock;
+  nblock = p / BLOCK;
+  memset(ring, 0, sizeof(ring));
+  for (int i = 0; i < RING; i++) ring[i].index = -1000;
+  now = -1;
+  active_mode_16qam = 0;
+  active_enable = 1;
+  memset(raw_last, 0, sizeof(raw_last));
+  memset(quadrant_state, 0, sizeof(quadrant_state));
+  for (int a = 0; a < NANGLE; a++) {
+    double coarse = 2.0 * M_PI * (32 * a + 16) / 1024.0;
+    double fine = 2.0 * M_PI * (4 * a - 14) / 1024.0;
+    coarse_cos[a] = to_fixed(cos(coarse));
+    coarse_sin[a] = to_fixed(sin(coarse));
+    fine_cos[a] = to_fixed(cos(fine));
+    fine_sin[a] = to_fixed(sin(fine));
+  }
+  for (int k = 0; k < 64; k++) {
+    double angle = 2.0 * M_PI * (4 * k + 2) / 1024.0;
+    table_cos[k] = to_fixed(cos(angle));
+    table_sin[k] = to_fixed(sin(angle));
+  }
+}
+
+void cpr_ref_symbol(int pol, int lane, int re, int im) {
+  pending[pol][lane].re = re;
+  pending[pol][lane].im = im;
+}
+
+void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int pos, int cfg_mode_16qam,
+                   int cfg_enable, int freeze, int quadrant_valid, int quadrant_x, int quadrant_y) {
+  int quadrant[NPOL] = {quadrant_x, quadrant_y};
+  now++;
+  word_t *w = slot(now);
+  memset(w, 0, sizeof(*w));
+  w->index = now;
+  memcpy(w->symbol, pending, sizeof(pending));
+  w->valid = valid;
+  w->clean = clean;
+  w->tag = tag;
+  w->commit = commit;
+  w->pos_valid = pos_valid;
+  w->pos = pos;
+  if (commit) {
+    active_mode_16qam = cfg_mode_16qam;
+    active_enable = cfg_enable;
+  }
+  w->mode_16qam = active_mode_16qam;
+  w->enable = active_enable;
+
+  search(now);
+  if (known(now - HOLD_AT)) jumps(now - HOLD_AT, freeze);
+  unwrap(now - UNWRAP_AT, quadrant_valid, quadrant);
+}
+
+/* Expected outputs in the cycle of the last cpr_ref_cycle call. */
+int cpr_ref_out_sb(void) {
+  long long index = now - DEPTH;
+  if (!known(index)) return 0;
+  word_t *w = slot(index);
+  int clean = clean_of(index - 1) && w->clean && clean_of(index + 1);
+  return w->valid | (clean << 1) | (w->tag << 2) | (w->commit << 3) | (w->pos_valid << 4) | (w->pos << 5);
+}
+
+int cpr_ref_out_phase(int pol, int block) {
+  long long index = now - DEPTH;
+  if (!known(index) || !known(index + 1)) return -1;
+  return block < nblock - 1 ? slot(index)->phase[pol][block + 1] : slot(index + 1)->phase[pol][0];
+}
+
+static cplx_t out_symbol(int pol, int lane) {
+  long long index = now - DEPTH;
+  cplx_t zero = {0, 0};
+  if (!known(index)) return zero;
+  int phase = cpr_ref_out_phase(pol, lane / BLOCK);
+  return correct(slot(index)->symbol[pol][lane], phase < 0 ? 0 : phase, slot(index)->enable);
+}
+
+int cpr_ref_out_re(int pol, int lane) { return out_symbol(pol, lane).re; }
+int cpr_ref_out_im(int pol, int lane) { return out_symbol(pol, lane).im; }
+
+int cpr_ref_out_sat(void) {
+  long long index = now - DEPTH;
+  if (!known(index) || !slot(index)->valid) return 0;
+  saturation = 0;
+  for (int pol = 0; pol < NPOL; pol++)
+    for (int lane = 0; lane < p; lane++) out_symbol(pol, lane);
+  return saturation;
+}
+
+int cpr_ref_adapt_valid(int block) {
+  long long index = now - EARLY;
+  return block < nblock - 1 && clean_of(index) && clean_of(index - 1);
+}
+
+int cpr_ref_adapt_phase(int pol, int block) {
+  long long index = now - EARLY;
+  if (!known(index) || block >= nblock - 1 || !slot(index)->enable) return 0;
+  return slot(index)->raw[pol][block + 1];
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,819 @@
+module tb_kd_cpr;
+  import kd_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void cpr_ref_reset(input int symbols_per_clock);
+  import "DPI-C" function void cpr_ref_symbol(
+    input int pol,
+    input int lane,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void cpr_ref_cycle(
+    input int valid,
+    input int clean,
+    input int tag,
+    input int commit,
+    input int pos_valid,
+    input int pos,
+    input int cfg_mode_16qam,
+    input int cfg_enable,
+    input int freeze,
+    input int quadrant_valid,
+    input int quadrant_x,
+    input int quadrant_y
+  );
+  import "DPI-C" function int cpr_ref_out_sb();
+  import "DPI-C" function int cpr_ref_out_re(
+    input int pol,
+    input int lane
+  );
+  import "DPI-C" function int cpr_ref_out_im(
+    input int pol,
+    input int lane
+  );
+  import "DPI-C" function int cpr_ref_out_sat();
+  import "DPI-C" function int cpr_ref_out_phase(
+    input int pol,
+    input int block
+  );
+  import "DPI-C" function int cpr_ref_adapt_valid(input int block);
+  import "DPI-C" function int cpr_ref_adapt_phase(
+    input int pol,
+    input int block
+  );
+
+  localparam real PI = 3.14159265358979;
+  localparam int RING = 64;
+  localparam int WATCHDOG = 400000;
+
+  // DUT
+  logic                               clk;
+  logic                               rst_n;
+  kd_sym_t   [  NPOL-1:0][     P-1:0] foe_cpr_data;
+  kd_sb_t                             foe_cpr_sb;
+  kd_cfg_t                            ctrl_all_cfg;
+  kd_seq_t                            ctrl_all_seq;
+  logic      [       1:0]             frame_cpr_ref_map;
+  logic      [  NPOL-1:0][       1:0] frame_cpr_quadrant;
+  logic                               frame_cpr_quadrant_valid;
+  kd_sym_t   [  NPOL-1:0][     P-1:0] cpr_demap_data;
+  kd_sb_t                             cpr_demap_sb;
+  kd_phase_t [  NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase;
+  logic      [NBLOCK-1:0]             cpr_adapt_phase_valid;
+  logic      [       7:0]             cpr_ctrl_slips;
+  logic                               cpr_ctrl_sat;
+
+  kd_cpr dut (.*);
+
+
+  // UNWRAP AT EIGHT BLOCKS
+  // A second unwrap runs at eight blocks per batch whatever P is, fed with random estimates
+  // that include exact pi/4 steps, so the prefix sum and the tie rule are covered at P = 16.
+  localparam int UNWRAP_BLOCKS = 8;
+
+  logic [UNWRAP_BLOCKS-1:0][7:0] unwrap_raw;
+  logic unwrap_hold;
+  logic [1:0] unwrap_quadrant;
+  logic unwrap_quadrant_valid;
+  kd_phase_t [UNWRAP_BLOCKS-1:0] unwrap_phase;
+
+  kd_cpr_unwrap #(
+      .BLOCKS(UNWRAP_BLOCKS)
+  ) u_unwrap_check (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .unwrap_raw_s15       (unwrap_raw),
+      .unwrap_hold_s15      (unwrap_hold),
+      .unwrap_quadrant      (unwrap_quadrant),
+      .unwrap_quadrant_valid(unwrap_quadrant_valid),
+      .unwrap_phase_s18     (unwrap_phase)
+  );
+
+  task automatic run_unwrap(input int cycles);
+    int raw_history[4][UNWRAP_BLOCKS];
+    int jump_history[4][UNWRAP_BLOCKS];
+    int hold_history[4];
+    int expected[4][UNWRAP_BLOCKS];
+    int raw_last;
+    int quadrant_state;
+    int mismatches;
+    int ties;
+    int wraps;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    unwrap_hold = 1'b1;
+    unwrap_quadrant_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    raw_last = 0;
+    quadrant_state = 0;
+    mismatches = 0;
+    ties = 0;
+    wraps = 0;
+    for (int c = 0; c < 4; c++) hold_history[c] = 1;
+
+    for (int c = 0; c < cycles; c++) begin
+      int slot;
+      int previous;
+      int total;
+      int prefix;
+      slot = c % 4;
+
+      // outputs of the batch driven three clocks ago
+      if (c >= 3) begin
+        for (int block = 0; block < UNWRAP_BLOCKS; block++) begin
+          if (int'(unwrap_phase[block]) != expected[(c-3)%4][block]) begin
+            mismatches++;
+            if (mismatches < 10)
+              $error(
+                  "unwrap cycle %0d block %0d: %0d, expected %0d",
+                  c,
+                  block,
+                  unwrap_phase[block],
+                  expected[(c-3)%4][block]
+              );
+          end
+        end
+      end
+
+      // a random walk of estimates with exact pi/4 steps and quadrant wraps
+      previous = c == 0 ? 2 : raw_history[(c+3)%4][UNWRAP_BLOCKS-1];
+      for (int block = 0; block < UNWRAP_BLOCKS; block++) begin
+        int step;
+        case (urand(
+            6
+        ))
+          0: step = 128;
+          1: step = -128;
+          2: step = 4 * (urand(64) - 32);
+          default: step = 4 * (urand(9) - 4);
+        endcase
+        raw_history[slot][block] = (((previous + step) % 256) + 256) % 256;
+        previous = raw_history[slot][block];
+        unwrap_raw[block] = 8'(raw_history[slot][block]);
+      end
+      hold_history[slot] = urand(5) == 0;
+      unwrap_hold = hold_history[slot][0];
+      unwrap_quadrant_valid = urand(7) == 0;
+      unwrap_quadrant = 2'(urand(4));
+
+      // jumps of this batch against the last batch that was not held
+      for (int block = 0; block < UNWRAP_BLOCKS; block++) begin
+        int prior;
+        int difference;
+        prior = block == 0 ? raw_last : raw_history[slot][block-1];
+        difference = raw_history[slot][block] - prior;
+        jump_history[slot][block] = difference > 128 ? 3 : difference < -128 ? 1 : 0;
+        if (difference == 128 || difference == -128) ties++;
+        if (jump_history[slot][block] != 0) wraps++;
+      end
+      if (!hold_history[slot]) raw_last = raw_history[slot][UNWRAP_BLOCKS-1];
+
+      // phases of the batch driven two clocks ago, then the quadrant state
+      if (c >= 2) begin
+        int old;
+        old = (c - 2) % 4;
+        prefix = 0;
+        for (int block = 0; block < UNWRAP_BLOCKS; block++) begin
+          prefix = (prefix + jump_history[old][block]) % 4;
+          expected[old][block] = (raw_history[old][block] + 256 * ((quadrant_state + prefix) % 4)) % 1024;
+        end
+        total = hold_history[old] ? 0 : prefix;
+      end else begin
+        total = 0;
+      end
+      quadrant_state = (quadrant_state + total + (unwrap_quadrant_valid ? int'(unwrap_quadrant) : 0)) % 4;
+
+      @(negedge clk);
+    end
+
+    $display("unwrap         batches %0d  exact pi/4 steps %0d  wraps %0d  errors %0d", cycles,
+             ties, wraps, mismatches);
+    if (mismatches != 0) $fatal(1, "unwrap: %0d mismatches", mismatches);
+    if (ties == 0 || wraps == 0) $fatal(1, "unwrap: stimulus did not reach the tie or wrap cases");
+  endtask
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // WATCHDOG
+  int unsigned total_cycles;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (total_cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", total_cycles);
+  end
+
+  // SCENARIOS
+  typedef struct {
+    string name;
+    int    mode_16qam;
+    int    enable;
+    real   esn0_qpsk_db;
+    real   esn0_qam_db;
+    real   worst_limit;      // rad
+    real   scale;            // amplitude against the grid
+    real   theta0;           // rad
+    real   ramp;             // rad per symbol
+    int    step_symbol;      // first symbol of a phase step, -1 for none
+    real   step;
+    int    step2_symbol;
+    real   step2;
+    int    symbols;
+    int    invalid_every;    // 0 for none
+    int    unclean_every;
+    int    freeze_from;      // cycles
+    int    freeze_to;
+    int    noise_in_freeze;  // symbols are pure noise while frozen, as in a loss of signal
+    int    switch_cycle;     // commit to the other mode, -1 for none
+    int    accuracy;         // check against the injected phase
+  } scenario_t;
+
+  scenario_t scenario;
+  scenario_t list[$];
+
+  // STIMULUS STATE
+  int unsigned seed;
+  logic [63:0] random_state;
+  int cycle;
+  int mode_now;
+  int quadrant_set_cycle;
+  int quadrant_done;
+  real residual_sum_re[NPOL];
+  real residual_sum_im[NPOL];
+  int residual_words;
+
+  kd_sym_t [NPOL-1:0][P-1:0] sent_symbol[RING];  // ideal grid point per cycle
+  kd_sym_t [NPOL-1:0][P-1:0] input_symbol[RING];
+  real sent_phase[RING][NPOL][P];
+  int sent_mode[RING];
+  int sent_valid[RING];
+
+  // results of the current scenario
+  int errors;
+  int data_checks;
+  int phase_checks;
+  int slips;
+  real worst_error;
+  real error_square_sum;
+  int adapt_checks;
+  real adapt_worst;
+  int sat_seen;
+  int large_errors;
+
+  // 64-bit linear congruential generator, upper 32 bits
+  function automatic int unsigned next_random();
+    random_state = random_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return random_state[63:32];
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'(next_random()) + 1.0) / 4294967297.0;
+    u2 = real'(next_random()) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int urand(int range);
+    return int'(next_random() % 32'(range));
+  endfunction
+
+  function automatic real wrap_pi(real x);
+    while (x > PI) x -= 2.0 * PI;
+    while (x <= -PI) x += 2.0 * PI;
+    return x;
+  endfunction
+
+  function automatic real wrap_quarter(real x);
+    while (x > PI / 4.0) x -= PI / 2.0;
+    while (x <= -PI / 4.0) x += PI / 2.0;
+    return x;
+  endfunction
+
+  function automatic int clip12(real x);
+    int value;
+    value = int'(x);
+    if (value > 2047) value = 2047;
+    if (value < -2048) value = -2048;
+    return value;
+  endfunction
+
+  function automatic real true_phase(int pol, longint symbol);
+    real theta;
+    theta = scenario.theta0 + scenario.ramp * real'(symbol) + 0.4 * real'(pol);
+    if (scenario.step_symbol >= 0 && symbol >= scenario.step_symbol) theta += scenario.step;
+    if (scenario.step2_symbol >= 0 && symbol >= scenario.step2_symbol) theta += scenario.step2;
+    return theta;
+  endfunction
+
+  // A window that holds a phase step, a mode change or a word that was not clean is excluded
+  // from the accuracy figures, though its data is still compared bit for bit.
+  function automatic int near_event(longint first_symbol);
+    longint last_symbol;
+    last_symbol  = first_symbol + BLOCK - 1 + 9;
+    first_symbol = first_symbol - 8;
+    if (scenario.step_symbol >= 0 && scenario.step_symbol > first_symbol - 16 &&
+        scenario.step_symbol <= last_symbol + 16)
+      return 1;
+    if (scenario.step2_symbol >= 0 && scenario.step2_symbol > first_symbol - 16 &&
+        scenario.step2_symbol <= last_symbol + 16)
+      return 1;
+    if (scenario.switch_cycle >= 0 && longint'(scenario.switch_cycle) * P > first_symbol - 2 * P &&
+        longint'(scenario.switch_cycle) * P <= last_symbol + 2 * P)
+      return 1;
+    if (scenario.noise_in_freeze && longint'(scenario.freeze_from - 16) * P <= last_symbol + 2 * P &&
+        longint'(scenario.freeze_to) * P > first_symbol - 2 * P)
+      return 1;
+    return 0;
+  endfunction
+
+  // INPUT WORD
+  task automatic drive_word(input int quadrant_valid, input int quadrant_x, input int quadrant_y);
+    int  valid;
+    int  clean;
+    int  commit;
+    int  freeze;
+    int  noise;
+    int  cfg_mode;
+    int  cfg_enable;
+    int  slot;
+    int  mode;
+    real amplitude;
+    real sigma;
+    real energy;
+
+    slot = cycle % RING;
+    valid = !(scenario.invalid_every > 0 && cycle % scenario.invalid_every == scenario.invalid_every - 1);
+    clean = valid && !(scenario.unclean_every > 0 && cycle % scenario.unclean_every == 5);
+    commit = (cycle == 0) || (cycle == scenario.switch_cycle);
+    if (cycle == scenario.switch_cycle) mode_now = 1 - mode_now;
+    mode = mode_now;
+    freeze = (cycle >= scenario.freeze_from && cycle < scenario.freeze_to);
+    // The hold is decided 15 clocks after a word enters, so the noise leads the freeze.
+    noise = scenario.noise_in_freeze && cycle >= scenario.freeze_from - 15 &&
+        cycle < scenario.freeze_to - 17;
+
+    // The configuration bus is scrambled outside commits, which the unit must ignore.
+    cfg_mode = commit ? mode : urand(2);
+    cfg_enable = commit ? scenario.enable : urand(2);
+    ctrl_all_cfg = '0;
+    ctrl_all_cfg.mode_16qam = cfg_mode[0];
+    ctrl_all_cfg.cpr_enable = cfg_enable[0];
+    ctrl_all_cfg.cd_value = 16'(urand(65536));
+    ctrl_all_seq = '0;
+    ctrl_all_seq.freeze = freeze[0];
+    ctrl_all_seq.reacquire = urand(8) == 0;
+
+    foe_cpr_sb = '0;
+    foe_cpr_sb.valid = valid[0];
+    foe_cpr_sb.clean = clean[0];
+    foe_cpr_sb.tag = urand(2) == 1;
+    foe_cpr_sb.commit = commit[0];
+    foe_cpr_sb.pos_valid = 1'b1;
+    foe_cpr_sb.pos = SF_POS_W'(cycle * P);
+
+    frame_cpr_ref_map = 2'(urand(4));
+    frame_cpr_quadrant = {2'(quadrant_y), 2'(quadrant_x)};
+    frame_cpr_quadrant_valid = quadrant_valid[0];
+
+    energy = mode ? 10.0 * 256.0 * 256.0 : 2.0 * 512.0 * 512.0;
+    sigma = $sqrt(
+        energy / 2.0 / (10.0 ** ((mode ? scenario.esn0_qam_db : scenario.esn0_qpsk_db) / 10.0)));
+    amplitude = scenario.scale;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        int  level_re;
+        int  level_im;
+        real theta;
+        real re;
+        real im;
+        if (mode) begin
+          level_re = (2 * urand(4) - 3) * 256;
+          level_im = (2 * urand(4) - 3) * 256;
+        end else begin
+          level_re = urand(2) ? 512 : -512;
+          level_im = urand(2) ? 512 : -512;
+        end
+        theta = true_phase(pol, longint'(cycle) * P + lane);
+        re = amplitude * (level_re * $cos(theta) - level_im * $sin(theta)) + sigma * gauss();
+        im = amplitude * (level_re * $sin(theta) + level_im * $cos(theta)) + sigma * gauss();
+        if (!valid) begin
+          re = real'(urand(4096)) - 2048.0;
+          im = real'(urand(4096)) - 2048.0;
+        end else if (noise) begin
+          re = real'(urand(2048)) - 1024.0;
+          im = real'(urand(2048)) - 1024.0;
+        end
+        foe_cpr_data[pol][lane].re = 12'(clip12(re));
+        foe_cpr_data[pol][lane].im = 12'(clip12(im));
+        sent_symbol[slot][pol][lane].re = 12'(level_re);
+        sent_symbol[slot][pol][lane].im = 12'(level_im);
+        sent_phase[slot][pol][lane] = theta;
+        cpr_ref_symbol(pol, lane, clip12(re), clip12(im));
+      end
+    end
+    input_symbol[slot] = foe_cpr_data;
+    sent_mode[slot] = mode;
+    sent_valid[slot] = valid;
+
+    cpr_ref_cycle(valid, clean, int'(foe_cpr_sb.tag), commit, 1, int'(foe_cpr_sb.pos), cfg_mode,
+                  cfg_enable, freeze, quadrant_valid, quadrant_x, quadrant_y);
+  endtask
+
+  // OUTPUT CHECKS
+  task automatic check_outputs();
+    int expected_sb;
+    int expected_sat;
+    int expected_valid;
+    int slot;
+    longint word;
+
+    expected_sb = cpr_ref_out_sb();
+    if ({cpr_demap_sb.pos, cpr_demap_sb.pos_valid, cpr_demap_sb.commit, cpr_demap_sb.tag,
+         cpr_demap_sb.clean, cpr_demap_sb.valid} !== 19'(expected_sb)) begin
+      errors++;
+      $error("%s cycle %0d: sideband %h, expected %h", scenario.name, cycle, {
+             cpr_demap_sb.pos, cpr_demap_sb.pos_valid, cpr_demap_sb.commit, cpr_demap_sb.tag,
+             cpr_demap_sb.clean, cpr_demap_sb.valid}, expected_sb);
+    end
+
+    expected_sat = cpr_ref_out_sat();
+    if (cpr_ctrl_sat !== expected_sat[0]) begin
+      errors++;
+      $error("%s cycle %0d: saturation %b, expected %0d", scenario.name, cycle, cpr_ctrl_sat,
+             expected_sat);
+    end
+    if (cpr_ctrl_sat) sat_seen++;
+
+    // early estimates
+    for (int block = 0; block < NBLOCK; block++) begin
+      expected_valid = cpr_ref_adapt_valid(block);
+      if (cpr_adapt_phase_valid[block] !== expected_valid[0]) begin
+        errors++;
+        $error("%s cycle %0d: early valid %0d is %b", scenario.name, cycle, block,
+               cpr_adapt_phase_valid[block]);
+      end
+      if (cpr_ref_adapt_valid(block) != 0) begin
+        for (int pol = 0; pol < NPOL; pol++) begin
+          if (int'(cpr_adapt_phase[pol][block]) != cpr_ref_adapt_phase(pol, block)) begin
+            errors++;
+            $error("%s cycle %0d: early phase %0d/%0d is %0d, expected %0d", scenario.name, cycle,
+                   pol, block, cpr_adapt_phase[pol][block], cpr_ref_adapt_phase(pol, block));
+          end
+          if (scenario.accuracy && scenario.enable && cycle - 15 > 8 && !near_event(
+                  longint'(cycle - 15) * P + BLOCK * block
+              )) begin
+            real estimate;
+            real truth;
+            real error;
+            estimate = 2.0 * PI * real'(cpr_adapt_phase[pol][block]) / 1024.0;
+            truth = sent_phase[(cycle-15)%RING][pol][BLOCK*block+8];
+            error = wrap_quarter(estimate - truth);
+            if (error < 0) error = -error;
+            if (error > adapt_worst) adapt_worst = error;
+            adapt_checks++;
+          end
+        end
+      end
+    end
+
+    if (cycle < CPR_DEPTH) return;
+    word = cycle - CPR_DEPTH;
+    slot = int'(word % RING);
+
+    if (!cpr_demap_sb.clean) return;
+
+    // bit-exact data
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        if (int'(cpr_demap_data[pol][lane].re) != cpr_ref_out_re(
+                pol, lane
+            ) || int'(cpr_demap_data[pol][lane].im) != cpr_ref_out_im(
+                pol, lane
+            )) begin
+          errors++;
+          if (errors < 20)
+            $error(
+                "%s word %0d pol %0d lane %0d: (%0d, %0d), expected (%0d, %0d)",
+                scenario.name,
+                word,
+                pol,
+                lane,
+                int'(cpr_demap_data[pol][lane].re),
+                int'(cpr_demap_data[pol][lane].im),
+                cpr_ref_out_re(
+                    pol, lane
+                ),
+                cpr_ref_out_im(
+                    pol, lane
+                )
+            );
+        end
+        data_checks++;
+      end
+    end
+
+    // bypass is checked against the input itself
+    if (!scenario.enable && scenario.switch_cycle < 0 && cpr_demap_data !== input_symbol[slot]) begin
+      errors++;
+      $error("%s word %0d: bypass changed the symbols", scenario.name, word);
+    end
+
+    if (!scenario.accuracy || !scenario.enable) return;
+
+    // residual phase of every block against the injected phase
+    for (int pol = 0; pol < NPOL; pol++) begin
+      real word_re;
+      real word_im;
+      word_re = 0.0;
+      word_im = 0.0;
+      for (int block = 0; block < NBLOCK; block++) begin
+        real sum_re;
+        real sum_im;
+        real residual;
+        real phase_error;
+        int  model_phase;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
+          real out_re;
+          real out_im;
+          real ref_re;
+          real ref_im;
+          out_re = real'(cpr_demap_data[pol][lane].re);
+          out_im = real'(cpr_demap_data[pol][lane].im);
+          ref_re = real'(sent_symbol[slot][pol][lane].re);
+          ref_im = real'(sent_symbol[slot][pol][lane].im);
+          sum_re += out_re * ref_re + out_im * ref_im;
+          sum_im += out_im * ref_re - out_re * ref_im;
+        end
+        word_re += sum_re;
+        word_im += sum_im;
+        if (word < 8 || near_event(word * P + BLOCK * block)) continue;
+
+        residual = $atan2(sum_im, sum_re);
+        model_phase = cpr_ref_out_phase(pol, block);
+        phase_error =
+            wrap_pi(2.0 * PI * real'(model_phase) / 1024.0 - sent_phase[slot][pol][BLOCK*block+8]);
+        if (!quadrant_done) begin
+          residual = wrap_quarter(residual);
+          phase_error = wrap_quarter(phase_error);
+        end
+        if (residual < 0) residual = -residual;
+        if (phase_error < 0) phase_error = -phase_error;
+        if (residual > PI / 4.0) begin
+          slips++;
+          if (slips < 10)
+            $error(
+                "%s word %0d pol %0d block %0d: residual %f rad, a slip",
+                scenario.name,
+                word,
+                pol,
+                block,
+                residual
+            );
+        end
+        if (phase_error > 0.25) large_errors++;
+        if (phase_error > 0.25 && large_errors <= 5)
+          $display(
+              "%s word %0d pol %0d block %0d: phase error %f rad (model phase %0d)",
+              scenario.name,
+              word,
+              pol,
+              block,
+              phase_error,
+              model_phase
+          );
+        if (phase_error > worst_error) worst_error = phase_error;
+        error_square_sum += phase_error * phase_error;
+        phase_checks++;
+      end
+      residual_sum_re[pol] += word_re;
+      residual_sum_im[pol] += word_im;
+    end
+    residual_words++;
+  endtask
+
+  // QUADRANT AS THE FRAME UNIT WOULD SET IT
+  function automatic int measured_quadrant(int pol);
+    real angle;
+    int  quadrant;
+    angle = $atan2(residual_sum_im[pol], residual_sum_re[pol]);
+    quadrant = int'($floor(angle / (PI / 2.0) + 0.5));
+    return ((quadrant % 4) + 4) % 4;
+  endfunction
+
+  // ONE SCENARIO
+  task automatic run(input scenario_t next);
+    int  words;
+    int  quadrant_valid;
+    int  quadrant_x;
+    int  quadrant_y;
+    real rms;
+
+    scenario = next;
+    mode_now = scenario.mode_16qam;
+    words = scenario.symbols / P;
+    errors = 0;
+    data_checks = 0;
+    phase_checks = 0;
+    slips = 0;
+    worst_error = 0.0;
+    error_square_sum = 0.0;
+    adapt_checks = 0;
+    adapt_worst = 0.0;
+    sat_seen = 0;
+    large_errors = 0;
+    quadrant_done = 0;
+    quadrant_set_cycle = 120;
+    residual_words = 0;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      residual_sum_re[pol] = 0.0;
+      residual_sum_im[pol] = 0.0;
+    end
+
+    // reset in the middle of the previous traffic
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    cpr_ref_reset(P);
+    cycle = 0;
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < words + CPR_DEPTH + 2; cycle++) begin
+      quadrant_valid = 0;
+      quadrant_x = 0;
+      quadrant_y = 0;
+      if (cycle == quadrant_set_cycle) begin
+        quadrant_valid = 1;
+        quadrant_x = measured_quadrant(0);
+        quadrant_y = measured_quadrant(1);
+      end
+      if (cycle == quadrant_set_cycle + 12) begin
+        quadrant_done = 1;
+      end
+      drive_word(quadrant_valid, quadrant_x, quadrant_y);
+      check_outputs();
+      @(negedge clk);
+    end
+
+    rms = phase_checks > 0 ? $sqrt(error_square_sum / real'(phase_checks)) : 0.0;
+    $display(
+        "%-14s words %5d  data %7d  blocks %6d  rms %.4f rad  worst %.4f rad  over 0.25 rad %0d  early worst %.4f rad  slips %0d  sat words %0d  errors %0d",
+        scenario.name, words, data_checks, phase_checks, rms, worst_error, large_errors,
+        adapt_worst, slips, sat_seen, errors);
+
+    if (errors != 0) $fatal(1, "%s: %0d mismatches against the reference", scenario.name, errors);
+    if (data_checks == 0) $fatal(1, "%s: no clean word was compared", scenario.name);
+    if (slips != 0) $fatal(1, "%s: %0d blocks slipped", scenario.name, slips);
+    if (scenario.accuracy && scenario.enable) begin
+      if (phase_checks < words / 2) $fatal(1, "%s: too few blocks checked", scenario.name);
+      if (worst_error > scenario.worst_limit)
+        $fatal(1, "%s: phase error %f rad", scenario.name, worst_error);
+      if (rms > 0.06) $fatal(1, "%s: rms phase error %f rad", scenario.name, rms);
+      if (adapt_worst > scenario.worst_limit)
+        $fatal(1, "%s: early phase error %f rad", scenario.name, adapt_worst);
+    end
+    if (scenario.scale <= 1.0 && sat_seen != 0)
+      $fatal(1, "%s: saturation on in-range input", scenario.name);
+    if (scenario.scale > 1.0 && sat_seen == 0)
+      $fatal(1, "%s: overload did not saturate", scenario.name);
+  endtask
+
+  function automatic scenario_t base(string name, int mode_16qam, int symbols);
+    scenario_t s;
+    s.name = name;
+    s.mode_16qam = mode_16qam;
+    s.enable = 1;
+    s.esn0_qpsk_db = 14.0;
+    s.esn0_qam_db = 20.0;
+    s.worst_limit = 0.25;
+    s.scale = 1.0;
+    s.theta0 = 0.3;
+    s.ramp = 0.0;
+    s.step_symbol = -1;
+    s.step = 0.0;
+    s.step2_symbol = -1;
+    s.step2 = 0.0;
+    s.symbols = symbols;
+    s.invalid_every = 0;
+    s.unclean_every = 0;
+    s.freeze_from = -1;
+    s.freeze_to = -1;
+    s.noise_in_freeze = 0;
+    s.switch_cycle = -1;
+    s.accuracy = 1;
+    return s;
+  endfunction
+
+  initial begin
+    scenario_t s;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("kd_cpr unit test, P = %0d, seed %0d", P, seed);
+    random_state = {32'h9e3779b9, seed};
+    rst_n = 1'b0;
+    total_cycles = 0;
+    foe_cpr_data = '0;
+    foe_cpr_sb = '0;
+    ctrl_all_cfg = '0;
+    ctrl_all_seq = '0;
+    frame_cpr_ref_map = '0;
+    frame_cpr_quadrant = '0;
+    frame_cpr_quadrant_valid = 1'b0;
+    cycle = 0;
+    scenario = base("idle", 0, 0);
+    repeat (4) @(negedge clk);
+
+    s = base("qpsk_const", 0, 8000);
+    list.push_back(s);
+
+    s = base("qam_const", 1, 8000);
+    s.theta0 = 1.2;
+    list.push_back(s);
+
+    // steps across a quadrant edge, inside a block and on a word boundary
+    s = base("qam_steps", 1, 12000);
+    s.theta0 = 1.35;
+    s.step_symbol = 4005;
+    s.step = 0.35;
+    s.step2_symbol = 8 * 1024;
+    s.step2 = -0.6;
+    list.push_back(s);
+
+    s = base("qpsk_steps", 0, 12000);
+    s.theta0 = -0.2;
+    s.step_symbol = 3 * 1024;
+    s.step = 0.45;
+    s.step2_symbol = 7001;
+    s.step2 = -0.55;
+    list.push_back(s);
+
+    // slow ramps through several quarter turns
+    s = base("qam_ramp_up", 1, 48000);
+    s.ramp = 2.5 * 2.0 * PI / 48000.0;
+    list.push_back(s);
+
+    s = base("qpsk_ramp_down", 0, 32000);
+    s.theta0 = 0.7;
+    s.ramp = -1.5 * 2.0 * PI / 32000.0;
+    list.push_back(s);
+
+    s = base("qam_ramp_fast", 1, 24000);
+    s.ramp = 2.0e-3;
+    list.push_back(s);
+
+    // gaps, unclean words and a freeze on a ramp
+    s = base("qam_gaps", 1, 24000);
+    s.ramp = 3.0e-4;
+    s.invalid_every = 97;
+    s.unclean_every = 61;
+    s.freeze_from = 400;
+    s.freeze_to = 420;
+    list.push_back(s);
+
+    s = base("qam_los", 1, 16000);
+    s.theta0 = 0.7;
+    s.freeze_from = 300;
+    s.freeze_to = 340;
+    s.noise_in_freeze = 1;
+    list.push_back(s);
+
+    // 16QAM at the operating point, where single blocks can be far off but must not slip
+    s = base("qam_14db", 1, 32000);
+    s.esn0_qam_db = 14.0;
+    s.ramp = 1.0e-4;
+    s.worst_limit = PI / 4.0;
+    list.push_back(s);
+
+    s = base("qpsk_to_qam", 0, 12000);
+    s.switch_cycle = 300;
+    s.ramp = -2.0e-4;
+    list.push_back(s);
+
+    s = base("bypass", 1, 4000);
+    s.enable = 0;
+    s.accuracy = 0;
+    list.push_back(s);
+
+    s = base("overload", 0, 4000);
+    s.scale = 3.5;
+    s.theta0 = 0.6;
+    s.accuracy = 0;
+    list.push_back(s);
+
+    unwrap_hold = 1'b1;
+    unwrap_raw = '0;
+    unwrap_quadrant = '0;
+    unwrap_quadrant_valid = 1'b0;
+    run_unwrap(20000);
+
+    foreach (list[index]) run(list[index]);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
