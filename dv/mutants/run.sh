@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the tree and runs its catching test.
+# usage: dv/mutants/run.sh [ID ...]   from the repository root; no ID runs every enabled row
+set -u
+table=dv/mutants/mutants.tsv
+build=$(pwd)/${BUILD:-build}/mutants
+limit=${MUTANT_TIMEOUT:-900}
+root=$(pwd)
+ids=" $* "
+status=0
+
+while IFS=$'\t' read -r id file line class old new test enabled reason; do
+  [ "$id" = id ] && continue
+  [[ "$id" == "#"* ]] && continue
+  if [ "$ids" = "  " ]; then
+    [ "$enabled" = yes ] || continue
+  else
+    [[ "$ids" == *" $id "* ]] || continue
+  fi
+  tree=$build/$id/tree
+  rm -rf "$build/$id"
+  mkdir -p "$tree"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  if ! python3 - "$tree/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[line - 1].strip() != old:
+    sys.exit(f"line {line} of {path} no longer reads: {old}")
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "GONE     mutant $id"; status=1; continue
+  fi
+  kind=${test%%:*}; rest=${test#*:}
+  case $kind in
+    unit) unit=${rest%%:*}; name=${rest#*:}; bin=$build/$id/build/unit/$unit/Vtb
+          target=$bin ;;
+    top16|top128) name=$rest; bin=$build/$id/build/$kind/Vtb; target=$bin ;;
+    *) echo "BADTEST  mutant $id: $test"; status=1; continue ;;
+  esac
+  if ! make -s -C "$tree" BUILD="$build/$id/build" "$target" > "$build/$id/build.log" 2>&1; then
+    echo "NOBUILD  mutant $id"; status=1; continue
+  fi
+  dv/run_test.sh "mutant$id" "$build/$id/run.log" 0 "$limit" "$bin" +test="$name" +seed=1 \
+    > "$build/$id/verdict.txt"
+  verdict=$(awk '{print $1}' "$build/$id/verdict.txt" | tail -n 1)
+  case $verdict in
+    FAIL) echo "KILLED   mutant $id by $test" ;;
+    PASS) echo "SURVIVED mutant $id ($file:$line) against $test"; status=1 ;;
+    *) echo "$verdict  mutant $id, not a kill"; status=1 ;;
+  esac
+done < "$table"
+exit $status
