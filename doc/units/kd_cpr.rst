@@ -120,7 +120,7 @@ corrected output word leaves in clock ``X+10``. The pulse must therefore last ex
 per correction.
 
 ``frame_cpr_ref_map`` is not used yet. It will carry the swap and conjugation of the pilot
-references for slip correction, which is not built (see Limits).
+references for pilot slip correction, which is not built yet (see Pilot slip correction).
 
 Output rotation
 ---------------
@@ -211,6 +211,34 @@ is always 0 with its valid bit 0.
 ``cpr_adapt_phase_valid[b]`` is 1 when ``b < P/16-1`` and the word and the previous word were
 clean. With CPR_ENABLE at 0 the phases read 0 while the valid bits keep their meaning.
 
+Pilot slip correction
+---------------------
+
+Slip correction at the pilots is not built yet. This section gives the rule it must follow.
+
+A cycle slip leaves ``Q`` a quarter turn off, and the next pilot then decides in the wrong
+quadrant. Noise does the same to single pilots, though. In QPSK at a BER of 1e-2 about 2 % of the
+pilots land in the wrong quadrant, and a correction on such a pilot would turn the next 64 symbols
+by 90 degrees and double the BER. A correction therefore needs two pilots that agree.
+
+For each polarization:
+
+* The quadrant difference ``k`` of a pilot is the quarter turn between its corrected output and its
+  known symbol, after the swap and conjugation that ``frame_cpr_ref_map`` gives.
+* A difference ``k`` other than 0 is applied only when the next pilot of the same polarization
+  shows the same ``k``. When the two differ, nothing is applied, and the second pilot starts a new
+  pair.
+* The correction adds ``k`` to ``Q`` as the kd_frame pulse does, and it takes effect from the first
+  block that starts after the second pilot.
+* If the unit holds enough lookahead to measure the second pilot before the blocks after the first
+  one are rotated, the correction takes effect from the first block that starts after the first
+  pilot instead. Pilots are 64 symbols apart, which is one word at P = 64 and P = 128 but four
+  words at P = 16. The depth may not depend on P, so the extra delay is set by P = 16, and the
+  whole path (105 clocks today) plus this delay and the pilot comparison must stay within the
+  specification's limit of 120 clocks.
+* Every applied correction counts as one cycle slip. ``cpr_ctrl_slips`` carries the number of
+  corrections applied in that clock, one per polarization at most.
+
 Limits
 ------
 
@@ -243,6 +271,18 @@ slip fails the test. A reset is applied in mid-traffic before every scenario.
   test.
 * A commit from QPSK to 16QAM in mid-traffic, the bypass (CPR_ENABLE at 0, output equal to
   input) and an overload that must saturate.
+* 16QAM training on corner points. Every 4101 symbols a 256-symbol training sequence of corner
+  points (+/-768) with random signs starts, on lanes 5, 10 and 15 in turn, and a corner pilot
+  follows every 64 symbols. The phase is constant (0.05, 0.46, 0.8 and 1.3 rad on X, 0.4 rad
+  more on Y) at an Es/N0 of 20 dB, and 17 dB for the last one. The phase the unit applies to each
+  block is read from its output against its input. In every window made only of training
+  symbols, its error against the injected phase modulo pi/2 must stay within half a fine step
+  (pi/256) plus five standard deviations of a 33-symbol estimate on corner points. That is
+  0.058 rad at 20 dB and 0.077 rad at 17 dB. The quadrant of the applied phase must not change
+  over the training and the data after it.
+* The same windows, with the same signs and noise, with QPSK points at 16QAM mean power
+  (+/-572). The training-window error and the quadrant changes are reported and do not fail the
+  test.
 
 A second unwrap instance with eight blocks per batch is driven with random estimates that contain
 exact pi/4 steps, random holds and quadrant pulses, and is compared with the unwrap rule above.
@@ -275,3 +315,28 @@ the 36.87 degree pseudo-symmetry of the 16QAM grid, which the 33-symbol window c
 resolve at this noise level, so the double-precision receiver should show the same. Blocks whose window holds a step,
 a mode change or noise words are left out of these figures, though their data is still compared
 bit for bit.
+
+Training windows at P = 16, seeds 1 to 3 (84 windows per run):
+
+=============  ===========  =================  ===================  =====================
+phase X (rad)  Es/N0 (dB)   corners worst      QPSK at +/-572 rms   QPSK quadrant changes
+=============  ===========  =================  ===================  =====================
+0.05           20           0.036 rad          0.462 to 0.465 rad   3 to 10
+0.46           20           0.038 rad          0.462 to 0.463 rad   7 to 11
+0.8            20           0.034 rad          0.464 to 0.470 rad   11 to 16
+1.3            17           0.043 rad          0.458 to 0.462 rad   6 to 12
+=============  ===========  =================  ===================  =====================
+
+The corner windows stay within their limits with no quadrant change in any run. With QPSK points
+at mean power every training window is about 26.6 degrees (0.464 rad) off, and the applied
+phase changes quadrant several times per run, so the fault was real for known symbols at QPSK
+mean power.
+
+Planned tests
+-------------
+
+* Pilot slip correction in QPSK at a BER of about 1e-2, with pilots placed as in the superframe.
+  Single pilots pushed into a wrong quadrant must leave the output phase and ``cpr_ctrl_slips``
+  unchanged. A quarter-turn slip injected between two pilots must be corrected from the first
+  block after the second pilot (after the first pilot if the lookahead is built), counted
+  exactly once, and leave no quadrant error after it.

@@ -46,6 +46,10 @@ module tb_kd_cpr;
   localparam real PI = 3.14159265358979;
   localparam int RING = 64;
   localparam int WATCHDOG = 400000;
+  localparam int TRAINING = 256;
+  localparam int PILOT_SPACING = 64;
+  localparam int WINDOW = 33;
+  localparam real FINE_STEP = 2.0 * PI * 4.0 / 1024.0;
 
   // DUT
   logic                               clk;
@@ -229,6 +233,10 @@ module tb_kd_cpr;
     int    noise_in_freeze;  // symbols are pure noise while frozen, as in a loss of signal
     int    switch_cycle;     // commit to the other mode, -1 for none
     int    accuracy;         // check against the injected phase
+    int    known_level;      // known-symbol level per component, 0 for none
+    int    known_first;      // first training symbol
+    int    known_period;     // symbols between training starts
+    int    known_check;      // 0 reports the training-window errors without failing
   } scenario_t;
 
   scenario_t scenario;
@@ -262,6 +270,15 @@ module tb_kd_cpr;
   real adapt_worst;
   int sat_seen;
   int large_errors;
+
+  // training windows of the current scenario
+  real known_limit;
+  int known_blocks;
+  int known_failures;
+  real known_worst;
+  real known_square_sum;
+  int quadrant_slips;
+  int last_quadrant[NPOL];
 
   // 64-bit linear congruential generator, upper 32 bits
   function automatic int unsigned next_random();
@@ -330,6 +347,26 @@ module tb_kd_cpr;
     return 0;
   endfunction
 
+  // TRAINING AND PILOTS
+  function automatic longint frame_position(longint symbol);
+    if (scenario.known_level == 0 || symbol < scenario.known_first) return -1;
+    return (symbol - scenario.known_first) % scenario.known_period;
+  endfunction
+
+  function automatic int is_known(longint symbol);
+    longint position;
+    position = frame_position(symbol);
+    if (position < 0) return 0;
+    return position < TRAINING || position % PILOT_SPACING == 0;
+  endfunction
+
+  // every symbol of the window of the block starting at first_symbol is training
+  function automatic int training_window(longint first_symbol);
+    longint position;
+    position = frame_position(first_symbol - 8);
+    return position >= 0 && position + WINDOW - 1 < TRAINING;
+  endfunction
+
   // INPUT WORD
   task automatic drive_word(input int quadrant_valid, input int quadrant_x, input int quadrant_y);
     int  valid;
@@ -390,7 +427,10 @@ module tb_kd_cpr;
         real theta;
         real re;
         real im;
-        if (mode) begin
+        if (is_known(longint'(cycle) * P + lane)) begin
+          level_re = urand(2) ? scenario.known_level : -scenario.known_level;
+          level_im = urand(2) ? scenario.known_level : -scenario.known_level;
+        end else if (mode) begin
           level_re = (2 * urand(4) - 3) * 256;
           level_im = (2 * urand(4) - 3) * 256;
         end else begin
@@ -522,6 +562,8 @@ module tb_kd_cpr;
       $error("%s word %0d: bypass changed the symbols", scenario.name, word);
     end
 
+    if (scenario.known_level != 0) measure_known(word, slot);
+
     if (!scenario.accuracy || !scenario.enable) return;
 
     // residual phase of every block against the injected phase
@@ -597,6 +639,77 @@ module tb_kd_cpr;
     residual_words++;
   endtask
 
+  // APPLIED PHASE AGAINST THE INJECTED PHASE
+  // The phase applied to a block is read from the output against the input, so this check
+  // does not lean on the reference model.
+  task automatic measure_known(input longint word, input int slot);
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int block = 0; block < NBLOCK; block++) begin
+        longint first_symbol;
+        real sum_re;
+        real sum_im;
+        real error;
+        real folded;
+        int quadrant;
+        first_symbol = word * P + BLOCK * block;
+        if (word < 8 || !quadrant_done) continue;
+
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
+          real in_re;
+          real in_im;
+          real out_re;
+          real out_im;
+          in_re  = real'(input_symbol[slot][pol][lane].re);
+          in_im  = real'(input_symbol[slot][pol][lane].im);
+          out_re = real'(cpr_demap_data[pol][lane].re);
+          out_im = real'(cpr_demap_data[pol][lane].im);
+          sum_re += in_re * out_re + in_im * out_im;
+          sum_im += in_im * out_re - in_re * out_im;
+        end
+        error = wrap_pi($atan2(sum_im, sum_re) - sent_phase[slot][pol][BLOCK*block+8]);
+
+        // quadrant slips over training and data
+        quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+        quadrant = ((quadrant % 4) + 4) % 4;
+        if (last_quadrant[pol] >= 0 && quadrant != last_quadrant[pol]) begin
+          quadrant_slips++;
+          if (scenario.known_check && quadrant_slips < 10)
+            $error(
+                "%s word %0d pol %0d block %0d: quadrant %0d after %0d",
+                scenario.name,
+                word,
+                pol,
+                block,
+                quadrant,
+                last_quadrant[pol]
+            );
+        end
+        last_quadrant[pol] = quadrant;
+
+        if (!training_window(first_symbol)) continue;
+        folded = wrap_quarter(error);
+        if (folded < 0) folded = -folded;
+        if (folded > known_worst) known_worst = folded;
+        known_square_sum += folded * folded;
+        known_blocks++;
+        if (scenario.known_check && folded > known_limit) begin
+          known_failures++;
+          if (known_failures < 10)
+            $error(
+                "%s word %0d pol %0d block %0d: training phase error %f rad",
+                scenario.name,
+                word,
+                pol,
+                block,
+                folded
+            );
+        end
+      end
+    end
+  endtask
+
   // QUADRANT AS THE FRAME UNIT WOULD SET IT
   function automatic int measured_quadrant(int pol);
     real angle;
@@ -633,7 +746,18 @@ module tb_kd_cpr;
     for (int pol = 0; pol < NPOL; pol++) begin
       residual_sum_re[pol] = 0.0;
       residual_sum_im[pol] = 0.0;
+      last_quadrant[pol]   = -1;
     end
+    known_blocks = 0;
+    known_failures = 0;
+    known_worst = 0.0;
+    known_square_sum = 0.0;
+    quadrant_slips = 0;
+
+    // Half a fine step plus five deviations of a 33-symbol estimate on corner points.
+    known_limit = FINE_STEP / 2.0 +
+        5.0 * $sqrt(10.0 * 256.0 * 256.0 / 2.0 / (10.0 ** (scenario.esn0_qam_db / 10.0))) /
+        (768.0 * $sqrt(2.0) * $sqrt(real'(WINDOW)));
 
     // reset in the middle of the previous traffic
     @(negedge clk);
@@ -681,6 +805,40 @@ module tb_kd_cpr;
       $fatal(1, "%s: saturation on in-range input", scenario.name);
     if (scenario.scale > 1.0 && sat_seen == 0)
       $fatal(1, "%s: overload did not saturate", scenario.name);
+
+    if (scenario.known_level != 0) check_known(words);
+  endtask
+
+  task automatic check_known(input int words);
+    int    expected;
+    real   rms;
+    string note;
+
+    expected = 0;
+    for (longint word = 8; word < words; word++)
+      for (int block = 0; block < NBLOCK; block++)
+        if (word + CPR_DEPTH > quadrant_set_cycle + 12 && training_window(word * P + BLOCK * block))
+          expected += NPOL;
+
+    rms  = known_blocks > 0 ? $sqrt(known_square_sum / real'(known_blocks)) : 0.0;
+    note = scenario.known_check ? "" : "  (reported only)";
+    $display(
+        "%-14s training level %0d  windows %0d  rms %.4f rad  worst %.4f rad  limit %.4f rad  quadrant slips %0d%s",
+        scenario.name, scenario.known_level, known_blocks, rms, known_worst, known_limit,
+        quadrant_slips, note);
+
+    if (known_blocks < expected)
+      $fatal(
+          1,
+          "%s: %0d training windows measured, %0d expected",
+          scenario.name,
+          known_blocks,
+          expected
+      );
+    if (!scenario.known_check) return;
+    if (known_failures != 0 || known_worst > known_limit)
+      $fatal(1, "%s: training phase error %f rad", scenario.name, known_worst);
+    if (quadrant_slips != 0) $fatal(1, "%s: %0d quadrant slips", scenario.name, quadrant_slips);
   endtask
 
   function automatic scenario_t base(string name, int mode_16qam, int symbols);
@@ -706,8 +864,15 @@ module tb_kd_cpr;
     s.noise_in_freeze = 0;
     s.switch_cycle = -1;
     s.accuracy = 1;
+    s.known_level = 0;
+    s.known_first = -1;
+    s.known_period = 0;
+    s.known_check = 1;
     return s;
   endfunction
+
+  real training_phase[4] = '{0.05, 0.46, 0.8, 1.3};
+  real training_esn0 [4] = '{20.0, 20.0, 20.0, 17.0};
 
   initial begin
     scenario_t s;
@@ -811,6 +976,28 @@ module tb_kd_cpr;
     run_unwrap(20000);
 
     foreach (list[index]) run(list[index]);
+
+    // 16QAM training on corner points, then the same windows with QPSK points at mean power
+    // The training starts on lanes 5, 10 and 15, and both runs of a pair see the same signs and
+    // noise because the generator is rewound.
+    foreach (training_phase[index]) begin
+      logic [63:0] state;
+      s = base($sformatf("train_corner_%0d", index), 1, 13312);
+      s.theta0 = training_phase[index];
+      s.esn0_qam_db = training_esn0[index];
+      s.known_level = 768;
+      s.known_first = 2405;
+      s.known_period = 4101;
+      state = random_state;
+      run(s);
+
+      s.name = $sformatf("train_qpsk_%0d", index);
+      s.known_level = 572;
+      s.accuracy = 0;
+      s.known_check = 0;
+      random_state = state;
+      run(s);
+    end
 
     $display("TEST PASSED");
     $finish;
