@@ -1,4 +1,3 @@
-/* C model of the transmitter, channel, clock synthesizer and reference receivers, called over DPI. */
 #ifndef KD_MODEL_H
 #define KD_MODEL_H
 
@@ -28,13 +27,23 @@ extern "C" {
  *   iq_gain_db      Q-lane gain error against I, both polarizations
  *   iq_phase_deg    I/Q phase error, both polarizations
  *   skew_xq, skew_yi, skew_yq           lane delay against XI, in samples (fractional allowed)
- */
+ *   sf_phase        superframe position of transmitted symbol 0 (default 0)
+ *   mimo_shift      right shift of the MIMO product sum (7 in kd_mimo, a fixed gain of 8)
+ *   tap_shift       static taps moved by this many T/2 samples (other root of the timing loop)
+ *   tap_design      0 matched filter, 1 MMSE equalizer of 15 taps
+ *   blank           1 makes every following ADC word all zero (loss of signal)
+ * esn0_db, fo_hz, phase_rad, adc_rms and blank may also change while the model runs. */
 void kd_model_set(const char *key, double value);
 void kd_model_start(void);
 
+/* Derived values: t (time of the last sample in symbols), period_ppm (sample period error in
+ * force), clkctl_lock (the word that cancels f0), symbol_rate, esn0_linear. */
+double kd_model_get(const char *key);
+
 /* SAMPLE STREAM
- * One call per clock: makes the next ADC word with S = 5p/4 samples per lane. clkctl is the
- * word the design drove in this clock; the synthesizer applies it two clocks later. */
+ * One call per clock n: makes the ADC word of clock n with S = 5p/4 samples per lane. clkctl is
+ * the word on the port in clock n - 1 (sampled at the edge that starts clock n). A word driven
+ * in clock n - 1 sets the sample period of clock n + 1, two clocks after it was driven. */
 void kd_model_step(int clkctl);
 /* Sample index (0 = earliest) of lane (0 XI, 1 XQ, 2 YI, 3 YQ) of the last word, -128..127. */
 int kd_model_adc(int lane, int index);
@@ -44,6 +53,8 @@ int kd_model_adc(int lane, int index);
  * Bits c0..c3 of the symbol in bits 0..3, or -1 when the index is no longer kept. */
 int kd_model_tx_bits(int pol, long long symbol_index);
 long long kd_model_tx_count(void);  /* symbols per polarization sent so far */
+/* Superframe position 0..16383 of a transmitted symbol, or -1 for a negative index. */
+int kd_model_tx_pos(long long symbol_index);
 
 /* STATIC EQUALIZER
  * Matched-filter taps that bring the design's MIMO output to the decision grid, for the
@@ -54,6 +65,9 @@ int kd_model_static_tap(int out_pol, int in_pol, int tap);
 double kd_model_theory_ber(int mode_16qam, double esn0_db);
 double kd_model_esn0_for_ber(int mode_16qam, double ber);
 double kd_model_ideal_ber(int mode_16qam, double esn0_db, long long symbols, int seed);
+
+/* Wall-clock seconds since an arbitrary origin, for simulation speed reports. */
+double kd_model_wall_seconds(void);
 
 #ifdef __cplusplus
 }

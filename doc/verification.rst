@@ -1,0 +1,460 @@
+Verification
+============
+
+The block is verified at the top level by one SystemVerilog testbench that drives ``kd_top``
+from a C model of the transmitter, the fibre channel and the sampling-clock synthesizer. The
+model is called over DPI on every clock, so the design's own ``clkctl_word`` closes the timing
+loop through the synthesizer exactly as it would through the analog PLL. The model and the
+tests are written from the interface specification and the unit notes, never from the RTL.
+
+Testbench
+---------
+
+``tb_top`` holds the design, a 384 MHz clock, the traffic process, the output monitor and the
+tests. A bound checker (``kd_top_checker``) watches the same ports with concurrent assertions.
+
+.. code-block:: text
+
+   kd_model (C)  <-- clkctl_word ---------------------------+
+      |  ADC word per clock                                  |
+      v                                                      |
+   traffic process --> adc_* , adc_valid, adc_tag --> kd_top --> m_axis_*  --> monitor, scoreboard
+   APB tasks ---------------------------------------> APB  <--            kd_top_checker (bound)
+
+Clock n is the clock that starts at rising edge n. Inputs are driven with nonblocking
+assignments at the edge, so the word of clock n is taken by the design at edge n + 1. Outputs
+are sampled at the edge, so the values sampled at edge n belong to clock n - 1. The tag latency
+is the output clock minus the input clock and must equal ``kd_pkg::LATENCY`` (105), which must
+itself be at most 120.
+
+On every clock the traffic process:
+
+- passes ``clkctl_word`` of the clock that just ended to ``kd_model_step`` and drives the four
+  lanes of the new word from ``kd_model_adc``,
+- drives ``adc_valid`` high unless a test asks for invalid words,
+- drives ``adc_tag`` on about one word in seven from a seeded LFSR, on both clocks around every
+  reset release, and on demand (a tag on an invalid word, for example).
+
+An input clock is accepted when ``rst_n`` has been high in that clock and the two before it,
+which is the release on the second edge after ``rst_n`` rises. The monitor keeps a queue of the
+accepted tag clocks and clears it when ``rst_n`` falls, because tags in flight are destroyed by
+reset. On every output clock it checks:
+
+- a tag comes out exactly LATENCY clocks after an accepted tag went in, never without one, and
+  no accepted tag stays behind,
+- TVALID equals the accepted valid bit of LATENCY clocks earlier, with no reset in between,
+- in reset, TVALID is low, TUSER, ``clkctl_word`` and PREADY are zero,
+- no X on TVALID, TUSER, ``clkctl_word``, ``irq``, PREADY and PSLVERR after reset,
+- no LLR is -32, and the QPSK slots 2 and 3 are zero.
+
+The beat width (2 x P x 24 bits of TDATA) is checked once at elaboration, which is what fixes
+the P symbols per polarization per beat.
+
+Scoreboard
+~~~~~~~~~~
+
+Once TUSER ``locked`` is high and a beat with a superframe start is seen, the scoreboard aligns
+the output with the transmitted stream. The start flag marks symbol 0 of the newest superframe
+that began at least LATENCY x P / 2 symbols before ``kd_model_tx_count``. This holds because
+the real delay is about LATENCY x P symbols, which is under one superframe at every P. After
+alignment, lane j of output clock c is transmitted symbol ``base + (c - c0) P + j``, and every
+beat with TVALID high is checked against the model:
+
+- the ``sf_start`` and ``known`` flags of every lane against the transmitted position,
+- the hard decision of every LLR slot (positive means bit 0) against ``kd_model_tx_bits``, with
+  zero LLRs counted as erasures and known symbols counted apart from data,
+- the sampling drift over the measurement, which is the time the model's samples covered minus
+  P symbols per measured clock. It must stay within half a symbol, which shows that the sampling
+  clock is locked to the symbol clock. The mean ``clkctl_word`` is printed beside the word that
+  cancels the +20 ppm clock error (335.5).
+
+A loss of ``locked`` after alignment is counted and ends the alignment.
+
+APB driver
+~~~~~~~~~~
+
+``kd_apb_driver.svh`` has ``apb_write`` and ``apb_read`` (setup, access, wait for PREADY with a
+64-clock timeout, PSLVERR returned), and the checked forms ``reg_write``, ``reg_read``,
+``reg_expect`` and ``reg_expect_error``. Addresses and reset values come from ``kd_regs_pkg``.
+
+Test selection and pass rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is chosen with ``+test=NAME`` and the seed with ``+seed=N``. A watchdog stops the run
+after ``+max_cycles`` clocks (400,000 by default). Every check failure is counted, and the final
+line is ``TEST PASSED`` only when there were no failures, at least one tag came out, TVALID was
+checked and the test reached its own checks. Otherwise the run ends with ``$fatal``. Every run
+prints the simulated clocks per second.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+test=``
+     - smoke_qpsk
+     - test name
+   * - ``+seed=``
+     - 1
+     - model and tag seed
+   * - ``+esn0=``
+     - 30 dB
+     - Es/N0 per polarization (ber_16qam: the theory point for 1e-2)
+   * - ``+beats=``
+     - 2 superframes
+     - beats measured by the smoke tests
+   * - ``+symbols=``
+     - 2^17 at P = 16, 2^20 at P = 128
+     - symbols per polarization for ber_16qam
+   * - ``+cd=``
+     - 200 at P = 16, 1600 at P = 128
+     - CD of cd_qpsk in ps/nm
+   * - ``+mimo_shift=``
+     - 7
+     - right shift of the MIMO product sum assumed by the static taps
+   * - ``+tap_design=``
+     - 0 (1 for ber_16qam)
+     - static taps: 0 matched filter, 1 MMSE
+   * - ``+tap_shift=``
+     - 0
+     - first T/2 position tried for the static taps
+   * - ``+seq_enable=``
+     - 0
+     - MODE.SEQ_ENABLE in the static bring-up
+   * - ``+max_cycles=``
+     - 400000
+     - watchdog
+   * - ``+trace``
+     - off
+     - prints the loop state while waiting for lock and the error count every 512 beats
+
+Static bring-up
+~~~~~~~~~~~~~~~
+
+Every traffic test starts the same way: MODE (modulation, timing, CPR, DC, AGC and IQ on,
+adaptation off), CD and LLR scale 1.0 are written to staging, the 60 static taps from the model
+are written to the TAP window and handed over with CMD.TAP_LOAD, the taps in use are read back
+and compared, and CMD.COMMIT is issued and waited for. The test then waits for ``locked``.
+The determinant timing detector settles at one of two points T/2 apart, and static taps
+centred on tap 7 only see the symbol instant at one of them. If the frame does not lock within
+eight superframes, the taps are moved by one T/2 sample and the wait is repeated.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - smoke_qpsk
+     - QPSK at 30 dB, no other impairment, +20 ppm clock error, static taps. Lock, alignment,
+       latency and tags, flags, zero bit errors and zero erasures over two superframes,
+       sampling clock locked, all saturation counters zero.
+   * - smoke_16qam
+     - The same in 16QAM.
+   * - cd_qpsk
+     - As smoke_qpsk with CD in the channel and the same value in the CD register. CD_IN_USE
+       must read the committed value.
+   * - ber_16qam
+     - 16QAM at the Es/N0 where theory gives 1e-2 (13.90 dB), MMSE static taps. Prints
+       ``RESULT ber=<value> target=1.1e-2`` with erasures counted as half an error and fails
+       above the target.
+   * - reset_mid_traffic
+     - After lock, ``rst_n`` is pulsed alone in mid-traffic twice. The first time a write to
+       IRQ_MASK has its access phase while the synchronized reset is still asserted, and it must
+       complete with exactly one wait state, in the first clock after the release, with its
+       effect. The second time a read of ID has its access phase in the first clock after the
+       release and must complete with zero wait states. MODE must read its reset value. The link
+       is brought up again and must show the same latency and a clean BER.
+   * - random_init
+     - Run with ``+verilator+rand+reset+2``. Every register starts from a random value, reset
+       falls before the first clock edge so that every asynchronous reset sees an edge, and
+       traffic runs through the reset. The smoke checks follow. The monitor also shows that no
+       tag and no TVALID leaves for words that entered before the release.
+   * - invalid_words
+     - After lock, groups of 1, 1, 2 and 3 words are sent with ``adc_valid`` low, the first
+       with a tag. Their beats must have TVALID low, the beats just before and after must be
+       full erasures with TVALID high, erasures must stay within two beats before and six after,
+       no non-zero LLR may be wrong, lock must hold and ``clkctl_word`` must not step by more
+       than twice the largest step of the 300 clocks before.
+   * - commit_in_flight
+     - After lock, LLR scale 0 is committed. Every staging write while STAGING_LOCKED is high
+       must get PSLVERR and leave staging unchanged. After the launch, COMMIT_PENDING must still
+       be high and a staging write must be accepted without reaching the pending set. The new
+       scale must switch every LLR of one beat and every beat after it (no beat mixes zero and
+       non-zero LLRs), on a beat with a superframe start or the one after, shortly before
+       COMMIT_PENDING falls. A second commit restores 1.0 under the same rules, and the link must
+       be clean afterwards.
+   * - apb_regs
+     - Reset values of ID, PARAM, every staging register, IRQ_MASK, CMD and the TAP window,
+       staging and IRQ_MASK read back, PPROT ignored, partial writes, writes to every read-only
+       register and accesses to unmapped addresses must get PSLVERR without effect, CMD reads
+       zero, counters clear.
+
+Bound checker
+-------------
+
+``kd_top_checker`` is bound to ``kd_top`` and checks nothing before the first reset, so that a
+power-up state stays out of the checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - a_reset_outputs
+     - In reset, TVALID, TUSER, ``clkctl_word``, PREADY and ``irq`` are zero
+   * - a_outputs_known, a_tdata_known
+     - No X on the control outputs after reset, nor on TDATA of a valid beat
+   * - a_apb_enable_needs_select, a_apb_setup_first, a_apb_access_follows_setup,
+       a_apb_stable_in_wait
+     - APB4 requester rules, which keep the testbench honest
+   * - a_apb_completes, a_apb_response_known, a_apb_read_data_known
+     - Every access completes within 16 clocks with a known response
+   * - a_one_superframe_start, a_start_is_known, a_no_llr_minimum
+     - At most one start lane per beat, the start lane is flagged known when locked, no LLR
+       of -32
+   * - a_tag_latency, a_tag_origin, a_valid_follows_input
+     - The tag path and TVALID against the input LATENCY clocks earlier
+
+Cover points
+~~~~~~~~~~~~
+
+The checker already covers a tag out, a locked beat, a superframe start, an invalid beat while
+locked, an APB wait state, an APB error and a tag on an invalid word. Planned for the coverage
+target:
+
+- every STATUS.SEQ_STATE value entered, and every reacquisition cause,
+- a COMMIT while COMMIT_PENDING is high (held for the next boundary),
+- the superframe start on every lane, and the commit marker launched before and after lock,
+- every PSLVERR cause of the register map, including a capture-window read during a capture
+  and a tap write while adaptation is enabled,
+- each IRQ bit set, and a hardware set meeting a software clear,
+- LOS entered and left without reset, and a reacquisition that completes.
+
+C model
+-------
+
+The model is C99 with the standard library and libm only. The testbench uses one instance
+behind the DPI functions of ``kd_model.h``. The reference receiver and the self-checks make
+their own instances.
+
+Transmitter
+~~~~~~~~~~~
+
+- Data symbols take 2 (QPSK) or 4 (16QAM) successive bits c0, c1, c2, c3 of a per-polarization
+  PRBS31 (x^31 + x^28 + 1, output bit ``s[30] xor s[27]``), which advances on data symbols only.
+  The seeds are ``1 + (seed x 2654435761 + 0xACE1) mod 0x7FFFFFFE`` for X and
+  ``1 + (seed x 2246822519 + 0x5EED) mod 0x7FFFFFFE`` for Y.
+- Bits map to the Gray levels of the interface specification, scaled to unit mean power over
+  data symbols (1/sqrt(2) for QPSK, 1/sqrt(10) for 16QAM). Known symbols follow the
+  superframe of the specification. In 16QAM they are the corner points, so c2 = c3 = 1.
+- Transmitted symbol 0 is superframe symbol ``sf_phase`` (0 by default).
+- The pulse is a root raised cosine with roll-off 0.1, truncated to +/-32 symbols and scaled to
+  unit energy. It is built on a grid of 8 points per symbol.
+
+Channel
+~~~~~~~
+
+On the grid, each block of the two polarizations goes through an overlap-save filter with
+``H(f) = taper(f) exp(+j K D f^2) diag(exp(-j pi f tau), exp(+j pi f tau)) R0``, where D is the
+CD, tau the DGD and R0 the initial SOP. R0 maps X to the Stokes point at polar angle theta and
+azimuth phi. The taper is flat to 0.6 Rs and falls to zero at 1.0 Rs, outside the signal band
+of 0.55 Rs, so the block length can follow the CD span. Each grid point is then multiplied by
+the rotating SOP ``U(t) = cos(w t / 2) I - j sin(w t / 2) (s1 sigma1 + s2 sigma2 + s3 sigma3)``,
+a rotation at rate w about the Stokes axis (1, 1, 1)/sqrt(3), and by the PDL, which attenuates Y
+against X and keeps the total power. With no CD and no DGD the filter is skipped.
+
+At each sampling time t the field is interpolated from the grid with a six-point Lagrange
+polynomial, rotated by the frequency offset, the Wiener phase noise (variance 2 pi dv dt between
+samples) and the constant phase, and complex AWGN is added with a variance of
+1 / (Es/N0 x 0.8) per polarization, which is N0 times the sample rate for unit symbol energy.
+The lanes then get their skew (each lane reads the field at its own delayed time, with the same
+noise draw), the I/Q imbalance (the Q lane carries ``g (Q cos p + I sin p)``), the gain that
+brings signal and noise to ``adc_rms`` per lane, the DC offset, rounding and clipping to -128 to
++127.
+
+Synthesizer
+~~~~~~~~~~~
+
+Sample times start at 0.3 of a sample and advance by
+``Ts(n) = Ts0 (1 + f0 - w(n - 2) 2^-24)``, with Ts0 = 0.8 T and f0 = +20 ppm. The call for
+clock n receives the word of clock n - 1 and uses it for clock n + 1. Every call makes exactly
+S samples per lane. ``kd_model_tx_count`` is the number of symbols whose centre lies at or
+before the last sample taken.
+
+Static taps
+~~~~~~~~~~~
+
+``kd_model_static_tap`` returns the 15 T/2 taps that bring the MIMO output to the decision
+grid. The derivation follows the chain:
+
+- The AGC brings signal plus noise to a power of 4096 per real component, so a unit-power field
+  arrives with a gain ``A = 64 / sqrt(0.5 + sigma^2)``, where sigma^2 is the noise per real
+  component. kd_cdcomp and kd_timing have unity gain.
+- A symbol of unit mean power must leave at the grid, which is ``512 sqrt(2)`` (QPSK) or
+  ``256 sqrt(10)`` (16QAM) in magnitude per unit symbol.
+- The matched filter is ``g((k - 7 - shift) / 2)`` for tap k. Its gain at the symbol instant is
+  ``G = sum g^2`` over the 15 taps (about 1.95).
+- The MIMO output is the product sum shifted right by ``mimo_shift``, so tap k is
+  ``round(grid 2^mimo_shift g(...) / (A G))``.
+- The MMSE design (``tap_design`` 1) solves the 15-tap least-squares fit of the pulse response
+  at T/2 offsets over +/-40 symbols with the noise as a ridge term, then scales for unit gain at
+  the symbol.
+
+Both designs include the inverse of the static SOP and PDL. kd_mimo rounds the product sum with
+a shift of 7, a fixed gain of 8, and the matched-filter centre tap then comes out at 530 (QPSK)
+and 592 (16QAM). With a shift of 10 the same taps would need about 4240 and 4740, which does not
+fit 12 bits, so the model saturates any tap outside 12 bits and warns once.
+
+Theory and ideal receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kd_model_theory_ber`` gives Q(sqrt(Es/N0)) for Gray QPSK and
+``(3 Q(a) + 2 Q(3a) - Q(5a)) / 4`` with ``a = sqrt(Es/(5 N0))`` for Gray 16QAM.
+``kd_model_esn0_for_ber`` inverts them by bisection. ``kd_model_ideal_ber`` runs the model's own
+transmitter, sampler and noise with no other impairment and no quantization, and a matched
+filter from the 5/4 samples at the known symbol instants. The signal and the pulse are both
+limited to 0.55 Rs, so their product stays below the sample rate and the sampled sum equals the
+integral. Decisions use the signs of the max-log LLRs, and only data symbols are counted.
+
+Model accuracy
+~~~~~~~~~~~~~~
+
+``dv/model/theory_check.c`` and ``dv/model/model_check.c`` are standalone programs. The
+figures below are from ``theory_check`` and ``model_check rtl/kd_seq_pkg.sv``.
+
+.. list-table:: Ideal receiver against theory
+   :header-rows: 1
+
+   * - Mode
+     - Target BER
+     - Es/N0 (dB)
+     - Measured BER
+     - Loss (dB)
+   * - QPSK
+     - 1e-2
+     - 7.333
+     - 9.94e-3
+     - -0.008
+   * - QPSK
+     - 1e-3
+     - 9.800
+     - 1.025e-3
+     - 0.021
+   * - 16QAM
+     - 1e-2
+     - 13.903
+     - 1.005e-2
+     - 0.008
+   * - 16QAM
+     - 1e-3
+     - 16.543
+     - 9.98e-4
+     - -0.001
+
+The rule is a loss within +/-0.1 dB. 2^17 symbols per polarization are run at 1e-2 and 2^19 at
+1e-3.
+
+.. list-table:: Model self-checks
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Interpolation against the direct pulse sum
+     - error 74.8 dB below the signal (RMS), 64.6 dB (worst sample)
+   * - Synthesizer
+     - a word of 336 leaves -0.027 ppm, a step of 1000 shows one call later as -59.6 ppm
+   * - CD sign, +/-1600 ps/nm at P = 128
+     - compensation with ``exp(-j K D f^2)`` on the sample grid leaves -65 dB
+   * - Static taps, matched filter (shift 7)
+     - centre tap 530, EVM -24.7 dB, set by the 15-tap truncation
+   * - Static taps, MMSE (shift 7)
+     - centre tap 454, EVM -40.3 dB
+   * - Known-symbol tables
+     - identical to ``kd_seq_pkg``
+
+Note that the matched filter alone costs about 0.35 dB at the 16QAM 1e-2 point, which is why
+ber_16qam uses the MMSE taps.
+
+Results
+-------
+
+These runs used the reduced build (P = 16), seed 1, on the design as it stood when this note
+was written. The P = 128 build elaborates (Verilator lint of the testbench and design) but has
+not been simulated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Notes
+   * - smoke_qpsk
+     - pass
+     - 127,008 data bits, no error, no erasure
+   * - smoke_16qam
+     - fail
+     - 254,016 data bits with no error, but SAT_CPR reads 9, all counted during acquisition
+   * - cd_qpsk
+     - pass
+     - 200 ps/nm
+   * - ber_16qam
+     - fail
+     - BER 0.258 at 13.90 dB, spread evenly over the run. The errors are on X (250,301 of
+       508,032 bits, so X decisions are unrelated to the data) while Y alone gives 7.7e-3. At
+       16 dB both are right and the BER is 3.9e-3 against 1.8e-3 in theory, with erasures
+       counted as half an error.
+   * - reset_mid_traffic
+     - pass
+     -
+   * - random_init
+     - pass
+     -
+   * - invalid_words
+     - pass
+     - 1,328 erasures around 7 invalid words, no bit error
+   * - commit_in_flight
+     - pass
+     - the LLR scale switched at output clocks 5227 and 6251, one superframe apart
+   * - apb_regs
+     - pass
+     - 176 transfers
+
+The reduced build simulates at 1,000 to 2,000 clocks per second when three runs share the
+machine, and each test takes 3 to 10 seconds after a build of about 4 to 10 minutes.
+
+Running
+-------
+
+The testbench builds with Verilator:
+
+.. code-block:: text
+
+   verilator --binary --timing --assert --timescale 1ps/1ps --x-initial unique \
+       --x-assign unique -Idv/tb -f rtl/kd_p16.f dv/bind/*.sv dv/tb/*.sv \
+       dv/model/kd_model*.c -MAKEFLAGS CFLAGS=-O2 --top-module tb_top -Mdir build/p16
+   build/p16/Vtb_top +test=smoke_qpsk +seed=1
+   build/p16/Vtb_top +test=random_init +verilator+rand+reset+2 +verilator+seed+7
+
+Only ``kd_model*.c`` goes into the simulation, because ``theory_check.c`` and
+``model_check.c`` have their own ``main``. ``CFLAGS`` sets the optimization of the model alone,
+because ``-CFLAGS`` would also apply to the generated C++. The two programs build with
+``cc -O2 -std=c99 dv/model/theory_check.c dv/model/kd_model*.c -lm`` (and the same for
+``model_check.c``, which takes ``rtl/kd_seq_pkg.sv`` as its argument).
+
+Not yet checked
+---------------
+
+- Bit-exact LLRs. The scoreboard checks hard decisions, erasures and flags. The bit-exact
+  fixed-point model per unit and end to end, which would compare every LLR, is not written.
+- The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
+  is defined against it, so ber_16qam compares with theory instead, which is stricter by the
+  algorithmic loss of the phase search and the 15-tap equalizer.
+- Adaptation, frequency-offset tracking, the CD scan, the sequencer, LOS, capture, SOP
+  tracking, DGD and PDL at the top level. The model produces these impairments, but no test
+  uses them yet.
+- P = 128 runs of the accuracy, CD, acquisition and tracking targets.

@@ -1,0 +1,745 @@
+// SETTINGS
+string test_name;
+int seed = 1;
+real esn0_db = 30.0;
+real cd_ps_nm = 0.0;
+int mimo_shift = 7;
+int tap_design = 0;
+int tap_shift = 0;
+bit seq_enable = 1'b0;
+bit trace;
+longint measure_beats;
+real wall_start;
+bit test_checked;  // the test reached and ran its own checks
+longint commit_wait = 3 * SF_WORDS + LATENCY + 400;
+longint lock_wait = 8 * SF_WORDS + 2000;
+
+function automatic logic [31:0] mode_word();
+  logic [31:0] word;
+  word = '0;
+  word[0] = mode_16qam;
+  word[1] = seq_enable;
+  word[3] = 1'b1;  // timing
+  word[6] = 1'b1;  // cpr
+  word[9] = 1'b1;  // dc
+  word[10] = 1'b1;  // agc
+  word[11] = 1'b1;  // iq
+  return word;
+endfunction
+
+function automatic logic [31:0] mode_reset_word();
+  logic [31:0] word;
+  word = '0;
+  word[0] = CFG_RESET.mode_16qam;
+  word[1] = CFG_RESET.seq_enable;
+  word[2] = CFG_RESET.cd_scan_enable;
+  word[3] = CFG_RESET.timing_enable;
+  word[4] = CFG_RESET.adapt_enable;
+  word[5] = CFG_RESET.foe_track_enable;
+  word[6] = CFG_RESET.cpr_enable;
+  word[7] = CFG_RESET.llr_scale_auto;
+  word[8] = CFG_RESET.capture_at_cpr;
+  word[9] = CFG_RESET.dc_enable;
+  word[10] = CFG_RESET.agc_enable;
+  word[11] = CFG_RESET.iq_enable;
+  return word;
+endfunction
+
+// MODEL AND RESET
+task automatic configure_model();
+  kd_model_set("p", real'(P));
+  kd_model_set("mode_16qam", real'(mode_16qam));
+  kd_model_set("seed", real'(seed));
+  kd_model_set("esn0_db", esn0_db);
+  kd_model_set("cd_ps_nm", cd_ps_nm);
+  kd_model_set("clock_ppm", 20.0);
+  kd_model_set("clock_phase", 0.3);
+  kd_model_set("mimo_shift", real'(mimo_shift));
+  kd_model_set("tap_design", real'(tap_design));
+  kd_model_set("tap_shift", real'(tap_shift));
+  kd_model_start();
+  model_ready = 1'b1;
+endtask
+
+task automatic reset_dut(input int clocks);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (clocks) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (RESET_SYNC_CLOCKS + 1) @(posedge clk);
+endtask
+
+// REGISTER PROGRAMMING
+task automatic wait_commit_done();
+  logic [31:0] status;
+  longint start;
+  start = cycle;
+  do begin
+    reg_read(ADDR_STATUS, status);
+    if (cycle - start > commit_wait) begin
+      tb_error($sformatf("COMMIT_PENDING still high after %0d clocks", cycle - start));
+      break;
+    end
+  end while (status[STATUS_COMMIT_PENDING]);
+endtask
+
+task automatic load_taps();
+  logic [31:0] data;
+  for (int out_pol = 0; out_pol < NPOL; out_pol++)
+    for (int in_pol = 0; in_pol < NPOL; in_pol++)
+      for (int tap = 0; tap < NTAP; tap++)
+        reg_write(ADDR_TAP_BASE + 16'(4 * ((out_pol * NPOL + in_pol) * NTAP + tap)),
+                  kd_model_static_tap(out_pol, in_pol, tap));
+  reg_write(ADDR_CMD, 32'h20);
+  repeat (8) @(posedge clk);
+
+  // the set in use reads back whole
+  for (int out_pol = 0; out_pol < NPOL; out_pol++)
+    for (int in_pol = 0; in_pol < NPOL; in_pol++)
+      for (int tap = 0; tap < NTAP; tap++)
+        reg_expect(ADDR_TAP_BASE + 16'(4 * ((out_pol * NPOL + in_pol) * NTAP + tap)),
+                   kd_model_static_tap(out_pol, in_pol, tap), 32'h0FFF_0FFF, $sformatf(
+                   "TAP[%0d][%0d][%0d]", out_pol, in_pol, tap));
+endtask
+
+task automatic program_static();
+  reg_write(ADDR_MODE, mode_word());
+  reg_write(ADDR_CD, 32'(int'(cd_ps_nm)) & 32'h0000_FFFF);
+  reg_write(ADDR_LLR, 32'h0000_0100);
+  load_taps();
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+  reg_expect(ADDR_CD_IN_USE, 32'(int'(cd_ps_nm)), 32'h0000_FFFF, "CD_IN_USE");
+endtask
+
+task automatic wait_lock(input longint clocks, output bit locked);
+  longint start;
+  start  = cycle;
+  locked = 1'b0;
+  while (cycle - start < clocks) begin
+    @(posedge clk);
+    if (trace && (cycle - start) % 512 == 0)
+      $display(
+          "[%0t] clock %0d: clkctl_word %0d, sampling error %0.3f ppm, locked %0b",
+          $time,
+          cycle,
+          clkctl_word,
+          kd_model_get(
+              "period_ppm"
+          ),
+          out_locked
+      );
+    if (out_locked && m_axis_tvalid) begin
+      locked = 1'b1;
+      break;
+    end
+  end
+endtask
+
+// Static taps reach the symbol instant at one of the two timing roots only, so a failed lock
+// is retried with the taps one T/2 sample further on.
+task automatic bring_up(output bit locked);
+  logic [31:0] status;
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    if (attempt != 0) begin
+      kd_model_set("tap_shift", real'(tap_shift + attempt));
+      load_taps();
+    end
+    wait_lock(lock_wait, locked);
+    reg_read(ADDR_STATUS, status);
+    $display("[%0t] tap shift %0d: %s at clock %0d, STATUS 0x%08h", $time, tap_shift + attempt,
+             locked ? "locked" : "no lock", cycle, status);
+    if (locked) return;
+  end
+  tb_error("no superframe lock with either tap position");
+endtask
+
+// MEASUREMENT
+// The sampling clock follows the symbol clock when the time covered by the measured clocks
+// equals P symbols per clock within a fraction of a symbol.
+real drift_symbols;
+
+task automatic measure(input longint beats);
+  longint start;
+  real time_start;
+  longint clock_start;
+  scoreboard_reset();
+  aligned = 1'b0;
+  sb_enable = 1'b1;
+  start = cycle;
+  while (!aligned && cycle - start < 2 * SF_WORDS + LATENCY) @(posedge clk);
+  if (!aligned) begin
+    tb_error("no superframe start after lock");
+    sb_enable = 1'b0;
+    return;
+  end
+  start = cycle;
+  time_start = kd_model_get("t");
+  clock_start = cycle;
+  while (beats_checked < beats && cycle - start < 4 * beats + 1000) begin
+    @(posedge clk);
+    if (trace && beats_checked % 512 == 0 && beats_checked != 0 && m_axis_tvalid)
+      $display(
+          "[%0t] %0d beats: %0d data bits, %0d errors, %0d erasures, %0d known errors",
+          $time,
+          beats_checked,
+          data_bits,
+          bit_errors,
+          erasures,
+          known_errors
+      );
+  end
+  drift_symbols = kd_model_get("t") - time_start - real'((cycle - clock_start) * P);
+  sb_enable = 1'b0;
+  aligned = 1'b0;
+  $display(
+      "[%0t] measured %0d beats: %0d data bits, %0d errors, %0d erasures, %0d known bits with %0d errors, %0d flag errors in %0d",
+      $time, beats_checked, data_bits, bit_errors, erasures, known_bits, known_errors, flag_errors,
+      flag_checks);
+  $display("[%0t] bit errors per polarization: X %0d, Y %0d", $time, pol_errors[0], pol_errors[1]);
+  if (beats_checked < beats)
+    tb_error($sformatf("only %0d of %0d beats checked", beats_checked, beats));
+endtask
+
+task automatic expect_clean_link(input longint min_bits);
+  real lock_word;
+  real mean;
+  lock_word = kd_model_get("clkctl_lock");
+  mean = clkctl_count != 0 ? clkctl_sum / real'(clkctl_count) : 0.0;
+  $display(
+      "[%0t] mean clkctl_word %0.2f (%0.2f cancels the clock error), sampling drift %0.3f symbols",
+      $time, mean, lock_word, drift_symbols);
+  if (data_bits < min_bits) tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (bit_errors != 0) tb_error($sformatf("%0d bit errors at high SNR", bit_errors));
+  if (check_erasures && erasures != 0)
+    tb_error($sformatf("%0d erasures in steady state", erasures));
+  if (known_errors != 0) tb_error($sformatf("%0d known-symbol bit errors", known_errors));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  if (missing_tx != 0) tb_error($sformatf("%0d symbols no longer kept by the model", missing_tx));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (clkctl_count == 0 || drift_symbols > 0.5 || drift_symbols < -0.5)
+    tb_error("sampling clock not locked to the symbol clock");
+endtask
+
+task automatic show_saturation(input string when);
+  logic [31:0] counts[8];
+  for (int index = 0; index < 8; index++) reg_read(ADDR_SAT_INGEST + 16'(4 * index), counts[index]);
+  $display(
+      "[%0t] saturation counters %s: ingest %0d cdcomp %0d timing %0d mimo %0d adapt %0d foe %0d cpr %0d demap %0d",
+      $time, when, counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6],
+      counts[7]);
+endtask
+
+task automatic expect_no_saturation();
+  show_saturation("at the end");
+  for (int index = 0; index < 8; index++)
+    reg_expect(ADDR_SAT_INGEST + 16'(4 * index), 32'h0, 32'hFFFF_FFFF, $sformatf(
+               "SAT counter %0d", index));
+endtask
+
+// TESTS
+task automatic test_smoke();
+  configure_model();
+  reset_dut(16);
+  smoke_body();
+endtask
+
+task automatic smoke_body();
+  bit locked;
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  show_saturation("at lock");
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+task automatic test_cd_qpsk();
+  if (!$value$plusargs("cd=%f", cd_ps_nm)) cd_ps_nm = P >= 128 ? 1600.0 : 200.0;
+  $display("CD %0.1f ps/nm in the channel and in the CD register", cd_ps_nm);
+  test_smoke();
+endtask
+
+task automatic test_ber_16qam();
+  bit locked;
+  real ber;
+  real theory;
+  longint symbols;
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = kd_model_esn0_for_ber(1, 1.0e-2);
+  if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = P >= 128 ? 64'd1 << 20 : 64'd1 << 17;
+  theory = kd_model_theory_ber(1, esn0_db);
+  $display("Es/N0 %0.3f dB, theory BER %0.3e, %0d symbols per polarization", esn0_db, theory,
+           symbols);
+  check_erasures = 1'b0;
+  configure_model();
+  reset_dut(16);
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(symbols / P);
+  ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
+  $display(
+      "RESULT ber=%0.4e target=1.1e-2 (theory %0.4e, %0d errors, %0d erasures counted as half, %0d bits)",
+      ber, theory, bit_errors, erasures, data_bits);
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (ber > 1.1e-2) tb_error($sformatf("BER %0.4e above the 1.1e-2 target", ber));
+  test_checked = data_bits > 0;
+endtask
+
+task automatic test_reset_mid_traffic();
+  bit locked;
+  logic [31:0] data;
+  logic error;
+  logic [31:0] unused;
+
+  configure_model();
+  reset_dut(16);
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+
+  // Reset alone in mid-traffic, with a write whose access phase meets the synchronizer. It
+  // must wait and complete in the first clock after the release.
+  repeat (37) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (9) @(posedge clk);
+  rst_n <= 1'b1;
+  apb_transfer(1'b1, ADDR_IRQ_MASK, 32'h0000_0005, 4'hF, 3'b000, unused, error);
+  if (error || apb_last_wait_states != 1)
+    tb_error($sformatf(
+             "write held over the release: PSLVERR %0b, %0d wait states, expected 0 and 1",
+             error,
+             apb_last_wait_states
+             ));
+  reg_expect(ADDR_IRQ_MASK, 32'h0000_0005, 32'h0000_00FF, "IRQ_MASK written over the release");
+  reg_expect(ADDR_MODE, mode_reset_word(), 32'h0000_0FFF, "MODE after reset");
+  reg_write(ADDR_IRQ_MASK, 32'h0);
+
+  // Second reset, access phase in the first clock after the release: zero wait states.
+  repeat (53) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  apb_transfer(1'b0, ADDR_ID, 32'h0, 4'h0, 3'b000, data, error);
+  if (error || data !== ID_VALUE || apb_last_wait_states != 0)
+    tb_error($sformatf(
+             "read in the first clock after the release: 0x%08h, PSLVERR %0b, %0d wait states",
+             data,
+             error,
+             apb_last_wait_states
+             ));
+
+  // Traffic resumes with the same latency, checked by the monitor on every tag
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+  test_checked = 1'b1;
+endtask
+
+// Every register starts from a random power-up value and traffic runs through the reset.
+task automatic test_random_init();
+  if (!$test$plusargs("verilator+rand+reset+2")) begin
+    tb_error("random_init needs +verilator+rand+reset+2 on the command line");
+    return;
+  end
+  configure_model();
+  reset_dut(16);
+  smoke_body();
+endtask
+
+task automatic test_invalid_words();
+  bit locked;
+  int baseline_step;
+  int window_step;
+  int groups[4];
+
+  configure_model();
+  reset_dut(16);
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 4);
+  expect_clean_link(SF_WORDS / 4 * P);
+
+  groups = '{1, 1, 2, 3};
+  check_erasures = 1'b0;
+  scoreboard_reset();
+  sb_enable = 1'b1;
+  for (int group = 0; group < 4; group++) begin
+    longint first;
+    longint last;
+    longint window_end;
+
+    // clkctl steps over the 300 clocks before the group
+    repeat (300) @(posedge clk);
+    baseline_step = 0;
+    for (longint clock = cycle - 300; clock < cycle - 1; clock++) begin
+      int step;
+      step = out_clkctl[hist_slot(clock+1)] - out_clkctl[hist_slot(clock)];
+      if (step < 0) step = -step;
+      if (step > baseline_step) baseline_step = step;
+    end
+
+    invalid_clocks.delete();
+    @(posedge clk);
+    if (group == 0) tag_next = 1'b1;  // a tag on an invalid word still comes out
+    invalid_pending = groups[group];
+    repeat (groups[group] + 2) @(posedge clk);
+    if (invalid_clocks.size() != groups[group]) begin
+      tb_error($sformatf(
+               "%0d invalid words driven, %0d intended", invalid_clocks.size(), groups[group]));
+      continue;
+    end
+    first = invalid_clocks[0];
+    last = invalid_clocks[$];
+    window_end = last + LATENCY + 30;
+    while (cycle <= window_end + 1) @(posedge clk);
+
+    // beats of the invalid words and their direct neighbours
+    for (longint clock = first; clock <= last; clock++)
+    if (out_valid[hist_slot(clock+LATENCY)])
+      tb_error($sformatf("TVALID high on the beat of invalid word %0d", clock));
+    if (!out_valid[hist_slot(first-1+LATENCY)] || !out_all_zero[hist_slot(first-1+LATENCY)])
+      tb_error($sformatf(
+               "beat before invalid word %0d is not a full erasure with TVALID high", first));
+    if (!out_valid[hist_slot(last+1+LATENCY)] || !out_all_zero[hist_slot(last+1+LATENCY)])
+      tb_error($sformatf("beat after invalid word %0d is not a full erasure with TVALID high", last
+               ));
+
+    // erasures stay near the invalid words
+    for (longint clock = first + LATENCY - 24; clock <= window_end; clock++) begin
+      bit near;
+      near = clock >= first + LATENCY - 2 && clock <= last + LATENCY + 6;
+      if (!near && out_any_zero[hist_slot(clock)])
+        tb_error($sformatf(
+                 "erasure at output clock %0d, %0d clocks from invalid words %0d..%0d",
+                 clock,
+                 clock - LATENCY - first,
+                 first,
+                 last
+                 ));
+    end
+
+    // the timing loop holds: no step larger than in the quiet stretch before
+    window_step = 0;
+    for (longint clock = first; clock < window_end; clock++) begin
+      int step;
+      step = out_clkctl[hist_slot(clock+1)] - out_clkctl[hist_slot(clock)];
+      if (step < 0) step = -step;
+      if (step > window_step) window_step = step;
+    end
+    $display("[%0t] invalid words %0d..%0d: largest clkctl step %0d, %0d before", $time, first,
+             last, window_step, baseline_step);
+    if (window_step > 2 * baseline_step + 2)
+      tb_error(
+          $sformatf(
+          "clkctl_word stepped by %0d around invalid words, %0d before", window_step, baseline_step
+          ));
+  end
+
+  sb_enable = 1'b0;
+  $display("[%0t] around invalid words: %0d data bits, %0d errors, %0d erasures", $time, data_bits,
+           bit_errors, erasures);
+  if (bit_errors != 0 || known_errors != 0)
+    tb_error($sformatf("%0d bit errors outside erasures", bit_errors + known_errors));
+  if (lock_losses != 0) tb_error("lock lost around invalid words");
+  if (erasures == 0) tb_error("no erasures seen around invalid words");
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  test_checked = data_bits > 0;
+endtask
+
+// One commit of LLR scale 0 and one back to 1.0. Each must switch every LLR of one beat and all
+// beats after it, on the beat that carries the first word of a superframe.
+task automatic commit_switch(input logic [31:0] scale, input int new_state,
+                             output longint switched);
+  logic [31:0] status;
+  logic [31:0] data;
+  logic error;
+  int refused;
+  longint start;
+  longint pending_fall;
+
+  reg_write(ADDR_LLR, scale);
+  llr_changes.delete();
+  reg_write(ADDR_CMD, 32'h1);
+
+  refused = 0;
+  start   = cycle;
+  do begin
+    reg_read(ADDR_STATUS, status);
+    if (status[STATUS_STAGING_LOCKED]) begin
+      apb_write(ADDR_LLR, 32'h0000_0123, error);
+      if (error) begin
+        refused++;
+      end else begin
+        // the launch may fall between the status read and the write
+        reg_read(ADDR_STATUS, status);
+        if (status[STATUS_STAGING_LOCKED]) tb_error("staging write accepted while STAGING_LOCKED");
+        reg_write(ADDR_LLR, scale);
+      end
+    end
+  end while (status[STATUS_STAGING_LOCKED] && cycle - start < commit_wait);
+  if (refused == 0) tb_error("STAGING_LOCKED never seen after COMMIT");
+  reg_expect(ADDR_LLR, scale, 32'h0000_FFFF, "LLR staging after refused writes");
+
+  // launched, marker in flight: staging is open again and must not reach the pending set
+  if (!status[STATUS_COMMIT_PENDING]) tb_error("COMMIT_PENDING low before the marker left");
+  apb_write(ADDR_LLR, 32'h0000_0040, error);
+  if (error) tb_error("staging write refused after the launch");
+
+  start = cycle;
+  do
+    reg_read(ADDR_STATUS, status);
+  while (status[STATUS_COMMIT_PENDING] && cycle - start < commit_wait);
+  pending_fall = cycle;
+  reg_write(ADDR_LLR, scale);
+  repeat (2 * LATENCY) @(posedge clk);
+
+  switched = -1;
+  foreach (llr_changes[index]) begin
+    $display("[%0t] LLR state %0d from output clock %0d", $time, llr_changes[index].state,
+             llr_changes[index].clock);
+    if (llr_changes[index].state == 2)
+      tb_error($sformatf("beat %0d mixes zero and non-zero LLRs", llr_changes[index].clock));
+  end
+  if (llr_changes.size() != 1 || llr_changes[0].state != new_state) begin
+    tb_error($sformatf(
+             "expected one switch to LLR state %0d, saw %0d changes", new_state, llr_changes.size()
+             ));
+    return;
+  end
+  switched = llr_changes[0].clock;
+  if (pending_fall < switched || pending_fall - switched > 24)
+    tb_error($sformatf(
+             "COMMIT_PENDING fell at clock %0d, new scale from clock %0d", pending_fall, switched));
+  if (!out_sf_start[hist_slot(switched)] && !out_sf_start[hist_slot(switched-1)])
+    tb_error($sformatf("new configuration starts at clock %0d, not at a superframe start", switched
+             ));
+endtask
+
+task automatic test_commit_in_flight();
+  bit locked;
+  longint switched;
+  configure_model();
+  reset_dut(16);
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 4);
+  expect_clean_link(SF_WORDS / 4 * P);
+
+  check_erasures = 1'b0;
+  commit_switch(32'h0000_0000, 0, switched);
+  commit_switch(32'h0000_0100, 1, switched);
+  measure(SF_WORDS / 4);
+  check_erasures = 1'b1;
+  expect_clean_link(SF_WORDS / 4 * P);
+  test_checked = switched >= 0;
+endtask
+
+typedef struct {
+  logic [15:0] addr;
+  logic [31:0] value;
+  logic [31:0] mask;
+  string       name;
+} reg_t;
+
+task automatic test_apb_regs();
+  reg_t staging[$];
+  logic [15:0] read_only[$];
+  logic [15:0] unmapped[$];
+  logic [31:0] data;
+  logic error;
+
+  configure_model();
+  reset_dut(16);
+
+  // reset values
+  reg_expect(ADDR_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
+  reg_expect(ADDR_PARAM, {8'h0, 8'(LATENCY), 8'(NTAP), 8'(P)}, 32'h00FF_FFFF, "PARAM");
+  staging = '{
+      '{ADDR_MODE, mode_reset_word(), 32'h0000_0FFF, "MODE"},
+      '{ADDR_CD, 32'h0, 32'h0000_FFFF, "CD"},
+      '{ADDR_DESKEW, 32'h0, 32'h1F1F_1F1F, "DESKEW"},
+      '{ADDR_IQSKEW, 32'h0, 32'h7F7F_7F7F, "IQSKEW"},
+      '{ADDR_AGC, {12'h0, AGC_SHIFT_RESET, AGC_TARGET_RESET}, 32'h000F_FFFF, "AGC"},
+      '{ADDR_LOS, {LOS_COUNT_RESET, LOS_THRESHOLD_RESET}, 32'hFFFF_FFFF, "LOS"},
+      '{
+          ADDR_TIMING,
+          {24'h0, TIMING_KI_SHIFT_RESET, TIMING_KP_SHIFT_RESET},
+          32'h0000_00FF,
+          "TIMING"
+      },
+      '{ADDR_ADAPT, {24'h0, ADAPT_LEAK_SHIFT_RESET, ADAPT_MU_SHIFT_RESET}, 32'h0000_00FF, "ADAPT"},
+      '{ADDR_FOE, 32'h0, 32'h00FF_FFFF, "FOE"},
+      '{ADDR_FOE_LOOP, {24'h0, FOE_KI_SHIFT_RESET, FOE_KP_SHIFT_RESET}, 32'h0000_00FF, "FOE_LOOP"},
+      '{ADDR_LLR, {16'h0, LLR_SCALE_RESET}, 32'h0000_FFFF, "LLR"}
+  };
+  foreach (staging[index])
+    reg_expect(staging[index].addr, staging[index].value, staging[index].mask, staging[index].name);
+  reg_expect(ADDR_IRQ_MASK, 32'h0, 32'h0000_00FF, "IRQ_MASK");
+  reg_expect(ADDR_CMD, 32'h0, 32'hFFFF_FFFF, "CMD");
+  for (int tap = 0; tap < NPOL * NPOL * NTAP; tap++)
+    reg_expect(ADDR_TAP_BASE + 16'(4 * tap), (tap == 7 || tap == 3 * NTAP + 7) ? 32'h400 : 32'h0,
+               32'h0FFF_0FFF, $sformatf("TAP[%0d] reset", tap));
+
+  // staging read back, then restored
+  foreach (staging[index]) begin
+    logic [31:0] pattern;
+    pattern = 32'h5A5A_A5A5 & staging[index].mask;
+    reg_write(staging[index].addr, pattern);
+    reg_expect(staging[index].addr, pattern, staging[index].mask, staging[index].name);
+    reg_write(staging[index].addr, staging[index].value);
+  end
+  reg_write(ADDR_IRQ_MASK, 32'h0000_00FF);
+  reg_expect(ADDR_IRQ_MASK, 32'h0000_00FF, 32'h0000_00FF, "IRQ_MASK");
+  apb_write(ADDR_IRQ_MASK, 32'h0, error, 4'hF, 3'b111);
+  if (error) tb_error("PPROT must be ignored");
+  reg_expect(ADDR_IRQ_MASK, 32'h0, 32'h0000_00FF, "IRQ_MASK after a write with PPROT 7");
+
+  // partial writes refused without effect
+  reg_expect_error(1'b1, ADDR_MODE, 32'h0000_0001, 4'h1);
+  reg_expect(ADDR_MODE, mode_reset_word(), 32'h0000_0FFF, "MODE after a partial write");
+
+  // read-only
+  read_only = '{
+      ADDR_ID,
+      ADDR_PARAM,
+      ADDR_STATUS,
+      ADDR_CD_IN_USE,
+      ADDR_CD_SCAN_RESULT,
+      ADDR_FOE_INC_MON,
+      ADDR_SNR_X,
+      ADDR_SNR_Y,
+      ADDR_DGD,
+      ADDR_CLKCTL,
+      ADDR_SF_POS,
+      ADDR_SLIPS,
+      ADDR_REINITS,
+      ADDR_REACQS,
+      ADDR_CLIPS,
+      ADDR_LOCK_LOSSES,
+      ADDR_SAT_INGEST,
+      ADDR_SAT_CDCOMP,
+      ADDR_SAT_TIMING,
+      ADDR_SAT_MIMO,
+      ADDR_SAT_ADAPT,
+      ADDR_SAT_FOE,
+      ADDR_SAT_CPR,
+      ADDR_SAT_DEMAP,
+      ADDR_CAPTURE_BASE
+  };
+  foreach (read_only[index]) reg_expect_error(1'b1, read_only[index], 32'hFFFF_FFFF);
+  reg_expect(ADDR_ID, ID_VALUE, 32'hFFFF_FFFF, "ID after a write");
+  reg_expect(ADDR_PARAM, {8'h0, 8'(LATENCY), 8'(NTAP), 8'(P)}, 32'h00FF_FFFF,
+             "PARAM after a write");
+
+  // unmapped
+  unmapped = '{
+      16'h0018,
+      16'h00FC,
+      16'h012C,
+      16'h01FC,
+      16'h0220,
+      16'h0314,
+      16'h0340,
+      16'h0400,
+      16'h0FFC,
+      16'h10F0,
+      16'h2000,
+      16'h7FFC
+  };
+  foreach (unmapped[index]) begin
+    reg_expect_error(1'b0, unmapped[index]);
+    reg_expect_error(1'b1, unmapped[index], 32'h1);
+  end
+
+  // commands read as zero, counters clear
+  reg_write(ADDR_CMD, 32'h8);
+  repeat (4) @(posedge clk);
+  reg_expect(ADDR_CMD, 32'h0, 32'hFFFF_FFFF, "CMD after COUNTER_CLEAR");
+  for (int index = 0; index < 8; index++)
+    reg_expect(ADDR_SAT_INGEST + 16'(4 * index), 32'h0, 32'hFFFF_FFFF, $sformatf(
+               "SAT counter %0d", index));
+  reg_read(ADDR_STATUS, data);
+  $display("[%0t] STATUS 0x%08h, %0d APB transfers", $time, data, apb_transfers);
+  test_checked = apb_transfers > 100;
+endtask
+
+// MAIN
+initial begin
+  real wall_end;
+  rst_n = 1'b0;
+  adc_valid = 1'b0;
+  adc_tag = 1'b0;
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = '0;
+  pwdata = '0;
+  pstrb = '0;
+  pprot = '0;
+
+  if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_qpsk";
+  void'($value$plusargs("seed=%d", seed));
+  void'($value$plusargs("mimo_shift=%d", mimo_shift));
+  void'($value$plusargs("tap_shift=%d", tap_shift));
+  void'($value$plusargs("tap_design=%d", tap_design));
+  void'($value$plusargs("esn0=%f", esn0_db));
+  void'($value$plusargs("seq_enable=%d", seq_enable));
+  void'($value$plusargs("max_cycles=%d", max_cycles));
+  trace = $test$plusargs("trace");
+  if (!$value$plusargs("beats=%d", measure_beats)) measure_beats = 2 * SF_WORDS;
+  tag_lfsr = 32'h1 + 32'(seed) * 32'h9E37_79B9;
+  if (tag_lfsr == 0) tag_lfsr = 32'h1;
+
+  // Power up with rst_n high, then assert it before the first edge, so that every
+  // asynchronous reset sees a falling edge. Data registers keep their power-up state.
+  rst_n = 1'b1;
+  #100 rst_n = 1'b0;
+
+  $display("test %s, seed %0d, P %0d, latency %0d", test_name, seed, P, LATENCY);
+  wall_start = kd_model_wall_seconds();
+
+  case (test_name)
+    "smoke_qpsk": begin
+      mode_16qam = 1'b0;
+      test_smoke();
+    end
+    "smoke_16qam": begin
+      mode_16qam = 1'b1;
+      test_smoke();
+    end
+    "cd_qpsk": test_cd_qpsk();
+    "ber_16qam": test_ber_16qam();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "random_init": test_random_init();
+    "invalid_words": test_invalid_words();
+    "commit_in_flight": test_commit_in_flight();
+    "apb_regs": test_apb_regs();
+    default: tb_error($sformatf("unknown test %s", test_name));
+  endcase
+
+  repeat (LATENCY + 8) @(posedge clk);
+  wall_end = kd_model_wall_seconds();
+  $display("simulated %0d clocks in %0.1f s, %0.1f clocks per second", cycle,
+           wall_end - wall_start, real'(cycle) / (wall_end - wall_start + 1e-9));
+  $display("tags in %0d, out %0d, TVALID checks %0d, errors %0d", tags_in, tags_out, tvalid_checks,
+           error_count);
+  if (tags_out == 0) tb_error("no tag came out");
+  if (tvalid_checks == 0) tb_error("no TVALID check ran");
+  if (!test_checked) tb_error("the test did not reach its own checks");
+  if (error_count != 0) $fatal(1, "TEST FAILED: %s, %0d errors", test_name, error_count);
+  $display("TEST PASSED");
+  $finish;
+end
