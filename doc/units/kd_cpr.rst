@@ -107,6 +107,15 @@ but neither ``r_last`` nor ``Q`` take its values. We take this decision once per
 ``Q`` is updated 17 clocks after the batch entered:
 ``Q <= Q + (held ? 0 : j_0 + ... + j_last) + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``.
 
+A held batch still forms its phases from its own jumps, q_i = Q + j_0 + ... + j_i with the
+stored last estimate as the predecessor, exactly as a batch that is not held. Only the update of
+Q and of the stored last estimate is suppressed.
+
+After a reset the first batches have windows that reach into symbols stored before the reset.
+Those words count as not clean, so their batches are held and Q stays 0. The data and the
+saturation flag of the output words whose phase comes from such a batch are undefined, and they
+leave with clean at 0.
+
 Quadrant from kd_frame
 ----------------------
 
@@ -198,6 +207,11 @@ new values. Each word carries its own copy through the pipeline.
 The sideband is delayed by exactly 26 clocks. The output ``clean`` is the AND of the clean bits
 of the previous, the own and the next word, because the first window of a word reaches 8 (24 at
 P = 16) symbols back and the last one 9 symbols ahead.
+
+With CPR_ENABLE at 0 the search and the unwrap keep running, and Q and the stored last estimate
+keep updating on clean batches that are not frozen. Only the word's own rotation is bypassed, and
+the CPR_ENABLE copy that travels with that word decides. For the early estimates the copy of the
+word that entered 15 clocks earlier decides, which is the word the estimate belongs to.
 
 Early estimates
 ---------------

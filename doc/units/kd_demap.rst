@@ -73,6 +73,9 @@ given by the piecewise-linear forms below.
 A positive metric means the bit is more likely 0. With ``sigma^2`` the noise variance per real
 dimension in LSB squared, the max-log LLR in nats is ``512 * D / sigma^2``.
 
+Words that were in the pipeline at reset leave with a reset sideband, which is not clean, so
+their LLRs are zero. Their TUSER locked bit is undefined.
+
 Scaling and saturation
 ----------------------
 

@@ -133,3 +133,6 @@ outputs.
      - pass, worst ramp error 4.58 LSB, 179 saturated words, run 0.03 s
    * - P = 128
      - pass, worst ramp error 4.54 LSB, 176 saturated words, build 11 s, run under 1 s
+
+For the first 6 clocks after reset the sideband is the reset value, and the data,
+``foe_adapt_phase`` and the increment outputs are undefined.

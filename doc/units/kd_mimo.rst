@@ -111,6 +111,9 @@ entirely. Every product of one word is formed in the same clock from the same re
 word never mixes two sets. Its history samples are multiplied by the set of the word they are
 used for.
 
+The port ``adapt_mimo_taps`` is indexed ``[out][in][tap]``, so element w[r][c][t] is register
+address (2r + c) x 15 + t.
+
 Aligner
 -------
 
@@ -120,6 +123,9 @@ cycle ``n`` to the word that leaves in cycle ``n + 4`` and to every later word. 
 current filter word and the last four symbols of the previous one, so its depth does not depend
 on the setting. A change of setting drops or repeats that many symbols of the polarization at
 the word boundary.
+
+Both aligner settings reset to 0, which applies to every word that leaves before the first
+registered setting takes effect.
 
 Sideband
 --------
