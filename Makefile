@@ -39,7 +39,9 @@ TEST_TIMEOUT ?= 900
 
 .SECONDEXPANSION:
 
-.PHONY: all lint elab test theory unit top16 top128 synth pnr clean
+include dv/bitexact/bitexact.mk
+
+.PHONY: all lint elab test theory unit top16 top128 coverage formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -86,7 +88,7 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
 	done; exit $$fail
 
-top%: $(BUILD)/top%/Vtb
+top16 top128: top%: $(BUILD)/top%/Vtb
 	@fail=0; for n in $(TOP_TESTS_P$*); do \
 	  k=0; [[ " $(KNOWN_FAIL) " == *" top$*:$$n "* ]] && k=1; \
 	  extra=; [ $$n = random_init ] && extra='+verilator+rand+reset+2 +verilator+seed+7'; \
@@ -94,7 +96,49 @@ top%: $(BUILD)/top%/Vtb
 	    $(BUILD)/top$*/Vtb +test=$$n +seed=$(SEED) $$extra || fail=1; \
 	done; exit $$fail
 
-test: theory unit top16 top128
+test: theory unit bitexact top16 top128
+
+# COVERAGE
+# Set while the coverage target is listed in the README known issues.
+COVERAGE_KNOWN_MISS := 1
+COV_FLAGS := --coverage-line --coverage-user
+COV_UNITS := $(sort $(foreach t,$(UNIT_TESTS),$(word 1,$(subst :, ,$(t)))))
+
+$(BUILD)/cov/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
+		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
+		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+$(BUILD)/cov/top16/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_SRC) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb \
+		-f rtl/kd_p16.f $(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
+		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) $(BUILD)/cov/top16/Vtb
+	@rm -f $(BUILD)/cov/*.dat
+	@fail=0; for t in $(UNIT_TESTS); do u=$${t%%:*}; n=$${t##*:}; \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
+	  dv/run_test.sh cov:$$u $(BUILD)/cov/unit/$$u/run.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/unit/$$u/Vtb \
+	    +test=$$n +seed=$(SEED) +verilator+coverage+file+$(BUILD)/cov/unit_$$u.dat || fail=1; done; \
+	for n in $(TOP_TESTS_P16); do \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" top16:$$n "* ]] && k=1; \
+	  extra=; [ $$n = random_init ] && extra='+verilator+rand+reset+2 +verilator+seed+7'; \
+	  dv/run_test.sh cov:top16:$$n $(BUILD)/cov/top16/$$n.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/top16/Vtb \
+	    +test=$$n +seed=$(SEED) $$extra +verilator+coverage+file+$(BUILD)/cov/top16_$$n.dat || fail=1; \
+	done; exit $$fail
+	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat
+	python3 dv/coverage.py $(BUILD)/cov/merged.info dv/coverage_exclusions.txt \
+		$(COVERAGE_KNOWN_MISS) $(BUILD)/cov/*.dat
+
+# FORMAL
+formal:
+	dv/formal/run.sh
+
+# MUTANTS
+mutants:
+	dv/mutants/run.sh
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

@@ -292,11 +292,6 @@ bin k by ``exp(-j K D f_k^2)``. The bin frequency f_k is k x 240 MHz for k < N/2
 specification's range is +/-1,600 ps/nm at P = 128. At P = 16 the same register value spreads
 the pulse over one eighth of the samples, so reduced-build tests use larger values.
 
-Registers
----------
-
-The register map, its access rules and the staging and COMMIT protocol are given below.
-
 .. include:: units/kd_ctrl_regmap.rst
 
 Errors

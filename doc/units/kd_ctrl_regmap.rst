@@ -382,7 +382,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x000000A7, ADAPT 0x000000EA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x000000EA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors
@@ -475,7 +475,8 @@ Windows
 
 The tap index is i = (out_pol · 2 + in_pol) · 15 + tap. Tap writes go to the shadow set in
 kd_adapt and CMD.TAP_LOAD hands the whole shadow set to the equalizer. Tap reads return the
-set in use, and their reset values belong to kd_adapt. The capture index is j = 2 · symbol +
+set in use. Both sets reset to a centre spike, 0x400 (1.0) on tap 7 of XX and YY (indices
+7 and 52), and zero elsewhere. The capture index is j = 2 · symbol +
 pol, where symbol 0 is the first captured symbol.
 
 Collisions and ordering

@@ -46,7 +46,7 @@ PY
   fi
   dv/run_test.sh "mutant$id" "$build/$id/run.log" 0 "$limit" "$bin" +test="$name" +seed=1 \
     > "$build/$id/verdict.txt"
-  verdict=$(awk '{print $1}' "$build/$id/verdict.txt" | tail -n 1)
+  verdict=$(grep -oE '^(PASS|FAIL|TIMEOUT|XFAIL|XPASS) ' "$build/$id/verdict.txt" | head -n 1 | tr -d ' ')
   case $verdict in
     FAIL) echo "KILLED   mutant $id by $test" ;;
     PASS) echo "SURVIVED mutant $id ($file:$line) against $test"; status=1 ;;
