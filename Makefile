@@ -74,9 +74,13 @@ $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
+# The P = 128 model compiles in reasonable time only without C++ optimization.
+TOP_OPT_16 :=
+TOP_OPT_128 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 $(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_SRC) $(MODEL_SRC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
+	$(VERILATOR) $(SIM_FLAGS) $(TOP_OPT_$*) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
@@ -134,7 +138,7 @@ coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) $(BUILD)/cov/top1
 
 # FORMAL
 formal:
-	dv/formal/run.sh
+	BUILD=$(BUILD) dv/formal/run.sh
 
 # MUTANTS
 mutants:

@@ -76,7 +76,7 @@ module kd_ctrl_commit_props
 
   initial first_q = 1'b1;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     first_q <= 1'b0;
   end
 

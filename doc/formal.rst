@@ -1,0 +1,179 @@
+Formal verification
+===================
+
+We prove with SymbiYosys the properties that simulation misses most easily: the tag and valid
+path through the whole block, the atomic commit of the configuration, and the winner selection
+and quadrant unwrap of the carrier phase search. Every proof runs at the reduced size or on the
+smallest module that carries the property. Each property also exists as a concurrent assertion
+in a bound checker, so the same rule is checked in every Verilator run that contains the module.
+
+Yosys takes only one-expression assertions, so each formal property is written over helper
+registers (a reference delay line, or a reference model written from the unit note). The checker
+in ``dv/bind`` states the same rule for simulation, with implications and delays where they read
+more naturally.
+
+Results
+-------
+
+``dv/formal/run.sh`` runs every proof and both testbenches from the repository root. It prints
+one line per proof with its engine and depth, and exits nonzero unless every line is PASS. A
+proof that ends without a verdict, or runs past its time limit (1,200 s by default), is reported
+as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - design and size
+     - engine
+     - depth
+     - result
+     - time
+   * - ``kd_top_tag``
+     - ``kd_top``, P = 16
+     - abc pdr
+     - unbounded
+     - pass
+     - 75 to 114 s
+   * - ``kd_ctrl_commit``
+     - ``kd_ctrl``, P = 16
+     - abc pdr
+     - unbounded
+     - pass
+     - 234 s
+   * - ``kd_cpr_argmin``
+     - ``kd_cpr_argmin``
+     - smtbmc bitwuzla
+     - unbounded, k-induction at 3
+     - pass
+     - 4 s
+   * - ``kd_cpr_unwrap``, tasks blocks1, blocks2, blocks4, blocks8
+     - ``kd_cpr_unwrap``, 1, 2, 4 and 8 blocks per batch (P = 16 to 128)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at 5
+     - pass
+     - 1 to 2 s each
+   * - ``sim_kd_cpr_argmin``, ``sim_kd_cpr_unwrap``
+     - testbenches with the bound checkers, seed 1
+     - Verilator
+     - 200,000 clocks
+     - pass
+     - 5 to 6 s each, with the build
+
+The whole run took 8 to 10 minutes with two proofs at a time, on a machine shared with other
+jobs (load 14 to 20 on 8 cores), so the times above are pessimistic. That run also had a bounded
+commit task with a second engine, which we dropped afterwards because it took up to 10 minutes
+and the unbounded proof covers it. Reading and flattening ``kd_top`` at P = 16 takes about
+1.5 minutes and 2.7 GB, and the commit proof needs about 4 GB.
+
+Tag and valid path
+------------------
+
+A tag on ``adc_tag`` in clock n must appear on ``m_axis_tuser[2P+1]`` in clock n + 105
+(``kd_pkg::LATENCY``) and in no other clock, and ``m_axis_tvalid`` must follow ``adc_valid`` in
+the same way. The wrapper ``kd_top_tag_formal`` drives every input of ``kd_top`` freely and
+keeps a 105-stage reference delay line of the tag and valid bits. The assertion is a plain
+equality of the output bit with the last reference stage, so it covers both a tag that is lost
+or late and a tag that appears where none was sent.
+
+The reference line is reset by its own ``kd_reset_sync``, which releases in the same clock as
+the block's synchronizer, because the block ignores the ADC word until then. Reset is assumed
+only in the first clock and is free after it, so the proof also covers a reset in mid-traffic.
+
+Only the two stream flags leave the wrapper. After flattening we split every register into
+single bits and remove what no assertion reads, so the data path, the APB port and the sequencer
+drop out and about 430 cells remain. The proof is therefore a proof of the sideband pipeline as
+it is built, through every unit. It does not depend on mode, CD or acquisition state, because
+none of those reach the tag or valid bits (a path from them would have kept them in the model).
+
+Commit atomicity
+----------------
+
+The commit proof belongs to kd_ctrl and is described in the Verification section of its unit
+note. It shows that ``ctrl_all_cfg`` changes only in the clock the marker is launched, holds
+while the marker is in flight, and carries the staging value of the last COMMIT. It assumes that
+``demap_ctrl_commit_done`` follows a launch and that the APB4 master keeps the phase order. The
+capture RAM is a black box with free read data. The concurrent form of the same rules is in ``kd_ctrl_checker``.
+
+Phase-search selection
+----------------------
+
+``kd_cpr_argmin`` is the three-level winner selection that both search stages instantiate. The
+proof takes all eight 18-bit window metrics free and asserts that the index leaving two clocks
+later points to a smallest metric and that no lower index holds the same value, which is the tie
+rule in the Winner selection section of the kd_cpr note. The module has no parameter, so the
+proof covers both stages at every P.
+
+yices does not finish this proof within ten minutes, while bitwuzla and boolector finish it in
+about a second. We use bitwuzla.
+
+Quadrant unwrap
+---------------
+
+``kd_cpr_unwrap`` is proved against a reference model of the rule in the Unwrap section of the
+kd_cpr note. The reference adds the jumps of a batch one block after the other (the hardware
+uses a registered Kogge-Stone sum) and keeps its own ``Q`` and ``r_last``. The raw estimates,
+the hold, the quadrant from kd_frame and the reset are all free. Three assertions hold:
+
+* the quadrant state of the unit equals the reference ``Q`` in every clock,
+* the unwrapped phases of every batch equal the reference phases three clocks after the batch
+  entered,
+* the carried ``r_last`` equals the reference one, which is the lemma that makes the induction
+  close.
+
+A batch that was in flight when reset was asserted counts as held, which is what the unit does.
+The proof runs for 1, 2, 4 and 8 blocks per batch, which are the batch sizes of P = 16, 32, 64
+and 128.
+
+Simulation of the same properties
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - bound to
+     - runs in
+   * - ``kd_top_props_checker``
+     - ``kd_top``
+     - every top-level test
+   * - ``kd_ctrl_checker`` (commit rules)
+     - ``kd_ctrl``
+     - kd_ctrl unit test and every top-level test
+   * - ``kd_cpr_argmin_props_checker``
+     - ``kd_cpr_argmin``
+     - ``tb_kd_cpr_argmin``, kd_cpr unit test, top-level tests
+   * - ``kd_cpr_unwrap_props_checker``
+     - ``kd_cpr_unwrap``
+     - ``tb_kd_cpr_unwrap``, kd_cpr unit test, top-level tests
+
+``tb_kd_cpr_argmin`` drives random metrics on a fixed seed, a quarter of them drawn from four
+values so that ties are common. ``tb_kd_cpr_unwrap`` drives a random walk of raw estimates with
+exact pi/4 steps, wild estimates, holds, quadrant pulses and one reset in mid-traffic into a
+batch of eight blocks and a batch of one. Each testbench fails if the stimulus never produced a
+tie or a wrap.
+
+To make sure the properties can fail, we ran them on copies of the RTL with one-line faults:
+
+* the tag taken one kd_demap stage early fails ``kd_top_tag``,
+* a tie sent to the higher index fails ``kd_cpr_argmin`` and ``tb_kd_cpr_argmin``,
+* a jump taken at exactly pi/4, a hold ignored for the carry, the third prefix level skipped
+  (eight blocks) and the kd_frame quadrant subtracted each fail ``kd_cpr_unwrap``, and the last
+  one also fails ``tb_kd_cpr_unwrap``,
+* a tag and valid line one clock short fails ``kd_top_props_checker`` in a small Verilator run.
+
+Not proved
+----------
+
+* Sequencer progress to lock or reacquisition within its bound is not proved, because the
+  acquisition sequencer is not built. ``kd_ctrl_seq`` only passes the manual mode through, so
+  there is no state to prove progress on.
+* Pilot slip correction in kd_cpr is not built, so the unwrap proof covers the prefix sum, the
+  carry, the holds and the kd_frame quadrant, but no slip correction.
+* The hold decision of kd_cpr (freeze, or a window that holds an unclean word) is an input of
+  the unwrap proof and is not proved. The kd_cpr unit test covers it, comparing every output bit
+  with the C model through freezes and unclean words.
+* The tag path is proved at P = 16 only. The unit depths do not depend on P, but the P = 128
+  build is not read into the prover.
+* The search metrics and the raw estimate of kd_cpr are checked against the C model in the kd_cpr
+  unit test, not formally. The argmin proof covers only the selection among given metrics.
