@@ -103,8 +103,8 @@ top16 top128: top%: $(BUILD)/top%/Vtb
 test: theory unit bitexact top16 top128
 
 # COVERAGE
-# Set while the coverage target is listed in the README known issues.
-COVERAGE_KNOWN_MISS := 1
+# Set to 1 only while a coverage miss is listed in the README known issues.
+COVERAGE_KNOWN_MISS := 0
 COV_FLAGS := --coverage-line --coverage-user
 COV_UNITS := $(sort $(foreach t,$(UNIT_TESTS),$(word 1,$(subst :, ,$(t)))))
 

@@ -310,7 +310,8 @@ Errors
    * - Internal overflow
      - The value saturates and the unit's saturation counter counts the word
    * - Loss of signal
-     - ``STATUS.LOS``, IRQ bit LOS, loops frozen, the sequencer waits and reacquires on return
+     - ``STATUS.LOS``, IRQ bit LOS, loops frozen. The sequencer is to wait and reacquire on
+       return, and is not built yet.
    * - Frame loss of lock
      - ``LOCK_LOSSES`` counts it, IRQ bit LOCK_LOST, a one-shot capture starts if armed
    * - APB unmapped address, write to a read-only register, partial write
