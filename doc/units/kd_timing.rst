@@ -356,9 +356,33 @@ run.
      - output reaches the COG target, COG settles, fine phase near zero
      - output 0.198, COG -0.240, fine phase -0.002
      - output 0.199, COG -0.203, fine phase 0.000
+   * - control-word clamp, synthesizer model held at word 0 with a slip of 0.1 T/2 per clock
+       (3000 ppm scaled by 16/P) in both directions
+     - ``timing_synth_clkctl`` is exactly +32767 or -32768 with a saturation event on each of
+       the last 500 of 1000 clocks, and it never steps by more than 32767 between clocks
+     - held from clock 270 and 295
+     - held from clock 193 and 193
+   * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
+       all-zero bins
+     - every T/2 output within 0.5 + 5.1 * peak / 1024 LSB of the double-precision cubic
+       Lagrange interpolation of the bit-exact resampler output, where peak is the largest
+       magnitude in the stencil
+     - 0.57 LSB
+     - 0.58 LSB
 
-The P = 16 build compiles in about 15 seconds and runs in about 4 seconds. The P = 128 build
-compiles in about 45 seconds and runs in about 75 seconds.
+The clamp case commits KP_SHIFT 3 + pn and KI_SHIFT 5 + pn, which give the same ramp of the word
+in LSB at every P. It cannot use the closed synthesizer, because at large P any frequency beyond
+the pull range slips more than the detector can follow from one block to the next.
+
+In the interpolator case the all-zero bins make the detector error exactly zero, so the loop
+error equals the COG and the fine phase settles at ``-(COG >>> 6)`` after about 350 updates of
+the smoother. The bound follows from the weight arithmetic. The roundings of ``t2`` and ``t3``
+and the division by six leave at most 0.84, 1.02 and 0.67 LSB of error on ``w0``, ``w2`` and
+``w3``, and ``w1`` carries their sum, so the weight errors add up to at most 5.1 LSB of
+2\ :sup:`-10`. The output rounding adds 0.5 LSB.
+
+The P = 16 build compiles in about 15 seconds and runs in about 6 seconds. The P = 128 build
+compiles in about 45 seconds and runs in about 95 seconds.
 
 We do not judge the Godard case at P = 16. With six pairs the window leakage between bins six
 apart dominates both sums, and the plain Godard sum keeps about half its magnitude there while

@@ -41,6 +41,26 @@ module tb_kd_timing;
     input int which
   );
   import "DPI-C" function real tbt_phase();
+  import "DPI-C" function void tbt_resamp_coef(
+    input int phase,
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function void tbt_farrow_reset();
+  import "DPI-C" function void tbt_farrow_push();
+  import "DPI-C" function real tbt_farrow_expect(
+    input int pol,
+    input longint word,
+    input int index,
+    input int imag,
+    input int mu
+  );
+  import "DPI-C" function int tbt_farrow_peak(
+    input int pol,
+    input longint word,
+    input int index,
+    input int mu
+  );
 
   // SETTINGS
   localparam int UPSTREAM = 26;  // clocks from the synthesizer to the bins, as in kd_top
@@ -77,6 +97,23 @@ module tb_kd_timing;
   // Closed loop
   localparam int LOCK_BOUND = 512;
   localparam real CLKCTL_EXPECT = PPM * 16777216.0;
+
+  // Control-word clamp, a slip of 0.1 T/2 per clock with the synthesizer held
+  localparam real CLAMP_PPM = 3000.0e-6 * 16 / P;
+  localparam int CLAMP_CLOCKS = 1000;
+  localparam int CLAMP_HOLD = 500;
+  localparam int P_NORM = $clog2(128 / P);
+  localparam int CLAMP_KP_SHIFT = 3 + P_NORM;
+  localparam int CLAMP_KI_SHIFT = 5 + P_NORM;
+  localparam int CLKCTL_MAX = 2 ** (CLKCTL_W - 1) - 1;
+  localparam int CLKCTL_MIN = -(2 ** (CLKCTL_W - 1));
+
+  // Interpolator at fixed fine phases, set through the COG with an all-zero detector input
+  localparam int FINE_PHASES = 6;
+  localparam int FINE_PHASE[FINE_PHASES] = '{-448, -160, 0, 96, 320, 500};
+  localparam int FARROW_WORDS = 48;
+  // Worst-case sum of |weight error| in 2**-10 from the roundings of t2, t3 and the sixths
+  localparam real WEIGHT_ERROR_SUM = 5.1;
 
   // DUT
   logic                               clk;
@@ -127,9 +164,9 @@ module tb_kd_timing;
   int                        kp_shift = (P == 16) ? 7 : 6;
   int                        ki_shift = (P == 16) ? 10 : 8;
 
-  task automatic make_word();
+  task automatic make_word(input bit hold_synth = 1'b0);
     int slot = int'(word_made % RING);
-    tbt_step(int'(timing_synth_clkctl));
+    tbt_step(hold_synth ? 0 : int'(timing_synth_clkctl));
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int i = 0; i < S; i++) begin
         ring_data[slot][pol][i].re = SMP_W'(tbt_data(pol, i, 0));
@@ -504,6 +541,157 @@ module tb_kd_timing;
     end
   endtask
 
+  // CONTROL-WORD CLAMP
+  // The synthesizer model is held at word 0, as one at the end of its range would be, so the
+  // samples keep slipping and the loop error stays one-sided once the unwrap count is at its
+  // limit. A closed synthesizer cannot do this at large P, where anything beyond the pull range
+  // slips more than the detector can follow. The gains give the same word ramp at every P and
+  // hold the clamp after about 300 clocks.
+  task automatic run_clamp(input real ppm);
+    int expect_word = ppm > 0.0 ? CLKCTL_MAX : CLKCTL_MIN;
+    int previous = 0;
+    int held_from = 0;
+    int fails = 0;
+    int off_limit = 0, no_event = 0, worst_step = 0;
+    int kp_saved = kp_shift, ki_saved = ki_shift;
+
+    reset_dut();
+    kp_shift = CLAMP_KP_SHIFT;
+    ki_shift = CLAMP_KI_SHIFT;
+    set_config(1'b1);
+    kp_shift = kp_saved;
+    ki_shift = ki_saved;
+    tbt_setup(P, 13, ppm, 0.3, 0.0, 0.0, 2.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made = 0;
+    for (int clock = 0; clock < CLAMP_CLOCKS; clock++) begin
+      int word = int'(timing_synth_clkctl);
+      int step = word - previous;
+
+      if (step < 0) step = -step;
+      if (step > worst_step) worst_step = step;
+      if (step > CLKCTL_MAX) begin
+        $display("ERROR: clock %0d: control word jumped from %0d to %0d", clock, previous, word);
+        fails++;
+      end
+      if (word != expect_word) held_from = clock + 1;
+      if (clock >= CLAMP_CLOCKS - CLAMP_HOLD) begin
+        if (word != expect_word) off_limit++;
+        if (!timing_ctrl_sat) no_event++;
+      end
+      previous = word;
+
+      make_word(1'b1);
+      drive_word(clock == 0);
+      @(negedge clk);
+    end
+    $display(
+        "clamp %0.0f ppm: control word %0d, held at the limit from clock %0d, largest step %0d",
+        ppm * 1.0e6, timing_synth_clkctl, held_from, worst_step);
+    if (off_limit != 0) begin
+      $display("ERROR: control word off %0d on %0d of the last %0d clocks", expect_word, off_limit,
+               CLAMP_HOLD);
+      fails++;
+    end
+    if (no_event != 0) begin
+      $display("ERROR: no saturation event on %0d clamped clocks", no_event);
+      fails++;
+    end
+    errors += fails;
+  endtask
+
+  task automatic test_clamp();
+    run_clamp(CLAMP_PPM);
+    run_clamp(-CLAMP_PPM);
+  endtask
+
+  // INTERPOLATOR AT NON-ZERO FINE PHASE
+  // With all-zero bins the detector error is exactly zero, so the loop error equals the COG and
+  // the smoothed fine phase settles at a value we can model from the note.
+  function automatic int fine_phase(input int cog, output int updates);
+    int smooth = 0, next;
+    int mu;
+    updates = 0;
+    forever begin
+      next = smooth - (smooth >>> 5) + cog;
+      if (next == smooth) break;
+      smooth = next;
+      updates++;
+    end
+    mu = -((smooth >>> 5) >>> 6);
+    if (mu > 512) mu = 512;
+    if (mu < -512) mu = -512;
+    return mu;
+  endfunction
+
+  task automatic run_farrow(input int mu_wanted);
+    int  cog = -64 * mu_wanted;
+    int  updates;
+    int  mu = fine_phase(cog, updates);
+    int  settle = updates + WINDOW + ERROR_DEPTH + 64;
+    int  fails = 0;
+    real worst = 0.0;
+
+    if (mu != mu_wanted) $fatal(1, "fine phase %0d cannot be set through the COG", mu_wanted);
+    reset_dut();
+    set_config(1'b1);
+    tbt_setup(P, 17, 0.0, 0.3, 0.0, 0.0, 2.0);
+    tbt_farrow_reset();
+    adapt_timing_cog = COG_W'(cog);
+    for (int clock = 0; clock < settle + FARROW_WORDS + TIMING_DEPTH; clock++) begin
+      longint word = clock - TIMING_DEPTH;
+
+      if (word >= settle) begin
+        for (int pol = 0; pol < NPOL; pol++) begin
+          for (int q = 0; q < T2; q++) begin
+            real bound = 0.5 + WEIGHT_ERROR_SUM * tbt_farrow_peak(pol, word, q, mu) / 1024.0;
+            for (int imag = 0; imag < 2; imag++) begin
+              real expect_value = tbt_farrow_expect(pol, word, q, imag, mu);
+              real seen = real'(imag ? timing_mimo_data[pol][q].im : timing_mimo_data[pol][q].re);
+              real diff = absr(seen - expect_value);
+              if (diff > worst) worst = diff;
+              if (diff > bound) begin
+                if (fails < 8) begin
+                  $display("ERROR: mu %0d word %0d pol %0d sample %0d %s: %0.0f, reference %0.2f",
+                           mu, word, pol, q, imag ? "im" : "re", seen, expect_value);
+                end
+                fails++;
+              end
+            end
+          end
+        end
+      end
+
+      tbt_step(0);
+      cdcomp_timing_sb        = SB_IDLE;
+      cdcomp_timing_sb.valid  = 1'b1;
+      cdcomp_timing_sb.clean  = 1'b1;
+      cdcomp_timing_sb.commit = (clock == 0);
+      cdcomp_timing_bins_sb   = cdcomp_timing_sb;
+      cdcomp_timing_bins      = '0;
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int i = 0; i < S; i++) begin
+          cdcomp_timing_data[pol][i].re = SMP_W'(tbt_data(pol, i, 0));
+          cdcomp_timing_data[pol][i].im = SMP_W'(tbt_data(pol, i, 1));
+        end
+      end
+      tbt_farrow_push();
+      @(negedge clk);
+    end
+    $display("interpolator mu %0d (COG %0d): worst error %0.3f LSB, %0d over the bound", mu, cog,
+             worst, fails);
+    errors += fails;
+  endtask
+
+  task automatic test_farrow();
+    for (int phase = 0; phase < 8; phase++) begin
+      for (int tap = 0; tap < RESAMP_TAPS; tap++) begin
+        tbt_resamp_coef(phase, tap, int'(RESAMP_COEF[phase][tap]));
+      end
+    end
+    foreach (FINE_PHASE[k]) run_farrow(FINE_PHASE[k]);
+  endtask
+
   // MAIN
   initial begin
     string which;
@@ -521,7 +709,9 @@ module tb_kd_timing;
       test_closed_loop(-PPM, -0.3);
     end
     if (which == "all" || which == "bias") test_static_bias();
-    if (!(which inside {"all", "resampler", "ted", "loop", "bias"})) begin
+    if (which == "all" || which == "clamp") test_clamp();
+    if (which == "all" || which == "farrow") test_farrow();
+    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow"})) begin
       $fatal(1, "unknown test %s", which);
     end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);

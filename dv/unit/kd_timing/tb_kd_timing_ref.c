@@ -341,3 +341,92 @@ EXPORT double tbt_out_error_ratio(long long w, double shift_half) {
   }
   return fit_cost(w, shift_half * 0.5, count) / signal;
 }
+
+/* INTERPOLATOR REFERENCE
+ * The resampler is bit-exact to the unit note, the cubic Lagrange interpolation is in double
+ * precision. Call tbt_farrow_push after every tbt_step whose data reach the unit. */
+#define FARROW_RING 32768
+
+static struct {
+  int coef[8][16];
+  long long words;
+  int in[2][2][FARROW_RING];  /* pol, imag, input sample */
+  int mid[2][2][FARROW_RING]; /* pol, imag, resampled T/2 sample */
+} fr;
+
+EXPORT void tbt_resamp_coef(int phase, int tap, int value) { fr.coef[phase][tap] = value; }
+
+EXPORT void tbt_farrow_reset(void) {
+  fr.words = 0;
+  memset(fr.in, 0, sizeof(fr.in));
+  memset(fr.mid, 0, sizeof(fr.mid));
+}
+
+static long long floor_div(long long a, long long b) {
+  long long q = a / b;
+  return (a % b != 0 && (a < 0) != (b < 0)) ? q - 1 : q;
+}
+
+EXPORT void tbt_farrow_push(void) {
+  long long w = fr.words;
+  for (int pol = 0; pol < 2; pol++) {
+    for (int i = 0; i < tb.s; i++) {
+      int slot = (int)((w * tb.s + i) % FARROW_RING);
+      fr.in[pol][0][slot] = tb.data_re[pol][i];
+      fr.in[pol][1][slot] = tb.data_im[pol][i];
+    }
+    for (int i = 0; i < tb.n; i++) {
+      long long m = w * tb.n + i;
+      long long base = floor_div(5 * m, 8);
+      int phase = (int)(5 * m % 8);
+      for (int imag = 0; imag < 2; imag++) {
+        long long acc = 0;
+        for (int j = 0; j < 16; j++) {
+          long long n = base - j;
+          int x = n < 0 ? 0 : fr.in[pol][imag][n % FARROW_RING];
+          acc += (long long)x * fr.coef[phase][j];
+        }
+        long long y = floor_div(acc + 512, 1024);
+        if (y > 511) y = 511;
+        if (y < -511) y = -511;
+        fr.mid[pol][imag][m % FARROW_RING] = (int)y;
+      }
+    }
+  }
+  fr.words++;
+}
+
+static int farrow_mid(int pol, int imag, long long m) {
+  return m < 0 ? 0 : fr.mid[pol][imag][m % FARROW_RING];
+}
+
+/* First sample of the stencil (node -1) and the position t between nodes 0 and 1. */
+static long long farrow_stencil(long long w, int index, int mu, double *t) {
+  int back = mu < 0;
+  *t = (mu + (back ? 1024 : 0)) / 1024.0;
+  return w * tb.n + index - 3 - back;
+}
+
+EXPORT double tbt_farrow_expect(int pol, long long w, int index, int imag, int mu) {
+  double t;
+  long long first = farrow_stencil(w, index, mu, &t);
+  double weight[4] = {-t * (t - 1.0) * (t - 2.0) / 6.0, (t + 1.0) * (t - 1.0) * (t - 2.0) / 2.0,
+                      -(t + 1.0) * t * (t - 2.0) / 2.0, (t + 1.0) * t * (t - 1.0) / 6.0};
+  double y = 0.0;
+  for (int k = 0; k < 4; k++) y += weight[k] * farrow_mid(pol, imag, first + k);
+  return y;
+}
+
+/* Largest magnitude in the stencil, for the error bound. */
+EXPORT int tbt_farrow_peak(int pol, long long w, int index, int mu) {
+  double t;
+  long long first = farrow_stencil(w, index, mu, &t);
+  int peak = 0;
+  for (int k = 0; k < 4; k++) {
+    for (int imag = 0; imag < 2; imag++) {
+      int v = abs(farrow_mid(pol, imag, first + k));
+      if (v > peak) peak = v;
+    }
+  }
+  return peak;
+}
