@@ -14,12 +14,13 @@ package kd_cpr_pkg;
   // WIDTHS
   localparam int ROT_W = 13;  // rotated symbol component
   localparam int PRODUCT_W = 26;
-  localparam int ERROR_W = 6;  // clamped distance per component
-  localparam int DIST_W = 13;  // squared distance of one symbol
+  localparam int ERROR_W = 7;  // clamped distance per component
+  localparam int ERROR_MAX = (1 << ERROR_W) - 1;
+  localparam int DIST_W = 15;  // squared distance of one symbol
   localparam int QUAD_W = DIST_W + 2;
   localparam int OCTET_W = DIST_W + 3;
   localparam int PAIR_W = DIST_W + 4;
-  localparam int SEARCH_W = 18;  // 33 symbols, at most 261954
+  localparam int SEARCH_W = 21;  // 33 symbols, at most 1064514
 
   // TYPES
   typedef struct packed {
@@ -107,8 +108,9 @@ package kd_cpr_pkg;
   endfunction
 
   // DISTANCE TO THE NEAREST LEVEL
-  // Ties go to the level above. The error is clamped to 6 bits after a shift of 2 (16QAM) or
-  // 3 (QPSK), which keeps both grids on the same scale.
+  // Ties go to the level above. The error is clamped to 7 bits after a shift of 2 (16QAM) or
+  // 3 (QPSK), which keeps both grids on the same scale. The clamp must stay well above 80, the
+  // error of a 16QAM corner turned by pi/4, or the metric flattens near pi/4 and has false minima.
   function automatic logic [ERROR_W-1:0] level_error(input logic signed [ROT_W-1:0] x,
                                                      input logic mode_16qam);
     logic signed [ROT_W:0] wide;
@@ -134,7 +136,7 @@ package kd_cpr_pkg;
     end
     magnitude = error[ROT_W] ? (ROT_W + 1)'(-error) : (ROT_W + 1)'(error);
     magnitude = mode_16qam ? (magnitude >> 2) : (magnitude >> 3);
-    return (magnitude > (ROT_W + 1)'(63)) ? ERROR_W'(63) : magnitude[ERROR_W-1:0];
+    return (magnitude > (ROT_W + 1)'(ERROR_MAX)) ? ERROR_W'(ERROR_MAX) : magnitude[ERROR_W-1:0];
   endfunction
 
   function automatic kd_cpr_dist_t distance(input kd_cpr_rot_t x, input logic mode_16qam);

@@ -232,7 +232,7 @@ module kd_ingest_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_acc <= gain_acc_t'(GAIN_ONE) <<< GAIN_FRAC;
+      gain_acc <= gain_acc_t'(GAIN_RESET) <<< GAIN_FRAC;
     end else if (ingest_agc_update_s13 && ingest_agc_enable_q[13]) begin
       automatic step_t next = step_t'(gain_acc) + gain_step;
       gain_acc <= GAIN_ACC_W'((next > GAIN_ACC_MAX) ? GAIN_ACC_MAX

@@ -38,6 +38,10 @@ package kd_ingest_pkg;
   localparam logic [15:0] LOS_THRESHOLD_RESET = 16'd64;
   localparam logic [15:0] LOS_COUNT_RESET = 16'd256;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1024);
+  // The gain starts where an input RMS of 45 LSB, the top of the specified range, meets the
+  // reset target. The loop then settles from below, so no later unit sees an overload before
+  // the gain has settled.
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(364);
   localparam logic [QGAIN_W-1:0] QGAIN_ONE = QGAIN_W'(2048);
 
   typedef logic signed [FIR_W-1:0] fir_t;

@@ -63,12 +63,19 @@ The metric of a window is the sum of a per-symbol distance ``d = e(re)^2 + e(im)
 symbols. The per-component error ``e(x)`` of a rotated component ``x`` is
 
 * 16QAM: the nearest level is 768 for ``x >= 512``, 256 for ``0 <= x < 512``, -256 for
-  ``-512 <= x < 0`` and -768 below. Then ``e = min(|x - level| >> 2, 63)``.
-* QPSK: the level is 512 for ``x >= 0`` and -512 below. Then ``e = min(|x - level| >> 3, 63)``.
+  ``-512 <= x < 0`` and -768 below. Then ``e = min(|x - level| >> 2, 127)``.
+* QPSK: the level is 512 for ``x >= 0`` and -512 below. Then ``e = min(|x - level| >> 3, 127)``.
 
-The shift drops the error to six bits, which keeps the squares small and puts both grids on the
-same scale. A distance fits 13 bits and a window sum fits 18 bits (at most 33 * 7938 = 261954),
-so no sum saturates.
+The shift drops the error to seven bits, which keeps the squares small and puts both grids on
+the same scale. A distance fits 15 bits and a window sum fits 21 bits (at most
+33 * 32258 = 1064514), so no sum saturates.
+
+The clamp sits well above 80, which is the error of a 16QAM corner turned by pi/4. A clamp at 63
+caps exactly the errors that grow fastest near pi/4, so the metric flattens there and noisy
+windows find false minima near pi/4. In a model of the search on 16QAM at an Es/N0 of 13.9 dB
+(360,000 blocks, phase constant), a clamp at 63 put one block in 3,300 more than pi/8 off and
+slipped the unwrap 9 times. The clamp at 127 put one block in 14,000 that far off, as often as an
+unclamped metric, and slipped once.
 
 The grid is the one of the word's active configuration. In the coarse stage each symbol is
 measured with the mode of the word it belongs to. In the fine stage the whole window uses the
@@ -257,7 +264,9 @@ Limits
 ------
 
 * Pilot slip correction is not built. ``cpr_ctrl_slips`` is therefore always 0 and
-  ``frame_cpr_ref_map`` is ignored.
+  ``frame_cpr_ref_map`` is ignored. Noise alone slips the unwrap now and then near the operating
+  point (about once in 360,000 blocks in 16QAM at 13.9 dB), and such a slip stays until a
+  reacquisition, so the accuracy and tracking targets need the pilot correction.
 * The unwrap follows the phase as long as it moves less than pi/4 between neighbouring blocks.
   A step of more than pi/4 is taken as a step the other way, and one of exactly pi/4 as no wrap.
 * At P = 16 no block is complete without the next word, so kd_adapt receives no early estimate.
@@ -319,16 +328,16 @@ qpsk_ramp_down    0.027            0.095        0.026            0.093
 qam_ramp_fast     0.015            0.057        0.015            0.059
 qam_gaps          0.014            0.051        0.014            0.046
 qam_los           0.014            0.049        0.014            0.050
-qam_14db          0.036            0.725        0.034            0.164
+qam_14db          0.034            0.593        0.034            0.164
 qpsk_to_qam       0.019            0.084        0.026            0.096
 ================  ===============  ===========  ===============  ===========
 
-No slip occurred, and no saturation outside the overload case. In 16QAM at 14 dB about one
-block in 4000 is off by 0.55 to 0.73 rad and the next block is back on track. That is close to
-the 36.87 degree pseudo-symmetry of the 16QAM grid, which the 33-symbol window cannot always
-resolve at this noise level, so the double-precision receiver should show the same. Blocks whose window holds a step,
-a mode change or noise words are left out of these figures, though their data is still compared
-bit for bit.
+No slip occurred, and no saturation outside the overload case. In 16QAM at 14 dB one block in
+4000 is off by about 0.6 rad and the next block is back on track. The P = 16 figures of that row
+are from seed 1 with the error clamp at 127. The others were measured with the clamp at 63, and
+seed 1 at P = 16 repeats them with the clamp at 127. Blocks whose window holds a step, a mode
+change or noise words are left out of these figures, though their data is still compared bit
+for bit.
 
 Training windows at P = 16, seeds 1 to 3 (84 windows per run):
 

@@ -110,7 +110,7 @@ Gain control
 ------------
 
 The gain ``G`` is 12-bit unsigned, 1.0 = 1024, and is ``floor(A_g / 2^14)`` of a per-lane
-accumulator that resets to ``1024 * 2^14``. With AGC_ENABLE clear the multiply uses 1024, which
+accumulator that resets to ``364 * 2^14`` (a gain of 0.355). With AGC_ENABLE clear the multiply uses 1024, which
 passes ``z`` unchanged.
 
 ``w[n] = sat11(floor((z[n] * G + 512) / 1024))``, in output LSB, saturated to [-1024, 1023].
@@ -123,12 +123,17 @@ The loop drives the mean power per real component to AGC.TARGET without a divide
 
 clamped so that ``16 <= G <= 4095``. For an input RMS of 30 ADC LSB the loop gain per word is
 about ``4.7 * 2^-SHIFT``, which gives a time constant of about 220 words at the reset value
-SHIFT = 10. The loop delay is 8 words, so a SHIFT below 6 is expected to be unstable. Only
+SHIFT = 10. The loop delay is 9 words, so a SHIFT below 6 is expected to be unstable. Only
 SHIFT = 10 has been simulated.
 
-The reset target of 4096 (RMS 64) leaves about 18 dB to full scale. At the reset gain of 1.0 a
-full-scale ADC sample becomes at most 512 in magnitude, which is the 10-bit limit, so the output
-is not clipped while the loop settles unless interpolator overshoot or a large DC adds to it.
+The reset target of 4096 (RMS 64) leaves about 18 dB to full scale. The reset gain of 364 is
+the one that brings an input RMS of 45 ADC LSB, the top of the specified input range, to that
+target. Every input in the range therefore starts at or below the target and the loop settles
+from below. The units after us size their headroom for an RMS of 64, and the MIMO reset taps add
+a gain of 8, so a gain that starts high overloads them while it settles. With a reset gain of
+1.0 an input RMS of 30 LSB started 5.5 dB hot, and the phase rotation of kd_cpr saturated on the
+first 50 words after reset. At the bottom of the range (15 LSB) the output starts 9.5 dB low,
+which costs only quantization noise while the loop settles.
 
 I/Q correction
 --------------
@@ -155,7 +160,10 @@ Estimator updates
 -----------------
 
 Each estimator takes the sums of one word and updates at the end of a fixed stage, so the loop
-delays do not depend on P (adder trees are padded to 5 clocks):
+delays do not depend on P (adder trees are padded to 5 clocks). The update happens at the clock
+edge that ends the clock in which the word sits in register k, which is the end of input clock
+n + k for a word that entered in clock n. The DC update of word n is first used by word n + 7,
+and the gain, ``rho`` and Q-gain updates by word n + 9.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +183,10 @@ delays do not depend on P (adder trees are padded to 5 clocks):
    * - Q gain
      - 11
      - 17
+
+The estimator accumulators themselves are clamped, not only the values derived from them:
+A_dc to [-256 x 2^K, 256 x 2^K - 1], A_g to [16 x 2^14, 4096 x 2^14 - 1], A_rho to
+[-1024 x 256, 1024 x 256 - 1] and A_q to [1024 x 256, 4096 x 256 - 1].
 
 A word updates an estimator only when it is valid and clean, when neither it nor the word before
 it is low in power, when ``ctrl_all_seq.freeze`` is low in the update cycle, and when the
@@ -201,8 +213,9 @@ A word is low in power when it is valid and that sum is below ``5P * LOS.THRESHO
 when its mean power per real component is below THRESHOLD (ADC LSB squared).
 
 LOS counts valid words whose low-power flag differs from LOS, restarts the count on a valid word
-that agrees, and toggles when the count reaches LOS.COUNT (a COUNT of 0 acts as 1). Invalid words
-leave the count alone.
+that agrees, and toggles when the count is at least LOS.COUNT (a COUNT of 0 acts as 1), which
+also clears the count. A commit that lowers COUNT below the running count therefore toggles LOS
+at the next disagreeing word. Invalid words leave the count alone.
 
 Control outputs
 ---------------

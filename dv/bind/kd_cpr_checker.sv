@@ -75,6 +75,11 @@ module kd_cpr_checker
   assert property (!cpr_adapt_phase_valid[NBLOCK-1])
   else $error("cpr: last block handed out early");
 
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_last_slot
+    assert property (cpr_adapt_phase[pol][NBLOCK-1] == '0)
+    else $error("cpr: slot of the last block is not zero");
+  end
+
   assert property (settled && cpr_adapt_phase_valid[0] |-> $past(
       foe_cpr_sb.clean, 15
   ) && $past(

@@ -80,7 +80,7 @@ static int level_error(int x, int mode_16qam) {
     error = x - ((x >= 0) ? 512 : -512);
     magnitude = abs(error) >> 3;
   }
-  return magnitude > 63 ? 63 : magnitude;
+  return magnitude > 127 ? 127 : magnitude;
 }
 
 static int distance(cplx_t x, int mode_16qam) {
