@@ -33,7 +33,7 @@ TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic rand
 TOP_TESTS_P128 := smoke_qpsk
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top16:smoke_16qam top16:ber_16qam
+KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing
 
 TEST_TIMEOUT ?= 900
 

@@ -102,7 +102,14 @@ module kd_timing_loop
       loop_update_l1 <= loop_update;
       if (ted_loop_valid && !ctrl_loop_seq.freeze) begin
         loop_prev_error <= ted_loop_error;
-        loop_turns      <= loop_turns_next;
+      end
+
+      // A reacquire or a stop clears the count in any clock, not only with a detector word,
+      // because the one-clock reacquire pulse rarely meets one.
+      if (!ctrl_loop_seq.freeze && (!loop_run || ctrl_loop_seq.reacquire)) begin
+        loop_turns <= '0;
+      end else if (ted_loop_valid && !ctrl_loop_seq.freeze) begin
+        loop_turns <= loop_turns_next;
       end
       if (loop_update) begin
         loop_error_l1 <= ERR_W'(loop_unwrapped) + ERR_W'(adapt_loop_cog);

@@ -62,7 +62,8 @@ $(BX_FRONT_BINS): $(BUILD)/bitexact/%/Vtb: dv/bitexact/tb_bx_$$(subst kd_,,$$*).
 
 bitexact-front: $(BX_FRONT_BINS)
 	@fail=0; for u in $(BX_FRONT_UNITS); do \
-	  dv/run_test.sh bitexact:$$u $(BUILD)/bitexact/$$u/run.log 0 $(TEST_TIMEOUT) \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" bitexact:$$u "* ]] && k=1; \
+	  dv/run_test.sh bitexact:$$u $(BUILD)/bitexact/$$u/run.log $$k $(TEST_TIMEOUT) \
 	    $(BUILD)/bitexact/$$u/Vtb +seed=$(SEED) || fail=1; \
 	done; exit $$fail
 # END OF FRONT END

@@ -363,7 +363,7 @@ static int cpr_error(int x, int mode_16qam) {
     level = x >= 0 ? 512 : -512;
     error = abs(x - level) >> 3;
   }
-  return error > 63 ? 63 : error;
+  return error > 127 ? 127 : error;
 }
 
 static int cpr_distance(kd_bx_cplx_t x, int mode_16qam) {

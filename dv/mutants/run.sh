@@ -25,8 +25,12 @@ while IFS=$'\t' read -r id file line class old new test enabled reason; do
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(f"line {line} of {path} no longer reads: {old}")
+if line > len(lines) or lines[line - 1].strip() != old:
+    # The line may have moved with edits above it; it must still be unique.
+    hits = [number + 1 for number, text in enumerate(lines) if text.strip() == old]
+    if len(hits) != 1:
+        sys.exit(f"line {line} of {path} is gone: {old}")
+    line = hits[0]
 indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
