@@ -142,7 +142,7 @@ formal:
 
 # MUTANTS
 mutants:
-	dv/mutants/run.sh
+	BUILD=$(BUILD) dv/mutants/run.sh
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

@@ -159,9 +159,10 @@ Tests
      - As smoke_qpsk with CD in the channel and the same value in the CD register. CD_IN_USE
        must read the committed value.
    * - ber_16qam
-     - 16QAM at the Es/N0 where theory gives 1e-2 (13.90 dB), MMSE static taps. Prints
-       ``RESULT ber=<value> target=1.1e-2`` with erasures counted as half an error and fails
-       above the target.
+     - 16QAM at the Es/N0 where theory gives 1e-2 (13.90 dB), MMSE static taps, and the LLR scale
+       set for 4 steps per nat from the channel noise (``4 x 2^23 / sigma^2``), as the noise
+       estimate would set it. Prints ``RESULT ber=<value> target=1.1e-2`` with erasures counted
+       as half an error and fails above the target.
    * - reset_mid_traffic
      - After lock, ``rst_n`` is pulsed alone in mid-traffic twice. The first time a write to
        IRQ_MASK has its access phase while the synchronized reset is still asserted, and it must

@@ -5,20 +5,14 @@ set -u
 table=dv/mutants/mutants.tsv
 build=$(pwd)/${BUILD:-build}/mutants
 limit=${MUTANT_TIMEOUT:-900}
+parallel=${MUTANT_JOBS:-3}
 root=$(pwd)
 ids=" $* "
-status=0
 
-while IFS=$'\t' read -r id file line class old new test enabled reason; do
-  [ "$id" = id ] && continue
-  [[ "$id" == "#"* ]] && continue
-  if [ "$ids" = "  " ]; then
-    [ "$enabled" = yes ] || continue
-  else
-    [[ "$ids" == *" $id "* ]] || continue
-  fi
-  tree=$build/$id/tree
-  rm -rf "$build/$id"
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local tree=$build/$id/tree kind rest unit name bin verdict
+  rm -rf "${build:?}/$id"
   mkdir -p "$tree"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
   if ! python3 - "$tree/$file" "$line" "$old" "$new" <<'PY'
@@ -36,25 +30,46 @@ lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo "GONE     mutant $id"; status=1; continue
+    echo "GONE     mutant $id"; return
   fi
   kind=${test%%:*}; rest=${test#*:}
   case $kind in
-    unit) unit=${rest%%:*}; name=${rest#*:}; bin=$build/$id/build/unit/$unit/Vtb
-          target=$bin ;;
-    top16|top128) name=$rest; bin=$build/$id/build/$kind/Vtb; target=$bin ;;
-    *) echo "BADTEST  mutant $id: $test"; status=1; continue ;;
+    unit) unit=${rest%%:*}; name=${rest#*:}; bin=$build/$id/build/unit/$unit/Vtb ;;
+    top16|top128) name=$rest; bin=$build/$id/build/$kind/Vtb ;;
+    *) echo "BADTEST  mutant $id: $test"; return ;;
   esac
-  if ! make -s -C "$tree" BUILD="$build/$id/build" "$target" > "$build/$id/build.log" 2>&1; then
-    echo "NOBUILD  mutant $id"; status=1; continue
+  if ! make -s -C "$tree" BUILD="$build/$id/build" "$bin" > "$build/$id/build.log" 2>&1; then
+    echo "NOBUILD  mutant $id"; return
   fi
   dv/run_test.sh "mutant$id" "$build/$id/run.log" 0 "$limit" "$bin" +test="$name" +seed=1 \
     > "$build/$id/verdict.txt"
-  verdict=$(grep -oE '^(PASS|FAIL|TIMEOUT|XFAIL|XPASS) ' "$build/$id/verdict.txt" | head -n 1 | tr -d ' ')
+  verdict=$(grep -oE '^(PASS|FAIL|TIMEOUT) ' "$build/$id/verdict.txt" | head -n 1 | tr -d ' ')
   case $verdict in
     FAIL) echo "KILLED   mutant $id by $test" ;;
-    PASS) echo "SURVIVED mutant $id ($file:$line) against $test"; status=1 ;;
-    *) echo "$verdict  mutant $id, not a kill"; status=1 ;;
+    PASS) echo "SURVIVED mutant $id ($file:$line) against $test" ;;
+    *) echo "${verdict:-NOVERDICT} mutant $id, not a kill" ;;
   esac
+}
+
+mkdir -p "$build"
+rm -f "$build"/result.*
+while IFS=$'\t' read -r id file line class old new test enabled reason; do
+  [[ "$id" == "#"* || "$id" == id ]] && continue
+  if [ "$ids" = "  " ]; then
+    [ "$enabled" = yes ] || continue
+  else
+    [[ "$ids" == *" $id "* ]] || continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$build/result.$id" 2>&1 &
 done < "$table"
+wait
+
+status=0
+for id in $(ls "$build" | sed -n 's/^result\.//p' | sort -n); do
+  cat "$build/result.$id"
+  grep -q '^KILLED' "$build/result.$id" || status=1
+done
 exit $status

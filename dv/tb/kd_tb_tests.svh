@@ -102,10 +102,13 @@ task automatic load_taps();
                    "TAP[%0d][%0d][%0d]", out_pol, in_pol, tap));
 endtask
 
+// LLR scale in force after bring-up, 1.0 unless a test sets it from the noise variance
+logic [31:0] llr_scale_word = 32'h0000_0100;
+
 task automatic program_static();
   reg_write(ADDR_MODE, mode_word());
   reg_write(ADDR_CD, 32'(int'(cd_ps_nm)) & 32'h0000_FFFF);
-  reg_write(ADDR_LLR, 32'h0000_0100);
+  reg_write(ADDR_LLR, llr_scale_word);
   load_taps();
   reg_write(ADDR_CMD, 32'h1);
   wait_commit_done();
@@ -274,6 +277,16 @@ task automatic test_ber_16qam();
   theory = kd_model_theory_ber(1, esn0_db);
   $display("Es/N0 %0.3f dB, theory BER %0.3e, %0d symbols per polarization", esn0_db, theory,
            symbols);
+
+  // Software sets the LLR scale for 4 steps per nat from the channel noise, as the noise
+  // estimate would (scale = 4 * 2^23 / sigma^2 per real dimension on the 16QAM grid of 256).
+  begin
+    real sigma2;
+    sigma2 = 10.0 * 256.0 * 256.0 / (2.0 * (10.0 ** (esn0_db / 10.0)));
+    llr_scale_word = 32'(int'(4.0 * 8388608.0 / sigma2));
+    if (llr_scale_word > 32'h0000_FFFF) llr_scale_word = 32'h0000_FFFF;
+    $display("LLR scale 0x%04h", llr_scale_word);
+  end
   check_erasures = 1'b0;
   configure_model();
   reset_dut(16);
