@@ -10,6 +10,7 @@ RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
 BIND_SRC := $(sort $(wildcard dv/bind/*.sv))
 MODEL_SRC := $(sort $(wildcard dv/model/kd_model*.c))
 TB_SRC := $(sort $(wildcard dv/tb/*.sv))
+TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh)
 
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -MAKEFLAGS CFLAGS=-O2 -Idv/tb -Idv/model -Irtl
@@ -29,7 +30,7 @@ UNIT_TESTS := \
 
 # TOP-LEVEL TESTS
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
-	invalid_words commit_in_flight apb_regs
+	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time
 TOP_TESTS_P128 := smoke_qpsk
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
@@ -78,7 +79,7 @@ $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 TOP_OPT_16 :=
 TOP_OPT_128 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
-$(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_SRC) $(MODEL_SRC)
+$(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) $(TOP_OPT_$*) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
@@ -114,7 +115,7 @@ $(BUILD)/cov/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(BUILD)/cov/top16/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_SRC) $(MODEL_SRC)
+$(BUILD)/cov/top16/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb \
 		-f rtl/kd_p16.f $(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \

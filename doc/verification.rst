@@ -194,6 +194,32 @@ Tests
        staging and IRQ_MASK read back, PPROT ignored, partial writes, writes to every read-only
        register and accesses to unmapped addresses must get PSLVERR without effect, CMD reads
        zero, counters clear.
+   * - lane_skew
+     - The model delays XQ by 8 samples and advances YI by 8 samples against XI. Without
+       DESKEW the link must, at both tap positions, either fail to lock within the bring-up
+       wait or show wrong bits, erasures or flag errors over one superframe. After a second
+       reset DESKEW is set to XQ -8 and YI +8 (a positive value delays its lane) and committed.
+       The smoke checks follow over one superframe.
+   * - iq_impairments
+     - DC offsets of +6, -4, +3 and -7 LSB on XI, XQ, YI and YQ, a Q gain 1 dB above I, 5
+       degrees of I/Q phase error, XQ a quarter sample late and YQ an eighth of a sample early,
+       with IQSKEW XQ -16 and YQ +8. At 30 dB the smoke checks must pass. The same seed then
+       runs with and without the impairments at the Es/N0 where theory gives a QPSK BER of
+       3e-4 (10.71 dB), four superframes each. Prints ``RESULT iq_penalty_db=<value>
+       limit=0.5``, the difference of the theoretical Es/N0 of the two BERs, and fails above
+       0.5 dB. Saturation counters must stay at zero in all three runs.
+   * - zero_input
+     - After lock the ADC words are all zero for twice LOS.COUNT clocks, and then the signal
+       returns without a reset. STATUS.LOS must not rise before COUNT zero words and must rise
+       within COUNT + 200 clocks, IRQ_STATUS.LOS and ``irq`` (LOS unmasked) must be set, and
+       LOS must clear within COUNT + 200 clocks of the return. The saturation counters are
+       read in the gap and after the return and must be zero. The monitor checks every tag and
+       TVALID through the gap, and the link must be clean over one superframe afterwards.
+   * - timing_lock_time
+     - From reset with the register reset values (TIMING 0xA7 at P = 16), +20 ppm and a
+       sampling phase of 0.3, STATUS is read back to back (one read every 3 clocks).
+       TIMING_LOCKED must read 0 on the first read, rise within 512 clocks of the reset
+       release and stay set up to 1,024 clocks. Prints ``RESULT timing_lock_clocks=<value>``.
 
 Bound checker
 -------------

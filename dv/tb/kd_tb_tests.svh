@@ -689,6 +689,322 @@ task automatic test_apb_regs();
   test_checked = apb_transfers > 100;
 endtask
 
+// Packs one signed value per lane (XI, XQ, YI, YQ) into the byte fields of DESKEW or IQSKEW
+function automatic logic [31:0] lane_fields(input int xi, input int xq, input int yi, input int yq,
+                                            input int width);
+  logic [31:0] word;
+  logic [ 7:0] mask;
+  mask = 8'((1 << width) - 1);
+  word = {8'(yq) & mask, 8'(yi) & mask, 8'(xq) & mask, 8'(xi) & mask};
+  return word;
+endfunction
+
+// Scoreboard over a stretch of output without the pass checks of measure, for a link that is
+// expected to be broken. Counts wrong bits, erasures and flag errors of every aligned beat.
+task automatic probe_link(input longint clocks, output longint wrong, output longint checked);
+  longint start;
+  scoreboard_reset();
+  aligned = 1'b0;
+  sb_enable = 1'b1;
+  start = cycle;
+  while (cycle - start < clocks) @(posedge clk);
+  sb_enable = 1'b0;
+  aligned = 1'b0;
+  wrong = bit_errors + known_errors + erasures + flag_errors + missing_tx;
+  checked = beats_checked;
+  $display(
+      "[%0t] probe: %0d beats checked, %0d bit errors, %0d known errors, %0d erasures, %0d flag errors, %0d lock losses",
+      $time, beats_checked, bit_errors, known_errors, erasures, flag_errors, lock_losses);
+endtask
+
+task automatic test_lane_skew();
+  bit locked;
+  longint wrong;
+  longint checked;
+  logic [31:0] deskew;
+
+  // XQ late and YI early by 8 samples against XI
+  kd_model_set("skew_xq", 8.0);
+  kd_model_set("skew_yi", -8.0);
+  deskew = lane_fields(0, -8, 8, 0, 5);
+  configure_model();
+
+  // uncompensated, the link must not come up clean at either tap position
+  reset_dut(16);
+  program_static();
+  reg_expect(ADDR_DESKEW, 32'h0, 32'h1F1F_1F1F, "DESKEW uncompensated");
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    if (attempt != 0) begin
+      kd_model_set("tap_shift", real'(tap_shift + attempt));
+      load_taps();
+    end
+    wait_lock(lock_wait, locked);
+    wrong   = 0;
+    checked = 0;
+    if (locked) probe_link(SF_WORDS, wrong, checked);
+    $display("[%0t] without DESKEW, tap shift %0d: %s, %0d beats checked, %0d wrong bits or flags",
+             $time, tap_shift + attempt, locked ? "locked" : "no lock", checked, wrong);
+    if (locked && checked != 0 && wrong == 0 && lock_losses == 0)
+      tb_error("link clean without DESKEW, the skew has no effect");
+  end
+
+  // compensated from a fresh reset
+  kd_model_set("tap_shift", real'(tap_shift));
+  reset_dut(16);
+  reg_write(ADDR_DESKEW, deskew);
+  program_static();
+  reg_expect(ADDR_DESKEW, deskew, 32'h1F1F_1F1F, "DESKEW");
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS);
+  expect_clean_link(SF_WORDS * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// BER at a moderate Es/N0 with erasures counted as half an error, and its Es/N0 in theory
+task automatic ber_run(input string name, output real ber, output real esn0_equal);
+  show_saturation($sformatf("at lock, %s", name));
+  measure(4 * SF_WORDS);
+  ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
+  esn0_equal = ber > 0.0 ? kd_model_esn0_for_ber(0, ber) : 99.0;
+  $display("[%0t] %s: BER %0.4e (%0d errors, %0d erasures, %0d bits), theory Es/N0 %0.3f dB",
+           $time, name, ber, bit_errors, erasures, data_bits, esn0_equal);
+  if (flag_errors != 0) tb_error($sformatf("%s: %0d flag errors", name, flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%s: %0d losses of lock", name, lock_losses));
+endtask
+
+task automatic set_iq_impairments(input bit on);
+  kd_model_set("dc_xi", on ? 6.0 : 0.0);
+  kd_model_set("dc_xq", on ? -4.0 : 0.0);
+  kd_model_set("dc_yi", on ? 3.0 : 0.0);
+  kd_model_set("dc_yq", on ? -7.0 : 0.0);
+  kd_model_set("iq_gain_db", on ? 1.0 : 0.0);
+  kd_model_set("iq_phase_deg", on ? 5.0 : 0.0);
+  kd_model_set("skew_xq", on ? 0.25 : 0.0);
+  kd_model_set("skew_yq", on ? -0.125 : 0.0);
+endtask
+
+// Fresh model start and reset with the same seed, IQSKEW set against the model's lane skews
+task automatic iq_bring_up(input bit impaired, input real esn0, output bit locked);
+  logic [31:0] iqskew;
+  iqskew = impaired ? lane_fields(0, -16, 0, 8, 7) : 32'h0;
+  set_iq_impairments(impaired);
+  esn0_db = esn0;
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_IQSKEW, iqskew);
+  program_static();
+  reg_expect(ADDR_IQSKEW, iqskew, 32'h7F7F_7F7F, "IQSKEW");
+  bring_up(locked);
+endtask
+
+task automatic test_iq_impairments();
+  real penalty_limit_db = 0.5;  // Es/N0 penalty against the unimpaired run
+  bit  locked;
+  real moderate_db;
+  real ber_reference;
+  real ber_impaired;
+  real esn0_reference;
+  real esn0_impaired;
+
+  moderate_db = kd_model_esn0_for_ber(0, 3.0e-4);
+
+  // impaired at 30 dB, clean
+  iq_bring_up(1'b1, 30.0, locked);
+  if (!locked) return;
+  measure(SF_WORDS);
+  expect_clean_link(SF_WORDS * P);
+  expect_no_saturation();
+
+  // unimpaired and impaired at the same moderate Es/N0 and seed
+  check_erasures = 1'b0;
+  iq_bring_up(1'b0, moderate_db, locked);
+  if (!locked) return;
+  ber_run("unimpaired", ber_reference, esn0_reference);
+  expect_no_saturation();
+  iq_bring_up(1'b1, moderate_db, locked);
+  if (!locked) return;
+  ber_run("impaired", ber_impaired, esn0_impaired);
+  $display(
+      "RESULT iq_penalty_db=%0.3f limit=%0.1f (Es/N0 %0.3f dB, BER %0.4e unimpaired, %0.4e impaired)",
+      esn0_reference - esn0_impaired, penalty_limit_db, moderate_db, ber_reference, ber_impaired);
+  if (esn0_reference - esn0_impaired > penalty_limit_db)
+    tb_error($sformatf(
+             "impairments cost %0.3f dB, limit %0.1f dB",
+             esn0_reference - esn0_impaired,
+             penalty_limit_db
+             ));
+  expect_no_saturation();
+  test_checked = data_bits > 0;
+endtask
+
+task automatic expect_saturation_zero(input string when);
+  logic [31:0] count;
+  for (int index = 0; index < 8; index++) begin
+    reg_read(ADDR_SAT_INGEST + 16'(4 * index), count);
+    if (count != 0) tb_error($sformatf("SAT counter %0d is %0d %s", index, count, when));
+  end
+endtask
+
+// Polls STATUS until the LOS bit equals level, for at most limit clocks. Returns the access
+// clock of the first read that showed it, or -1.
+task automatic wait_los(input bit level, input longint limit, output longint seen);
+  logic [31:0] status;
+  longint start;
+  start = cycle;
+  seen  = -1;
+  while (cycle - start < limit) begin
+    reg_read(ADDR_STATUS, status);
+    if (status[STATUS_LOS] == level) begin
+      seen = cycle - 1;
+      return;
+    end
+  end
+endtask
+
+task automatic test_zero_input();
+  bit locked;
+  logic [31:0] data;
+  longint los_count;
+  longint gap_start;
+  longint gap_end;
+  longint los_rise;
+  longint los_fall;
+  longint tags_in_start;
+  longint tags_out_start;
+
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_IRQ_MASK, 32'h1);
+  program_static();
+  bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+
+  reg_read(ADDR_LOS, data);
+  los_count = longint'(data[31:16]);
+  if (los_count == 0) los_count = 1;
+  reg_write(ADDR_IRQ_STATUS, 32'hFF);
+  reg_expect(ADDR_STATUS, 32'h0, 32'h1 << STATUS_LOS, "STATUS.LOS before the gap");
+  reg_expect(ADDR_IRQ_STATUS, 32'h0, 32'h1, "IRQ_STATUS.LOS before the gap");
+  if (irq !== 1'b0) tb_error("irq high before the gap");
+  tags_in_start  = tags_in;
+  tags_out_start = tags_out;
+
+  // zeros for twice the qualification
+  @(posedge clk);
+  kd_model_set("blank", 1.0);
+  gap_start = cycle + 1;  // first word the model makes from now on
+  wait_los(1'b1, los_count + 200, los_rise);
+  if (los_rise < 0) begin
+    tb_error($sformatf("STATUS.LOS not set %0d clocks into the gap", los_count + 200));
+  end else begin
+    $display("[%0t] LOS set at clock %0d, %0d clocks into the gap (COUNT %0d)", $time, los_rise,
+             los_rise - gap_start, los_count);
+    if (los_rise - gap_start < los_count)
+      tb_error($sformatf(
+               "LOS set after %0d zero words, COUNT is %0d", los_rise - gap_start, los_count));
+  end
+  reg_expect(ADDR_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.LOS in the gap");
+  if (irq !== 1'b1) tb_error("irq low with LOS set and unmasked");
+  expect_saturation_zero("in the gap");
+  while (cycle < gap_start + 2 * los_count) @(posedge clk);
+  reg_expect(ADDR_STATUS, 32'h1 << STATUS_LOS, 32'h1 << STATUS_LOS, "STATUS.LOS at the gap end");
+
+  // signal back, no reset
+  @(posedge clk);
+  kd_model_set("blank", 0.0);
+  gap_end = cycle + 1;
+  $display("[%0t] zero words from clock %0d to %0d", $time, gap_start, gap_end - 1);
+  wait_los(1'b0, los_count + 200, los_fall);
+  if (los_fall < 0)
+    tb_error($sformatf("STATUS.LOS still set %0d clocks after the return", los_count + 200));
+  else
+    $display(
+        "[%0t] LOS cleared at clock %0d, %0d clocks after the return",
+        $time,
+        los_fall,
+        los_fall - gap_end
+    );
+  reg_write(ADDR_IRQ_STATUS, 32'h1);
+  reg_expect(ADDR_IRQ_STATUS, 32'h0, 32'h1, "IRQ_STATUS.LOS cleared after the return");
+  if (irq !== 1'b0) tb_error("irq still high after the clear");
+  expect_saturation_zero("after the return");
+
+  // every tag of the gap out once, checked for latency by the monitor
+  repeat (LATENCY + 2) @(posedge clk);
+  $display("[%0t] tags over the gap: %0d in, %0d out", $time, tags_in - tags_in_start,
+           tags_out - tags_out_start);
+  if (tags_in - tags_in_start == 0) tb_error("no tag entered over the gap");
+
+  // relock without reset
+  wait_lock(lock_wait, locked);
+  if (!locked) begin
+    tb_error("no lock after the signal returned");
+    return;
+  end
+  $display("[%0t] locked again at clock %0d", $time, cycle);
+  measure(SF_WORDS);
+  expect_clean_link(SF_WORDS * P);
+  reg_expect(ADDR_STATUS, 32'h0, 32'h1 << STATUS_LOS, "STATUS.LOS at the end");
+  expect_no_saturation();
+  test_checked = los_rise >= 0 && los_fall >= 0;
+endtask
+
+task automatic test_timing_lock_time();
+  longint bound = 512;
+  logic [31:0] status;
+  longint release_clock;
+  longint first_read;
+  longint rise;
+  bit drop;
+
+  configure_model();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;  // first clock with rst_n high
+  reg_expect(ADDR_TIMING, {24'h0, TIMING_KI_SHIFT_RESET, TIMING_KP_SHIFT_RESET}, 32'h0000_00FF,
+             "TIMING reset value");
+
+  // poll back to back, every read is three clocks
+  first_read = -1;
+  rise = -1;
+  drop = 1'b0;
+  while (cycle - release_clock < 2 * bound) begin
+    reg_read(ADDR_STATUS, status);
+    if (first_read < 0) begin
+      first_read = cycle - 1;
+      if (status[STATUS_TIMING_LOCKED])
+        tb_error(
+            $sformatf(
+            "TIMING_LOCKED already set %0d clocks after the release", first_read - release_clock));
+    end
+    if (rise < 0 && status[STATUS_TIMING_LOCKED]) rise = cycle - 1;
+    else if (rise >= 0 && !status[STATUS_TIMING_LOCKED] && !drop) begin
+      drop = 1'b1;
+      tb_error($sformatf("TIMING_LOCKED fell at clock %0d after rising", cycle - 1 - release_clock
+               ));
+    end
+  end
+
+  if (rise < 0) begin
+    tb_error($sformatf("TIMING_LOCKED not set %0d clocks after the release", cycle - release_clock
+             ));
+    return;
+  end
+  $display("RESULT timing_lock_clocks=%0d bound=%0d (first read at %0d, polled every 3 clocks)",
+           rise - release_clock, bound, first_read - release_clock);
+  if (rise - release_clock > bound)
+    tb_error(
+        $sformatf(
+        "TIMING_LOCKED set %0d clocks after the release, bound %0d", rise - release_clock, bound));
+  test_checked = 1'b1;
+endtask
+
 // MAIN
 initial begin
   real wall_end;
@@ -740,6 +1056,10 @@ initial begin
     "invalid_words": test_invalid_words();
     "commit_in_flight": test_commit_in_flight();
     "apb_regs": test_apb_regs();
+    "lane_skew": test_lane_skew();
+    "iq_impairments": test_iq_impairments();
+    "zero_input": test_zero_input();
+    "timing_lock_time": test_timing_lock_time();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
 

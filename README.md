@@ -97,6 +97,9 @@ Figures from the CI command on an 8-core machine, P = 16 unless stated.
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | QPSK and 16QAM at 30 dB, static taps, two superframes | 0 bit errors, saturation counters 0 | | `make test` (smoke_qpsk, smoke_16qam) |
+| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, penalty within 0.1 dB at 10.71 dB | | `make test` (lane_skew, iq_impairments) |
+| All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
+| Timing lock from +20 ppm and 0.3 sample | 302 to 326 clocks (three seeds) | 512 clocks | `make test` (timing_lock_time) |
 | QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
 | 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2 | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
 | Bit-exact comparison of each path unit with its C model | 6 of 7 units match | all | `make test` (bitexact) |
@@ -128,6 +131,11 @@ Targets not measured, because the features behind them are not built:
   16QAM blocks at 13.9 dB, which the correction must catch.
 
 Weaknesses and gaps:
+
+- QPSK at 9.18 dB (theory BER 2e-3) with static taps: one seed in three locked the frame with a
+  BER of 0.5, a drop from 30 dB to 9.18 dB after lock gave a BER of 0.49 with no loss of lock,
+  and SAT_CPR counted one word during acquisition. These look like uncorrected quadrant slips.
+  No test in the suite covers them yet.
 
 - The top-level testbench does not compare LLRs with a bit-exact end-to-end model. The units are
   compared one by one instead, and all but kd_timing match bit for bit.
