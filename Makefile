@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 
 RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
 BIND_SRC := $(sort $(wildcard dv/bind/*.sv))
-MODEL_SRC := $(sort $(wildcard dv/model/kd_model*.c))
+MODEL_SRC := $(sort $(wildcard dv/model/kd_model*.c dv/model/kd_bitexact*.c))
 TB_SRC := $(sort $(wildcard dv/tb/*.sv))
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh)
 
@@ -31,10 +31,11 @@ UNIT_TESTS := \
 # TOP-LEVEL TESTS
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
 	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time
-TOP_TESTS_P128 := smoke_qpsk
+TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing
+KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \
+	top128:cd_qpsk:cd=-1600
 
 TEST_TIMEOUT ?= 900
 
@@ -93,12 +94,18 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
 	done; exit $$fail
 
+# The bit-exact chain check runs at P = 16. It has not been run at P = 128.
+TOP_ARGS_16 := +chain
+TOP_ARGS_128 :=
+
+# An entry is a test name, or name:plusarg=value for a variant.
 top16 top128: top%: $(BUILD)/top%/Vtb
-	@fail=0; for n in $(TOP_TESTS_P$*); do \
-	  k=0; [[ " $(KNOWN_FAIL) " == *" top$*:$$n "* ]] && k=1; \
-	  extra=; [ $$n = random_init ] && extra='+verilator+rand+reset+2 +verilator+seed+7'; \
-	  dv/run_test.sh top$*:$$n $(BUILD)/top$*/$$n.log $$k $(TEST_TIMEOUT) \
-	    $(BUILD)/top$*/Vtb +test=$$n +seed=$(SEED) $$extra || fail=1; \
+	@fail=0; for entry in $(TOP_TESTS_P$*); do \
+	  n=$${entry%%:*}; args=; [ "$$entry" != "$$n" ] && args=+$${entry#*:}; \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" top$*:$$entry "* ]] && k=1; \
+	  [ $$n = random_init ] && args="$$args +verilator+rand+reset+2 +verilator+seed+7"; \
+	  dv/run_test.sh top$*:$$entry $(BUILD)/top$*/$${entry//[:=]/_}.log $$k $(TEST_TIMEOUT) \
+	    $(BUILD)/top$*/Vtb +test=$$n +seed=$(SEED) $(TOP_ARGS_$*) $$args || fail=1; \
 	done; exit $$fail
 
 test: theory unit bitexact top16 top128

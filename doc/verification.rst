@@ -70,6 +70,23 @@ beat with TVALID high is checked against the model:
 
 A loss of ``locked`` after alignment is counted and ends the alignment.
 
+Bit-exact chain
+~~~~~~~~~~~~~~~
+
+``kd_tb_chain`` is bound into ``kd_top`` and runs with ``+chain``, which the P = 16 top-level
+runs of the Makefile set. In every clock it steps the bit-exact C models of the seven path units
+(``dv/model/kd_bitexact_*.c``, each written from its unit note and checked against its unit in
+``dv/bitexact``) with the ADC word at the ports. The control units have no bit-exact model, so
+their outputs into the path are taken from the design in the clock they appear: the pending
+configuration and the marker, ``ctrl_all_seq``, the taps and their load, the COG word, and
+kd_frame's position, aligner, quadrant, swap, conjugation, scale and lock.
+
+It compares the sideband at every unit boundary and ``clkctl_word`` in every clock, the data at
+every boundary wherever the unit notes define it, and every LLR and TUSER bit of every beat with
+TVALID high. A mismatch is reported at the first unit that differs, as clock, unit, lane,
+expected and seen, and fails the test through ``tb_error``. The run also fails when no beat was
+compared. The end of a passing run prints ``RESULT chain beats=<n> llrs=<n> mismatches=0``.
+
 APB driver
 ~~~~~~~~~~
 
@@ -476,8 +493,10 @@ because ``-CFLAGS`` would also apply to the generated C++. The two programs buil
 Not yet checked
 ---------------
 
-- Bit-exact LLRs. The scoreboard checks hard decisions, erasures and flags. The bit-exact
-  fixed-point model per unit and end to end, which would compare every LLR, is not written.
+- The bit-exact chain check at P = 128. It runs at P = 16 in every top-level test.
+- The paths the bit-exact models leave out: the CD scan, FOE tracking and the coarse offset,
+  and kd_timing's freeze, reacquire and loop-stop interplay with its unwrap state, on which the
+  kd_timing model and the design still disagree.
 - The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
   is defined against it, so ber_16qam compares with theory instead, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.

@@ -101,8 +101,10 @@ Figures from the CI command on an 8-core machine, P = 16 unless stated.
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Timing lock from +20 ppm and 0.3 sample | 302 to 326 clocks (three seeds) | 512 clocks | `make test` (timing_lock_time) |
 | QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
+| QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | +1,600 fails (BER 0.5), -1,600 error free with SAT_TIMING 10 | clean, no saturation | `make test` (top128 cd_qpsk) |
 | 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2 | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
 | Bit-exact comparison of each path unit with its C model | 6 of 7 units match | all | `make test` (bitexact) |
+| Every LLR of every P = 16 top-level test against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL | 98.2 % and 97.6 %, 11 of 11 cover points | 90 % | `make coverage` |
 | Mutants | 28 of 30 killed, 2 waived | survivors need a test, at most 2 waived | `make mutants` |
 | Verilator build of the top-level testbench | about 4.4 min at P = 16, 4.5 min at P = 128 (C++ at -O0) | | `make test` |
@@ -116,6 +118,11 @@ Failing tests, kept in the suite:
 - `top16:ber_16qam` reads a BER of 1.31e-2 against the 1.1e-2 target at 13.90 dB, at P = 16 with
   static MMSE taps, because adaptation is not built. The requirement itself is set at P = 128
   over 2^20 symbols against the same-algorithm double model, which does not exist yet.
+- `top128:cd_qpsk:cd=1600` locks the frame before the timing loop has locked and then reads a
+  BER of about 0.5. `top128:cd_qpsk:cd=-1600` is error free but SAT_TIMING counts 10 words, and
+  `top128:smoke_16qam` is error free but SAT_CPR counts one word during acquisition. Both break
+  the zero-saturation rule for inputs in range. The P = 16 runs up to +/-10,000 ps/nm are
+  clean, so the fault shows only at full size. Not yet debugged.
 - `bitexact:kd_timing` matches the design for the first 6,000 to 11,000 clocks of every seed and
   then parts where freeze, reacquire or a stop of the loop meet the unwrap and lock state. The
   kd_timing note does not define those interactions yet, so it is open which side is wrong.
@@ -137,10 +144,10 @@ Weaknesses and gaps:
   and SAT_CPR counted one word during acquisition. These look like uncorrected quadrant slips.
   No test in the suite covers them yet.
 
-- The top-level testbench does not compare LLRs with a bit-exact end-to-end model. The units are
-  compared one by one instead, and all but kd_timing match bit for bit.
-- At P = 128 only `smoke_qpsk` runs at the top level. CD at +/-1,600 ps/nm is tested in the
-  kd_cdcomp unit testbench, and the top-level `cd_qpsk` at P = 16 uses 200 ps/nm only.
+- The bit-exact chain check compares every LLR at P = 16 only, and it takes the outputs of
+  kd_frame, kd_adapt and kd_ctrl from the design, because those units have no bit-exact model.
+- The top-level `cd_qpsk` at P = 16 uses 200 ps/nm by default, which spreads the pulse by a
+  fraction of a sample.
 - `make synth` and `make pnr` have not been run, so there are no timing, area or layout figures.
   kd_frame has about 2,000 adders per output at P = 16 and will likely need a slice for layout.
   The capture read mux in kd_ctrl (256:1 at P = 128) is not timed.
