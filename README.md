@@ -102,6 +102,7 @@ Figures from the CI command on an 8-core machine, P = 16 unless stated.
 | Timing lock from +20 ppm and 0.3 sample | 302 to 326 clocks (three seeds) | 512 clocks | `make test` (timing_lock_time) |
 | QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
 | QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | +1,600 fails (BER 0.5), -1,600 error free with SAT_TIMING 10 | clean, no saturation | `make test` (top128 cd_qpsk) |
+| 16QAM at 30 dB at P = 128 | 0 bit errors, SAT_CPR 1 | clean, no saturation | `make test` (top128 smoke_16qam) |
 | 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2 | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
 | Bit-exact comparison of each path unit with its C model | 6 of 7 units match | all | `make test` (bitexact) |
 | Every LLR of every P = 16 top-level test against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
@@ -118,11 +119,16 @@ Failing tests, kept in the suite:
 - `top16:ber_16qam` reads a BER of 1.31e-2 against the 1.1e-2 target at 13.90 dB, at P = 16 with
   static MMSE taps, because adaptation is not built. The requirement itself is set at P = 128
   over 2^20 symbols against the same-algorithm double model, which does not exist yet.
-- `top128:cd_qpsk:cd=1600` locks the frame before the timing loop has locked and then reads a
-  BER of about 0.5. `top128:cd_qpsk:cd=-1600` is error free but SAT_TIMING counts 10 words, and
-  `top128:smoke_16qam` is error free but SAT_CPR counts one word during acquisition. Both break
-  the zero-saturation rule for inputs in range. The P = 16 runs up to +/-10,000 ps/nm are
-  clean, so the fault shows only at full size. Not yet debugged.
+- `top128:cd_qpsk:cd=1600` reads a BER of about 0.5 and `top128:cd_qpsk:cd=-1600` counts 10
+  words in SAT_TIMING. Until the CD commit reaches kd_cdcomp (clock 524) the timing detector
+  works on uncompensated bins, its angle is noise, and the loop integrates it and hits the
+  turn-count limit. After the commit it needs about 860 clocks to pull back, and the frame can
+  lock and the measurement start inside that pull-in. The fix to make is a restart of the
+  timing acquisition when the marker reaches the detector while the loop is unlocked. The P = 16
+  runs up to +/-10,000 ps/nm are clean because their CD has little effect at that symbol rate.
+- `top128:smoke_16qam` is error free but SAT_CPR counts one word: while the static taps sit at
+  the wrong T/2 position a symbol of magnitude 2069 reaches kd_cpr, and its rotation exceeds
+  2047. It is open whether the rule for inputs in range should cover that trial position.
 - `bitexact:kd_timing` matches the design for the first 6,000 to 11,000 clocks of every seed and
   then parts where freeze, reacquire or a stop of the loop meet the unwrap and lock state. The
   kd_timing note does not define those interactions yet, so it is open which side is wrong.
