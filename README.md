@@ -99,18 +99,19 @@ Figures from the CI command on an 8-core machine, P = 16 unless stated.
 | QPSK and 16QAM at 30 dB, static taps, two superframes | 0 bit errors, saturation counters 0 | | `make test` (smoke_qpsk, smoke_16qam) |
 | Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, penalty within 0.1 dB at 10.71 dB | | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
-| Timing lock from +20 ppm and 0.3 sample | 302 to 326 clocks (three seeds) | 512 clocks | `make test` (timing_lock_time) |
+| Timing lock from +20 ppm and 0.3 sample | 302 clocks (seed 1) | 512 clocks | `make test` (timing_lock_time) |
 | QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
 | QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | +1,600 fails (BER 0.5), -1,600 error free with SAT_TIMING 10 | clean, no saturation | `make test` (top128 cd_qpsk) |
 | 16QAM at 30 dB at P = 128 | 0 bit errors, SAT_CPR 1 | clean, no saturation | `make test` (top128 smoke_16qam) |
 | 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2 | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
 | Bit-exact comparison of each path unit with its C model | 6 of 7 units match | all | `make test` (bitexact) |
 | Every LLR of every P = 16 top-level test against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL | 98.2 % and 97.6 %, 11 of 11 cover points | 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 98.3 % and 97.7 %, 11 of 11 cover points | 90 % | `make coverage` |
 | Mutants | 28 of 30 killed, 2 waived | survivors need a test, at most 2 waived | `make mutants` |
-| Verilator build of the top-level testbench | about 4.4 min at P = 16, 4.5 min at P = 128 (C++ at -O0) | | `make test` |
-| Simulation speed of the top-level testbench | 1,500 to 2,500 clocks/s at P = 16, 28 to 39 clocks/s at P = 128 | | `make test` |
-| Whole CI command | 21 min | about 30 min | `.ci/run` |
+| Formal proofs (tag path, commit atomicity, phase-search selection and unwrap) | all pass, unbounded | | `make formal` |
+| Verilator build of the top-level testbench | 4.5 min at P = 16, 4.0 min at P = 128 (C++ at -O0) | | `make test` |
+| Simulation speed of the top-level testbench | 2,080 to 2,240 clocks/s at P = 16, 44 to 45 clocks/s at P = 128 | | `make test` |
+| Whole CI command | 19 min | about 30 min | `.ci/run` |
 
 ## Known issues
 
