@@ -77,7 +77,7 @@ with `read_slang`, SymbiYosys with bitwuzla and gcc.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds |
 | `make elab` | Yosys `read_slang` of the P = 16 build, no latch, loop, undriven or multiply driven net |
-| `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and one at P = 128 |
+| `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and four at P = 128 |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the unit and P = 16 top-level tests |
 | `make formal` | SymbiYosys proofs and their simulation counterparts |
 | `make mutants` | the mutant table, each row on its own copy of the tree |
@@ -97,7 +97,7 @@ Figures from the CI command on an 8-core machine, P = 16 unless stated.
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | QPSK and 16QAM at 30 dB, static taps, two superframes | 0 bit errors, saturation counters 0 | | `make test` (smoke_qpsk, smoke_16qam) |
-| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, penalty within 0.1 dB at 10.71 dB | | `make test` (lane_skew, iq_impairments) |
+| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, BER penalty under 0.1 dB at 10.71 dB | | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Timing lock from +20 ppm and 0.3 sample | 302 clocks (seed 1) | 512 clocks | `make test` (timing_lock_time) |
 | QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
@@ -150,7 +150,6 @@ Weaknesses and gaps:
   BER of 0.5, a drop from 30 dB to 9.18 dB after lock gave a BER of 0.49 with no loss of lock,
   and SAT_CPR counted one word during acquisition. These look like uncorrected quadrant slips.
   No test in the suite covers them yet.
-
 - The bit-exact chain check compares every LLR at P = 16 only, and it takes the outputs of
   kd_frame, kd_adapt and kd_ctrl from the design, because those units have no bit-exact model.
 - The top-level `cd_qpsk` at P = 16 uses 200 ps/nm by default, which spreads the pulse by a
