@@ -17,8 +17,9 @@ candidates() {
 
 is_control='(ctrl|state|count|valid|clean|commit|[^b]lock|^lock|pending|enable|_en\b|sb|load|freeze|start|done|busy|irq|pready|pslverr)'
 
-candidates | grep -E "rtl/kd_ctrl|$is_control" > /tmp/kd_mut_control.txt || true
-candidates | grep -vE "rtl/kd_ctrl|$is_control" > /tmp/kd_mut_data.txt || true
+work=$(mktemp -d)
+candidates | grep -E "rtl/kd_ctrl|$is_control" > "$work/control.txt" || true
+candidates | grep -vE "rtl/kd_ctrl|$is_control" > "$work/data.txt" || true
 
 pick() {
   shuf --random-source="$seed_file" -n "$2" "$1"
@@ -26,8 +27,8 @@ pick() {
 
 [ -f "$table" ] || printf '# Deliberate test bugs. run.sh applies each row to a copy of the tree, never to the product.\nid\tfile\tline\tclass\told\tnew\ttest\tenabled\treason\n' > "$table"
 next=$(( $(grep -vc '^#' "$table") ))
-{ pick /tmp/kd_mut_control.txt "$control" | sed 's/^/control\t/'
-  pick /tmp/kd_mut_data.txt "$data" | sed 's/^/data\t/'; } |
+{ pick "$work/control.txt" "$control" | sed 's/^/control\t/'
+  pick "$work/data.txt" "$data" | sed 's/^/data\t/'; } |
 while IFS=$'\t' read -r class rest; do
   file=${rest%%:*}; tail=${rest#*:}; line=${tail%%:*}; text=${tail#*:}
   python3 dv/mutants/operator.py "$text" | {
