@@ -4,6 +4,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
 
+# Yosys's abc hangs when TMPDIR is long, so every tool gets a short one.
 export TMPDIR ?= /tmp
 
 RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
