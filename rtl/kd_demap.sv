@@ -30,7 +30,6 @@ module kd_demap
   localparam int ROUND_SHIFT = 14;
   localparam int LLR_MAX = 31;
   localparam int NDIM = 2;  // I and Q
-  localparam logic [SCALE_W-1:0] LLR_SCALE_RESET = SCALE_W'(16'h0100);
   localparam logic signed [DIM_W-1:0] INNER_EDGE = DIM_W'(512);
 
   typedef logic signed [DIM_W-1:0] dim_t;
@@ -52,7 +51,7 @@ module kd_demap
     if (!rst_n) begin
       cfg_mode_16qam <= 1'b0;
       cfg_scale_auto <= 1'b0;
-      cfg_scale      <= LLR_SCALE_RESET;
+      cfg_scale      <= kd_regs_pkg::LLR_SCALE_RESET;
     end else if (cpr_demap_sb.commit) begin
       cfg_mode_16qam <= ctrl_all_cfg.mode_16qam;
       cfg_scale_auto <= ctrl_all_cfg.llr_scale_auto;

@@ -33,10 +33,6 @@ package kd_ingest_pkg;
   localparam int QGAIN_MIN = 1024;
 
   // RESET VALUES
-  localparam logic [15:0] AGC_TARGET_RESET = 16'd4096;
-  localparam logic [3:0] AGC_SHIFT_RESET = 4'd10;
-  localparam logic [15:0] LOS_THRESHOLD_RESET = 16'd64;
-  localparam logic [15:0] LOS_COUNT_RESET = 16'd256;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1024);
   // The gain starts where an input RMS of 45 LSB, the top of the specified range, meets the
   // reset target. The loop then settles from below, so no later unit sees an overload before
@@ -70,10 +66,10 @@ package kd_ingest_pkg;
       dc_enable: 1'b1,
       agc_enable: 1'b1,
       iq_enable: 1'b1,
-      agc_target: AGC_TARGET_RESET,
-      agc_shift: AGC_SHIFT_RESET,
-      los_threshold: LOS_THRESHOLD_RESET,
-      los_count: LOS_COUNT_RESET
+      agc_target: kd_regs_pkg::AGC_TARGET_RESET,
+      agc_shift: kd_regs_pkg::AGC_SHIFT_RESET,
+      los_threshold: kd_regs_pkg::LOS_THRESHOLD_RESET,
+      los_count: kd_regs_pkg::LOS_COUNT_RESET
   };
 
 endpackage
