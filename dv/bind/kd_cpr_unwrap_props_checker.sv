@@ -28,68 +28,30 @@ module kd_cpr_unwrap_props_checker
 
   default disable iff (!rst_n || !seen_reset);
 
-  // BATCH DELAY
-  // A batch in flight during reset counts as held.
-  kd_cpr_raw_t [BLOCKS-1:0] raw_s16;
-  kd_cpr_raw_t [BLOCKS-1:0] raw_s17;
-  logic hold_s16;
+  // REFERENCE
   logic hold_s17;
-  logic [1:0] run;  // clocks out of reset, saturating
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_s16 <= 1'b1;
-      hold_s17 <= 1'b1;
-      run      <= '0;
-    end else begin
-      hold_s16 <= unwrap_hold_s15;
-      hold_s17 <= hold_s16;
-      run      <= (run == 2'd3) ? run : run + 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    raw_s16 <= unwrap_raw_s15;
-    raw_s17 <= raw_s16;
-  end
-
-  // REFERENCE UNWRAP
+  logic [1:0] run;
   quadrant_t ref_state;
   kd_cpr_raw_t ref_last;
   quadrant_t ref_batch_quadrant;
   kd_phase_t [BLOCKS-1:0] ref_phase;
 
-  always_comb begin
-    kd_cpr_raw_t previous;
-    logic signed [RAW_W:0] step;
-    quadrant_t quadrant;
-    previous = ref_last;
-    quadrant = ref_state;
-    for (int block = 0; block < BLOCKS; block++) begin
-      step = $signed({1'b0, raw_s17[block]}) - $signed({1'b0, previous});
-      if (step > 128) begin
-        quadrant = quadrant - 1'b1;
-      end else if (step < -128) begin
-        quadrant = quadrant + 1'b1;
-      end
-      ref_phase[block] = {quadrant, raw_s17[block]};
-      previous = raw_s17[block];
-    end
-    ref_batch_quadrant = quadrant;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_state <= '0;
-      ref_last  <= '0;
-    end else begin
-      ref_state <= (hold_s17 ? ref_state : ref_batch_quadrant) +
-          (unwrap_quadrant_valid ? unwrap_quadrant : '0);
-      if (!hold_s17) begin
-        ref_last <= raw_s17[BLOCKS-1];
-      end
-    end
-  end
+  kd_cpr_unwrap_ref #(
+      .BLOCKS(BLOCKS)
+  ) u_ref (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .unwrap_raw_s15       (unwrap_raw_s15),
+      .unwrap_hold_s15      (unwrap_hold_s15),
+      .unwrap_quadrant      (unwrap_quadrant),
+      .unwrap_quadrant_valid(unwrap_quadrant_valid),
+      .ref_hold_s17         (hold_s17),
+      .ref_run              (run),
+      .ref_state            (ref_state),
+      .ref_last             (ref_last),
+      .ref_batch_quadrant   (ref_batch_quadrant),
+      .ref_phase            (ref_phase)
+  );
 
   // UNWRAP
   a_state_matches :

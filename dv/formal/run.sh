@@ -71,8 +71,10 @@ for bench in dv/formal/tb_*.sv; do
   top=$(basename "$bench" .sv)
   unit=${top#tb_}
   start=$SECONDS
+  sources=("dv/bind/${unit}_props_checker.sv")
+  [ -f "dv/bind/${unit}_ref.sv" ] && sources+=("dv/bind/${unit}_ref.sv")
   if verilator --binary --timing --assert -Wno-fatal -j "$jobs" -Mdir "$out/sim_$unit" \
-      -f rtl/kd_p16.f "dv/bind/${unit}_props_checker.sv" "$bench" --top-module "$top" \
+      -f rtl/kd_p16.f "${sources[@]}" "$bench" --top-module "$top" \
       > "$out/sim_$unit.log" 2>&1 &&
       "$out/sim_$unit/V$top" >> "$out/sim_$unit.log" 2>&1 &&
       grep -q '^TEST PASSED' "$out/sim_$unit.log"; then
