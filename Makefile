@@ -99,15 +99,9 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 TOP_ARGS_16 := +chain
 TOP_ARGS_128 :=
 
-# An entry is a test name, or name:plusarg=value for a variant.
 top16 top128: top%: $(BUILD)/top%/Vtb
-	@fail=0; for entry in $(TOP_TESTS_P$*); do \
-	  n=$${entry%%:*}; args=; [ "$$entry" != "$$n" ] && args=+$${entry#*:}; \
-	  k=0; [[ " $(KNOWN_FAIL) " == *" top$*:$$entry "* ]] && k=1; \
-	  [ $$n = random_init ] && args="$$args +verilator+rand+reset+2 +verilator+seed+7"; \
-	  dv/run_test.sh top$*:$$entry $(BUILD)/top$*/$${entry//[:=]/_}.log $$k $(TEST_TIMEOUT) \
-	    $(BUILD)/top$*/Vtb +test=$$n +seed=$(SEED) $(TOP_ARGS_$*) $$args || fail=1; \
-	done; exit $$fail
+	@dv/run_top.sh top$* $(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" \
+		$(TOP_ARGS_$*)
 
 test: theory unit bitexact top16 top128
 
@@ -135,12 +129,9 @@ coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) $(BUILD)/cov/top1
 	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
 	  dv/run_test.sh cov:$$u $(BUILD)/cov/unit/$$u/run.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/unit/$$u/Vtb \
 	    +test=$$n +seed=$(SEED) +verilator+coverage+file+$(BUILD)/cov/unit_$$u.dat || fail=1; done; \
-	for n in $(TOP_TESTS_P16); do \
-	  k=0; [[ " $(KNOWN_FAIL) " == *" top16:$$n "* ]] && k=1; \
-	  extra=; [ $$n = random_init ] && extra='+verilator+rand+reset+2 +verilator+seed+7'; \
-	  dv/run_test.sh cov:top16:$$n $(BUILD)/cov/top16/$$n.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/top16/Vtb \
-	    +test=$$n +seed=$(SEED) $$extra +verilator+coverage+file+$(BUILD)/cov/top16_$$n.dat || fail=1; \
-	done; exit $$fail
+	COVERAGE_DIR=$(BUILD)/cov dv/run_top.sh top16 $(BUILD)/cov/top16 $(TEST_TIMEOUT) $(SEED) \
+	  "$(KNOWN_FAIL)" "$(TOP_TESTS_P16)" || fail=1; \
+	exit $$fail
 	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat
 	python3 dv/coverage.py $(BUILD)/cov/merged.info dv/coverage_exclusions.txt \
 		$(COVERAGE_KNOWN_MISS) $(BUILD)/cov/*.dat
