@@ -15,6 +15,8 @@ module kd_adapt
     input  kd_phase_t   [  NPOL-1:0][NBLOCK-1:0]           cpr_adapt_phase,
     input  logic        [NBLOCK-1:0]                       cpr_adapt_phase_valid,
     input  logic                                           frame_adapt_same_pol,
+    input  logic        [  NPOL-1:0][       2:0]           frame_adapt_align,
+    input  logic        [       1:0]                       frame_adapt_ref_map,
     input  kd_cfg_t                                        ctrl_all_cfg,
     input  kd_seq_t                                        ctrl_all_seq,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -95,8 +95,14 @@ module kd_ctrl_regs
           staging_q.timing_ki_shift <= apb_regs_wdata[7:4];
         end
         ADDR_ADAPT: begin
-          staging_q.adapt_mu_shift   <= apb_regs_wdata[3:0];
-          staging_q.adapt_leak_shift <= apb_regs_wdata[7:4];
+          staging_q.adapt_mu_cma     <= apb_regs_wdata[3:0];
+          staging_q.adapt_mu_rde     <= apb_regs_wdata[7:4];
+          staging_q.adapt_mu_pilot   <= apb_regs_wdata[11:8];
+          staging_q.adapt_mu_dd      <= apb_regs_wdata[15:12];
+          staging_q.adapt_leak_shift <= apb_regs_wdata[19:16];
+          staging_q.adapt_cog_shift  <= apb_regs_wdata[23:20];
+          staging_q.adapt_force_mode <= kd_adapt_mode_e'(apb_regs_wdata[25:24]);
+          staging_q.adapt_force      <= apb_regs_wdata[26];
         end
         ADDR_FOE: staging_q.foe_inc <= apb_regs_wdata[23:0];
         ADDR_FOE_LOOP: begin
@@ -191,7 +197,18 @@ module kd_ctrl_regs
       ADDR_AGC: regs_apb_rdata[19:0] = {staging_q.agc_shift, staging_q.agc_target};
       ADDR_LOS: regs_apb_rdata = {staging_q.los_count, staging_q.los_threshold};
       ADDR_TIMING: regs_apb_rdata[7:0] = {staging_q.timing_ki_shift, staging_q.timing_kp_shift};
-      ADDR_ADAPT: regs_apb_rdata[7:0] = {staging_q.adapt_leak_shift, staging_q.adapt_mu_shift};
+      ADDR_ADAPT: begin
+        regs_apb_rdata[26:0] = {
+          staging_q.adapt_force,
+          staging_q.adapt_force_mode,
+          staging_q.adapt_cog_shift,
+          staging_q.adapt_leak_shift,
+          staging_q.adapt_mu_dd,
+          staging_q.adapt_mu_pilot,
+          staging_q.adapt_mu_rde,
+          staging_q.adapt_mu_cma
+        };
+      end
       ADDR_FOE: regs_apb_rdata[23:0] = staging_q.foe_inc;
       ADDR_FOE_LOOP: regs_apb_rdata[7:0] = {staging_q.foe_ki_shift, staging_q.foe_kp_shift};
       ADDR_LLR: regs_apb_rdata[15:0] = staging_q.llr_scale;

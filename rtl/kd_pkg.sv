@@ -149,9 +149,15 @@ package kd_pkg;
     // TIMING register
     logic [3:0] timing_kp_shift;
     logic [3:0] timing_ki_shift;
-    // ADAPT register
-    logic [3:0] adapt_mu_shift;
+    // ADAPT register, step sizes and rates as right shifts
+    logic [3:0] adapt_mu_cma;
+    logic [3:0] adapt_mu_rde;
+    logic [3:0] adapt_mu_pilot;
+    logic [3:0] adapt_mu_dd;
     logic [3:0] adapt_leak_shift;
+    logic [3:0] adapt_cog_shift;
+    kd_adapt_mode_e adapt_force_mode;
+    logic adapt_force;  // adapt_force_mode overrides the sequencer's mode
     // FOE register
     logic signed [NCO_W-1:0] foe_inc;
     logic [3:0] foe_kp_shift;

@@ -124,8 +124,26 @@ package kd_regs_pkg;
   // lower loop gains to lock within the TIMING bound.
   localparam logic [3:0] TIMING_KP_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd7 : 4'd6;
   localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd10 : 4'd8;
-  localparam logic [3:0] ADAPT_MU_SHIFT_RESET = 4'd10;
+  localparam logic [3:0] ADAPT_MU_CMA_RESET = 4'd10;
+  localparam logic [3:0] ADAPT_MU_RDE_RESET = 4'd11;
+  localparam logic [3:0] ADAPT_MU_PILOT_RESET = 4'd10;
+  localparam logic [3:0] ADAPT_MU_DD_RESET = 4'd11;
   localparam logic [3:0] ADAPT_LEAK_SHIFT_RESET = 4'd14;
+  localparam logic [3:0] ADAPT_COG_SHIFT_RESET = 4'd8;
+  // Whole-register reset word, for the testbenches.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [31:0] ADAPT_RESET = {
+    5'd0,
+    1'b0,
+    2'(ADAPT_CMA),
+    ADAPT_COG_SHIFT_RESET,
+    ADAPT_LEAK_SHIFT_RESET,
+    ADAPT_MU_DD_RESET,
+    ADAPT_MU_PILOT_RESET,
+    ADAPT_MU_RDE_RESET,
+    ADAPT_MU_CMA_RESET
+  };
+  /* verilator lint_on UNUSEDPARAM */
   localparam logic [3:0] FOE_KP_SHIFT_RESET = 4'd6;
   localparam logic [3:0] FOE_KI_SHIFT_RESET = 4'd12;
   localparam logic [15:0] LLR_SCALE_RESET = 16'h0100;
@@ -152,8 +170,14 @@ package kd_regs_pkg;
       los_count: LOS_COUNT_RESET,
       timing_kp_shift: TIMING_KP_SHIFT_RESET,
       timing_ki_shift: TIMING_KI_SHIFT_RESET,
-      adapt_mu_shift: ADAPT_MU_SHIFT_RESET,
+      adapt_mu_cma: ADAPT_MU_CMA_RESET,
+      adapt_mu_rde: ADAPT_MU_RDE_RESET,
+      adapt_mu_pilot: ADAPT_MU_PILOT_RESET,
+      adapt_mu_dd: ADAPT_MU_DD_RESET,
       adapt_leak_shift: ADAPT_LEAK_SHIFT_RESET,
+      adapt_cog_shift: ADAPT_COG_SHIFT_RESET,
+      adapt_force_mode: ADAPT_CMA,
+      adapt_force: 1'b0,
       foe_inc: '0,
       foe_kp_shift: FOE_KP_SHIFT_RESET,
       foe_ki_shift: FOE_KI_SHIFT_RESET,

@@ -310,6 +310,8 @@ module kd_top
     .cpr_adapt_phase       (cpr_adapt_phase),
     .cpr_adapt_phase_valid (cpr_adapt_phase_valid),
     .frame_adapt_same_pol  (frame_adapt_same_pol),
+    .frame_adapt_align     (frame_mimo_align),
+    .frame_adapt_ref_map   (frame_cpr_ref_map),
     .ctrl_all_cfg          (ctrl_all_cfg),
     .ctrl_all_seq          (ctrl_all_seq),
     .ctrl_adapt_tap_write  (ctrl_adapt_tap_write),

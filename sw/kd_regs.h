@@ -171,11 +171,22 @@
 #define KD_TIMING_RESET          0x00000086u /* 0x000000A7 in the reduced build, P = 16 */
 
 /* ADAPT */
-#define KD_ADAPT_MU_SHIFT_SHIFT   0
-#define KD_ADAPT_MU_SHIFT_MASK    0x0000000Fu
-#define KD_ADAPT_LEAK_SHIFT_SHIFT 4
-#define KD_ADAPT_LEAK_SHIFT_MASK  0x000000F0u
-#define KD_ADAPT_RESET            0x000000EAu
+#define KD_ADAPT_MU_CMA_SHIFT     0
+#define KD_ADAPT_MU_CMA_MASK      0x0000000Fu
+#define KD_ADAPT_MU_RDE_SHIFT     4
+#define KD_ADAPT_MU_RDE_MASK      0x000000F0u
+#define KD_ADAPT_MU_PILOT_SHIFT   8
+#define KD_ADAPT_MU_PILOT_MASK    0x00000F00u
+#define KD_ADAPT_MU_DD_SHIFT      12
+#define KD_ADAPT_MU_DD_MASK       0x0000F000u
+#define KD_ADAPT_LEAK_SHIFT_SHIFT 16
+#define KD_ADAPT_LEAK_SHIFT_MASK  0x000F0000u
+#define KD_ADAPT_COG_SHIFT_SHIFT  20
+#define KD_ADAPT_COG_SHIFT_MASK   0x00F00000u
+#define KD_ADAPT_FORCE_MODE_SHIFT 24
+#define KD_ADAPT_FORCE_MODE_MASK  0x03000000u
+#define KD_ADAPT_FORCE            (1u << 26)
+#define KD_ADAPT_RESET            0x008EBABAu
 
 /* FOE, signed NCO increment per symbol */
 #define KD_FOE_INC_SHIFT        0

@@ -357,11 +357,29 @@ Other staging registers
      - 6, 8 (7, 10 at P = 16)
      - timing loop gains as shifts
    * - ADAPT (0x011C)
-     - MU_SHIFT, LEAK_SHIFT
-     - 3:0, 7:4
+     - MU_CMA, MU_RDE, MU_PILOT, MU_DD
+     - 3:0, 7:4, 11:8, 15:12
      - RWS
-     - 10, 14
-     - step size and leakage as shifts
+     - 10, 11, 10, 11
+     - step size of each mode as a right shift
+   * - ADAPT (0x011C)
+     - LEAK_SHIFT
+     - 19:16
+     - RWS
+     - 14
+     - tap leakage as a right shift
+   * - ADAPT (0x011C)
+     - COG_SHIFT
+     - 23:20
+     - RWS
+     - 8
+     - centre-of-gravity steer gain as a right shift
+   * - ADAPT (0x011C)
+     - FORCE_MODE, FORCE
+     - 25:24, 26
+     - RWS
+     - 0, 0
+     - with FORCE set, FORCE_MODE (0 CMA, 1 RDE, 2 PILOT, 3 DD) replaces the sequencer's mode
    * - FOE (0x0120)
      - INC
      - 23:0
@@ -382,7 +400,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x000000EA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008EBABA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors

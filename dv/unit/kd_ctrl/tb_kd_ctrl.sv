@@ -37,7 +37,7 @@ module tb_kd_ctrl;
       32'h000F_FFFF,
       32'hFFFF_FFFF,
       32'h0000_00FF,
-      32'h0000_00FF,
+      32'h07FF_FFFF,
       32'h00FF_FFFF,
       32'h0000_00FF,
       32'h0000_FFFF
@@ -50,7 +50,7 @@ module tb_kd_ctrl;
       32'h000A_1000,
       32'h0100_0040,
       (kd_pkg::P <= 16) ? 32'h0000_00A7 : 32'h0000_0086,
-      32'h0000_00EA,
+      32'h008E_BABA,
       32'h0000_0000,
       32'h0000_00C6,
       32'h0000_0100
@@ -271,8 +271,14 @@ module tb_kd_ctrl;
     cfg.los_count        = regs[5][31:16];
     cfg.timing_kp_shift  = regs[6][3:0];
     cfg.timing_ki_shift  = regs[6][7:4];
-    cfg.adapt_mu_shift   = regs[7][3:0];
-    cfg.adapt_leak_shift = regs[7][7:4];
+    cfg.adapt_mu_cma     = regs[7][3:0];
+    cfg.adapt_mu_rde     = regs[7][7:4];
+    cfg.adapt_mu_pilot   = regs[7][11:8];
+    cfg.adapt_mu_dd      = regs[7][15:12];
+    cfg.adapt_leak_shift = regs[7][19:16];
+    cfg.adapt_cog_shift  = regs[7][23:20];
+    cfg.adapt_force_mode = kd_adapt_mode_e'(regs[7][25:24]);
+    cfg.adapt_force      = regs[7][26];
     cfg.foe_inc          = regs[8][23:0];
     cfg.foe_kp_shift     = regs[9][3:0];
     cfg.foe_ki_shift     = regs[9][7:4];
