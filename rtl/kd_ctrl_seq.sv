@@ -19,9 +19,9 @@ module kd_ctrl_seq
       reacquire: 1'b0,
       scan_start: 1'b0,
       timing_track: 1'b1,
-      adapt_run: 1'b0,
+      adapt_run: 1'b1,
       adapt_mode: ADAPT_CMA,
-      foe_track: 1'b0,
+      foe_track: 1'b1,
       frame_search: 1'b1,
       counter_clear: 1'b0
   };

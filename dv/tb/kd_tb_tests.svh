@@ -1060,7 +1060,12 @@ initial begin
     "iq_impairments": test_iq_impairments();
     "zero_input": test_zero_input();
     "timing_lock_time": test_timing_lock_time();
-    default: tb_error($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      run_carrier_test(test_name, found);
+      if (!found) run_acq_test(test_name, found);
+      if (!found) tb_error($sformatf("unknown test %s", test_name));
+    end
   endcase
 
   repeat (LATENCY + 8) @(posedge clk);

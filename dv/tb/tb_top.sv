@@ -446,6 +446,8 @@ module tb_top;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d clocks without the end of the test", cycle);
   end
 
+  `include "kd_tb_tests_carrier.svh"
+  `include "kd_tb_tests_acq.svh"
   `include "kd_tb_tests.svh"
 
 endmodule

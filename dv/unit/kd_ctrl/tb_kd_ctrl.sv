@@ -344,6 +344,8 @@ module tb_kd_ctrl;
     m_seq.state        = SEQ_IDLE;
     m_seq.timing_track = 1'b1;
     m_seq.frame_search = 1'b1;
+    m_seq.adapt_run    = 1'b1;
+    m_seq.foe_track    = 1'b1;
     m_seq.adapt_mode   = ADAPT_CMA;
   endfunction
 

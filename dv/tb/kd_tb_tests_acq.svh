@@ -1,0 +1,9 @@
+// ACQUISITION TESTS
+// Sequencer, CD scan, adaptation and reacquisition.
+
+task automatic run_acq_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
