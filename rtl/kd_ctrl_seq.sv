@@ -18,6 +18,7 @@ module kd_ctrl_seq
       freeze: 1'b0,
       reacquire: 1'b0,
       scan_start: 1'b0,
+      scan_forced: 1'b0,
       timing_track: 1'b1,
       adapt_run: 1'b1,
       adapt_mode: ADAPT_CMA,

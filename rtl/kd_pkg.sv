@@ -173,6 +173,7 @@ package kd_pkg;
     logic freeze;  // loss of signal, every loop holds
     logic reacquire;  // one-clock pulse at the start of a reacquisition
     logic scan_start;  // one-clock pulse, start the blind CD scan
+    logic scan_forced;  // scan result in use although CD_SCAN_ENABLE is 0 (timeout retry)
     logic timing_track;
     logic adapt_run;
     kd_adapt_mode_e adapt_mode;
