@@ -39,6 +39,9 @@ KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qp
 	top128:cd_qpsk:cd=-1600
 
 TEST_TIMEOUT ?= 900
+# Top-level tests of one list run this many at a time.
+TOP_JOBS ?= 3
+export TOP_JOBS
 
 .SECONDEXPANSION:
 

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# Runs a list of top-level tests on one binary through run_test.sh.
+# Runs a list of top-level tests on one binary through run_test.sh, TOP_JOBS at a time.
 # usage: run_top.sh LABEL DIR TIMEOUT SEED "KNOWN_FAIL" "TESTS" [PLUSARG ...]
 # An entry of TESTS is a test name, or name:plusarg=value for a variant. With COVERAGE_DIR set,
-# each run writes its coverage data there.
+# each run writes its coverage data there. Results are printed in list order at the end, and a
+# run that leaves no exit status counts as failed.
 set -u
 label=$1 dir=$2 limit=$3 seed=$4 known_fail=$5 tests=$6
 shift 6
-fail=0
+parallel=${TOP_JOBS:-1}
+logs=()
 for entry in $tests; do
   name=${entry%%:*}
   args=()
@@ -16,7 +18,19 @@ for entry in $tests; do
   [ -n "${COVERAGE_DIR:-}" ] && args+=("+verilator+coverage+file+$COVERAGE_DIR/${label}_$log.dat")
   known=0
   [[ " $known_fail " == *" $label:$entry "* ]] && known=1
-  dv/run_test.sh "$label:$entry" "$dir/$log.log" $known "$limit" "$dir/Vtb" +test="$name" \
-    +seed="$seed" "$@" "${args[@]}" || fail=1
+  rm -f "$dir/$log.status"
+  (
+    dv/run_test.sh "$label:$entry" "$dir/$log.log" $known "$limit" "$dir/Vtb" +test="$name" \
+      +seed="$seed" "$@" "${args[@]}" > "$dir/$log.verdict" 2>&1
+    echo $? > "$dir/$log.status"
+  ) &
+  logs+=("$log")
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+done
+wait
+fail=0
+for log in "${logs[@]}"; do
+  cat "$dir/$log.verdict"
+  [ "$(cat "$dir/$log.status" 2>/dev/null)" = 0 ] || fail=1
 done
 exit $fail
