@@ -310,10 +310,13 @@ Errors
    * - Internal overflow
      - The value saturates and the unit's saturation counter counts the word
    * - Loss of signal
-     - ``STATUS.LOS``, IRQ bit LOS, loops frozen. The sequencer is to wait and reacquire on
-       return, and is not built yet.
+     - ``STATUS.LOS``, IRQ bit LOS, loops frozen. In sequencer mode the sequencer waits in
+       LOS_WAIT and reacquires when the signal returns.
    * - Frame loss of lock
-     - ``LOCK_LOSSES`` counts it, IRQ bit LOCK_LOST, a one-shot capture starts if armed
+     - ``LOCK_LOSSES`` counts it, IRQ bit LOCK_LOST, a one-shot capture starts if armed. In
+       sequencer mode it also starts a reacquisition
+   * - Sequencer timeout
+     - Reacquisition, counted in REACQS, IRQ bit REACQ
    * - APB unmapped address, write to a read-only register, partial write
      - PSLVERR, no effect
    * - Staging write while ``STAGING_LOCKED``

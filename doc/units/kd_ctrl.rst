@@ -26,7 +26,7 @@ The unit is split into files by function:
    * - ``kd_ctrl_capture.sv``
      - capture control and the ``kd_ram_sp`` buffer
    * - ``kd_ctrl_seq.sv``
-     - sequencer outputs
+     - acquisition sequencer, state times
    * - ``kd_regs_pkg.sv``
      - addresses, field positions, reset values (``CFG_RESET``)
 
@@ -201,35 +201,239 @@ are in the access clock, zero-extended, so software sign-extends the signed ones
 ``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD reads 0, because the DGD engine that estimates it
 from the taps is not built yet.
 
-Sequencer outputs
------------------
+Acquisition sequencer
+---------------------
 
-``ctrl_all_seq`` is registered, so each field lags its cause by one clock. With
-MODE.SEQ_ENABLE at 0 (reset) the outputs are fixed apart from three fields:
+The sequencer runs while SEQ_ENABLE is 1 in the pending set. It steps the receiver through
+CD_SCAN, TIMING, CMA, FOE, FRAME and DD, and each state has a bound in clocks. The sequencer
+samples its inputs in every clock, and ``ctrl_all_seq`` is registered, so a decision taken in
+clock *c* shows on the outputs and in STATUS.SEQ_STATE in clock *c* + 1. The state time *t* is
+0 in the first clock a state is shown. A state that ends on its bound is shown for exactly
+that many clocks.
 
 .. list-table::
    :header-rows: 1
 
-   * - field
-     - value
    * - state
-     - SEQ_IDLE
-   * - freeze
-     - ``ingest_ctrl_los``
-   * - reacquire
-     - REACQUIRE command pulse
-   * - counter_clear
-     - COUNTER_CLEAR command pulse
-   * - timing_track, frame_search
-     - 1
-   * - adapt_run, foe_track, scan_start
-     - 0
-   * - adapt_mode
-     - ADAPT_CMA
+     - bound (clocks)
+     - bound at P = 128 / P = 16
+     - left for the next state when
+   * - CD_SCAN
+     - 1024
+     - 1024 / 1024
+     - ``cdcomp_ctrl_scan_done`` is high
+   * - TIMING
+     - 512
+     - 512 / 512
+     - ``timing_ctrl_locked`` is high
+   * - CMA
+     - 896 + SF_WORDS
+     - 1024 / 1920
+     - ``frame_ctrl_detected`` is high
+   * - FOE
+     - 64 + SF_WORDS
+     - 192 / 1088
+     - ``frame_foe_coarse_valid`` is high
+   * - FRAME
+     - 64 + SF_WORDS
+     - 192 / 1088
+     - ``frame_ctrl_locked`` is high
+   * - DD
+     - 256
+     - 256 / 256
+     - never, acquisition completes after 256 clocks
 
-The acquisition sequencer behind SEQ_ENABLE (CD_SCAN, TIMING, CMA, FOE, FRAME and DD with
-their bounds, reacquisition on timeout, LOS wait) is not built yet, and SEQ_ENABLE has no
-effect. ``ingest_ctrl_low_power`` and ``cdcomp_ctrl_scan_done`` are reserved for it.
+The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
+their bound, which gives the figures of the architecture at P = 128 (3,200 clocks in all) and
+keeps the reduced build usable. The level inputs (``timing_ctrl_locked``,
+``frame_ctrl_detected`` and ``frame_ctrl_locked``) are ignored in the first clock of every
+state, for exits and for losses alike. The units clear them in the clock after a
+``reacquire`` pulse, and the sequencer would otherwise take a stale lock in the clock of the
+pulse. The two pulse inputs count at any state time.
+
+DD runs its adaptation sub-modes by state time. The acquisition completes at the end of the
+256th clock of DD, and the sequencer then stays in DD with ``adapt_mode`` at DD for tracking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DD state time *t*
+     - 16QAM
+     - QPSK
+   * - 0 to 63
+     - RDE
+     - PILOT
+   * - 64 to 127
+     - PILOT
+     - PILOT
+   * - 128 on
+     - DD
+     - DD
+
+Outputs by state
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - timing_track
+     - adapt_run
+     - adapt_mode
+     - foe_track
+     - frame_search
+   * - IDLE (manual)
+     - 1
+     - 1
+     - CMA
+     - 1
+     - 1
+   * - CD_SCAN
+     - 0
+     - 0
+     - CMA
+     - 0
+     - 0
+   * - TIMING, LOS_WAIT
+     - 1
+     - 0
+     - CMA
+     - 0
+     - 0
+   * - CMA, FOE
+     - 1
+     - 1
+     - CMA
+     - 0
+     - 1
+   * - FRAME
+     - 1
+     - 1
+     - CMA
+     - 1
+     - 1
+   * - DD
+     - 1
+     - 1
+     - by state time
+     - 1
+     - 1
+
+The remaining fields are the same in both modes:
+
+* ``freeze`` is ``ingest_ctrl_los`` delayed by one clock;
+* ``counter_clear`` is the COUNTER_CLEAR command pulse, one clock after the access;
+* ``reacquire`` is high for one clock at every reacquisition, and in the clock after a
+  REACQUIRE command;
+* ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
+* ``scan_forced`` is described under reacquisition.
+
+Start and stop
+~~~~~~~~~~~~~~
+
+With SEQ_ENABLE at 0 the state is IDLE. When SEQ_ENABLE is 1 in IDLE, the sequencer starts an
+acquisition at CD_SCAN, with no ``reacquire`` pulse and no count. When SEQ_ENABLE is 0 in any
+other state, the sequencer returns to IDLE in the next clock and the acquisition registers
+keep their values. When CD_SCAN_ENABLE is 0 in the pending set and ``scan_forced`` is 0,
+CD_SCAN is skipped and the acquisition starts at TIMING, which is then the first state shown.
+
+Reacquisition
+~~~~~~~~~~~~~
+
+A reacquisition sends the sequencer to a restart state, pulses ``ctrl_all_seq.reacquire`` in
+the first clock of that state, counts one in REACQS and sets IRQ_STATUS.REACQ. Every unit
+returns its acquisition state to its start on the pulse. The restart state follows the
+cause:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - seen in
+     - restart at
+   * - bound reached (timeout)
+     - CD_SCAN, TIMING, CMA, FOE, FRAME
+     - CD_SCAN
+   * - ``timing_ctrl_locked`` low
+     - CMA, FOE, FRAME, DD (*t* >= 1)
+     - TIMING
+   * - ``frame_ctrl_locked`` low
+     - DD (*t* >= 1)
+     - TIMING
+   * - LOS returns
+     - LOS_WAIT
+     - CD_SCAN
+   * - REACQUIRE command
+     - any state but IDLE and LOS_WAIT
+     - CD_SCAN
+
+A loss of lock after TIMING shows that the CD in use was right, so the scan is not repeated.
+A timeout or a return from LOS restarts from the beginning. CD_SCAN as a restart state is
+skipped under the same rule as at the start.
+
+A timeout while CD_SCAN_ENABLE is 0 in the pending set sets ``scan_forced`` in the first clock
+of the retry, so the retry runs the scan. This is how a CD register of the wrong sign
+recovers. kd_cdcomp uses the scan result while CD_SCAN_ENABLE or ``scan_forced`` is 1.
+``scan_forced`` stays set through later locks, reacquisitions and a return to manual mode, and
+only the REACQUIRE command (or reset) clears it, in the clock of its pulse. Its value reads
+in STATUS.SCAN_FORCED.
+
+While ``ingest_ctrl_los`` is high, in any state but IDLE, the sequencer goes to LOS_WAIT in
+the next clock. It has no bound there, ``freeze`` is high and no pulse is issued on entry.
+It reacquires in the first clock with ``ingest_ctrl_los`` low, so the restart state is shown
+in the next clock with the ``reacquire`` pulse and ``freeze`` low together. Nothing needs a reset.
+
+When several causes meet in one clock, the first of this list decides the next state:
+
+#. SEQ_ENABLE at 0 (IDLE);
+#. ``ingest_ctrl_los`` high (LOS_WAIT);
+#. REACQUIRE command (CD_SCAN);
+#. loss of timing or frame lock (TIMING);
+#. the exit condition of the state (next state);
+#. the bound (CD_SCAN, with ``scan_forced`` set if the scan is disabled).
+
+Whatever the state, a REACQUIRE command always gives exactly one ``reacquire`` pulse in the
+clock after the access and clears ``scan_forced``. Combined with a sequencer reacquisition in
+the same clock there is still one pulse and one count. In IDLE and LOS_WAIT the command
+pulses without changing the state.
+
+Acquisition times
+~~~~~~~~~~~~~~~~~
+
+An acquisition starts when the sequencer leaves IDLE, or with the first ``reacquire`` pulse in
+sequencer mode after the last acquisition completed. It completes at the end of the 256th
+clock of DD, and STATUS.ACQUIRED is 1 from the next clock for as long as the sequencer stays
+in DD.
+
+Every attempt clears ACQ_CD_SCAN to ACQ_DD. An attempt starts when the sequencer leaves IDLE
+and at every ``reacquire`` pulse in sequencer mode. While an acquisition runs, each clock in
+which state X is shown adds one to ACQ_X, and every clock from the first clock of the
+acquisition to its last adds one to ACQ_TOTAL, LOS_WAIT and retries included. After a
+completion the registers hold the successful attempt, so ACQ_DD reads 256 and, without a
+retry or LOS, ACQ_TOTAL is the sum of the six state times. The clearing takes effect in the
+first clock of the attempt, so a read in that clock returns 0 (ACQ_TOTAL returns 0 only when
+the acquisition starts there).
+
+Manual mode
+~~~~~~~~~~~
+
+With SEQ_ENABLE at 0 the MODE bits and ADAPT.FORCE govern the units, as the IDLE row above
+shows. ``scan_start`` is pulsed for one clock in two cases:
+
+* in the clock after the launch of a commit that takes CD_SCAN_ENABLE from 0 to 1 in the
+  pending set while SEQ_ENABLE stays 0 in it;
+* in the clock after a REACQUIRE command when CD_SCAN_ENABLE is 1 in the pending set.
+
+Collisions
+~~~~~~~~~~
+
+* A COMMIT during CD_SCAN does not stop or restart the scan, and a CD value it carries waits
+  in kd_cdcomp until the scan ends. The sequencer reads SEQ_ENABLE, CD_SCAN_ENABLE and
+  MODE_16QAM from the pending set in the launch clock and acts from the next clock.
+* A commit that turns on CD_SCAN_ENABLE in sequencer mode gives no ``scan_start``. The scan
+  runs at the next CD_SCAN.
+* A commit that turns on SEQ_ENABLE and CD_SCAN_ENABLE together starts the acquisition with a
+  single ``scan_start`` in the first clock of CD_SCAN.
 
 Reset values
 ------------

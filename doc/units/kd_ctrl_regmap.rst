@@ -82,7 +82,7 @@ CMD (0x0008)
      - 1
      - WO
      - 0
-     - start a reacquisition at once
+     - start a reacquisition at once and clear STATUS.SCAN_FORCED
    * - CAPTURE_START
      - 2
      - WO
@@ -161,6 +161,17 @@ STATUS (0x000C)
      - RO
      - input
      - the CD scan is running
+   * - SCAN_FORCED
+     - 9
+     - RO
+     - 0
+     - a sequencer timeout with CD_SCAN_ENABLE at 0 has forced the scan on, until
+       CMD.REACQUIRE
+   * - ACQUIRED
+     - 10
+     - RO
+     - 0
+     - the last acquisition completed and the sequencer is still in DD
    * - SEQ_STATE
      - 14:12
      - RO
@@ -243,7 +254,7 @@ MODE (0x0100)
      - 1
      - RWS
      - 0
-     - run the acquisition sequencer (not built yet, no effect)
+     - run the acquisition sequencer, else manual control by the MODE bits
    * - CD_SCAN_ENABLE
      - 2
      - RWS
@@ -448,6 +459,61 @@ Monitors
 
 Monitors show their source in the access clock. Signed fields are not sign-extended.
 
+Acquisition times
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - access
+     - reset
+     - meaning
+   * - ACQ_CD_SCAN (0x0240)
+     - 15:0
+     - RO
+     - 0
+     - clocks in CD_SCAN in the current or last acquisition attempt
+   * - ACQ_TIMING (0x0244)
+     - 15:0
+     - RO
+     - 0
+     - clocks in TIMING, likewise
+   * - ACQ_CMA (0x0248)
+     - 15:0
+     - RO
+     - 0
+     - clocks in CMA, likewise
+   * - ACQ_FOE (0x024C)
+     - 15:0
+     - RO
+     - 0
+     - clocks in FOE, likewise
+   * - ACQ_FRAME (0x0250)
+     - 15:0
+     - RO
+     - 0
+     - clocks in FRAME, likewise
+   * - ACQ_DD (0x0254)
+     - 15:0
+     - RO
+     - 0
+     - clocks in DD up to completion, 256 once complete
+   * - ACQ_TOTAL (0x0258)
+     - 31:0
+     - RO
+     - 0
+     - clocks from the start of the current or last acquisition to its completion, retries
+       and LOS waits included, saturating at 0xFFFFFFFF
+
+Every attempt (leaving IDLE, or a ``reacquire`` pulse in sequencer mode) clears the six state
+times, which then count the clocks their state is shown in STATUS.SEQ_STATE. ACQ_TOTAL clears
+when an acquisition starts (leaving IDLE, or the first ``reacquire`` pulse in sequencer mode
+after a completion). A read in the first clock of an attempt returns the cleared value. All
+seven hold their values in manual mode and after completion. The acquisition sequencer
+section of the kd_ctrl note gives the bounds, exits and restart rules.
+
 Counters
 ~~~~~~~~
 
@@ -518,3 +584,19 @@ Collisions and ordering
 * Loss of lock during a capture: ignored. After any completed capture the loss-of-lock trigger
   stays disarmed until CMD.CAPTURE_REARM. A rearm in the clock a capture completes wins.
 * Window read whose setup clock was in reset: one wait state.
+* CMD.REACQUIRE in the clock a sequencer timeout, loss of lock or LOS return fires: one
+  ``reacquire`` pulse, REACQS counts one, the sequencer restarts at CD_SCAN and SCAN_FORCED
+  is cleared (the command wins over the set by the timeout).
+* CMD.REACQUIRE during LOS: one pulse and count, SCAN_FORCED cleared, the sequencer stays in
+  LOS_WAIT and reacquires again when the signal returns.
+* CMD.REACQUIRE against LOS rising in the same clock: LOS_WAIT, and the command still gives
+  its pulse.
+* State exit against the bound in the state's last clock: the exit wins. Loss of lock against
+  an exit or the bound: the loss wins.
+* COMMIT during CD_SCAN: the scan is neither stopped nor restarted. A committed CD_VALUE waits
+  in kd_cdcomp until the scan ends. The sequencer takes SEQ_ENABLE, CD_SCAN_ENABLE and
+  MODE_16QAM from the pending set one clock after the launch.
+* COMMIT turning CD_SCAN_ENABLE on: in manual mode ``scan_start`` pulses one clock after the
+  launch. In sequencer mode there is no pulse, and the scan runs at the next CD_SCAN.
+* COMMIT turning SEQ_ENABLE off during an acquisition: IDLE one clock after the launch, the
+  acquisition times hold, SCAN_FORCED is kept.
