@@ -36,9 +36,7 @@ module kd_ctrl
     input logic signed [CD_W-1:0] cdcomp_ctrl_cd_in_use,
     input logic signed [CD_W-1:0] cdcomp_ctrl_scan_result,
     input logic cdcomp_ctrl_scan_busy,
-    // verilator lint_off UNUSEDSIGNAL
-    input logic cdcomp_ctrl_scan_done,  // reserved for the sequencer
-    // verilator lint_on UNUSEDSIGNAL
+    input logic cdcomp_ctrl_scan_done,
     input logic cdcomp_ctrl_sat,
     input logic signed [CLKCTL_W-1:0] timing_ctrl_clkctl,
     input logic timing_ctrl_locked,
@@ -57,6 +55,8 @@ module kd_ctrl
     input logic [7:0] cpr_ctrl_slips,
     input logic cpr_ctrl_sat,
     input logic frame_ctrl_locked,
+    input logic frame_ctrl_detected,
+    input logic frame_foe_coarse_valid,
     input logic frame_ctrl_lock_lost,
     input logic frame_ctrl_lock_gained,
     input logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
@@ -130,6 +130,12 @@ module kd_ctrl
   kd_irq_t                               irq_mask;
   // verilator lint_on UNUSEDSIGNAL
   logic                                  seq_reacquire;
+  logic                                  seq_acquired;
+  logic                                  seq_times_clear;
+  logic                                  seq_total_clear;
+  logic                                  seq_acquiring;
+  logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
+  logic    [       CNT_W-1:0]                  acq_total;
   logic                                  los_q;
   logic    [NUM_COUNTERS-1:0][CNT_W-1:0] counters;
 
@@ -152,6 +158,8 @@ module kd_ctrl
       .capture_armed          (capture_armed),
       .cdcomp_ctrl_scan_busy  (cdcomp_ctrl_scan_busy),
       .seq_state              (ctrl_all_seq.state),
+      .seq_scan_forced        (ctrl_all_seq.scan_forced),
+      .seq_acquired           (seq_acquired),
       .cdcomp_ctrl_cd_in_use  (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
       .foe_ctrl_inc           (foe_ctrl_inc),
@@ -160,6 +168,8 @@ module kd_ctrl
       .sf_pos_valid           (mimo_ctrl_sb.pos_valid),
       .sf_pos                 (mimo_ctrl_sb.pos),
       .counters               (counters),
+      .acq_state_times        (acq_state_times),
+      .acq_total              (acq_total),
       .irq_set                (irq_set),
       .irq_status             (irq_status),
       .irq_mask               (irq_mask),
@@ -251,13 +261,36 @@ module kd_ctrl
 
   // SEQUENCER
   kd_ctrl_seq u_seq (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .regs_reacquire    (regs_cmd.reacquire),
-      .regs_counter_clear(regs_cmd.counter_clear),
-      .ingest_ctrl_los   (ingest_ctrl_los),
-      .ctrl_all_seq      (ctrl_all_seq),
-      .seq_reacquire     (seq_reacquire)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_seq_enable        (ctrl_all_cfg.seq_enable),
+      .cfg_cd_scan_enable    (ctrl_all_cfg.cd_scan_enable),
+      .cfg_mode_16qam        (ctrl_all_cfg.mode_16qam),
+      .regs_reacquire        (regs_cmd.reacquire),
+      .regs_counter_clear    (regs_cmd.counter_clear),
+      .ingest_ctrl_los       (ingest_ctrl_los),
+      .cdcomp_ctrl_scan_done (cdcomp_ctrl_scan_done),
+      .timing_ctrl_locked    (timing_ctrl_locked),
+      .frame_ctrl_detected   (frame_ctrl_detected),
+      .frame_foe_coarse_valid(frame_foe_coarse_valid),
+      .frame_ctrl_locked     (frame_ctrl_locked),
+      .ctrl_all_seq          (ctrl_all_seq),
+      .seq_reacquire         (seq_reacquire),
+      .seq_acquired          (seq_acquired),
+      .seq_times_clear       (seq_times_clear),
+      .seq_total_clear       (seq_total_clear),
+      .seq_acquiring         (seq_acquiring)
+  );
+
+  kd_ctrl_acq_times u_acq_times (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_state      (ctrl_all_seq.state),
+      .seq_times_clear(seq_times_clear),
+      .seq_total_clear(seq_total_clear),
+      .seq_acquiring  (seq_acquiring),
+      .acq_state_times(acq_state_times),
+      .acq_total      (acq_total)
   );
 
 endmodule

@@ -27,6 +27,8 @@ module kd_ctrl_regs
     input logic          capture_armed,
     input logic          cdcomp_ctrl_scan_busy,
     input kd_seq_state_e seq_state,
+    input logic          seq_scan_forced,
+    input logic          seq_acquired,
 
     // Monitors
     input logic signed [        CD_W-1:0]            cdcomp_ctrl_cd_in_use,
@@ -37,6 +39,8 @@ module kd_ctrl_regs
     input logic                                      sf_pos_valid,
     input logic        [    SF_POS_W-1:0]            sf_pos,
     input logic        [NUM_COUNTERS-1:0][CNT_W-1:0] counters,
+    input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,
+    input logic        [       CNT_W-1:0]                  acq_total,
 
     // Interrupts
     input  kd_irq_t irq_set,
@@ -155,6 +159,8 @@ module kd_ctrl_regs
     status[STATUS_CAPTURE_DONE] = capture_done;
     status[STATUS_CAPTURE_ARMED] = capture_armed;
     status[STATUS_SCAN_BUSY] = cdcomp_ctrl_scan_busy;
+    status[STATUS_SCAN_FORCED] = seq_scan_forced;
+    status[STATUS_ACQUIRED] = seq_acquired;
     status[STATUS_SEQ_STATE_LSB+:3] = seq_state;
   end
 
@@ -220,6 +226,13 @@ module kd_ctrl_regs
       ADDR_DGD: regs_apb_rdata = '0;
       ADDR_CLKCTL: regs_apb_rdata[15:0] = timing_ctrl_clkctl;
       ADDR_SF_POS: regs_apb_rdata[16:0] = {sf_pos_valid, 2'b00, sf_pos};
+      ADDR_ACQ_CD_SCAN: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[0];
+      ADDR_ACQ_TIMING: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[1];
+      ADDR_ACQ_CMA: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[2];
+      ADDR_ACQ_FOE: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[3];
+      ADDR_ACQ_FRAME: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[4];
+      ADDR_ACQ_DD: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[5];
+      ADDR_ACQ_TOTAL: regs_apb_rdata = acq_total;
       ADDR_SLIPS: regs_apb_rdata = counters[CNT_SLIPS];
       ADDR_REINITS: regs_apb_rdata = counters[CNT_REINITS];
       ADDR_REACQS: regs_apb_rdata = counters[CNT_REACQS];

@@ -1,17 +1,58 @@
-// Acquisition sequencer outputs.
+// Acquisition sequencer with its bounds, restart rules and manual-mode outputs.
 module kd_ctrl_seq
   import kd_pkg::*;
-(
+#(
+    parameter int CD_SCAN_BOUND = 1024,
+    parameter int TIMING_BOUND  = 512,
+    parameter int CMA_BOUND     = 896 + SF_WORDS,
+    parameter int FOE_BOUND     = 64 + SF_WORDS,
+    parameter int FRAME_BOUND   = 64 + SF_WORDS,
+    parameter int DD_BOUND      = 256,
+    parameter int RDE_END       = DD_BOUND / 4,  // DD state time where 16QAM leaves RDE
+    parameter int PILOT_END     = DD_BOUND / 2   // DD state time where PILOT gives way to DD
+) (
     input logic clk,
     input logic rst_n,
 
+    // Pending configuration
+    input logic cfg_seq_enable,
+    input logic cfg_cd_scan_enable,
+    input logic cfg_mode_16qam,
+
+    // Commands
     input logic regs_reacquire,
     input logic regs_counter_clear,
+
+    // Unit reports
     input logic ingest_ctrl_los,
+    input logic cdcomp_ctrl_scan_done,
+    input logic timing_ctrl_locked,
+    input logic frame_ctrl_detected,
+    input logic frame_foe_coarse_valid,
+    input logic frame_ctrl_locked,
 
     output kd_seq_t ctrl_all_seq,
-    output logic    seq_reacquire  // reacquisition started, for the counter and irq
+    output logic    seq_reacquire,  // reacquisition pulse, for the counter and irq
+    output logic    seq_acquired,
+
+    // Acquisition times, taken at the clock edge that starts the next clock
+    output logic seq_times_clear,
+    output logic seq_total_clear,
+    output logic seq_acquiring      // this clock belongs to an acquisition
 );
+
+  localparam int BOUNDS[6] = '{CD_SCAN_BOUND, TIMING_BOUND, CMA_BOUND, FOE_BOUND, FRAME_BOUND, DD_BOUND};
+
+  function automatic int max_bound();
+    int result = 0;
+    foreach (BOUNDS[index]) begin
+      if (BOUNDS[index] > result) result = BOUNDS[index];
+    end
+    return result;
+  endfunction
+
+  localparam int TIMER_W = $clog2(max_bound() + 1);
+  localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
 
   localparam kd_seq_t SEQ_RESET = '{
       state: SEQ_IDLE,
@@ -27,27 +68,192 @@ module kd_ctrl_seq
       counter_clear: 1'b0
   };
 
-  kd_seq_t seq_next;
-  kd_seq_t seq_q;
+  kd_seq_t                     seq_q;
+  kd_seq_t                     seq_next;
+  logic          [TIMER_W-1:0] timer_q;
+  logic          [TIMER_W-1:0] timer_next;
+  logic                        acquired_q;
+  logic                        acquiring_q;
+  logic                        scan_enable_q;
 
-  // MANUAL CONTROL
+  kd_seq_state_e               state;
+  kd_seq_state_e               state_next;
+  kd_seq_state_e               restart_state;
+  logic                        settled;
+  logic                        exit;
+  logic                        loss;
+  logic                        timeout;
+  logic                        bounded;
+  logic          [TIMER_W-1:0] last_clock;
+  logic                        complete;
+  logic                        reacquire_next;
+  logic                        restart;
+  logic                        forced_next;
+  logic                        attempt;
+  logic                        manual_scan_start;
+
+  assign state   = seq_q.state;
+  assign settled = timer_q != '0;
+
+  // EXIT CONDITIONS
+  // Lock levels are ignored in a state's first clock, because the units clear them only in the
+  // clock after a reacquire pulse.
   always_comb begin
-    seq_next               = SEQ_RESET;
-    seq_next.freeze        = ingest_ctrl_los;
-    seq_next.reacquire     = regs_reacquire;
-    seq_next.counter_clear = regs_counter_clear;
+    exit       = 1'b0;
+    loss       = 1'b0;
+    bounded    = 1'b1;
+    last_clock = TIMER_W'(DD_BOUND - 1);
+    unique case (state)
+      SEQ_CD_SCAN: begin
+        exit       = cdcomp_ctrl_scan_done;
+        last_clock = TIMER_W'(CD_SCAN_BOUND - 1);
+      end
+      SEQ_TIMING: begin
+        exit       = settled && timing_ctrl_locked;
+        last_clock = TIMER_W'(TIMING_BOUND - 1);
+      end
+      SEQ_CMA: begin
+        exit       = settled && frame_ctrl_detected;
+        loss       = settled && !timing_ctrl_locked;
+        last_clock = TIMER_W'(CMA_BOUND - 1);
+      end
+      SEQ_FOE: begin
+        exit       = frame_foe_coarse_valid;
+        loss       = settled && !timing_ctrl_locked;
+        last_clock = TIMER_W'(FOE_BOUND - 1);
+      end
+      SEQ_FRAME: begin
+        exit       = settled && frame_ctrl_locked;
+        loss       = settled && !timing_ctrl_locked;
+        last_clock = TIMER_W'(FRAME_BOUND - 1);
+      end
+      SEQ_DD: begin
+        loss    = settled && !(timing_ctrl_locked && frame_ctrl_locked);
+        bounded = 1'b0;
+      end
+      default: bounded = 1'b0;
+    endcase
   end
 
-  // OUTPUT REGISTER
+  assign timeout  = bounded && timer_q == last_clock;
+  assign complete = state == SEQ_DD && state_next == SEQ_DD && timer_q == TIMER_W'(DD_BOUND - 1);
+
+  // NEXT STATE
+  // The REACQUIRE command clears the forced scan even against a timeout in the same clock.
+  always_comb begin
+    state_next     = state;
+    reacquire_next = 1'b0;
+    restart        = 1'b0;
+    forced_next    = seq_q.scan_forced && !regs_reacquire;
+
+    if (!cfg_seq_enable) begin
+      state_next = SEQ_IDLE;
+    end else if (state == SEQ_IDLE) begin
+      restart = 1'b1;
+    end else if (ingest_ctrl_los) begin
+      state_next = SEQ_LOS_WAIT;
+    end else if (state == SEQ_LOS_WAIT) begin
+      reacquire_next = settled;
+      restart        = settled;
+    end else if (regs_reacquire) begin
+      reacquire_next = 1'b1;
+      restart        = 1'b1;
+    end else if (loss) begin
+      reacquire_next = 1'b1;
+      state_next     = SEQ_TIMING;
+    end else if (exit) begin
+      state_next = kd_seq_state_e'(state + 3'd1);
+    end else if (timeout) begin
+      reacquire_next = 1'b1;
+      restart        = 1'b1;
+      forced_next    = forced_next || !cfg_cd_scan_enable;
+    end
+
+    restart_state = (cfg_cd_scan_enable || forced_next) ? SEQ_CD_SCAN : SEQ_TIMING;
+    if (restart) begin
+      state_next = restart_state;
+    end
+  end
+
+  // STATE TIME
+  // A command pulse also restarts the time, so a return from LOS cannot pulse in the next clock.
+  always_comb begin
+    if (state_next != state || reacquire_next || regs_reacquire) begin
+      timer_next = '0;
+    end else if (timer_q != TIMER_MAX) begin
+      timer_next = timer_q + 1'b1;
+    end else begin
+      timer_next = timer_q;
+    end
+  end
+
+  // MANUAL SCAN START
+  assign manual_scan_start = !cfg_seq_enable
+                          && ((cfg_cd_scan_enable && !scan_enable_q) || (regs_reacquire && cfg_cd_scan_enable));
+
+  // OUTPUTS
+  always_comb begin
+    seq_next               = SEQ_RESET;
+    seq_next.state         = state_next;
+    seq_next.freeze        = ingest_ctrl_los;
+    seq_next.reacquire     = reacquire_next || regs_reacquire;
+    seq_next.counter_clear = regs_counter_clear;
+    seq_next.scan_forced   = forced_next;
+    seq_next.scan_start    = manual_scan_start;
+
+    unique case (state_next)
+      SEQ_CD_SCAN: begin
+        seq_next.scan_start   = timer_next == '0;
+        seq_next.timing_track = 1'b0;
+        seq_next.adapt_run    = 1'b0;
+        seq_next.foe_track    = 1'b0;
+        seq_next.frame_search = 1'b0;
+      end
+      SEQ_TIMING, SEQ_LOS_WAIT: begin
+        seq_next.adapt_run    = 1'b0;
+        seq_next.foe_track    = 1'b0;
+        seq_next.frame_search = 1'b0;
+      end
+      SEQ_CMA, SEQ_FOE: begin
+        seq_next.foe_track = 1'b0;
+      end
+      SEQ_DD: begin
+        if (timer_next >= TIMER_W'(PILOT_END)) begin
+          seq_next.adapt_mode = ADAPT_DD;
+        end else if (cfg_mode_16qam && timer_next < TIMER_W'(RDE_END)) begin
+          seq_next.adapt_mode = ADAPT_RDE;
+        end else begin
+          seq_next.adapt_mode = ADAPT_PILOT;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ACQUISITION SPAN
+  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || seq_next.reacquire);
+  assign seq_times_clear = attempt;
+  assign seq_total_clear = attempt && !acquiring_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_q <= SEQ_RESET;
+      seq_q         <= SEQ_RESET;
+      timer_q       <= '0;
+      acquired_q    <= 1'b0;
+      acquiring_q   <= 1'b0;
+      scan_enable_q <= 1'b0;
     end else begin
-      seq_q <= seq_next;
+      seq_q         <= seq_next;
+      timer_q       <= timer_next;
+      acquired_q    <= state_next == SEQ_DD && (acquired_q || complete);
+      acquiring_q   <= state_next != SEQ_IDLE && (attempt || (acquiring_q && !complete));
+      scan_enable_q <= cfg_cd_scan_enable;
     end
   end
 
   assign ctrl_all_seq  = seq_q;
   assign seq_reacquire = seq_q.reacquire;
+  assign seq_acquired  = acquired_q;
+  assign seq_acquiring = acquiring_q;
 
 endmodule

@@ -37,6 +37,17 @@ package kd_regs_pkg;
   localparam logic [15:0] ADDR_CLKCTL = 16'h0218;
   localparam logic [15:0] ADDR_SF_POS = 16'h021C;
 
+  // ACQUISITION TIMES
+  localparam logic [15:0] ADDR_ACQ_CD_SCAN = 16'h0240;
+  localparam logic [15:0] ADDR_ACQ_TIMING = 16'h0244;
+  localparam logic [15:0] ADDR_ACQ_CMA = 16'h0248;
+  localparam logic [15:0] ADDR_ACQ_FOE = 16'h024C;
+  localparam logic [15:0] ADDR_ACQ_FRAME = 16'h0250;
+  localparam logic [15:0] ADDR_ACQ_DD = 16'h0254;
+  localparam logic [15:0] ADDR_ACQ_TOTAL = 16'h0258;
+  localparam int NUM_ACQ_STATES = 6;  // CD_SCAN to DD, in address order
+  localparam int ACQ_TIME_W = 16;
+
   // COUNTERS
   localparam logic [15:0] ADDR_SLIPS = 16'h0300;
   localparam logic [15:0] ADDR_REINITS = 16'h0304;
@@ -98,6 +109,8 @@ package kd_regs_pkg;
   localparam int STATUS_CAPTURE_DONE = 6;
   localparam int STATUS_CAPTURE_ARMED = 7;
   localparam int STATUS_SCAN_BUSY = 8;
+  localparam int STATUS_SCAN_FORCED = 9;
+  localparam int STATUS_ACQUIRED = 10;
   localparam int STATUS_SEQ_STATE_LSB = 12;
 
   // IRQ BITS

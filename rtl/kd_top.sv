@@ -233,6 +233,7 @@ module kd_top
   logic                           frame_demap_conj;
   logic [NPOL-1:0][SCALE_W-1:0]   frame_demap_scale;
   logic                           frame_demap_locked;
+  logic                           frame_ctrl_detected;
   logic                           frame_adapt_same_pol;
   logic                           frame_ctrl_lock_lost;
   logic                           frame_ctrl_lock_gained;
@@ -264,6 +265,9 @@ module kd_top
     .frame_ctrl_lock_gained   (frame_ctrl_lock_gained),
     .frame_ctrl_snr           (frame_ctrl_snr)
   );
+
+  // kd_frame has no training-detection output yet, so the sequencer's CMA state always times out.
+  assign frame_ctrl_detected = 1'b0;
 
   // DEMAPPER
   logic                                       demap_out_tvalid;
@@ -366,6 +370,8 @@ module kd_top
     .cpr_ctrl_slips             (cpr_ctrl_slips),
     .cpr_ctrl_sat               (cpr_ctrl_sat),
     .frame_ctrl_locked          (frame_demap_locked),
+    .frame_ctrl_detected        (frame_ctrl_detected),
+    .frame_foe_coarse_valid     (frame_foe_coarse_valid),
     .frame_ctrl_lock_lost       (frame_ctrl_lock_lost),
     .frame_ctrl_lock_gained     (frame_ctrl_lock_gained),
     .frame_ctrl_snr             (frame_ctrl_snr),

@@ -25,6 +25,7 @@ rtl/kd_cpr_fine.sv
 rtl/kd_cpr_rotate.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
+rtl/kd_ctrl_acq_times.sv
 rtl/kd_ctrl_apb.sv
 rtl/kd_ctrl_capture.sv
 rtl/kd_ctrl_commit.sv
