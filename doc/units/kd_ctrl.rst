@@ -380,8 +380,10 @@ in STATUS.SCAN_FORCED.
 
 While ``ingest_ctrl_los`` is high, in any state but IDLE, the sequencer goes to LOS_WAIT in
 the next clock. It has no bound there, ``freeze`` is high and no pulse is issued on entry.
-It reacquires in the first clock with ``ingest_ctrl_los`` low, so the restart state is shown
-in the next clock with the ``reacquire`` pulse and ``freeze`` low together. Nothing needs a reset.
+It reacquires in the first clock with ``ingest_ctrl_los`` low and *t* >= 1, so the restart
+state is shown in the next clock with the ``reacquire`` pulse and ``freeze`` low together.
+Nothing needs a reset. A REACQUIRE command in LOS_WAIT restarts its state time, so two
+``reacquire`` pulses are never adjacent.
 
 When several causes meet in one clock, the first of this list decides the next state:
 
@@ -421,7 +423,7 @@ With SEQ_ENABLE at 0 the MODE bits and ADAPT.FORCE govern the units, as the IDLE
 shows. ``scan_start`` is pulsed for one clock in two cases:
 
 * in the clock after the launch of a commit that takes CD_SCAN_ENABLE from 0 to 1 in the
-  pending set while SEQ_ENABLE stays 0 in it;
+  pending set and leaves SEQ_ENABLE at 0 there;
 * in the clock after a REACQUIRE command when CD_SCAN_ENABLE is 1 in the pending set.
 
 Collisions
