@@ -382,8 +382,7 @@ While ``ingest_ctrl_los`` is high, in any state but IDLE, the sequencer goes to 
 the next clock. It has no bound there, ``freeze`` is high and no pulse is issued on entry.
 It reacquires in the first clock with ``ingest_ctrl_los`` low and *t* >= 1, so the restart
 state is shown in the next clock with the ``reacquire`` pulse and ``freeze`` low together.
-Nothing needs a reset. A REACQUIRE command in LOS_WAIT restarts its state time, so two
-``reacquire`` pulses are never adjacent.
+Nothing needs a reset. A REACQUIRE command in LOS_WAIT restarts its state time.
 
 When several causes meet in one clock, the first of this list decides the next state:
 
@@ -394,10 +393,13 @@ When several causes meet in one clock, the first of this list decides the next s
 #. the exit condition of the state (next state);
 #. the bound (CD_SCAN, with ``scan_forced`` set if the scan is disabled).
 
-Whatever the state, a REACQUIRE command always gives exactly one ``reacquire`` pulse in the
-clock after the access and clears ``scan_forced``. Combined with a sequencer reacquisition in
-the same clock there is still one pulse and one count. In IDLE and LOS_WAIT the command
-pulses without changing the state.
+Whatever the state, a REACQUIRE command gives one ``reacquire`` pulse in the clock after the
+access and clears ``scan_forced``. Combined with a sequencer reacquisition in the same clock
+there is still one pulse and one count. In IDLE and LOS_WAIT the command pulses without
+changing the state. A command in a clock where ``reacquire`` is already high (the first clock
+of a reacquisition) joins that reacquisition. It gives no second pulse and no count, but the
+sequencer still restarts as the command requires, and the attempt times clear again. Every
+``reacquire`` pulse is therefore exactly one clock long.
 
 Acquisition times
 ~~~~~~~~~~~~~~~~~

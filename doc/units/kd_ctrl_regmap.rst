@@ -587,6 +587,8 @@ Collisions and ordering
 * CMD.REACQUIRE in the clock a sequencer timeout, loss of lock or LOS return fires: one
   ``reacquire`` pulse, REACQS counts one, the sequencer restarts at CD_SCAN and SCAN_FORCED
   is cleared (the command wins over the set by the timeout).
+* CMD.REACQUIRE in the clock after any reacquisition started (its pulse is high): no second
+  pulse and no count, the sequencer restarts at CD_SCAN and SCAN_FORCED is cleared.
 * CMD.REACQUIRE during LOS: one pulse and count, SCAN_FORCED cleared, the sequencer stays in
   LOS_WAIT and reacquires again when the signal returns.
 * CMD.REACQUIRE against LOS rising in the same clock: LOS_WAIT, and the command still gives

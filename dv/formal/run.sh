@@ -50,6 +50,7 @@ for entry in "${entries[@]}"; do
   depth=$(sed -n 's/^depth  *//p' <<< "$config")
   case "$mode:$engine" in
     bmc:*) bound="bounded, depth ${depth:-20}" ;;
+    cover:*) bound="cover, depth ${depth:-20}" ;;
     prove:smtbmc*) bound="unbounded, k-induction depth ${depth:-20}" ;;
     *) bound="unbounded" ;;
   esac
