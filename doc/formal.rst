@@ -2,8 +2,8 @@ Formal verification
 ===================
 
 We prove with SymbiYosys the properties that simulation misses most easily: the tag and valid
-path through the whole block, the atomic commit of the configuration, and the winner selection
-and quadrant unwrap of the carrier phase search. Every proof runs at the reduced size or on the
+path through the whole block, the atomic commit of the configuration, the progress of the
+acquisition sequencer, and the winner selection and quadrant unwrap of the carrier phase search. Every proof runs at the reduced size or on the
 smallest module that carries the property. Each property also exists as a concurrent assertion
 in a bound checker, so the same rule is checked in every Verilator run that contains the module.
 
@@ -41,6 +41,18 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - unbounded
      - pass
      - 234 s
+   * - ``kd_ctrl_seq_prove``
+     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8
+     - abc pdr
+     - unbounded
+     - pass
+     - 4 s
+   * - ``kd_ctrl_seq_cover``
+     - ``kd_ctrl_seq``, bounds as above
+     - smtbmc bitwuzla
+     - cover, depth 40
+     - pass (both covers reached)
+     - 13 s
    * - ``kd_cpr_argmin``
      - ``kd_cpr_argmin``
      - smtbmc bitwuzla
@@ -53,6 +65,12 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - unbounded, k-induction at 5
      - pass
      - 1 to 2 s each
+   * - ``sim_kd_ctrl_seq``
+     - testbench with the bound checker, bounds 40, 30, 50, 20, 20 and 32, seed 1
+     - Verilator
+     - 200,000 clocks
+     - pass
+     - 35 s with the build
    * - ``sim_kd_cpr_argmin``, ``sim_kd_cpr_unwrap``
      - testbenches with the bound checkers, seed 1
      - Verilator
@@ -94,6 +112,27 @@ note. It shows that ``ctrl_all_cfg`` changes only in the clock the marker is lau
 while the marker is in flight, and carries the staging value of the last COMMIT. It assumes that
 ``demap_ctrl_commit_done`` follows a launch and that the APB4 master keeps the phase order. The
 capture RAM is a black box with free read data. The concurrent form of the same rules is in ``kd_ctrl_checker``.
+
+Sequencer progress
+------------------
+
+An attempt starts in the first clock shown outside IDLE and LOS_WAIT after IDLE, a
+``reacquire`` pulse or a REACQUIRE command. The proof asserts that every attempt ends within
+the sum of the six state bounds, counting its first clock as 0, in a completion
+(``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ``kd_ctrl_seq`` is read alone with
+bounds of 5, 4, 6, 3, 3 and 8 clocks (sum 29). Every unit report, the pending MODE bits, LOS
+and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
+clocks, which the APB phase order guarantees. Four smaller rules are proved alongside: the
+``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
+``freeze`` is LOS delayed by one clock, and ``seq_acquired`` is high only in DD.
+
+The cover task reaches an attempt that completes exactly at the sum of the bounds, so the
+asserted bound is tight, and a retry with the scan forced on. The rule depends on the bounds
+only through their sum and the timer width, so the small bounds stand for the full ones, but the
+full-size bounds (3,200 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
+the same progress rule as ``attempt |-> ##[1:ACQ_BOUND] progress`` for simulation and is bound
+to every ``kd_ctrl_seq``, so it also runs with the real bounds in the kd_ctrl unit test and the
+top-level tests.
 
 Phase-search selection
 ----------------------
@@ -140,6 +179,9 @@ Simulation of the same properties
    * - ``kd_ctrl_checker`` (commit rules)
      - ``kd_ctrl``
      - kd_ctrl unit test and every top-level test
+   * - ``kd_ctrl_seq_props_checker``
+     - ``kd_ctrl_seq``
+     - ``tb_kd_ctrl_seq``, kd_ctrl unit test, top-level tests
    * - ``kd_cpr_argmin_props_checker``
      - ``kd_cpr_argmin``
      - ``tb_kd_cpr_argmin``, kd_cpr unit test, top-level tests
@@ -147,7 +189,9 @@ Simulation of the same properties
      - ``kd_cpr_unwrap``
      - ``tb_kd_cpr_unwrap``, kd_cpr unit test, top-level tests
 
-``tb_kd_cpr_argmin`` drives random metrics on a fixed seed, a quarter of them drawn from four
+``tb_kd_ctrl_seq`` drives random unit reports with slow and fast phases, random MODE bits, LOS
+episodes, REACQUIRE commands and one reset in mid-run. It fails if the run saw no completion,
+reacquisition, forced retry or LOS wait. ``tb_kd_cpr_argmin`` drives random metrics on a fixed seed, a quarter of them drawn from four
 values so that ties are common. ``tb_kd_cpr_unwrap`` drives a random walk of raw estimates with
 exact pi/4 steps, wild estimates, holds, quadrant pulses and one reset in mid-traffic into a
 batch of eight blocks and a batch of one. Each testbench fails if the stimulus never produced a
@@ -156,6 +200,8 @@ tie or a wrap.
 To make sure the properties can fail, we ran them on copies of the RTL with one-line faults:
 
 * the tag taken one kd_demap stage early fails ``kd_top_tag``,
+* a FOE bound one clock too long fails ``kd_ctrl_seq_prove``, and a FOE state without a bound
+  fails ``tb_kd_ctrl_seq``,
 * a tie sent to the higher index fails ``kd_cpr_argmin`` and ``tb_kd_cpr_argmin``,
 * a jump taken at exactly pi/4, a hold ignored for the carry, the third prefix level skipped
   (eight blocks) and the kd_frame quadrant subtracted each fail ``kd_cpr_unwrap``, and the last
@@ -165,9 +211,8 @@ To make sure the properties can fail, we ran them on copies of the RTL with one-
 Not proved
 ----------
 
-* Sequencer progress to lock or reacquisition within its bound is not proved, because the
-  acquisition sequencer is not built. ``kd_ctrl_seq`` only passes the manual mode through, so
-  there is no state to prove progress on.
+* Sequencer progress is proved at small bounds only. LOS_WAIT has no bound by design and
+  waits on the input, and whether the units ever report their exits is outside the proof.
 * Pilot slip correction in kd_cpr is not built, so the unwrap proof covers the prefix sum, the
   carry, the holds and the kd_frame quadrant, but no slip correction.
 * The hold decision of kd_cpr (freeze, or a window that holds an unclean word) is an input of
