@@ -192,11 +192,13 @@ module kd_ctrl_seq
                           && ((cfg_cd_scan_enable && !scan_enable_q) || (regs_reacquire && cfg_cd_scan_enable));
 
   // OUTPUTS
+  // A command in the clock after a pulse joins that reacquisition instead of pulsing again, so
+  // every pulse stays one clock long and is counted once.
   always_comb begin
     seq_next               = SEQ_RESET;
     seq_next.state         = state_next;
     seq_next.freeze        = ingest_ctrl_los;
-    seq_next.reacquire     = reacquire_next || regs_reacquire;
+    seq_next.reacquire     = (reacquire_next || regs_reacquire) && !seq_q.reacquire;
     seq_next.counter_clear = regs_counter_clear;
     seq_next.scan_forced   = forced_next;
     seq_next.scan_start    = manual_scan_start;
@@ -231,7 +233,7 @@ module kd_ctrl_seq
   end
 
   // ACQUISITION SPAN
-  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || seq_next.reacquire);
+  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
   assign seq_times_clear = attempt;
   assign seq_total_clear = attempt && !acquiring_q;
 

@@ -25,6 +25,9 @@ module tb_kd_ctrl;
   localparam logic [15:0] A_CLIPS = 16'h030C;
   localparam logic [15:0] A_SLIPS = 16'h0300;
   localparam logic [15:0] A_REACQS = 16'h0308;
+  localparam logic [15:0] A_ACQ_CD_SCAN = 16'h0240;
+  localparam logic [15:0] A_ACQ_DD = 16'h0254;
+  localparam logic [15:0] A_ACQ_TOTAL = 16'h0258;
   localparam logic [15:0] A_TAP = 16'h1000;
   localparam logic [15:0] A_CAPTURE = 16'h8000;
 
@@ -66,6 +69,11 @@ module tb_kd_ctrl;
       16'h0218,
       16'h021C
   };
+  // Sequencer bounds and DD sub-mode times, in clocks
+  localparam int SEQ_BOUND[7] = '{0, 1024, 512, 896 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
+  localparam int RDE_CLOCKS = 64;
+  localparam int PILOT_UNTIL = 128;
+
   localparam logic [15:0] COUNTER_ADDR[13] = '{
       16'h0300,
       16'h0304,
@@ -138,6 +146,8 @@ module tb_kd_ctrl;
   logic [7:0] cpr_ctrl_slips = '0;
   logic cpr_ctrl_sat = 1'b0;
   logic frame_ctrl_locked = 1'b0;
+  logic frame_ctrl_detected = 1'b0;
+  logic frame_foe_coarse_valid = 1'b0;
   logic frame_ctrl_lock_lost = 1'b0;
   logic frame_ctrl_lock_gained = 1'b0;
   logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr = '0;
@@ -243,6 +253,7 @@ module tb_kd_ctrl;
     for (int index = 0; index < 13; index++) begin
       if (word == COUNTER_ADDR[index]) return K_RO;
     end
+    if (word >= A_ACQ_CD_SCAN && word <= A_ACQ_TOTAL) return K_RO;
     return K_NONE;
   endfunction
 
@@ -308,6 +319,13 @@ module tb_kd_ctrl;
   bit m_prev_cap_read;
   bit m_los_prev;
   kd_seq_t m_seq;
+  int m_seq_time;
+  bit m_acquired;
+  bit m_acquiring;
+  bit m_scan_enable_prev;
+  int m_acq_time[6];
+  logic [31:0] m_acq_total;
+  longint m_completions;
   longint m_marker_cycle[$];
   longint m_cap_finish_count;
   longint m_launch_checked;
@@ -347,6 +365,14 @@ module tb_kd_ctrl;
     m_seq.adapt_run    = 1'b1;
     m_seq.foe_track    = 1'b1;
     m_seq.adapt_mode   = ADAPT_CMA;
+    m_seq_time         = 0;
+    m_acquired         = 1'b0;
+    m_acquiring        = 1'b0;
+    m_scan_enable_prev = 1'b0;
+    m_acq_total        = '0;
+    for (int index = 0; index < 6; index++) begin
+      m_acq_time[index] = 0;
+    end
   endfunction
 
   function automatic logic [31:0] symbol_word(input kd_sym_t symbol);
@@ -378,7 +404,9 @@ module tb_kd_ctrl;
       return {
         17'd0,
         3'(m_seq.state),
-        3'd0,
+        1'b0,
+        m_acquired,
+        m_seq.scan_forced,
         cdcomp_ctrl_scan_busy,
         m_cap_armed,
         m_cap_done,
@@ -399,8 +427,12 @@ module tb_kd_ctrl;
       16'h0214: return '0;
       16'h0218: return {16'd0, timing_ctrl_clkctl};
       16'h021C: return {15'd0, mimo_ctrl_sb.pos_valid, 2'd0, mimo_ctrl_sb.pos};
+      A_ACQ_TOTAL: return m_acq_total;
       default: ;
     endcase
+    if (word >= A_ACQ_CD_SCAN && word < A_ACQ_TOTAL) begin
+      return 32'(m_acq_time[(word-A_ACQ_CD_SCAN)/4]);
+    end
     for (int counter = 0; counter < 13; counter++) begin
       if (word == COUNTER_ADDR[counter]) return m_counter[counter];
     end
@@ -411,6 +443,115 @@ module tb_kd_ctrl;
     longint sum;
     sum = longint'(value) + longint'(increment);
     return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  // SEQUENCER MODEL
+  // Written from the sequencer section of the unit note, one clock per call, with the inputs
+  // and the pending set of the current clock.
+  function automatic kd_seq_state_e restart_state(input kd_cfg_t cfg, input bit forced);
+    return (cfg.cd_scan_enable || forced) ? SEQ_CD_SCAN : SEQ_TIMING;
+  endfunction
+
+  function automatic void model_sequencer(input kd_cfg_t cfg, input bit command,
+                                          input bit clear);
+    kd_seq_state_e state;
+    kd_seq_state_e next;
+    bit settled;
+    bit own_pulse;
+    bit forced;
+    bit exit;
+    bit loss;
+    bit bounded;
+    bit attempt;
+    bit complete;
+    int time_next;
+    kd_seq_t out;
+
+    state   = m_seq.state;
+    settled = m_seq_time >= 1;
+    forced  = m_seq.scan_forced && !command;
+    bounded = state inside {SEQ_CD_SCAN, SEQ_TIMING, SEQ_CMA, SEQ_FOE, SEQ_FRAME};
+    case (state)
+      SEQ_CD_SCAN: exit = cdcomp_ctrl_scan_done;
+      SEQ_TIMING:  exit = settled && timing_ctrl_locked;
+      SEQ_CMA:     exit = settled && frame_ctrl_detected;
+      SEQ_FOE:     exit = frame_foe_coarse_valid;
+      SEQ_FRAME:   exit = settled && frame_ctrl_locked;
+      default:     exit = 1'b0;
+    endcase
+    loss = settled && ((state inside {SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD} && !timing_ctrl_locked)
+                    || (state == SEQ_DD && !frame_ctrl_locked));
+
+    next = state;
+    own_pulse = 1'b0;
+    if (!cfg.seq_enable) begin
+      next = SEQ_IDLE;
+    end else if (state == SEQ_IDLE) begin
+      next = restart_state(cfg, forced);
+    end else if (ingest_ctrl_los) begin
+      next = SEQ_LOS_WAIT;
+    end else if (state == SEQ_LOS_WAIT) begin
+      if (settled) begin
+        next = restart_state(cfg, forced);
+        own_pulse = 1'b1;
+      end
+    end else if (command) begin
+      next = restart_state(cfg, forced);
+      own_pulse = 1'b1;
+    end else if (loss) begin
+      next = SEQ_TIMING;
+      own_pulse = 1'b1;
+    end else if (exit) begin
+      next = kd_seq_state_e'(state + 1);
+    end else if (bounded && m_seq_time == SEQ_BOUND[state] - 1) begin
+      forced = forced || !cfg.cd_scan_enable;
+      next = restart_state(cfg, forced);
+      own_pulse = 1'b1;
+    end
+
+    time_next = (next != state || own_pulse || command) ? 0 : m_seq_time + 1;
+    complete = state == SEQ_DD && next == SEQ_DD && m_seq_time == SEQ_BOUND[SEQ_DD] - 1;
+    if (complete) m_completions++;
+
+    // State times and total
+    attempt = next != SEQ_IDLE && (state == SEQ_IDLE || own_pulse || command);
+    if (attempt) begin
+      for (int index = 0; index < 6; index++) m_acq_time[index] = 0;
+      if (!m_acquiring) m_acq_total = '0;
+      else m_acq_total = saturate_add(m_acq_total, 1);
+    end else if (m_acquiring) begin
+      if (state inside {[SEQ_CD_SCAN : SEQ_DD]}) m_acq_time[state-1]++;
+      m_acq_total = saturate_add(m_acq_total, 1);
+    end
+    m_acquired  = next == SEQ_DD && (m_acquired || complete);
+    m_acquiring = next != SEQ_IDLE && (attempt || (m_acquiring && !complete));
+
+    // Outputs
+    out               = '0;
+    out.state         = next;
+    out.freeze        = ingest_ctrl_los;
+    out.reacquire     = (own_pulse || command) && !m_seq.reacquire;
+    out.counter_clear = clear;
+    out.scan_forced   = forced;
+    out.adapt_mode    = ADAPT_CMA;
+    out.timing_track  = next != SEQ_CD_SCAN;
+    out.adapt_run     = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
+    out.frame_search  = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    if (next == SEQ_DD) begin
+      if (time_next >= PILOT_UNTIL) out.adapt_mode = ADAPT_DD;
+      else if (cfg.mode_16qam && time_next < RDE_CLOCKS) out.adapt_mode = ADAPT_RDE;
+      else out.adapt_mode = ADAPT_PILOT;
+    end
+    if (next == SEQ_CD_SCAN) begin
+      out.scan_start = time_next == 0;
+    end else if (!cfg.seq_enable) begin
+      out.scan_start = cfg.cd_scan_enable && (!m_scan_enable_prev || command);
+    end
+
+    m_seq = out;
+    m_seq_time = time_next;
+    m_scan_enable_prev = cfg.cd_scan_enable;
   endfunction
 
   // REFERENCE MODEL
@@ -433,7 +574,7 @@ module tb_kd_ctrl;
     bit auto_start;
     bit capture_start;
     bit capture_last;
-    kd_seq_t seq_next;
+    kd_cfg_t cfg_now;
     int increment[13];
 
     if (!rst_n) begin
@@ -441,6 +582,7 @@ module tb_kd_ctrl;
       if (pslverr !== 1'b0) fail("PSLVERR high in reset");
       model_reset();
     end else begin
+      cfg_now      = m_pending;
       kind         = kind_of(paddr);
       access       = psel && penable;
       expect_ready = 1'b1;
@@ -597,11 +739,7 @@ module tb_kd_ctrl;
       if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
 
       // UPDATE: SEQUENCER AND MISCELLANEOUS
-      seq_next               = m_seq;
-      seq_next.freeze        = ingest_ctrl_los;
-      seq_next.reacquire     = cmd[1];
-      seq_next.counter_clear = cmd[3];
-      m_seq                  = seq_next;
+      model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
       m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
     end
@@ -832,6 +970,9 @@ module tb_kd_ctrl;
     write_reg(16'h0018, '1, 1'b1);
     write_reg(16'h10FC, '1, 1'b1);
     write_reg(16'h4000, '1, 1'b1);
+    write_reg(A_ACQ_TOTAL, '1, 1'b1);
+    write_reg(A_ACQ_CD_SCAN, '1, 1'b1);
+    read_reg(16'h025C, data, 1'b1);
 
     // Partial writes have no effect
     for (int strobe = 0; strobe < 15; strobe++) begin
@@ -871,7 +1012,7 @@ module tb_kd_ctrl;
     write_reg(A_CMD, 32'h0000_0008);
     for (int index = 0; index < 13; index++) read_reg(COUNTER_ADDR[index], data);
 
-    // REACQUIRE pulses count
+    // REACQUIRE pulse_count count
     write_reg(A_CMD, 32'h0000_0002);
     write_reg(A_CMD, 32'h0000_0002);
 
@@ -1281,6 +1422,382 @@ module tb_kd_ctrl;
     write_reg(A_IRQ_STATUS, 32'h0000_00FF);
   endtask
 
+  // SEQUENCER TESTS
+  // The model checks every output and read; the tests also check the key results directly.
+  localparam logic [31:0] MODE_MANUAL = 32'h0000_0E48;
+  localparam logic [31:0] MODE_SEQ = MODE_MANUAL | 32'h2;
+  localparam logic [31:0] MODE_SCAN = 32'h4;
+  localparam logic [31:0] MODE_16QAM = 32'h1;
+
+  longint scan_starts = 0;
+  longint reacquire_pulses = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && ctrl_all_seq.scan_start) scan_starts++;
+    if (rst_n && ctrl_all_seq.reacquire) reacquire_pulses++;
+  end
+
+  task automatic set_reports(input bit timing, input bit detected, input bit frame);
+    @(posedge clk);
+    #1;
+    timing_ctrl_locked  = timing;
+    frame_ctrl_detected = detected;
+    frame_ctrl_locked   = frame;
+  endtask
+
+  task automatic pulse_scan_done();
+    @(posedge clk);
+    #1;
+    cdcomp_ctrl_scan_done = 1'b1;
+    @(posedge clk);
+    #1;
+    cdcomp_ctrl_scan_done = 1'b0;
+  endtask
+
+  task automatic pulse_coarse();
+    @(posedge clk);
+    #1;
+    frame_foe_coarse_valid = 1'b1;
+    @(posedge clk);
+    #1;
+    frame_foe_coarse_valid = 1'b0;
+  endtask
+
+  task automatic set_los(input bit value);
+    @(posedge clk);
+    #1;
+    ingest_ctrl_los = value;
+  endtask
+
+  task automatic wait_state(input kd_seq_state_e state, input int limit = 4000);
+    int clocks = 0;
+    @(negedge clk);
+    while (ctrl_all_seq.state != state) begin
+      @(negedge clk);
+      clocks++;
+      if (clocks > limit) begin
+        fail($sformatf("state %s not reached within %0d clocks, in %s", state.name(), limit,
+                       ctrl_all_seq.state.name()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_state(input kd_seq_state_e state);
+    @(negedge clk);
+    if (ctrl_all_seq.state != state) begin
+      fail($sformatf("state %s, expected %s", ctrl_all_seq.state.name(), state.name()));
+    end
+  endtask
+
+  task automatic commit_mode(input logic [31:0] mode);
+    write_reg(A_MODE, mode);
+    write_reg(A_CMD, 32'h1);
+    wait_commit_idle();
+  endtask
+
+  // Reads every acquisition time and checks that the total is their sum.
+  task automatic check_acq_sum(input bit expect_complete, input bit exact_total = 1'b1);
+    logic [31:0] data;
+    logic [31:0] total;
+    longint sum = 0;
+    for (int index = 0; index < 6; index++) begin
+      read_reg(A_ACQ_CD_SCAN + 16'(4 * index), data);
+      sum += data;
+    end
+    read_reg(A_ACQ_TOTAL, total);
+    read_reg(A_ACQ_DD, data);
+    if (expect_complete && data != 256) fail($sformatf("ACQ_DD reads %0d after completion", data));
+    if (expect_complete && (exact_total ? total != sum : total <= sum)) begin
+      fail($sformatf("ACQ_TOTAL %0d is not the sum of the state times %0d", total, sum));
+    end
+    read_reg(A_STATUS, data);
+    if (data[10] !== expect_complete) fail("STATUS.ACQUIRED");
+  endtask
+
+  // Takes every exit from the state shown until the acquisition completes.
+  task automatic acquire_from_here(input int scan_clocks);
+    kd_seq_state_e state;
+    int steps = 0;
+    while (ctrl_all_seq.state != SEQ_DD && steps < 8) begin
+      state = ctrl_all_seq.state;
+      case (state)
+        SEQ_CD_SCAN: begin
+          idle(scan_clocks);
+          pulse_scan_done();
+        end
+        SEQ_TIMING: begin
+          idle(30);
+          set_reports(1'b1, frame_ctrl_detected, frame_ctrl_locked);
+        end
+        SEQ_CMA: begin
+          idle(200);
+          set_reports(1'b1, 1'b1, frame_ctrl_locked);
+        end
+        SEQ_FOE: begin
+          idle(40);
+          pulse_coarse();
+        end
+        SEQ_FRAME: begin
+          idle(15);
+          set_reports(1'b1, 1'b1, 1'b1);
+        end
+        default: fail($sformatf("acquisition from %s", state.name()));
+      endcase
+      while (ctrl_all_seq.state == state) @(negedge clk);
+      steps++;
+    end
+    idle(SEQ_BOUND[SEQ_DD] + 4);
+  endtask
+
+  task automatic test_seq_exits();
+    longint completions;
+    $display("test: sequencer exits, 16QAM, scan enabled");
+    set_reports(1'b0, 1'b0, 1'b0);
+    completions = m_completions;
+    commit_mode(MODE_SEQ | MODE_SCAN | MODE_16QAM);
+    if (ctrl_all_seq.state != SEQ_CD_SCAN) fail("acquisition did not start at CD_SCAN");
+    acquire_from_here(150);
+    expect_state(SEQ_DD);
+    if (m_completions != completions + 1) fail("no completion");
+    check_acq_sum(1'b1);
+  endtask
+
+  task automatic test_seq_losses();
+    logic [31:0] reacqs_before;
+    logic [31:0] reacqs_after;
+    $display("test: sequencer losses of lock");
+
+    // Timing lock lost in DD restarts at TIMING and start_count a new acquisition
+    read_reg(A_REACQS, reacqs_before);
+    set_reports(1'b0, 1'b1, 1'b1);
+    wait_state(SEQ_TIMING, 4);
+    read_reg(A_REACQS, reacqs_after);
+    if (reacqs_after != reacqs_before + 1) fail("timing loss not counted once");
+    read_reg(A_IRQ_STATUS, reacqs_after);
+    if (!reacqs_after[3]) fail("REACQ irq not set");
+    write_reg(A_IRQ_STATUS, 32'hFF);
+    acquire_from_here(0);
+    check_acq_sum(1'b1);
+
+    // Frame lock lost in DD restarts at TIMING
+    set_reports(1'b1, 1'b1, 1'b0);
+    wait_state(SEQ_TIMING, 4);
+    acquire_from_here(0);
+    check_acq_sum(1'b1);
+
+    // REACQUIRE after lock
+    set_reports(1'b1, 1'b0, 1'b0);
+    write_reg(A_CMD, 32'h2);
+    acquire_from_here(0);
+  endtask
+
+  task automatic test_seq_timeouts();
+    logic [31:0] reacqs;
+    logic [31:0] data;
+    $display("test: sequencer timeouts");
+    set_reports(1'b0, 1'b0, 1'b0);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_CD_SCAN, 4);
+    read_reg(A_REACQS, reacqs);
+
+    // CD_SCAN and TIMING time out
+    idle(SEQ_BOUND[SEQ_CD_SCAN] + 8);
+    expect_state(SEQ_CD_SCAN);
+    pulse_scan_done();
+    wait_state(SEQ_TIMING, 4);
+    wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_TIMING] + 4);
+
+    // CMA times out with timing locked
+    set_reports(1'b1, 1'b0, 1'b0);
+    pulse_scan_done();
+    wait_state(SEQ_CMA, 8);
+    wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_CMA] + 4);
+
+    // FOE times out
+    pulse_scan_done();
+    set_reports(1'b1, 1'b1, 1'b0);
+    wait_state(SEQ_FOE, 8);
+    wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FOE] + 4);
+
+    // FRAME times out
+    pulse_scan_done();
+    wait_state(SEQ_FOE, 8);
+    pulse_coarse();
+    wait_state(SEQ_FRAME, 4);
+    wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FRAME] + 4);
+    read_reg(A_REACQS, data);
+    if (data != reacqs + 5) fail($sformatf("%0d timeouts counted, expected 5", data - reacqs));
+    if (ctrl_all_seq.scan_forced) fail("scan forced although the scan is enabled");
+  endtask
+
+  task automatic test_seq_los();
+    logic [31:0] data;
+    $display("test: LOS wait and return");
+    set_reports(1'b1, 1'b0, 1'b0);
+    pulse_scan_done();
+    wait_state(SEQ_CMA, 8);
+    idle(20);
+    set_los(1'b1);
+    wait_state(SEQ_LOS_WAIT, 3);
+    if (!ctrl_all_seq.freeze) fail("freeze low in LOS_WAIT");
+    idle(60);
+    read_reg(A_STATUS, data);
+    expect_state(SEQ_LOS_WAIT);
+    set_los(1'b0);
+    wait_state(SEQ_CD_SCAN, 3);
+    if (!ctrl_all_seq.reacquire || ctrl_all_seq.freeze) fail("LOS return without its pulse");
+    acquire_from_here(50);
+    check_acq_sum(1'b1, 1'b0);
+
+    // LOS in DD reacqs_after completion, and a one-clock LOS
+    set_los(1'b1);
+    set_los(1'b0);
+    wait_state(SEQ_CD_SCAN, 4);
+    acquire_from_here(10);
+  endtask
+
+  task automatic test_seq_forced_scan();
+    logic [31:0] data;
+    longint start_count;
+    $display("test: forced scan after a timeout with the scan disabled");
+    set_reports(1'b0, 1'b0, 1'b0);
+    commit_mode(MODE_SEQ);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_TIMING, 4);
+    start_count = scan_starts;
+    wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_TIMING] + 4);
+    #1;
+    if (!ctrl_all_seq.scan_forced || scan_starts != start_count + 1) begin
+      fail($sformatf("timeout did not force the scan (scan_forced %b, %0d scan starts)",
+                     ctrl_all_seq.scan_forced, scan_starts - start_count));
+    end
+    read_reg(A_STATUS, data);
+    if (!data[9]) fail("STATUS.SCAN_FORCED low");
+    acquire_from_here(100);
+    if (!ctrl_all_seq.scan_forced) fail("scan_forced dropped at lock");
+
+    // A later loss keeps the scan forced, and the command clears it
+    set_reports(1'b0, 1'b1, 1'b1);
+    wait_state(SEQ_TIMING, 4);
+    if (!ctrl_all_seq.scan_forced) fail("scan_forced dropped at a loss");
+    write_reg(A_CMD, 32'h2);
+    expect_state(SEQ_TIMING);
+    if (ctrl_all_seq.scan_forced) fail("CMD.REACQUIRE left scan_forced set");
+  endtask
+
+  task automatic test_seq_collisions();
+    logic [31:0] reacqs;
+    $display("test: sequencer collisions");
+
+    // REACQUIRE in the clock TIMING times out with the scan disabled: the command wins
+    set_reports(1'b0, 1'b0, 1'b0);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_TIMING, 4);
+    reacqs = m_counter[2];
+    while (m_seq_time != SEQ_BOUND[SEQ_TIMING] - 3) @(negedge clk);
+    write_reg(A_CMD, 32'h2);
+    if (m_counter[2] != reacqs + 1) fail("command and timeout counted twice");
+    if (ctrl_all_seq.scan_forced || ctrl_all_seq.state != SEQ_TIMING) begin
+      fail("command did not win over the timeout");
+    end
+
+    // REACQUIRE in the first clock of a loss reacquisition joins it
+    acquire_from_here(0);
+    reacqs = m_counter[2];
+    @(negedge clk);
+    fork
+      write_reg(A_CMD, 32'h2);
+      begin
+        @(posedge clk);
+        #1;
+        timing_ctrl_locked = 1'b0;
+      end
+    join
+    idle(2);
+    if (m_counter[2] != reacqs + 1) fail("joined command counted again");
+
+    // COMMIT during CD_SCAN leaves the scan running
+    commit_mode(MODE_SEQ | MODE_SCAN);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_CD_SCAN, 4);
+    write_reg(A_CD, 32'h0000_0123);
+    write_reg(A_CMD, 32'h1);
+    wait_commit_idle();
+    expect_state(SEQ_CD_SCAN);
+  endtask
+
+  task automatic test_seq_manual_scan();
+    longint start_count;
+    longint pulse_count;
+    $display("test: manual-mode scan start and sequencer stop");
+
+    // SEQ_ENABLE off in the middle of an acquisition
+    commit_mode(MODE_MANUAL);
+    expect_state(SEQ_IDLE);
+    start_count = scan_starts;
+    commit_mode(MODE_MANUAL | MODE_SCAN);
+    if (scan_starts != start_count + 1) fail("commit turning the scan on gave no scan_start");
+    commit_mode(MODE_MANUAL | MODE_SCAN);
+    if (scan_starts != start_count + 1) fail("scan_start without a change");
+    pulse_count = reacquire_pulses;
+    write_reg(A_CMD, 32'h2);
+    idle(2);
+    if (scan_starts != start_count + 2 || reacquire_pulses != pulse_count + 1) begin
+      fail("REACQUIRE with the scan enabled");
+    end
+    commit_mode(MODE_MANUAL);
+    write_reg(A_CMD, 32'h2);
+    idle(2);
+    if (scan_starts != start_count + 2) fail("scan_start with the scan disabled");
+    expect_state(SEQ_IDLE);
+  endtask
+
+  task automatic test_seq_reset();
+    logic [31:0] data;
+    $display("test: reset in mid-acquisition");
+    set_reports(1'b1, 1'b0, 1'b0);
+    commit_mode(MODE_SEQ);
+    wait_state(SEQ_CMA, 8);
+    idle(100);
+
+    // Setup in the last reset clock, STATUS read in the first clock reacqs_after it
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_STATUS;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1 || prdata[14:9] !== '0) fail("first STATUS read reacqs_after reset");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(A_ACQ_TOTAL, '0);
+    expect_reg(A_ACQ_CD_SCAN + 16'h8, '0);
+    expect_state(SEQ_IDLE);
+    set_reports(1'b0, 1'b0, 1'b0);
+  endtask
+
+  task automatic test_sequencer();
+    test_seq_exits();
+    test_seq_losses();
+    test_seq_timeouts();
+    test_seq_los();
+    test_seq_forced_scan();
+    test_seq_collisions();
+    test_seq_manual_scan();
+    test_seq_reset();
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -1301,6 +1818,7 @@ module tb_kd_ctrl;
     test_commit_unlocked();
     test_taps();
     test_capture();
+    test_sequencer();
     test_reset_cases();
     test_reset_values();
     idle(10);
