@@ -36,6 +36,16 @@
 #define KD_CLKCTL               0x0218u
 #define KD_SF_POS               0x021Cu
 
+/* ACQUISITION TIMES IN CLOCKS, STATE TIMES IN BITS 15:0 */
+#define KD_ACQ_CD_SCAN          0x0240u
+#define KD_ACQ_TIMING           0x0244u
+#define KD_ACQ_CMA              0x0248u
+#define KD_ACQ_FOE              0x024Cu
+#define KD_ACQ_FRAME            0x0250u
+#define KD_ACQ_DD               0x0254u
+#define KD_ACQ_TOTAL            0x0258u
+#define KD_ACQ_TIME_MASK        0x0000FFFFu
+
 /* COUNTERS, 32-BIT SATURATING */
 #define KD_SLIPS                0x0300u
 #define KD_REINITS              0x0304u
@@ -91,6 +101,8 @@
 #define KD_STATUS_CAPTURE_DONE     (1u << 6)
 #define KD_STATUS_CAPTURE_ARMED    (1u << 7)
 #define KD_STATUS_SCAN_BUSY        (1u << 8)
+#define KD_STATUS_SCAN_FORCED      (1u << 9)
+#define KD_STATUS_ACQUIRED         (1u << 10)
 #define KD_STATUS_SEQ_STATE_SHIFT  12
 #define KD_STATUS_SEQ_STATE_MASK   0x00007000u
 #define KD_STATUS_RESET            0x00000080u
