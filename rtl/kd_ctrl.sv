@@ -29,7 +29,7 @@ module kd_ctrl
     // Unit reports
     input logic ingest_ctrl_los,
     // verilator lint_off UNUSEDSIGNAL
-    input logic ingest_ctrl_low_power,  // reserved for the sequencer
+    input logic ingest_ctrl_low_power,  // LOS qualifies it, so the sequencer reads LOS only
     // verilator lint_on UNUSEDSIGNAL
     input logic [15:0] ingest_ctrl_clips,
     input logic ingest_ctrl_sat,

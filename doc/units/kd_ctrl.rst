@@ -251,6 +251,33 @@ state, for exits and for losses alike. The units clear them in the clock after a
 ``reacquire`` pulse, and the sequencer would otherwise take a stale lock in the clock of the
 pulse. The two pulse inputs count at any state time.
 
+The sequencer reads these unit reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - from
+     - kind
+   * - ``cdcomp_ctrl_scan_done``
+     - kd_cdcomp
+     - pulse, the scan has a result
+   * - ``timing_ctrl_locked``
+     - kd_timing
+     - level
+   * - ``frame_ctrl_detected``
+     - kd_frame
+     - level, training halves detected on both outputs
+   * - ``frame_foe_coarse_valid``
+     - kd_frame
+     - pulse, the net kd_foe also reads
+   * - ``frame_ctrl_locked``
+     - kd_frame (``frame_demap_locked``)
+     - level, superframe lock
+   * - ``ingest_ctrl_los``
+     - kd_ingest
+     - level
+
 DD runs its adaptation sub-modes by state time. The acquisition completes at the end of the
 256th clock of DD, and the sequencer then stays in DD with ``adapt_mode`` at DD for tracking.
 
