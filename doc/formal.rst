@@ -15,7 +15,7 @@ more naturally.
 Results
 -------
 
-``dv/formal/run.sh`` runs every proof and both testbenches from the repository root. It prints
+``dv/formal/run.sh`` runs every proof and the three testbenches from the repository root. It prints
 one line per proof with its engine and depth, and exits nonzero unless every line is PASS. A
 proof that ends without a verdict, or runs past its time limit (1,200 s by default), is reported
 as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.

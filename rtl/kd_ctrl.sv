@@ -121,23 +121,23 @@ module kd_ctrl
   );
 
   // REGISTER FILE
-  kd_cfg_t                               regs_staging;
-  kd_cmd_t                               regs_cmd;
-  kd_irq_t                               irq_set;
+  kd_cfg_t                                      regs_staging;
+  kd_cmd_t                                      regs_cmd;
+  kd_irq_t                                      irq_set;
   // Only the bound checker reads these two.
   // verilator lint_off UNUSEDSIGNAL
-  kd_irq_t                               irq_status;
-  kd_irq_t                               irq_mask;
+  kd_irq_t                                      irq_status;
+  kd_irq_t                                      irq_mask;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                  seq_reacquire;
-  logic                                  seq_acquired;
-  logic                                  seq_times_clear;
-  logic                                  seq_total_clear;
-  logic                                  seq_acquiring;
+  logic                                         seq_reacquire;
+  logic                                         seq_acquired;
+  logic                                         seq_times_clear;
+  logic                                         seq_total_clear;
+  logic                                         seq_acquiring;
   logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
-  logic    [       CNT_W-1:0]                  acq_total;
-  logic                                  los_q;
-  logic    [NUM_COUNTERS-1:0][CNT_W-1:0] counters;
+  logic    [         CNT_W-1:0]                 acq_total;
+  logic                                         los_q;
+  logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
 
   kd_ctrl_regs u_regs (
       .clk                    (clk),

@@ -11,7 +11,7 @@ module kd_ctrl_acq_times
     input logic          seq_acquiring,
 
     output logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,  // CD_SCAN first
-    output logic [        CNT_W-1:0]                  acq_total
+    output logic [         CNT_W-1:0]                 acq_total
 );
 
   // STATE TIMES

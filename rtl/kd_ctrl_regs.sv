@@ -31,16 +31,16 @@ module kd_ctrl_regs
     input logic          seq_acquired,
 
     // Monitors
-    input logic signed [        CD_W-1:0]            cdcomp_ctrl_cd_in_use,
-    input logic signed [        CD_W-1:0]            cdcomp_ctrl_scan_result,
-    input logic signed [       NCO_W-1:0]            foe_ctrl_inc,
-    input logic        [        NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
-    input logic signed [    CLKCTL_W-1:0]            timing_ctrl_clkctl,
-    input logic                                      sf_pos_valid,
-    input logic        [    SF_POS_W-1:0]            sf_pos,
-    input logic        [NUM_COUNTERS-1:0][CNT_W-1:0] counters,
+    input logic signed [          CD_W-1:0]                 cdcomp_ctrl_cd_in_use,
+    input logic signed [          CD_W-1:0]                 cdcomp_ctrl_scan_result,
+    input logic signed [         NCO_W-1:0]                 foe_ctrl_inc,
+    input logic        [          NPOL-1:0][     SNR_W-1:0] frame_ctrl_snr,
+    input logic signed [      CLKCTL_W-1:0]                 timing_ctrl_clkctl,
+    input logic                                             sf_pos_valid,
+    input logic        [      SF_POS_W-1:0]                 sf_pos,
+    input logic        [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters,
     input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,
-    input logic        [       CNT_W-1:0]                  acq_total,
+    input logic        [         CNT_W-1:0]                 acq_total,
 
     // Interrupts
     input  kd_irq_t irq_set,

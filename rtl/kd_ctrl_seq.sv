@@ -8,8 +8,8 @@ module kd_ctrl_seq
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
-    parameter int RDE_END       = DD_BOUND / 4,  // DD state time where 16QAM leaves RDE
-    parameter int PILOT_END     = DD_BOUND / 2   // DD state time where PILOT gives way to DD
+    parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
+    parameter int PILOT_END     = DD_BOUND / 2     // DD state time where PILOT gives way to DD
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,10 +38,17 @@ module kd_ctrl_seq
     // Acquisition times, taken at the clock edge that starts the next clock
     output logic seq_times_clear,
     output logic seq_total_clear,
-    output logic seq_acquiring      // this clock belongs to an acquisition
+    output logic seq_acquiring     // this clock belongs to an acquisition
 );
 
-  localparam int BOUNDS[6] = '{CD_SCAN_BOUND, TIMING_BOUND, CMA_BOUND, FOE_BOUND, FRAME_BOUND, DD_BOUND};
+  localparam int BOUNDS[6] = '{
+      CD_SCAN_BOUND,
+      TIMING_BOUND,
+      CMA_BOUND,
+      FOE_BOUND,
+      FRAME_BOUND,
+      DD_BOUND
+  };
 
   function automatic int max_bound();
     int result = 0;

@@ -35,14 +35,14 @@ module kd_ctrl_seq_props
   end
 
   // HELPER REGISTERS
-  logic                   checking_q;
-  logic                   active_q;  // an attempt has started and not yet ended
-  logic   [COUNT_W-1:0]   count_q;  // clocks since the first clock of the attempt
-  logic                   reacquire_q;
-  logic                   los_q;
-  kd_seq_state_e          state_q;
-  logic                   attempt;
-  logic                   progress;
+  logic                        checking_q;
+  logic                        active_q;  // an attempt has started and not yet ended
+  logic          [COUNT_W-1:0] count_q;  // clocks since the first clock of the attempt
+  logic                        reacquire_q;
+  logic                        los_q;
+  kd_seq_state_e               state_q;
+  logic                        attempt;
+  logic                        progress;
 
   assign attempt = (ctrl_all_seq.reacquire || command_q || state_q == SEQ_IDLE)
                 && ctrl_all_seq.state != SEQ_IDLE && ctrl_all_seq.state != SEQ_LOS_WAIT;
@@ -78,7 +78,8 @@ module kd_ctrl_seq_props
   // bounds, counting its first clock as 0.
   always_comb begin
     if (rst_n && checking_q) begin
-      seq_progress_in_bound : assert (!(active_q && !attempt && !progress && count_q >= COUNT_W'(ACQ_BOUND)));
+      seq_progress_in_bound :
+      assert (!(active_q && !attempt && !progress && count_q >= COUNT_W'(ACQ_BOUND)));
       seq_reacquire_one_clock : assert (!(ctrl_all_seq.reacquire && reacquire_q));
       seq_scan_start_placed :
       assert (!ctrl_all_seq.scan_start || ctrl_all_seq.state == SEQ_CD_SCAN
@@ -91,7 +92,8 @@ module kd_ctrl_seq_props
   // REACHABILITY
   always_comb begin
     if (rst_n && checking_q) begin
-      seq_longest_attempt : cover (active_q && !attempt && count_q == COUNT_W'(ACQ_BOUND) && seq_acquired);
+      seq_longest_attempt :
+      cover (active_q && !attempt && count_q == COUNT_W'(ACQ_BOUND) && seq_acquired);
       seq_forced_retry : cover (ctrl_all_seq.scan_forced && ctrl_all_seq.state == SEQ_CD_SCAN);
     end
   end

@@ -82,9 +82,9 @@ module tb_kd_ctrl_seq;
       if (phase_clocks == 0) begin
         phase_clocks = 200 + $urandom_range(800);
         lock_odds = $urandom_range(1, 60);
-        seq_enable <= $urandom_range(19) != 0;
+        seq_enable  <= $urandom_range(19) != 0;
         scan_enable <= 1'($urandom_range(1));
-        mode_16qam <= 1'($urandom_range(1));
+        mode_16qam  <= 1'($urandom_range(1));
       end
       phase_clocks--;
       reacquire <= !reacquire && $urandom_range(3000) == 0;
@@ -101,8 +101,8 @@ module tb_kd_ctrl_seq;
       end
     end
 
-    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d",
-             completions, reacquisitions, forced_retries, los_waits);
+    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d", completions,
+             reacquisitions, forced_retries, los_waits);
     if (completions == 0 || reacquisitions == 0 || forced_retries == 0 || los_waits == 0) begin
       $display("TEST FAILED: the stimulus missed a sequencer path");
     end else begin
