@@ -585,10 +585,11 @@ Collisions and ordering
   stays disarmed until CMD.CAPTURE_REARM. A rearm in the clock a capture completes wins.
 * Window read whose setup clock was in reset: one wait state.
 * CMD.REACQUIRE in the clock a sequencer timeout, loss of lock or LOS return fires: one
-  ``reacquire`` pulse, REACQS counts one, the sequencer restarts at CD_SCAN and SCAN_FORCED
-  is cleared (the command wins over the set by the timeout).
+  ``reacquire`` pulse, REACQS counts one, SCAN_FORCED is cleared (the command wins over the
+  set by the timeout) and the sequencer restarts at CD_SCAN, or at TIMING when
+  CD_SCAN_ENABLE is 0.
 * CMD.REACQUIRE in the clock after any reacquisition started (its pulse is high): no second
-  pulse and no count, the sequencer restarts at CD_SCAN and SCAN_FORCED is cleared.
+  pulse and no count. SCAN_FORCED is cleared and the sequencer restarts as for any command.
 * CMD.REACQUIRE during LOS: one pulse and count, SCAN_FORCED cleared, the sequencer stays in
   LOS_WAIT and reacquires again when the signal returns.
 * CMD.REACQUIRE against LOS rising in the same clock: LOS_WAIT, and the command still gives
