@@ -510,15 +510,33 @@ leaves, the tap window, captures at both tap points, the one-shot trigger and re
 meet the end of a capture, an access in the first clock after reset and a reset in the middle of
 a transfer.
 
+The model holds its own copy of the sequencer, written from the section above, and compares
+``ctrl_all_seq``, STATUS and the acquisition times in every clock. The unit reports are driven
+by the sequencer tests:
+
+* a full acquisition in 16QAM with every exit taken, ending with ACQ_DD at 256 and ACQ_TOTAL
+  equal to the sum of the state times;
+* loss of timing lock and of frame lock in DD, each counted once with IRQ REACQ, and a
+  REACQUIRE after lock;
+* a timeout in each of CD_SCAN, TIMING, CMA, FOE and FRAME, five counts in REACQS;
+* LOS in CMA with the wait and the return to CD_SCAN, and a one-clock LOS after lock;
+* a TIMING timeout with the scan disabled, which forces the scan, keeps it through a later loss
+  and is cleared by REACQUIRE;
+* REACQUIRE in the clock TIMING times out, REACQUIRE in the first clock of a loss
+  reacquisition, and a COMMIT during CD_SCAN;
+* ``scan_start`` in manual mode on a commit that turns the scan on and on REACQUIRE, and
+  SEQ_ENABLE turned off in the middle of an acquisition;
+* a reset in CMA with a STATUS read in the first clock after it.
+
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-   * - unit test, P = 16, seeds 1 to 5
-     - pass, about 35,000 checked transfers, 0.5 s each
+   * - unit test, P = 16, seeds 1 to 5 (``make unit``)
+     - pass, about 38,000 checked transfers, under 5 s each
    * - unit test, P = 128, seed 1
-     - pass, 27 s build, 1.4 s run
+     - not run since the sequencer was added (it passed before)
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby``, task bmc (smtbmc, bitwuzla), P = 16
@@ -530,4 +548,8 @@ The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-at
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
 the master keeps the APB4 phase order. The capture RAM is replaced by a black box whose read
-data is free, which keeps the model small and covers every value the RAM could return.
+data is free, which keeps the model small and covers every value the RAM could return. The
+sequencer and the acquisition-time counters are black boxes too, because no commit property
+reads them. With them in the model the proof took 1,009 s on a loaded machine, close to the
+1,200 s limit of the formal run. Their outputs are free, so every value read from them is
+covered.

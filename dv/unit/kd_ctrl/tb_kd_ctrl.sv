@@ -833,6 +833,28 @@ module tb_kd_ctrl;
     end
   endtask
 
+  // Called in a reset clock: the setup phase falls in it and the access phase in the first clock
+  // after reset.
+  task automatic read_as_reset_ends(input logic [15:0] address, output logic [31:0] data,
+                                    output logic ready);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = address;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(negedge clk);
+    ready = pready;
+    data  = prdata;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic idle(input int clocks);
     repeat (clocks) @(posedge clk);
   endtask
@@ -1012,7 +1034,7 @@ module tb_kd_ctrl;
     write_reg(A_CMD, 32'h0000_0008);
     for (int index = 0; index < 13; index++) read_reg(COUNTER_ADDR[index], data);
 
-    // REACQUIRE pulse_count count
+    // REACQUIRE pulses count
     write_reg(A_CMD, 32'h0000_0002);
     write_reg(A_CMD, 32'h0000_0002);
 
@@ -1274,6 +1296,7 @@ module tb_kd_ctrl;
 
   task automatic test_reset_cases();
     logic [31:0] data;
+    logic ready;
     int waits;
     $display("test: reset in a transfer and first access after reset");
 
@@ -1300,21 +1323,8 @@ module tb_kd_ctrl;
     repeat (3) @(posedge clk);
 
     // Setup in the last reset clock, access in the first clock after it
-    #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = A_CD;
-    @(posedge clk);
-    #1;
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    @(negedge clk);
-    if (pready !== 1'b1 || prdata !== 32'h0) fail("first register read after reset");
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    read_as_reset_ends(A_CD, data, ready);
+    if (ready !== 1'b1 || data !== 32'h0) fail("first register read after reset");
 
     // Tap read with its setup in reset takes one wait state
     @(posedge clk);
@@ -1566,16 +1576,17 @@ module tb_kd_ctrl;
   task automatic test_seq_losses();
     logic [31:0] reacqs_before;
     logic [31:0] reacqs_after;
+    logic [31:0] irq_status;
     $display("test: sequencer losses of lock");
 
-    // Timing lock lost in DD restarts at TIMING and start_count a new acquisition
+    // Timing lock lost in DD restarts at TIMING and starts a new acquisition
     read_reg(A_REACQS, reacqs_before);
     set_reports(1'b0, 1'b1, 1'b1);
     wait_state(SEQ_TIMING, 4);
     read_reg(A_REACQS, reacqs_after);
     if (reacqs_after != reacqs_before + 1) fail("timing loss not counted once");
-    read_reg(A_IRQ_STATUS, reacqs_after);
-    if (!reacqs_after[3]) fail("REACQ irq not set");
+    read_reg(A_IRQ_STATUS, irq_status);
+    if (!irq_status[3]) fail("REACQ irq not set");
     write_reg(A_IRQ_STATUS, 32'hFF);
     acquire_from_here(0);
     check_acq_sum(1'b1);
@@ -1650,7 +1661,7 @@ module tb_kd_ctrl;
     acquire_from_here(50);
     check_acq_sum(1'b1, 1'b0);
 
-    // LOS in DD reacqs_after completion, and a one-clock LOS
+    // LOS in DD after completion, and a one-clock LOS
     set_los(1'b1);
     set_los(1'b0);
     wait_state(SEQ_CD_SCAN, 4);
@@ -1755,32 +1766,20 @@ module tb_kd_ctrl;
 
   task automatic test_seq_reset();
     logic [31:0] data;
+    logic ready;
     $display("test: reset in mid-acquisition");
     set_reports(1'b1, 1'b0, 1'b0);
     commit_mode(MODE_SEQ);
     wait_state(SEQ_CMA, 8);
     idle(100);
 
-    // Setup in the last reset clock, STATUS read in the first clock reacqs_after it
+    // Setup in the last reset clock, STATUS read in the first clock after it
     @(posedge clk);
     #2;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
-    #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = A_STATUS;
-    @(posedge clk);
-    #1;
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    @(negedge clk);
-    if (pready !== 1'b1 || prdata[14:9] !== '0) fail("first STATUS read reacqs_after reset");
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    read_as_reset_ends(A_STATUS, data, ready);
+    if (ready !== 1'b1 || data[14:9] !== '0) fail("first STATUS read after reset");
     expect_reg(A_ACQ_TOTAL, '0);
     expect_reg(A_ACQ_CD_SCAN + 16'h8, '0);
     expect_state(SEQ_IDLE);
