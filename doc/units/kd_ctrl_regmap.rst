@@ -428,11 +428,12 @@ Monitors
    * - SNR_X (0x020C)
      - 15:0
      - RO
-     - SNR of polarization X from kd_frame
+     - Es/N0 of polarization X as a linear ratio in Q10.6 (``10 log10(v / 64)`` dB), 0 until
+       the first estimate, updated once per superframe
    * - SNR_Y (0x0210)
      - 15:0
      - RO
-     - SNR of polarization Y from kd_frame
+     - the same for polarization Y
    * - DGD (0x0214)
      - 15:0
      - RO

@@ -4,8 +4,9 @@ kd_frame
 kd_frame finds the superframe on the two equalizer outputs, keeps the superframe position of
 the MIMO output word, and decides lock. It watches the MIMO output (``mimo_frame_data``) and
 the phase-search output (``cpr_frame_data``) and drives positions, the aligner setting, the
-coarse frequency offset, the reference map and the initial quadrant back into the path. It sits
-beside the data path and adds no cycle to it.
+coarse frequency offset, the reference map and the initial quadrant back into the path. It also
+measures the noise on the known symbols, from which it sets the LLR scale and the SNR monitor.
+It sits beside the data path and adds no cycle to it.
 
 Acquisition runs in three steps on each output separately:
 
@@ -176,6 +177,10 @@ the lock, the position and the aligner, and drops any window in progress. It doe
 ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is high
 in LOCKED only.
 
+``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
+paired detection arms the fine search and stays high until the unit returns to SEARCH, which
+is a failed confirmation, the fourth miss or a reacquire. The sequencer ends CMA on it.
+
 Coarse frequency offset
 -----------------------
 
@@ -200,19 +205,90 @@ turned by ``q * 90`` degrees, so kd_cpr adds q to its quadrant state. The first 
 lock that is clean on both outputs is driven on ``frame_cpr_quadrant`` with a one-clock
 ``frame_cpr_quadrant_valid``.
 
-Not built yet
--------------
+Noise and SNR estimate
+----------------------
 
-The pilot noise and SNR estimate, the Newton reciprocal for the LLR scale and the
-same-polarization report are a later work item. Until then:
+Once per superframe the unit measures the noise on each phase-search output ``q`` against the
+known symbols, after phase recovery. The known symbols are the 256 training symbols and the 252
+pilots, so K = 508. The reference of symbol ``s`` is ``u(s) = (1 - 2 c0) + j (1 - 2 c1)``, taken
+from the training table (index ``s mod 128``) for ``s < 256`` and from the pilot table (pilot
+``k = (s - 256) / 64``) otherwise, for polarization ``q xor swap``, with the imaginary part negated
+when ``conj`` is set. This is the resolved reference of the initial quadrant. With ``c`` the
+kd_cpr output symbol we sum
 
-- ``frame_demap_scale`` is 0x0100 (1.0) on both polarizations,
-- ``frame_ctrl_snr`` is 0,
-- ``frame_adapt_same_pol`` is 0. Both outputs on one polarization show up only as failed
-  first confirmations (same reference polarization), and the unit keeps searching.
+- ``R = sum Re(c conj(u))`` (22 bits, signed),
+- ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits, unsigned).
 
-``cpr_frame_data`` is used only for the initial quadrant, and no field of ``ctrl_all_cfg`` is
-used.
+Both sums are exact. With ``R+ = max(R, 0)`` the unit forms the exact integer
+
+``W = 1016 E - R+^2``,
+
+which is never negative. For known symbols ``a u + n`` with noise variance ``sigma^2`` per real
+dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
+
+- the noise variance is ``sigma^2 = W / 1016^2`` in LSB squared of the kd_cpr output,
+- the SNR of the known symbols is ``rho = R+^2 / W``, which does not depend on the gain of the
+  path,
+- the data Es/N0 is ``rho`` in QPSK and ``5 rho / 9`` in 16QAM, because 16QAM known symbols are
+  corner points at 1.8 times the mean data power.
+
+The SNR leaves on ``frame_ctrl_snr`` (registers SNR_X and SNR_Y) as an unsigned linear ratio in
+Q10.6, so a value ``v`` means ``10 log10(v / 64)`` dB. It reads 0 when ``R+`` is 0 and 0xFFFF
+when it would exceed 0xFFFF (about 30.1 dB) or ``W`` is 0. ``frame_ctrl_snr[0]`` is the
+polarization that kd_demap emits as X, that is phase-search output ``swap``, and
+``frame_ctrl_snr[1]`` the other one.
+
+A superframe is used only when all of the following hold, and otherwise the previous values
+stay in force:
+
+- every kd_cpr output word holding one of its known symbols is valid, clean and not frozen,
+- the unit is LOCKED from its training to its last pilot,
+- the initial quadrant was driven before its training, so the superframe that sets the
+  quadrant after lock is never used.
+
+The modulation is the unit's own copy of MODE.MODE_16QAM, which it loads when the commit marker
+is at the kd_cpr output, on the same word as kd_demap.
+
+LLR scale
+---------
+
+The scale per phase-search output is
+
+``scale = min(0xFFFF, floor(L * 2^23 * 1016^2 / W))``, with ``L = 1`` in QPSK and ``L = 2`` in 16QAM,
+
+and 0xFFFF when ``W`` is 0. kd_demap multiplies the metric ``D`` by ``scale / 16384``, so an
+LLR is ``L * 512 * D / sigma^2``, which is ``L`` times the max-log LLR in nats for the measured
+noise variance on the nominal grid. One LLR step is therefore 1 nat in QPSK and 1/2 nat in 16QAM.
+At the usual operating points (QPSK near 9 dB, 16QAM near 14 dB) this puts the typical LLR at
+about half of the 6-bit range. ``frame_demap_scale[q]`` carries the scale of phase-search output
+``q``, which is the index kd_demap expects. MODE.LLR_SCALE_AUTO selects it in kd_demap, and
+LLR.SCALE applies otherwise.
+
+No divide is used. ``W`` is normalized to a 16-bit mantissa ``m`` in [1, 2) and an exponent,
+and ``1 / m`` comes from a 16-entry seed table and two Newton steps
+``y <= y (2 - m y)``. Both the scale and the SNR are truncated, and each lies within 0.1 % plus
+one LSB below the formula.
+
+Both values measured over superframe ``n`` take effect together on the word at the kd_demap
+input that holds symbol 0 of superframe ``n + 2``, and ``frame_ctrl_snr`` changes in the same
+clock. The scale is therefore constant over every word that lies wholly inside one superframe.
+The reset values are 0x0100 for the scale and 0 for the SNR. Neither changes on a loss of lock
+or a reacquire.
+
+The estimate counts everything that is not the known symbol times one gain as noise, which
+includes the residual ISI of the equalizer. With AWGN only and static matched-filter taps
+(EVM about -25 dB), every reading over 8 to 20 dB Es/N0 must lie within -2.0 dB and +0.8 dB of
+the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.2 dB (K = 508), and
+the low side allows for the ISI, which costs about 1.2 dB at 20 dB.
+
+Same-polarization report
+------------------------
+
+``frame_adapt_same_pol`` pulses for one clock when a fine result that is clean on both outputs
+has both outputs over threshold with winning references of the same polarization (both X or
+both Y, either conjugation), in FINE, CONFIRM or LOCKED. This is the frame report of one
+training sequence on both outputs that kd_adapt uses to reinitialize the Y row. The lock state
+treats the result as before (a failed confirmation in FINE and CONFIRM, a miss in LOCKED).
 
 Pipeline and size
 -----------------
