@@ -12,7 +12,7 @@ module kd_frame
     input kd_sb_t                    mimo_frame_sb,
     input kd_sym_t [NPOL-1:0][P-1:0] cpr_frame_data,
     input kd_sb_t                    cpr_frame_sb,
-    // No configuration field is used yet, the search is blind to the modulation.
+    // Only the modulation is read from the configuration.
     input kd_cfg_t                   ctrl_all_cfg,
     input kd_seq_t                   ctrl_all_seq,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +35,7 @@ module kd_frame
     output logic                         frame_adapt_same_pol,
     output logic                         frame_ctrl_lock_lost,
     output logic                         frame_ctrl_lock_gained,
+    output logic                         frame_ctrl_detected,
     output logic [NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr
 );
 
@@ -120,6 +121,12 @@ module kd_frame
   logic        [NPOL-1:0]                 quadrant_done;
   logic        [NPOL-1:0]                 quadrant_clean;
   logic        [NPOL-1:0][           1:0] quadrant_value;
+  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] quadrant_re;
+  logic        [NPOL-1:0][ NOISE_E_W-1:0] quadrant_energy;
+  logic        [NPOL-1:0]                 pilot_done;
+  logic        [NPOL-1:0]                 pilot_clean;
+  logic signed [NPOL-1:0][ NOISE_R_W-1:0] pilot_re;
+  logic        [NPOL-1:0][ NOISE_E_W-1:0] pilot_energy;
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_frame_detect u_detect (
@@ -160,9 +167,25 @@ module kd_frame
         .frame_quadrant_hold (ctrl_all_seq.freeze),
         .frame_quadrant_pol  (frame_demap_swap ^ 1'(pol)),
         .frame_quadrant_conj (frame_demap_conj),
-        .quadrant_frame_done (quadrant_done[pol]),
-        .quadrant_frame_clean(quadrant_clean[pol]),
-        .quadrant_frame_value(quadrant_value[pol])
+        .quadrant_frame_done  (quadrant_done[pol]),
+        .quadrant_frame_clean (quadrant_clean[pol]),
+        .quadrant_frame_value (quadrant_value[pol]),
+        .quadrant_frame_re    (quadrant_re[pol]),
+        .quadrant_frame_energy(quadrant_energy[pol])
+    );
+
+    kd_frame_pilot u_pilot (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cpr_pilot_data    (cpr_frame_data[pol]),
+        .cpr_pilot_sb      (cpr_frame_sb),
+        .frame_pilot_hold  (ctrl_all_seq.freeze),
+        .frame_pilot_pol   (frame_demap_swap ^ 1'(pol)),
+        .frame_pilot_conj  (frame_demap_conj),
+        .pilot_frame_done  (pilot_done[pol]),
+        .pilot_frame_clean (pilot_clean[pol]),
+        .pilot_frame_re    (pilot_re[pol]),
+        .pilot_frame_energy(pilot_energy[pol])
     );
   end
 
@@ -431,11 +454,116 @@ module kd_frame
     end
   end
 
-  // FIXED OUTPUTS
-  // The pilot noise estimate, the LLR scale and the same-polarization report are not built.
-  assign frame_cpr_ref_map    = {frame_demap_swap, frame_demap_conj};
-  assign frame_demap_scale    = {NPOL{SCALE_ONE}};
-  assign frame_adapt_same_pol = 1'b0;
-  assign frame_ctrl_snr       = '0;
+  assign frame_cpr_ref_map   = {frame_demap_swap, frame_demap_conj};
+  assign frame_ctrl_detected = lock_state != LOCK_SEARCH;
+
+  // SAME POLARIZATION
+  // Both outputs over threshold on references of one polarization.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_adapt_same_pol <= 1'b0;
+    end else begin
+      frame_adapt_same_pol <= lock_state != LOCK_SEARCH && result_ready && result_clean
+          && result_over && fine_ref[0][0] == fine_ref[1][0] && !ctrl_all_seq.reacquire;
+    end
+  end
+
+  // NOISE ESTIMATE
+  // Training sums wait for the pilots of the same superframe. A superframe counts only when the
+  // quadrant was set before its training and lock held to its last pilot.
+  logic                                   cfg_mode_16qam;
+  logic                                   train_ready;
+  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] train_re;
+  logic        [NPOL-1:0][ NOISE_E_W-1:0] train_energy;
+  logic                                   noise_start;
+  logic signed [NPOL-1:0][ NOISE_R_W-1:0] known_re;
+  logic        [NPOL-1:0][ NOISE_E_W-1:0] known_energy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_mode_16qam <= kd_regs_pkg::CFG_RESET.mode_16qam;
+      train_ready    <= 1'b0;
+      noise_start    <= 1'b0;
+    end else begin
+      if (cpr_frame_sb.commit) begin
+        cfg_mode_16qam <= ctrl_all_cfg.mode_16qam;
+      end
+      noise_start <= train_ready && (&pilot_done) && (&pilot_clean)
+          && lock_state == LOCK_LOCKED && !ctrl_all_seq.reacquire;
+      if (lock_state != LOCK_LOCKED || ctrl_all_seq.reacquire) begin
+        train_ready <= 1'b0;
+      end else if (&quadrant_done) begin
+        train_ready <= (&quadrant_clean) && !quadrant_pending;
+      end else if (&pilot_done) begin
+        train_ready <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (&quadrant_done) begin
+      train_re     <= quadrant_re;
+      train_energy <= quadrant_energy;
+    end
+    for (int pol = 0; pol < NPOL; pol++) begin
+      known_re[pol]     <= NOISE_R_W'(train_re[pol]) + pilot_re[pol];
+      known_energy[pol] <= train_energy[pol] + pilot_energy[pol];
+    end
+  end
+
+  logic [NPOL-1:0]               noise_done;
+  logic [NPOL-1:0][SCALE_W-1:0] noise_scale;
+  logic [NPOL-1:0][  SNR_W-1:0] noise_snr;
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_noise
+    kd_frame_noise u_noise (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .frame_noise_start (noise_start),
+        .frame_noise_re    (known_re[pol]),
+        .frame_noise_energy(known_energy[pol]),
+        .frame_noise_qam   (cfg_mode_16qam),
+        .noise_frame_done  (noise_done[pol]),
+        .noise_frame_scale (noise_scale[pol]),
+        .noise_frame_snr   (noise_snr[pol])
+    );
+  end
+
+  // SCALE AND SNR UPDATE
+  // A result is held until the word at the CPR output before a superframe start, so the new
+  // values reach kd_demap with the word that holds symbol 0.
+  logic                         staged;
+  logic [NPOL-1:0][SCALE_W-1:0] staged_scale;
+  logic [NPOL-1:0][  SNR_W-1:0] staged_snr;
+  logic                         start_next;
+
+  assign start_next = cpr_frame_sb.pos_valid && cpr_frame_sb.pos > SF_POS_W'(SF_SYMBOLS - 2 * P)
+      && cpr_frame_sb.pos <= SF_POS_W'(SF_SYMBOLS - P);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged            <= 1'b0;
+      frame_demap_scale <= {NPOL{SCALE_ONE}};
+      frame_ctrl_snr    <= '0;
+    end else begin
+      if (lock_state != LOCK_LOCKED) begin
+        staged <= 1'b0;
+      end else if (&noise_done) begin
+        staged <= 1'b1;
+      end else if (staged && start_next) begin
+        staged            <= 1'b0;
+        frame_demap_scale <= staged_scale;
+        frame_ctrl_snr[0] <= staged_snr[frame_demap_swap];
+        frame_ctrl_snr[1] <= staged_snr[!frame_demap_swap];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (&noise_done) begin
+      staged_scale <= noise_scale;
+      staged_snr   <= noise_snr;
+    end
+  end
 
 endmodule

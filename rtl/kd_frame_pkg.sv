@@ -48,6 +48,59 @@ package kd_frame_pkg;
   // QUADRANT
   localparam int QUAD_SUM_W = 24;
 
+  // NOISE ESTIMATE
+  localparam int NOISE_TERM_W = SYM_W + 1;  // Re(c conj(u))
+  localparam int ENERGY_TERM_W = 2 * SYM_W + 1;  // |c|^2, signed for the adder tree
+  localparam int NOISE_R_W = QUAD_SUM_W;
+  localparam int NOISE_E_W = 32;
+  localparam int NOISE_W = 42;  // 1016 E - R^2
+  localparam int MANT_W = 16;  // normalized mantissa, 1.15
+  localparam int EXP_W = $clog2(NOISE_W);
+  localparam int RECIP_W = 18;  // reciprocal, 1.17
+  localparam int PILOT_SLOTS = P >= PILOT_SPACING ? P / PILOT_SPACING : 1;
+  localparam int PILOT_INDEX_W = 8;
+  localparam logic [15:0] SCALE_FACTOR = 16'd64516;  // 1016^2 / 16
+  localparam logic [15:0] SNR_QAM_FACTOR = 16'd36409;  // 5/9 in 0.16
+
+  // 1 / (1 + (i + 0.5) / 16) in 1.17, the Newton start for a mantissa in [1 + i/16, 1 + (i+1)/16)
+  localparam logic [15:0][RECIP_W-1:0] RECIP_SEED = {
+    18'd66576,
+    18'd68759,
+    18'd71090,
+    18'd73584,
+    18'd76260,
+    18'd79138,
+    18'd82241,
+    18'd85598,
+    18'd89241,
+    18'd93207,
+    18'd97542,
+    18'd102300,
+    18'd107546,
+    18'd113360,
+    18'd119837,
+    18'd127100
+  };
+
+  function automatic logic signed [ENERGY_TERM_W-1:0] symbol_energy(input kd_sym_t value);
+    logic signed [ENERGY_TERM_W-1:0] re;
+    logic signed [ENERGY_TERM_W-1:0] im;
+    re = ENERGY_TERM_W'(value.re);
+    im = ENERGY_TERM_W'(value.im);
+    return re * re + im * im;
+  endfunction
+
+  // Re(c conj(u)) for u = (1 - 2 c0) + j (1 - 2 c1), or its conjugate
+  function automatic logic signed [NOISE_TERM_W-1:0] known_term(input kd_sym_t value,
+                                                                 input logic [1:0] bits,
+                                                                 input logic conj);
+    logic signed [NOISE_TERM_W-1:0] re;
+    logic signed [NOISE_TERM_W-1:0] im;
+    re = NOISE_TERM_W'(value.re);
+    im = NOISE_TERM_W'(value.im);
+    return (bits[0] ? -re : re) + ((bits[1] ^ conj) ? -im : im);
+  endfunction
+
   // CORDIC
   localparam int CORDIC_IN_W = FINE_SUM_W + 1;
   localparam int CORDIC_W = CORDIC_IN_W + 3;

@@ -1,4 +1,4 @@
-// Training correlation at the phase-search output, for the initial quadrant.
+// Training correlation and energy at the phase-search output, for the quadrant and the noise.
 module kd_frame_quadrant
   import kd_pkg::*;
   import kd_seq_pkg::*;
@@ -15,15 +15,18 @@ module kd_frame_quadrant
     input logic            frame_quadrant_pol,   // reference polarization, 1 = Y
     input logic            frame_quadrant_conj,
 
-    output logic       quadrant_frame_done,   // one clock
-    output logic       quadrant_frame_clean,
-    output logic [1:0] quadrant_frame_value
+    output logic                         quadrant_frame_done,    // one clock
+    output logic                         quadrant_frame_clean,
+    output logic        [           1:0] quadrant_frame_value,
+    output logic signed [QUAD_SUM_W-1:0] quadrant_frame_re,
+    output logic        [ NOISE_E_W-1:0] quadrant_frame_energy
 );
 
   localparam int TERM_W = SYM_W + 1;
   localparam int TREE_W = TERM_W + LANE_W;
   localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
   localparam int TABLE_W = 2 * TRAIN_HALF;
+  localparam int ENERGY_TREE_W = ENERGY_TERM_W + LANE_W;
 
   // REFERENCE AND MASK
   // Lane l holds superframe symbol pos + l, so the training table is rotated by pos.
@@ -53,8 +56,9 @@ module kd_frame_quadrant
 
   // TERMS
   // c conj(t) for t = (1 - 2 c0) + j (1 - 2 c1), with the Q sign flipped for the conjugate.
-  logic signed [P-1:0][TERM_W-1:0] term_re_q1;
-  logic signed [P-1:0][TERM_W-1:0] term_im_q1;
+  logic signed [P-1:0][       TERM_W-1:0] term_re_q1;
+  logic signed [P-1:0][       TERM_W-1:0] term_im_q1;
+  logic signed [P-1:0][ENERGY_TERM_W-1:0] energy_q1;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < P; lane++) begin
@@ -69,9 +73,12 @@ module kd_frame_quadrant
       if (!in_training[lane]) begin
         term_re_q1[lane] <= '0;
         term_im_q1[lane] <= '0;
+        energy_q1[lane]  <= '0;
       end else begin
-        term_re_q1[lane] <= (negative_i ? -re : re) + (negative_q ? -im : im);
+        term_re_q1[lane] <= known_term(cpr_quadrant_data[lane], reference_bits[2*lane+:2],
+                                       frame_quadrant_conj);
         term_im_q1[lane] <= (negative_i ? -im : im) - (negative_q ? -re : re);
+        energy_q1[lane]  <= symbol_energy(cpr_quadrant_data[lane]);
       end
     end
   end
@@ -95,6 +102,17 @@ module kd_frame_quadrant
       .clk     (clk),
       .tree_in (term_im_q1),
       .tree_out(word_im)
+  );
+
+  logic signed [ENERGY_TREE_W-1:0] word_energy;
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (ENERGY_TERM_W)
+  ) u_tree_energy (
+      .clk     (clk),
+      .tree_in (energy_q1),
+      .tree_out(word_energy)
   );
 
   // CONTROL
@@ -125,6 +143,7 @@ module kd_frame_quadrant
   // The window opens on the word with symbol 0 and closes on the word with symbol 255.
   logic signed [QUAD_SUM_W-1:0] sum_re;
   logic signed [QUAD_SUM_W-1:0] sum_im;
+  logic        [ NOISE_E_W-1:0] sum_energy;
   logic                         sum_open;
   logic                         sum_clean;
   logic                         sum_done;
@@ -133,6 +152,8 @@ module kd_frame_quadrant
     if (active_pipe[CONTROL_STAGES-1]) begin
       sum_re <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_re) + QUAD_SUM_W'(word_re);
       sum_im <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_im) + QUAD_SUM_W'(word_im);
+      sum_energy <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_energy)
+          + NOISE_E_W'(unsigned'(word_energy));
     end
   end
 
@@ -165,6 +186,13 @@ module kd_frame_quadrant
 
   assign abs_re = sum_re[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_re) : QUAD_SUM_W'(sum_re);
   assign abs_im = sum_im[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_im) : QUAD_SUM_W'(sum_im);
+
+  always_ff @(posedge clk) begin
+    if (sum_done) begin
+      quadrant_frame_re     <= sum_re;
+      quadrant_frame_energy <= sum_energy;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -236,6 +236,10 @@ module kd_top
   logic                           frame_adapt_same_pol;
   logic                           frame_ctrl_lock_lost;
   logic                           frame_ctrl_lock_gained;
+  // No reader in kd_ctrl yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           frame_ctrl_detected;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NPOL-1:0][SNR_W-1:0]     frame_ctrl_snr;
 
   kd_frame u_frame (
@@ -262,6 +266,7 @@ module kd_top
     .frame_adapt_same_pol     (frame_adapt_same_pol),
     .frame_ctrl_lock_lost     (frame_ctrl_lock_lost),
     .frame_ctrl_lock_gained   (frame_ctrl_lock_gained),
+    .frame_ctrl_detected      (frame_ctrl_detected),
     .frame_ctrl_snr           (frame_ctrl_snr)
   );
 

@@ -39,6 +39,9 @@ rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
 rtl/kd_frame_detect.sv
 rtl/kd_frame_fine.sv
+rtl/kd_frame_noise.sv
+rtl/kd_frame_normalize.sv
+rtl/kd_frame_pilot.sv
 rtl/kd_frame_prefix.sv
 rtl/kd_frame_quadrant.sv
 rtl/kd_frame_rotate.sv

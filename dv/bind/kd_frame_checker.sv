@@ -28,6 +28,7 @@ module kd_frame_checker
     input logic                                    frame_adapt_same_pol,
     input logic                                    frame_ctrl_lock_lost,
     input logic                                    frame_ctrl_lock_gained,
+    input logic                                    frame_ctrl_detected,
     input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr
 );
 
@@ -157,11 +158,38 @@ module kd_frame_checker
   assert property (frame_cpr_ref_map == {frame_demap_swap, frame_demap_conj})
   else $error("kd_frame: reference map differs from the demap swap and conj");
 
-  // NOT BUILT
-  a_fixed_outputs :
-  assert property (frame_demap_scale == {NPOL{16'h0100}} && !frame_adapt_same_pol
-                   && frame_ctrl_snr == '0)
-  else $error("kd_frame: scale, same_pol or snr left their fixed values");
+  // NOISE ESTIMATE
+  // The next word at the CPR output holds a superframe start.
+  logic start_next;
+
+  assign start_next = cpr_frame_sb.pos_valid
+      && cpr_frame_sb.pos > SF_POS_W'(SF_SYMBOLS - 2 * P)
+      && cpr_frame_sb.pos <= SF_POS_W'(SF_SYMBOLS - P);
+
+  a_scale_at_start :
+  assert property (started && (frame_demap_scale != $past(
+      frame_demap_scale
+  ) || frame_ctrl_snr != $past(
+      frame_ctrl_snr
+  )) |-> $past(
+      start_next && frame_demap_locked
+  ))
+  else $error("kd_frame: scale or SNR changed away from a superframe start");
+
+  a_same_pol_pulse :
+  assert property (frame_adapt_same_pol |=> !frame_adapt_same_pol)
+  else $error("kd_frame: same_pol longer than one clock");
+
+  // DETECTED
+  a_detected_with_pos :
+  assert property (frame_mimo_pos_valid |-> frame_ctrl_detected)
+  else $error("kd_frame: position valid without detection");
+
+  a_detected_drops :
+  assert property (started && (frame_ctrl_lock_lost || $past(
+      ctrl_all_seq.reacquire
+  )) |-> !frame_ctrl_detected)
+  else $error("kd_frame: detected held after a loss or a reacquire");
 
   // KNOWN VALUES
   a_known :
@@ -182,6 +210,7 @@ module kd_frame_checker
         frame_adapt_same_pol,
         frame_ctrl_lock_lost,
         frame_ctrl_lock_gained,
+        frame_ctrl_detected,
         frame_ctrl_snr
       }
   ))

@@ -39,6 +39,7 @@ module tb_kd_frame;
   logic                                    frame_adapt_same_pol;
   logic                                    frame_ctrl_lock_lost;
   logic                                    frame_ctrl_lock_gained;
+  logic                                    frame_ctrl_detected;
   logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr;
 
   kd_frame u_dut (.*);
@@ -58,6 +59,9 @@ module tb_kd_frame;
   bit corrupt_sf[MAX_SF];
   bit nonclean_sf[MAX_SF];
   int failures;
+  bit same_source;  // both outputs carry polarization X
+  real cpr_gain;  // phase-search output amplitude against the grid
+  real cpr_esn0_db;  // Es/N0 at the phase-search output, 200 for none
 
   // TRANSMITTER
   logic [3:0] data_bits[NPOL][];
@@ -175,6 +179,102 @@ module tb_kd_frame;
   longint pos_checks;
   longint pos_skips;
   bit drive_reacquire;
+  bit commit_next;
+  int cpr_turn[NPOL];
+  longint cpr_last_pipe[CPR_DELAY];  // transmitted index of lane P-1 of output X
+
+  // KNOWN-SYMBOL SUMS
+  // Kept per transmitted superframe and phase-search output, against the symbol the channel
+  // really sent there, in double precision.
+  real noise_re[MAX_SF][NPOL];
+  real noise_energy[MAX_SF][NPOL];
+  int noise_count[MAX_SF][NPOL];
+  real last_scale[NPOL];
+  real last_snr[NPOL];
+  logic [NPOL-1:0][SCALE_W-1:0] scale_seen;
+  logic [NPOL-1:0][SNR_W-1:0] snr_seen;
+  int updates;
+  int update_checks;
+  real snr_db_min;
+  real snr_db_max;
+
+  function automatic void noise_account(input int out_pol, input longint index,
+                                        input kd_sym_t value);
+    int  sf;
+    int  sym;
+    int  source;
+    real re;
+    real im;
+    real level;
+    sf  = int'(index / SF_SYMBOLS);
+    sym = int'(index % SF_SYMBOLS);
+    if (sym >= TRAIN_LEN && sym % PILOT_SPACING != 0) return;
+    source = same_source ? 0 : out_pol ^ swap;
+    tx_symbol(source, index, re, im);
+    if (conj) im = -im;
+    level = mode_16qam ? 768.0 : 512.0;
+    noise_re[sf][out_pol] += (real'(value.re) * re + real'(value.im) * im) / level;
+    noise_energy[sf][out_pol] += real'(value.re) ** 2 + real'(value.im) ** 2;
+    noise_count[sf][out_pol]++;
+  endfunction
+
+  // Values that superframe sf should produce on phase-search output pol.
+  task automatic expected_noise(input int sf, input int pol, output real scale, output real snr);
+    real r_plus;
+    real w;
+    r_plus = noise_re[sf][pol] > 0.0 ? noise_re[sf][pol] : 0.0;
+    w = 1016.0 * noise_energy[sf][pol] - r_plus * r_plus;
+    if (w <= 0.0) begin
+      scale = 65535.0;
+      snr   = 65535.0;
+    end else begin
+      scale = (mode_16qam ? 2.0 : 1.0) * 8388608.0 * 1016.0 * 1016.0 / w;
+      snr   = (mode_16qam ? 5.0 / 9.0 : 1.0) * 64.0 * r_plus * r_plus / w;
+    end
+    if (scale > 65535.0) scale = 65535.0;
+    if (snr > 65535.0) snr = 65535.0;
+  endtask
+
+  function automatic bit close_below(input real seen, input real expected);
+    return seen <= expected + 1e-6 && seen >= expected * 0.999 - 1.0;
+  endfunction
+
+  // The new values must arrive with the word that holds symbol 0 of superframe m and come from
+  // superframe m - 2.
+  task automatic check_noise_update(input longint last_index);
+    int  first;
+    int  sf;
+    real scale;
+    real snr;
+    if (frame_demap_scale == scale_seen && frame_ctrl_snr == snr_seen) return;
+    scale_seen = frame_demap_scale;
+    snr_seen   = frame_ctrl_snr;
+    updates++;
+    first = int'(last_index % SF_SYMBOLS);
+    sf    = int'(last_index / SF_SYMBOLS) - 2;
+    check(first < P, $sformatf("scale changed on a word without a superframe start (lane %0d at %0d)",
+                               P - 1, first));
+    if (sf < 0 || corrupt_sf[sf] || nonclean_sf[sf]) return;
+    check(noise_count[sf][0] == 508 && noise_count[sf][1] == 508, $sformatf(
+          "superframe %0d has %0d and %0d known symbols in the testbench", sf, noise_count[sf][0],
+          noise_count[sf][1]));
+    for (int pol = 0; pol < NPOL; pol++) begin
+      real snr_db;
+      int  out_pol;
+      expected_noise(sf, pol, scale, snr);
+      check(close_below(real'(frame_demap_scale[pol]), scale), $sformatf(
+            "scale of output %0d from superframe %0d: 0x%04h, expected %0.2f", pol, sf,
+            frame_demap_scale[pol], scale));
+      out_pol = pol ^ swap;
+      check(close_below(real'(frame_ctrl_snr[out_pol]), snr), $sformatf(
+            "SNR %0d from superframe %0d: %0d, expected %0.2f", out_pol, sf,
+            frame_ctrl_snr[out_pol], snr));
+      snr_db = 10.0 * $log10(real'(frame_ctrl_snr[pol]) / 64.0 + 1e-9);
+      if (snr_db < snr_db_min) snr_db_min = snr_db;
+      if (snr_db > snr_db_max) snr_db_max = snr_db;
+    end
+    update_checks++;
+  endtask
 
   function automatic longint tx_index(input int out_pol, input longint stream_index,
                                       input logic [2:0] align);
@@ -205,7 +305,22 @@ module tb_kd_frame;
     for (int pol = 0; pol < NPOL; pol++) begin
       last_re[pol] = 0.0;
       last_im[pol] = 0.0;
+      cpr_turn[pol] = quadrant[pol];
     end
+    for (int sf = 0; sf < MAX_SF; sf++) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        noise_re[sf][pol] = 0.0;
+        noise_energy[sf][pol] = 0.0;
+        noise_count[sf][pol] = 0;
+      end
+    end
+    for (int index = 0; index < CPR_DELAY; index++) cpr_last_pipe[index] = 0;
+    scale_seen = {NPOL{16'h0100}};
+    snr_seen = '0;
+    updates = 0;
+    update_checks = 0;
+    snr_db_min = 1000.0;
+    snr_db_max = -1000.0;
   endtask
 
   // One word per clock, driven at the falling edge. The DUT outputs seen at this edge belong
@@ -221,23 +336,27 @@ module tb_kd_frame;
       kd_sb_t                        sb;
       kd_sym_t [    NPOL-1:0][P-1:0] cpr_word;
       bit                            skip;
+      real                           cpr_sigma;
 
       word_pos       = pos_history[POS_DELAY-1];
       word_pos_valid = pos_valid_history[POS_DELAY-1];
       word_align     = align_history[ALIGN_DELAY-1];
       level          = mode_16qam ? 655360.0 : 524288.0;
       sigma          = $sqrt(level / (2.0 * (10.0 ** (esn0_db / 10.0))));
+      cpr_sigma      = cpr_gain * $sqrt(level / (2.0 * (10.0 ** (cpr_esn0_db / 10.0))));
 
       sb             = '0;
       sb.valid       = 1'b1;
       sb.clean       = 1'b1;
       sb.pos         = word_pos;
       sb.pos_valid   = word_pos_valid;
+      sb.commit      = commit_next;
+      commit_next    = 1'b0;
 
       skip           = word_align != frame_mimo_align_now();
       for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
         int source;
-        source = out_pol ^ swap;
+        source = same_source ? 0 : out_pol ^ swap;
         for (int lane = 0; lane < P; lane++) begin
           longint stream_index;
           longint index;
@@ -267,25 +386,33 @@ module tb_kd_frame;
             end
           end
 
-          // Ideal phase-search output, turned by the quadrant under test
-          case (quadrant[out_pol])
-            0: begin
-              cpr_word[out_pol][lane].re = quantize(re);
-              cpr_word[out_pol][lane].im = quantize(im);
-            end
-            1: begin
-              cpr_word[out_pol][lane].re = quantize(-im);
-              cpr_word[out_pol][lane].im = quantize(re);
-            end
-            2: begin
-              cpr_word[out_pol][lane].re = quantize(-re);
-              cpr_word[out_pol][lane].im = quantize(-im);
-            end
-            default: begin
-              cpr_word[out_pol][lane].re = quantize(im);
-              cpr_word[out_pol][lane].im = quantize(-re);
-            end
-          endcase
+          // Phase-search output, turned by the quadrant left in kd_cpr, with its own gain and
+          // noise
+          begin
+            real turned_re;
+            real turned_im;
+            case (cpr_turn[out_pol])
+              0: begin
+                turned_re = re;
+                turned_im = im;
+              end
+              1: begin
+                turned_re = -im;
+                turned_im = re;
+              end
+              2: begin
+                turned_re = -re;
+                turned_im = -im;
+              end
+              default: begin
+                turned_re = im;
+                turned_im = -re;
+              end
+            endcase
+            cpr_word[out_pol][lane].re = quantize(cpr_gain * turned_re + cpr_sigma * gauss());
+            cpr_word[out_pol][lane].im = quantize(cpr_gain * turned_im + cpr_sigma * gauss());
+            noise_account(out_pol, index, cpr_word[out_pol][lane]);
+          end
 
           // Channel: carrier phase, offset and noise
           angle = omega * real'(stream_index) + phase[out_pol];
@@ -326,12 +453,15 @@ module tb_kd_frame;
 
       cpr_frame_data = cpr_pipe[CPR_DELAY-1];
       cpr_frame_sb   = cpr_sb_pipe[CPR_DELAY-1];
+      check_noise_update(cpr_last_pipe[CPR_DELAY-1]);
       for (int index = CPR_DELAY - 1; index > 0; index--) begin
-        cpr_pipe[index]    = cpr_pipe[index-1];
-        cpr_sb_pipe[index] = cpr_sb_pipe[index-1];
+        cpr_pipe[index]      = cpr_pipe[index-1];
+        cpr_sb_pipe[index]   = cpr_sb_pipe[index-1];
+        cpr_last_pipe[index] = cpr_last_pipe[index-1];
       end
-      cpr_pipe[0]    = cpr_word;
-      cpr_sb_pipe[0] = sb;
+      cpr_pipe[0]      = cpr_word;
+      cpr_sb_pipe[0]   = sb;
+      cpr_last_pipe[0] = tx_index(0, cycle * P + P - 1, word_align[0]);
 
       for (int index = HISTORY - 1; index > 0; index--) begin
         pos_history[index]       = pos_history[index-1];
@@ -375,6 +505,8 @@ module tb_kd_frame;
     ctrl_all_seq = '0;
     ctrl_all_seq.frame_search = 1'b1;
     ctrl_all_cfg = '0;
+    ctrl_all_cfg.mode_16qam = mode_16qam[0];
+    commit_next = 1'b1;
     drive_reacquire = 1'b0;
     mimo_frame_sb = '0;
     cpr_frame_sb = '0;
@@ -384,6 +516,8 @@ module tb_kd_frame;
     #2;
     $display("SCENARIO %s: P=%0d esn0=%0.1f dB omega=%0.3f swap=%0d conj=%0d skew=%0d early=%0d",
              name, P, esn0_db, omega, swap, conj, skew_y, early);
+    check(frame_demap_scale == {NPOL{16'h0100}} && frame_ctrl_snr == '0,
+          "scale or SNR not at the reset value");
     rst_n = 1'b1;
   endtask
 
@@ -405,6 +539,19 @@ module tb_kd_frame;
   int     quadrant_seen;
   int     early_seen;
   int     early_expected;
+
+  // Detected flag and same-polarization reports
+  longint detected_first;
+  int     same_pol_seen;
+
+  always @(negedge clk) begin
+    if (rst_n && (frame_mimo_pos_valid || frame_demap_locked)) begin
+      check(frame_ctrl_detected, "detected low with a valid position");
+    end
+    if (rst_n && frame_ctrl_detected && detected_first < 0) detected_first = cycle;
+    if (rst_n && frame_ctrl_lock_lost) check(!frame_ctrl_detected, "detected held after loss");
+    if (rst_n && frame_adapt_same_pol) same_pol_seen++;
+  end
 
   // Coarse offset, quadrant and coarse detection monitors
   always @(negedge clk) begin
@@ -432,10 +579,10 @@ module tb_kd_frame;
     end
     if (rst_n && frame_cpr_quadrant_valid) begin
       for (int pol = 0; pol < NPOL; pol++) begin
-        check(
-            int'(frame_cpr_quadrant[pol]) == quadrant[pol], $sformatf(
-            "quadrant of output %0d: %0d, expected %0d", pol, frame_cpr_quadrant[pol], quadrant[pol]
-            ));
+        check(int'(frame_cpr_quadrant[pol]) == cpr_turn[pol], $sformatf(
+              "quadrant of output %0d: %0d, expected %0d", pol, frame_cpr_quadrant[pol],
+              cpr_turn[pol]));
+        cpr_turn[pol] = (cpr_turn[pol] - int'(frame_cpr_quadrant[pol]) + 4) % 4;
       end
       quadrant_seen++;
     end
@@ -457,8 +604,11 @@ module tb_kd_frame;
     coarse_seen = 0;
     quadrant_seen = 0;
     early_seen = 0;
+    detected_first = -1;
+    same_pol_seen = 0;
     while (!frame_mimo_pos_valid && cycle < 4 * SF_WORDS) @(negedge clk);
     ends_at_pos = train_ends;
+    check(detected_first >= 0 && detected_first < cycle, "detected did not rise before the first confirmation");
     check(frame_mimo_pos_valid, "no first confirmation within four superframes");
     check(ends_at_pos == 2, $sformatf(
           "first confirmation after %0d trainings, expected 2", ends_at_pos));
@@ -474,6 +624,36 @@ module tb_kd_frame;
     // The quadrant is taken from the next clean training at the phase-search output.
     repeat (SF_WORDS + 64) @(negedge clk);
     check(quadrant_seen == 1, $sformatf("quadrant reported %0d times after lock", quadrant_seen));
+    check(same_pol_seen == 0, "same-polarization report with both polarizations present");
+  endtask
+
+  // Steady lock: from the second superframe after the quadrant on, every superframe start
+  // brings new values, checked against the testbench sums.
+  task automatic run_noise_test(input string name, input int superframes);
+    int checks_before;
+    checks_before = update_checks;
+    repeat (superframes * SF_WORDS) @(negedge clk);
+    check(update_checks - checks_before >= superframes - 1, $sformatf(
+          "%0d noise updates checked in %0d superframes", update_checks - checks_before,
+          superframes));
+    check(snr_db_min > cpr_esn0_db - 0.8 && snr_db_max < cpr_esn0_db + 0.8, $sformatf(
+          "SNR readings %0.2f to %0.2f dB, channel %0.2f dB", snr_db_min, snr_db_max, cpr_esn0_db));
+    $display("RESULT %s: %0d updates, %0d checked, SNR %0.2f to %0.2f dB at %0.2f dB", name,
+             updates, update_checks, snr_db_min, snr_db_max, cpr_esn0_db);
+  endtask
+
+  // Both outputs carry X: every paired detection ends in a same-polarization report and the
+  // unit never confirms.
+  task automatic run_same_pol_test();
+    start_scenario("same_pol");
+    same_pol_seen = 0;
+    repeat (4 * SF_WORDS) begin
+      @(negedge clk);
+      check(!frame_mimo_pos_valid, "first confirmation with one polarization on both outputs");
+    end
+    check(same_pol_seen >= 2, $sformatf("%0d same-polarization reports in four superframes",
+                                        same_pol_seen));
+    $display("RESULT same_pol: %0d reports", same_pol_seen);
   endtask
 
   // First superframe whose training has not started on either output.
@@ -549,6 +729,9 @@ module tb_kd_frame;
     longint lock_cycle;
     failures = 0;
     early_expected = 0;
+    same_source = 1'b0;
+    cpr_gain = 1.0;
+    cpr_esn0_db = 200.0;
     make_data();
     clear_flags();
 
@@ -565,7 +748,10 @@ module tb_kd_frame;
     quadrant[1] = 3;
     early = 0;
     base = 64'd13001;
+    cpr_gain = 0.9;
+    cpr_esn0_db = 9.0;
     acquire("qpsk_swap_conj", lock_cycle);
+    run_noise_test("qpsk_swap_conj", 4);
     run_loss_test();
     clear_flags();
     relock("after loss");
@@ -573,7 +759,8 @@ module tb_kd_frame;
     drive_reacquire = 1'b1;
     @(negedge clk);
     @(negedge clk);
-    check(!frame_demap_locked && !frame_mimo_pos_valid, "still locked after reacquire");
+    check(!frame_demap_locked && !frame_mimo_pos_valid && !frame_ctrl_detected,
+          "still locked or detected after reacquire");
     relock("after reacquire");
     // Three first confirmations, each with ALIGN_DELAY - POS_DELAY words on both outputs
     check(pos_skips <= 3 * (ALIGN_DELAY - POS_DELAY) * NPOL, $sformatf(
@@ -592,8 +779,32 @@ module tb_kd_frame;
     quadrant[0] = 2;
     quadrant[1] = 0;
     base = 64'd7777;
+    cpr_gain = 1.05;
+    cpr_esn0_db = 16.0;
     acquire("qam16_conj", lock_cycle);
+    run_noise_test("qam16_conj", 4);
     $display("RESULT qam16_conj: %0d positions checked", pos_checks);
+
+    // QPSK at high SNR and low gain
+    mode_16qam = 0;
+    esn0_db = 15.0;
+    omega = 0.05;
+    swap = 0;
+    conj = 0;
+    skew_y = 0;
+    quadrant[0] = 3;
+    quadrant[1] = 1;
+    base = 64'd3210;
+    cpr_gain = 0.8;
+    cpr_esn0_db = 20.0;
+    acquire("qpsk_20db", lock_cycle);
+    run_noise_test("qpsk_20db", 3);
+
+    same_source = 1'b1;
+    run_same_pol_test();
+    same_source = 1'b0;
+    cpr_gain = 1.0;
+    cpr_esn0_db = 200.0;
 
     // One symbol early: the symbol before each training repeats the end of the first half, so
     // the autocorrelation ties one symbol early and the earlier position wins.
