@@ -273,7 +273,8 @@ Both values measured over superframe ``n`` take effect together on the word at t
 input that holds symbol 0 of superframe ``n + 2``, and ``frame_ctrl_snr`` changes in the same
 clock. The scale is therefore constant over every word that lies wholly inside one superframe.
 The reset values are 0x0100 for the scale and 0 for the SNR. Neither changes on a loss of lock
-or a reacquire.
+or a reacquire, but a result that has not yet taken effect is dropped when the unit leaves
+LOCKED.
 
 The estimate counts everything that is not the known symbol times one gain as noise, which
 includes the residual ISI of the equalizer. With AWGN only and static matched-filter taps
@@ -303,6 +304,12 @@ pipeline, the 136 fine accumulators and control. The fine search dominates the a
 136 P-lane adder trees of 11-bit terms per output, which is about 2,000 adders per output at
 P = 16.
 
+The noise estimate adds, per output, 2P squarers and one P-lane tree for the training energy,
+P/64 pilot slots (one below P = 64), each a lane mux with its own squarers, and a 17-stage
+arithmetic pipeline that runs once per superframe. Its multiplies are 11 x 11, 16 x 18,
+18 x 18 and 19 x 16 bits, each in a stage of its own. The result is ready about 22 clocks
+after the word holding the last pilot.
+
 Unit testbench
 --------------
 
@@ -310,8 +317,9 @@ Unit testbench
 with superframes (training, pilots and PRBS31 data), an unknown start, a constant carrier phase
 per output, a frequency offset, AWGN, swap, conjugation and a skew between the outputs. It
 models kd_mimo's aligner (new setting four words after it is driven) and stamps the sideband
-position as kd_mimo does. A phase-search output is modelled as the ideal symbols turned by a
-chosen quadrant and delayed by the FOE and CPR depths. The expected values come from the
+position as kd_mimo does. A phase-search output is modelled as the transmitted symbols turned by a
+chosen quadrant, with its own gain and AWGN, and delayed by the FOE and CPR depths. The model
+removes the quadrant that the unit reports, as kd_cpr does. The expected values come from the
 channel that the testbench built, not from the design:
 
 - every stamped position is compared with the superframe symbol that lane 0 carries, on both
@@ -324,13 +332,24 @@ channel that the testbench built, not from the design:
   training between them must lose it within a superframe of the fourth miss, and reacquire
   must drop lock at once without ``lock_lost``,
 - with the symbols before the training equal to the end of the first half, the coarse start
-  must be one (or two) symbols early and the position still exact.
+  must be one (or two) symbols early and the position still exact,
+- the scale and the SNR must change only on the word that holds a superframe start, must
+  match the formulas above evaluated in double precision on the symbols that the testbench
+  sent two superframes earlier (0.1 % plus one LSB below, at most), must be updated at every
+  superframe start but one in steady lock, and every SNR reading must lie within 0.8 dB of the
+  Es/N0 set at the phase-search output,
+- with X on both outputs the unit must report the same polarization at least twice in four
+  superframes and never confirm, and with both polarizations present it must never report it,
+- ``frame_ctrl_detected`` must rise before the first confirmation, be high whenever the
+  position is valid, and be low after a loss of lock or a reacquire.
 
 The bound checker ``kd_frame_checker`` asserts that the position advances by P, the aligner
 setting stays in range and steady while the position is valid, the pulses last one clock,
 lock rises one superframe or more after the first confirmation and falls only on a loss or
-reacquire (a loss no sooner than three superframes after lock), the fixed outputs keep their
-values, and no output is unknown.
+reacquire (a loss no sooner than three superframes after lock), the scale and SNR change only
+while locked on the clock before a superframe start reaches the CPR output, the same-polarization
+report is a pulse, the detected flag is high with a valid position and low after a loss or a
+reacquire, and no output is unknown.
 
 .. list-table:: Unit test results
    :header-rows: 1
