@@ -57,7 +57,6 @@ module kd_frame_pilot
   logic has_pilot;
   logic has_first;
   logic has_last;
-  logic word_clean;
 
   always_comb begin
     has_pilot = 1'b0;
@@ -73,28 +72,6 @@ module kd_frame_pilot
         has_first = has_first || symbol == SF_POS_W'(TRAIN_LEN);
         has_last  = has_last || symbol == LAST_PILOT;
       end
-    end
-  end
-
-  assign word_clean = cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold;
-
-  localparam int CONTROL_STAGES = 3;
-  logic [CONTROL_STAGES-1:0] active_pipe;
-  logic [CONTROL_STAGES-1:0] first_pipe;
-  logic [CONTROL_STAGES-1:0] last_pipe;
-  logic [CONTROL_STAGES-1:0] clean_pipe;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_pipe <= '0;
-      first_pipe  <= '0;
-      last_pipe   <= '0;
-      clean_pipe  <= '0;
-    end else begin
-      active_pipe <= {active_pipe[CONTROL_STAGES-2:0], has_pilot};
-      first_pipe  <= {first_pipe[CONTROL_STAGES-2:0], has_first};
-      last_pipe   <= {last_pipe[CONTROL_STAGES-2:0], has_last};
-      clean_pipe  <= {clean_pipe[CONTROL_STAGES-2:0], word_clean};
     end
   end
 
@@ -133,39 +110,30 @@ module kd_frame_pilot
 
   // ACCUMULATION
   // The window opens on the word with pilot 0 and closes on the word with pilot 251.
+  logic                        sum_add;
+  logic                        sum_restart;
   logic signed [NOISE_R_W-1:0] sum_re;
   logic        [NOISE_E_W-1:0] sum_energy;
-  logic                        sum_open;
-  logic                        sum_clean;
+
+  kd_frame_window #(
+      .DELAY(3)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_active   (has_pilot),
+      .window_first    (has_first),
+      .window_last     (has_last),
+      .window_clean    (cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold),
+      .window_add      (sum_add),
+      .window_restart  (sum_restart),
+      .window_done     (pilot_frame_done),
+      .window_all_clean(pilot_frame_clean)
+  );
 
   always_ff @(posedge clk) begin
-    if (active_pipe[CONTROL_STAGES-1]) begin
-      sum_re <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_re) + NOISE_R_W'(word_re_s3);
-      sum_energy <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_energy) + word_energy_s3;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_open          <= 1'b0;
-      sum_clean         <= 1'b0;
-      pilot_frame_done  <= 1'b0;
-      pilot_frame_clean <= 1'b0;
-    end else begin
-      pilot_frame_done <= 1'b0;
-      if (active_pipe[CONTROL_STAGES-1]) begin
-        if (first_pipe[CONTROL_STAGES-1]) begin
-          sum_open  <= 1'b1;
-          sum_clean <= clean_pipe[CONTROL_STAGES-1];
-        end else begin
-          sum_clean <= sum_clean && clean_pipe[CONTROL_STAGES-1];
-        end
-        if (last_pipe[CONTROL_STAGES-1]) begin
-          sum_open          <= 1'b0;
-          pilot_frame_done  <= sum_open;
-          pilot_frame_clean <= sum_clean && clean_pipe[CONTROL_STAGES-1];
-        end
-      end
+    if (sum_add) begin
+      sum_re     <= (sum_restart ? '0 : sum_re) + NOISE_R_W'(word_re_s3);
+      sum_energy <= (sum_restart ? '0 : sum_energy) + word_energy_s3;
     end
   end
 

@@ -115,67 +115,36 @@ module kd_frame_quadrant
       .tree_out(word_energy)
   );
 
-  // CONTROL
-  localparam int CONTROL_STAGES = 1 + TREE_STAGES;
-  logic [CONTROL_STAGES-1:0] active_pipe;
-  logic [CONTROL_STAGES-1:0] first_pipe;
-  logic [CONTROL_STAGES-1:0] last_pipe;
-  logic [CONTROL_STAGES-1:0] clean_pipe;
-  logic                      word_clean;
-
-  assign word_clean = cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_pipe <= '0;
-      first_pipe  <= '0;
-      last_pipe   <= '0;
-      clean_pipe  <= '0;
-    end else begin
-      active_pipe <= {active_pipe[CONTROL_STAGES-2:0], |in_training};
-      first_pipe  <= {first_pipe[CONTROL_STAGES-2:0], has_first};
-      last_pipe   <= {last_pipe[CONTROL_STAGES-2:0], has_last};
-      clean_pipe  <= {clean_pipe[CONTROL_STAGES-2:0], word_clean};
-    end
-  end
-
   // ACCUMULATION
   // The window opens on the word with symbol 0 and closes on the word with symbol 255.
+  logic                         sum_add;
+  logic                         sum_restart;
+  logic                         sum_done;
+  logic                         sum_clean;
   logic signed [QUAD_SUM_W-1:0] sum_re;
   logic signed [QUAD_SUM_W-1:0] sum_im;
   logic        [ NOISE_E_W-1:0] sum_energy;
-  logic                         sum_open;
-  logic                         sum_clean;
-  logic                         sum_done;
+
+  kd_frame_window #(
+      .DELAY(1 + TREE_STAGES)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_active   (|in_training),
+      .window_first    (has_first),
+      .window_last     (has_last),
+      .window_clean    (cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold),
+      .window_add      (sum_add),
+      .window_restart  (sum_restart),
+      .window_done     (sum_done),
+      .window_all_clean(sum_clean)
+  );
 
   always_ff @(posedge clk) begin
-    if (active_pipe[CONTROL_STAGES-1]) begin
-      sum_re <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_re) + QUAD_SUM_W'(word_re);
-      sum_im <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_im) + QUAD_SUM_W'(word_im);
-      sum_energy <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_energy)
-          + NOISE_E_W'(unsigned'(word_energy));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_open  <= 1'b0;
-      sum_clean <= 1'b0;
-      sum_done  <= 1'b0;
-    end else begin
-      sum_done <= 1'b0;
-      if (active_pipe[CONTROL_STAGES-1]) begin
-        if (first_pipe[CONTROL_STAGES-1]) begin
-          sum_open  <= 1'b1;
-          sum_clean <= clean_pipe[CONTROL_STAGES-1];
-        end else begin
-          sum_clean <= sum_clean && clean_pipe[CONTROL_STAGES-1];
-        end
-        if (last_pipe[CONTROL_STAGES-1]) begin
-          sum_open <= 1'b0;
-          sum_done <= sum_open || first_pipe[CONTROL_STAGES-1];
-        end
-      end
+    if (sum_add) begin
+      sum_re <= (sum_restart ? '0 : sum_re) + QUAD_SUM_W'(word_re);
+      sum_im <= (sum_restart ? '0 : sum_im) + QUAD_SUM_W'(word_im);
+      sum_energy <= (sum_restart ? '0 : sum_energy) + NOISE_E_W'(unsigned'(word_energy));
     end
   end
 

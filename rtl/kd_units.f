@@ -46,6 +46,7 @@ rtl/kd_frame_prefix.sv
 rtl/kd_frame_quadrant.sv
 rtl/kd_frame_rotate.sv
 rtl/kd_frame_tree.sv
+rtl/kd_frame_window.sv
 rtl/kd_ingest.sv
 rtl/kd_ingest_iq.sv
 rtl/kd_ingest_lane.sv
