@@ -338,7 +338,7 @@ channel that the testbench built, not from the design:
   sent two superframes earlier (0.1 % plus one LSB below, at most), must be updated at every
   superframe start but one in steady lock, and every SNR reading must lie within 0.8 dB of the
   Es/N0 set at the phase-search output,
-- with X on both outputs the unit must report the same polarization at least twice in four
+- with X on both outputs the unit must report the same polarization at least twice in six
   superframes and never confirm, and with both polarizations present it must never report it,
 - ``frame_ctrl_detected`` must rise before the first confirmation, be high whenever the
   position is valid, and be low after a loss of lock or a reacquire.

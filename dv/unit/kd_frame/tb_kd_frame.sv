@@ -642,16 +642,16 @@ module tb_kd_frame;
              updates, update_checks, snr_db_min, snr_db_max, cpr_esn0_db);
   endtask
 
-  // Both outputs carry X: every paired detection ends in a same-polarization report and the
-  // unit never confirms.
+  // Both outputs carry X: every paired detection ends in a same-polarization report one
+  // training later, and the unit never confirms.
   task automatic run_same_pol_test();
     start_scenario("same_pol");
     same_pol_seen = 0;
-    repeat (4 * SF_WORDS) begin
+    repeat (6 * SF_WORDS) begin
       @(negedge clk);
       check(!frame_mimo_pos_valid, "first confirmation with one polarization on both outputs");
     end
-    check(same_pol_seen >= 2, $sformatf("%0d same-polarization reports in four superframes",
+    check(same_pol_seen >= 2, $sformatf("%0d same-polarization reports in six superframes",
                                         same_pol_seen));
     $display("RESULT same_pol: %0d reports", same_pol_seen);
   endtask
