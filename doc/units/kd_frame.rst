@@ -369,10 +369,19 @@ reacquire, and no output is unknown.
    * - QPSK noiseless, coarse start two symbols early, swap, Y one symbol behind
      - pass
      - pass
-   * - Build and run time
-     - 33 s and 3 s
-     - 1 min 45 s and 5 s
+   * - Noise estimate, QPSK at 9 dB with gain 0.9 (in the first scenario)
+     - pass, SNR 8.88 to 9.37 dB
+     - pass, SNR 8.70 to 9.34 dB
+   * - Noise estimate, 16QAM at 16 dB with gain 1.05 (in the second scenario)
+     - pass, SNR 15.81 to 16.26 dB
+     - pass, SNR 15.92 to 16.24 dB
+   * - QPSK, 15 dB, noise estimate at 20 dB with gain 0.8
+     - pass, SNR 20.11 to 20.33 dB
+     - pass, SNR 19.89 to 20.22 dB
+   * - X on both outputs, same-polarization report
+     - pass, 3 reports
+     - pass, 2 reports
 
 The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
-noisy case. The test was also run from random initial state (``--x-initial unique`` with three
+noisy case. The test takes about 12 s to run at P = 16 and 20 s at P = 128. The test was also run from random initial state (``--x-initial unique`` with three
 seeds) at P = 16. It was not run in a four-state simulator.
