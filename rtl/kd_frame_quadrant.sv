@@ -1,4 +1,4 @@
-// Training correlation at the phase-search output, for the initial quadrant.
+// Training correlation and energy at the phase-search output, for the quadrant and the noise.
 module kd_frame_quadrant
   import kd_pkg::*;
   import kd_seq_pkg::*;
@@ -15,15 +15,18 @@ module kd_frame_quadrant
     input logic            frame_quadrant_pol,   // reference polarization, 1 = Y
     input logic            frame_quadrant_conj,
 
-    output logic       quadrant_frame_done,   // one clock
-    output logic       quadrant_frame_clean,
-    output logic [1:0] quadrant_frame_value
+    output logic                         quadrant_frame_done,    // one clock
+    output logic                         quadrant_frame_clean,
+    output logic        [           1:0] quadrant_frame_value,
+    output logic signed [QUAD_SUM_W-1:0] quadrant_frame_re,
+    output logic        [ NOISE_E_W-1:0] quadrant_frame_energy
 );
 
   localparam int TERM_W = SYM_W + 1;
   localparam int TREE_W = TERM_W + LANE_W;
   localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
   localparam int TABLE_W = 2 * TRAIN_HALF;
+  localparam int ENERGY_TREE_W = ENERGY_TERM_W + LANE_W;
 
   // REFERENCE AND MASK
   // Lane l holds superframe symbol pos + l, so the training table is rotated by pos.
@@ -53,8 +56,9 @@ module kd_frame_quadrant
 
   // TERMS
   // c conj(t) for t = (1 - 2 c0) + j (1 - 2 c1), with the Q sign flipped for the conjugate.
-  logic signed [P-1:0][TERM_W-1:0] term_re_q1;
-  logic signed [P-1:0][TERM_W-1:0] term_im_q1;
+  logic signed [P-1:0][       TERM_W-1:0] term_re_q1;
+  logic signed [P-1:0][       TERM_W-1:0] term_im_q1;
+  logic signed [P-1:0][ENERGY_TERM_W-1:0] energy_q1;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < P; lane++) begin
@@ -69,9 +73,12 @@ module kd_frame_quadrant
       if (!in_training[lane]) begin
         term_re_q1[lane] <= '0;
         term_im_q1[lane] <= '0;
+        energy_q1[lane]  <= '0;
       end else begin
-        term_re_q1[lane] <= (negative_i ? -re : re) + (negative_q ? -im : im);
+        term_re_q1[lane] <= known_term(cpr_quadrant_data[lane], reference_bits[2*lane+:2],
+                                       frame_quadrant_conj);
         term_im_q1[lane] <= (negative_i ? -im : im) - (negative_q ? -re : re);
+        energy_q1[lane]  <= symbol_energy(cpr_quadrant_data[lane]);
       end
     end
   end
@@ -97,64 +104,47 @@ module kd_frame_quadrant
       .tree_out(word_im)
   );
 
-  // CONTROL
-  localparam int CONTROL_STAGES = 1 + TREE_STAGES;
-  logic [CONTROL_STAGES-1:0] active_pipe;
-  logic [CONTROL_STAGES-1:0] first_pipe;
-  logic [CONTROL_STAGES-1:0] last_pipe;
-  logic [CONTROL_STAGES-1:0] clean_pipe;
-  logic                      word_clean;
+  logic signed [ENERGY_TREE_W-1:0] word_energy;
 
-  assign word_clean = cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_pipe <= '0;
-      first_pipe  <= '0;
-      last_pipe   <= '0;
-      clean_pipe  <= '0;
-    end else begin
-      active_pipe <= {active_pipe[CONTROL_STAGES-2:0], |in_training};
-      first_pipe  <= {first_pipe[CONTROL_STAGES-2:0], has_first};
-      last_pipe   <= {last_pipe[CONTROL_STAGES-2:0], has_last};
-      clean_pipe  <= {clean_pipe[CONTROL_STAGES-2:0], word_clean};
-    end
-  end
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (ENERGY_TERM_W)
+  ) u_tree_energy (
+      .clk     (clk),
+      .tree_in (energy_q1),
+      .tree_out(word_energy)
+  );
 
   // ACCUMULATION
   // The window opens on the word with symbol 0 and closes on the word with symbol 255.
+  logic                         sum_add;
+  logic                         sum_restart;
+  logic                         sum_done;
+  logic                         sum_clean;
   logic signed [QUAD_SUM_W-1:0] sum_re;
   logic signed [QUAD_SUM_W-1:0] sum_im;
-  logic                         sum_open;
-  logic                         sum_clean;
-  logic                         sum_done;
+  logic        [ NOISE_E_W-1:0] sum_energy;
+
+  kd_frame_window #(
+      .DELAY(1 + TREE_STAGES)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_active   (|in_training),
+      .window_first    (has_first),
+      .window_last     (has_last),
+      .window_clean    (cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold),
+      .window_add      (sum_add),
+      .window_restart  (sum_restart),
+      .window_done     (sum_done),
+      .window_all_clean(sum_clean)
+  );
 
   always_ff @(posedge clk) begin
-    if (active_pipe[CONTROL_STAGES-1]) begin
-      sum_re <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_re) + QUAD_SUM_W'(word_re);
-      sum_im <= (first_pipe[CONTROL_STAGES-1] ? '0 : sum_im) + QUAD_SUM_W'(word_im);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_open  <= 1'b0;
-      sum_clean <= 1'b0;
-      sum_done  <= 1'b0;
-    end else begin
-      sum_done <= 1'b0;
-      if (active_pipe[CONTROL_STAGES-1]) begin
-        if (first_pipe[CONTROL_STAGES-1]) begin
-          sum_open  <= 1'b1;
-          sum_clean <= clean_pipe[CONTROL_STAGES-1];
-        end else begin
-          sum_clean <= sum_clean && clean_pipe[CONTROL_STAGES-1];
-        end
-        if (last_pipe[CONTROL_STAGES-1]) begin
-          sum_open <= 1'b0;
-          sum_done <= sum_open || first_pipe[CONTROL_STAGES-1];
-        end
-      end
+    if (sum_add) begin
+      sum_re <= (sum_restart ? '0 : sum_re) + QUAD_SUM_W'(word_re);
+      sum_im <= (sum_restart ? '0 : sum_im) + QUAD_SUM_W'(word_im);
+      sum_energy <= (sum_restart ? '0 : sum_energy) + NOISE_E_W'(unsigned'(word_energy));
     end
   end
 
@@ -165,6 +155,13 @@ module kd_frame_quadrant
 
   assign abs_re = sum_re[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_re) : QUAD_SUM_W'(sum_re);
   assign abs_im = sum_im[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_im) : QUAD_SUM_W'(sum_im);
+
+  always_ff @(posedge clk) begin
+    if (sum_done) begin
+      quadrant_frame_re     <= sum_re;
+      quadrant_frame_energy <= sum_energy;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
