@@ -54,13 +54,8 @@ The unit keeps an active copy of ``timing_enable``, ``timing_kp_shift`` and
 KP_SHIFT = 6 and KI_SHIFT = 8 (7 and 10 in the reduced build), the reset values of the TIMING
 register.
 
-The loop runs when the active ``timing_enable`` is set or ``ctrl_all_seq.timing_track`` is high,
-and ``ctrl_all_seq.freeze`` is low. While it runs, it updates only on detector words whose whole
-window was clean and that pass the confidence test below. While ``freeze`` is high every loop
-state holds, including the lock indicator. While the loop is not running and not frozen, the
-integrator, the control word and the fine phase hold, the unwrap count is cleared and the lock
-indicator is cleared. ``ctrl_all_seq.reacquire`` also clears the unwrap count and the lock
-indicator.
+The loop runs when the active ``timing_enable`` is set or ``ctrl_all_seq.timing_track`` is high.
+How it meets freeze, reacquisition and a new CD set is given under loop control below.
 
 Resampler
 ---------
@@ -282,10 +277,10 @@ loop dynamics in clocks at every P. The integrator ``acc`` is 38-bit signed with
 in reset. The effective gains are ``Kp = 2**(pn - KP_SHIFT)`` and ``Ki = 2**(pn - KI_SHIFT - 6)``
 control-word LSBs per error LSB.
 
-Lock. A filter ``f`` with 5 fraction bits follows ``|err|``
+Lock. A filter ``f`` of 25 bits with 5 fraction bits follows ``|err|``
 (``f = f - (f >> 5) + |err|`` on every update, reset to all ones). ``timing_ctrl_locked`` is set
-after ``f >> 5`` has stayed below 6554 (0.1 T/2) for 32 updates in a row, and it is cleared when
-``f >> 5`` reaches 13107 (0.2 T/2).
+when ``f >> 5`` has been below 6554 (0.1 T/2) at 32 judgements in a row, and it is cleared when
+``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control.
 
 Fine phase. The same ``err`` is smoothed and fed forward:
 
@@ -300,6 +295,75 @@ the interpolator never has to hold it on its own.
 
 Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
 a valid word, unwrap count at its limit, integrator clamp and control-word clamp.
+
+Loop control
+------------
+
+We call the clock in which a detector word reaches the loop ``t``. Its bins left kd_cdcomp in
+clock ``t - 22``. In clock ``t`` the loop takes exactly one of these actions, chosen in this order
+from the inputs of that clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - condition in clock ``t``
+     - effect
+   * - restart
+     - ``ctrl_all_seq.reacquire`` is high, or a new CD set arrives (below) while
+       ``timing_ctrl_locked`` is low
+     - every loop register returns to its reset value: turns 0, previous error 0, ``acc`` 0,
+       ``prop`` 0, ``sm`` 0, ``f`` all ones, lock count 0, lock indicator 0
+   * - freeze
+     - ``ctrl_all_seq.freeze`` is high
+     - every loop register holds
+   * - stop
+     - the loop does not run
+     - turns 0, ``f`` all ones, lock count 0, lock indicator 0; ``acc``, ``prop``, ``sm`` and the
+       previous error hold
+   * - update
+     - a detector word arrives whose window was clean and that passes the confidence test
+     - the word is used as described under loop
+   * - none
+     - otherwise
+     - every loop register holds
+
+Restart takes effect whatever ``freeze`` is. A restart, a freeze and a stop drop the detector
+word of their clock, so the previous error and the turn count move only on updates. The
+confidence mean is not a loop register. It follows every clean metric word in every case.
+
+An update is spread over three clocks, and once taken in clock ``t`` it completes whatever the
+inputs of the next two clocks are:
+
+- end of ``t``: turn count and previous error (the wrap test reads ``timing_ctrl_locked`` of
+  clock ``t``),
+- end of ``t + 1``: ``acc``, ``prop``, ``sm`` and ``f``,
+- end of ``t + 2``: lock count and lock indicator, judged on the value of ``f`` in clock ``t + 2``.
+
+A restart or a stop in clock ``u`` writes its values at the end of ``u`` and wins over any update
+write in that clock. The lock judgement reads ``f`` as it is, so an update whose filter value was
+cleared in between judges the all-ones value, which clears the count.
+
+The lock judgement is:
+
+- ``f >> 5`` below 6554: the count goes up by one and stops at 32, and the lock indicator is set
+  in the clock in which the count becomes 32,
+- otherwise the count goes to 0,
+- ``f >> 5`` at 13107 or more: the lock indicator is cleared.
+
+``timing_synth_clkctl`` and ``mu`` are registered in every clock from ``acc``, ``prop`` and
+``sm``. After a restart in clock ``u`` both are 0 from clock ``u + 2``. A stop or a freeze leaves
+both where they were.
+
+New CD set. kd_cdcomp raises ``cdcomp_timing_bins_new`` with the first bins block of every new
+coefficient set, so with every bank flip, both for a commit and for each hypothesis of the blind
+CD scan. The flag is delayed by ``20 + WINDOW`` clocks (36 at P = 16, 22 at P = 128) to the clock
+of the last detector word whose window still holds a block of the old set. That clock is a
+restart if the loop is unlocked in it. The first word of the new set therefore starts a fresh
+acquisition, and the integrator never carries a frequency learnt on bins that were not
+compensated. A locked loop is left alone, so a commit that does not change the CD (or changes it
+by a small amount) does not disturb tracking. During the scan a new set arrives every 16 clocks,
+so an unlocked loop stays at its reset values until the final set is in use.
 
 Loop gains, delay and lock time
 -------------------------------
