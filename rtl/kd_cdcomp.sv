@@ -18,6 +18,7 @@ module kd_cdcomp
     output kd_sb_t                            cdcomp_timing_sb,
     output kd_bin_t     [    NPOL-1:0][N-1:0] cdcomp_timing_bins,
     output kd_sb_t                            cdcomp_timing_bins_sb,
+    output logic                              cdcomp_timing_bins_new,
     output logic signed [    CD_W-1:0]        cdcomp_ctrl_cd_in_use,
     output logic signed [    CD_W-1:0]        cdcomp_ctrl_scan_result,
     output logic                              cdcomp_ctrl_scan_busy,
@@ -146,6 +147,20 @@ module kd_cdcomp
       .coef_write     (cdcomp_coef_write),
       .coef_write_bank(cdcomp_coef_write_bank)
   );
+
+  // NEW SET FLAG
+  // Follows the flip block from the bank read to the exported bins.
+  logic [BINS_DEPTH-COEF_READ_STAGE:1] new_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_set_q <= '0;
+    end else begin
+      new_set_q <= {new_set_q[BINS_DEPTH-COEF_READ_STAGE-1:1], cdcomp_coef_flip};
+    end
+  end
+
+  assign cdcomp_timing_bins_new = new_set_q[BINS_DEPTH-COEF_READ_STAGE];
 
   // BIN MULTIPLY
   // Three multiplies: re = c(a+b) - b(c+d), im = c(a+b) + a(d-c).

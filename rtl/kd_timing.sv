@@ -9,11 +9,12 @@ module kd_timing
     input kd_sb_t                    cdcomp_timing_sb,
     input kd_bin_t [NPOL-1:0][N-1:0] cdcomp_timing_bins,
     input kd_sb_t                    cdcomp_timing_bins_sb,
+    input logic                      cdcomp_timing_bins_new,
 
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing fields are used
     input kd_cfg_t                 ctrl_all_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input kd_seq_t                 ctrl_all_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [COG_W-1:0] adapt_timing_cog,
 
     output kd_smp_t     [    NPOL-1:0][T2-1:0] timing_mimo_data,
@@ -28,6 +29,8 @@ module kd_timing
   localparam int DATA_STAGES = 6;  // resampler 4, fine phase 2
   localparam int PAD = TIMING_DEPTH - DATA_STAGES;
   localparam int WEIGHT_W = 12;
+  localparam int WINDOW = 256 / P;  // detector window in blocks
+  localparam int NEW_SET_DELAY = 20 + WINDOW;  // first bins of a set to the last mixed window
 
   // ACTIVE CONFIGURATION
   typedef struct packed {
@@ -69,6 +72,23 @@ module kd_timing
       .ted_out_metric_valid(timing_cdcomp_metric_valid)
   );
 
+  // RESTART
+  // A new CD set restarts an unlocked loop once the last detector window with old bins has
+  // passed, so the integrator never keeps what it learnt on bins that were not compensated.
+  logic [NEW_SET_DELAY-1:0] timing_new_set_q;
+  logic                     timing_loop_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_new_set_q <= '0;
+    end else begin
+      timing_new_set_q <= {timing_new_set_q[NEW_SET_DELAY-2:0], cdcomp_timing_bins_new};
+    end
+  end
+
+  assign timing_loop_restart = ctrl_all_seq.reacquire
+      | (timing_new_set_q[NEW_SET_DELAY-1] & ~timing_ctrl_locked);
+
   // LOOP FILTER AND FINE PHASE
   logic [3:0][WEIGHT_W-1:0] loop_farrow_weight;
   logic                     loop_farrow_back;
@@ -85,7 +105,9 @@ module kd_timing
       .loop_enable       (timing_active_cfg.timing_enable),
       .loop_kp_shift     (timing_active_cfg.kp_shift),
       .loop_ki_shift     (timing_active_cfg.ki_shift),
-      .ctrl_loop_seq     (ctrl_all_seq),
+      .loop_track        (ctrl_all_seq.timing_track),
+      .loop_freeze       (ctrl_all_seq.freeze),
+      .loop_restart      (timing_loop_restart),
       .loop_out_clkctl   (timing_synth_clkctl),
       .loop_out_locked   (timing_ctrl_locked),
       .loop_farrow_weight(loop_farrow_weight),

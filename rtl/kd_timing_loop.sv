@@ -12,9 +12,9 @@ module kd_timing_loop
     input  logic                                     loop_enable,
     input  logic        [         3:0]               loop_kp_shift,
     input  logic        [         3:0]               loop_ki_shift,
-    /* verilator lint_off UNUSEDSIGNAL */  // only freeze, reacquire and timing_track are used
-    input  kd_seq_t                                  ctrl_loop_seq,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     loop_track,
+    input  logic                                     loop_freeze,
+    input  logic                                     loop_restart,
     output logic signed [CLKCTL_W-1:0]               loop_out_clkctl,
     output logic                                     loop_out_locked,
     output logic        [         3:0][WEIGHT_W-1:0] loop_farrow_weight,
@@ -42,13 +42,17 @@ module kd_timing_loop
   localparam int PHASE_ONE = 1024;  // fine phase, 2**-10 of a T/2 sample
   localparam int FINE_W = 12;
 
-  // RUN RULE
-  // The loop runs when the active configuration enables it or the sequencer asks for tracking.
-  logic loop_run;
+  // LOOP ACTION
+  // Restart wins over freeze, freeze over stop, and only an update moves the unwrap state.
+  logic loop_locked;
+  logic loop_stop;
+  logic loop_clear_lock;
   logic loop_update;
 
-  assign loop_run    = (loop_enable | ctrl_loop_seq.timing_track) & ~ctrl_loop_seq.freeze;
-  assign loop_update = loop_run & ted_loop_valid;
+  assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
+  assign loop_clear_lock = loop_restart | loop_stop;
+  assign loop_update     = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
+                           & ted_loop_valid;
 
   // L1 UNWRAP AND COMBINED ERROR
   // A wrap is counted only from the outer quarter on one side to the outer quarter on the other,
@@ -62,7 +66,6 @@ module kd_timing_loop
   logic                       loop_turn_sat;
   logic                       loop_wrap_up;
   logic                       loop_wrap_down;
-  logic                       loop_locked;
 
   assign loop_wrap_up   = (loop_prev_error > 16'sd16384) && (ted_loop_error < -16'sd16384);
   assign loop_wrap_down = (loop_prev_error < -16'sd16384) && (ted_loop_error > 16'sd16384);
@@ -70,11 +73,7 @@ module kd_timing_loop
   always_comb begin
     loop_turns_next = loop_turns;
     loop_turn_sat   = 1'b0;
-    if (ctrl_loop_seq.freeze) begin
-      loop_turns_next = loop_turns;
-    end else if (!loop_run || ctrl_loop_seq.reacquire) begin
-      loop_turns_next = '0;
-    end else if (loop_locked) begin
+    if (loop_locked) begin
       loop_turns_next = loop_turns;
     end else if (loop_wrap_up) begin
       if (loop_turns == TURN_W'(TURN_MAX)) begin
@@ -100,17 +99,19 @@ module kd_timing_loop
       loop_update_l1  <= 1'b0;
     end else begin
       loop_update_l1 <= loop_update;
-      if (ted_loop_valid && !ctrl_loop_seq.freeze) begin
+
+      if (loop_restart) begin
+        loop_prev_error <= '0;
+      end else if (loop_update) begin
         loop_prev_error <= ted_loop_error;
       end
 
-      // A reacquire or a stop clears the count in any clock, not only with a detector word,
-      // because the one-clock reacquire pulse rarely meets one.
-      if (!ctrl_loop_seq.freeze && (!loop_run || ctrl_loop_seq.reacquire)) begin
+      if (loop_clear_lock) begin
         loop_turns <= '0;
-      end else if (ted_loop_valid && !ctrl_loop_seq.freeze) begin
+      end else if (loop_update) begin
         loop_turns <= loop_turns_next;
       end
+
       if (loop_update) begin
         loop_error_l1 <= ERR_W'(loop_unwrapped) + ERR_W'(adapt_loop_cog);
       end
@@ -140,6 +141,9 @@ module kd_timing_loop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loop_acc     <= '0;
+      loop_prop_l2 <= '0;
+    end else if (loop_restart) begin
       loop_acc     <= '0;
       loop_prop_l2 <= '0;
     end else if (loop_update_l1) begin
@@ -175,29 +179,44 @@ module kd_timing_loop
   end
 
   // LOCK INDICATOR
-  // Lock needs the filtered |error| under the threshold for LOCK_WORDS clean words in a row, and
-  // is lost only above twice the threshold, so noise at the threshold does not toggle it.
+  // The filter moves one clock after the update and is judged one clock later still. Lock needs
+  // LOCK_WORDS judgements in a row under the threshold and is lost only at twice the threshold,
+  // so noise at the threshold does not toggle it.
   logic [ LOCK_W-1:0] loop_lock_filter;
   logic [ LOCK_W-1:0] loop_lock_level;
   logic [  ERR_W-1:0] loop_error_abs;
   logic [COUNT_W-1:0] loop_lock_count;
+  logic               loop_judge_l2;
 
   assign loop_error_abs  = loop_error_l1[ERR_W-1] ? ERR_W'(-loop_error_l1) : ERR_W'(loop_error_l1);
   assign loop_lock_level = loop_lock_filter >> LOCK_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loop_judge_l2 <= 1'b0;
+    end else begin
+      loop_judge_l2 <= loop_update_l1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       loop_lock_filter <= '1;
-      loop_lock_count  <= '0;
-      loop_locked      <= 1'b0;
-    end else if (ctrl_loop_seq.freeze) begin
-      loop_lock_filter <= loop_lock_filter;
-    end else if (!loop_run || ctrl_loop_seq.reacquire) begin
+    end else if (loop_clear_lock) begin
       loop_lock_filter <= '1;
-      loop_lock_count  <= '0;
-      loop_locked      <= 1'b0;
     end else if (loop_update_l1) begin
       loop_lock_filter <= loop_lock_filter - loop_lock_level + LOCK_W'(loop_error_abs);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_lock_count <= '0;
+      loop_locked     <= 1'b0;
+    end else if (loop_clear_lock) begin
+      loop_lock_count <= '0;
+      loop_locked     <= 1'b0;
+    end else if (loop_judge_l2) begin
       if (loop_lock_level >= LOCK_W'(LOCK_THRESHOLD)) begin
         loop_lock_count <= '0;
       end else if (loop_lock_count != COUNT_W'(LOCK_WORDS)) begin
@@ -205,7 +224,8 @@ module kd_timing_loop
       end
       if (loop_lock_level >= LOCK_W'(2 * LOCK_THRESHOLD)) begin
         loop_locked <= 1'b0;
-      end else if (loop_lock_count == COUNT_W'(LOCK_WORDS)) begin
+      end else if (loop_lock_level < LOCK_W'(LOCK_THRESHOLD)
+                   && loop_lock_count >= COUNT_W'(LOCK_WORDS - 1)) begin
         loop_locked <= 1'b1;
       end
     end
@@ -227,7 +247,9 @@ module kd_timing_loop
       loop_smooth   <= '0;
       loop_phase_w0 <= '0;
     end else begin
-      if (loop_update_l1) begin
+      if (loop_restart) begin
+        loop_smooth <= '0;
+      end else if (loop_update_l1) begin
         loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
       end
       if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin

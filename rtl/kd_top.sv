@@ -92,6 +92,7 @@ module kd_top
   kd_sb_t                    cdcomp_timing_sb;
   kd_bin_t [NPOL-1:0][N-1:0] cdcomp_timing_bins;
   kd_sb_t                    cdcomp_timing_bins_sb;
+  logic                      cdcomp_timing_bins_new;
   logic [METRIC_W-1:0]       timing_cdcomp_metric;
   logic                      timing_cdcomp_metric_valid;
   logic signed [CD_W-1:0]    cdcomp_ctrl_cd_in_use;
@@ -113,6 +114,7 @@ module kd_top
     .cdcomp_timing_sb           (cdcomp_timing_sb),
     .cdcomp_timing_bins         (cdcomp_timing_bins),
     .cdcomp_timing_bins_sb      (cdcomp_timing_bins_sb),
+    .cdcomp_timing_bins_new     (cdcomp_timing_bins_new),
     .cdcomp_ctrl_cd_in_use      (cdcomp_ctrl_cd_in_use),
     .cdcomp_ctrl_scan_result    (cdcomp_ctrl_scan_result),
     .cdcomp_ctrl_scan_busy      (cdcomp_ctrl_scan_busy),
@@ -134,6 +136,7 @@ module kd_top
     .cdcomp_timing_sb           (cdcomp_timing_sb),
     .cdcomp_timing_bins         (cdcomp_timing_bins),
     .cdcomp_timing_bins_sb      (cdcomp_timing_bins_sb),
+    .cdcomp_timing_bins_new     (cdcomp_timing_bins_new),
     .ctrl_all_cfg               (ctrl_all_cfg),
     .ctrl_all_seq               (ctrl_all_seq),
     .adapt_timing_cog           (adapt_timing_cog),

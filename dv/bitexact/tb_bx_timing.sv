@@ -56,6 +56,7 @@ module tb_bx_timing;
       .cdcomp_timing_sb          (cdcomp_timing_sb),
       .cdcomp_timing_bins        (cdcomp_timing_bins),
       .cdcomp_timing_bins_sb     (cdcomp_timing_bins_sb),
+      .cdcomp_timing_bins_new    (1'b0),
       .ctrl_all_cfg              (ctrl_all_cfg),
       .ctrl_all_seq              (ctrl_all_seq),
       .adapt_timing_cog          (adapt_timing_cog),
