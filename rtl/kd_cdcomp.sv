@@ -8,12 +8,12 @@ module kd_cdcomp
     input  kd_smp_t     [    NPOL-1:0][S-1:0] ingest_cdcomp_data,
     input  kd_sb_t                            ingest_cdcomp_sb,
     // verilator lint_off UNUSEDSIGNAL
-    // Only cd_value is used. The scan inputs wait for the blind CD scan, which is not built.
+    // Only the CD fields and the scan controls are used.
     input  kd_cfg_t                           ctrl_all_cfg,
     input  kd_seq_t                           ctrl_all_seq,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        [METRIC_W-1:0]        timing_cdcomp_metric,
     input  logic                              timing_cdcomp_metric_valid,
-    // verilator lint_on UNUSEDSIGNAL
     output kd_smp_t     [    NPOL-1:0][S-1:0] cdcomp_timing_data,
     output kd_sb_t                            cdcomp_timing_sb,
     output kd_bin_t     [    NPOL-1:0][N-1:0] cdcomp_timing_bins,
@@ -43,23 +43,30 @@ module kd_cdcomp
     widen.im = DATA_W'(sample.im) <<< FRAC_W;
   endfunction
 
-  // CONFIGURATION
-  // The active CD loads when the marker reaches the input, and the generator starts one clock
-  // later from the loaded value.
-  logic signed [CD_W-1:0] cd_active_q;
-  logic                   coef_start_q;
+  // COEFFICIENT SETS AND SCAN
+  logic                   cdcomp_coef_start;
+  logic signed [CD_W-1:0] cdcomp_coef_cd;
+  logic                   cdcomp_coef_flip;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cd_active_q  <= '0;
-      coef_start_q <= 1'b0;
-    end else begin
-      coef_start_q <= ingest_cdcomp_sb.commit;
-      if (ingest_cdcomp_sb.commit) begin
-        cd_active_q <= ctrl_all_cfg.cd_value;
-      end
-    end
-  end
+  kd_cdcomp_scan u_scan (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .scan_in_commit      (ingest_cdcomp_sb.commit),
+      .scan_in_cd_value    (ctrl_all_cfg.cd_value),
+      .scan_in_enable      (ctrl_all_cfg.cd_scan_enable),
+      .scan_in_start       (ctrl_all_seq.scan_start),
+      .scan_in_forced      (ctrl_all_seq.scan_forced),
+      .scan_in_metric      (timing_cdcomp_metric),
+      .scan_in_metric_valid(timing_cdcomp_metric_valid),
+      .scan_coef_start     (cdcomp_coef_start),
+      .scan_coef_cd        (cdcomp_coef_cd),
+      .scan_coef_flip      (cdcomp_coef_flip),
+      .scan_out_result     (cdcomp_ctrl_scan_result),
+      .scan_out_busy       (cdcomp_ctrl_scan_busy),
+      .scan_out_done       (cdcomp_ctrl_scan_done)
+  );
+
+  assign cdcomp_ctrl_cd_in_use = cdcomp_coef_cd;
 
   // SIDEBAND
   // A block holds the tail of the previous word, so its clean bit needs that word clean too.
@@ -126,7 +133,6 @@ module kd_cdcomp
 
   // COEFFICIENTS
   kd_cdcomp_coef_t [N-1:0] coef_mult_data;
-  logic                    cdcomp_coef_flip;
   // verilator lint_off UNUSEDSIGNAL
   // Bank controls are read by the bound checker only.
   logic                    cdcomp_coef_read_bank;
@@ -134,13 +140,11 @@ module kd_cdcomp
   logic                    cdcomp_coef_write_bank;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cdcomp_coef_flip = sb_q[COEF_READ_STAGE].commit;
-
   kd_cdcomp_coef u_coef (
       .clk            (clk),
       .rst_n          (rst_n),
-      .coef_cd        (cd_active_q),
-      .coef_start     (coef_start_q),
+      .coef_cd        (cdcomp_coef_cd),
+      .coef_start     (cdcomp_coef_start),
       .coef_flip      (cdcomp_coef_flip),
       .coef_data      (coef_mult_data),
       .coef_read_bank (cdcomp_coef_read_bank),
@@ -352,13 +356,5 @@ module kd_cdcomp
   // Counted on clean words only, because unclean words may carry unknown history after reset.
   assign cdcomp_ctrl_sat = (out_sat_q[OUT_STAGES] & cdcomp_timing_sb.clean)
                            | (bins_sat_q & cdcomp_timing_bins_sb.clean);
-
-  // CD SCAN
-  // The blind scan is not built, so the port reports it idle with a zero result and the CD in
-  // use is always the committed register value.
-  assign cdcomp_ctrl_cd_in_use = cd_active_q;
-  assign cdcomp_ctrl_scan_result = '0;
-  assign cdcomp_ctrl_scan_busy = 1'b0;
-  assign cdcomp_ctrl_scan_done = 1'b0;
 
 endmodule

@@ -32,6 +32,15 @@ package kd_cdcomp_pkg;
   localparam int OUT_STAGES = CDCOMP_DEPTH - BINS_DEPTH - FFT_DEPTH;
   localparam int KEEP_FIRST = OVERLAP / 2;
 
+  // BLIND SCAN
+  localparam int SCAN_DWELL = 16;  // blocks per hypothesis
+  localparam int SCAN_COARSE_COUNT = 33;
+  localparam int SCAN_COARSE_STEP = 128;  // ps/nm
+  localparam int SCAN_FINE_COUNT = 7;
+  localparam int SCAN_MID_STEP = 32;
+  localparam int SCAN_FINE_STEP = 8;
+  localparam int SCAN_METRIC_LATENCY = 22;  // kd_timing, bins to timing_cdcomp_metric
+
   typedef struct packed {
     logic signed [DATA_W-1:0] re;
     logic signed [DATA_W-1:0] im;

@@ -17,6 +17,7 @@ rtl/kd_cdcomp_bfly2.sv
 rtl/kd_cdcomp_bfly4.sv
 rtl/kd_cdcomp_coef.sv
 rtl/kd_cdcomp_fft.sv
+rtl/kd_cdcomp_scan.sv
 rtl/kd_cdcomp_twiddle.sv
 rtl/kd_cpr.sv
 rtl/kd_cpr_argmin.sv
