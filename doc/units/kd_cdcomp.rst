@@ -12,13 +12,12 @@ The compensated bins (after the ``H`` multiply, before the inverse FFT) also lea
 ``cdcomp_timing_bins`` for the timing error detector, with their own sideband.
 
 Coefficients come from a generator that computes the quadratic phase from the CD in use and
-fills the inactive one of two coefficient banks. The banks swap on the block that carries the
-commit marker, so no block ever mixes two sets.
-
-The blind CD scan is not built yet. Its ports exist and are wired at the top, but the unit
-drives ``cdcomp_ctrl_scan_busy = 0``, ``cdcomp_ctrl_scan_done = 0`` and
-``cdcomp_ctrl_scan_result = 0``, ignores ``ctrl_all_seq.scan_start`` and the timing metric, and
-always uses the committed CD register value.
+fills the inactive one of two coefficient banks. The banks swap between two blocks, so no block
+ever mixes two sets. Each new set is chosen by a decision. A commit, a step of the blind CD scan
+or a change of the CD source takes one, and the set reaches the bin multiply 12 clocks later. For
+a commit that is the block carrying the marker. The blind scan looks
+for the CD that maximizes the timing detector's determinant magnitude. It runs when the
+sequencer or kd_ctrl pulses ``ctrl_all_seq.scan_start`` and takes 878 clocks at every ``P``.
 
 Pipeline
 --------
@@ -262,15 +261,129 @@ This is ``H = cos(phi) - j sin(phi)``, so ``D = 0`` gives exactly ``1024 + 0j`` 
 Fill, banks and swap
 ~~~~~~~~~~~~~~~~~~~~
 
-* The active CD copy loads from ``ctrl_all_cfg.cd_value`` in the cycle when the input sideband
-  carries ``commit``, whatever ``valid`` is. ``cdcomp_ctrl_cd_in_use`` shows it from the next
-  cycle on.
-* Every commit restarts the generator, also when the value did not change. With the marker on
-  the input in cycle ``n``, the generator loads its lanes in cycle ``n + 1`` and writes 32 bins per
-  clock into the inactive bank at the ends of cycles ``n + 3`` to ``n + 2 + N/32``.
-* The marker block reaches the bin multiply in cycle ``n + 12``. The bank select flips in that
-  cycle, so the marker block and every later block use the new set and every earlier block the
-  old one. At ``P = 128`` this leaves one spare clock between the last write and the read.
+* A decision in cycle ``d`` sets the CD of the new set, which ``cdcomp_ctrl_cd_in_use`` shows
+  from cycle ``d + 1``. The generator loads its lanes in cycle ``d + 1`` and writes 32 bins per
+  clock into the inactive bank at the ends of cycles ``d + 3`` to ``d + 2 + N/32``.
+* The bank select flips in cycle ``d + 12``, so the block at the bin multiply in that cycle and
+  every later block use the new set. At ``P = 128`` this leaves one spare clock between the last
+  write and the read.
+* A decision cancels the flip of any earlier decision that has not flipped yet, so only the
+  newest fill reaches the multiply and no fill writes a bank that is about to go into use.
+* The generator restarts on every decision, also when the value did not change.
+
+Decisions
+~~~~~~~~~
+
+The unit keeps active copies of ``ctrl_all_cfg.cd_value`` and ``ctrl_all_cfg.cd_scan_enable``.
+Both load in the cycle in which the input sideband carries ``commit``, whatever ``valid`` is and
+whether or not the scan runs. The scan result is in use when ``use_scan`` is 1, with
+
+.. code-block:: text
+
+   use_scan = cd_scan_enable (active copy) OR ctrl_all_seq.scan_forced
+   target   = use_scan ? scan result : cd_value (active copy)
+
+In each cycle at most one decision is taken. While the scan is idle the first that applies is
+taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - condition in cycle ``d``
+     - CD of the new set
+   * - scan start
+     - ``ctrl_all_seq.scan_start``
+     - first hypothesis of the scan
+   * - commit
+     - marker on the input
+     - ``cd_value`` from ``ctrl_all_cfg`` if neither ``cd_scan_enable`` from ``ctrl_all_cfg``
+       nor ``scan_forced`` is set, else the scan result
+   * - source change
+     - ``target`` differs from the CD in use and no decision was taken in cycles ``d - 11`` to
+       ``d - 1``
+     - ``target``
+
+With the marker on the input in cycle ``n`` the commit decision is taken in ``n``, so the bank
+flips on the marker block. The source change covers ``scan_forced`` falling or rising
+without a commit. While the scan runs it takes every decision. A marker then only loads the
+active copies, and the committed CD goes into use when the scan ends, through its final
+decision. A ``scan_start`` while the scan runs is ignored.
+
+Blind CD scan
+-------------
+
+The scan steps the CD hypothesis in three passes and keeps, in each pass, the hypothesis with the
+largest score. The second and third passes are centred on the best of the pass before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - hypotheses
+     - step (ps/nm)
+     - centre
+   * - coarse
+     - 33
+     - 128
+     - 0 (so -2048 to +2048)
+   * - middle
+     - 7
+     - 32
+     - best coarse hypothesis
+   * - fine
+     - 7
+     - 8
+     - best middle hypothesis
+
+Hypothesis ``i`` of a pass with ``count`` hypotheses is ``centre + (i - (count - 1) / 2) step``.
+Its decision is taken 16 clocks after the one before, so it holds the bin multiply for one dwell
+of 16 blocks. The coarse range covers +/-1,600 ps/nm with 448 ps/nm of margin, and the middle
+and fine passes reach 120 ps/nm further.
+
+Score. ``timing_cdcomp_metric`` arrives 25 clocks after its window's last block was at the bin
+multiply (3 clocks to the exported bins and 22 in kd_timing). A window holds ``WINDOW = 256/P``
+blocks. The score of a hypothesis is the sum of the metrics of the ``16 / WINDOW`` windows that
+tile its dwell, those whose last block is block ``j`` of the dwell with
+``j mod WINDOW = WINDOW - 1``. A metric whose ``timing_cdcomp_metric_valid`` is low adds zero.
+That is 8 windows of 2 blocks at ``P = 128`` and one window of 16 blocks at ``P = 16``. The first
+hypothesis of a pass sets the best, and a later one replaces it only with a strictly larger
+score, so ties go to the more negative CD.
+
+Timing. With ``scan_start`` in cycle ``s``:
+
+- the decision of hypothesis ``i`` of a pass is taken in cycle ``p + 16 i``, where ``p`` is the
+  first decision of the pass (``p = s`` for the coarse pass),
+- the score of the last hypothesis of a pass is complete 53 clocks after its decision, and the
+  next pass takes its first decision 54 clocks after it,
+- the final decision is taken 54 clocks after the last fine decision. It sets
+  ``cdcomp_ctrl_scan_result`` to the best fine hypothesis from the next cycle on, and its set is
+  ``target`` (the result if ``use_scan`` is 1, the committed register value otherwise),
+- ``cdcomp_ctrl_scan_done`` is high for one cycle, the cycle in which the final set flips, and
+  ``cdcomp_ctrl_scan_busy`` is high from ``s + 1`` up to and including that cycle.
+
+The coarse pass decides in ``s`` to ``s + 512``, the middle pass in ``s + 566`` to ``s + 662``, the
+fine pass in ``s + 716`` to ``s + 812``, the final decision falls in ``s + 866`` and the scan is
+done in ``s + 878``. That is 878 clocks (2.29 us) at every ``P``, against the 1,024 clocks of the
+specification's CD_SCAN bound. The result register resets to 0 and keeps its value until the
+next scan ends.
+
+While the scan runs every new set restarts an unlocked timing loop (see the kd_timing note), so
+the loop starts its acquisition on the final set.
+
+Accuracy. The fine step gives a resolution of 8 ps/nm, so quantization alone leaves at most
+4 ps/nm. The metric falls off with the residual CD because the phase of the bin products
+drifts across the roll-off band. At ``P = 128`` the main lobe reaches its first null at a residual
+of about 480 ps/nm, so the 128 ps/nm coarse grid always has a hypothesis well inside it.
+Expected errors, from a floating-point model of the scan (random SOP, QPSK, no DGD), are given
+in the table below. At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
+64 times smaller, so the metric changes by only a few per cent across the whole range. The scan then
+returns a hypothesis chosen by the metric noise, anywhere in the coarse range. This is harmless
+at ``P = 16``, where even 2,000 ps/nm spreads the pulse by less than one symbol, which the
+equalizer absorbs, but a scan result at ``P = 16`` says nothing about the fibre.
+
+SCAN_ACCURACY_TABLE
+
 * Markers must be at least 30 clocks apart. The commit protocol keeps them much further apart
   (the pending set stays frozen until the marker has left the last unit), and the checker
   asserts it.
@@ -294,9 +407,12 @@ Checker
 * the output and bins sidebands equal the input sideband 30 and 15 clocks earlier, with the
   clean rule applied, and the output is idle until the pipeline has refilled after reset,
 * sideband and control outputs are never unknown after reset,
-* the bank flip is on the marker block only, and the generator never writes the bank that is
-  being read,
-* the CD in use changes only in the cycle after a marker,
+* the bank flips exactly 12 clocks after a decision that no later decision cancelled, and the
+  generator never writes the bank that is being read,
+* the bank flips on the marker block whenever the scan is idle and no other decision was taken
+  in the 11 clocks before the marker,
+* ``cdcomp_ctrl_scan_done`` is a single-cycle pulse in the last busy cycle, and the scan result
+  changes only while the scan is busy,
 * commit markers are at least 30 clocks apart.
 
 Verification
@@ -478,7 +594,10 @@ leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128`
 Known limits
 ------------
 
-* The blind CD scan is not built (ports only, see above).
+* The scan result at ``P = 16`` is not meaningful (see the blind CD scan).
+* The scan scores a hypothesis on a single dwell of 16 blocks. A stretch of invalid words during
+  the scan scores zero and can move the result, so the sequencer should start the scan on clean
+  traffic.
 * A second commit marker within 30 clocks of the previous one would overwrite the set that is
   about to become active. The commit protocol excludes it and the checker flags it.
 * Overlap-save with ``N = 2P`` truncates the chirp response of a sharply band-limited signal,
