@@ -24,6 +24,7 @@ module kd_cdcomp_checker
     input logic                              cdcomp_ctrl_scan_done,
     input logic                              cdcomp_ctrl_sat,
     // Internal bank controls, connected by name through the bind
+    input logic                              cdcomp_coef_start,
     input logic                              cdcomp_coef_flip,
     input logic                              cdcomp_coef_read_bank,
     input logic                              cdcomp_coef_write,
@@ -93,13 +94,35 @@ module kd_cdcomp_checker
   else $error("kd_cdcomp: unknown sideband or control output");
 
   // COEFFICIENT BANKS
-  // The read bank changes only on the marker block, and the generator never writes the bank
-  // that the bin multiply reads.
+  // A fill starts one clock after its decision and flips eleven clocks after that, unless a
+  // later decision cancelled it. The generator never writes the bank that the multiply reads.
+  logic [COEF_READ_STAGE-1:1] start_hist;
+  logic [COEF_READ_STAGE-1:1] scan_start_hist;
+  logic                       flip_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_hist      <= '0;
+      scan_start_hist <= '0;
+    end else begin
+      start_hist      <= {start_hist[COEF_READ_STAGE-2:1], cdcomp_coef_start};
+      scan_start_hist <= {scan_start_hist[COEF_READ_STAGE-2:1], ctrl_all_seq.scan_start};
+    end
+  end
+
+  assign flip_expected = start_hist[COEF_READ_STAGE-1] && !(|start_hist[COEF_READ_STAGE-2:1])
+      && !cdcomp_coef_start;
+
+  a_flip_after_decision :
+  assert property (cdcomp_coef_flip == flip_expected)
+  else $error("kd_cdcomp: bank flip is not 12 clocks after the last decision");
+
   // verilator lint_off TICKCOUNT
   a_flip_on_marker :
-  assert property (cdcomp_coef_flip == $past(
-      ingest_cdcomp_sb.commit, COEF_READ_STAGE
-  ) || settled < COEF_READ_STAGE)
+  assert property ($past(
+      ingest_cdcomp_sb.commit && !cdcomp_ctrl_scan_busy && !ctrl_all_seq.scan_start,
+      COEF_READ_STAGE
+  ) && !(|scan_start_hist) && settled >= COEF_READ_STAGE |-> cdcomp_coef_flip)
   else $error("kd_cdcomp: bank flip is not on the marker block");
   // verilator lint_on TICKCOUNT
 
@@ -109,21 +132,41 @@ module kd_cdcomp_checker
   ) && cdcomp_coef_read_bank != $past(
       cdcomp_coef_read_bank
   ) |-> cdcomp_coef_flip)
-  else $error("kd_cdcomp: read bank changed without a marker");
+  else $error("kd_cdcomp: read bank changed without a flip");
 
   a_write_inactive :
   assert property (cdcomp_coef_write |-> cdcomp_coef_write_bank != cdcomp_coef_read_bank)
   else $error("kd_cdcomp: generator writes the bank in use");
 
-  a_cd_on_marker :
+  a_cd_on_decision :
   assert property ($past(
       rst_n
   ) && cdcomp_ctrl_cd_in_use != $past(
       cdcomp_ctrl_cd_in_use
-  ) |-> $past(
-      ingest_cdcomp_sb.commit
+  ) |-> cdcomp_coef_start)
+  else $error("kd_cdcomp: CD in use changed without a decision");
+
+  // SCAN HANDSHAKE
+  a_done_pulse :
+  assert property (cdcomp_ctrl_scan_done |-> cdcomp_ctrl_scan_busy ##1 !cdcomp_ctrl_scan_busy
+                   && !cdcomp_ctrl_scan_done)
+  else $error("kd_cdcomp: scan done is not a pulse in the last busy cycle");
+
+  a_busy_ends_with_done :
+  assert property (cdcomp_ctrl_scan_busy ##1 !cdcomp_ctrl_scan_busy |-> $past(
+      cdcomp_ctrl_scan_done
   ))
-  else $error("kd_cdcomp: CD in use changed without a marker");
+  else $error("kd_cdcomp: scan busy fell without done");
+
+  a_result_while_busy :
+  assert property ($past(
+      rst_n
+  ) && cdcomp_ctrl_scan_result != $past(
+      cdcomp_ctrl_scan_result
+  ) |-> $past(
+      cdcomp_ctrl_scan_busy
+  ))
+  else $error("kd_cdcomp: scan result changed outside a scan");
 
   // INPUT RULE
   // A new set takes COEF_READ_STAGE clocks to reach the multiply, and the commit protocol keeps

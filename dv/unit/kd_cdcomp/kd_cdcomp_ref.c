@@ -246,6 +246,138 @@ double cdref_bin(int pol, int part, int bin)
     return part ? block_bins[pol][bin].im : block_bins[pol][bin].re;
 }
 
+/* BLIND SCAN
+ * The scan as the unit note gives it: three passes, one decision every 16 clocks, a score from
+ * the metric windows that tile each dwell, the next pass 54 clocks after the last decision of
+ * the one before and the final set 54 clocks after the last fine decision. Times are relative to
+ * the cycle of scan_start. The metric stream is synthetic: a peak in the CD at the bin multiply,
+ * with noise, and a large value on windows that mix two sets so that counting one shows. */
+#define SCAN_SPAN 2048
+#define SCAN_DWELL 16
+#define SCAN_FLIP 12
+#define SCAN_METRIC_LAG 25
+#define SCAN_PASS_GAP 54
+
+static int scan_window;
+static int scan_mult[SCAN_SPAN];
+static int scan_use[SCAN_SPAN];
+static long long scan_metric[SCAN_SPAN];
+static int scan_metric_ok[SCAN_SPAN];
+static int scan_peak, scan_width, scan_seed, scan_invalid_every;
+static int scan_done_time, scan_final_time, scan_result;
+
+static void scan_decide(int time, int cd)
+{
+    for (int t = time + 1; t < SCAN_SPAN; t++)
+        scan_use[t] = cd;
+    for (int t = time + SCAN_FLIP; t < SCAN_SPAN; t++)
+        scan_mult[t] = cd;
+}
+
+static unsigned scan_hash(int time)
+{
+    unsigned value = (unsigned)time * 2654435761u ^ (unsigned)scan_seed * 40503u;
+    value ^= value >> 15;
+    value *= 2246822519u;
+    value ^= value >> 13;
+    return value;
+}
+
+static void scan_fill_metric(int time)
+{
+    int last = time - SCAN_METRIC_LAG;
+    int first = last - scan_window + 1;
+    int cd;
+    long long noise;
+    if (first < 0) {
+        scan_metric[time] = 0;
+        scan_metric_ok[time] = 0;
+        return;
+    }
+    noise = (long long)(scan_hash(time) % 40001u) - 20000;
+    cd = scan_mult[first];
+    scan_metric_ok[time] = !(scan_invalid_every > 0 && time % scan_invalid_every == 0);
+    for (int t = first; t <= last; t++) {
+        if (scan_mult[t] != cd) {
+            scan_metric[time] = 3000000 + noise;
+            return;
+        }
+    }
+    {
+        double offset = (double)(cd - scan_peak) / scan_width;
+        double shape = 1.0 - offset * offset;
+        scan_metric[time] = 100000 + noise + (shape > 0.0 ? (long long)(1000000.0 * shape) : 0);
+    }
+}
+
+static long long scan_score(int decision)
+{
+    long long sum = 0;
+    for (int j = 0; j < SCAN_DWELL; j++) {
+        int time = decision + SCAN_FLIP + j + SCAN_METRIC_LAG;
+        if (j % scan_window != scan_window - 1)
+            continue;
+        scan_fill_metric(time);
+        if (scan_metric_ok[time])
+            sum += scan_metric[time];
+    }
+    return sum;
+}
+
+/* Plans one scan. prev_cd is the CD in use before it, final_cd_if_register the committed CD that
+ * the final set takes when use_scan is 0. source_change_time, when not negative, is a cycle after
+ * the scan at which the CD source changes to source_change_cd. */
+void cdref_scan_plan(int p, int prev_cd, int use_scan, int final_cd_if_register, int peak,
+                     int width, int seed, int invalid_every, int source_change_time,
+                     int source_change_cd)
+{
+    static const int counts[3] = {33, 7, 7};
+    static const int steps[3] = {128, 32, 8};
+    int decision = 0;
+    int centre = 0;
+    scan_window = 256 / p;
+    scan_peak = peak;
+    scan_width = width;
+    scan_seed = seed;
+    scan_invalid_every = invalid_every;
+    for (int t = 0; t < SCAN_SPAN; t++) {
+        scan_mult[t] = prev_cd;
+        scan_use[t] = prev_cd;
+    }
+    for (int pass = 0; pass < 3; pass++) {
+        long long best_score = 0;
+        int best_cd = 0;
+        int first_cd = centre - (counts[pass] - 1) / 2 * steps[pass];
+        for (int i = 0; i < counts[pass]; i++)
+            scan_decide(decision + SCAN_DWELL * i, first_cd + i * steps[pass]);
+        for (int i = 0; i < counts[pass]; i++) {
+            long long score = scan_score(decision + SCAN_DWELL * i);
+            if (i == 0 || score > best_score) {
+                best_score = score;
+                best_cd = first_cd + i * steps[pass];
+            }
+        }
+        centre = best_cd;
+        decision += SCAN_DWELL * (counts[pass] - 1) + SCAN_PASS_GAP;
+    }
+    scan_result = centre;
+    scan_final_time = decision;
+    scan_done_time = decision + SCAN_FLIP;
+    scan_decide(decision, use_scan ? scan_result : final_cd_if_register);
+    if (source_change_time >= 0)
+        scan_decide(source_change_time, source_change_cd);
+    for (int t = 0; t < SCAN_SPAN; t++)
+        scan_fill_metric(t);
+}
+
+int cdref_scan_mult(int time) { return (time < 0 || time >= SCAN_SPAN) ? scan_mult[SCAN_SPAN - 1] : scan_mult[time]; }
+int cdref_scan_use(int time) { return (time < 0 || time >= SCAN_SPAN) ? scan_use[SCAN_SPAN - 1] : scan_use[time]; }
+int cdref_scan_metric(int time) { return (time < 0 || time >= SCAN_SPAN) ? 0 : (int)scan_metric[time]; }
+int cdref_scan_metric_ok(int time) { return (time < 0 || time >= SCAN_SPAN) ? 0 : scan_metric_ok[time]; }
+int cdref_scan_done_time(void) { return scan_done_time; }
+int cdref_scan_final_time(void) { return scan_final_time; }
+int cdref_scan_result(void) { return scan_result; }
+
 #ifdef __cplusplus
 }
 #endif

@@ -46,6 +46,26 @@ module tb_kd_cdcomp;
     input int bin
   );
 
+  import "DPI-C" function void cdref_scan_plan(
+    input int p,
+    input int prev_cd,
+    input int use_scan,
+    input int final_cd_if_register,
+    input int peak,
+    input int width,
+    input int seed,
+    input int invalid_every,
+    input int source_change_time,
+    input int source_change_cd
+  );
+  import "DPI-C" function int cdref_scan_mult(input int time_index);
+  import "DPI-C" function int cdref_scan_use(input int time_index);
+  import "DPI-C" function int cdref_scan_metric(input int time_index);
+  import "DPI-C" function int cdref_scan_metric_ok(input int time_index);
+  import "DPI-C" function int cdref_scan_done_time();
+  import "DPI-C" function int cdref_scan_final_time();
+  import "DPI-C" function int cdref_scan_result();
+
   // BOUNDS
   // Errors against the double reference, in input LSBs (bins in their own half-LSB unit).
   localparam real REF_RMS_DB = -40.0;  // whole case, error power over signal power
@@ -129,6 +149,25 @@ module tb_kd_cdcomp;
   bit     word_ideal   [MAX_CYCLES];  // compare with the undispersed field
   bit     word_overload[MAX_CYCLES];
   int     word_other_cd[MAX_CYCLES];  // the set the word must not match, NONE if unchecked
+  int     use_cd       [MAX_CYCLES];  // expected cdcomp_ctrl_cd_in_use in that cycle
+
+  // Scan stimulus and its plan from the reference, times relative to scan_origin
+  bit     scan_start_now;
+  bit     scan_forced_now;
+  bit     scan_enable_now;
+  int     scan_origin;
+  int     scan_done_time;
+  int     scan_final_time;
+  int     scan_result_expected;
+  int     scan_result_before;
+  int     scan_use;
+  int     scan_register_cd;
+  int     scan_peak;
+  int     scan_seed;
+  int     scan_invalid_every;
+  int     scan_change_time;
+  int     scan_change_cd;
+  int     scans_done;
 
   // Case statistics
   string  case_name    [     CASES];
@@ -183,6 +222,25 @@ module tb_kd_cdcomp;
     ingest_cdcomp_sb.tag    = 1'($urandom_range(1));
     ingest_cdcomp_sb.commit = commit;
     ctrl_all_cfg.cd_value   = CD_W'(cd_value);
+    ctrl_all_cfg.cd_scan_enable = scan_enable_now;
+    ctrl_all_seq.scan_start = scan_start_now;
+    ctrl_all_seq.scan_forced = scan_forced_now;
+    if (scan_start_now && !reset) begin
+      scan_result_before = scan_result_expected;
+      cdref_scan_plan(P, use_cd[cycle], scan_use, scan_register_cd, scan_peak, 400, scan_seed,
+                      scan_invalid_every, scan_change_time, scan_change_cd);
+      scan_origin          = cycle;
+      scan_done_time       = cdref_scan_done_time();
+      scan_final_time      = cdref_scan_final_time();
+      scan_result_expected = cdref_scan_result();
+    end
+    if (scan_origin != NONE) begin
+      timing_cdcomp_metric       = METRIC_W'(cdref_scan_metric(cycle - scan_origin));
+      timing_cdcomp_metric_valid = 1'(cdref_scan_metric_ok(cycle - scan_origin));
+    end else begin
+      timing_cdcomp_metric       = '0;
+      timing_cdcomp_metric_valid = 1'b0;
+    end
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int index = 0; index < S; index++) begin
         int re;
@@ -197,12 +255,21 @@ module tb_kd_cdcomp;
     end
     if (reset) begin
       cd_now = 0;
+      scan_result_expected = 0;
+      scan_origin = NONE;
     end else if (commit) begin
-      cd_now = cd_value;
+      cd_now = (scan_enable_now || scan_forced_now) ? scan_result_expected : cd_value;
     end
     word_reset[cycle]    = reset;
     word_sb[cycle]       = ingest_cdcomp_sb;
     word_cd[cycle]       = cd_now;
+    use_cd[cycle+1]      = cd_now;
+    if (scan_origin != NONE) begin
+      word_cd[cycle] = cdref_scan_mult(cycle + COEF_READ_STAGE - scan_origin);
+      use_cd[cycle]  = cdref_scan_use(cycle - scan_origin);
+      cd_now         = cdref_scan_use(cycle + 1 - scan_origin);
+      use_cd[cycle+1] = cd_now;
+    end
     word_source[cycle]   = valid ? source : NONE;
     word_time[cycle]     = source_time;
     word_case[cycle]     = case_index;
@@ -408,16 +475,31 @@ module tb_kd_cdcomp;
         check_bins(bins_word);
       end
 
-      // CD in use follows the active copy, the scan is not built
-      if (cycle > 0 && !word_reset[cycle-1] && cdcomp_ctrl_cd_in_use !== CD_W'(word_cd[cycle-1])) begin
-        fail(
-            $sformatf(
-            "cycle %0d: cd_in_use %0d, expected %0d", cycle, cdcomp_ctrl_cd_in_use, word_cd[cycle-1]
-            ));
+      // CD in use and the scan handshake
+      if (cycle > 0 && !word_reset[cycle-1] && cdcomp_ctrl_cd_in_use !== CD_W'(use_cd[cycle])) begin
+        fail($sformatf(
+             "cycle %0d: cd_in_use %0d, expected %0d", cycle, cdcomp_ctrl_cd_in_use, use_cd[cycle]));
       end
-      if (cdcomp_ctrl_scan_busy !== 1'b0 || cdcomp_ctrl_scan_done !== 1'b0
-          || cdcomp_ctrl_scan_result !== '0) begin
-        fail("scan port is not idle");
+      begin
+        int  since;
+        bit  busy_expected;
+        bit  done_expected;
+        int  result_expected;
+        since           = (scan_origin == NONE) ? -1 : cycle - scan_origin;
+        busy_expected   = since >= 1 && since <= scan_done_time;
+        done_expected   = since == scan_done_time;
+        result_expected = (since > scan_final_time || scan_origin == NONE) ? scan_result_expected
+                                                                           : scan_result_before;
+        if (cycle > 0 && !word_reset[cycle-1] && (cdcomp_ctrl_scan_busy !== busy_expected
+            || cdcomp_ctrl_scan_done !== done_expected
+            || cdcomp_ctrl_scan_result !== CD_W'(result_expected))) begin
+          fail($sformatf("cycle %0d: scan busy %b done %b result %0d, expected %b %b %0d", cycle,
+                         cdcomp_ctrl_scan_busy, cdcomp_ctrl_scan_done, cdcomp_ctrl_scan_result,
+                         busy_expected, done_expected, result_expected));
+        end
+        if (done_expected && cdcomp_ctrl_scan_done === 1'b1) begin
+          scans_done++;
+        end
       end
     end
 
@@ -435,6 +517,18 @@ module tb_kd_cdcomp;
     case_count = 0;
     cd_now = 0;
     source_time = 0;
+    scan_start_now = 1'b0;
+    scan_forced_now = 1'b0;
+    scan_enable_now = 1'b0;
+    scan_origin = NONE;
+    scan_done_time = 0;
+    scan_final_time = 0;
+    scan_result_expected = 0;
+    scan_result_before = 0;
+    scans_done = 0;
+    for (int index = 0; index < MAX_CYCLES; index++) begin
+      use_cd[index] = 0;
+    end
     rst_n = 1'b0;
     ctrl_all_cfg = '0;
     ctrl_all_seq = '0;
@@ -527,6 +621,70 @@ module tb_kd_cdcomp;
       drive(1, 1'b1, word == 0, CD_SMALL, case_count, 1'b1, 1'b0, NONE);
     end
     case_count++;
+
+    // Blind scan from a wrong-sign register. The scan is enabled, so the commit takes the old
+    // result, a commit during the scan waits, and the final set is the scan result.
+    case_name[case_count] = "scan enabled";
+    scan_enable_now = 1'b1;
+    scan_use = 1;
+    scan_register_cd = -CD_SMALL / 2;
+    scan_peak = CD_SMALL + 11;
+    scan_seed = 5;
+    scan_invalid_every = 0;
+    scan_change_time = NONE;
+    for (int word = 0; word < 40; word++) begin
+      drive(1, 1'b1, word == 0, -CD_SMALL, case_count, 1'b0, 1'b0, NONE);
+    end
+    scan_start_now = 1'b1;
+    drive(1, 1'b1, 1'b0, -CD_SMALL, case_count, 1'b0, 1'b0, NONE);
+    scan_start_now = 1'b0;
+    for (int word = 1; word < scan_done_time + 40; word++) begin
+      drive(1, 1'b1, word == 300, (word < 300) ? -CD_SMALL : -CD_SMALL / 2, case_count,
+            word >= scan_done_time, 1'b0, NONE);
+    end
+    $display("scan enabled: result %0d ps/nm (reference %0d, peak %0d), done after %0d clocks",
+             cdcomp_ctrl_scan_result, scan_result_expected, scan_peak, scan_done_time);
+    case_count++;
+
+    // Forced scan with the scan disabled, some metrics invalid, then the force drops and the
+    // committed register value comes back without a commit.
+    case_name[case_count] = "scan forced";
+    scan_origin = NONE;
+    scan_enable_now = 1'b0;
+    for (int word = 0; word < 40; word++) begin
+      drive(2, 1'b1, word == 0, -CD_SMALL / 2, case_count, 1'b0, 1'b0, NONE);
+    end
+    scan_forced_now = 1'b1;
+    scan_use = 1;
+    scan_register_cd = -CD_SMALL / 2;
+    scan_peak = -CD_SMALL - 5;
+    scan_seed = 9;
+    scan_invalid_every = 7;
+    scan_change_time = 0;
+    scan_change_cd = -CD_SMALL / 2;
+    begin
+      int change;
+      // The force drops 20 clocks after the scan ends, which the plan needs to know up front.
+      change = 878 + 20;
+      scan_change_time = change;
+      scan_start_now = 1'b1;
+      drive(2, 1'b1, 1'b0, -CD_SMALL / 2, case_count, 1'b0, 1'b0, NONE);
+      scan_start_now = 1'b0;
+      if (scan_done_time + 20 != change) begin
+        fail($sformatf("scan plan ends at %0d, the stimulus assumed %0d", scan_done_time,
+                       change - 20));
+      end
+      for (int word = 1; word < change + 40; word++) begin
+        scan_forced_now = word < change;
+        drive(2, 1'b1, 1'b0, -CD_SMALL / 2, case_count, 1'b0, 1'b0, NONE);
+      end
+    end
+    $display("scan forced: result %0d ps/nm (reference %0d, peak %0d), done after %0d clocks",
+             cdcomp_ctrl_scan_result, scan_result_expected, scan_peak, scan_done_time);
+    case_count++;
+    if (scans_done != 2) begin
+      fail($sformatf("%0d of 2 scans signalled done on time", scans_done));
+    end
 
     // Drain
     for (int word = 0; word < CDCOMP_DEPTH + 2; word++) begin
