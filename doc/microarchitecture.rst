@@ -151,7 +151,7 @@ Loops
      - not built, increment from the FOE register
    * - CD scan
      - cdcomp hypothesis, timing metric
-     - ports only, scan not built
+     - built
 
 Unit notes
 ----------

@@ -267,6 +267,8 @@ Fill, banks and swap
 * The bank select flips in cycle ``d + 12``, so the block at the bin multiply in that cycle and
   every later block use the new set. At ``P = 128`` this leaves one spare clock between the last
   write and the read.
+* ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
+  block of the new set, so that kd_timing can restart its acquisition on it.
 * A decision cancels the flip of any earlier decision that has not flipped yet, so only the
   newest fill reaches the multiply and no fill writes a bank that is about to go into use.
 * The generator restarts on every decision, also when the value did not change.

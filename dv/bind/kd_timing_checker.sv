@@ -18,7 +18,9 @@ module kd_timing_checker
     input logic                               timing_cdcomp_metric_valid,
     input logic signed [CLKCTL_W-1:0]         timing_synth_clkctl,
     input logic                               timing_ctrl_locked,
-    input logic                               timing_ctrl_sat
+    input logic                               timing_ctrl_sat,
+    // Internal restart of the loop, connected by name through the bind
+    input logic                               timing_loop_restart
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -96,7 +98,7 @@ module kd_timing_checker
       {timing_mimo_sb, timing_cdcomp_metric_valid, timing_ctrl_locked, timing_ctrl_sat}
   ));
 
-  // The word holds while the sequencer freezes the loops.
+  // The word holds while the sequencer freezes the loops, unless a restart overrides the freeze.
   a_clkctl_freeze :
   assert property ($past(
       ctrl_all_seq.freeze, 3
@@ -104,9 +106,26 @@ module kd_timing_checker
       ctrl_all_seq.freeze, 2
   ) && $past(
       ctrl_all_seq.freeze
-  ) && ctrl_all_seq.freeze |-> $stable(
+  ) && ctrl_all_seq.freeze && !$past(
+      timing_loop_restart, 3
+  ) && !$past(
+      timing_loop_restart, 2
+  ) && !$past(
+      timing_loop_restart
+  ) |-> $stable(
       timing_synth_clkctl
   ));
+
+  // A restart returns the loop to its reset state.
+  a_restart_word :
+  assert property (timing_loop_restart |-> ##2 timing_synth_clkctl == '0);
+
+  a_restart_unlocks :
+  assert property (timing_loop_restart |=> !timing_ctrl_locked);
+
+  // A new CD set never restarts a locked loop.
+  a_restart_cause :
+  assert property (timing_loop_restart |-> ctrl_all_seq.reacquire || !timing_ctrl_locked);
 
 endmodule
 

@@ -694,6 +694,90 @@ module tb_kd_timing;
     foreach (FINE_PHASE[k]) run_farrow(FINE_PHASE[k]);
   endtask
 
+  // RESTART
+  // A new CD set while unlocked and a reacquire pulse each restart the loop, and a new set while
+  // locked leaves it alone. The restart clock follows the flag by 20 + WINDOW clocks.
+  task automatic test_restart();
+    localparam int NEW_SET_DELAY = 20 + WINDOW;
+    int  unlocked_pulse = 150;
+    int  locked_pulse = 1200;
+    int  reacquire_pulse = 1500;
+    int  clocks = 2200;
+    int  restart_clock = -1;
+    int  lock_clock = -1;
+    int  relock_clock = -1;
+    int  locked_drop = 0;
+    int  restart_count = 0;
+
+    reset_dut();
+    set_config(1'b1);
+    tbt_setup(P, 23, PPM, 0.3, 0.0, 0.0, 2.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made = 0;
+    for (int clock = 0; clock < clocks; clock++) begin
+      make_word();
+      drive_word(clock == 0);
+      cdcomp_timing_bins_new = (clock == unlocked_pulse) || (clock == locked_pulse);
+      ctrl_all_seq.reacquire = (clock == reacquire_pulse);
+      #1;
+
+      // Registers and the restart decision of this clock
+      if (u_dut.timing_loop_restart) restart_count++;
+      if (clock == unlocked_pulse + NEW_SET_DELAY) begin
+        restart_clock = clock;
+        if (timing_ctrl_locked || !u_dut.timing_loop_restart) begin
+          $display("ERROR: no restart at clock %0d (locked %0d)", clock, timing_ctrl_locked);
+          errors++;
+        end
+      end
+      if (restart_clock >= 0 && clock == restart_clock + 2 && timing_synth_clkctl != 0) begin
+        $display("ERROR: control word %0d two clocks after the restart", timing_synth_clkctl);
+        errors++;
+      end
+      if (clock == reacquire_pulse + 2 && timing_synth_clkctl != 0) begin
+        $display("ERROR: control word %0d two clocks after reacquire", timing_synth_clkctl);
+        errors++;
+      end
+      if (clock == reacquire_pulse + 1 && timing_ctrl_locked) begin
+        $display("ERROR: still locked after reacquire");
+        errors++;
+      end
+      if (restart_clock >= 0 && clock < reacquire_pulse && timing_ctrl_locked && lock_clock < 0) begin
+        lock_clock = clock;
+      end
+      if (lock_clock >= 0 && clock > lock_clock && clock <= reacquire_pulse && !timing_ctrl_locked)
+        locked_drop++;
+      if (clock == locked_pulse + NEW_SET_DELAY && !timing_ctrl_locked) begin
+        $display("ERROR: loop not locked when the second new set arrived");
+        errors++;
+      end
+      if (clock > reacquire_pulse && timing_ctrl_locked && relock_clock < 0) relock_clock = clock;
+      @(negedge clk);
+    end
+    cdcomp_timing_bins_new = 1'b0;
+    ctrl_all_seq.reacquire = 1'b0;
+    $display(
+        "restart: new set at %0d restarts at %0d, lock at %0d, locked new set at %0d kept lock, reacquire at %0d relocks at %0d, %0d restart clocks",
+        unlocked_pulse, restart_clock, lock_clock, locked_pulse, reacquire_pulse, relock_clock,
+        restart_count);
+    if (restart_count != 2) begin
+      $display("ERROR: %0d restart clocks, expected 2", restart_count);
+      errors++;
+    end
+    if (lock_clock < 0 || lock_clock - restart_clock > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the restart", LOCK_BOUND);
+      errors++;
+    end
+    if (locked_drop != 0) begin
+      $display("ERROR: lock dropped for %0d clocks before the reacquire", locked_drop);
+      errors++;
+    end
+    if (relock_clock < 0 || relock_clock - reacquire_pulse > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the reacquire", LOCK_BOUND);
+      errors++;
+    end
+  endtask
+
   // MAIN
   initial begin
     string which;
@@ -713,7 +797,8 @@ module tb_kd_timing;
     if (which == "all" || which == "bias") test_static_bias();
     if (which == "all" || which == "clamp") test_clamp();
     if (which == "all" || which == "farrow") test_farrow();
-    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow"})) begin
+    if (which == "all" || which == "restart") test_restart();
+    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart"})) begin
       $fatal(1, "unknown test %s", which);
     end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
