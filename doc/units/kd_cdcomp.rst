@@ -377,14 +377,39 @@ Accuracy. The fine step gives a resolution of 8 ps/nm, so quantization alone lea
 4 ps/nm. The metric falls off with the residual CD because the phase of the bin products
 drifts across the roll-off band. At ``P = 128`` the main lobe reaches its first null at a residual
 of about 480 ps/nm, so the 128 ps/nm coarse grid always has a hypothesis well inside it.
-Expected errors, from a floating-point model of the scan (random SOP, QPSK, no DGD), are given
-in the table below. At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
+We estimated the error with a floating-point model of the scan (QPSK with 0.1 roll-off, random
+SOP, no DGD, true CD uniform over +/-1,600 ps/nm, 30 runs per row). At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
 64 times smaller, so the metric changes by only a few per cent across the whole range. The scan then
 returns a hypothesis chosen by the metric noise, anywhere in the coarse range. This is harmless
 at ``P = 16``, where even 2,000 ps/nm spreads the pulse by less than one symbol, which the
 equalizer absorbs, but a scan result at ``P = 16`` says nothing about the fibre.
 
-SCAN_ACCURACY_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - SNR per symbol
+     - RMS error (ps/nm)
+     - largest error (ps/nm)
+   * - 128
+     - 15 dB
+     - 76
+     - 187
+   * - 128
+     - 30 dB
+     - 67
+     - 147
+   * - 16
+     - 15 dB
+     - 1,534
+     - 3,526
+
+At ``P = 128`` the error hardly depends on the noise. It comes from the data pattern, because a
+single dwell of 16 blocks holds only about 16 x 22 bin pairs in the roll-off band, so the fine
+step is well below the scatter of the score. A residual of 150 ps/nm spreads the pulse by about
+three symbols, which the 15-tap equalizer can still absorb but which uses part of its span.
+These figures are estimates. No test in the project measures the scan accuracy on a dispersed
+signal yet.
 
 * Markers must be at least 30 clocks apart. The commit protocol keeps them much further apart
   (the pending set stays frozen until the marker has left the last unit), and the checker
