@@ -470,6 +470,22 @@ extremes +32767 and -32768 ps/nm (many phase wraps, against the reference only),
 (sparse impulses of amplitude 2400, dispersed, which must saturate), and a reset in mid-traffic
 with valid words from the first clock after it. The sidebands are checked in every cycle.
 
+Two scan cases follow. The testbench drives a synthetic metric that the C reference derives from
+the set that the note places at the bin multiply in each cycle: a parabolic peak 400 ps/nm wide
+with noise, and a large value on every window that mixes two sets, so that a misaligned score
+changes the result. The reference runs the scan as given above and supplies the CD of every
+block, the expected ``cdcomp_ctrl_cd_in_use`` in every cycle, the busy and done cycles and the
+result. Every output word is then checked against the overlap-save reference at the CD that the
+plan gives for its block.
+
+* Scan enabled. A commit with CD_SCAN_ENABLE set takes the old result, the scan starts from a
+  register of the wrong sign, a commit of a new register value arrives during the scan and must
+  wait, and the final set is the result. Words after the scan are also checked against the
+  undispersed field.
+* Scan forced. With CD_SCAN_ENABLE clear and ``scan_forced`` set, every seventh metric is marked
+  invalid. The final set is the result, and when ``scan_forced`` falls 20 clocks after the scan
+  the committed register value comes back through a source change, without a commit.
+
 Run at ``P = 16`` (``CD_LARGE`` = 8000 ps/nm, which spreads about 3.4 samples against an overlap
 of 12), errors in dB against the signal:
 
@@ -613,7 +629,9 @@ Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sam
      -
      -
 
-The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
+At ``P = 16`` the enabled scan returns 1616 ps/nm for a peak at 1611 and the forced scan
+-1600 ps/nm for a peak at -1605, both equal to the reference, and both are done 878 clocks after
+``scan_start``. The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set
 leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
