@@ -631,7 +631,8 @@ Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sam
 
 At ``P = 16`` the enabled scan returns 1616 ps/nm for a peak at 1611 and the forced scan
 -1600 ps/nm for a peak at -1605, both equal to the reference, and both are done 878 clocks after
-``scan_start``. The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
+``scan_start``. The cases without the scan also pass at ``P = 32`` and ``P = 64``. The scan
+cases have been run at ``P = 16`` only. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set
 leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
