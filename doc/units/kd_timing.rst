@@ -426,6 +426,13 @@ run.
        the last 500 of 1000 clocks, and it never steps by more than 32767 between clocks
      - held from clock 270 and 295
      - held from clock 193 and 193
+   * - restart, closed loop from +20 ppm: a new CD set flagged at clock 150 while unlocked, another
+       at clock 1200 while locked, a reacquire pulse at clock 1500
+     - exactly two restart clocks, the first at 150 + 20 + WINDOW, control word 0 two clocks
+       after each restart, lock within 512 clocks of each restart and never lost before the
+       reacquire
+     - restart at 186, lock at 439 and 1851
+     - not run
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
      - every T/2 output within 0.5 + 5.1 * peak / 1024 LSB of the double-precision cubic

@@ -697,52 +697,56 @@ module tb_kd_timing;
   // RESTART
   // A new CD set while unlocked and a reacquire pulse each restart the loop, and a new set while
   // locked leaves it alone. The restart clock follows the flag by 20 + WINDOW clocks.
+  int restart_clock_now;
+  int restart_events;
+  int restart_first;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.timing_loop_restart) begin
+      restart_events++;
+      if (restart_first < 0) restart_first = restart_clock_now;
+    end
+  end
+
   task automatic test_restart();
     localparam int NEW_SET_DELAY = 20 + WINDOW;
-    int  unlocked_pulse = 150;
-    int  locked_pulse = 1200;
-    int  reacquire_pulse = 1500;
-    int  clocks = 2200;
-    int  restart_clock = -1;
-    int  lock_clock = -1;
-    int  relock_clock = -1;
-    int  locked_drop = 0;
-    int  restart_count = 0;
+    int unlocked_pulse = 150;
+    int locked_pulse = 1200;
+    int reacquire_pulse = 1500;
+    int clocks = 2200;
+    int expected_restart = unlocked_pulse + NEW_SET_DELAY;
+    int lock_clock = -1;
+    int relock_clock = -1;
+    int locked_drop = 0;
 
     reset_dut();
     set_config(1'b1);
     tbt_setup(P, 23, PPM, 0.3, 0.0, 0.0, 2.0);
     tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
     word_made = 0;
+    restart_events = 0;
+    restart_first = -1;
     for (int clock = 0; clock < clocks; clock++) begin
-      make_word();
-      drive_word(clock == 0);
-      cdcomp_timing_bins_new = (clock == unlocked_pulse) || (clock == locked_pulse);
-      ctrl_all_seq.reacquire = (clock == reacquire_pulse);
-      #1;
-
-      // Registers and the restart decision of this clock
-      if (u_dut.timing_loop_restart) restart_count++;
-      if (clock == unlocked_pulse + NEW_SET_DELAY) begin
-        restart_clock = clock;
-        if (timing_ctrl_locked || !u_dut.timing_loop_restart) begin
-          $display("ERROR: no restart at clock %0d (locked %0d)", clock, timing_ctrl_locked);
-          errors++;
-        end
+      // Registers as they are in this clock
+      if (trace && clock % 16 == 0) begin
+        $display("clock %0d clkctl %0d locked %0d err %0d valid %0d", clock, timing_synth_clkctl,
+                 timing_ctrl_locked, u_dut.u_ted.ted_loop_error, u_dut.u_ted.ted_loop_valid);
       end
-      if (restart_clock >= 0 && clock == restart_clock + 2 && timing_synth_clkctl != 0) begin
-        $display("ERROR: control word %0d two clocks after the restart", timing_synth_clkctl);
+      if (clock == expected_restart && timing_ctrl_locked) begin
+        $display("ERROR: loop locked at clock %0d, the restart case needs it unlocked", clock);
         errors++;
       end
-      if (clock == reacquire_pulse + 2 && timing_synth_clkctl != 0) begin
-        $display("ERROR: control word %0d two clocks after reacquire", timing_synth_clkctl);
+      if ((clock == expected_restart + 2 || clock == reacquire_pulse + 2)
+          && timing_synth_clkctl != 0) begin
+        $display("ERROR: control word %0d two clocks after a restart", timing_synth_clkctl);
         errors++;
       end
       if (clock == reacquire_pulse + 1 && timing_ctrl_locked) begin
         $display("ERROR: still locked after reacquire");
         errors++;
       end
-      if (restart_clock >= 0 && clock < reacquire_pulse && timing_ctrl_locked && lock_clock < 0) begin
+      if (clock > expected_restart && clock <= reacquire_pulse && timing_ctrl_locked
+          && lock_clock < 0) begin
         lock_clock = clock;
       end
       if (lock_clock >= 0 && clock > lock_clock && clock <= reacquire_pulse && !timing_ctrl_locked)
@@ -751,20 +755,31 @@ module tb_kd_timing;
         $display("ERROR: loop not locked when the second new set arrived");
         errors++;
       end
-      if (clock > reacquire_pulse && timing_ctrl_locked && relock_clock < 0) relock_clock = clock;
+      if (clock > reacquire_pulse + 1 && timing_ctrl_locked && relock_clock < 0)
+        relock_clock = clock;
+
+      make_word();
+      drive_word(clock == 0);
+      cdcomp_timing_bins_new = (clock == unlocked_pulse) || (clock == locked_pulse);
+      ctrl_all_seq.reacquire = (clock == reacquire_pulse);
+      restart_clock_now = clock;
       @(negedge clk);
     end
     cdcomp_timing_bins_new = 1'b0;
     ctrl_all_seq.reacquire = 1'b0;
     $display(
-        "restart: new set at %0d restarts at %0d, lock at %0d, locked new set at %0d kept lock, reacquire at %0d relocks at %0d, %0d restart clocks",
-        unlocked_pulse, restart_clock, lock_clock, locked_pulse, reacquire_pulse, relock_clock,
-        restart_count);
-    if (restart_count != 2) begin
-      $display("ERROR: %0d restart clocks, expected 2", restart_count);
+        "restart: new set at %0d, first restart at %0d, lock at %0d, new set at %0d while locked, reacquire at %0d, relock at %0d, %0d restart clocks",
+        unlocked_pulse, restart_first, lock_clock, locked_pulse, reacquire_pulse, relock_clock,
+        restart_events);
+    if (restart_first != expected_restart) begin
+      $display("ERROR: first restart at clock %0d, expected %0d", restart_first, expected_restart);
       errors++;
     end
-    if (lock_clock < 0 || lock_clock - restart_clock > LOCK_BOUND) begin
+    if (restart_events != 2) begin
+      $display("ERROR: %0d restart clocks, expected 2", restart_events);
+      errors++;
+    end
+    if (lock_clock < 0 || lock_clock - expected_restart > LOCK_BOUND) begin
       $display("ERROR: no lock within %0d clocks of the restart", LOCK_BOUND);
       errors++;
     end
