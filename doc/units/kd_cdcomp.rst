@@ -12,13 +12,12 @@ The compensated bins (after the ``H`` multiply, before the inverse FFT) also lea
 ``cdcomp_timing_bins`` for the timing error detector, with their own sideband.
 
 Coefficients come from a generator that computes the quadratic phase from the CD in use and
-fills the inactive one of two coefficient banks. The banks swap on the block that carries the
-commit marker, so no block ever mixes two sets.
-
-The blind CD scan is not built yet. Its ports exist and are wired at the top, but the unit
-drives ``cdcomp_ctrl_scan_busy = 0``, ``cdcomp_ctrl_scan_done = 0`` and
-``cdcomp_ctrl_scan_result = 0``, ignores ``ctrl_all_seq.scan_start`` and the timing metric, and
-always uses the committed CD register value.
+fills the inactive one of two coefficient banks. The banks swap between two blocks, so no block
+ever mixes two sets. Each new set is chosen by a decision. A commit, a step of the blind CD scan
+or a change of the CD source takes one, and the set reaches the bin multiply 12 clocks later. For
+a commit that is the block carrying the marker. The blind scan looks
+for the CD that maximizes the timing detector's determinant magnitude. It runs when the
+sequencer or kd_ctrl pulses ``ctrl_all_seq.scan_start`` and takes 878 clocks at every ``P``.
 
 Pipeline
 --------
@@ -262,15 +261,156 @@ This is ``H = cos(phi) - j sin(phi)``, so ``D = 0`` gives exactly ``1024 + 0j`` 
 Fill, banks and swap
 ~~~~~~~~~~~~~~~~~~~~
 
-* The active CD copy loads from ``ctrl_all_cfg.cd_value`` in the cycle when the input sideband
-  carries ``commit``, whatever ``valid`` is. ``cdcomp_ctrl_cd_in_use`` shows it from the next
-  cycle on.
-* Every commit restarts the generator, also when the value did not change. With the marker on
-  the input in cycle ``n``, the generator loads its lanes in cycle ``n + 1`` and writes 32 bins per
-  clock into the inactive bank at the ends of cycles ``n + 3`` to ``n + 2 + N/32``.
-* The marker block reaches the bin multiply in cycle ``n + 12``. The bank select flips in that
-  cycle, so the marker block and every later block use the new set and every earlier block the
-  old one. At ``P = 128`` this leaves one spare clock between the last write and the read.
+* A decision in cycle ``d`` sets the CD of the new set, which ``cdcomp_ctrl_cd_in_use`` shows
+  from cycle ``d + 1``. The generator loads its lanes in cycle ``d + 1`` and writes 32 bins per
+  clock into the inactive bank at the ends of cycles ``d + 3`` to ``d + 2 + N/32``.
+* The bank select flips in cycle ``d + 12``, so the block at the bin multiply in that cycle and
+  every later block use the new set. At ``P = 128`` this leaves one spare clock between the last
+  write and the read.
+* ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
+  block of the new set, so that kd_timing can restart its acquisition on it.
+* A decision cancels the flip of any earlier decision that has not flipped yet, so only the
+  newest fill reaches the multiply and no fill writes a bank that is about to go into use.
+* The generator restarts on every decision, also when the value did not change.
+
+Decisions
+~~~~~~~~~
+
+The unit keeps active copies of ``ctrl_all_cfg.cd_value`` and ``ctrl_all_cfg.cd_scan_enable``.
+Both load in the cycle in which the input sideband carries ``commit``, whatever ``valid`` is and
+whether or not the scan runs. The scan result is in use when ``use_scan`` is 1, with
+
+.. code-block:: text
+
+   use_scan = cd_scan_enable (active copy) OR ctrl_all_seq.scan_forced
+   target   = use_scan ? scan result : cd_value (active copy)
+
+In each cycle at most one decision is taken. While the scan is idle the first that applies is
+taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - condition in cycle ``d``
+     - CD of the new set
+   * - scan start
+     - ``ctrl_all_seq.scan_start``
+     - first hypothesis of the scan
+   * - commit
+     - marker on the input
+     - ``cd_value`` from ``ctrl_all_cfg`` if neither ``cd_scan_enable`` from ``ctrl_all_cfg``
+       nor ``scan_forced`` is set, else the scan result
+   * - source change
+     - ``target`` differs from the CD in use and no decision was taken in cycles ``d - 11`` to
+       ``d - 1``
+     - ``target``
+
+With the marker on the input in cycle ``n`` the commit decision is taken in ``n``, so the bank
+flips on the marker block. The source change covers ``scan_forced`` falling or rising
+without a commit. While the scan runs it takes every decision. A marker then only loads the
+active copies, and the committed CD goes into use when the scan ends, through its final
+decision. A ``scan_start`` while the scan runs is ignored.
+
+Blind CD scan
+-------------
+
+The scan steps the CD hypothesis in three passes and keeps, in each pass, the hypothesis with the
+largest score. The second and third passes are centred on the best of the pass before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - hypotheses
+     - step (ps/nm)
+     - centre
+   * - coarse
+     - 33
+     - 128
+     - 0 (so -2048 to +2048)
+   * - middle
+     - 7
+     - 32
+     - best coarse hypothesis
+   * - fine
+     - 7
+     - 8
+     - best middle hypothesis
+
+Hypothesis ``i`` of a pass with ``count`` hypotheses is ``centre + (i - (count - 1) / 2) step``.
+Its decision is taken 16 clocks after the one before, so it holds the bin multiply for one dwell
+of 16 blocks. The coarse range covers +/-1,600 ps/nm with 448 ps/nm of margin, and the middle
+and fine passes reach 120 ps/nm further.
+
+Score. ``timing_cdcomp_metric`` arrives 25 clocks after its window's last block was at the bin
+multiply (3 clocks to the exported bins and 22 in kd_timing). A window holds ``WINDOW = 256/P``
+blocks. The score of a hypothesis is the sum of the metrics of the ``16 / WINDOW`` windows that
+tile its dwell, those whose last block is block ``j`` of the dwell with
+``j mod WINDOW = WINDOW - 1``. A metric whose ``timing_cdcomp_metric_valid`` is low adds zero.
+That is 8 windows of 2 blocks at ``P = 128`` and one window of 16 blocks at ``P = 16``. The first
+hypothesis of a pass sets the best, and a later one replaces it only with a strictly larger
+score, so ties go to the more negative CD.
+
+Timing. With ``scan_start`` in cycle ``s``:
+
+- the decision of hypothesis ``i`` of a pass is taken in cycle ``p + 16 i``, where ``p`` is the
+  first decision of the pass (``p = s`` for the coarse pass),
+- the score of the last hypothesis of a pass is complete 53 clocks after its decision, and the
+  next pass takes its first decision 54 clocks after it,
+- the final decision is taken 54 clocks after the last fine decision. It sets
+  ``cdcomp_ctrl_scan_result`` to the best fine hypothesis from the next cycle on, and its set is
+  ``target`` (the result if ``use_scan`` is 1, the committed register value otherwise),
+- ``cdcomp_ctrl_scan_done`` is high for one cycle, the cycle in which the final set flips, and
+  ``cdcomp_ctrl_scan_busy`` is high from ``s + 1`` up to and including that cycle.
+
+The coarse pass decides in ``s`` to ``s + 512``, the middle pass in ``s + 566`` to ``s + 662``, the
+fine pass in ``s + 716`` to ``s + 812``, the final decision falls in ``s + 866`` and the scan is
+done in ``s + 878``. That is 878 clocks (2.29 us) at every ``P``, against the 1,024 clocks of the
+specification's CD_SCAN bound. The result register resets to 0 and keeps its value until the
+next scan ends.
+
+While the scan runs every new set restarts an unlocked timing loop (see the kd_timing note), so
+the loop starts its acquisition on the final set.
+
+Accuracy. The fine step gives a resolution of 8 ps/nm, so quantization alone leaves at most
+4 ps/nm. The metric falls off with the residual CD because the phase of the bin products
+drifts across the roll-off band. At ``P = 128`` the main lobe reaches its first null at a residual
+of about 480 ps/nm, so the 128 ps/nm coarse grid always has a hypothesis well inside it.
+We estimated the error with a floating-point model of the scan (QPSK with 0.1 roll-off, random
+SOP, no DGD, true CD uniform over +/-1,600 ps/nm, 30 runs per row). At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
+64 times smaller, so the metric changes by only a few per cent across the whole range. The scan then
+returns a hypothesis chosen by the metric noise, anywhere in the coarse range. This is harmless
+at ``P = 16``, where even 2,000 ps/nm spreads the pulse by less than one symbol, which the
+equalizer absorbs, but a scan result at ``P = 16`` says nothing about the fibre.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - SNR per symbol
+     - RMS error (ps/nm)
+     - largest error (ps/nm)
+   * - 128
+     - 15 dB
+     - 76
+     - 187
+   * - 128
+     - 30 dB
+     - 67
+     - 147
+   * - 16
+     - 15 dB
+     - 1,534
+     - 3,526
+
+At ``P = 128`` the error hardly depends on the noise. It comes from the data pattern, because a
+single dwell of 16 blocks holds only about 16 x 22 bin pairs in the roll-off band, so the fine
+step is well below the scatter of the score. A residual of 150 ps/nm spreads the pulse by about
+three symbols, which the 15-tap equalizer can still absorb but which uses part of its span.
+These figures are estimates. No test in the project measures the scan accuracy on a dispersed
+signal yet.
+
 * Markers must be at least 30 clocks apart. The commit protocol keeps them much further apart
   (the pending set stays frozen until the marker has left the last unit), and the checker
   asserts it.
@@ -294,9 +434,12 @@ Checker
 * the output and bins sidebands equal the input sideband 30 and 15 clocks earlier, with the
   clean rule applied, and the output is idle until the pipeline has refilled after reset,
 * sideband and control outputs are never unknown after reset,
-* the bank flip is on the marker block only, and the generator never writes the bank that is
-  being read,
-* the CD in use changes only in the cycle after a marker,
+* the bank flips exactly 12 clocks after a decision that no later decision cancelled, and the
+  generator never writes the bank that is being read,
+* the bank flips on the marker block whenever the scan is idle and no other decision was taken
+  in the 11 clocks before the marker,
+* ``cdcomp_ctrl_scan_done`` is a single-cycle pulse in the last busy cycle, and the scan result
+  changes only while the scan is busy,
 * commit markers are at least 30 clocks apart.
 
 Verification
@@ -326,6 +469,22 @@ Further cases are invalid words (clean bits and a marker on an invalid word), th
 extremes +32767 and -32768 ps/nm (many phase wraps, against the reference only), an overload case
 (sparse impulses of amplitude 2400, dispersed, which must saturate), and a reset in mid-traffic
 with valid words from the first clock after it. The sidebands are checked in every cycle.
+
+Two scan cases follow. The testbench drives a synthetic metric that the C reference derives from
+the set that the note places at the bin multiply in each cycle: a parabolic peak 400 ps/nm wide
+with noise, and a large value on every window that mixes two sets, so that a misaligned score
+changes the result. The reference runs the scan as given above and supplies the CD of every
+block, the expected ``cdcomp_ctrl_cd_in_use`` in every cycle, the busy and done cycles and the
+result. Every output word is then checked against the overlap-save reference at the CD that the
+plan gives for its block.
+
+* Scan enabled. A commit with CD_SCAN_ENABLE set takes the old result, the scan starts from a
+  register of the wrong sign, a commit of a new register value arrives during the scan and must
+  wait, and the final set is the result. Words after the scan are also checked against the
+  undispersed field.
+* Scan forced. With CD_SCAN_ENABLE clear and ``scan_forced`` set, every seventh metric is marked
+  invalid. The final set is the result, and when ``scan_forced`` falls 20 clocks after the scan
+  the committed register value comes back through a source change, without a commit.
 
 Run at ``P = 16`` (``CD_LARGE`` = 8000 ps/nm, which spreads about 3.4 samples against an overlap
 of 12), errors in dB against the signal:
@@ -470,7 +629,10 @@ Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sam
      -
      -
 
-The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
+At ``P = 16`` the enabled scan returns 1616 ps/nm for a peak at 1611 and the forced scan
+-1600 ps/nm for a peak at -1605, both equal to the reference, and both are done 878 clocks after
+``scan_start``. The cases without the scan also pass at ``P = 32`` and ``P = 64``. The scan
+cases have been run at ``P = 16`` only. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set
 leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
@@ -478,7 +640,10 @@ leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128`
 Known limits
 ------------
 
-* The blind CD scan is not built (ports only, see above).
+* The scan result at ``P = 16`` is not meaningful (see the blind CD scan).
+* The scan scores a hypothesis on a single dwell of 16 blocks. A stretch of invalid words during
+  the scan scores zero and can move the result, so the sequencer should start the scan on clean
+  traffic.
 * A second commit marker within 30 clocks of the previous one would overwrite the set that is
   about to become active. The commit protocol excludes it and the checker flags it.
 * Overlap-save with ``N = 2P`` truncates the chirp response of a sharply band-limited signal,

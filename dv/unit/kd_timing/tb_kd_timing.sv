@@ -122,6 +122,7 @@ module tb_kd_timing;
   kd_sb_t                             cdcomp_timing_sb;
   kd_bin_t     [    NPOL-1:0][ N-1:0] cdcomp_timing_bins;
   kd_sb_t                             cdcomp_timing_bins_sb;
+  logic                               cdcomp_timing_bins_new;
   kd_cfg_t                            ctrl_all_cfg;
   kd_seq_t                            ctrl_all_seq;
   logic signed [   COG_W-1:0]         adapt_timing_cog;
@@ -209,6 +210,7 @@ module tb_kd_timing;
     cdcomp_timing_bins    = '0;
     cdcomp_timing_sb      = SB_IDLE;
     cdcomp_timing_bins_sb = SB_IDLE;
+    cdcomp_timing_bins_new = 1'b0;
     ctrl_all_seq          = '0;
     adapt_timing_cog      = '0;
     repeat (4) @(negedge clk);
@@ -692,6 +694,105 @@ module tb_kd_timing;
     foreach (FINE_PHASE[k]) run_farrow(FINE_PHASE[k]);
   endtask
 
+  // RESTART
+  // A new CD set while unlocked and a reacquire pulse each restart the loop, and a new set while
+  // locked leaves it alone. The restart clock follows the flag by 20 + WINDOW clocks.
+  int restart_clock_now;
+  int restart_events;
+  int restart_first;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.timing_loop_restart) begin
+      restart_events++;
+      if (restart_first < 0) restart_first = restart_clock_now;
+    end
+  end
+
+  task automatic test_restart();
+    localparam int NEW_SET_DELAY = 20 + WINDOW;
+    int unlocked_pulse = 150;
+    int locked_pulse = 1200;
+    int reacquire_pulse = 1500;
+    int clocks = 2200;
+    int expected_restart = unlocked_pulse + NEW_SET_DELAY;
+    int lock_clock = -1;
+    int relock_clock = -1;
+    int locked_drop = 0;
+
+    reset_dut();
+    set_config(1'b1);
+    tbt_setup(P, 23, PPM, 0.3, 0.0, 0.0, 2.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made = 0;
+    restart_events = 0;
+    restart_first = -1;
+    for (int clock = 0; clock < clocks; clock++) begin
+      // Registers as they are in this clock
+      if (trace && clock % 16 == 0) begin
+        $display("clock %0d clkctl %0d locked %0d err %0d valid %0d", clock, timing_synth_clkctl,
+                 timing_ctrl_locked, u_dut.u_ted.ted_loop_error, u_dut.u_ted.ted_loop_valid);
+      end
+      if (clock == expected_restart && timing_ctrl_locked) begin
+        $display("ERROR: loop locked at clock %0d, the restart case needs it unlocked", clock);
+        errors++;
+      end
+      if ((clock == expected_restart + 2 || clock == reacquire_pulse + 2)
+          && timing_synth_clkctl != 0) begin
+        $display("ERROR: control word %0d two clocks after a restart", timing_synth_clkctl);
+        errors++;
+      end
+      if (clock == reacquire_pulse + 1 && timing_ctrl_locked) begin
+        $display("ERROR: still locked after reacquire");
+        errors++;
+      end
+      if (clock > expected_restart && clock <= reacquire_pulse && timing_ctrl_locked
+          && lock_clock < 0) begin
+        lock_clock = clock;
+      end
+      if (lock_clock >= 0 && clock > lock_clock && clock <= reacquire_pulse && !timing_ctrl_locked)
+        locked_drop++;
+      if (clock == locked_pulse + NEW_SET_DELAY && !timing_ctrl_locked) begin
+        $display("ERROR: loop not locked when the second new set arrived");
+        errors++;
+      end
+      if (clock > reacquire_pulse + 1 && timing_ctrl_locked && relock_clock < 0)
+        relock_clock = clock;
+
+      make_word();
+      drive_word(clock == 0);
+      cdcomp_timing_bins_new = (clock == unlocked_pulse) || (clock == locked_pulse);
+      ctrl_all_seq.reacquire = (clock == reacquire_pulse);
+      restart_clock_now = clock;
+      @(negedge clk);
+    end
+    cdcomp_timing_bins_new = 1'b0;
+    ctrl_all_seq.reacquire = 1'b0;
+    $display(
+        "restart: new set at %0d, first restart at %0d, lock at %0d, new set at %0d while locked, reacquire at %0d, relock at %0d, %0d restart clocks",
+        unlocked_pulse, restart_first, lock_clock, locked_pulse, reacquire_pulse, relock_clock,
+        restart_events);
+    if (restart_first != expected_restart) begin
+      $display("ERROR: first restart at clock %0d, expected %0d", restart_first, expected_restart);
+      errors++;
+    end
+    if (restart_events != 2) begin
+      $display("ERROR: %0d restart clocks, expected 2", restart_events);
+      errors++;
+    end
+    if (lock_clock < 0 || lock_clock - expected_restart > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the restart", LOCK_BOUND);
+      errors++;
+    end
+    if (locked_drop != 0) begin
+      $display("ERROR: lock dropped for %0d clocks before the reacquire", locked_drop);
+      errors++;
+    end
+    if (relock_clock < 0 || relock_clock - reacquire_pulse > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the reacquire", LOCK_BOUND);
+      errors++;
+    end
+  endtask
+
   // MAIN
   initial begin
     string which;
@@ -711,7 +812,8 @@ module tb_kd_timing;
     if (which == "all" || which == "bias") test_static_bias();
     if (which == "all" || which == "clamp") test_clamp();
     if (which == "all" || which == "farrow") test_farrow();
-    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow"})) begin
+    if (which == "all" || which == "restart") test_restart();
+    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart"})) begin
       $fatal(1, "unknown test %s", which);
     end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
