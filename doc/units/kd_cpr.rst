@@ -4,9 +4,10 @@ kd_cpr carrier phase recovery
 kd_cpr removes the residual carrier phase that kd_foe leaves. It estimates one phase per
 16-symbol block and polarization with a two-stage blind phase search (BPS), unwraps the
 four-fold ambiguity of the search across blocks and words, and rotates every symbol by the
-unwrapped phase of its block. The unit is 26 clocks deep, which is its whole budget. Estimates of
-the blocks whose window lies inside the current and previous word go to kd_adapt 15 clocks after
-the word enters.
+unwrapped phase of its block. The unit is 26 clocks deep, which is its whole budget. The raw
+estimates of every block of a word go to kd_adapt 16 clocks after the word enters. At every pilot
+the unit compares the corrected pilot with the known symbol, and two pilots in a row that show
+the same quarter turn correct the quadrant state.
 
 Phases are counted in steps of 2*pi/1024 (``kd_phase_t``, ten bits). A symbol ``z`` is corrected
 to ``z * exp(-j*2*pi*u/1024)``, where ``u`` is the unwrapped phase of its block.
@@ -29,7 +30,7 @@ with word ``n``:
 Relative to lane 0 of word ``n``, the window of batch position ``i`` is lanes ``16i-24`` to
 ``16i+8``. It uses the last 24 symbols before the word (at P = 16 these come from words ``n-1`` and
 ``n-2``) and the word itself up to lane ``P-8``. At P = 16 there is one block per word, so every
-batch is the single block of the previous word and no early estimate exists.
+batch is the single block of the previous word.
 
 Search arithmetic
 -----------------
@@ -111,8 +112,11 @@ A batch is held when ``ctrl_all_seq.freeze`` is 1 in the clock its raw estimates
 but neither ``r_last`` nor ``Q`` take its values. We take this decision once per batch, so
 ``r_last`` and ``Q`` always come from the same batch.
 
-``Q`` is updated 17 clocks after the batch entered:
-``Q <= Q + (held ? 0 : j_0 + ... + j_last) + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``.
+``Q`` is updated in the clock 18 clocks after the batch entered:
+``Q <= Q + (held ? 0 : j_0 + ... + j_last) + C + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``,
+where ``C`` is the sum of the pilot corrections of the batch (see Pilot slip correction). With
+corrections, the block quadrant is ``q_i = Q + j_0 + ... + j_i + C_i``, where ``C_i`` is the sum of
+the corrections the batch applied at pilots in positions before ``i``.
 
 A held batch still forms its phases from its own jumps, q_i = Q + j_0 + ... + j_i with the
 stored last estimate as the predecessor, exactly as a batch that is not held. Only the update of
@@ -131,12 +135,9 @@ output of a polarization looks like the reference times ``j^k``, kd_frame drives
 ``frame_cpr_quadrant = k`` with a one-clock pulse on ``frame_cpr_quadrant_valid``. We add ``k`` to
 ``Q`` in that clock, which turns the following output by ``(-j)^k``. The value is added, not
 loaded, because kd_frame cannot know ``Q`` or the raw estimate of the block it measured. A pulse
-in clock ``X`` changes every batch that entered in clock ``X-16`` or later, so the first fully
-corrected output word leaves in clock ``X+10``. The pulse must therefore last exactly one clock
-per correction.
-
-``frame_cpr_ref_map`` is not used yet. It will carry the swap and conjugation of the pilot
-references for pilot slip correction, which is not built yet (see Pilot slip correction).
+in clock ``X`` changes every batch that entered in clock ``X-17`` or later, so the first fully
+corrected output word leaves in clock ``X+9``. The pulse must therefore last exactly one clock
+per correction. The first pulse after a reset or a reacquire also arms the pilot slip correction.
 
 Output rotation
 ---------------
@@ -189,11 +190,12 @@ stage    work
 9        fine rotations, eight offsets
 10       distances
 11-13    33-term window sums, two levels per stage
-14-15    fine argmin, raw estimates and early estimates
-16       jumps, hold decision
-17       prefix levels one and two
-18       prefix level three, quadrant state, unwrapped phases
-19-20    block phases of the word (its last block comes one clock later)
+14-15    fine argmin, raw estimates
+16       jumps, hold decision, early estimates, pilot rotations
+17       prefix levels one and two, pilot quarter turns against the references
+18       prefix level three, pilot entries of the batch
+19       quadrant state, pilot agreement, unwrapped phases
+20       block phases of the word (its last block comes one clock later)
 21-23    phase delay
 24       coefficients, pre-add ``a+b``
 25       three multiplies
@@ -202,7 +204,8 @@ stage    work
 
 The symbols wait in two register-file delays behind ``kd_ram_1r1w``: 8 words deep to stage 7
 (after a read register) and 16 words deep to stage 23. The fine search keeps the last 24
-symbols before the word in registers.
+symbols before the word in registers. The pilot symbols are picked at stage 1 and wait in
+registers.
 
 Configuration, sideband and clean
 ---------------------------------
@@ -216,63 +219,124 @@ of the previous, the own and the next word, because the first window of a word r
 P = 16) symbols back and the last one 9 symbols ahead.
 
 With CPR_ENABLE at 0 the search and the unwrap keep running, and Q and the stored last estimate
-keep updating on clean batches that are not frozen. Only the word's own rotation is bypassed, and
-the CPR_ENABLE copy that travels with that word decides. For the early estimates the copy of the
-word that entered 15 clocks earlier decides, which is the word the estimate belongs to.
+keep updating on clean batches that are not frozen, and the pilot correction keeps running
+against the phase the unit would apply. Only the word's own rotation is bypassed, and the
+CPR_ENABLE copy that travels with that word decides. For the early estimates the copy of the
+word that entered 16 clocks earlier decides, which is the word the estimates belong to.
 
 Early estimates
 ---------------
 
 ``cpr_adapt_phase[pol][b]`` carries the raw estimate ``r`` of block ``b`` of the word that entered
-15 clocks earlier, for ``b < P/16-1``. It is the phase modulo pi/2 (the upper two bits are 0) and
-not the unwrapped phase, because the unwrap needs three more clocks. A decision-directed slicer
-does not need more, since the grids are symmetric under quarter turns. The slot of the last block
-is always 0 with its valid bit 0.
+exactly 16 clocks earlier, for every ``b`` from 0 to P/16-1 and at every P. Blocks ``b < P/16-1``
+are batch positions ``b+1`` of the word's own batch, held one clock. The last block is position 0
+of the next batch, taken in the clock its search ends. The value is the phase modulo pi/2 (the
+upper two bits are 0) and not the unwrapped phase. A decision-directed slicer does not need more,
+since the grids are symmetric under quarter turns.
 
-``cpr_adapt_phase_valid[b]`` is 1 when ``b < P/16-1`` and the word and the previous word were
-clean. With CPR_ENABLE at 0 the phases read 0 while the valid bits keep their meaning.
+``cpr_adapt_phase_valid[b]`` is 1 when every word that the window of block ``b`` touches was
+clean. For word ``n`` that is
+
+* word ``n`` for every block,
+* word ``n-1`` as well for block 0,
+* word ``n+1`` as well for block P/16-1.
+
+At P = 16 the single block needs all three words. With CPR_ENABLE at 0 the phases read 0 while
+the valid bits keep their meaning. The freeze does not clear the valid bits.
 
 Pilot slip correction
 ---------------------
 
-Slip correction at the pilots is not built yet. This section gives the rule it must follow.
-
 A cycle slip leaves ``Q`` a quarter turn off, and the next pilot then decides in the wrong
-quadrant. Noise does the same to single pilots, though. In QPSK at a BER of 1e-2 about 2 % of the
-pilots land in the wrong quadrant, and a correction on such a pilot would turn the next 64 symbols
-by 90 degrees and double the BER. A correction therefore needs two pilots that agree.
+quadrant. Noise does the same to single pilots, though, so a correction needs two pilots in a
+row that agree.
 
-For each polarization:
+Pilot positions. For a word with ``pos_valid`` set and lane-0 position ``pos``, the pilot slots
+are ``s = 0 .. max(1, P/64)-1``, at lane ``l = ((64 - pos mod 64) mod 64) + 64 s``. Slot ``s``
+holds a pilot when ``l < P`` and ``(pos + l) mod 16384 >= 256``. Its pilot index is
+``((pos + l) mod 16384) / 64 - 4`` and its block is ``b = l / 16``. Both polarizations have their
+pilots on the same lanes.
 
-* The quadrant difference ``k`` of a pilot is the quarter turn between its corrected output and its
-  known symbol, after the swap and conjugation that ``frame_cpr_ref_map`` gives.
-* A difference ``k`` other than 0 is applied only when the next pilot of the same polarization
-  shows the same ``k``. When the two differ, nothing is applied, and the second pilot starts a new
-  pair.
-* The correction adds ``k`` to ``Q`` as the kd_frame pulse does, and it takes effect from the first
-  block that starts after the second pilot.
-* If the unit holds enough lookahead to measure the second pilot before the blocks after the first
-  one are rotated, the correction takes effect from the first block that starts after the first
-  pilot instead. Pilots are 64 symbols apart, which is one word at P = 64 and P = 128 but four
-  words at P = 16. The depth may not depend on P, so the extra delay is set by P = 16, and the
-  whole path (105 clocks today) plus this delay and the pilot comparison must stay within the
-  specification's limit of 120 clocks.
-* Every applied correction counts as one cycle slip. ``cpr_ctrl_slips`` carries the number of
-  corrections applied in that clock, one per polarization at most.
+Reference. For output polarization ``o`` the reference is the pilot of polarization
+``o xor swap`` with bits ``c0``, ``c1`` from the pilot sequence, and ``c1`` is inverted when
+``conj`` is set (``frame_cpr_ref_map = {swap, conj}``, sampled 16 clocks after the word of the
+batch entered).
+The reference quadrant ``m_t`` is 0 for ``(c0, c1) = (0, 0)``, 1 for ``(1, 0)``, 2 for ``(1, 1)`` and
+3 for ``(0, 1)``.
+
+Measurement. The pilot symbol ``z`` (12 bits, as it entered the unit) is turned by the raw
+estimate ``r`` of its block, exactly, with ``C = C(r)`` and ``S = S(r)`` as in the search:
+
+* ``w.re = z.re*C + z.im*S``
+* ``w.im = z.im*C - z.re*S``
+
+The quadrant ``m_w`` of ``w`` is 0 for ``re >= 0, im >= 0``, 1 for ``re < 0, im >= 0``, 2 for
+``re < 0, im < 0`` and 3 for ``re >= 0, im < 0``. The quarter turn of the pilot against its
+reference is ``k = m_w - m_t - q (mod 4)``, where ``q`` is the block quadrant of the pilot's block.
+The output then looks like the reference times ``j^k``.
+
+Entries of a batch. A pilot in block ``b`` of word ``n`` belongs to batch ``n`` at position
+``b+1`` when ``b < P/16-1``, and to batch ``n+1`` at position 0 otherwise. A batch has at most
+``max(1, P/64)`` pilots, and they are taken in position order.
+
+Agreement. Each polarization has a 2-bit candidate ``K`` (0 means none) and the unit has one
+``armed`` bit. All three reset to 0. In the clock when the batch's ``Q`` update takes place
+(18 clocks after its word entered), for each pilot of the batch in order:
+
+* when ``k`` is not 0 and equals ``K``, the correction ``k`` is applied and ``K`` becomes 0,
+* otherwise nothing is applied and ``K`` becomes ``k``.
+
+A correction applied at position ``i`` adds ``k`` to the block quadrant of every later position of
+the batch and to ``Q``, so it takes effect from the first block that starts after the second
+pilot. This keeps the depth at 26 and the total latency at 105. A later pilot of the same batch
+is measured with the corrected quadrant.
+
+No pilot is measured, and ``K`` becomes 0, when the batch is held, when ``armed`` is 0, or in a
+clock with ``frame_cpr_quadrant_valid`` high. ``armed`` becomes 1 with the first
+``frame_cpr_quadrant_valid`` pulse and 0 with ``ctrl_all_seq.reacquire``, which also clears ``K``.
+The arming keeps the two mechanisms from correcting the same quarter turn twice. Before the
+initial quadrant is known, the pilots right after the training would otherwise correct ``Q``
+while kd_frame is still measuring the same training.
+
+``cpr_ctrl_slips`` is the number of corrections applied in a clock over both polarizations, at
+most one per polarization, and it is registered, so it shows one clock after the ``Q`` update.
+
+Delay from a slip to its correction. Pilots are 64 symbols, which is exactly 4 blocks, apart. A
+slip that first turns the block right after a pilot's block is seen by the next two pilots, and
+the correction starts after the block of the second one. At most 8 blocks (128 symbols per
+polarization) leave a quarter turn off. Across the training the pilots at 16,320 and at 256 of
+the next superframe are 320 symbols apart, and the bound becomes 24 blocks (384 symbols). A
+pilot that noise puts into yet another quadrant adds 4 blocks. The decision is taken 18 clocks
+after the word holding the second pilot entered, and 19 when that pilot is in the last block of
+its word.
+
+Noise. A false correction needs two pilots in a row that both land in the same wrong quadrant.
+The phase estimate of the pilot's block has an error of about 0.03 rad rms, against the pi/4
+margin of a QPSK point, so the single-symbol noise decides. For QPSK pilots at a BER of 1e-2 a
+given quarter turn happens with a probability of about 1e-2 per pilot, so a false pair happens
+with a probability of about 2e-4 per pilot, or once in 20 superframes. It turns 128 symbols
+until the next two pilots undo it, which adds about 2e-4 to the BER. In 16QAM the pilots are
+corner points at 1.8 times the mean power, and at the operating point (13.9 dB) a wrong pilot
+quadrant has a probability far below 1e-9.
+
+Phase steps. A single step of more than about 0.55 rad in QPSK can slip the unwrap, because a
+window that straddles the step can give an estimate beyond its far side. The slip is a
+persistent quarter turn of ``Q``, which the pilots see, so it is now corrected within the delay
+above. A step of more than pi/4 is taken as a step the other way, which leaves the same
+persistent quarter turn and is corrected the same way.
 
 Limits
 ------
 
-* Pilot slip correction is not built. ``cpr_ctrl_slips`` is therefore always 0 and
-  ``frame_cpr_ref_map`` is ignored. Noise alone slips the unwrap now and then near the operating
-  point (about once in 360,000 blocks in 16QAM at 13.9 dB), and such a slip stays until a
-  reacquisition, so the accuracy and tracking targets need the pilot correction.
+* Noise alone slips the unwrap now and then near the operating point (about once in 360,000
+  blocks in 16QAM at 13.9 dB). The pilots correct such a slip within the delay given above, and
+  until then up to 128 symbols (384 across the training) leave a quarter turn off.
 * The unwrap follows the phase as long as it moves less than pi/4 between neighbouring blocks.
   A step of more than pi/4 is taken as a step the other way, and one of exactly pi/4 as no wrap.
-* At P = 16 no block is complete without the next word, so kd_adapt receives no early estimate.
-* A single phase step close to pi/4 can slip, because a window that straddles the step can give
-  an estimate beyond its far side. In QPSK at 14 dB Es/N0 a step of 0.7 rad slipped once in the
-  testbench, while steps of up to 0.55 rad did not slip over eight seeds.
+* Pilot correction starts only after the initial quadrant from kd_frame. Without that pulse (for
+  example with kd_frame never locking) no pilot is measured.
+* A batch that is held breaks a pair, so a slip that coincides with unclean words needs two
+  more pilots after them.
 
 Verification
 ------------
@@ -355,11 +419,17 @@ at mean power every training window is about 26.6 degrees (0.464 rad) off, and t
 phase changes quadrant several times per run, so the fault was real for known symbols at QPSK
 mean power.
 
+The figures above were measured before the pilot correction and the 16-clock early estimates
+were built, and they have not been repeated since.
+
 Planned tests
 -------------
 
-* Pilot slip correction in QPSK at a BER of about 1e-2, with pilots placed as in the superframe.
-  Single pilots pushed into a wrong quadrant must leave the output phase and ``cpr_ctrl_slips``
-  unchanged. A quarter-turn slip injected between two pilots must be corrected from the first
-  block after the second pilot (after the first pilot if the lookahead is built), counted
-  exactly once, and leave no quadrant error after it.
+* Pilot slip correction in QPSK at a BER of about 1e-2, with pilots placed as in the superframe
+  and ``frame_cpr_quadrant_valid`` pulsed once to arm it. Single pilots pushed into a wrong
+  quadrant must leave the output phase and ``cpr_ctrl_slips`` unchanged. A quarter-turn slip
+  injected between two pilots must be corrected from the first block after the second pilot,
+  counted exactly once, and leave no quadrant error after it. Each swap and conjugation setting
+  of ``frame_cpr_ref_map`` must be covered.
+* Early estimates of every block, including the last one and P = 16, against the model at the
+  16-clock delay, with the per-block valid rule.

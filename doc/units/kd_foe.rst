@@ -5,9 +5,15 @@ kd_foe removes the carrier frequency offset with a 24-bit NCO that advances one 
 symbol. Lane ``k`` of a word is turned back by ``phi0 + k * inc``, and ``phi0`` moves by
 ``P * inc`` from one word to the next. The unit is exactly 6 clocks deep.
 
-In this build the increment comes from the FOE register alone. The coarse estimate from kd_frame
-(``frame_foe_coarse_inc``, ``frame_foe_coarse_valid``), the fine differential-phase loop and the
-FOE_LOOP gains are not built yet, so those ports and ``ctrl_all_seq`` are accepted and not used.
+The increment comes from one of two places. With MODE.FOE_TRACK_ENABLE at 0 it is the FOE
+register (FOE.INC), as a fixed setting. With FOE_TRACK_ENABLE at 1 it comes from a frequency
+loop. The loop is loaded with the coarse estimate of kd_frame and then tracks the residual offset
+with a fourth-power differential-phase estimator on the derotated output. The estimator and the
+loop sit beside the data path and add no clock to it.
+
+One NCO step is ``2*pi / 2^24`` rad per symbol, which is 2,929.7 Hz at P = 128 (49.152 GBd) and
+366.2 Hz at P = 16 (6.144 GBd). An offset of 2.5 GHz is 0.32 rad per symbol, or about 853,000
+steps.
 
 Pipeline
 --------
@@ -18,7 +24,7 @@ Pipeline
    * - Stage
      - Work
    * - 1
-     - input register, the NCO holds ``phi0`` of this word
+     - input register, the NCO holds ``phi0`` and ``inc`` of this word
    * - 2
      - lane offsets ``k * inc``, pre-add ``re + im``
    * - 3
@@ -33,18 +39,139 @@ Pipeline
 NCO
 ---
 
-The unit keeps an active copy of FOE.INC (reset 0), loaded from the pending set in the cycle when
-``mimo_foe_sb.commit`` is high at its input. The copy and ``phi0`` both belong to the word in
-stage 1, so the marker word is the first one turned with the new increment.
-
 ``phi0`` resets to 0. It advances on every clock, whether the word is valid or not, because the
 carrier keeps turning while the data is invalid:
 
 ``phi0(n+1) = (phi0(n) + P * inc(n)) mod 2^24``
 
-where ``inc(n)`` is the increment of word ``n``. ``foe_adapt_phase`` is ``phi0`` of the word
-leaving the unit, and ``foe_adapt_inc`` and ``foe_ctrl_inc`` are its increment, all three
-aligned with ``foe_cpr_data``.
+where ``inc(n)`` is the increment of word ``n``, the word in stage 1. ``foe_adapt_phase`` is
+``phi0`` of the word leaving the unit, and ``foe_adapt_inc`` and ``foe_ctrl_inc`` are its
+increment, all three aligned with ``foe_cpr_data``. ``foe_ctrl_inc`` is the increment in use,
+signed, in NCO steps (Hz per LSB as above).
+
+The unit keeps active copies of FOE.INC, MODE.FOE_TRACK_ENABLE, FOE_LOOP.KP_SHIFT and
+FOE_LOOP.KI_SHIFT (reset 0, 0, 14, 12). They are loaded from the pending set in the clock when
+``mimo_foe_sb.commit`` is high at the input. Below, a value "next" is the value the active copy
+takes in that clock, that is the pending value on a commit word and the held value otherwise.
+
+The increment register ``inc`` (reset 0) belongs to the word in stage 1. In every clock
+
+* ``inc <= INC_next`` when FOE_TRACK_ENABLE_next is 0,
+* ``inc <= sat24(floor(freq / 2^16) + prop)`` when FOE_TRACK_ENABLE_next is 1,
+
+where ``freq`` and ``prop`` are the loop registers below and ``sat24`` clips to
+``[-2^23, 2^23 - 1]``. With tracking off, the marker word is therefore the first one turned with
+a new FOE.INC, as before. With tracking on, a change of ``freq`` or ``prop`` in clock ``t``
+reaches the word in stage 1 in clock ``t + 2``.
+
+Frequency loop
+--------------
+
+The loop state is ``freq`` (40 bits signed, 16 fraction bits, in NCO steps) and ``prop``
+(24 bits signed), both reset to 0, and a hold-off counter ``blank`` (reset 0). In every clock the
+first matching rule applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - ``freq``
+     - ``prop``
+     - ``blank``
+   * - FOE_TRACK_ENABLE_next = 0, or ``ctrl_all_seq.reacquire``
+     - ``INC_next * 2^16``
+     - 0
+     - 24
+   * - ``frame_foe_coarse_valid``
+     - ``frame_foe_coarse_inc * 2^16``
+     - 0
+     - 24
+   * - ``blank`` > 0
+     - hold
+     - hold
+     - ``blank - 1``
+   * - update (below)
+     - ``sat40(freq + floor(e * 2^16 / 2^KI_SHIFT))``
+     - ``floor(e / 2^KP_SHIFT)``
+     - 0
+   * - otherwise
+     - hold
+     - hold
+     - 0
+
+``sat40`` clips to the 40-bit signed range. An update takes place in a clock when the estimate
+``e`` of an eligible word arrives, ``ctrl_all_seq.foe_track`` is 1 and ``ctrl_all_seq.freeze``
+is 0. A word is eligible when its own output sideband and that of the word before it have
+``clean`` set. Tracking off keeps ``freq`` equal to the increment in use, so switching it on
+starts the loop from the increment the NCO already has. The coarse estimate is ignored while
+tracking is off, and a reacquire returns the loop to FOE.INC.
+
+``blank`` drops the estimates that were measured, in full or in part, with the increment from
+before a load. A load in clock ``t`` first reaches the estimate that arrives in clock ``t + 25``,
+so the estimates of clocks ``t + 1`` to ``t + 24`` are dropped.
+
+This is a proportional-integral filter on a frequency error. ``freq`` removes a constant offset
+completely. ``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the
+increment and turns into phase noise at the output (at P = 128 a word moves ``phi0`` by 128
+increments). We therefore set KP_SHIFT to 14 at reset, where ``prop`` is a few steps, and let
+the integral path do the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates.
+
+Estimator
+---------
+
+The estimator takes the derotated output. For every word it uses lanes 0 to 15 of each
+polarization, and the symbol before lane 0 is lane ``P-1`` of the previous output word. For
+symbols ``z(k) = a + jb`` and ``z(k-1) = c + jd`` (12 bits each) and ``k = 0..15``, per
+polarization:
+
+#. ``D = z(k) conj(z(k-1))``, exactly: ``D.re = a*c + b*d``, ``D.im = b*c - a*d``.
+#. ``x = clip12(floor(D / 2^10))`` per component, ``clip12`` to ``[-2048, 2047]``.
+#. ``x^2`` exactly: ``Q.re = (x.re + x.im)(x.re - x.im)``, ``Q.im = 2 * x.re * x.im``.
+#. ``y = clip12(floor(Q / 2^11))`` per component.
+#. ``y^2`` exactly as in step 3, giving ``F``.
+#. ``h = floor(F / 2^8)`` per component (17 bits).
+
+The 32 values of ``h`` of both polarizations are summed exactly (22 bits) into ``H``. For any
+QPSK or 16QAM symbols the mean of ``H`` lies on the positive real axis turned by ``4 * dphi``,
+where ``dphi`` is the residual phase step per symbol, so the range is +/-pi/4 per symbol (about
++/-6 GHz at P = 128).
+
+The angle of ``H`` comes from a 16-step vectoring CORDIC in NCO units (``2*pi = 2^24``). When
+``H.re < 0`` the vector is first negated and the angle starts at ``2^23``, otherwise it starts at
+0 (``x = H.re``, ``y = H.im``, 25-bit coordinates). Step ``i = 0..15`` does
+
+* for ``y >= 0``: ``x' = x + (y >>> i)``, ``y' = y - (x >>> i)``, ``angle = angle + A(i)``,
+* for ``y < 0``: ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)``, ``angle = angle - A(i)``,
+
+with ``A(i) = floor(2^24 * atan(2^-i) / (2*pi) + 0.5)`` and the angle kept modulo ``2^24``.
+The estimate is ``e = floor(angle_s / 4)``, where ``angle_s`` is the final angle read as a
+signed 24-bit value, so ``e`` lies in ``[-2^21, 2^21)`` NCO steps.
+
+A word that is on ``foe_cpr_data`` in clock ``c`` delivers its estimate in clock ``c + 17``. An
+increment that the word in stage 1 first uses in clock ``x`` is fully contained in the estimate of
+clock ``x + 23``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimator stage
+     - Work
+   * - 1
+     - ``D``, four 12x12 multiplies and one add
+   * - 2
+     - scale and clip, pre-add for the square
+   * - 3
+     - two multiplies alone (13-bit operands)
+   * - 4
+     - scale and clip, pre-add
+   * - 5
+     - two multiplies alone
+   * - 6 to 8
+     - sum of 32, two adder levels per stage
+   * - 9
+     - CORDIC half-plane turn
+   * - 10 to 17
+     - CORDIC steps, two per stage
 
 Derotation
 ----------
@@ -60,7 +187,7 @@ table (``rtl/gen/gen_kd_foe_table.py``) holds, for ``e = 0..255``,
 ``S(e) = floor(2048 * sin(pi * e / 512) + 0.5)``
 
 stored as ``C``, ``C + S`` and ``C - S``. ``C(0) = 2048`` fits because the table entries are
-unsigned.
+unsigned. The same generator writes the CORDIC angles ``A(i)``.
 
 For a symbol ``a + jb`` (12 bits each) the exact products are
 
@@ -103,14 +230,16 @@ Saturation
 
 Only the final clip can saturate. It needs a symbol outside the circle of radius 2047, which the
 decision grid (corners at 1,086) never reaches. ``foe_ctrl_sat`` is high for a valid word in
-which any component of either polarization was clipped, and it is low for invalid words.
+which any component of either polarization was clipped, and it is low for invalid words. The
+clips inside the estimator are not counted, because they only limit the weight of a few large
+symbols in the estimate.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/kd_foe``) checks every output bit against a model of the
 arithmetic above, written in SystemVerilog real and integer arithmetic with its own copy of the
-table formula. It runs 3,600 words at P = 16 in four parts:
+table formula. It runs 3,600 words at P = 16 in four parts, all with FOE_TRACK_ENABLE at 0:
 
 * random full-range symbols with ``inc = 0``, which must pass bit for bit,
 * 16QAM points turned by a known ramp of 0.1 rad per symbol, then of -0.32 rad per symbol (the
@@ -121,8 +250,8 @@ table formula. It runs 3,600 words at P = 16 in four parts:
 
 The sideband, ``phi0`` and the increment are checked on every word. The bound checker
 (``dv/bind/kd_foe_checker.sv``) holds the sideband depth, the NCO step between successive
-words, increment changes only on a commit word, saturation only on valid words and known control
-outputs.
+words, increment changes only on a commit word while tracking is off, saturation only on valid
+words and known control outputs.
 
 .. list-table::
    :header-rows: 1
@@ -133,6 +262,10 @@ outputs.
      - pass, worst ramp error 4.58 LSB, 179 saturated words, run 0.03 s
    * - P = 128
      - pass, worst ramp error 4.54 LSB, 176 saturated words, build 11 s, run under 1 s
+
+These results predate the frequency loop. The loop has no unit test yet. It needs one that drives
+the coarse pulse, offsets of +/-2.5 GHz and a slow sweep with noise, and that compares ``freq``
+through ``foe_ctrl_inc`` with a bit-exact model of the rules above.
 
 For the first 6 clocks after reset the sideband is the reset value, and the data,
 ``foe_adapt_phase`` and the increment outputs are undefined.
