@@ -112,11 +112,10 @@ A batch is held when ``ctrl_all_seq.freeze`` is 1 in the clock its raw estimates
 but neither ``r_last`` nor ``Q`` take its values. We take this decision once per batch, so
 ``r_last`` and ``Q`` always come from the same batch.
 
-``Q`` is updated in the clock 18 clocks after the batch entered:
-``Q <= Q + (held ? 0 : j_0 + ... + j_last) + C + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``,
-where ``C`` is the sum of the pilot corrections of the batch (see Pilot slip correction). With
-corrections, the block quadrant is ``q_i = Q + j_0 + ... + j_i + C_i``, where ``C_i`` is the sum of
-the corrections the batch applied at pilots in positions before ``i``.
+``Q`` is updated 17 clocks after the batch entered:
+``Q <= Q + (held ? 0 : j_0 + ... + j_last) + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``.
+The pilot corrections are kept apart from ``Q`` and added to ``q_i`` one clock later (see Pilot
+slip correction).
 
 A held batch still forms its phases from its own jumps, q_i = Q + j_0 + ... + j_i with the
 stored last estimate as the predecessor, exactly as a batch that is not held. Only the update of
@@ -134,9 +133,9 @@ kd_frame measures the quadrant error of our output against the known training sy
 output of a polarization looks like the reference times ``j^k``, kd_frame drives
 ``frame_cpr_quadrant = k`` with a one-clock pulse on ``frame_cpr_quadrant_valid``. We add ``k`` to
 ``Q`` in that clock, which turns the following output by ``(-j)^k``. The value is added, not
-loaded, because kd_frame cannot know ``Q`` or the raw estimate of the block it measured. A pulse
-in clock ``X`` changes every batch that entered in clock ``X-17`` or later, so the first fully
-corrected output word leaves in clock ``X+9``. The pulse must therefore last exactly one clock
+loaded, because kd_frame cannot know ``Q``, ``Qp`` or the raw estimate of the block it measured. A pulse
+in clock ``X`` changes every batch that entered in clock ``X-16`` or later, so the first fully
+corrected output word leaves in clock ``X+10``. The pulse must therefore last exactly one clock
 per correction. The first pulse after a reset or a reacquire also arms the pilot slip correction.
 
 Output rotation
@@ -191,10 +190,10 @@ stage    work
 10       distances
 11-13    33-term window sums, two levels per stage
 14-15    fine argmin, raw estimates
-16       jumps, hold decision, early estimates, pilot rotations
-17       prefix levels one and two, pilot quarter turns against the references
-18       prefix level three, pilot entries of the batch
-19       quadrant state, pilot agreement, unwrapped phases
+16       jumps, hold decision, early estimates, pilot coefficients
+17       prefix levels one and two, pilot rotations
+18       prefix level three, quadrant state, unwrapped phases, pilot references
+19       pilot agreement and corrected phases
 20       block phases of the word (its last block comes one clock later)
 21-23    phase delay
 24       coefficients, pre-add ``a+b``
@@ -259,7 +258,7 @@ pilots on the same lanes.
 
 Reference. For output polarization ``o`` the reference is the pilot of polarization
 ``o xor swap`` with bits ``c0``, ``c1`` from the pilot sequence, and ``c1`` is inverted when
-``conj`` is set (``frame_cpr_ref_map = {swap, conj}``, sampled 16 clocks after the word of the
+``conj`` is set (``frame_cpr_ref_map = {swap, conj}``, sampled 17 clocks after the word of the
 batch entered).
 The reference quadrant ``m_t`` is 0 for ``(c0, c1) = (0, 0)``, 1 for ``(1, 0)``, 2 for ``(1, 1)`` and
 3 for ``(0, 1)``.
@@ -272,28 +271,36 @@ estimate ``r`` of its block, exactly, with ``C = C(r)`` and ``S = S(r)`` as in t
 
 The quadrant ``m_w`` of ``w`` is 0 for ``re >= 0, im >= 0``, 1 for ``re < 0, im >= 0``, 2 for
 ``re < 0, im < 0`` and 3 for ``re >= 0, im < 0``. The quarter turn of the pilot against its
-reference is ``k = m_w - m_t - q (mod 4)``, where ``q`` is the block quadrant of the pilot's block.
-The output then looks like the reference times ``j^k``.
+reference is ``k = m_w - m_t - q (mod 4)``, where ``q`` is the full quadrant of the pilot's block
+defined below. The output then looks like the reference times ``j^k``.
 
 Entries of a batch. A pilot in block ``b`` of word ``n`` belongs to batch ``n`` at position
 ``b+1`` when ``b < P/16-1``, and to batch ``n+1`` at position 0 otherwise. A batch has at most
 ``max(1, P/64)`` pilots, and they are taken in position order.
 
-Agreement. Each polarization has a 2-bit candidate ``K`` (0 means none) and the unit has one
-``armed`` bit. All three reset to 0. In the clock when the batch's ``Q`` update takes place
-(18 clocks after its word entered), for each pilot of the batch in order:
+Agreement. Each polarization has a 2-bit pilot quadrant state ``Qp`` and a 2-bit candidate
+``K`` (0 means none), and the unit has one ``armed`` bit. All of them reset to 0. In the clock
+18 clocks after the word of the batch entered, ``c`` starts at 0 and each pilot of the batch is
+taken in order:
 
-* when ``k`` is not 0 and equals ``K``, the correction ``k`` is applied and ``K`` becomes 0,
+* its full quadrant is ``q = q_i + Qp + c``, with ``q_i`` the unwrap quadrant of its block,
+* when ``k`` is not 0 and equals ``K``, the correction ``k`` is applied (``c <= c + k``) and ``K``
+  becomes 0,
 * otherwise nothing is applied and ``K`` becomes ``k``.
 
-A correction applied at position ``i`` adds ``k`` to the block quadrant of every later position of
-the batch and to ``Q``, so it takes effect from the first block that starts after the second
-pilot. This keeps the depth at 26 and the total latency at 105. A later pilot of the same batch
-is measured with the corrected quadrant.
+Block ``i`` of the batch is rotated by ``u_i = (r_i + 256 * (q_i + Qp + C_i)) mod 1024``, where
+``C_i`` is the value of ``c`` after the last pilot at a position before ``i`` (0 if there is none).
+In the same clock ``Qp <= Qp + c``. A correction therefore takes effect from the first block
+that starts after the second pilot, which keeps the depth at 26 and the total latency at 105. A
+later pilot of the same batch is measured with the corrected quadrant.
 
 No pilot is measured, and ``K`` becomes 0, when the batch is held, when ``armed`` is 0, or in a
-clock with ``frame_cpr_quadrant_valid`` high. ``armed`` becomes 1 with the first
+clock with ``frame_cpr_quadrant_valid`` high or in the clock after it. The pulse reaches ``Q``
+of the batches from 16 clocks before it on, so the batch measured in the next clock would still
+show the quadrant before the pulse. ``armed`` becomes 1 with the first
 ``frame_cpr_quadrant_valid`` pulse and 0 with ``ctrl_all_seq.reacquire``, which also clears ``K``.
+Neither ``Q`` nor ``Qp`` is cleared by a reacquire, because the initial quadrant after the new lock
+is measured against their sum.
 The arming keeps the two mechanisms from correcting the same quarter turn twice. Before the
 initial quadrant is known, the pilots right after the training would otherwise correct ``Q``
 while kd_frame is still measuring the same training.
