@@ -1,6 +1,7 @@
-// Frequency offset NCO and symbol derotation.
+// Frequency offset NCO with its tracking loop, and symbol derotation.
 module kd_foe
   import kd_pkg::*;
+  import kd_regs_pkg::*;
   import kd_foe_table_pkg::*;
 (
     input logic clk,
@@ -9,13 +10,12 @@ module kd_foe
     input kd_sym_t     [ NPOL-1:0][P-1:0] mimo_foe_data,
     input kd_sb_t                         mimo_foe_sb,
     // verilator lint_off UNUSEDSIGNAL
-    // Only FOE.INC is used, and the sequencer and coarse estimate are not wired to the NCO until
-    // the fine tracking loop is in.
+    // Only the FOE fields, FOE_TRACK_ENABLE and three sequencer bits are used here.
     input kd_cfg_t                        ctrl_all_cfg,
     input kd_seq_t                        ctrl_all_seq,
+    // verilator lint_on UNUSEDSIGNAL
     input logic signed [NCO_W-1:0]        frame_foe_coarse_inc,
     input logic                           frame_foe_coarse_valid,
-    // verilator lint_on UNUSEDSIGNAL
 
     output kd_sym_t     [ NPOL-1:0][P-1:0] foe_cpr_data,
     output kd_sb_t                         foe_cpr_sb,
@@ -33,12 +33,33 @@ module kd_foe
   localparam int PRODUCT_W = 27;
   localparam int FRACTION = 11;  // table 1.0 = 2**11
   localparam int STAGES = FOE_DEPTH;
+  localparam int FRACTION_W = 16;  // loop integrator fraction
+  localparam int FREQ_W = NCO_W + FRACTION_W;
+  localparam int ERROR_W = NCO_W - 2;
+  localparam int BLANK = 24;  // clocks from a load to the first estimate that contains it
+  localparam int BLANK_W = $clog2(BLANK + 1);
 
   typedef logic signed [SYM_W-1:0] sample_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic [NCO_W-1:0] phase_t;
   typedef logic signed [TABLE_W:0] difference_t;
+  typedef logic signed [FREQ_W-1:0] freq_t;
+  typedef logic signed [NCO_W-1:0] increment_t;
+
+  typedef struct packed {
+    increment_t inc;
+    logic       track;
+    logic [3:0] kp_shift;
+    logic [3:0] ki_shift;
+  } foe_cfg_t;
+
+  localparam foe_cfg_t FOE_CFG_RESET = '{
+      inc: '0,
+      track: 1'b0,
+      kp_shift: FOE_KP_SHIFT_RESET,
+      ki_shift: FOE_KI_SHIFT_RESET
+  };
 
   typedef struct packed {
     sample_t re;
@@ -57,22 +78,105 @@ module kd_foe
   phase_t [STAGES-2:0] foe_phase_q;  // stages 2 to 6
   phase_t [STAGES-2:0] foe_inc_q;
   phase_t              nco_phase;  // phase of lane 0 of the word in stage 1
-  phase_t              cfg_inc;
+  phase_t              nco_inc;  // increment of the word in stage 1
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_inc <= '0;
-    end else if (mimo_foe_sb.commit) begin
-      cfg_inc <= ctrl_all_cfg.foe_inc;
+  // ACTIVE CONFIGURATION
+  foe_cfg_t cfg_active;
+  foe_cfg_t cfg_next;
+
+  always_comb begin
+    cfg_next = cfg_active;
+    if (mimo_foe_sb.commit) begin
+      cfg_next.inc      = ctrl_all_cfg.foe_inc;
+      cfg_next.track    = ctrl_all_cfg.foe_track_enable;
+      cfg_next.kp_shift = ctrl_all_cfg.foe_kp_shift;
+      cfg_next.ki_shift = ctrl_all_cfg.foe_ki_shift;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_active <= FOE_CFG_RESET;
+    end else begin
+      cfg_active <= cfg_next;
+    end
+  end
+
+  // FREQUENCY LOOP
+  logic signed [ERROR_W-1:0] detect_error;
+  logic                      detect_valid;
+  freq_t                     loop_freq;  // NCO steps, FRACTION_W fraction bits
+  increment_t                loop_prop;
+  logic        [BLANK_W-1:0] loop_blank;
+  logic                      loop_load;
+  logic                      loop_update;
+  freq_t                     freq_step;
+  freq_t                     freq_sum;
+  logic signed [NCO_W:0]     inc_sum;
+
+  assign loop_load = !cfg_next.track || ctrl_all_seq.reacquire || frame_foe_coarse_valid;
+  assign loop_update = detect_valid && loop_blank == '0 && ctrl_all_seq.foe_track &&
+      !ctrl_all_seq.freeze;
+
+  // The step is added with one guard bit, so the sum saturates instead of wrapping.
+  localparam freq_t FREQ_MAX = {1'b0, {(FREQ_W - 1) {1'b1}}};
+  localparam freq_t FREQ_MIN = {1'b1, {(FREQ_W - 1) {1'b0}}};
+
+  always_comb begin
+    logic signed [FREQ_W:0] wide;
+    freq_step = freq_t'(($signed(FREQ_W'(detect_error)) <<< FRACTION_W) >>> cfg_active.ki_shift);
+    wide = (FREQ_W + 1)'(loop_freq) + (FREQ_W + 1)'(freq_step);
+    if (wide > (FREQ_W + 1)'(FREQ_MAX)) begin
+      freq_sum = FREQ_MAX;
+    end else if (wide < (FREQ_W + 1)'(FREQ_MIN)) begin
+      freq_sum = FREQ_MIN;
+    end else begin
+      freq_sum = freq_t'(wide);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_freq  <= '0;
+      loop_prop  <= '0;
+      loop_blank <= '0;
+    end else if (loop_load) begin
+      loop_freq <= (!cfg_next.track || ctrl_all_seq.reacquire) ?
+          freq_t'(cfg_next.inc) <<< FRACTION_W : freq_t'(frame_foe_coarse_inc) <<< FRACTION_W;
+      loop_prop <= '0;
+      loop_blank <= BLANK_W'(BLANK);
+    end else if (loop_blank != '0) begin
+      loop_blank <= loop_blank - 1'b1;
+    end else if (loop_update) begin
+      loop_freq <= freq_sum;
+      loop_prop <= increment_t'(detect_error) >>> cfg_active.kp_shift;
+    end
+  end
+
+  // INCREMENT IN USE
+  assign inc_sum = (NCO_W + 1)'(loop_freq >>> FRACTION_W) + (NCO_W + 1)'(loop_prop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_inc <= '0;
+    end else if (!cfg_next.track) begin
+      nco_inc <= cfg_next.inc;
+    end else if (inc_sum > (NCO_W + 1)'(2 ** (NCO_W - 1) - 1)) begin
+      nco_inc <= phase_t'(2 ** (NCO_W - 1) - 1);
+    end else if (inc_sum < -(NCO_W + 1)'(2 ** (NCO_W - 1))) begin
+      nco_inc <= phase_t'(2 ** (NCO_W - 1));
+    end else begin
+      nco_inc <= phase_t'(inc_sum);
+    end
+  end
+
+  // NCO
   // The NCO turns on every word, valid or not, because the carrier keeps turning.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_phase <= '0;
     end else begin
-      nco_phase <= nco_phase + (cfg_inc << $clog2(P));
+      nco_phase <= nco_phase + (nco_inc << $clog2(P));
     end
   end
 
@@ -84,7 +188,7 @@ module kd_foe
     end else begin
       foe_sb_q    <= {foe_sb_q[STAGES-2:0], mimo_foe_sb};
       foe_phase_q <= {foe_phase_q[STAGES-3:0], nco_phase};
-      foe_inc_q   <= {foe_inc_q[STAGES-3:0], cfg_inc};
+      foe_inc_q   <= {foe_inc_q[STAGES-3:0], nco_inc};
     end
   end
 
@@ -125,7 +229,7 @@ module kd_foe
   always_ff @(posedge clk) begin
     foe_base_s2 <= nco_phase + phase_t'(1 << (NCO_W - INDEX_W - 1));
     for (int lane = 0; lane < P; lane++) begin
-      foe_offset_s2[lane] <= lane_offset(cfg_inc, lane);
+      foe_offset_s2[lane] <= lane_offset(nco_inc, lane);
       for (int pol = 0; pol < NPOL; pol++) begin
         foe_operand_s2[pol][lane].re <= foe_sym_s1[pol][lane].re;
         foe_operand_s2[pol][lane].im <= foe_sym_s1[pol][lane].im;
@@ -258,5 +362,15 @@ module kd_foe
       foe_ctrl_sat <= foe_sb_q[STAGES-2].valid && foe_sat_s5;
     end
   end
+
+  // ESTIMATOR
+  kd_foe_detect u_detect (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .detect_symbol_e0(foe_cpr_data),
+      .detect_clean_e0 (foe_cpr_sb.clean),
+      .detect_error_e17(detect_error),
+      .detect_valid_e17(detect_valid)
+  );
 
 endmodule

@@ -144,7 +144,7 @@ package kd_regs_pkg;
     ADAPT_MU_CMA_RESET
   };
   /* verilator lint_on UNUSEDPARAM */
-  localparam logic [3:0] FOE_KP_SHIFT_RESET = 4'd6;
+  localparam logic [3:0] FOE_KP_SHIFT_RESET = 4'd14;
   localparam logic [3:0] FOE_KI_SHIFT_RESET = 4'd12;
   localparam logic [15:0] LLR_SCALE_RESET = 16'h0100;
 

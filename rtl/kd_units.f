@@ -34,6 +34,7 @@ rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
 rtl/kd_demap.sv
 rtl/kd_foe.sv
+rtl/kd_foe_detect.sv
 rtl/kd_frame.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv

@@ -390,7 +390,7 @@ Other staging registers
      - KP_SHIFT, KI_SHIFT
      - 3:0, 7:4
      - RWS
-     - 6, 12
+     - 14, 12
      - frequency loop gains as shifts
    * - LLR (0x0128)
      - SCALE
@@ -400,7 +400,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008EBABA, FOE_LOOP 0x000000C6, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008EBABA, FOE_LOOP 0x000000CE, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors

@@ -17,9 +17,19 @@ module kd_foe_checker
     input logic        [NCO_W-1:0]        foe_adapt_phase,
     input logic signed [NCO_W-1:0]        foe_adapt_inc,
     input logic signed [NCO_W-1:0]        foe_ctrl_inc,
-    input logic                           foe_ctrl_sat
+    input logic                           foe_ctrl_sat,
+
+    // Loop internals
+    input logic        [NCO_W-1:0]        nco_inc,
+    input logic signed [NCO_W+15:0]       loop_freq,
+    input logic        [4:0]              loop_blank,
+    input logic                           loop_load,
+    input logic                           loop_update,
+    input logic                           track_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int BLANK = 24;
 
   // The settle counter resets with the unit, and the reset also disables the assertions.
   /* verilator lint_off SYNCASYNCNET */
@@ -55,8 +65,23 @@ module kd_foe_checker
   ) << $clog2(
       P
   )));
+  // With tracking off the increment is the register value and changes only with a commit.
   a_inc_on_commit :
-  assert property (full && foe_adapt_inc != $past(foe_adapt_inc) |-> foe_cpr_sb.commit);
+  assert property (full && !track_active && nco_inc != $past(nco_inc) |-> $past(
+      mimo_foe_sb.commit
+  ));
+
+  // FREQUENCY LOOP
+  a_loop_blank_load :
+  assert property (loop_load |=> loop_blank == 5'(BLANK));
+  a_loop_blank_range :
+  assert property (loop_blank <= 5'(BLANK));
+  a_loop_update_blank :
+  assert property (loop_update && !loop_load |-> loop_blank == '0);
+  a_loop_hold :
+  assert property (!loop_load && !loop_update |=> loop_freq == $past(loop_freq));
+  a_loop_freeze :
+  assert property (ctrl_all_seq.freeze || !ctrl_all_seq.foe_track |-> !loop_update);
   a_inc_monitor :
   assert property (foe_ctrl_inc == foe_adapt_inc);
 
@@ -72,4 +97,7 @@ module kd_foe_checker
 
 endmodule
 
-bind kd_foe kd_foe_checker u_kd_foe_checker (.*);
+bind kd_foe kd_foe_checker u_kd_foe_checker (
+    .*,
+    .track_active(cfg_active.track)
+);
