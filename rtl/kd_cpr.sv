@@ -1,6 +1,7 @@
 // Carrier phase recovery by two-stage blind phase search with quadrant unwrap.
 module kd_cpr
   import kd_pkg::*;
+  import kd_seq_pkg::*;
   import kd_cpr_pkg::*;
 (
     input logic clk,
@@ -9,13 +10,12 @@ module kd_cpr
     input kd_sym_t [NPOL-1:0][P-1:0] foe_cpr_data,
     input kd_sb_t                    foe_cpr_sb,
 
-    // Only MODE_16QAM, CPR_ENABLE and the freeze are used here. The reference map is for pilot
-    // slip correction, which is not built yet.
+    // Only MODE_16QAM, CPR_ENABLE, the freeze and the reacquire pulse are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input kd_cfg_t                            ctrl_all_cfg,
     input kd_seq_t                            ctrl_all_seq,
-    input logic    [     1:0]                 frame_cpr_ref_map,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [     1:0]                 frame_cpr_ref_map,
     input logic    [NPOL-1:0][QUADRANT_W-1:0] frame_cpr_quadrant,
     input logic                               frame_cpr_quadrant_valid,
 
@@ -33,6 +33,7 @@ module kd_cpr
   localparam int POINTER_W = 4;
   localparam int EARLY_DEPTH = 8;  // first delay, to the fine search
   localparam int LATE_DEPTH = 16;  // second delay, to the output rotation
+  localparam int SLOT_LAST = 16;  // the previous word's pilots are needed one clock longer
 
   typedef struct packed {
     logic mode_16qam;
@@ -145,13 +146,135 @@ module kd_cpr
       ((P > BLOCK) || sb_stage[17].clean);
   assign hold_s15 = ctrl_all_seq.freeze || !batch_clean_s15;
 
+  logic hold_s16;
+  logic hold_s17;
+  logic hold_s18;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_s16 <= 1'b1;
+      hold_s17 <= 1'b1;
+      hold_s18 <= 1'b1;
+    end else begin
+      hold_s16 <= hold_s15;
+      hold_s17 <= hold_s16;
+      hold_s18 <= hold_s17;
+    end
+  end
+
+  // PILOT SLOTS
+  // Pilots sit every 64 symbols, so a word holds at most one per 64 lanes, all at one offset.
+  function automatic logic [1:0] pilot_bits(input logic [503:0] sequence_bits,
+                                            input logic [7:0] index);
+    if (int'(index) >= NPILOT) begin
+      return '0;
+    end
+    return sequence_bits[2*index+:2];
+  endfunction
+
+  typedef struct packed {
+    logic present;
+    logic [BLOCK_INDEX_W-1:0] block;
+    logic [7:0] index;
+  } slot_t;
+
+  slot_t [NSLOT-1:0] slot_s1;
+  kd_cpr_entry_t [SLOT_LAST:2][NSLOT-1:0] slot_stage;
+  kd_sym_t [SLOT_LAST:1][NSLOT-1:0][NPOL-1:0] slot_symbol;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s1    <= '0;
+      slot_stage <= '0;
+    end else begin
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        automatic int lane = int'(6'(-foe_cpr_sb.pos[5:0])) + PILOT_SPACING * slot;
+        automatic logic [SF_POS_W-1:0] symbol = foe_cpr_sb.pos + SF_POS_W'(lane);
+        slot_s1[slot].present <= foe_cpr_sb.pos_valid && lane < P &&
+            int'(symbol) >= TRAIN_LEN;
+        slot_s1[slot].block <= BLOCK_INDEX_W'((lane % P) / BLOCK);
+        slot_s1[slot].index <= 8'(symbol[SF_POS_W-1:6] - 8'(TRAIN_LEN / PILOT_SPACING));
+
+        slot_stage[2][slot].present  <= slot_s1[slot].present;
+        slot_stage[2][slot].position <= slot_s1[slot].block;
+        slot_stage[2][slot].ref_x    <= pilot_bits(PILOT_X, slot_s1[slot].index);
+        slot_stage[2][slot].ref_y    <= pilot_bits(PILOT_Y, slot_s1[slot].index);
+      end
+      for (int stage = 3; stage <= SLOT_LAST; stage++) begin
+        slot_stage[stage] <= slot_stage[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      automatic int lane = int'(6'(-foe_cpr_sb.pos[5:0])) + PILOT_SPACING * slot;
+      for (int pol = 0; pol < NPOL; pol++) begin
+        slot_symbol[1][slot][pol] <= foe_cpr_data[pol][lane%P];
+      end
+    end
+    for (int stage = 2; stage <= SLOT_LAST; stage++) begin
+      slot_symbol[stage] <= slot_symbol[stage-1];
+    end
+  end
+
+  // PILOTS OF THE BATCH
+  // The last block of the previous word comes first, at batch position 0.
+  kd_cpr_entry_t [NENTRY-1:0] entry_s15;
+  kd_sym_t [NPOL-1:0][NENTRY-1:0] entry_symbol_s15;
+
+  always_comb begin
+    entry_s15[0] = slot_stage[SLOT_LAST][NSLOT-1];
+    entry_s15[0].present = slot_stage[SLOT_LAST][NSLOT-1].present &&
+        int'(slot_stage[SLOT_LAST][NSLOT-1].position) == NBLOCK - 1;
+    entry_s15[0].position = '0;
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      entry_s15[slot+1] = slot_stage[SLOT_LAST-1][slot];
+      entry_s15[slot+1].present = slot_stage[SLOT_LAST-1][slot].present &&
+          int'(slot_stage[SLOT_LAST-1][slot].position) < NBLOCK - 1;
+      entry_s15[slot+1].position = slot_stage[SLOT_LAST-1][slot].position + 1'b1;
+    end
+    for (int pol = 0; pol < NPOL; pol++) begin
+      entry_symbol_s15[pol][0] = slot_symbol[SLOT_LAST][NSLOT-1][pol];
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        entry_symbol_s15[pol][slot+1] = slot_symbol[SLOT_LAST-1][slot][pol];
+      end
+    end
+  end
+
+  // SLIP CORRECTION CONTROL
+  // Armed by the initial quadrant, and blind for two clocks around it, because the pulse
+  // reaches the unwrap state of batches that are one clock behind this stage.
+  logic slip_armed;
+  logic quadrant_valid_q;
+  logic slip_measure_s18;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_armed       <= 1'b0;
+      quadrant_valid_q <= 1'b0;
+    end else begin
+      quadrant_valid_q <= frame_cpr_quadrant_valid;
+      if (ctrl_all_seq.reacquire) begin
+        slip_armed <= 1'b0;
+      end else if (frame_cpr_quadrant_valid) begin
+        slip_armed <= 1'b1;
+      end
+    end
+  end
+
+  assign slip_measure_s18 = slip_armed && !frame_cpr_quadrant_valid && !quadrant_valid_q &&
+      !hold_s18 && !ctrl_all_seq.reacquire;
+
   // SEARCH, UNWRAP AND ROTATION PER POLARIZATION
   kd_cpr_raw_t [NPOL-1:0][NBLOCK-1:0] raw_s15;
   logic [NPOL-1:0] sat_s26;
+  logic [NPOL-1:0] slip_s19;
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     logic [NBLOCK-1:0][ANGLE_W-1:0] coarse_angle_s7;
     kd_phase_t [NBLOCK-1:0] phase_s18;
+    kd_phase_t [NBLOCK-1:0] corrected_s18;
 
     kd_cpr_coarse u_coarse (
         .clk                 (clk),
@@ -179,9 +302,24 @@ module kd_cpr
         .unwrap_phase_s18     (phase_s18)
     );
 
+    kd_cpr_slip #(
+        .POL(pol)
+    ) u_slip (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .slip_entry_s15          (entry_s15),
+        .slip_symbol_s15         (entry_symbol_s15[pol]),
+        .slip_raw_s15            (raw_s15[pol]),
+        .slip_ref_map            (frame_cpr_ref_map),
+        .slip_measure_s18        (slip_measure_s18),
+        .slip_phase_s18          (phase_s18),
+        .slip_phase_corrected_s18(corrected_s18),
+        .slip_applied_s19        (slip_s19[pol])
+    );
+
     kd_cpr_rotate u_rotate (
         .clk              (clk),
-        .rotate_phase_s18 (phase_s18),
+        .rotate_phase_s18 (corrected_s18),
         .rotate_symbol_s23(symbol_s23[pol]),
         .rotate_enable_s23(cfg_stage[23].enable),
         .rotate_symbol_s26(cpr_demap_data[pol]),
@@ -190,16 +328,22 @@ module kd_cpr
   end
 
   // EARLY ESTIMATES
-  // Batch block b+1 is block b of the word that entered 15 clocks ago. The last block of that
-  // word needs the next word and only reaches the unwrap.
-  logic [NBLOCK-1:0] early_valid_s15;
+  // Blocks before the last are held one clock, so every block of a word leaves 16 clocks after
+  // it entered. The last block is position 0 of the next batch.
+  kd_cpr_raw_t [NPOL-1:0][NBLOCK-1:0] raw_s16;
+  logic [NBLOCK-1:0] early_valid_s16;
+
+  always_ff @(posedge clk) begin
+    raw_s16 <= raw_s15;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_valid_s15 <= '0;
+      early_valid_s16 <= '0;
     end else begin
       for (int block = 0; block < NBLOCK; block++) begin
-        early_valid_s15[block] <= (block < NBLOCK - 1) && sb_stage[14].clean && sb_stage[15].clean;
+        early_valid_s16[block] <= sb_stage[15].clean && (block != 0 || sb_stage[16].clean) &&
+            (block != NBLOCK - 1 || sb_stage[14].clean);
       end
     end
   end
@@ -208,14 +352,15 @@ module kd_cpr
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int block = 0; block < NBLOCK; block++) begin
         cpr_adapt_phase[pol][block] = '0;
-        if (block < NBLOCK - 1 && cfg_stage[15].enable) begin
-          cpr_adapt_phase[pol][block] = PHASE_W'(raw_s15[pol][(block+1)%NBLOCK]);
+        if (cfg_stage[16].enable) begin
+          cpr_adapt_phase[pol][block] = (block == NBLOCK - 1) ? PHASE_W'(raw_s15[pol][0]) :
+              PHASE_W'(raw_s16[pol][block+1]);
         end
       end
     end
   end
 
-  assign cpr_adapt_phase_valid = early_valid_s15;
+  assign cpr_adapt_phase_valid = early_valid_s16;
 
   // OUTPUT SIDEBAND
   // Windows reach one word back and one word ahead, so clean needs all three.
@@ -230,8 +375,13 @@ module kd_cpr
   end
 
   // MONITORS
-  // Pilot slip correction is not built, so no slip is ever counted.
-  assign cpr_ctrl_slips = '0;
-  assign cpr_ctrl_sat   = |sat_s26 && cpr_demap_sb.valid;
+  always_comb begin
+    cpr_ctrl_slips = '0;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      cpr_ctrl_slips = cpr_ctrl_slips + 8'(slip_s19[pol]);
+    end
+  end
+
+  assign cpr_ctrl_sat = |sat_s26 && cpr_demap_sb.valid;
 
 endmodule

@@ -10,6 +10,9 @@ package kd_cpr_pkg;
   localparam int HISTORY = 24;  // symbols before the word that the first window reaches
   localparam int RAW_W = 8;  // block phase modulo pi/2, 1024 steps per turn
   localparam int QUADRANT_W = 2;
+  localparam int NSLOT = (P > PILOT_SPACING) ? P / PILOT_SPACING : 1;  // pilots per word at most
+  localparam int NENTRY = NSLOT + 1;  // pilot candidates of one batch
+  localparam int BLOCK_INDEX_W = (NBLOCK > 1) ? $clog2(NBLOCK) : 1;
 
   // WIDTHS
   localparam int ROT_W = 13;  // rotated symbol component
@@ -31,6 +34,14 @@ package kd_cpr_pkg;
   typedef logic [DIST_W-1:0] kd_cpr_dist_t;
   typedef logic [SEARCH_W-1:0] kd_cpr_metric_t;
   typedef logic [RAW_W-1:0] kd_cpr_raw_t;
+
+  // A pilot of a batch, with the bits of both known sequences at its index
+  typedef struct packed {
+    logic present;
+    logic [BLOCK_INDEX_W-1:0] position;
+    logic [1:0] ref_x;  // c1, c0
+    logic [1:0] ref_y;
+  } kd_cpr_entry_t;
 
   // CONSTANT MULTIPLY
   // Plus and minus carry the canonical signed digits of the constant, so this folds into a few

@@ -23,6 +23,7 @@ rtl/kd_cpr_argmin.sv
 rtl/kd_cpr_coarse.sv
 rtl/kd_cpr_fine.sv
 rtl/kd_cpr_rotate.sv
+rtl/kd_cpr_slip.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
 rtl/kd_ctrl_apb.sv

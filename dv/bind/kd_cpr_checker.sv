@@ -72,20 +72,18 @@ module kd_cpr_checker
   else $error("cpr: clean without valid");
 
   // EARLY ESTIMATES
-  assert property (!cpr_adapt_phase_valid[NBLOCK-1])
-  else $error("cpr: last block handed out early");
-
-  for (genvar pol = 0; pol < NPOL; pol++) begin : g_last_slot
-    assert property (cpr_adapt_phase[pol][NBLOCK-1] == '0)
-    else $error("cpr: slot of the last block is not zero");
+  // Block b of the word that entered 16 clocks ago needs that word, the one before it for the
+  // first block and the one after it for the last block.
+  for (genvar block = 0; block < NBLOCK; block++) begin : g_early_valid
+    assert property (settled |-> cpr_adapt_phase_valid[block] == ($past(
+        foe_cpr_sb.clean, 16
+    ) && (block != 0 || $past(
+        foe_cpr_sb.clean, 17
+    )) && (block != NBLOCK - 1 || $past(
+        foe_cpr_sb.clean, 15
+    ))))
+    else $error("cpr: early valid of block %0d does not follow the clean rule", block);
   end
-
-  assert property (settled && cpr_adapt_phase_valid[0] |-> $past(
-      foe_cpr_sb.clean, 15
-  ) && $past(
-      foe_cpr_sb.clean, 16
-  ))
-  else $error("cpr: early estimate valid from a word that was not clean");
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     for (genvar block = 0; block < NBLOCK; block++) begin : g_block
@@ -108,8 +106,22 @@ module kd_cpr_checker
   else $error("cpr: unknown early estimate");
 
   // SLIPS
-  assert property (cpr_ctrl_slips == '0)
-  else $error("cpr: slip counted while pilot correction is not built");
+  // At most one correction per polarization, and none before the initial quadrant arrived.
+  logic quadrant_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quadrant_seen <= 1'b0;
+    end else if (frame_cpr_quadrant_valid) begin
+      quadrant_seen <= 1'b1;
+    end
+  end
+
+  assert property (cpr_ctrl_slips <= 8'(NPOL))
+  else $error("cpr: more than one slip per polarization in a clock");
+
+  assert property (cpr_ctrl_slips != '0 |-> quadrant_seen)
+  else $error("cpr: slip corrected before the initial quadrant");
 
 endmodule
 
