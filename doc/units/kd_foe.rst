@@ -112,9 +112,13 @@ so the estimates of clocks ``t + 1`` to ``t + 24`` are dropped.
 
 This is a proportional-integral filter on a frequency error. ``freq`` removes a constant offset
 completely. ``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the
-increment and turns into phase noise at the output (at P = 128 a word moves ``phi0`` by 128
-increments). We therefore set KP_SHIFT to 14 at reset, where ``prop`` is a few steps, and let
-the integral path do the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates.
+increment and turns into phase noise at the output, because at P = 128 a word moves ``phi0`` by
+128 increments. The fourth power over only 32 terms is noisy in 16QAM, and we expect single
+estimates to scatter by roughly 0.3 rad per symbol. At KP_SHIFT = 6 that would put a random
+phase step of the order of 0.5 rad on every word at P = 128, so KP_SHIFT resets to 14 and the
+integral path does the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
+divided by the slope of the estimator, which falls below 1 at large offsets because the noise
+wraps around +/-pi/4.
 
 Estimator
 ---------
