@@ -190,15 +190,14 @@ module kd_cpr
       for (int slot = 0; slot < NSLOT; slot++) begin
         automatic int lane = int'(6'(-foe_cpr_sb.pos[5:0])) + PILOT_SPACING * slot;
         automatic logic [SF_POS_W-1:0] symbol = foe_cpr_sb.pos + SF_POS_W'(lane);
-        slot_s1[slot].present <= foe_cpr_sb.pos_valid && lane < P &&
-            int'(symbol) >= TRAIN_LEN;
+        slot_s1[slot].present <= foe_cpr_sb.pos_valid && lane < P && int'(symbol) >= TRAIN_LEN;
         slot_s1[slot].block <= BLOCK_INDEX_W'((lane % P) / BLOCK);
         slot_s1[slot].index <= 8'(symbol[SF_POS_W-1:6] - 8'(TRAIN_LEN / PILOT_SPACING));
 
-        slot_stage[2][slot].present  <= slot_s1[slot].present;
+        slot_stage[2][slot].present <= slot_s1[slot].present;
         slot_stage[2][slot].position <= slot_s1[slot].block;
-        slot_stage[2][slot].ref_x    <= pilot_bits(PILOT_X, slot_s1[slot].index);
-        slot_stage[2][slot].ref_y    <= pilot_bits(PILOT_Y, slot_s1[slot].index);
+        slot_stage[2][slot].ref_x <= pilot_bits(PILOT_X, slot_s1[slot].index);
+        slot_stage[2][slot].ref_y <= pilot_bits(PILOT_Y, slot_s1[slot].index);
       end
       for (int stage = 3; stage <= SLOT_LAST; stage++) begin
         slot_stage[stage] <= slot_stage[stage-1];

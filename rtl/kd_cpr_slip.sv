@@ -6,16 +6,16 @@ module kd_cpr_slip
 #(
     parameter int POL = 0
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  kd_cpr_entry_t [ NENTRY-1:0]         slip_entry_s15,
-    input  kd_sym_t       [ NENTRY-1:0]         slip_symbol_s15,
-    input  kd_cpr_raw_t   [ NBLOCK-1:0]         slip_raw_s15,
-    input  logic          [        1:0]         slip_ref_map,  // {swap, conj}
-    input  logic                                slip_measure_s18,
-    input  kd_phase_t     [ NBLOCK-1:0]         slip_phase_s18,
-    output kd_phase_t     [ NBLOCK-1:0]         slip_phase_corrected_s18,
-    output logic                                slip_applied_s19
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  kd_cpr_entry_t [NENTRY-1:0] slip_entry_s15,
+    input  kd_sym_t       [NENTRY-1:0] slip_symbol_s15,
+    input  kd_cpr_raw_t   [NBLOCK-1:0] slip_raw_s15,
+    input  logic          [       1:0] slip_ref_map,              // {swap, conj}
+    input  logic                       slip_measure_s18,
+    input  kd_phase_t     [NBLOCK-1:0] slip_phase_s18,
+    output kd_phase_t     [NBLOCK-1:0] slip_phase_corrected_s18,
+    output logic                       slip_applied_s19
 );
 
   localparam int COEF_W = 12;
@@ -30,7 +30,9 @@ module kd_cpr_slip
 
   // Quadrant of a sign pair, counted counter-clockwise from the first quadrant.
   function automatic quadrant_t sign_quadrant(input logic negative_re, input logic negative_im);
-    case ({negative_re, negative_im})
+    logic [1:0] signs;
+    signs = {negative_re, negative_im};
+    case (signs)
       2'b00:   return 2'd0;
       2'b10:   return 2'd1;
       2'b11:   return 2'd2;
@@ -59,7 +61,8 @@ module kd_cpr_slip
   always_ff @(posedge clk) begin
     symbol_s16 <= slip_symbol_s15;
     for (int entry = 0; entry < NENTRY; entry++) begin
-      automatic logic [RAW_W-3:0] row = slip_raw_s15[block_of(slip_entry_s15[entry].position)][RAW_W-1:2];
+      automatic int block = block_of(slip_entry_s15[entry].position);
+      automatic logic [RAW_W-3:0] row = slip_raw_s15[block][RAW_W-1:2];
       coef_s16[entry].cosine <= OUT_COS[row];
       coef_s16[entry].sine   <= OUT_SIN[row];
     end
@@ -107,8 +110,8 @@ module kd_cpr_slip
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < NENTRY; entry++) begin
-      automatic logic [1:0] bits = (slip_ref_map[1] ^ (POL != 0)) ? entry_s17[entry].ref_y :
-          entry_s17[entry].ref_x;
+      automatic logic swapped = slip_ref_map[1] ^ (POL != 0);
+      automatic logic [1:0] bits = swapped ? entry_s17[entry].ref_y : entry_s17[entry].ref_x;
       position_s18[entry] <= entry_s17[entry].position;
       offset_s18[entry]   <= turned_s17[entry] - sign_quadrant(bits[0], bits[1] ^ slip_ref_map[0]);
     end
@@ -129,8 +132,10 @@ module kd_cpr_slip
     applied = 1'b0;
     for (int entry = 0; entry < NENTRY; entry++) begin
       if (slip_measure_s18 && present_s18[entry]) begin
-        automatic quadrant_t turn = offset_s18[entry] -
-            slip_phase_s18[block_of(position_s18[entry])][PHASE_W-1-:QUADRANT_W] - pilot_state - batch_turn;
+        automatic int block = block_of(position_s18[entry]);
+        automatic quadrant_t turn;
+        turn = offset_s18[entry] - slip_phase_s18[block][PHASE_W-1-:QUADRANT_W] - pilot_state -
+            batch_turn;
         if (turn != '0 && turn == candidate_next) begin
           batch_turn = batch_turn + turn;
           applied = 1'b1;

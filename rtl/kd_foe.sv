@@ -74,15 +74,15 @@ module kd_foe
   } partial_t;
 
   // SIDEBAND, PHASE AND INCREMENT
-  kd_sb_t [STAGES-1:0] foe_sb_q;
-  phase_t [STAGES-2:0] foe_phase_q;  // stages 2 to 6
-  phase_t [STAGES-2:0] foe_inc_q;
-  phase_t              nco_phase;  // phase of lane 0 of the word in stage 1
-  phase_t              nco_inc;  // increment of the word in stage 1
+  kd_sb_t   [STAGES-1:0] foe_sb_q;
+  phase_t   [STAGES-2:0] foe_phase_q;  // stages 2 to 6
+  phase_t   [STAGES-2:0] foe_inc_q;
+  phase_t                nco_phase;  // phase of lane 0 of the word in stage 1
+  phase_t                nco_inc;  // increment of the word in stage 1
 
   // ACTIVE CONFIGURATION
-  foe_cfg_t cfg_active;
-  foe_cfg_t cfg_next;
+  foe_cfg_t              cfg_active;
+  foe_cfg_t              cfg_next;
 
   always_comb begin
     cfg_next = cfg_active;
@@ -112,7 +112,7 @@ module kd_foe
   logic                      loop_update;
   freq_t                     freq_step;
   freq_t                     freq_sum;
-  logic signed [NCO_W:0]     inc_sum;
+  logic signed [    NCO_W:0] inc_sum;
 
   assign loop_load = !cfg_next.track || ctrl_all_seq.reacquire || frame_foe_coarse_valid;
   assign loop_update = detect_valid && loop_blank == '0 && ctrl_all_seq.foe_track &&

@@ -3,12 +3,12 @@ module kd_foe_detect
   import kd_pkg::*;
   import kd_foe_table_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  kd_sym_t     [NPOL-1:0][P-1:0]       detect_symbol_e0,
-    input  logic                                detect_clean_e0,
-    output logic signed [          NCO_W-3:0]   detect_error_e17,  // NCO steps per symbol
-    output logic                                detect_valid_e17
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  kd_sym_t     [ NPOL-1:0][P-1:0] detect_symbol_e0,
+    input  logic                           detect_clean_e0,
+    output logic signed [NCO_W-3:0]        detect_error_e17,  // NCO steps per symbol
+    output logic                           detect_valid_e17
 );
 
   localparam int ERROR_W = NCO_W - 2;
@@ -30,6 +30,8 @@ module kd_foe_detect
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [COORD_W-1:0] coord_t;
   typedef logic [NCO_W-1:0] angle_t;
 
@@ -102,8 +104,8 @@ module kd_foe_detect
       symbol_previous[pol] <= detect_symbol_e0[pol][P-1];
       for (int lane = 0; lane < BLOCK; lane++) begin
         automatic kd_sym_t current = detect_symbol_e0[pol][lane];
-        automatic kd_sym_t earlier = (lane == 0) ? symbol_previous[pol] :
-            detect_symbol_e0[pol][(lane+P-1)%P];
+        automatic kd_sym_t earlier;
+        earlier = (lane == 0) ? symbol_previous[pol] : detect_symbol_e0[pol][(lane+P-1)%P];
         diff_e1[BLOCK*pol+lane].re <= DIFF_W'(current.re) * DIFF_W'(earlier.re) +
             DIFF_W'(current.im) * DIFF_W'(earlier.im);
         diff_e1[BLOCK*pol+lane].im <= DIFF_W'(current.im) * DIFF_W'(earlier.re) -
@@ -137,8 +139,8 @@ module kd_foe_detect
 
   always_ff @(posedge clk) begin
     for (int term = 0; term < NTERM; term++) begin
-      second_e4[term] <= pre_add(scale_clip(square_e3[term].re, 11),
-                                 scale_clip(square_e3[term].im, 10));
+      second_e4[term] <=
+          pre_add(scale_clip(square_e3[term].re, 11), scale_clip(square_e3[term].im, 10));
     end
   end
 
@@ -154,10 +156,10 @@ module kd_foe_detect
   // STAGES 6 TO 8: SUM OF ALL TERMS
   term_t [NTERM-1:0] term_re;
   term_t [NTERM-1:0] term_im;
-  logic signed [NGROUP-1:0][GROUP_W-1:0] group_re_e6;
-  logic signed [NGROUP-1:0][GROUP_W-1:0] group_im_e6;
-  logic signed [1:0][HALF_W-1:0] half_re_e7;
-  logic signed [1:0][HALF_W-1:0] half_im_e7;
+  group_t [NGROUP-1:0] group_re_e6;
+  group_t [NGROUP-1:0] group_im_e6;
+  half_t [1:0] half_re_e7;
+  half_t [1:0] half_im_e7;
   logic signed [SUM_W-1:0] sum_re_e8;
   logic signed [SUM_W-1:0] sum_im_e8;
 
@@ -179,18 +181,16 @@ module kd_foe_detect
 
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
-      half_re_e7[half] <= (HALF_W'($signed(group_re_e6[4*half])) +
-                           HALF_W'($signed(group_re_e6[4*half+1]))) +
-          (HALF_W'($signed(group_re_e6[4*half+2])) + HALF_W'($signed(group_re_e6[4*half+3])));
-      half_im_e7[half] <= (HALF_W'($signed(group_im_e6[4*half])) +
-                           HALF_W'($signed(group_im_e6[4*half+1]))) +
-          (HALF_W'($signed(group_im_e6[4*half+2])) + HALF_W'($signed(group_im_e6[4*half+3])));
+      half_re_e7[half] <= (HALF_W'(group_re_e6[4*half]) + HALF_W'(group_re_e6[4*half+1])) +
+          (HALF_W'(group_re_e6[4*half+2]) + HALF_W'(group_re_e6[4*half+3]));
+      half_im_e7[half] <= (HALF_W'(group_im_e6[4*half]) + HALF_W'(group_im_e6[4*half+1])) +
+          (HALF_W'(group_im_e6[4*half+2]) + HALF_W'(group_im_e6[4*half+3]));
     end
   end
 
   always_ff @(posedge clk) begin
-    sum_re_e8 <= SUM_W'($signed(half_re_e7[0])) + SUM_W'($signed(half_re_e7[1]));
-    sum_im_e8 <= SUM_W'($signed(half_im_e7[0])) + SUM_W'($signed(half_im_e7[1]));
+    sum_re_e8 <= SUM_W'(half_re_e7[0]) + SUM_W'(half_re_e7[1]);
+    sum_im_e8 <= SUM_W'(half_im_e7[0]) + SUM_W'(half_im_e7[1]);
   end
 
   // STAGE 9: HALF-PLANE TURN

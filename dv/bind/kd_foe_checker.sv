@@ -20,12 +20,12 @@ module kd_foe_checker
     input logic                           foe_ctrl_sat,
 
     // Loop internals
-    input logic        [NCO_W-1:0]        nco_inc,
-    input logic signed [NCO_W+15:0]       loop_freq,
-    input logic        [4:0]              loop_blank,
-    input logic                           loop_load,
-    input logic                           loop_update,
-    input logic                           track_active
+    input logic        [ NCO_W-1:0] nco_inc,
+    input logic signed [NCO_W+15:0] loop_freq,
+    input logic        [       4:0] loop_blank,
+    input logic                     loop_load,
+    input logic                     loop_update,
+    input logic                     track_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -67,7 +67,9 @@ module kd_foe_checker
   )));
   // With tracking off the increment is the register value and changes only with a commit.
   a_inc_on_commit :
-  assert property (full && !track_active && nco_inc != $past(nco_inc) |-> $past(
+  assert property (full && !track_active && nco_inc != $past(
+      nco_inc
+  ) |-> $past(
       mimo_foe_sb.commit
   ));
 
