@@ -31,8 +31,10 @@ UNIT_TESTS := \
 
 # TOP-LEVEL TESTS
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
-	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time
-TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600
+	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time \
+	foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 foe_sweep phase_slip snr_estimate llr_auto \
+	qpsk_low_snr
+TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \

@@ -39,6 +39,9 @@ int kd_model_configure(kd_model_t *m, const char *key, double value) {
   else if (!strcmp(key, "pdl_db")) m->pdl_db = value;
   else if (!strcmp(key, "linewidth_hz")) m->linewidth_hz = value;
   else if (!strcmp(key, "fo_hz")) m->fo_hz = value;
+  else if (!strcmp(key, "fo_rate_hz_s")) m->fo_rate_hz_s = value;
+  else if (!strcmp(key, "burst_symbols")) m->burst_symbols = value;
+  else if (!strcmp(key, "burst_rad")) m->burst_request = value;
   else if (!strcmp(key, "phase_rad")) m->phase_rad = value;
   else if (!strcmp(key, "clock_ppm")) m->clock_ppm = value;
   else if (!strcmp(key, "clock_phase")) m->clock_phase = value;
@@ -80,6 +83,13 @@ void kd_model_init(kd_model_t *m) {
   m->symbol_rate = m->p * 384e6;
   m->sample_period = 0.8;
   m->fo_rad = 2.0 * KD_PI * m->fo_hz / m->symbol_rate;
+  m->fo_rate = 2.0 * KD_PI * m->fo_rate_hz_s / (m->symbol_rate * m->symbol_rate);
+  m->fo_base_t = 0.0;
+  m->fo_base_phase = 0.0;
+  m->burst_t = 0.0;
+  m->burst_len = 1.0;
+  m->burst_rad = 0.0;
+  m->burst_done = 0.0;
   m->pn_var = 2.0 * KD_PI * m->linewidth_hz / m->symbol_rate;
   m->dgd_t = m->dgd_ps * 1e-12 * m->symbol_rate;
   m->sop_rate_t = m->sop_rate_rad_s / m->symbol_rate;
@@ -168,7 +178,7 @@ static void interp_field(kd_model_t *m, double t, kd_cplx out[2]) {
 
 /* Field at the receiver at time t: channel output, carrier offset, phase noise and phase. */
 void kd_rx_field(kd_model_t *m, double t, kd_cplx out[2]) {
-  double phase = m->fo_rad * t + m->pn_phase + m->phase_rad;
+  double phase = kd_carrier_phase(m, t) + m->pn_phase + m->phase_rad;
   double c = cos(phase);
   double s = sin(phase);
   int pol;
@@ -268,7 +278,9 @@ void kd_model_set(const char *key, double value) {
   }
   if (model.started) {
     if (!strcmp(key, "esn0_db") || !strcmp(key, "adc_rms")) update_levels(&model);
-    if (!strcmp(key, "fo_hz")) model.fo_rad = 2.0 * KD_PI * model.fo_hz / model.symbol_rate;
+    if (!strcmp(key, "fo_hz") || !strcmp(key, "fo_rate_hz_s")) kd_carrier_retune(&model);
+    if (!strcmp(key, "burst_rad")) kd_carrier_burst(&model);
+    if (!strcmp(key, "linewidth_hz")) model.pn_var = 2.0 * KD_PI * value / model.symbol_rate;
   }
 }
 
@@ -291,6 +303,8 @@ double kd_model_get(const char *key) {
   if (!strcmp(key, "esn0_linear")) return pow(10.0, model.esn0_db / 10.0);
   if (!strcmp(key, "noise_sigma")) return model.noise_sigma;
   if (!strcmp(key, "lane_gain")) return model.lane_gain;
+  if (!strcmp(key, "fo_rad")) return kd_carrier_rad_now(&model);
+  if (!strcmp(key, "carrier_phase")) return kd_carrier_phase(&model, model.t_last);
   fprintf(stderr, "kd_model: unknown value %s\n", key);
   return 0.0;
 }

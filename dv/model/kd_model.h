@@ -19,6 +19,9 @@ extern "C" {
  *   pdl_db          polarization dependent loss
  *   linewidth_hz    combined laser linewidth (Wiener phase noise)
  *   fo_hz           carrier frequency offset
+ *   fo_rate_hz_s    carrier frequency sweep, the offset moves from fo_hz at this rate
+ *   burst_symbols   length of the next phase burst in symbol periods
+ *   burst_rad       turns the carrier by this much over burst_symbols, from the last sample on
  *   phase_rad       constant carrier phase
  *   clock_ppm       initial sampling-clock frequency error f0
  *   clock_phase     initial sampling phase, fraction of a sample
@@ -32,12 +35,15 @@ extern "C" {
  *   tap_shift       static taps moved by this many T/2 samples (other root of the timing loop)
  *   tap_design      0 matched filter, 1 MMSE equalizer of 15 taps
  *   blank           1 makes every following ADC word all zero (loss of signal)
- * esn0_db, fo_hz, phase_rad, adc_rms and blank may also change while the model runs. */
+ * esn0_db, fo_hz, fo_rate_hz_s, linewidth_hz, phase_rad, adc_rms and blank may also change
+ * while the model runs, and burst_rad only acts then. The carrier phase stays continuous when
+ * the offset or the sweep changes. */
 void kd_model_set(const char *key, double value);
 void kd_model_start(void);
 
 /* Derived values: t (time of the last sample in symbols), period_ppm (sample period error in
- * force), clkctl_lock (the word that cancels f0), symbol_rate, esn0_linear. */
+ * force), clkctl_lock (the word that cancels f0), symbol_rate, esn0_linear, fo_rad (offset at the
+ * last sample in rad per symbol), carrier_phase (offset and burst phase at the last sample). */
 double kd_model_get(const char *key);
 
 /* SAMPLE STREAM

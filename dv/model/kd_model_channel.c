@@ -78,6 +78,40 @@ static kd_cplx cexpj(double phase) {
   return r;
 }
 
+/* CARRIER
+ * Offset, sweep and phase bursts form one phase, rebased at the last sample whenever the
+ * offset or the sweep changes, so that no change in mid-run makes the phase jump. */
+double kd_carrier_phase(const kd_model_t *m, double t) {
+  double elapsed = t - m->fo_base_t;
+  double burst = m->burst_done;
+  if (t >= m->burst_t + m->burst_len)
+    burst += m->burst_rad;
+  else if (t > m->burst_t)
+    burst += m->burst_rad * (t - m->burst_t) / m->burst_len;
+  return m->fo_base_phase + m->fo_rad * elapsed + 0.5 * m->fo_rate * elapsed * elapsed + burst;
+}
+
+double kd_carrier_rad_now(const kd_model_t *m) {
+  return m->fo_rad + m->fo_rate * (m->t_last - m->fo_base_t);
+}
+
+void kd_carrier_retune(kd_model_t *m) {
+  double t = m->t_last > 0.0 ? m->t_last : 0.0;
+  double elapsed = t - m->fo_base_t;
+  m->fo_base_phase += m->fo_rad * elapsed + 0.5 * m->fo_rate * elapsed * elapsed;
+  m->fo_base_t = t;
+  m->fo_rad = 2.0 * KD_PI * m->fo_hz / m->symbol_rate;
+  m->fo_rate = 2.0 * KD_PI * m->fo_rate_hz_s / (m->symbol_rate * m->symbol_rate);
+}
+
+/* A burst turns the carrier by burst_request over burst_symbols, from the next sample on. */
+void kd_carrier_burst(kd_model_t *m) {
+  m->burst_done += m->burst_rad;
+  m->burst_t = m->t_last;
+  m->burst_len = m->burst_symbols > 1e-3 ? m->burst_symbols : 1e-3;
+  m->burst_rad = m->burst_request;
+}
+
 /* SOP ROTATION
  * Rotation by theta about the Stokes axis (1,1,1)/sqrt(3), U = cos(theta/2) I - j sin(theta/2) n.sigma
  * with sigma1 = diag(1,-1), sigma2 = [0 1; 1 0], sigma3 = [0 -j; j 0]. */

@@ -44,6 +44,9 @@ typedef struct {
   double pdl_db;
   double linewidth_hz;
   double fo_hz;
+  double fo_rate_hz_s;      /* frequency sweep */
+  double burst_symbols;     /* length of the next phase burst */
+  double burst_request;     /* turn of the next phase burst, applied when set */
   double phase_rad;
   double clock_ppm;
   double clock_phase;
@@ -63,7 +66,14 @@ typedef struct {
   double sample_period;      /* Ts0 / T = 0.8 */
   double noise_sigma;        /* per real component, signal power 1 per polarization */
   double lane_gain;          /* ADC LSB per unit field */
-  double fo_rad;             /* per T */
+  double fo_rad;             /* per T, at fo_base_t */
+  double fo_rate;            /* per T squared */
+  double fo_base_t;
+  double fo_base_phase;
+  double burst_t;            /* start of the last phase burst */
+  double burst_len;
+  double burst_rad;
+  double burst_done;         /* turn of the bursts before it */
   double pn_var;             /* phase-noise variance per T */
   double dgd_t;
   double sop_rate_t;         /* rad per T on the sphere */
@@ -134,6 +144,10 @@ void kd_channel_init(kd_model_t *m);
 void kd_channel_fill(kd_model_t *m, long long upto);
 void kd_fft(kd_cplx *data, int size, const kd_cplx *twiddle, int inverse);
 void kd_fft_twiddles(kd_cplx *twiddle, int size);
+double kd_carrier_phase(const kd_model_t *m, double t);
+double kd_carrier_rad_now(const kd_model_t *m);
+void kd_carrier_retune(kd_model_t *m);
+void kd_carrier_burst(kd_model_t *m);
 
 /* kd_model_rng.c */
 void kd_rng_seed(kd_rng *r, uint64_t seed, uint64_t stream);

@@ -1,9 +1,561 @@
 // CARRIER TESTS
 // Frequency offset, phase slips, SNR estimate and LLR scale.
 
+localparam logic [31:0] MODE_FOE_TRACK = 32'h0000_0020;
+localparam logic [31:0] MODE_LLR_AUTO = 32'h0000_0080;
+localparam int IRQ_SLIP_BIT = 5;
+localparam real NCO_TURN = 16777216.0;
+localparam real TWO_PI = 6.28318530717958647692;
+
+// Offsets are given at the full rate. At P = 16 the symbol rate is one eighth, so the model
+// gets one eighth of the offset and the rotation per symbol is the same as at P = 128.
+function automatic real offset_hz(input real full_rate_ghz);
+  return full_rate_ghz * 1.0e9 * real'(P) / 128.0;
+endfunction
+
+function automatic real increment_of(input real radians_per_symbol);
+  return radians_per_symbol / TWO_PI * NCO_TURN;
+endfunction
+
+function automatic real signed_field(input logic [31:0] word, input int width);
+  return real'(int'(word << (32 - width)) >>> (32 - width));
+endfunction
+
+// The static bring-up with extra MODE bits in the same commit, so frequency tracking and the
+// automatic scale are in force before the first frame confirmation.
+task automatic carrier_program(input logic [31:0] extra_mode);
+  reg_write(ADDR_MODE, mode_word() | extra_mode);
+  reg_write(ADDR_CD, 32'(int'(cd_ps_nm)) & 32'h0000_FFFF);
+  reg_write(ADDR_LLR, llr_scale_word);
+  load_taps();
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+  reg_expect(ADDR_MODE, mode_word() | extra_mode, 32'h0000_0FFF, "MODE");
+endtask
+
+task automatic carrier_bring_up(input logic [31:0] extra_mode, output bit locked);
+  configure_model();
+  reset_dut(16);
+  carrier_program(extra_mode);
+  bring_up(locked);
+endtask
+
+task automatic read_counter(input logic [15:0] addr, output longint value);
+  logic [31:0] data;
+  reg_read(addr, data);
+  value = longint'(data);
+endtask
+
+// FREQUENCY OFFSET
+// FOE_INC_MON against the channel offset, in rad per symbol
+task automatic increment_error(output real error, output real in_use);
+  logic [31:0] data;
+  reg_read(ADDR_FOE_INC_MON, data);
+  in_use = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
+  error  = in_use - kd_model_get("fo_rad");
+endtask
+
+real inc_tolerance = 1.0e-3;  // rad per symbol, about 7.8 MHz at the full rate
+real inc_worst;
+longint inc_samples;
+bit inc_sampling;
+
+task automatic sample_increment(input longint every);
+  real error;
+  real in_use;
+  inc_worst   = 0.0;
+  inc_samples = 0;
+  while (inc_sampling) begin
+    repeat (every) @(posedge clk);
+    if (!inc_sampling) break;
+    increment_error(error, in_use);
+    inc_samples++;
+    if (error < 0.0) error = -error;
+    if (error > inc_worst) inc_worst = error;
+    if (trace || error > inc_tolerance)
+      $display("[%0t] FOE_INC_MON %0.5f rad/symbol, channel %0.5f, error %0.5f", $time, in_use,
+               kd_model_get("fo_rad"), in_use - kd_model_get("fo_rad"));
+  end
+endtask
+
+task automatic measure_tracking(input longint beats);
+  inc_sampling = 1'b1;
+  fork
+    sample_increment(256);
+    begin
+      measure(beats);
+      inc_sampling = 1'b0;
+    end
+  join
+  $display("[%0t] increment checked %0d times, worst error %0.5f rad/symbol, limit %0.5f", $time,
+           inc_samples, inc_worst, inc_tolerance);
+  if (inc_samples == 0) tb_error("FOE_INC_MON never sampled");
+  if (inc_worst > inc_tolerance)
+    tb_error($sformatf(
+             "FOE_INC_MON off by %0.5f rad/symbol, limit %0.5f", inc_worst, inc_tolerance));
+endtask
+
+task automatic expect_no_slips(input string when);
+  longint slips;
+  read_counter(ADDR_SLIPS, slips);
+  if (slips != 0) tb_error($sformatf("SLIPS is %0d %s", slips, when));
+endtask
+
+task automatic test_foe_offset();
+  bit locked;
+  real full_ghz;
+  real error;
+  real in_use;
+  if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 2.5;
+  kd_model_set("fo_hz", offset_hz(full_ghz));
+  $display("offset %0.3f GHz at the full rate, %0.4f rad per symbol, %0.0f NCO steps", full_ghz,
+           TWO_PI * offset_hz(full_ghz) / (real'(P) * 384.0e6),
+           increment_of(TWO_PI * offset_hz(full_ghz) / (real'(P) * 384.0e6)));
+
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+  increment_error(error, in_use);
+  $display("RESULT foe_at_lock=%0.5f channel=%0.5f error=%0.5f rad/symbol", in_use,
+           kd_model_get("fo_rad"), error);
+  if (error > inc_tolerance || error < -inc_tolerance)
+    tb_error($sformatf("coarse offset not loaded, FOE_INC_MON %0.5f rad/symbol", in_use));
+
+  measure_tracking(measure_beats);
+  expect_clean_link(measure_beats * P);
+  expect_no_slips("with a constant offset");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// From -2.5 to +2.5 GHz after lock, one full-rate gigahertz per superframe at P = 16
+task automatic test_foe_sweep();
+  bit locked;
+  real start_ghz = -2.5;
+  real end_ghz = 2.5;
+  longint sweep_words;
+  real rate;
+  if (!$value$plusargs("sweep_words=%d", sweep_words)) sweep_words = 5 * SF_WORDS;
+  rate = (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(sweep_words) / 384.0e6);
+  kd_model_set("fo_hz", offset_hz(start_ghz));
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+  measure_tracking(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+
+  $display("[%0t] sweep from %0.2f to %0.2f GHz over %0d clocks, %0.3e Hz/s in the model", $time,
+           start_ghz, end_ghz, sweep_words, rate);
+  kd_model_set("fo_rate_hz_s", rate);
+  fork
+    begin
+      repeat (sweep_words) @(posedge clk);
+      kd_model_set("fo_hz", offset_hz(end_ghz));
+      kd_model_set("fo_rate_hz_s", 0.0);
+    end
+    measure_tracking(sweep_words + SF_WORDS / 2);
+  join
+  $display("RESULT foe_sweep_worst_error=%0.5f rad/symbol, %0d bit errors, %0d lock losses",
+           inc_worst, bit_errors, lock_losses);
+  expect_clean_link(sweep_words * P);
+  expect_no_slips("over the sweep");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// PHASE SLIPS
+// A quarter turn within one symbol looks the same to the phase search before and after it, so
+// the unwrap cannot follow and the output turns by a quarter. The pilots must find and undo it.
+longint error_first;
+longint error_last;
+
+task automatic watch_errors(input longint clocks);
+  longint seen_errors;
+  seen_errors = bit_errors + known_errors;
+  repeat (clocks) begin
+    @(posedge clk);
+    if (aligned && bit_errors + known_errors != seen_errors) begin
+      longint symbol;
+      symbol = align_base + (cycle - 1 - align_clock) * P;
+      if (error_first < 0) error_first = symbol;
+      error_last  = symbol + P - 1;
+      seen_errors = bit_errors + known_errors;
+    end
+  end
+endtask
+
+// First symbol of the second pilot after the burst, where the correction must take effect
+function automatic longint second_pilot_after(input longint symbol);
+  longint index;
+  int found;
+  found = 0;
+  for (index = symbol + 1; index < symbol + 3 * SF_SYMBOLS; index++) begin
+    int pos;
+    pos = kd_model_tx_pos(index);
+    if (pos >= TRAIN_LEN && pos % PILOT_SPACING == 0) begin
+      found++;
+      if (found == 2) return index;
+    end
+  end
+  return -1;
+endfunction
+
+task automatic test_phase_slip();
+  bit locked;
+  real turns[3] = '{1.0, -1.0, 2.0};
+  longint slips_before;
+  longint slips_after;
+  logic [31:0] irq_status;
+
+  carrier_bring_up(32'h0, locked);
+  if (!locked) return;
+  reg_write(ADDR_IRQ_STATUS, 32'hFF);
+  measure(SF_WORDS / 4);
+  expect_clean_link(SF_WORDS / 4 * P);
+  expect_no_slips("before the bursts");
+
+  check_erasures = 1'b0;
+  foreach (turns[index]) begin
+    longint burst_symbol;
+    longint limit;
+    scoreboard_reset();
+    aligned = 1'b0;
+    sb_enable = 1'b1;
+    while (!aligned) @(posedge clk);
+    repeat (50 + 37 * index) @(posedge clk);
+    read_counter(ADDR_SLIPS, slips_before);
+
+    kd_model_set("burst_symbols", 1.0);
+    kd_model_set("burst_rad", turns[index] * TWO_PI / 4.0);
+    burst_symbol = longint'($ceil(kd_model_get("t")));
+    limit = second_pilot_after(burst_symbol) + BLOCK;
+    error_first = -1;
+    error_last = -1;
+    watch_errors(LATENCY + 4 * SF_SYMBOLS / (2 * P) + 400);
+    sb_enable = 1'b0;
+    read_counter(ADDR_SLIPS, slips_after);
+
+    $display(
+        "RESULT slip burst=%0.1f quarter turns at symbol %0d (superframe position %0d): errors from %0d to %0d, correction due by %0d, SLIPS %0d -> %0d",
+        turns[index], burst_symbol, kd_model_tx_pos(burst_symbol), error_first, error_last, limit,
+        slips_before, slips_after);
+    if (lock_losses != 0) tb_error($sformatf("burst %0d: lock lost", index));
+    if (error_first < 0) tb_error($sformatf("burst %0d: no bit error, the burst did not slip", index));
+    else if (error_first < burst_symbol - CPR_WINDOW)
+      tb_error($sformatf("burst %0d: errors start at %0d, before the burst", index, error_first));
+    if (error_last > limit)
+      tb_error($sformatf(
+               "burst %0d: errors up to symbol %0d, correction due from %0d", index, error_last, limit
+               ));
+    if (slips_after - slips_before != NPOL)
+      tb_error($sformatf(
+               "burst %0d: SLIPS rose by %0d, expected %0d (one per polarization)",
+               index,
+               slips_after - slips_before,
+               NPOL
+               ));
+    if (flag_errors != 0) tb_error($sformatf("burst %0d: %0d flag errors", index, flag_errors));
+  end
+
+  reg_read(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_SLIP_BIT]) tb_error("IRQ_STATUS.SLIP not set after corrected slips");
+  check_erasures = 1'b1;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// SNR ESTIMATE
+real snr_tolerance_db = 0.5;
+
+function automatic real snr_db(input logic [31:0] word);
+  return real'(word[15:0]) / 256.0;
+endfunction
+
+task automatic test_snr_estimate();
+  bit locked;
+  real points[5] = '{20.0, 17.0, 14.0, 11.0, 8.0};
+  real worst;
+  esn0_db = 20.0;
+  carrier_bring_up(32'h0, locked);
+  if (!locked) return;
+  worst = 0.0;
+  foreach (points[index]) begin
+    logic [31:0] snr_x;
+    logic [31:0] snr_y;
+    real db_x;
+    real db_y;
+    kd_model_set("esn0_db", points[index]);
+    repeat (3 * SF_WORDS) @(posedge clk);
+    reg_read(ADDR_SNR_X, snr_x);
+    reg_read(ADDR_SNR_Y, snr_y);
+    db_x = snr_db(snr_x);
+    db_y = snr_db(snr_y);
+    $display("RESULT snr esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB)",
+             points[index], snr_x[15:0], db_x, snr_y[15:0], db_y);
+    if (db_x - points[index] > snr_tolerance_db || points[index] - db_x > snr_tolerance_db ||
+        db_y - points[index] > snr_tolerance_db || points[index] - db_y > snr_tolerance_db)
+      tb_error($sformatf(
+               "SNR %0.2f / %0.2f dB against Es/N0 %0.1f dB, tolerance %0.2f dB",
+               db_x,
+               db_y,
+               points[index],
+               snr_tolerance_db
+               ));
+    if (!out_locked) tb_error($sformatf("lock lost at %0.1f dB", points[index]));
+  end
+  test_checked = 1'b1;
+endtask
+
+// LLR SCALE
+// With the automatic scale an LLR of v means v / LLR_STEPS_PER_NAT nats. In QPSK max-log is
+// exact, so among the bits that show |v| the fraction decided wrongly must be
+// 1 / (1 + exp(|v| / LLR_STEPS_PER_NAT)), whatever the noise the link really has.
+localparam int LLR_BINS = 32;
+localparam real LLR_STEPS_PER_NAT = 4.0;
+real llr_tolerance = 1.2;
+
+longint llr_right[LLR_BINS];
+longint llr_wrong[LLR_BINS];
+real llr_sum[LLR_BINS];
+
+task automatic collect_llrs(input longint clocks);
+  for (int bin = 0; bin < LLR_BINS; bin++) begin
+    llr_right[bin] = 0;
+    llr_wrong[bin] = 0;
+    llr_sum[bin]   = 0.0;
+  end
+  repeat (clocks) begin
+    longint clock;
+    @(negedge clk);
+    clock = cycle - 1;
+    if (!aligned || !m_axis_tvalid || !m_axis_tuser[LOCK_BIT]) continue;
+    for (int lane = 0; lane < P; lane++) begin
+      longint index;
+      index = align_base + (clock - align_clock) * P + lane;
+      if (pos_known(kd_model_tx_pos(index))) continue;
+      for (int pol = 0; pol < NPOL; pol++) begin
+        int sent;
+        sent = kd_model_tx_bits(pol, index);
+        if (sent < 0) continue;
+        for (int slot = 0; slot < 2; slot++) begin
+          int value;
+          int magnitude;
+          value = int'(llr_at(pol, lane, slot));
+          if (value == 0) continue;
+          magnitude = value < 0 ? -value : value;
+          if (magnitude >= LLR_BINS) continue;
+          if ((value < 0) == sent[slot]) llr_right[magnitude]++;
+          else llr_wrong[magnitude]++;
+          llr_sum[magnitude] += real'(magnitude);
+        end
+      end
+    end
+  end
+endtask
+
+task automatic test_llr_auto();
+  bit locked;
+  real steps_per_nat;
+  real slope_num;
+  real slope_den;
+  real slope;
+  longint wrong_total;
+  esn0_db = 8.0;
+  carrier_bring_up(MODE_LLR_AUTO, locked);
+  if (!locked) return;
+
+  // two superframes for the estimate and the scale at its boundary
+  repeat (2 * SF_WORDS) @(posedge clk);
+  scoreboard_reset();
+  aligned   = 1'b0;
+  sb_enable = 1'b1;
+  while (!aligned) @(posedge clk);
+  collect_llrs(4 * SF_WORDS);
+  sb_enable = 1'b0;
+
+  // Least-squares slope through the origin of the measured log ratio against |v|, on bins
+  // with at least 40 wrong decisions, which is about 0.16 nats of counting error per bin.
+  steps_per_nat = LLR_STEPS_PER_NAT;
+  slope_num = 0.0;
+  slope_den = 0.0;
+  wrong_total = 0;
+  for (int bin = 1; bin < LLR_BINS - 1; bin++) begin
+    real measured;
+    real nats;
+    wrong_total += llr_wrong[bin];
+    if (llr_wrong[bin] < 40 || llr_right[bin] < 40) continue;
+    measured = $ln(real'(llr_right[bin]) / real'(llr_wrong[bin]));
+    nats = real'(bin) / steps_per_nat;
+    $display("RESULT llr |v|=%0d: %0d right, %0d wrong, log ratio %0.3f, theory %0.3f nats", bin,
+             llr_right[bin], llr_wrong[bin], measured, nats);
+    slope_num += measured * nats;
+    slope_den += nats * nats;
+  end
+  if (slope_den == 0.0) begin
+    tb_error($sformatf("too few wrong decisions to check the LLR scale (%0d)", wrong_total));
+    return;
+  end
+  slope = slope_num / slope_den;
+  $display("RESULT llr_calibration=%0.3f (1.0 is exact, limit %0.3f to %0.3f)", slope,
+           1.0 / llr_tolerance, llr_tolerance);
+  if (slope > llr_tolerance || slope < 1.0 / llr_tolerance)
+    tb_error($sformatf("LLRs are %0.3f times the true log-likelihood ratio", slope));
+  test_checked = 1'b1;
+endtask
+
+// LOW SNR
+// Error rate per polarization over windows of window_clocks output clocks. A window above 0.1
+// while locked means wrong bits. A slip that the pilots correct spoils at most a few hundred
+// symbols and stays under that, so a run of such windows is a slip that stayed.
+int wrong_windows_run;
+int wrong_windows_total;
+longint windows_seen;
+
+task automatic observe_link(input longint clocks, input longint window_clocks, input int run_limit);
+  longint window_errors[NPOL];
+  longint window_bits;
+  longint window_losses;
+  int run;
+  scoreboard_reset();
+  aligned = 1'b0;
+  sb_enable = 1'b1;
+  wrong_windows_run = 0;
+  wrong_windows_total = 0;
+  windows_seen = 0;
+  run = 0;
+  for (longint window = 0; window < clocks / window_clocks; window++) begin
+    bit wrong;
+    window_errors = pol_errors;
+    window_bits   = data_bits;
+    window_losses = lock_losses;
+    repeat (window_clocks) @(posedge clk);
+    if (lock_losses != window_losses || !aligned || data_bits == window_bits) continue;
+    windows_seen++;
+    wrong = 1'b0;
+    for (int pol = 0; pol < NPOL; pol++)
+      if (real'(pol_errors[pol] - window_errors[pol]) > 0.1 * real'(data_bits - window_bits) / 2.0)
+        wrong = 1'b1;
+    if (wrong) begin
+      run++;
+      wrong_windows_total++;
+      if (trace || run == run_limit)
+        $display("[%0t] window %0d: errors X %0d Y %0d in %0d bits, %0d wrong windows in a row",
+                 $time, window, pol_errors[0] - window_errors[0], pol_errors[1] - window_errors[1],
+                 data_bits - window_bits, run);
+    end else begin
+      run = 0;
+    end
+    if (run > wrong_windows_run) wrong_windows_run = run;
+  end
+  sb_enable = 1'b0;
+endtask
+
+function automatic real observed_ber();
+  return data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
+endfunction
+
+// A run ends either with a clean link at the end, or with a loss of lock that was followed by a
+// new lock. A locked link with a run of wrong windows fails, whatever came after it.
+task automatic judge_low_snr(input string name, input real ber_limit);
+  real ber;
+  ber = observed_ber();
+  $display(
+      "RESULT %s ber=%0.4e limit=%0.2e windows=%0d wrong_windows=%0d longest_wrong_run=%0d lock_losses=%0d locked_at_end=%0b",
+      name, ber, ber_limit, windows_seen, wrong_windows_total, wrong_windows_run, lock_losses,
+      out_locked);
+  if (wrong_windows_run >= 2)
+    tb_error($sformatf("%s: locked link delivered wrong bits for %0d windows in a row", name,
+                       wrong_windows_run));
+  if (!out_locked) tb_error($sformatf("%s: not locked at the end", name));
+  if (windows_seen < 8) tb_error($sformatf("%s: only %0d windows observed", name, windows_seen));
+  if (lock_losses == 0 && ber > ber_limit)
+    tb_error($sformatf("%s: BER %0.4e above %0.2e", name, ber, ber_limit));
+endtask
+
+task automatic test_qpsk_low_snr();
+  bit locked;
+  real theory;
+  int first_seed;
+  esn0_db = 9.18;
+  theory = kd_model_theory_ber(0, esn0_db);
+  first_seed = seed;
+  check_erasures = 1'b0;
+  for (int run = 0; run < 3; run++) begin
+    seed = first_seed + run;
+    $display("[%0t] seed %0d at %0.2f dB, theory BER %0.3e", $time, seed, esn0_db, theory);
+    carrier_bring_up(MODE_FOE_TRACK, locked);
+    if (!locked) continue;
+    observe_link(6 * SF_WORDS, 8192 / P, 2);
+    judge_low_snr($sformatf("qpsk_9db seed %0d", seed), 2.0 * theory);
+  end
+  seed = first_seed;
+
+  // from 30 dB to 9.18 dB after lock
+  esn0_db = 30.0;
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+  kd_model_set("esn0_db", 9.18);
+  $display("[%0t] Es/N0 dropped to 9.18 dB", $time);
+  observe_link(6 * SF_WORDS, 8192 / P, 2);
+  judge_low_snr("qpsk_drop", 2.0 * theory);
+  test_checked = 1'b1;
+endtask
+
+// TRACKING
+// Register scale of four steps per nat for the channel noise on the 16QAM grid of 256
+function automatic logic [31:0] llr_scale_16qam(input real esn0);
+  real variance;
+  variance = 10.0 * 256.0 * 256.0 / (2.0 * (10.0 ** (esn0 / 10.0)));
+  return 32'(int'(4.0 * 8388608.0 / variance)) & 32'h0000_FFFF;
+endfunction
+
+// 500 kHz combined linewidth at the Es/N0 where the double model gives DP-16QAM a BER of 1e-2.
+// A run of two wrong windows of 4,096 symbols is a slip that the pilots did not correct.
+task automatic test_tracking();
+  bit locked;
+  longint symbols;
+  longint slips;
+  real ber;
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = kd_model_esn0_for_ber(1, 1.0e-2);
+  if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  kd_model_set("linewidth_hz", 500.0e3);
+  check_erasures = 1'b0;
+  $display("Es/N0 %0.3f dB, 500 kHz linewidth, %0d symbols per polarization", esn0_db, symbols);
+  llr_scale_word = llr_scale_16qam(esn0_db);
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+  reg_write(ADDR_CMD, 32'h8);
+  observe_link(symbols / P, 4096 / P, 2);
+  read_counter(ADDR_SLIPS, slips);
+  ber = observed_ber();
+  $display(
+      "RESULT tracking ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_runs=%0d (%0d errors, %0d erasures, %0d bits, %0d windows)",
+      ber, slips, wrong_windows_run, bit_errors, erasures, data_bits, windows_seen);
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (wrong_windows_run >= 2) tb_error("a cycle slip stayed uncorrected");
+  if (data_bits < symbols * 2 * 4 * 9 / 10)
+    tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (ber > 1.3e-2) tb_error($sformatf("BER %0.4e above the 1.3e-2 target", ber));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  expect_no_saturation();
+  test_checked = data_bits > 0;
+endtask
+
+// DISPATCH
 task automatic run_carrier_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "foe_offset": test_foe_offset();
+    "foe_sweep": test_foe_sweep();
+    "phase_slip": test_phase_slip();
+    "snr_estimate": test_snr_estimate();
+    "llr_auto": test_llr_auto();
+    "qpsk_low_snr": test_qpsk_low_snr();
+    "tracking": test_tracking();
     default: found = 1'b0;
   endcase
 endtask
