@@ -58,6 +58,21 @@ import "DPI-C" function void kd_bx_foe_set_config(
   input int handle,
   input int foe_inc
 );
+import "DPI-C" function void kd_bx_foe_set_loop(
+  input int handle,
+  input int track_enable,
+  input int kp_shift,
+  input int ki_shift
+);
+import "DPI-C" function void kd_bx_foe_set_control(
+  input int handle,
+  input int track,
+  input int freeze,
+  input int reacquire,
+  input int coarse_inc,
+  input int coarse_valid
+);
+import "DPI-C" function longint kd_bx_foe_freq(input int handle);
 import "DPI-C" function void kd_bx_foe_clock(input int handle);
 import "DPI-C" function int kd_bx_foe_reset_word(input int handle);
 import "DPI-C" function int kd_bx_foe_symbol(
@@ -138,6 +153,15 @@ import "DPI-C" function void kd_bx_cpr_set_control(
   input int quadrant_x,
   input int quadrant_y,
   input int quadrant_valid
+);
+import "DPI-C" function void kd_bx_cpr_set_reacquire(
+  input int handle,
+  input int reacquire
+);
+import "DPI-C" function int kd_bx_cpr_armed(input int handle);
+import "DPI-C" function int kd_bx_pilot_bits(
+  input int pol,
+  input int index
 );
 import "DPI-C" function void kd_bx_cpr_clock(input int handle);
 import "DPI-C" function int kd_bx_cpr_reset_word(input int handle);

@@ -69,6 +69,10 @@ module tb_bx_cpr;
   int quadrant_pulses = 0;
   int frozen_clocks = 0;
   int early_compared = 0;
+  int slips_seen = 0;
+  int armed_clocks = 0;
+  int reacquires = 0;
+  int pos_next = 0;
   int scenario_words[SCENARIOS];
 
   int scenario = 0;
@@ -157,8 +161,10 @@ module tb_bx_cpr;
     word.sb.clean = word.sb.valid && bx_chance(95);
     word.sb.tag = bx_chance(20);
     word.sb.commit = bx_chance(2);
-    word.sb.pos_valid = bx_chance(80);
-    word.sb.pos = SF_POS_W'($urandom);
+    word.sb.pos_valid = bx_chance(90);
+    if (bx_chance(1)) pos_next = int'($urandom_range(SF_SYMBOLS - 1, 0));
+    word.sb.pos = SF_POS_W'(pos_next);
+    pos_next = (pos_next + P) % SF_SYMBOLS;
 
     // The pending set changes away from markers too, so an early load would show.
     if (word.sb.commit && bx_chance(60)) pending_16qam = stream_16qam;
@@ -170,7 +176,7 @@ module tb_bx_cpr;
     if (bx_chance(1)) freeze_on = ~freeze_on;
     if (freeze_on && bx_chance(10)) freeze_on = 1'b0;
     word.freeze = freeze_on || bx_chance(1) || scenario == 4;
-    word.quadrant_valid = bx_chance(2);
+    word.quadrant_valid = $urandom_range(199, 0) == 0;
     word.scenario = scenario;
 
     history[index%HISTORY] = word;
@@ -182,6 +188,8 @@ module tb_bx_cpr;
     ctrl_all_cfg.cpr_enable = word.pending_enable;
     ctrl_all_seq = kd_seq_t'($urandom);
     ctrl_all_seq.freeze = word.freeze;
+    ctrl_all_seq.reacquire = $urandom_range(599, 0) == 0;
+    if (ctrl_all_seq.reacquire) reacquires++;
     frame_cpr_ref_map = 2'($urandom);
     frame_cpr_quadrant = 4'($urandom);
     frame_cpr_quadrant_valid = word.quadrant_valid;
@@ -194,6 +202,7 @@ module tb_bx_cpr;
     kd_bx_cpr_set_control(handle, int'(word.freeze), int'(frame_cpr_ref_map),
                           int'(frame_cpr_quadrant[0]), int'(frame_cpr_quadrant[1]),
                           int'(word.quadrant_valid));
+    kd_bx_cpr_set_reacquire(handle, int'(ctrl_all_seq.reacquire));
     if (word.freeze) frozen_clocks++;
     if (word.quadrant_valid) quadrant_pulses++;
   endtask
@@ -250,7 +259,10 @@ module tb_bx_cpr;
       word_ok = 1'b0;
     end
 
-    // early estimates belong to the word that entered 15 clocks ago
+    slips_seen += int'(cpr_ctrl_slips);
+    armed_clocks += kd_bx_cpr_armed(handle);
+
+    // early estimates belong to the word that entered 16 clocks ago
     for (int block = 0; block < NBLOCK; block++) begin
       if (cpr_adapt_phase_valid[block] !== 1'(kd_bx_cpr_early_valid(handle, block))) begin
         bx_mismatch($sformatf(
@@ -265,7 +277,7 @@ module tb_bx_cpr;
         word_ok = 1'b0;
       end
       for (int pol = 0; pol < NPOL; pol++) begin
-        if (block < NBLOCK - 1 && kd_bx_cpr_early_known(handle) == 0) continue;
+        if (kd_bx_cpr_early_known(handle) == 0) continue;
         if (cpr_adapt_phase[pol][block] !== PHASE_W'(kd_bx_cpr_early_phase(
                 handle, pol, block
             ))) begin
@@ -358,7 +370,7 @@ module tb_bx_cpr;
     if (bx_mismatches != 0)
       $fatal(1, "kd_cpr: %0d mismatches against the bit-exact model", bx_mismatches);
     if (words_compared < WORDS - 100 || saturated_words < 20 || commits_seen < 50 ||
-        quadrant_pulses < 50)
+        quadrant_pulses < 20 || slips_seen < 20 || armed_clocks < WORDS / 2 || reacquires < 4)
       $fatal(
           1,
           "kd_cpr: stimulus too thin (%0d words, %0d saturated, %0d commits)",
@@ -367,9 +379,9 @@ module tb_bx_cpr;
           commits_seen
       );
     $display(
-        "RESULT kd_cpr words %0d symbols %0d saturated_words %0d commits %0d quadrant_pulses %0d frozen %0d early %0d",
+        "RESULT kd_cpr words %0d symbols %0d saturated_words %0d commits %0d quadrant_pulses %0d frozen %0d early %0d slips %0d armed %0d reacquires %0d",
         words_compared, symbols_compared, saturated_words, commits_seen, quadrant_pulses,
-        frozen_clocks, early_compared);
+        frozen_clocks, early_compared, slips_seen, armed_clocks, reacquires);
     $display("TEST PASSED");
     $finish;
   end

@@ -47,6 +47,9 @@ module tb_bx_foe;
     kd_sym_t [NPOL-1:0][P-1:0] data;
     kd_sb_t                    sb;
     logic signed [NCO_W-1:0]   pending_inc;
+    logic                      pending_track;
+    logic [3:0]                pending_kp;
+    logic [3:0]                pending_ki;
   } stimulus_t;
 
   stimulus_t history[HISTORY];
@@ -63,6 +66,12 @@ module tb_bx_foe;
   int rail_percent = 0;
   int pos_next = 0;
   logic signed [NCO_W-1:0] pending_inc = '0;
+  logic pending_track = 1'b0;
+  logic [3:0] pending_kp = 4'd14;
+  logic [3:0] pending_ki = 4'd12;
+  logic track_on = 1'b1;
+  int tracking_clocks = 0;
+  int coarse_loads = 0;
 
   function automatic logic signed [NCO_W-1:0] pick_increment();
     case ($urandom_range(
@@ -105,7 +114,13 @@ module tb_bx_foe;
 
     // The pending set changes away from markers too, so an early load would show.
     if (bx_chance(20)) pending_inc = pick_increment();
+    if (bx_chance(3)) pending_track = bx_chance(70);
+    if (bx_chance(3)) pending_kp = 4'($urandom_range(15, 4));
+    if (bx_chance(3)) pending_ki = 4'($urandom_range(15, 6));
     word.pending_inc = pending_inc;
+    word.pending_track = pending_track;
+    word.pending_kp = pending_kp;
+    word.pending_ki = pending_ki;
 
     history[index%HISTORY] = word;
 
@@ -113,15 +128,31 @@ module tb_bx_foe;
     mimo_foe_sb = word.sb;
     ctrl_all_cfg = kd_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     ctrl_all_cfg.foe_inc = word.pending_inc;
+    ctrl_all_cfg.foe_track_enable = word.pending_track;
+    ctrl_all_cfg.foe_kp_shift = word.pending_kp;
+    ctrl_all_cfg.foe_ki_shift = word.pending_ki;
+
+    // Sequencer bits are random apart from the ones the loop uses, which are mostly quiet so
+    // that the loop runs long stretches between loads.
+    if (bx_chance(2)) track_on = ~track_on;
     ctrl_all_seq = kd_seq_t'($urandom);
-    frame_foe_coarse_inc = NCO_W'($urandom);
-    frame_foe_coarse_valid = bx_chance(5);
+    ctrl_all_seq.foe_track = track_on || bx_chance(5);
+    ctrl_all_seq.freeze = bx_chance(4);
+    ctrl_all_seq.reacquire = $urandom_range(499, 0) == 0;
+    frame_foe_coarse_inc = bx_chance(50) ? pick_increment() : NCO_W'($urandom);
+    frame_foe_coarse_valid = $urandom_range(299, 0) == 0;
+    if (frame_foe_coarse_valid) coarse_loads++;
 
     for (int pol = 0; pol < NPOL; pol++)
       for (int lane = 0; lane < P; lane++)
         kd_bx_foe_set_symbol(handle, pol, lane, int'(word.data[pol][lane]));
     kd_bx_foe_set_sideband(handle, int'(word.sb));
     kd_bx_foe_set_config(handle, int'(word.pending_inc));
+    kd_bx_foe_set_loop(handle, int'(word.pending_track), int'(word.pending_kp),
+                       int'(word.pending_ki));
+    kd_bx_foe_set_control(handle, int'(ctrl_all_seq.foe_track), int'(ctrl_all_seq.freeze),
+                          int'(ctrl_all_seq.reacquire), int'(frame_foe_coarse_inc),
+                          int'(frame_foe_coarse_valid));
   endtask
 
   function automatic string describe_input(int index, int pol, int lane);
@@ -214,6 +245,7 @@ module tb_bx_foe;
       if (kd_bx_foe_sat(handle) != 0) saturated_words++;
       if (expected_sb.commit) commits_seen++;
       if (inc != 0) increments_used++;
+      if (kd_bx_foe_freq(handle) != longint'(inc) * 65536) tracking_clocks++;
     end
     if (!word_ok && bx_mismatches >= BX_REPORT_LIMIT)
       $fatal(1, "kd_foe differs from the bit-exact model");
@@ -256,7 +288,7 @@ module tb_bx_foe;
     if (bx_mismatches != 0)
       $fatal(1, "kd_foe: %0d mismatches against the bit-exact model", bx_mismatches);
     if (words_compared < WORDS - 100 || saturated_words < 20 || commits_seen < 50 ||
-        increments_used < WORDS / 2)
+        increments_used < WORDS / 2 || tracking_clocks < WORDS / 4 || coarse_loads < 5)
       $fatal(
           1,
           "kd_foe: stimulus too thin (%0d words, %0d saturated, %0d commits)",
@@ -264,8 +296,10 @@ module tb_bx_foe;
           saturated_words,
           commits_seen
       );
-    $display("RESULT kd_foe words %0d symbols %0d saturated_words %0d commits %0d", words_compared,
-             symbols_compared, saturated_words, commits_seen);
+    $display(
+        "RESULT kd_foe words %0d symbols %0d saturated_words %0d commits %0d coarse_loads %0d loop_moving %0d",
+        words_compared, symbols_compared, saturated_words, commits_seen, coarse_loads,
+        tracking_clocks);
     $display("TEST PASSED");
     $finish;
   end

@@ -316,10 +316,21 @@ void kd_bx_mimo_init(kd_bx_mimo_t *unit, int p);
 void kd_bx_mimo_step(kd_bx_mimo_t *unit, const kd_bx_mimo_in_t *in, kd_bx_mimo_out_t *out);
 
 /* kd_foe */
+#define KD_BX_FOE_ESTIMATE_DELAY 17
+#define KD_BX_FOE_BLANK 24
+
 typedef struct {
   kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_P];
   kd_bx_sb_t sb;
   int cfg_foe_inc;  /* pending FOE.INC, signed 24 bit */
+  int cfg_track_enable;  /* pending MODE.FOE_TRACK_ENABLE */
+  int cfg_kp_shift;
+  int cfg_ki_shift;
+  int track;  /* ctrl_all_seq.foe_track */
+  int freeze;
+  int reacquire;
+  int coarse_inc;  /* frame_foe_coarse_inc, signed 24 bit */
+  int coarse_valid;
 } kd_bx_foe_in_t;
 
 typedef struct {
@@ -332,15 +343,33 @@ typedef struct {
 } kd_bx_foe_out_t;
 
 typedef struct {
+  int eligible;
+  int estimate;
+} kd_bx_foe_estimate_t;
+
+typedef struct {
   int p;
-  int inc;
+  int inc;  /* active FOE.INC */
+  int track_enable;
+  int kp_shift;
+  int ki_shift;
   int phase;
+  long long freq;  /* 40 bit, 16 fraction bits */
+  int prop;
+  int blank;
+  long long clock;
+  kd_bx_foe_out_t previous;  /* output word of the last clock */
+  kd_bx_foe_estimate_t estimates[32];  /* by arrival clock */
+  int last_estimate;  /* for reports */
   kd_bx_foe_out_t line[KD_BX_FOE_DEPTH];
   int head;
 } kd_bx_foe_t;
 
 void kd_bx_foe_init(kd_bx_foe_t *unit, int p);
 void kd_bx_foe_step(kd_bx_foe_t *unit, const kd_bx_foe_in_t *in, kd_bx_foe_out_t *out);
+/* Estimate of an output word as the estimator forms it, from lanes 0..15 and the lane before */
+int kd_bx_foe_estimate(const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_P],
+                       const kd_bx_cplx_t before[KD_BX_NPOL]);
 
 /* kd_cpr */
 typedef struct {
@@ -352,6 +381,7 @@ typedef struct {
   int ref_map;
   int quadrant[KD_BX_NPOL];
   int quadrant_valid;
+  int reacquire;
 } kd_bx_cpr_in_t;
 
 typedef struct {
@@ -367,6 +397,9 @@ typedef struct {
   int early_valid[KD_BX_MAX_BLOCK];
   int early_known;  /* the phases come from words entered since reset */
 } kd_bx_cpr_out_t;
+
+/* Pilot bits c0 | c1 << 1 of polarization pol, pilot index 0..251 */
+int kd_bx_pilot_bits(int pol, int index);
 
 typedef struct kd_bx_cpr_state kd_bx_cpr_t;
 
@@ -438,6 +471,10 @@ void kd_bx_foe_reset(int handle);
 void kd_bx_foe_set_symbol(int handle, int pol, int lane, int value);
 void kd_bx_foe_set_sideband(int handle, int value);
 void kd_bx_foe_set_config(int handle, int foe_inc);
+void kd_bx_foe_set_loop(int handle, int track_enable, int kp_shift, int ki_shift);
+void kd_bx_foe_set_control(int handle, int track, int freeze, int reacquire, int coarse_inc,
+                           int coarse_valid);
+long long kd_bx_foe_freq(int handle);
 void kd_bx_foe_clock(int handle);
 int kd_bx_foe_reset_word(int handle);
 int kd_bx_foe_symbol(int handle, int pol, int lane);
@@ -467,6 +504,7 @@ void kd_bx_cpr_set_sideband(int handle, int value);
 void kd_bx_cpr_set_config(int handle, int mode_16qam, int cpr_enable);
 void kd_bx_cpr_set_control(int handle, int freeze, int ref_map, int quadrant_x, int quadrant_y,
                            int quadrant_valid);
+void kd_bx_cpr_set_reacquire(int handle, int reacquire);
 void kd_bx_cpr_clock(int handle);
 int kd_bx_cpr_reset_word(int handle);
 int kd_bx_cpr_symbol(int handle, int pol, int lane);
@@ -478,6 +516,7 @@ int kd_bx_cpr_slips(int handle);
 int kd_bx_cpr_early_known(int handle);
 int kd_bx_cpr_early_phase(int handle, int pol, int block);
 int kd_bx_cpr_early_valid(int handle, int block);
+int kd_bx_cpr_armed(int handle);
 /* END OF BACK END */
 
 #ifdef __cplusplus

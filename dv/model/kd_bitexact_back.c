@@ -141,29 +141,116 @@ static void foe_table(void) {
   foe_table_ready = 1;
 }
 
+static int foe_cordic_angle[16];
+
+static long long shift_right(long long value, int shift) {
+  return floor_div(value, 1LL << shift);
+}
+
+static long long saturate_signed(long long value, int width) {
+  long long high = (1LL << (width - 1)) - 1;
+  if (value > high) return high;
+  if (value < -high - 1) return -high - 1;
+  return value;
+}
+
 void kd_bx_foe_init(kd_bx_foe_t *unit, int p) {
-  int slot;
+  int slot, step;
   foe_table();
+  for (step = 0; step < 16; step++)
+    foe_cordic_angle[step] = round_constant(16777216.0 * atan(ldexp(1.0, -step)) / (2.0 * KD_BX_PI));
   memset(unit, 0, sizeof(*unit));
   unit->p = p;
+  unit->kp_shift = 14;
+  unit->ki_shift = 12;
+  unit->previous.reset_word = 1;
   for (slot = 0; slot < KD_BX_FOE_DEPTH; slot++) unit->line[slot].reset_word = 1;
+}
+
+/* Square of a complex value exactly, from the sum and difference */
+static void foe_square(long long re, long long im, long long *out_re, long long *out_im) {
+  *out_re = (re + im) * (re - im);
+  *out_im = 2 * re * im;
+}
+
+static long long foe_clip12(long long value) {
+  if (value > 2047) return 2047;
+  if (value < -2048) return -2048;
+  return value;
+}
+
+int kd_bx_foe_estimate(const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_P],
+                       const kd_bx_cplx_t before[KD_BX_NPOL]) {
+  long long sum_re = 0, sum_im = 0, x, y, next_x, next_y;
+  long long angle;
+  int pol, k, step;
+
+  for (pol = 0; pol < KD_BX_NPOL; pol++) {
+    for (k = 0; k < 16; k++) {
+      long long a = data[pol][k].re, b = data[pol][k].im;
+      long long c = k == 0 ? before[pol].re : data[pol][k - 1].re;
+      long long d = k == 0 ? before[pol].im : data[pol][k - 1].im;
+      long long diff_re = foe_clip12(shift_right(a * c + b * d, 10));
+      long long diff_im = foe_clip12(shift_right(b * c - a * d, 10));
+      long long square_re, square_im, fourth_re, fourth_im;
+      foe_square(diff_re, diff_im, &square_re, &square_im);
+      square_re = foe_clip12(shift_right(square_re, 11));
+      square_im = foe_clip12(shift_right(square_im, 11));
+      foe_square(square_re, square_im, &fourth_re, &fourth_im);
+      sum_re += shift_right(fourth_re, 8);
+      sum_im += shift_right(fourth_im, 8);
+    }
+  }
+
+  /* vectoring CORDIC in NCO units */
+  x = sum_re;
+  y = sum_im;
+  angle = 0;
+  if (sum_re < 0) {
+    x = -sum_re;
+    y = -sum_im;
+    angle = 1 << 23;
+  }
+  for (step = 0; step < 16; step++) {
+    if (y >= 0) {
+      next_x = x + shift_right(y, step);
+      next_y = y - shift_right(x, step);
+      angle += foe_cordic_angle[step];
+    } else {
+      next_x = x - shift_right(y, step);
+      next_y = y + shift_right(x, step);
+      angle -= foe_cordic_angle[step];
+    }
+    x = next_x;
+    y = next_y;
+  }
+  angle = sign_extend((int)(angle & 0xFFFFFF), 24);
+  return (int)shift_right(angle, 2);
 }
 
 void kd_bx_foe_step(kd_bx_foe_t *unit, const kd_bx_foe_in_t *in, kd_bx_foe_out_t *out) {
   kd_bx_foe_out_t word;
+  kd_bx_foe_estimate_t arriving;
   int pol, lane;
   int p = unit->p;
   int clipped = 0;
+  int track_next = in->sb.commit ? (in->cfg_track_enable & 1) : unit->track_enable;
+  int inc_next = in->sb.commit ? sign_extend(in->cfg_foe_inc, 24) : unit->inc;
+  int increment;
 
-  if (in->sb.commit) unit->inc = sign_extend(in->cfg_foe_inc, 24);
+  /* increment of the word entering stage 1 */
+  if (track_next)
+    increment = (int)saturate_signed(shift_right(unit->freq, 16) + unit->prop, 24);
+  else
+    increment = inc_next;
 
   memset(&word, 0, sizeof(word));
   word.sb = in->sb;
   word.phase = unit->phase;
-  word.inc = unit->inc;
+  word.inc = increment;
 
   for (lane = 0; lane < p; lane++) {
-    long long phi = ((long long)unit->phase + (long long)lane * unit->inc) & 0xFFFFFF;
+    long long phi = ((long long)unit->phase + (long long)lane * increment) & 0xFFFFFF;
     int index = (int)(((phi + 8192) & 0xFFFFFF) / 16384);
     int quadrant = (index >> 8) & 3;
     int entry = index & 0xFF;
@@ -187,11 +274,53 @@ void kd_bx_foe_step(kd_bx_foe_t *unit, const kd_bx_foe_in_t *in, kd_bx_foe_out_t
   }
   word.sat = in->sb.valid && clipped;
 
-  unit->phase = (int)(((long long)unit->phase + (long long)p * unit->inc) & 0xFFFFFF);
+  unit->phase = (int)(((long long)unit->phase + (long long)p * increment) & 0xFFFFFF);
 
   *out = unit->line[unit->head];
   unit->line[unit->head] = word;
   unit->head = (unit->head + 1) % KD_BX_FOE_DEPTH;
+
+  /* estimate of the word leaving, due KD_BX_FOE_ESTIMATE_DELAY clocks later */
+  arriving = unit->estimates[unit->clock % 32];
+  {
+    kd_bx_foe_estimate_t *due =
+        &unit->estimates[(unit->clock + KD_BX_FOE_ESTIMATE_DELAY) % 32];
+    kd_bx_cplx_t before[KD_BX_NPOL];
+    for (pol = 0; pol < KD_BX_NPOL; pol++) before[pol] = unit->previous.data[pol][p - 1];
+    due->eligible = !out->reset_word && !unit->previous.reset_word && out->sb.clean &&
+                    unit->previous.sb.clean;
+    due->estimate = due->eligible ? kd_bx_foe_estimate(
+                                        (const kd_bx_cplx_t(*)[KD_BX_MAX_P])out->data, before)
+                                  : 0;
+  }
+  unit->previous = *out;
+
+  /* loop, first matching rule */
+  if (!track_next || in->reacquire) {
+    unit->freq = (long long)inc_next * 65536;
+    unit->prop = 0;
+    unit->blank = KD_BX_FOE_BLANK;
+  } else if (in->coarse_valid) {
+    unit->freq = (long long)sign_extend(in->coarse_inc, 24) * 65536;
+    unit->prop = 0;
+    unit->blank = KD_BX_FOE_BLANK;
+  } else if (unit->blank > 0) {
+    unit->blank--;
+  } else if (arriving.eligible && in->track && !in->freeze) {
+    long long e = arriving.estimate;
+    unit->freq = saturate_signed(unit->freq + shift_right(e * 65536, unit->ki_shift), 40);
+    unit->prop = (int)shift_right(e, unit->kp_shift);
+    unit->last_estimate = (int)e;
+  }
+
+  /* active copies */
+  unit->track_enable = track_next;
+  unit->inc = inc_next;
+  if (in->sb.commit) {
+    unit->kp_shift = in->cfg_kp_shift & 15;
+    unit->ki_shift = in->cfg_ki_shift & 15;
+  }
+  unit->clock++;
 }
 
 /* KD_MIMO */
@@ -315,6 +444,9 @@ typedef struct {
   /* batch that entered with this word */
   int batch_known;
   int raw[KD_BX_NPOL][KD_BX_MAX_BLOCK];
+  int quadrant[KD_BX_NPOL][KD_BX_MAX_BLOCK];  /* q_i of the unwrap */
+  int held;
+  int ref_map;  /* sampled with the unwrap */
   int unwrapped[KD_BX_NPOL][KD_BX_MAX_BLOCK];
 } cpr_word_t;
 
@@ -324,9 +456,40 @@ struct kd_bx_cpr_state {
   int active_cpr_enable;
   int quadrant_state[KD_BX_NPOL];
   int raw_last[KD_BX_NPOL];
+  int pilot_quadrant[KD_BX_NPOL];  /* Qp */
+  int candidate[KD_BX_NPOL];  /* K */
+  int armed;
+  int quadrant_valid_before;
+  int slips;  /* corrections of the last clock */
   long long clock;
   cpr_word_t ring[CPR_RING];
 };
+
+/* PILOT SEQUENCE
+ * PRBS15 x^15 + x^14 + 1, two bits per symbol, c0 first */
+static int pilot_table[KD_BX_NPOL][252];
+static int pilot_table_ready;
+
+int kd_bx_pilot_bits(int pol, int index) {
+  static const int seeds[KD_BX_NPOL] = {0x1D0F, 0x6B3C};
+  if (!pilot_table_ready) {
+    int which, symbol, half;
+    for (which = 0; which < KD_BX_NPOL; which++) {
+      int state = seeds[which];
+      for (symbol = 0; symbol < 252; symbol++) {
+        int bits = 0;
+        for (half = 0; half < 2; half++) {
+          int b = ((state >> 14) ^ (state >> 13)) & 1;
+          state = ((state << 1) | b) & 0x7FFF;
+          bits |= b << half;
+        }
+        pilot_table[which][symbol] = bits;
+      }
+    }
+    pilot_table_ready = 1;
+  }
+  return pilot_table[pol & 1][index];
+}
 
 static int cpr_cos[CPR_ANGLE_OFFSET + 256];
 static int cpr_sin[CPR_ANGLE_OFFSET + 256];
@@ -450,6 +613,8 @@ static void cpr_unwrap(kd_bx_cpr_t *unit, long long clock, const kd_bx_cpr_in_t 
 
   held = !word->known || cpr_word(unit, clock + 15)->freeze || !word->sb.clean ||
          !cpr_word(unit, clock - 1)->sb.clean || (p == 16 && !cpr_word(unit, clock - 2)->sb.clean);
+  word->held = held;
+  word->ref_map = in->ref_map & 3;
 
   for (pol = 0; pol < KD_BX_NPOL; pol++) {
     int previous = unit->raw_last[pol];
@@ -459,7 +624,7 @@ static void cpr_unwrap(kd_bx_cpr_t *unit, long long clock, const kd_bx_cpr_in_t 
       int step = raw - previous;
       if (step > 128) jumps--;
       if (step < -128) jumps++;
-      word->unwrapped[pol][position] = (raw + 256 * ((unit->quadrant_state[pol] + jumps) & 3)) & 1023;
+      word->quadrant[pol][position] = (unit->quadrant_state[pol] + jumps) & 3;
       previous = raw;
     }
     if (!held) {
@@ -469,6 +634,82 @@ static void cpr_unwrap(kd_bx_cpr_t *unit, long long clock, const kd_bx_cpr_in_t 
     if (in->quadrant_valid)
       unit->quadrant_state[pol] = (unit->quadrant_state[pol] + in->quadrant[pol]) & 3;
   }
+}
+
+/* Lane of the pilot in block `block` of a word, or -1 */
+static int cpr_pilot_lane(const cpr_word_t *word, int p, int block, int *index) {
+  int slots = p / 64 > 1 ? p / 64 : 1;
+  int slot;
+  if (!word->known || !word->sb.pos_valid) return -1;
+  for (slot = 0; slot < slots; slot++) {
+    int lane = ((64 - word->sb.pos % 64) % 64) + 64 * slot;
+    int position = (word->sb.pos + lane) % 16384;
+    if (lane < p && position >= 256 && lane / 16 == block) {
+      *index = position / 64 - 4;
+      return lane;
+    }
+  }
+  return -1;
+}
+
+static int cpr_quadrant_of(long long re, long long im) {
+  if (re >= 0) return im >= 0 ? 0 : 3;
+  return im >= 0 ? 1 : 2;
+}
+
+/* Pilot agreement and block phases of the batch that entered with word `clock`, in clock
+ * `clock` + 18. */
+static void cpr_pilots(kd_bx_cpr_t *unit, long long clock, const kd_bx_cpr_in_t *in) {
+  int p = unit->p;
+  int blocks = p / 16;
+  cpr_word_t *word = cpr_word(unit, clock);
+  int measure = !word->held && unit->armed && !in->quadrant_valid && !unit->quadrant_valid_before;
+  int swap = (word->ref_map >> 1) & 1;
+  int conj = word->ref_map & 1;
+  int pol, position;
+
+  unit->slips = 0;
+  for (pol = 0; pol < KD_BX_NPOL; pol++) {
+    int correction = 0;
+    if (!measure) unit->candidate[pol] = 0;
+    for (position = 0; position < blocks; position++) {
+      cpr_word_t *source = position == 0 ? cpr_word(unit, clock - 1) : word;
+      int block = position == 0 ? blocks - 1 : position - 1;
+      int raw = word->raw[pol][position];
+      int quadrant = (word->quadrant[pol][position] + unit->pilot_quadrant[pol] + correction) & 3;
+      int index, lane;
+      word->unwrapped[pol][position] = (raw + 256 * quadrant) & 1023;
+      lane = cpr_pilot_lane(source, p, block, &index);
+      if (measure && lane >= 0) {
+        long long c = cpr_cos[raw + CPR_ANGLE_OFFSET];
+        long long sn = cpr_sin[raw + CPR_ANGLE_OFFSET];
+        kd_bx_cplx_t z = source->data[pol][lane];
+        int bits = kd_bx_pilot_bits(pol ^ swap, index);
+        int c0 = bits & 1;
+        int c1 = ((bits >> 1) & 1) ^ conj;
+        int reference = c0 ? (c1 ? 2 : 1) : (c1 ? 3 : 0);
+        int seen = cpr_quadrant_of(z.re * c + z.im * sn, z.im * c - z.re * sn);
+        int turn = (seen - reference - quadrant) & 3;
+        if (turn != 0 && turn == unit->candidate[pol]) {
+          correction = (correction + turn) & 3;
+          unit->candidate[pol] = 0;
+          unit->slips++;
+        } else {
+          unit->candidate[pol] = turn;
+        }
+      }
+    }
+    unit->pilot_quadrant[pol] = (unit->pilot_quadrant[pol] + correction) & 3;
+  }
+
+  if (in->reacquire) {
+    unit->armed = 0;
+    unit->candidate[0] = 0;
+    unit->candidate[1] = 0;
+  } else if (in->quadrant_valid) {
+    unit->armed = 1;
+  }
+  unit->quadrant_valid_before = in->quadrant_valid;
 }
 
 static void cpr_coefficient(int unwrapped, int *cosine, int *sine) {
@@ -505,10 +746,16 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
   word->freeze = in->freeze;
 
   cpr_search(unit, now);
+  out->slips = unit->slips;
+  cpr_pilots(unit, now - 18, in);
   cpr_unwrap(unit, now - 17, in);
 
   /* word leaving after 26 clocks */
-  memset(out, 0, sizeof(*out));
+  {
+    int slips = out->slips;
+    memset(out, 0, sizeof(*out));
+    out->slips = slips;
+  }
   leaving = cpr_word(unit, now - KD_BX_CPR_DEPTH);
   out->reset_word = !leaving->known;
   if (leaving->known) {
@@ -542,15 +789,21 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
     out->sat_known = 1;
   }
 
-  /* early estimates of the word that entered 15 clocks ago */
-  early = cpr_word(unit, now - 15);
-  out->early_known = early->batch_known;
-  for (block = 0; block + 1 < blocks; block++) {
-    out->early_valid[block] = early->sb.clean && cpr_word(unit, now - 16)->sb.clean;
-    for (pol = 0; pol < KD_BX_NPOL; pol++)
-      out->early_phase[pol][block] = early->cpr_enable ? early->raw[pol][block + 1] : 0;
+  /* early estimates of every block of the word that entered 16 clocks ago */
+  early = cpr_word(unit, now - 16);
+  {
+    cpr_word_t *next = cpr_word(unit, now - 15);
+    int before_clean = cpr_word(unit, now - 17)->sb.clean;
+    out->early_known = early->batch_known && next->batch_known;
+    for (block = 0; block < blocks; block++) {
+      cpr_word_t *batch = block < blocks - 1 ? early : next;
+      int position = block < blocks - 1 ? block + 1 : 0;
+      out->early_valid[block] = early->sb.clean && (block > 0 || before_clean) &&
+                                (block < blocks - 1 || next->sb.clean);
+      for (pol = 0; pol < KD_BX_NPOL; pol++)
+        out->early_phase[pol][block] = early->cpr_enable ? batch->raw[pol][position] : 0;
+    }
   }
-  out->slips = 0;
 
   unit->clock++;
 }
@@ -687,6 +940,25 @@ void kd_bx_foe_set_config(int handle, int foe_inc) {
   foe_handles[handle]->in.cfg_foe_inc = sign_extend(foe_inc, 24);
 }
 
+void kd_bx_foe_set_loop(int handle, int track_enable, int kp_shift, int ki_shift) {
+  kd_bx_foe_in_t *in = &foe_handles[handle]->in;
+  in->cfg_track_enable = track_enable & 1;
+  in->cfg_kp_shift = kp_shift & 15;
+  in->cfg_ki_shift = ki_shift & 15;
+}
+
+void kd_bx_foe_set_control(int handle, int track, int freeze, int reacquire, int coarse_inc,
+                           int coarse_valid) {
+  kd_bx_foe_in_t *in = &foe_handles[handle]->in;
+  in->track = track & 1;
+  in->freeze = freeze & 1;
+  in->reacquire = reacquire & 1;
+  in->coarse_inc = sign_extend(coarse_inc, 24);
+  in->coarse_valid = coarse_valid & 1;
+}
+
+long long kd_bx_foe_freq(int handle) { return foe_handles[handle]->unit.freq; }
+
 void kd_bx_foe_clock(int handle) {
   foe_handle_t *h = foe_handles[handle];
   kd_bx_foe_step(&h->unit, &h->in, &h->out);
@@ -804,6 +1076,12 @@ void kd_bx_cpr_set_control(int handle, int freeze, int ref_map, int quadrant_x, 
   in->quadrant[1] = quadrant_y & 3;
   in->quadrant_valid = quadrant_valid & 1;
 }
+
+void kd_bx_cpr_set_reacquire(int handle, int reacquire) {
+  cpr_handles[handle]->in.reacquire = reacquire & 1;
+}
+
+int kd_bx_cpr_armed(int handle) { return cpr_handles[handle]->unit->armed; }
 
 void kd_bx_cpr_clock(int handle) {
   cpr_handle_t *h = cpr_handles[handle];

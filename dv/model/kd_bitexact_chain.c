@@ -136,12 +136,13 @@ void kd_bx_chain_reset(int p) {
 
 /* ONE CLOCK
  * cfg: deskew[4], iq_skew[4], dc, agc, iq enables, agc target, agc shift, los threshold, los
- * count, cd, timing enable, kp, ki, foe inc, 16qam, cpr enable, llr scale auto, llr scale.
- * seq: freeze, timing_track, reacquire.
+ * count, cd, timing enable, kp, ki, foe inc, 16qam, cpr enable, llr scale auto, llr scale, foe
+ * track enable, foe kp, foe ki.
+ * seq: freeze, timing_track, reacquire, foe_track.
  * frame: taps_load, align x, align y, pos, pos_valid, ref_map, quadrant x, quadrant y,
- * quadrant_valid, swap, conj, scale x, scale y, locked.
+ * quadrant_valid, swap, conj, scale x, scale y, locked, coarse inc, coarse valid.
  * status: sideband and defined flag of ingest, cdcomp, bins, timing, mimo, foe and cpr, then
- * clkctl, demap reset word, tvalid, locked, tag. */
+ * clkctl, demap reset word, tvalid, locked, tag, foe increment, cpr slips. */
 void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq, int cog,
                       const int *taps, const int *frame, int *ingest, int *cdcomp, int *bins,
                       int *timing, int *mimo, int *foe, int *cpr, int *llr, int *flags,
@@ -216,6 +217,14 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   memcpy(foe_in.data, mimo_out.data, sizeof(foe_in.data));
   foe_in.sb = mimo_out.sb;
   foe_in.cfg_foe_inc = sign_extend(cfg[19], 24);
+  foe_in.cfg_track_enable = cfg[24] & 1;
+  foe_in.cfg_kp_shift = cfg[25] & 15;
+  foe_in.cfg_ki_shift = cfg[26] & 15;
+  foe_in.track = seq[3] & 1;
+  foe_in.freeze = seq[0] & 1;
+  foe_in.reacquire = seq[2] & 1;
+  foe_in.coarse_inc = sign_extend(frame[14], 24);
+  foe_in.coarse_valid = frame[15] & 1;
   kd_bx_foe_step(&chain_foe, &foe_in, &foe_out);
   copy_symbols(foe, (const kd_bx_cplx_t(*)[KD_BX_MAX_P])foe_out.data, p);
   chain_defined[CHAIN_FOE][at] = (char)(!foe_out.reset_word && defined_at(CHAIN_MIMO, now - 6));
@@ -230,6 +239,7 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   cpr_in.quadrant[0] = frame[6] & 3;
   cpr_in.quadrant[1] = frame[7] & 3;
   cpr_in.quadrant_valid = frame[8] & 1;
+  cpr_in.reacquire = seq[2] & 1;
   kd_bx_cpr_step(chain_cpr, &cpr_in, &cpr_out);
   copy_symbols(cpr, (const kd_bx_cplx_t(*)[KD_BX_MAX_P])cpr_out.data, p);
   known = !cpr_out.reset_word && all_known((const int(*)[KD_BX_MAX_P])cpr_out.data_known, p);
@@ -276,6 +286,8 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   status[16] = demap_out.tvalid;
   status[17] = demap_out.locked;
   status[18] = demap_out.tag;
+  status[19] = foe_out.reset_word ? 0 : foe_out.inc;
+  status[20] = cpr_out.slips;
 
   chain_clock++;
 }

@@ -33,6 +33,10 @@ module kd_tb_chain
     input logic                                              frame_demap_conj,
     input logic        [    NPOL-1:0][SCALE_W-1:0]           frame_demap_scale,
     input logic                                              frame_demap_locked,
+    input logic signed [   NCO_W-1:0]                        frame_foe_coarse_inc,
+    input logic                                              frame_foe_coarse_valid,
+    input logic signed [   NCO_W-1:0]                        foe_ctrl_inc,
+    input logic        [         7:0]                        cpr_ctrl_slips,
 
     // unit boundaries
     input kd_smp_t [NPOL-1:0][ S-1:0] ingest_cdcomp_data,
@@ -51,17 +55,18 @@ module kd_tb_chain
     input kd_sb_t                     cpr_demap_sb
 );
 
-  localparam int CFG_WORDS = 24;
-  localparam int FRAME_WORDS = 14;
-  localparam int STATUS_WORDS = 19;
-  localparam int NSTAGE = 9;
+  localparam int CFG_WORDS = 27;
+  localparam int SEQ_WORDS = 4;
+  localparam int FRAME_WORDS = 16;
+  localparam int STATUS_WORDS = 21;
+  localparam int NSTAGE = 10;
 
   import "DPI-C" function void kd_bx_chain_reset(input int p);
   import "DPI-C" function void kd_bx_chain_step(
     input int adc[NLANE*S],
     input int adc_sb,
     input int cfg[CFG_WORDS],
-    input int seq[3],
+    input int seq[SEQ_WORDS],
     input int cog,
     input int taps[NPOL*NPOL*NTAP],
     input int frame[FRAME_WORDS],
@@ -86,7 +91,8 @@ module kd_tb_chain
     STAGE_MIMO,
     STAGE_FOE,
     STAGE_CPR,
-    STAGE_OUTPUT
+    STAGE_OUTPUT,
+    STAGE_CONTROL
   } stage_e;
 
   localparam string STAGE_NAME[NSTAGE] = '{
@@ -98,13 +104,14 @@ module kd_tb_chain
       "kd_mimo",
       "kd_foe",
       "kd_cpr",
-      "output"
+      "output",
+      "kd_foe increment and kd_cpr slips"
   };
 
   // MODEL WORDS
   int adc_word[NLANE*S];
   int cfg_word[CFG_WORDS];
-  int seq_word[3];
+  int seq_word[SEQ_WORDS];
   int tap_word[NPOL*NPOL*NTAP];
   int frame_word[FRAME_WORDS];
   int ingest_model[NPOL*S*2];
@@ -245,10 +252,14 @@ module kd_tb_chain
     cfg_word[21] = int'(ctrl_all_cfg.cpr_enable);
     cfg_word[22] = int'(ctrl_all_cfg.llr_scale_auto);
     cfg_word[23] = int'(ctrl_all_cfg.llr_scale);
+    cfg_word[24] = int'(ctrl_all_cfg.foe_track_enable);
+    cfg_word[25] = int'(ctrl_all_cfg.foe_kp_shift);
+    cfg_word[26] = int'(ctrl_all_cfg.foe_ki_shift);
 
     seq_word[0]  = int'(ctrl_all_seq.freeze);
     seq_word[1]  = int'(ctrl_all_seq.timing_track);
     seq_word[2]  = int'(ctrl_all_seq.reacquire);
+    seq_word[3]  = int'(ctrl_all_seq.foe_track);
 
     for (int out_pol = 0; out_pol < NPOL; out_pol++)
     for (int in_pol = 0; in_pol < NPOL; in_pol++)
@@ -269,6 +280,8 @@ module kd_tb_chain
     frame_word[11] = int'(frame_demap_scale[0]);
     frame_word[12] = int'(frame_demap_scale[1]);
     frame_word[13] = int'(frame_demap_locked);
+    frame_word[14] = int'(frame_foe_coarse_inc);
+    frame_word[15] = int'(frame_foe_coarse_valid);
   endfunction
 
   function automatic void compare_boundaries();
@@ -339,6 +352,10 @@ module kd_tb_chain
     end
     check_sideband(STAGE_CPR, status[12], int'(cpr_demap_sb));
     check_samples(STAGE_CPR, status[13] != 0, cpr_model, seen_sym);
+
+    // LOOP OUTPUTS
+    if (status[11] != 0) check_value(STAGE_CONTROL, "foe_ctrl_inc", status[19], int'(foe_ctrl_inc));
+    check_value(STAGE_CONTROL, "cpr_ctrl_slips", status[20], int'(cpr_ctrl_slips));
   endfunction
 
   // The demap model returns the word leaving kd_demap, so the output register of kd_top is
@@ -471,6 +488,10 @@ bind kd_top kd_tb_chain u_chain (
     .frame_demap_conj        (frame_demap_conj),
     .frame_demap_scale       (frame_demap_scale),
     .frame_demap_locked      (frame_demap_locked),
+    .frame_foe_coarse_inc    (frame_foe_coarse_inc),
+    .frame_foe_coarse_valid  (frame_foe_coarse_valid),
+    .foe_ctrl_inc            (foe_ctrl_inc),
+    .cpr_ctrl_slips          (cpr_ctrl_slips),
     .ingest_cdcomp_data      (ingest_cdcomp_data),
     .ingest_cdcomp_sb        (ingest_cdcomp_sb),
     .cdcomp_timing_data      (cdcomp_timing_data),

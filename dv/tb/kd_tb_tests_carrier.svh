@@ -265,58 +265,105 @@ task automatic test_phase_slip();
 endtask
 
 // SNR ESTIMATE
-real snr_tolerance_db = 0.5;
+// SNR_X and SNR_Y are linear in Q10.6. Against the channel Es/N0 a reading may lie 2.0 dB below
+// (the estimate counts the equalizer's ISI as noise) and 0.8 dB above.
+localparam real SNR_LOW_DB = 2.0;
+localparam real SNR_HIGH_DB = 0.8;
 
 function automatic real snr_db(input logic [31:0] word);
-  return real'(word[15:0]) / 256.0;
+  if (word[15:0] == 0) return -99.0;
+  return 10.0 * $log10(real'(word[15:0]) / 64.0);
 endfunction
 
-task automatic test_snr_estimate();
+// A measurement over superframe n takes effect at the start of superframe n + 2, so a change of
+// the channel shows in full four superframes later.
+task automatic snr_sweep(input string name);
   bit locked;
   real points[5] = '{20.0, 17.0, 14.0, 11.0, 8.0};
-  real worst;
-  esn0_db = 20.0;
+  esn0_db = points[0];
   carrier_bring_up(32'h0, locked);
   if (!locked) return;
-  worst = 0.0;
   foreach (points[index]) begin
     logic [31:0] snr_x;
     logic [31:0] snr_y;
-    real db_x;
-    real db_y;
+    real db[NPOL];
     kd_model_set("esn0_db", points[index]);
-    repeat (3 * SF_WORDS) @(posedge clk);
+    repeat (4 * SF_WORDS) @(posedge clk);
     reg_read(ADDR_SNR_X, snr_x);
     reg_read(ADDR_SNR_Y, snr_y);
-    db_x = snr_db(snr_x);
-    db_y = snr_db(snr_y);
-    $display("RESULT snr esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB)",
-             points[index], snr_x[15:0], db_x, snr_y[15:0], db_y);
-    if (db_x - points[index] > snr_tolerance_db || points[index] - db_x > snr_tolerance_db ||
-        db_y - points[index] > snr_tolerance_db || points[index] - db_y > snr_tolerance_db)
-      tb_error($sformatf(
-               "SNR %0.2f / %0.2f dB against Es/N0 %0.1f dB, tolerance %0.2f dB",
-               db_x,
-               db_y,
-               points[index],
-               snr_tolerance_db
-               ));
-    if (!out_locked) tb_error($sformatf("lock lost at %0.1f dB", points[index]));
+    db[0] = snr_db(snr_x);
+    db[1] = snr_db(snr_y);
+    $display("RESULT snr %s esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB)", name,
+             points[index], snr_x[15:0], db[0], snr_y[15:0], db[1]);
+    for (int pol = 0; pol < NPOL; pol++)
+      if (db[pol] < points[index] - SNR_LOW_DB || db[pol] > points[index] + SNR_HIGH_DB)
+        tb_error($sformatf(
+                 "%s: SNR_%s reads %0.2f dB at Es/N0 %0.1f dB, allowed -%0.1f to +%0.1f dB",
+                 name,
+                 pol == 0 ? "X" : "Y",
+                 db[pol],
+                 points[index],
+                 SNR_LOW_DB,
+                 SNR_HIGH_DB
+                 ));
+    if (!out_locked) tb_error($sformatf("%s: lock lost at %0.1f dB", name, points[index]));
   end
+endtask
+
+task automatic test_snr_estimate();
+  mode_16qam = 1'b0;
+  snr_sweep("QPSK");
+  mode_16qam = 1'b1;
+  snr_sweep("16QAM");
   test_checked = 1'b1;
 endtask
 
 // LLR SCALE
-// With the automatic scale an LLR of v means v / LLR_STEPS_PER_NAT nats. In QPSK max-log is
-// exact, so among the bits that show |v| the fraction decided wrongly must be
-// 1 / (1 + exp(|v| / LLR_STEPS_PER_NAT)), whatever the noise the link really has.
+// With the automatic scale one QPSK LLR step is one nat for the noise that kd_frame measured.
+// Max-log is exact in QPSK, so among the bits that show |v| the fraction decided wrongly must be
+// 1 / (1 + exp(|v|)) if the measured noise is the real one.
 localparam int LLR_BINS = 32;
-localparam real LLR_STEPS_PER_NAT = 4.0;
-real llr_tolerance = 1.2;
+localparam real LLR_STEPS_PER_NAT = 1.0;
+localparam real LLR_TOLERANCE = 1.25;  // about 1 dB of noise variance either way
 
 longint llr_right[LLR_BINS];
 longint llr_wrong[LLR_BINS];
 real llr_sum[LLR_BINS];
+real llr_signed_sum[NPOL];  // LLR times the sign of the bit sent, erasures included
+longint llr_count[NPOL];
+
+function automatic real normal_cdf(input real x);
+  // Abramowitz and Stegun 7.1.26 on erf, error below 1.5e-7
+  real t;
+  real z;
+  real erf_value;
+  z = x / $sqrt(2.0);
+  t = 1.0 / (1.0 + 0.3275911 * (z < 0.0 ? -z : z));
+  erf_value = 1.0 - t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+      t * 1.061405429)))) * $exp(-z * z);
+  return z < 0.0 ? 0.5 * (1.0 - erf_value) : 0.5 * (1.0 + erf_value);
+endfunction
+
+// Mean of the 6-bit LLR for a QPSK bit whose LLR in nats is N(2 rho, 4 rho), rounded half away
+// from zero and clipped to 31
+function automatic real expected_llr_mean(input real rho);
+  real mean;
+  real sigma;
+  real total;
+  mean  = 2.0 * rho;
+  sigma = 2.0 * $sqrt(rho);
+  total = 31.0 * (1.0 - normal_cdf((30.5 - mean) / sigma)) -
+      31.0 * normal_cdf((-30.5 - mean) / sigma);
+  for (int value = -30; value <= 30; value++) begin
+    real low;
+    real high;
+    if (value == 0) continue;
+    low = real'(value) - 0.5;
+    high = low + 1.0;
+    total += real'(value) * (normal_cdf((high - mean) / sigma) - normal_cdf((low - mean) / sigma));
+  end
+  return total;
+endfunction
 
 task automatic collect_llrs(input longint clocks);
   for (int bin = 0; bin < LLR_BINS; bin++) begin
@@ -324,6 +371,8 @@ task automatic collect_llrs(input longint clocks);
     llr_wrong[bin] = 0;
     llr_sum[bin]   = 0.0;
   end
+  llr_signed_sum = '{0.0, 0.0};
+  llr_count = '{0, 0};
   repeat (clocks) begin
     longint clock;
     @(negedge clk);
@@ -341,6 +390,8 @@ task automatic collect_llrs(input longint clocks);
           int value;
           int magnitude;
           value = int'(llr_at(pol, lane, slot));
+          llr_signed_sum[pol] += sent[slot] ? -real'(value) : real'(value);
+          llr_count[pol]++;
           if (value == 0) continue;
           magnitude = value < 0 ? -value : value;
           if (magnitude >= LLR_BINS) continue;
@@ -360,18 +411,39 @@ task automatic test_llr_auto();
   real slope_den;
   real slope;
   longint wrong_total;
+  logic [31:0] snr_start[NPOL];
+  logic [31:0] snr_end[NPOL];
   esn0_db = 8.0;
   carrier_bring_up(MODE_LLR_AUTO, locked);
   if (!locked) return;
 
-  // two superframes for the estimate and the scale at its boundary
-  repeat (2 * SF_WORDS) @(posedge clk);
+  // the first estimate after lock takes effect four superframes on
+  repeat (4 * SF_WORDS) @(posedge clk);
+  reg_read(ADDR_SNR_X, snr_start[0]);
+  reg_read(ADDR_SNR_Y, snr_start[1]);
   scoreboard_reset();
   aligned   = 1'b0;
   sb_enable = 1'b1;
   while (!aligned) @(posedge clk);
   collect_llrs(4 * SF_WORDS);
   sb_enable = 1'b0;
+  reg_read(ADDR_SNR_X, snr_end[0]);
+  reg_read(ADDR_SNR_Y, snr_end[1]);
+
+  // mean LLR against the distribution that the measured SNR predicts
+  for (int pol = 0; pol < NPOL; pol++) begin
+    real rho;
+    real expected;
+    real seen;
+    rho = (real'(snr_start[pol][15:0]) + real'(snr_end[pol][15:0])) / 128.0;
+    expected = expected_llr_mean(rho);
+    seen = llr_count[pol] != 0 ? llr_signed_sum[pol] / real'(llr_count[pol]) : 0.0;
+    $display("RESULT llr_mean pol %0d: %0.3f, expected %0.3f for the measured SNR %0.2f dB (%0d bits)",
+             pol, seen, expected, 10.0 * $log10(rho + 1.0e-9), llr_count[pol]);
+    if (llr_count[pol] == 0 || rho <= 0.0 || seen > 1.12 * expected || seen < expected / 1.12)
+      tb_error($sformatf("pol %0d: mean LLR %0.3f, expected %0.3f within 12 %%", pol, seen,
+                         expected));
+  end
 
   // Least-squares slope through the origin of the measured log ratio against |v|, on bins
   // with at least 40 wrong decisions, which is about 0.16 nats of counting error per bin.
@@ -397,8 +469,8 @@ task automatic test_llr_auto();
   end
   slope = slope_num / slope_den;
   $display("RESULT llr_calibration=%0.3f (1.0 is exact, limit %0.3f to %0.3f)", slope,
-           1.0 / llr_tolerance, llr_tolerance);
-  if (slope > llr_tolerance || slope < 1.0 / llr_tolerance)
+           1.0 / LLR_TOLERANCE, LLR_TOLERANCE);
+  if (slope > LLR_TOLERANCE || slope < 1.0 / LLR_TOLERANCE)
     tb_error($sformatf("LLRs are %0.3f times the true log-likelihood ratio", slope));
   test_checked = 1'b1;
 endtask
