@@ -21,10 +21,13 @@ function automatic real signed_field(input logic [31:0] word, input int width);
   return real'(int'(word << (32 - width)) >>> (32 - width));
 endfunction
 
+logic [31:0] foe_loop_word = {24'h0, FOE_KI_SHIFT_RESET, FOE_KP_SHIFT_RESET};
+
 // The static bring-up with extra MODE bits in the same commit, so frequency tracking and the
 // automatic scale are in force before the first frame confirmation.
 task automatic carrier_program(input logic [31:0] extra_mode);
   reg_write(ADDR_MODE, mode_word() | extra_mode);
+  reg_write(ADDR_FOE_LOOP, foe_loop_word);
   reg_write(ADDR_CD, 32'(int'(cd_ps_nm)) & 32'h0000_FFFF);
   reg_write(ADDR_LLR, llr_scale_word);
   load_taps();
@@ -127,23 +130,30 @@ task automatic test_foe_offset();
   test_checked = 1'b1;
 endtask
 
-// From -2.5 to +2.5 GHz after lock, one full-rate gigahertz per superframe at P = 16
+// From -2.5 to +2.5 GHz after lock. The integral path follows a sweep with a lag of the sweep
+// per word times 2^KI_SHIFT, so the loop runs at KI_SHIFT 8 to keep a sweep of twelve
+// superframes at P = 16 inside 0.014 rad per symbol of lag, which the phase search absorbs.
 task automatic test_foe_sweep();
   bit locked;
   real start_ghz = -2.5;
   real end_ghz = 2.5;
   longint sweep_words;
   real rate;
-  if (!$value$plusargs("sweep_words=%d", sweep_words)) sweep_words = 5 * SF_WORDS;
+  real lag;
+  if (!$value$plusargs("sweep_words=%d", sweep_words)) sweep_words = 12 * SF_WORDS;
   rate = (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(sweep_words) / 384.0e6);
+  lag = TWO_PI * (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(P) * 384.0e6) /
+      real'(sweep_words) * 256.0;
+  foe_loop_word = 32'h0000_008E;
   kd_model_set("fo_hz", offset_hz(start_ghz));
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
   measure_tracking(SF_WORDS / 2);
   expect_clean_link(SF_WORDS / 2 * P);
 
-  $display("[%0t] sweep from %0.2f to %0.2f GHz over %0d clocks, %0.3e Hz/s in the model", $time,
-           start_ghz, end_ghz, sweep_words, rate);
+  $display("[%0t] sweep from %0.2f to %0.2f GHz over %0d clocks, %0.3e Hz/s in the model, lag %0.4f rad/symbol",
+           $time, start_ghz, end_ghz, sweep_words, rate, lag);
+  inc_tolerance = lag + 1.0e-3;
   kd_model_set("fo_rate_hz_s", rate);
   fork
     begin
@@ -153,8 +163,8 @@ task automatic test_foe_sweep();
     end
     measure_tracking(sweep_words + SF_WORDS / 2);
   join
-  $display("RESULT foe_sweep_worst_error=%0.5f rad/symbol, %0d bit errors, %0d lock losses",
-           inc_worst, bit_errors, lock_losses);
+  $display("RESULT foe_sweep_worst_error=%0.5f rad/symbol (lag %0.5f), %0d bit errors, %0d lock losses",
+           inc_worst, lag, bit_errors, lock_losses);
   expect_clean_link(sweep_words * P);
   expect_no_slips("over the sweep");
   expect_no_saturation();

@@ -12,9 +12,11 @@ extern "C" {
 #define NPOL 2
 #define RING 64
 #define DEPTH 26
-#define EARLY 15
+#define EARLY 16
 #define HOLD_AT 15
 #define UNWRAP_AT 17
+#define PILOT_AT 18
+#define NPILOT 252
 #define NANGLE 8
 #define WINDOW 33
 #define BLOCK 16
@@ -31,7 +33,9 @@ typedef struct {
   int mode_16qam, enable;
   int raw[NPOL][MAX_BLOCK];
   int hold;
+  int ref_map;
   int jump[NPOL][MAX_BLOCK];
+  int quadrant[NPOL][MAX_BLOCK];
   int phase[NPOL][MAX_BLOCK];
 } word_t;
 
@@ -42,6 +46,12 @@ static long long now = -1;
 static int active_mode_16qam, active_enable;
 static int raw_last[NPOL];
 static int quadrant_state[NPOL];
+static int pilot_quadrant[NPOL];
+static int candidate[NPOL];
+static int armed;
+static int quadrant_valid_before;
+static int slips_now, slips_out;
+static int pilot_bits[NPOL][NPILOT];
 static cplx_t pending[NPOL][MAX_P];
 
 static int coarse_cos[NANGLE], coarse_sin[NANGLE], fine_cos[NANGLE], fine_sin[NANGLE];
@@ -170,13 +180,79 @@ static void unwrap(long long index, int quadrant_valid, const int *quadrant) {
       int prefix = 0;
       for (int block = 0; block < nblock; block++) {
         prefix = (prefix + w->jump[pol][block]) & 3;
-        int q = (quadrant_state[pol] + prefix) & 3;
-        w->phase[pol][block] = (w->raw[pol][block] + 256 * q) & 1023;
+        w->quadrant[pol][block] = (quadrant_state[pol] + prefix) & 3;
       }
       total = w->hold ? 0 : prefix;
     }
     quadrant_state[pol] = (quadrant_state[pol] + total + (quadrant_valid ? quadrant[pol] : 0)) & 3;
   }
+}
+
+/* PILOTS
+ * Each pilot of a batch is compared with its reference after the full quadrant of its block,
+ * and two pilots in a row with the same quarter turn correct the pilot quadrant state. */
+static int pilot_lane(long long index, int block, int *pilot) {
+  if (!known(index) || !slot(index)->pos_valid) return -1;
+  word_t *w = slot(index);
+  int slots = p / 64 > 1 ? p / 64 : 1;
+  for (int s = 0; s < slots; s++) {
+    int lane = ((64 - w->pos % 64) % 64) + 64 * s;
+    int position = (w->pos + lane) % 16384;
+    if (lane < p && position >= 256 && lane / BLOCK == block) {
+      *pilot = position / 64 - 4;
+      return lane;
+    }
+  }
+  return -1;
+}
+
+static void pilots(long long index, int quadrant_valid, int reacquire) {
+  int measure = known(index) && !slot(index)->hold && armed && !quadrant_valid && !quadrant_valid_before;
+  slips_now = 0;
+  if (known(index)) {
+    word_t *w = slot(index);
+    int swap = (w->ref_map >> 1) & 1, conj = w->ref_map & 1;
+    for (int pol = 0; pol < NPOL; pol++) {
+      int correction = 0;
+      if (!measure) candidate[pol] = 0;
+      for (int position = 0; position < nblock; position++) {
+        long long source = position == 0 ? index - 1 : index;
+        int block = position == 0 ? nblock - 1 : position - 1;
+        int raw = w->raw[pol][position];
+        int q = (w->quadrant[pol][position] + pilot_quadrant[pol] + correction) & 3;
+        int pilot, lane;
+        w->phase[pol][position] = (raw + 256 * q) & 1023;
+        lane = pilot_lane(source, block, &pilot);
+        if (!measure || lane < 0) continue;
+        double angle = 2.0 * M_PI * raw / 1024.0;
+        long long c = to_fixed(cos(angle)), sn = to_fixed(sin(angle));
+        cplx_t z = slot(source)->symbol[pol][lane];
+        long long re = z.re * c + z.im * sn, im = z.im * c - z.re * sn;
+        int seen = re >= 0 ? (im >= 0 ? 0 : 3) : (im >= 0 ? 1 : 2);
+        int bits = pilot_bits[pol ^ swap][pilot];
+        int c0 = bits & 1, c1 = ((bits >> 1) & 1) ^ conj;
+        int reference = c0 ? (c1 ? 2 : 1) : (c1 ? 3 : 0);
+        int turn = (seen - reference - q) & 3;
+        if (turn != 0 && turn == candidate[pol]) {
+          correction = (correction + turn) & 3;
+          candidate[pol] = 0;
+          slips_now++;
+        } else {
+          candidate[pol] = turn;
+        }
+      }
+      pilot_quadrant[pol] = (pilot_quadrant[pol] + correction) & 3;
+    }
+  } else {
+    candidate[0] = candidate[1] = 0;
+  }
+  if (reacquire) {
+    armed = 0;
+    candidate[0] = candidate[1] = 0;
+  } else if (quadrant_valid) {
+    armed = 1;
+  }
+  quadrant_valid_before = quadrant_valid;
 }
 
 /* OUTPUT ROTATION */
@@ -223,6 +299,23 @@ void cpr_ref_reset(int symbols_per_clock) {
   active_enable = 1;
   memset(raw_last, 0, sizeof(raw_last));
   memset(quadrant_state, 0, sizeof(quadrant_state));
+  memset(pilot_quadrant, 0, sizeof(pilot_quadrant));
+  memset(candidate, 0, sizeof(candidate));
+  armed = 0;
+  quadrant_valid_before = 0;
+  slips_now = slips_out = 0;
+  for (int pol = 0; pol < NPOL; pol++) {
+    int state = pol ? 0x6B3C : 0x1D0F;
+    for (int k = 0; k < NPILOT; k++) {
+      int bits = 0;
+      for (int half = 0; half < 2; half++) {
+        int b = ((state >> 14) ^ (state >> 13)) & 1;
+        state = ((state << 1) | b) & 0x7FFF;
+        bits |= b << half;
+      }
+      pilot_bits[pol][k] = bits;
+    }
+  }
   for (int a = 0; a < NANGLE; a++) {
     double coarse = 2.0 * M_PI * (32 * a + 16) / 1024.0;
     double fine = 2.0 * M_PI * (4 * a - 14) / 1024.0;
@@ -244,7 +337,8 @@ void cpr_ref_symbol(int pol, int lane, int re, int im) {
 }
 
 void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int pos, int cfg_mode_16qam,
-                   int cfg_enable, int freeze, int quadrant_valid, int quadrant_x, int quadrant_y) {
+                   int cfg_enable, int freeze, int quadrant_valid, int quadrant_x, int quadrant_y,
+                   int ref_map, int reacquire) {
   int quadrant[NPOL] = {quadrant_x, quadrant_y};
   now++;
   word_t *w = slot(now);
@@ -266,8 +360,17 @@ void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int
 
   search(now);
   if (known(now - HOLD_AT)) jumps(now - HOLD_AT, freeze);
+  slips_out = slips_now;
+  pilots(now - PILOT_AT, quadrant_valid, reacquire);
+  if (known(now - UNWRAP_AT)) slot(now - UNWRAP_AT)->ref_map = ref_map;
   unwrap(now - UNWRAP_AT, quadrant_valid, quadrant);
 }
+
+/* Corrections applied in the clock before, as the registered count shows them */
+int cpr_ref_out_slips(void) { return slips_out; }
+
+/* Pilot bits c0 | c1 << 1 */
+int cpr_ref_pilot_bits(int pol, int pilot) { return pilot_bits[pol & 1][pilot]; }
 
 /* Expected outputs in the cycle of the last cpr_ref_cycle call. */
 int cpr_ref_out_sb(void) {
@@ -306,13 +409,15 @@ int cpr_ref_out_sat(void) {
 
 int cpr_ref_adapt_valid(int block) {
   long long index = now - EARLY;
-  return block < nblock - 1 && clean_of(index) && clean_of(index - 1);
+  return clean_of(index) && (block > 0 || clean_of(index - 1)) &&
+         (block < nblock - 1 || clean_of(index + 1));
 }
 
 int cpr_ref_adapt_phase(int pol, int block) {
   long long index = now - EARLY;
-  if (!known(index) || block >= nblock - 1 || !slot(index)->enable) return 0;
-  return slot(index)->raw[pol][block + 1];
+  if (!known(index) || !known(index + 1) || !slot(index)->enable) return 0;
+  if (block < nblock - 1) return slot(index)->raw[pol][block + 1];
+  return slot(index + 1)->raw[pol][0];
 }
 
 #ifdef __cplusplus

@@ -21,9 +21,16 @@ module tb_kd_cpr;
     input int freeze,
     input int quadrant_valid,
     input int quadrant_x,
-    input int quadrant_y
+    input int quadrant_y,
+    input int ref_map,
+    input int reacquire
   );
   import "DPI-C" function int cpr_ref_out_sb();
+  import "DPI-C" function int cpr_ref_out_slips();
+  import "DPI-C" function int cpr_ref_pilot_bits(
+    input int pol,
+    input int pilot
+  );
   import "DPI-C" function int cpr_ref_out_re(
     input int pol,
     input int lane
@@ -237,6 +244,11 @@ module tb_kd_cpr;
     int    known_first;      // first training symbol
     int    known_period;     // symbols between training starts
     int    known_check;      // 0 reports the training-window errors without failing
+    int    ref_map;          // {swap, conj} of the pilots on the line and on the port
+    int    slip_symbol[4];   // phase steps that the unwrap cannot follow, -1 for none
+    real   slip_turn[4];
+    int    pilot_kick;       // every seventh pilot away from the slips is sent a quarter off
+    int    expected_slips;   // corrections over both polarizations, -1 unchecked
   } scenario_t;
 
   scenario_t scenario;
@@ -279,6 +291,11 @@ module tb_kd_cpr;
   real known_square_sum;
   int quadrant_slips;
   int last_quadrant[NPOL];
+
+  // pilot slip correction of the current scenario
+  int corrections;
+  int wrong_blocks;  // blocks a quarter turn off outside the time a correction may take
+  int slipped_blocks[4];  // blocks a quarter turn off after each forced slip
 
   // 64-bit linear congruential generator, upper 32 bits
   function automatic int unsigned next_random();
@@ -323,6 +340,9 @@ module tb_kd_cpr;
     theta = scenario.theta0 + scenario.ramp * real'(symbol) + 0.4 * real'(pol);
     if (scenario.step_symbol >= 0 && symbol >= scenario.step_symbol) theta += scenario.step;
     if (scenario.step2_symbol >= 0 && symbol >= scenario.step2_symbol) theta += scenario.step2;
+    for (int index = 0; index < 4; index++)
+      if (scenario.slip_symbol[index] >= 0 && symbol >= scenario.slip_symbol[index])
+        theta += scenario.slip_turn[index];
     return theta;
   endfunction
 
@@ -361,6 +381,40 @@ module tb_kd_cpr;
   endfunction
 
   // every symbol of the window of the block starting at first_symbol is training
+  // PILOTS
+  // The pilot positions follow the sideband position, which is the symbol count modulo the
+  // superframe.
+  function automatic int pilot_index(longint symbol);
+    int position;
+    position = int'(symbol % SF_SYMBOLS);
+    if (position < TRAINING || position % PILOT_SPACING != 0) return -1;
+    return position / PILOT_SPACING - 4;
+  endfunction
+
+  function automatic longint next_pilot(longint symbol);
+    for (longint index = symbol; index < symbol + SF_SYMBOLS; index++)
+      if (pilot_index(index) >= 0) return index;
+    return -1;
+  endfunction
+
+  // Last symbol of the block of the second pilot at or after a slip, after which the output
+  // must be back in its quadrant
+  function automatic longint correction_due(longint symbol);
+    longint second;
+    second = next_pilot(next_pilot(symbol) + 1);
+    return (second / BLOCK) * BLOCK + BLOCK - 1;
+  endfunction
+
+  function automatic int slip_window(longint first_symbol);
+    for (int index = 0; index < 4; index++) begin
+      if (scenario.slip_symbol[index] < 0) continue;
+      if (first_symbol + BLOCK > longint'(scenario.slip_symbol[index]) - BLOCK &&
+          first_symbol <= correction_due(scenario.slip_symbol[index]))
+        return index;
+    end
+    return -1;
+  endfunction
+
   function automatic int training_window(longint first_symbol);
     longint position;
     position = frame_position(first_symbol - 8);
@@ -402,7 +456,6 @@ module tb_kd_cpr;
     ctrl_all_cfg.cd_value = 16'(urand(65536));
     ctrl_all_seq = '0;
     ctrl_all_seq.freeze = freeze[0];
-    ctrl_all_seq.reacquire = urand(8) == 0;
 
     foe_cpr_sb = '0;
     foe_cpr_sb.valid = valid[0];
@@ -412,7 +465,7 @@ module tb_kd_cpr;
     foe_cpr_sb.pos_valid = 1'b1;
     foe_cpr_sb.pos = SF_POS_W'(cycle * P);
 
-    frame_cpr_ref_map = 2'(urand(4));
+    frame_cpr_ref_map = 2'(scenario.ref_map);
     frame_cpr_quadrant = {2'(quadrant_y), 2'(quadrant_x)};
     frame_cpr_quadrant_valid = quadrant_valid[0];
 
@@ -427,7 +480,24 @@ module tb_kd_cpr;
         real theta;
         real re;
         real im;
-        if (is_known(longint'(cycle) * P + lane)) begin
+        int pilot;
+        pilot = pilot_index(longint'(cycle) * P + lane);
+        if (pilot >= 0) begin
+          int bits;
+          int amplitude_level;
+          bits = cpr_ref_pilot_bits(pol ^ (scenario.ref_map >> 1), pilot);
+          amplitude_level = mode ? 768 : 512;
+          level_re = bits[0] ? -amplitude_level : amplitude_level;
+          level_im = (bits[1] ^ scenario.ref_map[0]) ? -amplitude_level : amplitude_level;
+          if (scenario.pilot_kick && pilot % 7 == 3 &&
+              slip_window(longint'(cycle) * P + lane - 2 * PILOT_SPACING) < 0 &&
+              slip_window(longint'(cycle) * P + lane + 2 * PILOT_SPACING) < 0) begin
+            int turned;
+            turned   = level_re;
+            level_re = -level_im;
+            level_im = turned;
+          end
+        end else if (is_known(longint'(cycle) * P + lane)) begin
           level_re = urand(2) ? scenario.known_level : -scenario.known_level;
           level_im = urand(2) ? scenario.known_level : -scenario.known_level;
         end else if (mode) begin
@@ -460,7 +530,7 @@ module tb_kd_cpr;
     sent_valid[slot] = valid;
 
     cpr_ref_cycle(valid, clean, int'(foe_cpr_sb.tag), commit, 1, int'(foe_cpr_sb.pos), cfg_mode,
-                  cfg_enable, freeze, quadrant_valid, quadrant_x, quadrant_y);
+                  cfg_enable, freeze, quadrant_valid, quadrant_x, quadrant_y, scenario.ref_map, 0);
   endtask
 
   // OUTPUT CHECKS
@@ -488,6 +558,13 @@ module tb_kd_cpr;
     end
     if (cpr_ctrl_sat) sat_seen++;
 
+    if (int'(cpr_ctrl_slips) != cpr_ref_out_slips()) begin
+      errors++;
+      $error("%s cycle %0d: slips %0d, expected %0d", scenario.name, cycle, cpr_ctrl_slips,
+             cpr_ref_out_slips());
+    end
+    corrections += int'(cpr_ctrl_slips);
+
     // early estimates
     for (int block = 0; block < NBLOCK; block++) begin
       expected_valid = cpr_ref_adapt_valid(block);
@@ -503,14 +580,14 @@ module tb_kd_cpr;
             $error("%s cycle %0d: early phase %0d/%0d is %0d, expected %0d", scenario.name, cycle,
                    pol, block, cpr_adapt_phase[pol][block], cpr_ref_adapt_phase(pol, block));
           end
-          if (scenario.accuracy && scenario.enable && cycle - 15 > 8 && !near_event(
-                  longint'(cycle - 15) * P + BLOCK * block
+          if (scenario.accuracy && scenario.enable && cycle - 16 > 8 && !near_event(
+                  longint'(cycle - 16) * P + BLOCK * block
               )) begin
             real estimate;
             real truth;
             real error;
             estimate = 2.0 * PI * real'(cpr_adapt_phase[pol][block]) / 1024.0;
-            truth = sent_phase[(cycle-15)%RING][pol][BLOCK*block+8];
+            truth = sent_phase[(cycle-16)%RING][pol][BLOCK*block+8];
             error = wrap_quarter(estimate - truth);
             if (error < 0) error = -error;
             if (error > adapt_worst) adapt_worst = error;
@@ -563,6 +640,7 @@ module tb_kd_cpr;
     end
 
     if (scenario.known_level != 0) measure_known(word, slot);
+    if (scenario.expected_slips >= 0) measure_slips(word, slot);
 
     if (!scenario.accuracy || !scenario.enable) return;
 
@@ -710,6 +788,49 @@ module tb_kd_cpr;
     end
   endtask
 
+  // ABSOLUTE QUADRANT OF THE APPLIED PHASE
+  // Outside the time that the pilots may take to correct a forced slip, the phase applied to
+  // every block must lie in the quadrant of the injected phase.
+  task automatic measure_slips(input longint word, input int slot);
+    if (word < 8 || !quadrant_done) return;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int block = 0; block < NBLOCK; block++) begin
+        real sum_re;
+        real sum_im;
+        real error;
+        int  quadrant;
+        int  window;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
+          real in_re;
+          real in_im;
+          real out_re;
+          real out_im;
+          in_re  = real'(input_symbol[slot][pol][lane].re);
+          in_im  = real'(input_symbol[slot][pol][lane].im);
+          out_re = real'(cpr_demap_data[pol][lane].re);
+          out_im = real'(cpr_demap_data[pol][lane].im);
+          sum_re += in_re * out_re + in_im * out_im;
+          sum_im += in_im * out_re - in_re * out_im;
+        end
+        error = wrap_pi($atan2(sum_im, sum_re) - sent_phase[slot][pol][BLOCK*block+8]);
+        quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+        quadrant = ((quadrant % 4) + 4) % 4;
+        if (quadrant == 0) continue;
+        window = slip_window(word * P + BLOCK * block);
+        if (window >= 0) begin
+          slipped_blocks[window]++;
+        end else begin
+          wrong_blocks++;
+          if (wrong_blocks < 10)
+            $error("%s word %0d pol %0d block %0d: a quarter turn %0d off with no slip to correct",
+                   scenario.name, word, pol, block, quadrant);
+        end
+      end
+    end
+  endtask
+
   // QUADRANT AS THE FRAME UNIT WOULD SET IT
   function automatic int measured_quadrant(int pol);
     real angle;
@@ -753,6 +874,9 @@ module tb_kd_cpr;
     known_worst = 0.0;
     known_square_sum = 0.0;
     quadrant_slips = 0;
+    corrections = 0;
+    wrong_blocks = 0;
+    slipped_blocks = '{0, 0, 0, 0};
 
     // Half a fine step plus five deviations of a 33-symbol estimate on corner points.
     known_limit = FINE_STEP / 2.0 +
@@ -807,6 +931,21 @@ module tb_kd_cpr;
       $fatal(1, "%s: overload did not saturate", scenario.name);
 
     if (scenario.known_level != 0) check_known(words);
+    if (scenario.expected_slips >= 0) begin
+      $display(
+          "%-14s corrections %0d (expected %0d)  blocks off after the slips %0d %0d %0d %0d  blocks off elsewhere %0d",
+          scenario.name, corrections, scenario.expected_slips, slipped_blocks[0],
+          slipped_blocks[1], slipped_blocks[2], slipped_blocks[3], wrong_blocks);
+      if (corrections != scenario.expected_slips)
+        $fatal(1, "%s: %0d corrections, expected %0d", scenario.name, corrections,
+               scenario.expected_slips);
+      if (wrong_blocks != 0)
+        $fatal(1, "%s: %0d blocks a quarter turn off outside the correction time", scenario.name,
+               wrong_blocks);
+      for (int index = 0; index < 4; index++)
+        if (scenario.slip_symbol[index] >= 0 && slipped_blocks[index] == 0)
+          $fatal(1, "%s: step %0d did not slip the unwrap", scenario.name, index);
+    end
   endtask
 
   task automatic check_known(input int words);
@@ -868,6 +1007,11 @@ module tb_kd_cpr;
     s.known_first = -1;
     s.known_period = 0;
     s.known_check = 1;
+    s.ref_map = 0;
+    s.slip_symbol = '{-1, -1, -1, -1};
+    s.slip_turn = '{0.0, 0.0, 0.0, 0.0};
+    s.pilot_kick = 0;
+    s.expected_slips = -1;
     return s;
   endfunction
 
@@ -968,6 +1112,22 @@ module tb_kd_cpr;
     s.theta0 = 0.6;
     s.accuracy = 0;
     list.push_back(s);
+
+    // Forced slips: steps of a quarter or half turn, alone or with a small extra angle, inside one
+    // symbol. The search sees only the extra angle, so the unwrap keeps the old quadrant. Single
+    // pilots a quarter off must not correct anything. Every reference map is covered.
+    for (int map = 0; map < 4; map++) begin
+      s = base($sformatf("pilot_slip_%0d", map), 0, 28000);
+      s.esn0_qpsk_db = 12.0;
+      s.theta0 = 0.2 + 0.3 * real'(map);
+      s.accuracy = 0;
+      s.ref_map = map;
+      s.slip_symbol = '{4000 + 37 * map, 9300 + 11 * map, 16399, 22000 + 5 * map};
+      s.slip_turn = '{PI / 2.0 + 0.2, -PI / 2.0, PI, -PI / 2.0 - 0.15};
+      s.pilot_kick = 1;
+      s.expected_slips = 8;
+      list.push_back(s);
+    end
 
     unwrap_hold = 1'b1;
     unwrap_raw = '0;

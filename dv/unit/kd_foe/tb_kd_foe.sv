@@ -2,7 +2,8 @@ module tb_kd_foe;
   import kd_pkg::*;
 
   localparam int WORDS = 3600;
-  localparam int WATCHDOG = WORDS + 1000;
+  localparam int LOOP_WORDS = 150000;
+  localparam int WATCHDOG = WORDS + LOOP_WORDS + 1000;
   localparam int RESET_AT = 2400;
   localparam real PI = 3.14159265358979323846;
   localparam real NCO_TURN = 16777216.0;
@@ -253,6 +254,161 @@ module tb_kd_foe;
     end
   endtask
 
+  // FREQUENCY LOOP
+  // QPSK with noise and a carrier offset, tracking on. The increment must pull in to the offset
+  // of the channel from zero, load a coarse value exactly and hold it through the blanking,
+  // follow a slow sweep and return to FOE.INC on a reacquire.
+  real loop_phase;
+  real loop_omega;
+  real loop_rate;
+  real loop_sigma;
+  int  loop_errors;
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int clip12(real value);
+    if (value > 2047.0) return 2047;
+    if (value < -2048.0) return -2048;
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // One word of the channel; loop_omega in rad per symbol moves by loop_rate per symbol.
+  task automatic loop_word(input bit commit);
+    kd_sb_t sideband;
+    sideband = SB_IDLE;
+    sideband.valid = 1'b1;
+    sideband.clean = 1'b1;
+    sideband.commit = commit;
+    for (int lane = 0; lane < P; lane++) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        real level_re;
+        real level_im;
+        level_re = $urandom_range(1) ? 512.0 : -512.0;
+        level_im = $urandom_range(1) ? 512.0 : -512.0;
+        mimo_foe_data[pol][lane].re = SYM_W'(clip12(
+            level_re * $cos(loop_phase) - level_im * $sin(loop_phase) + loop_sigma * gauss()));
+        mimo_foe_data[pol][lane].im = SYM_W'(clip12(
+            level_re * $sin(loop_phase) + level_im * $cos(loop_phase) + loop_sigma * gauss()));
+      end
+      loop_phase += loop_omega;
+      loop_omega += loop_rate;
+    end
+    if (loop_phase > 1.0e4) loop_phase -= 2.0 * PI * $floor(loop_phase / (2.0 * PI));
+    mimo_foe_sb = sideband;
+  endtask
+
+  function automatic real inc_error();
+    return real'(foe_ctrl_inc) * 2.0 * PI / NCO_TURN - loop_omega;
+  endfunction
+
+  // bias is the lag that the integral path leaves on a sweep, the rate per word times 2^KI_SHIFT
+  task automatic loop_run(input int words, input string what, input real bias, input real limit);
+    real worst;
+    worst = 0.0;
+    for (int word = 0; word < words; word++) begin
+      @(negedge clk);
+      loop_word(1'b0);
+      if (word > words - 2000) begin
+        real error;
+        error = inc_error() - bias;
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    $display(
+        "%s: increment %0d, channel %0.5f rad/symbol, worst error over the last 2000 words %0.6f rad/symbol beside a lag of %0.6f",
+        what, foe_ctrl_inc, loop_omega, worst, bias);
+    if (worst > limit) begin
+      $error("%s: increment off by %0.6f rad/symbol, limit %0.6f", what, worst, limit);
+      loop_errors++;
+    end
+  endtask
+
+  task automatic run_loop();
+    int coarse;
+    int words_held;
+    loop_errors = 0;
+    loop_phase = 0.3;
+    loop_omega = 0.3;  // 2.3 GHz at the full rate
+    loop_rate = 0.0;
+    loop_sigma = 512.0 / $sqrt(2.0 * 10.0 ** (14.0 / 10.0));  // 14 dB Es/N0
+    @(negedge clk);
+    rst_n = 1'b0;
+    frame_foe_coarse_valid = 1'b0;
+    ctrl_all_seq = '0;
+    ctrl_all_seq.foe_track = 1'b1;
+    ctrl_all_cfg = '0;
+    ctrl_all_cfg.foe_track_enable = 1'b1;
+    ctrl_all_cfg.foe_kp_shift = 4'd14;
+    ctrl_all_cfg.foe_ki_shift = 4'd12;
+    mimo_foe_sb = SB_IDLE;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    loop_word(1'b1);
+
+    // pull-in from zero, no coarse estimate
+    // At 14 dB the estimate of one word has about 0.025 rad of noise, which leaves about
+    // 3e-4 rad/symbol rms on the increment at KI_SHIFT 12.
+    loop_run(40000, "pull-in from 0 to 0.3 rad/symbol", 0.0, 1.5e-3);
+
+    // coarse load 20000 steps off, exact for the words of the blanking
+    coarse = int'(loop_omega / (2.0 * PI) * NCO_TURN) - 20000;
+    @(negedge clk);
+    loop_word(1'b0);
+    frame_foe_coarse_inc = NCO_W'(coarse);
+    frame_foe_coarse_valid = 1'b1;
+    @(negedge clk);
+    loop_word(1'b0);
+    frame_foe_coarse_valid = 1'b0;
+    frame_foe_coarse_inc = NCO_W'($urandom);
+    words_held = 0;
+    for (int word = 1; word < 40; word++) begin
+      @(negedge clk);
+      loop_word(1'b0);
+      // the word in stage 1 two clocks after the pulse leaves six clocks later
+      if (word >= 6 && word < 6 + 25) begin
+        if (int'(foe_ctrl_inc) != coarse) begin
+          $error("word %0d after the coarse pulse: increment %0d, expected the coarse %0d", word,
+                 foe_ctrl_inc, coarse);
+          loop_errors++;
+        end else begin
+          words_held++;
+        end
+      end
+    end
+    if (words_held != 25) loop_errors++;
+    loop_run(40000, "pull-in from a coarse load 20000 steps low", 0.0, 1.5e-3);
+
+    // slow sweep from 0.3 down to -0.3 rad/symbol over 60000 words
+    loop_rate = -0.6 / (60000.0 * real'(P));
+    loop_run(60000, "sweep down to -0.3 rad/symbol", -loop_rate * real'(P) * 4096.0, 1.5e-3);
+    loop_rate = 0.0;
+
+    // reacquire returns the loop to FOE.INC, which is 0 here
+    @(negedge clk);
+    loop_word(1'b0);
+    ctrl_all_seq.reacquire = 1'b1;
+    @(negedge clk);
+    loop_word(1'b0);
+    ctrl_all_seq.reacquire = 1'b0;
+    for (int word = 1; word < 30; word++) begin
+      @(negedge clk);
+      loop_word(1'b0);
+      if (word >= 6 && word < 6 + 25 && foe_ctrl_inc != '0) begin
+        $error("word %0d after the reacquire: increment %0d, expected FOE.INC 0", word,
+               foe_ctrl_inc);
+        loop_errors++;
+      end
+    end
+    if (loop_errors != 0) $fatal(1, "frequency loop: %0d errors", loop_errors);
+  endtask
+
   initial begin
     fork
       begin
@@ -317,6 +473,7 @@ module tb_kd_foe;
     if (worst_ramp_error > 5.2)
       $fatal(1, "ramp not removed, worst error %.2f LSB", worst_ramp_error);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    run_loop();
     $display("TEST PASSED");
     $finish;
   end
