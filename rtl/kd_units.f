@@ -23,6 +23,7 @@ rtl/kd_cpr_argmin.sv
 rtl/kd_cpr_coarse.sv
 rtl/kd_cpr_fine.sv
 rtl/kd_cpr_rotate.sv
+rtl/kd_cpr_slip.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
 rtl/kd_ctrl_apb.sv
@@ -34,11 +35,15 @@ rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
 rtl/kd_demap.sv
 rtl/kd_foe.sv
+rtl/kd_foe_detect.sv
 rtl/kd_frame.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
 rtl/kd_frame_detect.sv
 rtl/kd_frame_fine.sv
+rtl/kd_frame_noise.sv
+rtl/kd_frame_normalize.sv
+rtl/kd_frame_pilot.sv
 rtl/kd_frame_prefix.sv
 rtl/kd_frame_quadrant.sv
 rtl/kd_frame_rotate.sv
