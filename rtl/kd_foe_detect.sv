@@ -163,11 +163,13 @@ module kd_foe_detect
   logic signed [SUM_W-1:0] sum_re_e8;
   logic signed [SUM_W-1:0] sum_im_e8;
 
+  // Rounded, because a floor here leaves a bias of about -2e-3 rad per symbol on the estimate.
   always_comb begin
     for (int term = 0; term < NTERM; term++) begin
-      term_re[term] = TERM_W'(fourth_e5[term].re >>> 8);
-      term_im[term] = TERM_W'(fourth_e5[term].im >>> 7);
+      term_re[term] = TERM_W'(fourth_e5[term].re >>> 8) + TERM_W'(fourth_e5[term].re[7]);
+      term_im[term] = TERM_W'(fourth_e5[term].im >>> 7) + TERM_W'(fourth_e5[term].im[6]);
     end
+  end
   end
 
   always_ff @(posedge clk) begin

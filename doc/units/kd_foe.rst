@@ -133,7 +133,8 @@ polarization:
 #. ``x^2`` exactly: ``Q.re = (x.re + x.im)(x.re - x.im)``, ``Q.im = 2 * x.re * x.im``.
 #. ``y = clip12(floor(Q / 2^11))`` per component.
 #. ``y^2`` exactly as in step 3, giving ``F``.
-#. ``h = floor(F / 2^8)`` per component (17 bits).
+#. ``h = floor((F + 128) / 2^8)`` per component (17 bits). This step rounds, because a floor
+   here would bias the estimate by about -2e-3 rad per symbol.
 
 The 32 values of ``h`` of both polarizations are summed exactly (22 bits) into ``H``. For any
 QPSK or 16QAM symbols the mean of ``H`` lies on the positive real axis turned by ``4 * dphi``,
