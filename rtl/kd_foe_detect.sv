@@ -170,7 +170,6 @@ module kd_foe_detect
       term_im[term] = TERM_W'(fourth_e5[term].im >>> 7) + TERM_W'(fourth_e5[term].im[6]);
     end
   end
-  end
 
   always_ff @(posedge clk) begin
     for (int group = 0; group < NGROUP; group++) begin
