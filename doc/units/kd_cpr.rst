@@ -426,17 +426,15 @@ at mean power every training window is about 26.6 degrees (0.464 rad) off, and t
 phase changes quadrant several times per run, so the fault was real for known symbols at QPSK
 mean power.
 
-The figures above were measured before the pilot correction and the 16-clock early estimates
-were built, and they have not been repeated since.
+After the pilot correction and the 16-clock early estimates were built, the unit testbench
+(``make unit``, kd_cpr, seed 1, P = 16) repeated the scenarios of the table bit for bit against
+its model, including every early estimate, with rms errors within 0.003 rad of the table and a
+worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
 
-Planned tests
--------------
-
-* Pilot slip correction in QPSK at a BER of about 1e-2, with pilots placed as in the superframe
-  and ``frame_cpr_quadrant_valid`` pulsed once to arm it. Single pilots pushed into a wrong
-  quadrant must leave the output phase and ``cpr_ctrl_slips`` unchanged. A quarter-turn slip
-  injected between two pilots must be corrected from the first block after the second pilot,
-  counted exactly once, and leave no quadrant error after it. Each swap and conjugation setting
-  of ``frame_cpr_ref_map`` must be covered.
-* Early estimates of every block, including the last one and P = 16, against the model at the
-  16-clock delay, with the per-block valid rule.
+The testbench also forces slips of a quarter and a half turn between pilots under each of the
+four reference maps, and turns every seventh pilot away from the slips a quarter off, which must
+correct nothing. In that run the first of these scenarios stopped at the first block after the
+second pilot following a slip. The first pilot after that slip is one of the pilots turned a
+quarter off, so it shows a half turn, the two pilots disagree and the rule above corrects one
+pilot later. The expected window in the testbench does not allow for that case yet, and the
+other three slip scenarios and the training scenarios after them did not run.
