@@ -24,6 +24,7 @@ rtl/kd_cpr_argmin.sv
 rtl/kd_cpr_coarse.sv
 rtl/kd_cpr_fine.sv
 rtl/kd_cpr_rotate.sv
+rtl/kd_cpr_slip.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
 rtl/kd_ctrl_acq_times.sv
@@ -36,6 +37,7 @@ rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
 rtl/kd_demap.sv
 rtl/kd_foe.sv
+rtl/kd_foe_detect.sv
 rtl/kd_frame.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
