@@ -1,91 +1,455 @@
 kd_adapt
 ========
 
-kd_adapt sits beside the data path and owns the equalizer taps. In this build it holds the tap
-store and nothing else. The adaptive update (CMA, radius-directed, pilot-aided and
-decision-directed LMS, tap leakage, centre-of-gravity control and the singularity reinit) is not
-built. The taps are therefore static and change only when software writes and loads them over
-the register port, whatever the sequencer state or MODE.ADAPT_ENABLE.
+kd_adapt owns the equalizer taps and adapts them. It takes one 16-symbol block per polarization
+from every MIMO output word, forms an error for each symbol of the block, correlates the errors
+with the T/2 input samples that produced those symbols, and adds the scaled gradient to wide
+tap accumulators. The new set goes to kd_mimo whole. The unit also steers the timing loop from
+the energy centre of the taps (COG) and reinitializes the Y row when both outputs converge on
+one polarization.
+
+The loop from a tap set taking effect in kd_mimo to the first set that contains the gradient of
+a symbol filtered with it is 44 clocks at every P and in every mode.
+
+Cycle numbering
+---------------
+
+All timing in this note is counted from the cycle ``L`` in which a word is on
+``timing_adapt_data``. A value "in cycle ``c``" is on a port or a register output during that
+cycle. The same word is on ``mimo_adapt_data`` in ``L + 9``, its NCO phase is on
+``foe_adapt_phase`` in ``L + 15``, and its block phases are on ``cpr_adapt_phase`` in
+``L + 31``.
+
+Samples are counted as in the kd_mimo note. Sample ``i`` of the word in cycle ``L`` is
+``x_c[i]`` for input polarization ``c`` (0 = X, 1 = Y), and a negative index ``i`` means sample
+``2P + i`` of the word that was on the port in cycle ``L - 1``. Tap ``t`` from input ``c`` to
+output ``r`` is ``w[r][c][t]``.
 
 Tap store
 ---------
 
-The store holds two sets of 60 complex taps in flip-flops: a shadow set that software writes and
-the set in use that the MIMO receives. Each tap is 12-bit two's complement per component in
-Q1.10 (1.0 = 1024). A tap is addressed as
+Every tap component is held in a 26-bit signed accumulator ``acc`` with 14 fraction bits below
+the tap LSB. The tap in use is
 
-.. math::
+.. code-block:: text
 
-   \mathrm{addr} = (\mathrm{out\_pol} \cdot 2 + \mathrm{in\_pol}) \cdot 15 + \mathrm{tap}
+   tap = acc >>> 14                                 (12-bit, always in -2047 .. 2047)
 
-with polarization 0 = X and 1 = Y, which gives the blocks XX (0 to 14), XY (15 to 29), YX (30 to
-44) and YY (45 to 59). XY is the tap from input Y to output X.
+and ``adapt_mimo_taps`` shows the taps in use at all times. A shadow set of 60 12-bit taps holds
+what software writes. Addresses are as before, ``(out_pol * 2 + in_pol) * 15 + tap``, giving
+XX (0 to 14), XY (15 to 29), YX (30 to 44) and YY (45 to 59). XY is the tap from input Y to
+output X. Addresses 60 to 63 are not mapped.
 
-Both sets reset to a centre spike: 1024 + j0 on tap 7 of XX and YY (addresses 7 and 52) and zero
-everywhere else. This is also the reset set of kd_mimo, so the two agree from reset without a
-load.
+Both sets reset to a centre spike, 1024 + j0 on tap 7 of XX and YY and zero elsewhere, with all
+fraction bits 0. This is also kd_mimo's reset set.
 
-Operations
-----------
+Block choice
+------------
+
+A block index ``b`` resets to 0 and steps by one modulo P/16 on every clock after reset,
+whatever the data. The word on ``timing_adapt_data`` in a cycle uses the index of that cycle,
+and its gradient block is lanes ``16b`` to ``16b + 15`` of its MIMO output word, on both
+output polarizations.
+
+- At P = 128 the index runs 0, 1, ..., 7, 0, ..., so every lane position is used once in eight
+  words.
+- At P = 16 there is one block and ``b`` is always 0.
+
+Input window
+------------
+
+In cycle ``L`` we copy a 53-sample window per input polarization into the delay line:
+
+.. code-block:: text
+
+   win_c[i] = x_c[32b - 21 + i]          i = 0 .. 52, c = 0, 1
+
+For ``b = 0`` the first 21 samples come from the previous word, so the unit keeps the last 21
+samples of every word. The window covers all 15 taps of all 16 symbols for every aligner setting
+from -2 to +2. It waits in a ``kd_ram_1r1w`` delay line (2,120 bits a word) until the errors of
+its block are ready.
+
+The aligner setting of each output polarization, ``d_r``, is the value on
+``frame_adapt_align[r]`` in cycle ``L + 5`` (three-bit two's complement), clamped to -2 .. +2 as
+kd_mimo clamps it. That is the setting kd_mimo applies to the word leaving it in ``L + 9``.
+Symbol ``l`` (0 to 15) of the block of output ``r`` was then filtered from
+
+.. code-block:: text
+
+   u_rcl[t] = win_c[2l + 18 - 2 d_r - t]           t = 0 .. 14
+
+so the aligner offset moves the window index by two samples per symbol.
+
+Configuration and run condition
+-------------------------------
+
+The unit keeps an active copy of MODE_16QAM, ADAPT_ENABLE and every ADAPT field (reset values
+from the register package). The copy is loaded from ``ctrl_all_cfg`` in the cycle in which
+``mimo_adapt_sb.commit`` is high, and that word is the first one to use it.
+
+Everything that decides the fate of a word is taken in ``L + 9`` from the word's sideband, the
+active copy and ``ctrl_all_seq`` in that cycle, and travels with the word:
+
+- mode: ``adapt_force ? adapt_force_mode : ctrl_all_seq.adapt_mode``,
+- MODE_16QAM, the step shift ``mu`` of that mode (MU_CMA, MU_RDE, MU_PILOT or MU_DD) and
+  LEAK_SHIFT,
+- ``pos`` and ``pos_valid``, and ``frame_adapt_ref_map``,
+- the run bit, ``valid AND clean AND ADAPT_ENABLE AND adapt_run AND NOT freeze``. For the pilot
+  mode ``pos_valid`` must also be 1.
+
+The word updates the taps when its run bit is 1, and in the pilot and DD modes
+``cpr_adapt_phase_valid[b]`` is also 1 in ``L + 31``. A reacquire pulse in cycle ``c`` cancels
+every word with ``L + 9`` in ``c - 33`` to ``c``, so no gradient from before a reacquire lands
+on the reloaded set. The gradient of a word in pilot mode whose block holds no known symbol is
+zero, and the word still updates (leakage only).
+
+Rotation to the carrier frame
+-----------------------------
+
+The pilot and DD errors are formed on the output turned back by the full carrier phase, which
+is the kd_foe NCO phase plus kd_cpr's raw block estimate. With ``phi0`` and ``inc`` the values on
+``foe_adapt_phase`` and ``foe_adapt_inc`` in ``L + 15`` and ``j = 16b + l``:
+
+.. code-block:: text
+
+   i10_l = floor(((phi0 + j * inc + 8192) mod 2^24) / 16384)
+   k_rl  = (i10_l + cpr_adapt_phase[r][b]) mod 1024     (phase in L + 31)
+
+``k`` is split into the quadrant ``q = k[9:8]`` and the entry ``e = k[7:0]``, and ``C = C(e)``,
+``S = S(e)`` are the kd_foe table values (1.0 = 2048). The symbol ``y = a + jb`` of output ``r``
+is turned back exactly as kd_foe turns its symbols:
+
+.. code-block:: text
+
+   R = a*C + b*S,  I = b*C - a*S
+   (re, im) = (R, I), (I, -R), (-R, -I), (-I, R)   for q = 0, 1, 2, 3
+   z = clamp(floor((x + 1024) / 2048), -2048, 2047)   per component
+
+The raw estimate is only the phase modulo pi/2, so ``z`` sits on the grid up to a quarter turn.
+The DD slicer does not care. The pilot path resolves the quarter turn per block (see below).
+
+Errors
+------
+
+Every error ``eps`` is a complex value with 12-bit components clamped to -2047 .. 2047. A clamp
+of an error is ordinary limiting during acquisition and is not a saturation event.
+
+CMA and RDE. With ``m = a^2 + b^2`` (exact, 23 bits):
+
+.. code-block:: text
+
+   g   = R2 - m
+   g1  = clamp(g >>> 10, -2047, 2047)
+   eps = clamp(floor((y * g1 + 256) / 512), -2047, 2047)     per component
 
 .. list-table::
    :header-rows: 1
 
-   * - operation
-     - in cycle ``n``
-     - effect
-   * - write
-     - ``ctrl_adapt_tap_write`` high, ``ctrl_adapt_tap_addr``, ``ctrl_adapt_tap_wdata``
-     - shadow entry written at the end of cycle ``n``, set in use unchanged
-   * - read
-     - ``ctrl_adapt_tap_addr``
-     - ``adapt_ctrl_tap_rdata`` in cycle ``n + 1`` is that entry of the set in use as it stood in
-       cycle ``n``
-   * - load
-     - ``ctrl_adapt_tap_load`` high
-     - set in use becomes the shadow set as it stood in cycle ``n``, ``adapt_mimo_taps_load``
-       high in cycle ``n + 1``
+   * - mode
+     - QPSK
+     - 16QAM
+   * - CMA
+     - R2 = 524288
+     - R2 = 865075
+   * - RDE
+     - R2 = 524288
+     - R2 = 131072 for m < 393216, 655360 for m < 917504, else 1179648
 
-Read data is registered and reads return the set in use, never the shadow. Addresses 60 to 63
-are not mapped: writes to them are dropped and reads return zero. Read data is zero during
-reset.
+The 16QAM CMA modulus is 13.2 x 256^2, rounded down. The RDE radii are the three 16QAM rings
+at 256 per level, and a value of ``m`` on a boundary takes the outer ring.
 
-A write in the same cycle as a load is not part of the loaded set. It stays in the shadow and
-goes out with the next load. Loads in consecutive cycles are allowed and each copies the shadow
-as it stood in its own cycle.
+DD. Each component of ``z`` is sliced to a level ``L(v)`` in units of 256:
 
-Handoff to the MIMO
+- QPSK: +2 for ``v >= 0``, else -2,
+- 16QAM: +3 for ``v >= 512``, +1 for ``0 <= v < 512``, -1 for ``-512 <= v < 0``, -3 below.
+
+This gives ``(alpha, beta) = (L(z.re), L(z.im))``.
+
+Pilot. A symbol is known when ``pos_valid`` is 1 and its superframe position
+``s = (pos + 16b + l) mod 16384`` is a training symbol (``s < 256``, sequence index
+``s mod 128``) or a pilot (``s >= 256`` and ``s mod 64 = 0``, pilot index ``s / 64 - 4``). With
+``frame_adapt_ref_map = {swap, conj}``, output ``r`` uses the sequences of polarization
+``r XOR swap``, the same map kd_frame gives kd_cpr. The two bits ``c0``, ``c1`` of the symbol
+come from kd_seq_pkg (bits ``2k`` and ``2k + 1``) and give
+
+.. code-block:: text
+
+   sr = 1 - 2 c0,  si = (1 - 2 c1) * (conj ? -1 : 1)
+   (alpha_s, beta_s) = A * (sr, si)     A = 2 (QPSK) or 3 (16QAM corner)
+
+The quarter turn of the block is found from the known symbols of that output alone. Per known
+symbol we take
+
+============  =========  =========
+(sr, si)      u          v
+============  =========  =========
+(+1, +1)      z.im       z.re
+(+1, -1)      z.re       -z.im
+(-1, +1)      -z.re      z.im
+(-1, -1)      -z.im      -z.re
+============  =========  =========
+
+which are ``(Re c + Im c) / 2`` and ``(Re c - Im c) / 2`` of ``c = z conj(sr + j si)``. With
+``U`` and ``V`` their sums over the known symbols of the block, the quarter turn ``qp`` is 0 for
+``U >= 0, V >= 0``, 1 for ``U >= 0, V < 0``, 2 for ``U < 0, V < 0`` and 3 for ``U < 0, V >= 0``.
+That is the nearest quarter turn of the known symbols against the turned output, and the known
+symbol in the carrier frame is ``(alpha, beta) = (alpha_s + j beta_s) * j^qp``. A block with a
+single pilot resolves the turn from that pilot alone, so its error equals a corner decision.
+Training blocks resolve it from all 16 symbols.
+
+Turning back. For DD and pilot symbols the decision goes back to the frame of ``y``:
+
+.. code-block:: text
+
+   (alpha', beta') = (alpha + j beta) * j^q
+   X.re = alpha' * C - beta' * S
+   X.im = alpha' * S + beta' * C
+   eps  = clamp(floor((X + 4) / 8) - y, -2047, 2047)     per component
+
+In pilot mode a symbol that is not known has ``eps = 0``.
+
+Gradient and update
 -------------------
 
-``adapt_mimo_taps`` always shows the set in use. It changes only at the end of a load cycle, so
-it is new in the same cycle in which ``adapt_mimo_taps_load`` is high. kd_mimo takes the whole
-set in that cycle, and the word presented to kd_mimo in cycle ``n + 1`` (with the load command in
-cycle ``n``) is the first one filtered with it. Reads of the new set are possible from an address
-presented in cycle ``n + 1`` on.
+The gradient of a word, for every ``r``, ``c`` and ``t``, is the exact sum
 
-Outputs held at rest
---------------------
+.. code-block:: text
 
-Because the update is not built, these outputs are constant:
+   G[r][c][t] = sum over l = 0 .. 15 of eps_rl * conj(u_rcl[t])        (27-bit signed)
 
-- ``adapt_timing_cog`` is 0, so kd_timing receives no centre-of-gravity steer.
-- ``adapt_ctrl_reinit`` is 0, so no singularity reinit is ever counted.
-- ``adapt_ctrl_sat`` is 0, because the store does no arithmetic.
+Each product is formed with three multiplies (``k1 = a (e.re + e.im)``, ``k2 = e.im (a - b)``,
+``k3 = e.re (a + b)`` for ``u = a + jb``, real part ``k1 - k2``, imaginary part ``k1 - k3``).
+That is exact, so a model may use the plain product in any order.
 
-The gradient-path inputs are accepted and not read: ``timing_adapt_data`` and its sideband,
-``mimo_adapt_data`` and its sideband, ``foe_adapt_phase``, ``foe_adapt_inc``,
-``cpr_adapt_phase`` and its valid bits, ``frame_adapt_same_pol``, ``ctrl_all_cfg`` and
-``ctrl_all_seq``. Their lint waivers say so.
+Each component of each accumulator then takes, with ``mu`` and ``lambda = LEAK_SHIFT`` carried
+by the word:
 
-Verification
-------------
+.. code-block:: text
 
-The store is tested with kd_mimo in the kd_mimo unit testbench. It writes all 60 shadow entries
-and reads every address before and after the load (before the load the reads must still return
-the centre spike), loads new sets at random times, back to back and with a write in the load
-cycle, and checks every word that kd_mimo filters against the set the load rule assigns to it.
-It also resets in mid-traffic and writes a tap in the first cycle after reset. The bound checker
-keeps its own copy of both sets from the port traffic and asserts that the taps offered to the
-MIMO always equal the last loaded shadow set, that they change only with a load pulse, that the
-pulse follows the command by one clock, that read data matches the set in use one clock after
-the address, and that no output is unknown.
+   delta = G >>> mu
+   acc   = clamp(acc - (acc >>> lambda) + delta, -2047 * 2^14, 2047 * 2^14 + 2^14 - 1)
+
+Leakage is applied on every update, also when the gradient is zero. A clamp of any component sets
+``adapt_ctrl_sat`` for one clock, in the clock in which the new set is on the port.
+
+A gradient component is below 2^26 in magnitude, so with a step shift of 10 one update moves a
+tap by at most 4 LSB.
+
+Pipeline and update delay
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - L
+     - window of block ``b`` into the delay line
+   * - L + 5
+     - aligner settings sampled
+   * - L + 9
+     - block symbols, mode, run bit, position and reference map taken
+   * - L + 15
+     - lane phase indices ``i10``
+   * - L + 31
+     - block phases added, table lookup, squares for CMA and RDE
+   * - L + 32 to L + 33
+     - turning back (three multiplies, then round to ``z``), ``g1``
+   * - L + 34 to L + 36
+     - slice and known-symbol sums, quarter turn, turning back, error
+   * - L + 37 to L + 41
+     - window select and pre-add, three multiplies, adder tree (two levels per stage)
+   * - L + 42
+     - step shift
+   * - L + 43
+     - accumulators written at the end of the cycle
+   * - L + 44
+     - new set on ``adapt_mimo_taps``, ``adapt_mimo_taps_load`` high
+
+kd_mimo takes the set at the end of ``L + 44``. The update delay is therefore 44 clocks: the
+set that filtered the word of cycle ``L`` was taken in ``L`` and the first set that contains that
+word's gradient is taken in ``L + 44``. The 44 clocks are MIMO and aligner 9, FOE 6, CPR block
+estimate 16, slice and error 6, gradient 5 and update 2. The CMA and RDE errors are ready
+earlier and wait, so the delay is the same in every mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - update delay (clocks)
+   * - 16, 32, 64, 128
+     - 44
+
+Block symbols and lane phases wait for the CPR estimate in a second ``kd_ram_1r1w`` delay line
+(2 x 16 symbols and 16 phase indices per word).
+
+Loads, reinit and reacquire
+---------------------------
+
+Events that change the accumulators, by priority, in one cycle ``c``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event in cycle ``c``
+     - accumulators at the end of ``c``
+   * - ``ctrl_all_seq.reacquire`` or ``ctrl_adapt_tap_load``
+     - every tap from the shadow set as it stood in ``c``, fraction bits 0; an update and a
+       reinit of the same cycle are lost
+   * - reinit taken
+     - Y row from the mirror of the X row in use in ``c``; the X row takes its update of ``c``
+       if there is one
+   * - update
+     - every accumulator as given above
+
+``adapt_mimo_taps_load`` is high in ``c + 1`` after any of these, whether or not a value
+changed, and never otherwise. The set on ``adapt_mimo_taps`` changes only at the edge that
+raises it.
+
+- A software load meeting an update wins, and the update's gradient is lost. Updates that
+  land after the load add to the loaded set. Words in flight are not cancelled by a load.
+- A write to the shadow in the load cycle is not part of the load.
+- Reads return the taps in use (``acc >>> 14``), never the shadow or the fraction bits.
+  ``adapt_ctrl_tap_rdata`` in ``c + 1`` is the tap at the address of cycle ``c`` as it stood in
+  ``c``. Unmapped addresses read zero, and read data is zero in reset.
+- With ADAPT_ENABLE at 0, ``adapt_run`` at 0 or ``freeze`` at 1, no update happens and the taps
+  stay as they are until a load or reacquire.
+- A reacquire also clears the COG accumulator, the singularity window, the hold-off and the
+  edge detector of ``frame_adapt_same_pol``.
+
+Centre of gravity
+-----------------
+
+In every cycle ``c`` we measure the set in use. Per tap ``t``
+
+.. code-block:: text
+
+   Ex(t) = |w[0][0][t]|^2 + |w[0][1][t]|^2,   Ey(t) = |w[1][0][t]|^2 + |w[1][1][t]|^2
+   D     = sum (t - 7) (Ex(t) + Ey(t))           (33-bit signed)
+   Dx    = sum (t - 7) Ex(t),  Ex = sum Ex(t)    (32-bit signed, 28-bit unsigned)
+
+from the 12-bit taps, all exact. The results of the set of cycle ``c`` are ready in
+``c + 5``. A positive ``D`` means the energy sits on older samples, which means late sampling.
+
+When the set of cycle ``c`` came from an update (``adapt_mimo_taps_load`` high in ``c`` after an
+update), the COG accumulator takes at the end of ``c + 5``
+
+.. code-block:: text
+
+   cog = clamp(cog + (D >>> COG_SHIFT), -2^24, 2^24 - 1)       (25-bit signed)
+
+with COG_SHIFT from the active copy in ``c + 5``, and ``adapt_timing_cog = cog >>> 9`` from the
+next cycle on. The output is in kd_timing's unit (2^-16 of a T/2 sample) and sign, so a late
+centre moves the sampling earlier. A centre one T/2 tap off on a unit-gain set (D about
+2^21) moves the steer by 16 LSB per update at the reset COG_SHIFT of 8. The steer never shifts
+the taps. The accumulator clamp is not a saturation event. The COG accumulator resets to 0 and
+holds whenever no update happens.
+
+Singularity
+-----------
+
+Two sources raise a reinit request:
+
+- kd_frame: ``frame_adapt_same_pol`` high in cycle ``c`` and low in ``c - 1`` requests in
+  ``c + 1``.
+- The output measure. Every word with ``valid``, ``clean`` and not ``freeze`` in ``L + 9`` and
+  outside the hold-off is measured on its gradient block. With ``y' = y >>> 4`` per component
+  (8 bits), 64 measured words are summed:
+
+  .. code-block:: text
+
+     C  = sum y'_X conj(y'_Y)          (27-bit signed per component)
+     EX = sum |y'_X|^2,  EY = sum |y'_Y|^2     (26-bit unsigned)
+
+  At the 64th word, with ``C' = C >>> 9`` and ``E' = E >> 9``, the window is singular when
+  ``2 (C're^2 + C'im^2) >= EX' EY'`` and ``EX' >= 256`` and ``EY' >= 256``. That is a normalized
+  cross-correlation of at least 1/2 with nothing divided. Independent outputs give about 1/1024.
+  The request comes 8 cycles after the 64th word was on ``mimo_adapt_data``, and the window
+  restarts.
+
+A request is taken when, in the request cycle, ADAPT_ENABLE (active copy) is 1, ``adapt_run`` is
+1, ``freeze`` is 0, no load or reacquire happens and the hold-off count is 0. Otherwise it is
+dropped. A taken request writes the Y row at the end of its cycle ``c``, and
+``adapt_ctrl_reinit`` is high for exactly the cycle ``c + 1``, together with
+``adapt_mimo_taps_load``. The hold-off then counts 32 clocks (``c + 1`` to ``c + 32``) in which
+no request is taken and no word is measured, and the measure window starts empty after it, so
+the new taps have reached the outputs before they are judged. Reinit pulses are therefore at
+least 33 clocks apart.
+
+Mirror. The centre offset ``n`` of the X row is the even integer nearest to ``Dx / Ex``, from
+the measure of the set in use in ``c - 5`` and without a divide:
+
+====================  ====
+condition             n
+====================  ====
+Ex = 0                0
+Dx < -5 Ex            -6
+Dx < -3 Ex            -4
+Dx < -Ex              -2
+Dx < Ex               0
+Dx < 3 Ex             2
+Dx < 5 Ex             4
+otherwise             6
+====================  ====
+
+The first matching row wins. The Y row is mirrored about tap ``7 + n`` from the X row in use in
+``c``, for ``t = 0 .. 14`` with ``m = 14 + 2n - t``:
+
+.. code-block:: text
+
+   w[1][1][t] = (w[0][0][m].re, -w[0][0][m].im)       if 0 <= m <= 14, else 0
+   w[1][0][t] = (-w[0][1][m].re, w[0][1][m].im)       if 0 <= m <= 14, else 0
+
+which is ``w_yy(n) = conj(w_xx(-n))`` and ``w_yx(n) = -conj(w_xy(-n))`` about the X row's centre.
+Negation is safe because taps never reach -2048. The Y accumulators take these taps with
+fraction bits 0.
+
+The zero-lag measure does not see two outputs that carry the same polarization several symbols
+apart. That case is left to kd_frame's report.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - use
+   * - ``timing_adapt_data``, ``timing_adapt_sb``
+     - in
+     - T/2 samples on kd_mimo's input, for the input window
+   * - ``mimo_adapt_data``, ``mimo_adapt_sb``
+     - in
+     - aligned MIMO output, position and commit marker
+   * - ``foe_adapt_phase``, ``foe_adapt_inc``
+     - in
+     - NCO phase and increment of the word leaving kd_foe
+   * - ``cpr_adapt_phase``, ``cpr_adapt_phase_valid``
+     - in
+     - raw block phases 16 clocks after kd_cpr's input
+   * - ``frame_adapt_same_pol``, ``frame_adapt_align``, ``frame_adapt_ref_map``
+     - in
+     - singularity report, aligner settings, known-symbol map
+   * - ``ctrl_all_cfg``, ``ctrl_all_seq``
+     - in
+     - pending configuration and sequencer control
+   * - ``ctrl_adapt_tap_*``, ``adapt_ctrl_tap_rdata``
+     - in, out
+     - register port of the tap store
+   * - ``adapt_mimo_taps``, ``adapt_mimo_taps_load``
+     - out
+     - taps in use and the whole-set load pulse
+   * - ``adapt_timing_cog``
+     - out
+     - COG steer, signed 16 bits
+   * - ``adapt_ctrl_reinit``, ``adapt_ctrl_sat``
+     - out
+     - one-clock reinit and accumulator-clamp events
+
+Reset
+-----
+
+The accumulators, shadow, active configuration, run bits of every pipeline stage, COG
+accumulator, singularity window, hold-off and block index are reset. Data registers and the two
+delay lines are not, and every value read from them is gated by a run bit that is reset.
