@@ -364,8 +364,8 @@ Two sources raise a reinit request:
   At the 64th word, with ``C' = C >>> 9`` and ``E' = E >> 9``, the window is singular when
   ``2 (C're^2 + C'im^2) >= EX' EY'`` and ``EX' >= 256`` and ``EY' >= 256``. That is a normalized
   cross-correlation of at least 1/2 with nothing divided. Independent outputs give about 1/1024.
-  The request comes 8 cycles after the 64th word was on ``mimo_adapt_data``, and the window
-  restarts.
+  The request comes 8 cycles after the 64th word was on ``mimo_adapt_data``, and the next
+  window starts with the following measured word.
 
 A request is taken when, in the request cycle, ADAPT_ENABLE (active copy) is 1, ``adapt_run`` is
 1, ``freeze`` is 0, no load or reacquire happens and the hold-off count is 0. Otherwise it is
@@ -376,8 +376,12 @@ no request is taken and no word is measured, and the measure window starts empty
 the new taps have reached the outputs before they are judged. Reinit pulses are therefore at
 least 33 clocks apart.
 
+A taken reinit in cycle ``c`` empties the window and drops the words in the measure pipeline, so
+the next window holds only words with ``L + 9`` after ``c + 32``. A reacquire in cycle ``c`` does
+the same for words with ``L + 9`` up to ``c``, and also drops a decision in progress.
+
 Mirror. The centre offset ``n`` of the X row is the even integer nearest to ``Dx / Ex``, from
-the measure of the set in use in ``c - 5`` and without a divide:
+the measure of the set in use in ``c - 6`` and without a divide:
 
 ====================  ====
 condition             n
