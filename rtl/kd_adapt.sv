@@ -1,15 +1,20 @@
-// Equalizer tap store, with static taps because the adaptive update is not built.
+// Adaptive equalizer update: block errors, gradient, tap accumulators, COG steer and reinit.
 module kd_adapt
   import kd_pkg::*;
+  import kd_adapt_pkg::*;
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    // The gradient path is not built, so its inputs are accepted and left unread.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  kd_smp_t     [  NPOL-1:0][    T2-1:0]           timing_adapt_data,
+    // Only the gradient window reads the samples, and the MIMO output carries the clean bit.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kd_sb_t                                         timing_adapt_sb,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  kd_sym_t     [  NPOL-1:0][     P-1:0]           mimo_adapt_data,
+    // Tag is for latency checks only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kd_sb_t                                         mimo_adapt_sb,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ NCO_W-1:0]                       foe_adapt_phase,
     input  logic signed [ NCO_W-1:0]                       foe_adapt_inc,
     input  kd_phase_t   [  NPOL-1:0][NBLOCK-1:0]           cpr_adapt_phase,
@@ -17,6 +22,8 @@ module kd_adapt
     input  logic                                           frame_adapt_same_pol,
     input  logic        [  NPOL-1:0][       2:0]           frame_adapt_align,
     input  logic        [       1:0]                       frame_adapt_ref_map,
+    // The unit reads only its own fields of the configuration and the sequencer word.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kd_cfg_t                                        ctrl_all_cfg,
     input  kd_seq_t                                        ctrl_all_seq,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,7 +39,270 @@ module kd_adapt
     output logic                                           adapt_ctrl_sat
 );
 
+  localparam int HOLDOFF = 32;
+  localparam int HOLDOFF_W = $clog2(HOLDOFF + 1);
+
+  // ACTIVE CONFIGURATION
+  // Loaded with the commit marker at the MIMO output, so the marked word is the first to use it.
+  typedef struct packed {
+    logic adapt_enable;
+    logic qam16;
+    logic [SHIFT_W-1:0] mu_cma;
+    logic [SHIFT_W-1:0] mu_rde;
+    logic [SHIFT_W-1:0] mu_pilot;
+    logic [SHIFT_W-1:0] mu_dd;
+    logic [SHIFT_W-1:0] leak_shift;
+    logic [SHIFT_W-1:0] cog_shift;
+    kd_adapt_mode_e force_mode;
+    logic force_mode_enable;
+  } active_cfg_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic active_cfg_t pick_fields(kd_cfg_t cfg);
+    active_cfg_t fields;
+    fields.adapt_enable      = cfg.adapt_enable;
+    fields.qam16             = cfg.mode_16qam;
+    fields.mu_cma            = cfg.adapt_mu_cma;
+    fields.mu_rde            = cfg.adapt_mu_rde;
+    fields.mu_pilot          = cfg.adapt_mu_pilot;
+    fields.mu_dd             = cfg.adapt_mu_dd;
+    fields.leak_shift        = cfg.adapt_leak_shift;
+    fields.cog_shift         = cfg.adapt_cog_shift;
+    fields.force_mode        = cfg.adapt_force_mode;
+    fields.force_mode_enable = cfg.adapt_force;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  active_cfg_t active_q;
+  active_cfg_t word_cfg;
+
+  assign word_cfg = mimo_adapt_sb.commit ? pick_fields(ctrl_all_cfg) : active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= pick_fields(kd_regs_pkg::CFG_RESET);
+    end else begin
+      active_q <= word_cfg;
+    end
+  end
+
+  // BLOCK INDEX
+  logic [BLOCK_W-1:0] block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= '0;
+    end else if (NBLOCK > 1) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
+  // INPUT WINDOW
+  kd_smp_t [NPOL-1:0][WINDOW-1:0] window_s37;
+
+  kd_adapt_window u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .timing_adapt_data(timing_adapt_data),
+      .block_s0         (block_q),
+      .window_s37       (window_s37)
+  );
+
+  // ALIGNER SETTINGS
+  // Sampled four clocks before the word leaves kd_mimo, clamped as kd_mimo clamps them.
+  logic signed [ALIGN_W-1:0] align_q[STAGE_ALIGN+1:STAGE_ERROR][NPOL];
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      if ($signed(frame_adapt_align[pol]) > ALIGN_W'(ALIGN_MAX)) begin
+        align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(ALIGN_MAX);
+      end else if ($signed(frame_adapt_align[pol]) < ALIGN_W'(-ALIGN_MAX)) begin
+        align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(-ALIGN_MAX);
+      end else begin
+        align_q[STAGE_ALIGN+1][pol] <= $signed(frame_adapt_align[pol]);
+      end
+    end
+    for (int stage = STAGE_ALIGN + 2; stage <= STAGE_ERROR; stage++) begin
+      align_q[stage] <= align_q[stage-1];
+    end
+  end
+
+  // WORD CONTROL AT THE MIMO OUTPUT
+  kd_adapt_mode_e mode_s9;
+  logic [SHIFT_W-1:0] mu_s9;
+  logic [BLOCK_W-1:0] block_s9;
+  logic run_s9;
+  logic running;
+
+  assign mode_s9 = word_cfg.force_mode_enable ? word_cfg.force_mode : ctrl_all_seq.adapt_mode;
+  assign block_s9 = (NBLOCK > 1) ? block_q - BLOCK_W'(STAGE_MIMO) : '0;
+  assign running = ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze;
+  assign run_s9 = mimo_adapt_sb.valid && mimo_adapt_sb.clean && word_cfg.adapt_enable && running
+      && !ctrl_all_seq.reacquire && (mode_s9 != ADAPT_PILOT || mimo_adapt_sb.pos_valid);
+
+  always_comb begin
+    case (mode_s9)
+      ADAPT_CMA:   mu_s9 = word_cfg.mu_cma;
+      ADAPT_RDE:   mu_s9 = word_cfg.mu_rde;
+      ADAPT_PILOT: mu_s9 = word_cfg.mu_pilot;
+      default:     mu_s9 = word_cfg.mu_dd;
+    endcase
+  end
+
+  // A reacquire drops every word in flight, so no old gradient lands on the reloaded set.
+  kd_adapt_ctl_t ctl_q[STAGE_MIMO+1:STAGE_UPDATE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = STAGE_MIMO + 1; stage <= STAGE_UPDATE; stage++) begin
+        ctl_q[stage] <= '0;
+      end
+    end else begin
+      ctl_q[STAGE_MIMO+1] <= '{
+          run: run_s9,
+          mode: mode_s9,
+          qam16: word_cfg.qam16,
+          mu: mu_s9,
+          leak: word_cfg.leak_shift,
+          block: block_s9
+      };
+      for (int stage = STAGE_MIMO + 2; stage <= STAGE_UPDATE; stage++) begin
+        ctl_q[stage] <= ctl_q[stage-1];
+      end
+      if (ctl_q[STAGE_CPR].mode == ADAPT_PILOT || ctl_q[STAGE_CPR].mode == ADAPT_DD) begin
+        ctl_q[STAGE_CPR+1].run <= ctl_q[STAGE_CPR].run
+            && cpr_adapt_phase_valid[ctl_q[STAGE_CPR].block];
+      end
+      if (ctrl_all_seq.reacquire) begin
+        for (int stage = STAGE_MIMO + 1; stage <= STAGE_UPDATE; stage++) begin
+          ctl_q[stage].run <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BLOCK SYMBOLS
+  kd_sym_t [NPOL-1:0][BLOCK-1:0] symbol_s10;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      symbol_s10[pol] <= mimo_adapt_data[pol][BLOCK*int'(block_s9)+:BLOCK];
+    end
+  end
+
+  // KNOWN SYMBOLS
+  kd_known_t [NPOL-1:0][BLOCK-1:0] known_s11;
+
+  kd_adapt_known u_known (
+      .clk         (clk),
+      .pos_s9      (mimo_adapt_sb.pos),
+      .pos_valid_s9(mimo_adapt_sb.pos_valid),
+      .block_s9    (block_s9),
+      .ref_map_s9  (frame_adapt_ref_map),
+      .known_s11   (known_s11)
+  );
+
+  // ERRORS
+  kd_phase_t [NPOL-1:0] block_phase_s31;
+  kd_err_t [NPOL-1:0][BLOCK-1:0] error_s37;
+
+  always_comb begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      block_phase_s31[pol] = cpr_adapt_phase[pol][ctl_q[STAGE_CPR].block];
+    end
+  end
+
+  kd_adapt_error u_error (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .symbol_s10     (symbol_s10),
+      .mode_s10       (ctl_q[STAGE_MIMO+1].mode),
+      .qam16_s10      (ctl_q[STAGE_MIMO+1].qam16),
+      .known_s11      (known_s11),
+      .foe_adapt_phase(foe_adapt_phase),
+      .foe_adapt_inc  (foe_adapt_inc),
+      .block_s15      (ctl_q[STAGE_FOE].block),
+      .block_phase_s31(block_phase_s31),
+      .error_s37      (error_s37)
+  );
+
+  // GRADIENT
+  kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] gradient_s42;
+
+  kd_adapt_gradient u_gradient (
+      .clk         (clk),
+      .window_s37  (window_s37),
+      .align_s37   (align_q[STAGE_ERROR]),
+      .error_s37   (error_s37),
+      .gradient_s42(gradient_s42)
+  );
+
+  // STEP
+  kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] delta_s43;
+
+  always_ff @(posedge clk) begin
+    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+      for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
+        for (int tap = 0; tap < NTAP; tap++) begin
+          delta_s43[out_pol][in_pol][tap].re <=
+              gradient_s42[out_pol][in_pol][tap].re >>> ctl_q[STAGE_GRADIENT].mu;
+          delta_s43[out_pol][in_pol][tap].im <=
+              gradient_s42[out_pol][in_pol][tap].im >>> ctl_q[STAGE_GRADIENT].mu;
+        end
+      end
+    end
+  end
+
+  // SINGULARITY REQUESTS
+  logic same_pol_q;
+  logic same_pol_last_q;
+  logic frame_request;
+  logic singular_request;
+  logic reinit_take;
+  logic restart;
+  logic measure_s10;
+  logic [HOLDOFF_W-1:0] holdoff_q;
+
+  assign frame_request = same_pol_q && !same_pol_last_q;
+  assign reinit_take = (frame_request || singular_request) && active_q.adapt_enable && running
+      && holdoff_q == '0 && !ctrl_adapt_tap_load && !ctrl_all_seq.reacquire;
+  assign restart = reinit_take || ctrl_all_seq.reacquire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_pol_q      <= 1'b0;
+      same_pol_last_q <= 1'b0;
+      holdoff_q       <= '0;
+      measure_s10     <= 1'b0;
+    end else begin
+      same_pol_q      <= frame_adapt_same_pol && !ctrl_all_seq.reacquire;
+      same_pol_last_q <= same_pol_q && !ctrl_all_seq.reacquire;
+      if (ctrl_all_seq.reacquire) begin
+        holdoff_q <= '0;
+      end else if (reinit_take) begin
+        holdoff_q <= HOLDOFF_W'(HOLDOFF);
+      end else if (holdoff_q != '0) begin
+        holdoff_q <= holdoff_q - 1'b1;
+      end
+      measure_s10 <= mimo_adapt_sb.valid && mimo_adapt_sb.clean && !ctrl_all_seq.freeze
+          && holdoff_q == '0 && !restart;
+    end
+  end
+
+  kd_adapt_singular u_singular (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .symbol_s10      (symbol_s10),
+      .measure_s10     (measure_s10),
+      .restart         (restart),
+      .singular_request(singular_request)
+  );
+
   // TAP STORE
+  logic signed [OFFSET_W-1:0] mirror_offset;
+  logic                       taps_updated;
+
   kd_adapt_tap_store u_tap_store (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -40,16 +310,30 @@ module kd_adapt
       .ctrl_adapt_tap_addr (ctrl_adapt_tap_addr),
       .ctrl_adapt_tap_wdata(ctrl_adapt_tap_wdata),
       .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
+      .seq_reload          (ctrl_all_seq.reacquire),
+      .update_s43          (ctl_q[STAGE_UPDATE].run),
+      .update_delta_s43    (delta_s43),
+      .update_leak_s43     (ctl_q[STAGE_UPDATE].leak),
+      .reinit_take         (reinit_take),
+      .reinit_offset       (mirror_offset),
       .adapt_ctrl_tap_rdata(adapt_ctrl_tap_rdata),
       .adapt_mimo_taps     (adapt_mimo_taps),
-      .adapt_mimo_taps_load(adapt_mimo_taps_load)
+      .adapt_mimo_taps_load(adapt_mimo_taps_load),
+      .adapt_ctrl_reinit   (adapt_ctrl_reinit),
+      .adapt_ctrl_sat      (adapt_ctrl_sat),
+      .taps_updated        (taps_updated)
   );
 
-  // ADAPTATION OUTPUTS
-  // Held at rest while the taps are static: no centre-of-gravity steer, no reinit, no
-  // arithmetic that could saturate.
-  assign adapt_timing_cog  = '0;
-  assign adapt_ctrl_reinit = 1'b0;
-  assign adapt_ctrl_sat    = 1'b0;
+  // CENTRE OF GRAVITY
+  kd_adapt_cog u_cog (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .taps            (adapt_mimo_taps),
+      .taps_updated    (taps_updated),
+      .cog_shift       (active_q.cog_shift),
+      .seq_reload      (ctrl_all_seq.reacquire),
+      .adapt_timing_cog(adapt_timing_cog),
+      .mirror_offset   (mirror_offset)
+  );
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/kd_pkg.sv
 rtl/kd_seq_pkg.sv
 rtl/kd_regs_pkg.sv
+rtl/kd_adapt_pkg.sv
 rtl/kd_cdcomp_pkg.sv
 rtl/kd_cdcomp_table_pkg.sv
 rtl/kd_cpr_pkg.sv
@@ -11,7 +12,14 @@ rtl/kd_ingest_pkg.sv
 rtl/kd_ingest_skew_pkg.sv
 rtl/kd_timing_pkg.sv
 rtl/kd_adapt.sv
+rtl/kd_adapt_cog.sv
+rtl/kd_adapt_error.sv
+rtl/kd_adapt_gradient.sv
+rtl/kd_adapt_gradient_tap.sv
+rtl/kd_adapt_known.sv
+rtl/kd_adapt_singular.sv
 rtl/kd_adapt_tap_store.sv
+rtl/kd_adapt_window.sv
 rtl/kd_cdcomp.sv
 rtl/kd_cdcomp_bfly2.sv
 rtl/kd_cdcomp_bfly4.sv
