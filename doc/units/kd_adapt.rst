@@ -457,3 +457,25 @@ Reset
 The accumulators, shadow, active configuration, run bits of every pipeline stage, COG
 accumulator, singularity window, hold-off and block index are reset. Data registers and the two
 delay lines are not, and every value read from them is gated by a run bit that is reset.
+
+Verification
+------------
+
+The bound checker ``kd_adapt_checker`` rebuilds from the ports alone which words must update the
+taps: the run condition of each word at the MIMO output with its own copy of the configuration
+and block index, the block phase valid bit 22 clocks later, and the reacquire pulses that drop
+words in flight. It asserts that
+
+- ``adapt_mimo_taps_load`` is high exactly after a load or reacquire command, with a reinit
+  pulse, or 44 clocks after the input cycle of a word that updates, which holds the update delay
+  constant (a static check keeps it at most 48),
+- the taps change only with the load pulse, a load or reacquire hands over the shadow set, and
+  no tap reaches -2048,
+- a reinit pulse lasts one clock, comes with a load pulse, is at least 33 clocks after the last
+  one, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
+  the mirror of the previous X row about an even centre offset,
+- a saturation event comes only with an update, the COG steer moves only six clocks after an
+  update or after a reacquire,
+- read data is the set in use at the address of the cycle before, and no output is unknown.
+
+The bit-exact model and the unit testbench are written separately from this note.

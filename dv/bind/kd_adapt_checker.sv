@@ -4,7 +4,7 @@ module kd_adapt_checker
 (
     input logic                                           clk,
     input logic                                           rst_n,
-    // The gradient path is not built, so only the tap store and the outputs are checked.
+    // Only the control side of the inputs decides what the checker expects.
     /* verilator lint_off UNUSEDSIGNAL */
     input kd_smp_t     [  NPOL-1:0][    T2-1:0]           timing_adapt_data,
     input kd_sb_t                                         timing_adapt_sb,
@@ -40,6 +40,18 @@ module kd_adapt_checker
 
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
+  localparam int UPDATE_LIMIT = 48;
+  localparam int MIMO_TO_LOAD = kd_adapt_pkg::UPDATE_DELAY - MIMO_DEPTH;
+  localparam int CPR_AT = FOE_DEPTH + 16;  // block phases, clocks after the MIMO output
+  localparam int BLOCK_W = kd_adapt_pkg::BLOCK_W;
+  localparam int REINIT_GAP = 33;
+  localparam int COG_LAG = 6;
+
+  initial begin
+    assert (kd_adapt_pkg::UPDATE_DELAY <= UPDATE_LIMIT)
+    else $fatal(1, "kd_adapt: update delay %0d is over %0d", kd_adapt_pkg::UPDATE_DELAY,
+                UPDATE_LIMIT);
+  end
 
   logic run_started;
 
@@ -51,44 +63,205 @@ module kd_adapt_checker
     end
   end
 
-  // EXPECTED SETS
-  // Built from the register-port traffic alone: writes fill the shadow, a load copies it.
+  // SHADOW MODEL
   kd_tap_t [TAP_COUNT-1:0] shadow_model;
-  kd_tap_t [TAP_COUNT-1:0] active_model;
-  kd_tap_t [TAP_COUNT-1:0] taps_seen;
+  kd_tap_t [TAP_COUNT-1:0] taps_flat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_model <= '0;
-      active_model <= '0;
       shadow_model[CENTRE].re <= TAP_W'(1024);
       shadow_model[3*NTAP+CENTRE].re <= TAP_W'(1024);
-      active_model[CENTRE].re <= TAP_W'(1024);
-      active_model[3*NTAP+CENTRE].re <= TAP_W'(1024);
-    end else begin
-      if (ctrl_adapt_tap_write && ctrl_adapt_tap_addr < 6'(TAP_COUNT)) begin
-        shadow_model[ctrl_adapt_tap_addr] <= ctrl_adapt_tap_wdata;
+    end else if (ctrl_adapt_tap_write && ctrl_adapt_tap_addr < 6'(TAP_COUNT)) begin
+      shadow_model[ctrl_adapt_tap_addr] <= ctrl_adapt_tap_wdata;
+    end
+  end
+
+  assign taps_flat = adapt_mimo_taps;
+
+  // EXPECTED UPDATES
+  // Built from the ports alone: the run condition of each word at the MIMO output, the block
+  // phase valid bit 22 clocks later, and reacquire pulses that drop words in flight.
+  typedef struct packed {
+    logic enable;
+    logic force_mode_enable;
+    kd_adapt_mode_e force_mode;
+  } cfg_model_t;
+
+  typedef struct packed {
+    logic run;
+    kd_adapt_mode_e mode;
+    logic [BLOCK_W-1:0] block;
+  } pending_t;
+
+  cfg_model_t cfg_model_q;
+  cfg_model_t cfg_word;
+  logic [BLOCK_W-1:0] block_count_q;
+  logic [BLOCK_W-1:0] block_word;
+  kd_adapt_mode_e mode_word;
+  pending_t pending_q[1:MIMO_TO_LOAD];
+
+  assign cfg_word = mimo_adapt_sb.commit ? '{
+          enable: ctrl_all_cfg.adapt_enable,
+          force_mode_enable: ctrl_all_cfg.adapt_force,
+          force_mode: ctrl_all_cfg.adapt_force_mode
+      } : cfg_model_q;
+  assign mode_word = cfg_word.force_mode_enable ? cfg_word.force_mode : ctrl_all_seq.adapt_mode;
+  assign block_word = (NBLOCK > 1) ? block_count_q - BLOCK_W'(MIMO_DEPTH) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_model_q   <= '{enable: 1'b0, force_mode_enable: 1'b0, force_mode: ADAPT_CMA};
+      block_count_q <= '0;
+      for (int stage = 1; stage <= MIMO_TO_LOAD; stage++) begin
+        pending_q[stage] <= '0;
       end
-      if (ctrl_adapt_tap_load) begin
-        active_model <= shadow_model;
+    end else begin
+      cfg_model_q   <= cfg_word;
+      block_count_q <= (NBLOCK > 1) ? block_count_q + 1'b1 : '0;
+      pending_q[1] <= '{
+          run: mimo_adapt_sb.valid && mimo_adapt_sb.clean && cfg_word.enable
+              && ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze && !ctrl_all_seq.reacquire
+              && (mode_word != ADAPT_PILOT || mimo_adapt_sb.pos_valid),
+          mode: mode_word,
+          block: block_word
+      };
+      for (int stage = 2; stage <= MIMO_TO_LOAD; stage++) begin
+        pending_q[stage] <= pending_q[stage-1];
+      end
+      if (pending_q[CPR_AT].mode == ADAPT_PILOT || pending_q[CPR_AT].mode == ADAPT_DD) begin
+        pending_q[CPR_AT+1].run <= pending_q[CPR_AT].run
+            && cpr_adapt_phase_valid[pending_q[CPR_AT].block];
+      end
+      if (ctrl_all_seq.reacquire) begin
+        for (int stage = 1; stage <= MIMO_TO_LOAD; stage++) begin
+          pending_q[stage].run <= 1'b0;
+        end
       end
     end
   end
 
-  assign taps_seen = adapt_mimo_taps;
+  logic update_load;
 
-  // WHOLE-SET LOAD
-  a_taps_match_model :
-  assert property (taps_seen == active_model)
-  else $error("kd_adapt: taps offered to the MIMO are not the last loaded shadow set");
+  assign update_load = pending_q[MIMO_TO_LOAD].run;
+
+  // UPDATE DELAY AND WHOLE-SET HANDOFF
+  a_load_sources :
+  assert property (run_started |-> adapt_mimo_taps_load == ($past(
+      ctrl_adapt_tap_load
+  ) || $past(
+      ctrl_all_seq.reacquire
+  ) || adapt_ctrl_reinit || update_load))
+  else
+    $error(
+        "kd_adapt: load pulse does not same a load, a reinit or a word %0d clocks after kd_mimo took its taps",
+        kd_adapt_pkg::UPDATE_DELAY
+    );
 
   a_taps_change_only_with_load :
-  assert property (run_started && (taps_seen != $past(taps_seen)) |-> adapt_mimo_taps_load)
+  assert property (run_started && (taps_flat != $past(taps_flat)) |-> adapt_mimo_taps_load)
   else $error("kd_adapt: taps changed without a load pulse");
 
-  a_load_follows_command :
-  assert property (run_started |-> adapt_mimo_taps_load == $past(ctrl_adapt_tap_load))
-  else $error("kd_adapt: load pulse is not one clock after the command");
+  a_load_takes_shadow :
+  assert property (run_started && ($past(ctrl_adapt_tap_load) || $past(ctrl_all_seq.reacquire))
+                   |-> taps_flat == $past(shadow_model))
+  else $error("kd_adapt: a load or reacquire did not hand over the shadow set");
+
+  a_taps_in_range :
+  assert property (run_started |-> taps_range_ok(taps_flat))
+  else $error("kd_adapt: a tap reached -2048");
+
+  function automatic logic taps_range_ok(kd_tap_t [TAP_COUNT-1:0] taps);
+    for (int index = 0; index < TAP_COUNT; index++) begin
+      if (taps[index].re == TAP_W'(-2048) || taps[index].im == TAP_W'(-2048)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // REINIT
+  // The new Y row is the mirror of the X row of the cycle before, about an even centre offset.
+  function automatic logic mirror_ok(kd_tap_t [TAP_COUNT-1:0] current, kd_tap_t [TAP_COUNT-1:0] previous);
+    for (int offset = -6; offset <= 6; offset += 2) begin
+      logic same;
+      same = 1'b1;
+      for (int tap = 0; tap < NTAP; tap++) begin
+        int source;
+        kd_tap_t yy;
+        kd_tap_t yx;
+        source = 2 * CENTRE + 2 * offset - tap;
+        yy = '0;
+        yx = '0;
+        if (source >= 0 && source < NTAP) begin
+          yy.re = previous[source].re;
+          yy.im = -previous[source].im;
+          yx.re = -previous[NTAP+source].re;
+          yx.im = previous[NTAP+source].im;
+        end
+        if (current[3*NTAP+tap] != yy || current[2*NTAP+tap] != yx) begin
+          same = 1'b0;
+        end
+      end
+      if (same) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  int unsigned since_reinit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reinit_q <= REINIT_GAP;
+    end else if (adapt_ctrl_reinit) begin
+      since_reinit_q <= 1;
+    end else if (since_reinit_q < REINIT_GAP) begin
+      since_reinit_q <= since_reinit_q + 1;
+    end
+  end
+
+  a_reinit_one_clock :
+  assert property (adapt_ctrl_reinit |=> !adapt_ctrl_reinit)
+  else $error("kd_adapt: reinit pulse longer than one clock");
+
+  a_reinit_gap :
+  assert property (adapt_ctrl_reinit |-> since_reinit_q >= REINIT_GAP)
+  else $error("kd_adapt: reinit pulses closer than %0d clocks", REINIT_GAP);
+
+  a_reinit_with_load :
+  assert property (adapt_ctrl_reinit |-> adapt_mimo_taps_load)
+  else $error("kd_adapt: reinit without a load pulse");
+
+  a_reinit_not_on_load :
+  assert property (run_started && adapt_ctrl_reinit |-> !$past(
+      ctrl_adapt_tap_load
+  ) && !$past(
+      ctrl_all_seq.reacquire
+  ) && $past(
+      cfg_model_q.enable && ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze
+  ))
+  else $error("kd_adapt: reinit in a load or reacquire cycle, or while adaptation is held");
+
+  a_reinit_mirror :
+  assert property (run_started && adapt_ctrl_reinit |-> mirror_ok(taps_flat, $past(taps_flat)))
+  else $error("kd_adapt: Y row after a reinit is not the mirror of the X row");
+
+  // SATURATION AND COG
+  a_sat_with_update :
+  assert property (adapt_ctrl_sat |-> update_load)
+  else $error("kd_adapt: saturation event without an update");
+
+  a_cog_moves_after_update :
+  assert property (run_started && adapt_timing_cog != $past(
+      adapt_timing_cog
+  ) |-> $past(
+      update_load, COG_LAG
+  ) || $past(
+      ctrl_all_seq.reacquire
+  ))
+  else $error("kd_adapt: COG steer moved without an update six clocks earlier");
 
   // READ BACK
   kd_tap_t rdata_model;
@@ -97,7 +270,7 @@ module kd_adapt_checker
     if (!rst_n) begin
       rdata_model <= '0;
     end else begin
-      rdata_model <= (ctrl_adapt_tap_addr < 6'(TAP_COUNT)) ? active_model[ctrl_adapt_tap_addr] : '0;
+      rdata_model <= (ctrl_adapt_tap_addr < 6'(TAP_COUNT)) ? taps_flat[ctrl_adapt_tap_addr] : '0;
     end
   end
 
