@@ -374,7 +374,7 @@ dropped. A taken request writes the Y row at the end of its cycle ``c``, and
 ``adapt_mimo_taps_load``. The hold-off then counts 32 clocks (``c + 1`` to ``c + 32``) in which
 no request is taken and no word is measured, and the measure window starts empty after it, so
 the new taps have reached the outputs before they are judged. Reinit pulses are therefore at
-least 33 clocks apart.
+least 33 clocks apart unless a reacquire comes between them.
 
 A taken reinit in cycle ``c`` empties the window and drops the words in the measure pipeline, so
 the next window holds only words with ``L + 9`` after ``c + 32``. A reacquire in cycle ``c`` does
@@ -472,7 +472,7 @@ words in flight. It asserts that
 - the taps change only with the load pulse, a load or reacquire hands over the shadow set, and
   no tap reaches -2048,
 - a reinit pulse lasts one clock, comes with a load pulse, is at least 33 clocks after the last
-  one, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
+  one unless a reacquire came between, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
   the mirror of the previous X row about an even centre offset,
 - a saturation event comes only with an update, the COG steer moves only six clocks after an
   update or after a reacquire,

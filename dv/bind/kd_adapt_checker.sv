@@ -215,6 +215,8 @@ module kd_adapt_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_reinit_q <= REINIT_GAP;
+    end else if (ctrl_all_seq.reacquire) begin
+      since_reinit_q <= REINIT_GAP;
     end else if (adapt_ctrl_reinit) begin
       since_reinit_q <= 1;
     end else if (since_reinit_q < REINIT_GAP) begin
