@@ -367,7 +367,8 @@ Two sources raise a reinit request:
   The request comes 8 cycles after the 64th word was on ``mimo_adapt_data``, and the next
   window starts with the following measured word.
 
-A request is taken when, in the request cycle, ADAPT_ENABLE (active copy) is 1, ``adapt_run`` is
+A request is taken when, in the request cycle, ADAPT_ENABLE of the active copy (before any
+load in that cycle) is 1, ``adapt_run`` is
 1, ``freeze`` is 0, no load or reacquire happens and the hold-off count is 0. Otherwise it is
 dropped. A taken request writes the Y row at the end of its cycle ``c``, and
 ``adapt_ctrl_reinit`` is high for exactly the cycle ``c + 1``, together with
