@@ -23,6 +23,7 @@ UNIT_TESTS := \
 	kd_cdcomp:default \
 	kd_timing:all \
 	kd_mimo:default \
+	kd_adapt:default \
 	kd_foe:default \
 	kd_cpr:default \
 	kd_frame:default \

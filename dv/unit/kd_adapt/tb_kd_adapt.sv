@@ -1,0 +1,562 @@
+// Unit testbench of kd_adapt, closed through a MIMO model and compared with a C model.
+module tb_kd_adapt;
+  import kd_pkg::*;
+
+  // ENVIRONMENT
+  import "DPI-C" function void env_reset(
+    input int p,
+    input int seed
+  );
+  import "DPI-C" function void env_channel(
+    input int mode_16qam,
+    input int snr_db_x10,
+    input int theta_mdeg,
+    input int phi_mdeg,
+    input int isi_percent,
+    input int delay_x,
+    input int delay_y,
+    input int same_pol
+  );
+  import "DPI-C" function void env_carrier(
+    input int theta_mrad,
+    input int inc,
+    input int cpr_noise_mrad
+  );
+  import "DPI-C" function void env_frame(
+    input int sf_offset,
+    input int swap,
+    input int conj,
+    input int pos_enable
+  );
+  import "DPI-C" function void env_garbage_words(input int enable);
+  import "DPI-C" function void env_set_tap(
+    input int out_pol,
+    input int in_pol,
+    input int tap,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void env_step(
+    input int valid,
+    input int clean,
+    input int tag,
+    input int commit,
+    input int align_x,
+    input int align_y
+  );
+  import "DPI-C" function int env_t2_re(
+    input int pol,
+    input int index
+  );
+  import "DPI-C" function int env_t2_im(
+    input int pol,
+    input int index
+  );
+  import "DPI-C" function int env_mimo_re(
+    input int pol,
+    input int lane
+  );
+  import "DPI-C" function int env_mimo_im(
+    input int pol,
+    input int lane
+  );
+  import "DPI-C" function int env_mimo_sb();
+  import "DPI-C" function int env_foe_phase();
+  import "DPI-C" function int env_foe_inc();
+  import "DPI-C" function int env_cpr_phase(
+    input int pol,
+    input int block
+  );
+  import "DPI-C" function int env_cpr_valid(input int block);
+  import "DPI-C" function int env_known_bit(
+    input int kind,
+    input int pol,
+    input int index,
+    input int bit_index
+  );
+  import "DPI-C" function int env_urand(input int range);
+
+  // REFERENCE MODEL
+  import "DPI-C" function void adapt_ref_reset(input int p);
+  import "DPI-C" function void adapt_ref_t2(
+    input int pol,
+    input int index,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void adapt_ref_symbol(
+    input int pol,
+    input int lane,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void adapt_ref_block_phase(
+    input int pol,
+    input int block,
+    input int phase
+  );
+  import "DPI-C" function void adapt_ref_sideband(
+    input int t2_valid,
+    input int t2_clean,
+    input int t2_commit,
+    input int sym_valid,
+    input int sym_clean,
+    input int sym_commit,
+    input int sym_pos_valid,
+    input int sym_pos
+  );
+  import "DPI-C" function void adapt_ref_side(
+    input int foe_phase,
+    input int foe_inc,
+    input int cpr_valid,
+    input int same_pol,
+    input int align_x,
+    input int align_y,
+    input int ref_map
+  );
+  import "DPI-C" function void adapt_ref_config(
+    input int adapt_enable,
+    input int mode_16qam,
+    input int mu_cma,
+    input int mu_rde,
+    input int mu_pilot,
+    input int mu_dd,
+    input int leak_shift,
+    input int cog_shift,
+    input int force_mode,
+    input int forced
+  );
+  import "DPI-C" function void adapt_ref_sequencer(
+    input int freeze,
+    input int reacquire,
+    input int adapt_run,
+    input int adapt_mode
+  );
+  import "DPI-C" function void adapt_ref_clock(
+    input int tap_write,
+    input int tap_addr,
+    input int tap_re,
+    input int tap_im,
+    input int tap_load
+  );
+  import "DPI-C" function int adapt_ref_tap_re(input int index);
+  import "DPI-C" function int adapt_ref_tap_im(input int index);
+  import "DPI-C" function int adapt_ref_taps_load();
+  import "DPI-C" function int adapt_ref_rdata_re();
+  import "DPI-C" function int adapt_ref_rdata_im();
+  import "DPI-C" function int adapt_ref_cog();
+  import "DPI-C" function int adapt_ref_reinit();
+  import "DPI-C" function int adapt_ref_sat();
+
+  localparam int TAP_COUNT = NPOL * NPOL * NTAP;
+  localparam int CENTRE = NTAP / 2;
+  localparam int MAX_CYCLES = 200000;
+  localparam int REPORT_LIMIT = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DESIGN SIGNALS
+  kd_smp_t     [  NPOL-1:0][    T2-1:0]           timing_adapt_data;
+  kd_sb_t                                         timing_adapt_sb;
+  kd_sym_t     [  NPOL-1:0][     P-1:0]           mimo_adapt_data;
+  kd_sb_t                                         mimo_adapt_sb;
+  logic        [ NCO_W-1:0]                       foe_adapt_phase;
+  logic signed [ NCO_W-1:0]                       foe_adapt_inc;
+  kd_phase_t   [  NPOL-1:0][NBLOCK-1:0]           cpr_adapt_phase;
+  logic        [NBLOCK-1:0]                       cpr_adapt_phase_valid;
+  logic                                           frame_adapt_same_pol;
+  logic        [  NPOL-1:0][       2:0]           frame_adapt_align;
+  logic        [       1:0]                       frame_adapt_ref_map;
+  kd_cfg_t                                        ctrl_all_cfg;
+  kd_seq_t                                        ctrl_all_seq;
+  logic                                           ctrl_adapt_tap_write;
+  logic        [       5:0]                       ctrl_adapt_tap_addr;
+  kd_tap_t                                        ctrl_adapt_tap_wdata;
+  logic                                           ctrl_adapt_tap_load;
+  kd_tap_t                                        adapt_ctrl_tap_rdata;
+  kd_tap_t     [  NPOL-1:0][  NPOL-1:0][NTAP-1:0] adapt_mimo_taps;
+  logic                                           adapt_mimo_taps_load;
+  logic signed [ COG_W-1:0]                       adapt_timing_cog;
+  logic                                           adapt_ctrl_reinit;
+  logic                                           adapt_ctrl_sat;
+
+  kd_adapt u_adapt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .timing_adapt_data    (timing_adapt_data),
+      .timing_adapt_sb      (timing_adapt_sb),
+      .mimo_adapt_data      (mimo_adapt_data),
+      .mimo_adapt_sb        (mimo_adapt_sb),
+      .foe_adapt_phase      (foe_adapt_phase),
+      .foe_adapt_inc        (foe_adapt_inc),
+      .cpr_adapt_phase      (cpr_adapt_phase),
+      .cpr_adapt_phase_valid(cpr_adapt_phase_valid),
+      .frame_adapt_same_pol (frame_adapt_same_pol),
+      .frame_adapt_align    (frame_adapt_align),
+      .frame_adapt_ref_map  (frame_adapt_ref_map),
+      .ctrl_all_cfg         (ctrl_all_cfg),
+      .ctrl_all_seq         (ctrl_all_seq),
+      .ctrl_adapt_tap_write (ctrl_adapt_tap_write),
+      .ctrl_adapt_tap_addr  (ctrl_adapt_tap_addr),
+      .ctrl_adapt_tap_wdata (ctrl_adapt_tap_wdata),
+      .ctrl_adapt_tap_load  (ctrl_adapt_tap_load),
+      .adapt_ctrl_tap_rdata (adapt_ctrl_tap_rdata),
+      .adapt_mimo_taps      (adapt_mimo_taps),
+      .adapt_mimo_taps_load (adapt_mimo_taps_load),
+      .adapt_timing_cog     (adapt_timing_cog),
+      .adapt_ctrl_reinit    (adapt_ctrl_reinit),
+      .adapt_ctrl_sat       (adapt_ctrl_sat)
+  );
+
+  // WATCHDOG
+  int unsigned clock_count = 0;
+
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    if (clock_count > MAX_CYCLES) $fatal(1, "watchdog: test ran past %0d clocks", MAX_CYCLES);
+  end
+
+  // STIMULUS KNOBS
+  kd_cfg_t cfg_next;  // pending set, handed to ctrl_all_cfg
+  kd_seq_t seq_next;
+  int invalid_percent = 0;
+  int unclean_percent = 0;
+  int align_next[NPOL] = '{0, 0};
+  logic [1:0] ref_map_next = 2'd0;
+  bit same_pol_next = 1'b0;
+  bit commit_next = 1'b0;
+  bit reacquire_next = 1'b0;
+  int valid_run = 0;  // forces the next words clean (positive) or unclean (negative)
+
+  // Tap port operation of the next cycle, cleared after use.
+  bit op_write = 1'b0;
+  int op_addr = 0;
+  kd_tap_t op_wdata = '0;
+  bit op_load = 1'b0;
+
+  // RESULTS
+  int cycle = 0;
+  int errors = 0;
+  int compared_cycles = 0;
+  int tap_mismatch_cycles = 0;
+  int load_pulses = 0;
+  int reinit_pulses = 0;
+  int sat_cycles = 0;
+  int cog_nonzero = 0;
+  int sw_loads = 0;
+
+  function automatic void report(string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic kd_tap_t spike_tap(int index);
+    kd_tap_t tap;
+    tap = '0;
+    if (index == CENTRE || index == 3 * NTAP + CENTRE) tap.re = 12'sd1024;
+    return tap;
+  endfunction
+
+  function automatic kd_tap_t dut_tap(int index);
+    return adapt_mimo_taps[index/(NPOL*NTAP)][(index/NTAP)%NPOL][index%NTAP];
+  endfunction
+
+  function automatic kd_tap_t random_tap(int limit);
+    kd_tap_t tap;
+    tap.re = 12'(env_urand(2 * limit + 1) - limit);
+    tap.im = 12'(env_urand(2 * limit + 1) - limit);
+    return tap;
+  endfunction
+
+  // OUTPUT CHECK
+  // The model holds the outputs after the last edge, the same instant the design shows.
+  task automatic check_outputs();
+    int tap_errors;
+    tap_errors = 0;
+    for (int index = 0; index < TAP_COUNT; index++) begin
+      kd_tap_t got;
+      got = dut_tap(index);
+      if ($isunknown(got) || int'(got.re) != adapt_ref_tap_re(index)
+          || int'(got.im) != adapt_ref_tap_im(index)) begin
+        tap_errors++;
+        if (tap_errors == 1) begin
+          report($sformatf(
+                 "tap %0d is (%0d, %0d), model (%0d, %0d)",
+                 index,
+                 got.re,
+                 got.im,
+                 adapt_ref_tap_re(
+                     index
+                 ),
+                 adapt_ref_tap_im(
+                     index
+                 )
+                 ));
+        end
+      end
+    end
+    if (tap_errors != 0) tap_mismatch_cycles++;
+    if (adapt_mimo_taps_load !== 1'(adapt_ref_taps_load())) begin
+      report($sformatf("taps load %b, model %0d", adapt_mimo_taps_load, adapt_ref_taps_load()));
+    end
+    if ($isunknown(adapt_ctrl_tap_rdata) || int'(adapt_ctrl_tap_rdata.re) != adapt_ref_rdata_re()
+        || int'(adapt_ctrl_tap_rdata.im) != adapt_ref_rdata_im()) begin
+      report($sformatf(
+             "tap read data (%0d, %0d), model (%0d, %0d)",
+             adapt_ctrl_tap_rdata.re,
+             adapt_ctrl_tap_rdata.im,
+             adapt_ref_rdata_re(),
+             adapt_ref_rdata_im()
+             ));
+    end
+    if ($isunknown(adapt_timing_cog) || int'(adapt_timing_cog) != adapt_ref_cog()) begin
+      report($sformatf("cog %0d, model %0d", adapt_timing_cog, adapt_ref_cog()));
+    end
+    if (adapt_ctrl_reinit !== 1'(adapt_ref_reinit())) begin
+      report($sformatf("reinit %b, model %0d", adapt_ctrl_reinit, adapt_ref_reinit()));
+    end
+    if (adapt_ctrl_sat !== 1'(adapt_ref_sat())) begin
+      report($sformatf("sat %b, model %0d", adapt_ctrl_sat, adapt_ref_sat()));
+    end
+    if (adapt_mimo_taps_load) load_pulses++;
+    if (adapt_ctrl_reinit) reinit_pulses++;
+    if (adapt_ctrl_sat) sat_cycles++;
+    if (adapt_timing_cog != 0) cog_nonzero++;
+    compared_cycles++;
+  endtask
+
+  // INPUT DRIVE
+  // The MIMO model takes the set handed over in this cycle for the word presented in it.
+  task automatic drive_inputs();
+    int valid;
+    int clean;
+    int sideband;
+
+    if (adapt_mimo_taps_load) begin
+      for (int index = 0; index < TAP_COUNT; index++) begin
+        kd_tap_t tap;
+        tap = dut_tap(index);
+        env_set_tap(index / (NPOL * NTAP), (index / NTAP) % NPOL, index % NTAP, int'(tap.re),
+                    int'(tap.im));
+      end
+    end
+
+    valid = env_urand(100) >= invalid_percent;
+    clean = valid && env_urand(100) >= unclean_percent;
+    if (valid_run > 0) begin
+      valid = 1;
+      clean = 1;
+      valid_run--;
+    end else if (valid_run < 0) begin
+      clean = 0;
+      valid_run++;
+    end
+    env_step(valid, clean, env_urand(8) == 0, commit_next, align_next[0], align_next[1]);
+
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int index = 0; index < T2; index++) begin
+        timing_adapt_data[pol][index].re = SMP_W'(env_t2_re(pol, index));
+        timing_adapt_data[pol][index].im = SMP_W'(env_t2_im(pol, index));
+        adapt_ref_t2(pol, index, env_t2_re(pol, index), env_t2_im(pol, index));
+      end
+      for (int lane = 0; lane < P; lane++) begin
+        mimo_adapt_data[pol][lane].re = SYM_W'(env_mimo_re(pol, lane));
+        mimo_adapt_data[pol][lane].im = SYM_W'(env_mimo_im(pol, lane));
+        adapt_ref_symbol(pol, lane, env_mimo_re(pol, lane), env_mimo_im(pol, lane));
+      end
+      for (int block = 0; block < NBLOCK; block++) begin
+        cpr_adapt_phase[pol][block] = PHASE_W'(env_cpr_phase(pol, block));
+        adapt_ref_block_phase(pol, block, int'(cpr_adapt_phase[pol][block]));
+      end
+    end
+
+    timing_adapt_sb = '0;
+    timing_adapt_sb.valid = 1'(valid);
+    timing_adapt_sb.clean = 1'(clean);
+    timing_adapt_sb.commit = commit_next;
+    sideband = env_mimo_sb();
+    mimo_adapt_sb = '0;
+    mimo_adapt_sb.valid = sideband[0];
+    mimo_adapt_sb.clean = sideband[1];
+    mimo_adapt_sb.tag = sideband[2];
+    mimo_adapt_sb.commit = sideband[3];
+    mimo_adapt_sb.pos_valid = sideband[4];
+    mimo_adapt_sb.pos = SF_POS_W'(sideband >> 5);
+    adapt_ref_sideband(valid, clean, int'(commit_next), int'(mimo_adapt_sb.valid),
+                       int'(mimo_adapt_sb.clean), int'(mimo_adapt_sb.commit),
+                       int'(mimo_adapt_sb.pos_valid), int'(mimo_adapt_sb.pos));
+
+    foe_adapt_phase = NCO_W'(env_foe_phase());
+    foe_adapt_inc = NCO_W'(env_foe_inc());
+    for (int block = 0; block < NBLOCK; block++) begin
+      cpr_adapt_phase_valid[block] = 1'(env_cpr_valid(block));
+    end
+    frame_adapt_same_pol = same_pol_next;
+    frame_adapt_align[0] = 3'(align_next[0]);
+    frame_adapt_align[1] = 3'(align_next[1]);
+    frame_adapt_ref_map = ref_map_next;
+    adapt_ref_side(int'(foe_adapt_phase), int'(foe_adapt_inc), int'(cpr_adapt_phase_valid),
+                   int'(same_pol_next), align_next[0], align_next[1], int'(ref_map_next));
+
+    ctrl_all_cfg = cfg_next;
+    adapt_ref_config(int'(cfg_next.adapt_enable), int'(cfg_next.mode_16qam),
+                     int'(cfg_next.adapt_mu_cma), int'(cfg_next.adapt_mu_rde),
+                     int'(cfg_next.adapt_mu_pilot), int'(cfg_next.adapt_mu_dd),
+                     int'(cfg_next.adapt_leak_shift), int'(cfg_next.adapt_cog_shift),
+                     int'(cfg_next.adapt_force_mode), int'(cfg_next.adapt_force));
+    ctrl_all_seq = seq_next;
+    ctrl_all_seq.reacquire = reacquire_next;
+    adapt_ref_sequencer(int'(seq_next.freeze), int'(reacquire_next), int'(seq_next.adapt_run),
+                        int'(seq_next.adapt_mode));
+
+    ctrl_adapt_tap_write = op_write;
+    ctrl_adapt_tap_addr = op_write || op_load ? 6'(op_addr) : 6'(env_urand(64));
+    ctrl_adapt_tap_wdata = op_write ? op_wdata : random_tap(2047);
+    ctrl_adapt_tap_load = op_load;
+    adapt_ref_clock(int'(op_write), int'(ctrl_adapt_tap_addr), int'(ctrl_adapt_tap_wdata.re),
+                    int'(ctrl_adapt_tap_wdata.im), int'(op_load));
+    if (op_load) sw_loads++;
+
+    op_write = 1'b0;
+    op_load = 1'b0;
+    commit_next = 1'b0;
+    reacquire_next = 1'b0;
+  endtask
+
+  // Taps and read data rest at the centre spike and zero while reset is asserted.
+  task automatic check_at_rest();
+    if (adapt_mimo_taps_load !== 1'b0 || adapt_ctrl_tap_rdata !== '0 || adapt_timing_cog !== '0
+        || adapt_ctrl_reinit !== 1'b0 || adapt_ctrl_sat !== 1'b0) begin
+      report("outputs not at rest during reset");
+    end
+    for (int index = 0; index < TAP_COUNT; index++) begin
+      if (dut_tap(index) !== spike_tap(index)) begin
+        report($sformatf("tap %0d is not the centre spike in reset", index));
+      end
+    end
+  endtask
+
+  // CLOCK PROCESS
+  // Every check and drive happens at the falling edge, in this one place.
+  int reset_hold = 0;
+  int seed = 1;
+
+  always @(negedge clk) begin
+    if (reset_hold > 0) begin
+      if (!rst_n) check_at_rest();
+      rst_n = 1'b0;
+      reset_hold--;
+    end else if (!rst_n) begin
+      // Release with the first word and any tap operation already driven.
+      check_at_rest();
+      adapt_ref_reset(P);
+      env_reset(P, seed + clock_count);
+      cycle = 0;
+      rst_n = 1'b1;
+      check_outputs();
+      drive_inputs();
+      cycle++;
+    end else begin
+      check_outputs();
+      drive_inputs();
+      cycle++;
+    end
+  end
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic write_tap(int addr, kd_tap_t value);
+    op_write = 1'b1;
+    op_addr  = addr;
+    op_wdata = value;
+    @(posedge clk);
+  endtask
+
+  task automatic load_taps();
+    op_load = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    reset_hold = cycles;
+    wait (!rst_n);
+    wait (rst_n);
+    @(posedge clk);
+  endtask
+
+  task automatic set_mode(bit forced, kd_adapt_mode_e mode);
+    cfg_next.adapt_force = forced;
+    cfg_next.adapt_force_mode = mode;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("kd_adapt unit test, P = %0d, seed %0d", P, seed);
+
+    cfg_next = kd_regs_pkg::CFG_RESET;
+    seq_next = '0;
+    seq_next.state = SEQ_IDLE;
+    seq_next.timing_track = 1'b1;
+    seq_next.adapt_run = 1'b1;
+    seq_next.adapt_mode = ADAPT_CMA;
+    seq_next.foe_track = 1'b1;
+    seq_next.frame_search = 1'b1;
+    timing_adapt_data = '0;
+    timing_adapt_sb = '0;
+    mimo_adapt_data = '0;
+    mimo_adapt_sb = '0;
+    foe_adapt_phase = '0;
+    foe_adapt_inc = '0;
+    cpr_adapt_phase = '0;
+    cpr_adapt_phase_valid = '0;
+    frame_adapt_same_pol = 1'b0;
+    frame_adapt_align = '0;
+    frame_adapt_ref_map = '0;
+    ctrl_all_cfg = cfg_next;
+    ctrl_all_seq = seq_next;
+    ctrl_adapt_tap_write = 1'b0;
+    ctrl_adapt_tap_addr = '0;
+    ctrl_adapt_tap_wdata = '0;
+    ctrl_adapt_tap_load = 1'b0;
+    env_reset(P, seed);
+    adapt_ref_reset(P);
+
+    // Known-symbol tables against the sequence generator
+    for (int symbol = 0; symbol < TRAIN_HALF; symbol++) begin
+      for (int bit_index = 0; bit_index < 2; bit_index++) begin
+        if (kd_seq_pkg::TRAIN_X[2*symbol+bit_index] != 1'(env_known_bit(0, 0, symbol, bit_index))
+            || kd_seq_pkg::TRAIN_Y[2*symbol+bit_index] != 1'(env_known_bit(0, 1, symbol, bit_index)))
+          report($sformatf("training symbol %0d differs from the PRBS15 sequence", symbol));
+      end
+    end
+    for (int symbol = 0; symbol < NPILOT; symbol++) begin
+      for (int bit_index = 0; bit_index < 2; bit_index++) begin
+        if (kd_seq_pkg::PILOT_X[2*symbol+bit_index] != 1'(env_known_bit(1, 0, symbol, bit_index))
+            || kd_seq_pkg::PILOT_Y[2*symbol+bit_index] != 1'(env_known_bit(1, 1, symbol, bit_index)))
+          report($sformatf("pilot %0d differs from the PRBS15 sequence", symbol));
+      end
+    end
+
+    env_channel(0, 250, 30000, 20000, 20, 0, 0, 0);
+    env_carrier(300, 0, 0);
+    env_frame(5000, 0, 0, 1);
+    apply_reset(3);
+
+    // Tap store with adaptation off
+    $display("tap store, adaptation off");
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, random_tap(300));
+    load_taps();
+    run(50);
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
