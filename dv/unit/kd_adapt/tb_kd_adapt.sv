@@ -248,6 +248,63 @@ module tb_kd_adapt;
   int cog_nonzero = 0;
   int sw_loads = 0;
 
+  // CONVERGENCE MEASURES
+  // Dispersion against the CMA radius per output and the normalized correlation of the two
+  // outputs, over clean words only.
+  real stat_dispersion[NPOL];
+  real stat_power[NPOL];
+  real stat_cross_re;
+  real stat_cross_im;
+  int stat_symbols;
+
+  function automatic void stat_reset();
+    for (int pol = 0; pol < NPOL; pol++) begin
+      stat_dispersion[pol] = 0.0;
+      stat_power[pol] = 0.0;
+    end
+    stat_cross_re = 0.0;
+    stat_cross_im = 0.0;
+    stat_symbols = 0;
+  endfunction
+
+  function automatic void stat_add();
+    real radius;
+    if (!mimo_adapt_sb.clean) return;
+    radius = cfg_next.mode_16qam ? 2.0 * 768.0 * 768.0 * 0.82 : 2.0 * 512.0 * 512.0;
+    for (int lane = 0; lane < P; lane++) begin
+      real xr;
+      real xi;
+      real yr;
+      real yi;
+      xr = real'(mimo_adapt_data[0][lane].re);
+      xi = real'(mimo_adapt_data[0][lane].im);
+      yr = real'(mimo_adapt_data[1][lane].re);
+      yi = real'(mimo_adapt_data[1][lane].im);
+      stat_dispersion[0] += ((xr * xr + xi * xi - radius) / radius) ** 2;
+      stat_dispersion[1] += ((yr * yr + yi * yi - radius) / radius) ** 2;
+      stat_power[0] += xr * xr + xi * xi;
+      stat_power[1] += yr * yr + yi * yi;
+      stat_cross_re += xr * yr + xi * yi;
+      stat_cross_im += xi * yr - xr * yi;
+      stat_symbols++;
+    end
+  endfunction
+
+  function automatic real stat_correlation();
+    if (stat_power[0] == 0.0 || stat_power[1] == 0.0) return 0.0;
+    return (stat_cross_re ** 2 + stat_cross_im ** 2) / (stat_power[0] * stat_power[1]);
+  endfunction
+
+  function automatic void stat_print(string label);
+    if (stat_symbols == 0) begin
+      $display("  %s: no clean symbols", label);
+      return;
+    end
+    $display("  %s: dispersion X %.3f Y %.3f, power X %.0f Y %.0f, correlation %.3f", label,
+             stat_dispersion[0] / stat_symbols, stat_dispersion[1] / stat_symbols,
+             stat_power[0] / stat_symbols, stat_power[1] / stat_symbols, stat_correlation());
+  endfunction
+
   function automatic void report(string message);
     errors++;
     if (errors <= REPORT_LIMIT) $display("ERROR cycle %0d: %s", cycle, message);
@@ -420,6 +477,7 @@ module tb_kd_adapt;
                     int'(ctrl_adapt_tap_wdata.im), int'(op_load));
     if (op_load) sw_loads++;
 
+    stat_add();
     op_write = 1'b0;
     op_load = 1'b0;
     commit_next = 1'b0;
@@ -543,16 +601,51 @@ module tb_kd_adapt;
       end
     end
 
+    // Mixed polarizations with an echo, QPSK at 25 dB
     env_channel(0, 250, 30000, 20000, 20, 0, 0, 0);
     env_carrier(300, 0, 0);
     env_frame(5000, 0, 0, 1);
+    env_garbage_words(1);
+
+    // Reset with a tap write and a load in the first cycle after it
+    op_write = 1'b1;
+    op_addr = 3;
+    op_wdata = random_tap(300);
     apply_reset(3);
+    load_taps();
+    run(20);
 
     // Tap store with adaptation off
     $display("tap store, adaptation off");
+    invalid_percent = 5;
     for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, random_tap(300));
     load_taps();
     run(50);
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
+    load_taps();
+    run(50);
+
+    // Enabled but held by the sequencer, then by freeze
+    $display("held by adapt_run and freeze");
+    cfg_next.adapt_enable = 1'b1;
+    commit_next = 1'b1;
+    seq_next.adapt_run = 1'b0;
+    run(200);
+    seq_next.adapt_run = 1'b1;
+    seq_next.freeze = 1'b1;
+    run(200);
+    seq_next.freeze = 1'b0;
+
+    // CMA from the sequencer
+    $display("CMA from the sequencer");
+    invalid_percent = 0;
+    stat_reset();
+    run(200);
+    stat_print("start");
+    run(2000);
+    stat_reset();
+    run(500);
+    stat_print("end");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
