@@ -647,6 +647,171 @@ module tb_kd_adapt;
     run(500);
     stat_print("end");
 
+    // RDE on 16QAM through FORCE
+    $display("RDE, forced");
+    env_channel(1, 280, 25000, -15000, 15, 0, 0, 0);
+    cfg_next.mode_16qam = 1'b1;
+    set_mode(1'b1, ADAPT_RDE);
+    commit_next = 1'b1;
+    stat_reset();
+    run(200);
+    stat_print("start");
+    run(2000);
+    stat_reset();
+    run(500);
+    stat_print("end");
+
+    // Pilot-aided LMS through FORCE, with every swap and conjugation of the references
+    $display("PILOT, forced");
+    set_mode(1'b1, ADAPT_PILOT);
+    commit_next = 1'b1;
+    for (int map = 0; map < 4; map++) begin
+      env_frame(3000 + 700 * map, map / 2, map % 2, 1);
+      ref_map_next = 2'(map);
+      run(800);
+    end
+    env_frame(3000, 0, 0, 1);
+    ref_map_next = 2'd0;
+
+    // Decision-directed LMS through FORCE, with a frequency offset taken out by the NCO
+    $display("DD, forced");
+    set_mode(1'b1, ADAPT_DD);
+    commit_next = 1'b1;
+    env_carrier(700, 3000, 20);
+    stat_reset();
+    run(1500);
+    stat_print("16QAM");
+    env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    cfg_next.mode_16qam = 1'b0;
+    commit_next = 1'b1;
+    stat_reset();
+    run(1500);
+    stat_print("QPSK");
+
+    // Sequencer modes in turn, with FORCE off
+    $display("sequencer modes");
+    set_mode(1'b0, ADAPT_CMA);
+    commit_next = 1'b1;
+    for (int mode = 0; mode < 4; mode++) begin
+      seq_next.adapt_mode = kd_adapt_mode_e'(mode);
+      run(300);
+    end
+
+    // Strong leakage
+    $display("leakage");
+    cfg_next.adapt_leak_shift = 4'd4;
+    commit_next = 1'b1;
+    run(600);
+    cfg_next.adapt_leak_shift = kd_regs_pkg::ADAPT_LEAK_SHIFT_RESET;
+    commit_next = 1'b1;
+
+    // Centre of gravity pulled off the centre tap by a common delay
+    $display("centre of gravity");
+    seq_next.adapt_mode = ADAPT_CMA;
+    env_channel(0, 250, 25000, -15000, 15, 3, 3, 0);
+    cfg_next.adapt_cog_shift = 4'd2;
+    commit_next = 1'b1;
+    run(1500);
+    env_channel(0, 250, 25000, -15000, 15, 0, 2, 0);
+    run(1000);
+    cfg_next.adapt_cog_shift = kd_regs_pkg::ADAPT_COG_SHIFT_RESET;
+    commit_next = 1'b1;
+
+    // Both outputs on one polarization, by the channel and by the frame report
+    $display("singularity");
+    env_channel(0, 250, 20000, 0, 10, 0, 0, 1);
+    stat_reset();
+    run(1500);
+    stat_print("one polarization");
+    env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    run(500);
+    same_pol_next = 1'b1;
+    run(1);
+    same_pol_next = 1'b0;
+    run(300);
+    same_pol_next = 1'b1;
+    run(40);
+    same_pol_next = 1'b0;
+    run(300);
+
+    // Software loads meeting updates, back to back and with writes in the load cycle
+    $display("software loads during adaptation");
+    for (int count = 0; count < 600; count++) begin
+      if (env_urand(100) < 30) begin
+        op_write = 1'b1;
+        op_addr  = env_urand(64);
+        op_wdata = random_tap(400);
+      end
+      op_load = env_urand(100) < 4;
+      @(posedge clk);
+      if (env_urand(100) < 2) begin
+        load_taps();
+        load_taps();
+      end
+    end
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
+    load_taps();
+
+    // Reacquire pulses, alone and meeting a load
+    $display("reacquire");
+    run(300);
+    reacquire_next = 1'b1;
+    run(300);
+    reacquire_next = 1'b1;
+    op_load = 1'b1;
+    run(200);
+    reacquire_next = 1'b1;
+    run(1);
+    reacquire_next = 1'b1;
+    run(200);
+
+    // Freeze and words that are not clean in the middle of adaptation
+    $display("freeze, invalid and unclean words");
+    invalid_percent = 8;
+    unclean_percent = 8;
+    run(600);
+    seq_next.freeze = 1'b1;
+    run(100);
+    seq_next.freeze = 1'b0;
+    run(300);
+    seq_next.adapt_run = 1'b0;
+    run(50);
+    seq_next.adapt_run = 1'b1;
+    invalid_percent = 0;
+    unclean_percent = 0;
+
+    // Aligner settings as kd_frame moves them
+    $display("aligner");
+    for (int step = 0; step < 12; step++) begin
+      align_next[0] = env_urand(5) - 2;
+      align_next[1] = env_urand(5) - 2;
+      run(150);
+    end
+    align_next[0] = 0;
+    align_next[1] = 0;
+
+    // Overload towards saturation
+    $display("saturation");
+    cfg_next.adapt_mu_cma = 4'd0;
+    cfg_next.adapt_leak_shift = 4'd15;
+    commit_next = 1'b1;
+    run(400);
+    cfg_next = kd_regs_pkg::CFG_RESET;
+    cfg_next.adapt_enable = 1'b1;
+    commit_next = 1'b1;
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
+    load_taps();
+    run(100);
+
+    // Reset in mid-traffic with a write and a load in the first cycle after it
+    $display("reset in mid-traffic");
+    op_write = 1'b1;
+    op_addr = 52;
+    op_wdata = random_tap(300);
+    op_load = 1'b1;
+    apply_reset(4);
+    run(600);
+
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
