@@ -147,11 +147,15 @@ module tb_kd_adapt;
   import "DPI-C" function int adapt_ref_cog();
   import "DPI-C" function int adapt_ref_reinit();
   import "DPI-C" function int adapt_ref_sat();
+  import "DPI-C" function int adapt_ref_count(input int which);
 
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
   localparam int MAX_CYCLES = 200000;
   localparam int REPORT_LIMIT = 20;
+  localparam int UPDATE_DELAY = 44;  // word on timing_adapt_data to the set holding its gradient
+  localparam int CLEAN_TO_FIRST_WORD = 2;  // a MIMO output word is clean after three clean inputs
+  localparam int CLEAN_TO_FIRST_PHASE = 3;  // the block phase window also needs the next word
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -230,6 +234,7 @@ module tb_kd_adapt;
   bit commit_next = 1'b0;
   bit reacquire_next = 1'b0;
   int valid_run = 0;  // forces the next words clean (positive) or unclean (negative)
+  bit model_loop = 1'b0;  // close the loop through the model's taps instead of the design's
 
   // Tap port operation of the next cycle, cleared after use.
   bit op_write = 1'b0;
@@ -247,6 +252,12 @@ module tb_kd_adapt;
   int sat_cycles = 0;
   int cog_nonzero = 0;
   int sw_loads = 0;
+
+  // Update delay probe: cycle of the first forced clean word and of the first load after it.
+  bit probe_armed = 1'b0;
+  int probe_clean_cycle = -1;
+  int probe_load_cycle = -1;
+  int delays_measured = 0;
 
   // CONVERGENCE MEASURES
   // Dispersion against the CMA radius per output and the normalized correlation of the two
@@ -379,6 +390,9 @@ module tb_kd_adapt;
       report($sformatf("sat %b, model %0d", adapt_ctrl_sat, adapt_ref_sat()));
     end
     if (adapt_mimo_taps_load) load_pulses++;
+    if (probe_armed && probe_clean_cycle >= 0 && probe_load_cycle < 0 && adapt_mimo_taps_load) begin
+      probe_load_cycle = cycle;
+    end
     if (adapt_ctrl_reinit) reinit_pulses++;
     if (adapt_ctrl_sat) sat_cycles++;
     if (adapt_timing_cog != 0) cog_nonzero++;
@@ -392,7 +406,12 @@ module tb_kd_adapt;
     int clean;
     int sideband;
 
-    if (adapt_mimo_taps_load) begin
+    if (model_loop && adapt_ref_taps_load() != 0) begin
+      for (int index = 0; index < TAP_COUNT; index++) begin
+        env_set_tap(index / (NPOL * NTAP), (index / NTAP) % NPOL, index % NTAP,
+                    adapt_ref_tap_re(index), adapt_ref_tap_im(index));
+      end
+    end else if (!model_loop && adapt_mimo_taps_load) begin
       for (int index = 0; index < TAP_COUNT; index++) begin
         kd_tap_t tap;
         tap = dut_tap(index);
@@ -407,6 +426,7 @@ module tb_kd_adapt;
       valid = 1;
       clean = 1;
       valid_run--;
+      if (probe_armed && probe_clean_cycle < 0) probe_clean_cycle = cycle;
     end else if (valid_run < 0) begin
       clean = 0;
       valid_run++;
@@ -547,6 +567,31 @@ module tb_kd_adapt;
     @(posedge clk);
   endtask
 
+  // Taps held by unclean words, then clean words from one cycle on. The first set to carry a
+  // gradient must come exactly UPDATE_DELAY clocks after the first word that can update.
+  task automatic measure_delay(string label, int first_word_offset);
+    valid_run = -80;
+    run(80);
+    probe_armed = 1'b1;
+    probe_clean_cycle = -1;
+    probe_load_cycle = -1;
+    valid_run = 200;
+    run(UPDATE_DELAY + 20);
+    probe_armed = 1'b0;
+    if (probe_load_cycle < 0) begin
+      report($sformatf("%s: no tap set after the first clean word", label));
+    end else begin
+      int measured;
+      measured = probe_load_cycle - (probe_clean_cycle + first_word_offset);
+      $display("  %s update delay %0d clocks (first clean word in cycle %0d, first set in %0d)",
+               label, measured, probe_clean_cycle, probe_load_cycle);
+      if (measured != UPDATE_DELAY)
+        report($sformatf("%s update delay %0d, expected %0d", label, measured, UPDATE_DELAY));
+      delays_measured++;
+    end
+    run(100);
+  endtask
+
   task automatic set_mode(bit forced, kd_adapt_mode_e mode);
     cfg_next.adapt_force = forced;
     cfg_next.adapt_force_mode = mode;
@@ -555,7 +600,9 @@ module tb_kd_adapt;
   // TEST SEQUENCE
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    $display("kd_adapt unit test, P = %0d, seed %0d", P, seed);
+    model_loop = $test$plusargs("model_loop");
+    $display("kd_adapt unit test, P = %0d, seed %0d%s", P, seed,
+             model_loop ? ", loop closed through the model" : "");
 
     cfg_next = kd_regs_pkg::CFG_RESET;
     seq_next = '0;
@@ -811,6 +858,40 @@ module tb_kd_adapt;
     op_load = 1'b1;
     apply_reset(4);
     run(600);
+
+    // Update delay in every mode
+    $display("update delay");
+    env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    env_carrier(700, 3000, 20);
+    cfg_next.mode_16qam = 1'b0;
+    commit_next = 1'b1;
+    run(10);
+    for (int mode = 0; mode < 4; mode++) begin
+      set_mode(1'b1, kd_adapt_mode_e'(mode));
+      commit_next = 1'b1;
+      run(10);
+      measure_delay(mode == 0 ? "CMA" : mode == 1 ? "RDE" : mode == 2 ? "PILOT" : "DD",
+                    mode >= 2 ? CLEAN_TO_FIRST_PHASE : CLEAN_TO_FIRST_WORD);
+    end
+
+    // Coverage of the checks themselves
+    $display("model: %0d updates, %0d reinits (%0d frame and %0d measure requests), %0d of %0d windows singular",
+             adapt_ref_count(0), adapt_ref_count(1), adapt_ref_count(2), adapt_ref_count(3),
+             adapt_ref_count(4), adapt_ref_count(5));
+    $display("model: %0d clamped updates, %0d words cancelled by reacquire", adapt_ref_count(6),
+             adapt_ref_count(7));
+    $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
+             compared_cycles, tap_mismatch_cycles, load_pulses, sw_loads);
+    $display("%0d reinit pulses, %0d saturation cycles, %0d cycles with a non-zero COG",
+             reinit_pulses, sat_cycles, cog_nonzero);
+    if (adapt_ref_count(0) < 5000) report("too few updates");
+    if (adapt_ref_count(2) == 0) report("no frame reinit request");
+    if (adapt_ref_count(3) == 0) report("no measured reinit request");
+    if (adapt_ref_count(1) < 2) report("too few reinits");
+    if (adapt_ref_count(6) == 0) report("no accumulator clamp");
+    if (adapt_ref_count(7) == 0) report("no word cancelled by a reacquire");
+    if (cog_nonzero == 0) report("COG never moved");
+    if (delays_measured != 4) report("update delay not measured in every mode");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
