@@ -82,6 +82,7 @@ static long long ref_acc_re[REF_TAPS], ref_acc_im[REF_TAPS];
 static int ref_rdata_re, ref_rdata_im;
 static int ref_load_out, ref_reinit_out, ref_sat_out;
 static long long ref_cog;
+static long long ref_cog_term;  /* last D added, for messages */
 
 /* SINGULARITY STATE */
 static long long ref_corr_re, ref_corr_im, ref_energy_x, ref_energy_y;
@@ -580,6 +581,7 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   if (now->reacquire) {
     ref_cog = 0;
   } else if (c >= REF_COG_READY && ref_from_update[(c - REF_COG_READY) % REF_RING]) {
+    ref_cog_term = ref_slot(c - REF_COG_READY)->d_all;
     ref_cog = ref_clamp(ref_cog + ref_shift(ref_slot(c - REF_COG_READY)->d_all, cfg.cog_shift),
                         -(1LL << 24), (1LL << 24) - 1);
   }
@@ -638,6 +640,7 @@ int adapt_ref_rdata_im(void) { return ref_rdata_im; }
 int adapt_ref_cog(void) { return (int)ref_shift(ref_cog, 9); }
 int adapt_ref_reinit(void) { return ref_reinit_out; }
 int adapt_ref_sat(void) { return ref_sat_out; }
+int adapt_ref_cog_term(void) { return (int)ref_cog_term; }
 
 /* COUNTERS */
 int adapt_ref_count(int which) {

@@ -148,6 +148,7 @@ module tb_kd_adapt;
   import "DPI-C" function int adapt_ref_reinit();
   import "DPI-C" function int adapt_ref_sat();
   import "DPI-C" function int adapt_ref_count(input int which);
+  import "DPI-C" function int adapt_ref_cog_term();
 
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
@@ -321,6 +322,22 @@ module tb_kd_adapt;
     if (errors <= REPORT_LIMIT) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
+  // MISMATCH LOG
+  // Each output keeps its own count and first few cases, so one broken output cannot hide
+  // another.
+  localparam int NKIND = 6;
+  localparam int KIND_LIMIT = 4;
+  string kind_name[NKIND] = '{"taps", "load", "read data", "cog", "reinit", "sat"};
+  int kind_count[NKIND];
+  int kind_first[NKIND];
+
+  function automatic void mismatch(int kind, string message);
+    errors++;
+    if (kind_count[kind] == 0) kind_first[kind] = cycle;
+    if (kind_count[kind] < KIND_LIMIT) $display("MISMATCH %s cycle %0d: %s", kind_name[kind], cycle, message);
+    kind_count[kind]++;
+  endfunction
+
   function automatic kd_tap_t spike_tap(int index);
     kd_tap_t tap;
     tap = '0;
@@ -351,7 +368,7 @@ module tb_kd_adapt;
           || int'(got.im) != adapt_ref_tap_im(index)) begin
         tap_errors++;
         if (tap_errors == 1) begin
-          report($sformatf(
+          mismatch(0, $sformatf(
                  "tap %0d is (%0d, %0d), model (%0d, %0d)",
                  index,
                  got.re,
@@ -368,11 +385,11 @@ module tb_kd_adapt;
     end
     if (tap_errors != 0) tap_mismatch_cycles++;
     if (adapt_mimo_taps_load !== 1'(adapt_ref_taps_load())) begin
-      report($sformatf("taps load %b, model %0d", adapt_mimo_taps_load, adapt_ref_taps_load()));
+      mismatch(1, $sformatf("taps load %b, model %0d", adapt_mimo_taps_load, adapt_ref_taps_load()));
     end
     if ($isunknown(adapt_ctrl_tap_rdata) || int'(adapt_ctrl_tap_rdata.re) != adapt_ref_rdata_re()
         || int'(adapt_ctrl_tap_rdata.im) != adapt_ref_rdata_im()) begin
-      report($sformatf(
+      mismatch(2, $sformatf(
              "tap read data (%0d, %0d), model (%0d, %0d)",
              adapt_ctrl_tap_rdata.re,
              adapt_ctrl_tap_rdata.im,
@@ -381,13 +398,14 @@ module tb_kd_adapt;
              ));
     end
     if ($isunknown(adapt_timing_cog) || int'(adapt_timing_cog) != adapt_ref_cog()) begin
-      report($sformatf("cog %0d, model %0d", adapt_timing_cog, adapt_ref_cog()));
+      mismatch(3, $sformatf("cog %0d, model %0d (last D added %0d)", adapt_timing_cog, adapt_ref_cog(),
+                            adapt_ref_cog_term()));
     end
     if (adapt_ctrl_reinit !== 1'(adapt_ref_reinit())) begin
-      report($sformatf("reinit %b, model %0d", adapt_ctrl_reinit, adapt_ref_reinit()));
+      mismatch(4, $sformatf("reinit %b, model %0d", adapt_ctrl_reinit, adapt_ref_reinit()));
     end
     if (adapt_ctrl_sat !== 1'(adapt_ref_sat())) begin
-      report($sformatf("sat %b, model %0d", adapt_ctrl_sat, adapt_ref_sat()));
+      mismatch(5, $sformatf("sat %b, model %0d", adapt_ctrl_sat, adapt_ref_sat()));
     end
     if (adapt_mimo_taps_load) load_pulses++;
     if (probe_armed && probe_clean_cycle >= 0 && probe_load_cycle < 0 && adapt_mimo_taps_load) begin
@@ -560,6 +578,11 @@ module tb_kd_adapt;
     @(posedge clk);
   endtask
 
+  task automatic spike_load();
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
+    load_taps();
+  endtask
+
   task automatic apply_reset(int cycles);
     reset_hold = cycles;
     wait (!rst_n);
@@ -658,6 +681,7 @@ module tb_kd_adapt;
     op_write = 1'b1;
     op_addr = 3;
     op_wdata = random_tap(300);
+    op_load = 1'b1;
     apply_reset(3);
     load_taps();
     run(20);
@@ -665,11 +689,10 @@ module tb_kd_adapt;
     // Tap store with adaptation off
     $display("tap store, adaptation off");
     invalid_percent = 5;
-    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, random_tap(300));
+    for (int addr = 0; addr < 64; addr++) write_tap(addr, random_tap(300));
     load_taps();
     run(50);
-    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
-    load_taps();
+    spike_load();
     run(50);
 
     // Enabled but held by the sequencer, then by freeze
@@ -683,83 +706,103 @@ module tb_kd_adapt;
     run(200);
     seq_next.freeze = 1'b0;
 
-    // CMA from the sequencer
+    // CMA from the sequencer, at the reset step sizes and then at a faster step
     $display("CMA from the sequencer");
     invalid_percent = 0;
-    stat_reset();
-    run(200);
-    stat_print("start");
-    run(2000);
-    stat_reset();
-    run(500);
-    stat_print("end");
-
-    // RDE on 16QAM through FORCE
-    $display("RDE, forced");
-    env_channel(1, 280, 25000, -15000, 15, 0, 0, 0);
-    cfg_next.mode_16qam = 1'b1;
-    set_mode(1'b1, ADAPT_RDE);
+    run(400);
+    cfg_next.adapt_mu_cma = 4'd6;
+    cfg_next.adapt_mu_rde = 4'd7;
+    cfg_next.adapt_mu_pilot = 4'd4;
+    cfg_next.adapt_mu_dd = 4'd7;
+    cfg_next.adapt_leak_shift = 4'd15;
     commit_next = 1'b1;
     stat_reset();
     run(200);
     stat_print("start");
-    run(2000);
+    run(2500);
     stat_reset();
-    run(500);
+    run(300);
     stat_print("end");
+    if (stat_dispersion[0] / stat_symbols > 0.1 || stat_dispersion[1] / stat_symbols > 0.1)
+      report("CMA did not bring the QPSK dispersion below 0.1");
 
     // Pilot-aided LMS through FORCE, with every swap and conjugation of the references
     $display("PILOT, forced");
     set_mode(1'b1, ADAPT_PILOT);
     commit_next = 1'b1;
+    env_carrier(300, 2000, 20);
     for (int map = 0; map < 4; map++) begin
       env_frame(3000 + 700 * map, map / 2, map % 2, 1);
       ref_map_next = 2'(map);
-      run(800);
+      run(700);
     end
+    env_frame(3000, 0, 0, 0);
+    run(100);
     env_frame(3000, 0, 0, 1);
     ref_map_next = 2'd0;
+    spike_load();
+    set_mode(1'b1, ADAPT_CMA);
+    commit_next = 1'b1;
+    run(2000);
 
     // Decision-directed LMS through FORCE, with a frequency offset taken out by the NCO
     $display("DD, forced");
     set_mode(1'b1, ADAPT_DD);
     commit_next = 1'b1;
     env_carrier(700, 3000, 20);
+    run(500);
     stat_reset();
-    run(1500);
-    stat_print("16QAM");
+    run(1000);
+    stat_print("QPSK");
+    if (stat_dispersion[0] / stat_symbols > 0.1 || stat_dispersion[1] / stat_symbols > 0.1)
+      report("DD did not hold the QPSK dispersion below 0.1");
+
+    // 16QAM: CMA, then RDE, DD and pilots through FORCE
+    $display("16QAM CMA, RDE, DD and PILOT");
+    env_channel(1, 280, 25000, -15000, 15, 0, 0, 0);
+    cfg_next.mode_16qam = 1'b1;
+    set_mode(1'b1, ADAPT_CMA);
+    commit_next = 1'b1;
+    spike_load();
+    run(2500);
+    for (int mode = 1; mode < 4; mode++) begin
+      set_mode(1'b1, kd_adapt_mode_e'(mode));
+      commit_next = 1'b1;
+      run(1000);
+    end
     env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
     cfg_next.mode_16qam = 1'b0;
     commit_next = 1'b1;
-    stat_reset();
-    run(1500);
-    stat_print("QPSK");
 
     // Sequencer modes in turn, with FORCE off
     $display("sequencer modes");
     set_mode(1'b0, ADAPT_CMA);
     commit_next = 1'b1;
+    spike_load();
     for (int mode = 0; mode < 4; mode++) begin
       seq_next.adapt_mode = kd_adapt_mode_e'(mode);
       run(300);
     end
+    seq_next.adapt_mode = ADAPT_CMA;
 
     // Strong leakage
     $display("leakage");
     cfg_next.adapt_leak_shift = 4'd4;
     commit_next = 1'b1;
-    run(600);
-    cfg_next.adapt_leak_shift = kd_regs_pkg::ADAPT_LEAK_SHIFT_RESET;
+    run(300);
+    cfg_next.adapt_leak_shift = 4'd15;
     commit_next = 1'b1;
+    spike_load();
 
-    // Centre of gravity pulled off the centre tap by a common delay
+    // Centre of gravity pulled off the centre tap by half-symbol delays
     $display("centre of gravity");
-    seq_next.adapt_mode = ADAPT_CMA;
-    env_channel(0, 250, 25000, -15000, 15, 3, 3, 0);
+    env_channel(0, 250, 25000, -15000, 15, 1, 1, 0);
     cfg_next.adapt_cog_shift = 4'd2;
     commit_next = 1'b1;
     run(1500);
-    env_channel(0, 250, 25000, -15000, 15, 0, 2, 0);
+    env_channel(0, 250, 25000, -15000, -15, -1, 0, 0);
+    cfg_next.adapt_cog_shift = 4'd0;
+    commit_next = 1'b1;
     run(1000);
     cfg_next.adapt_cog_shift = kd_regs_pkg::ADAPT_COG_SHIFT_RESET;
     commit_next = 1'b1;
@@ -767,10 +810,12 @@ module tb_kd_adapt;
     // Both outputs on one polarization, by the channel and by the frame report
     $display("singularity");
     env_channel(0, 250, 20000, 0, 10, 0, 0, 1);
+    spike_load();
     stat_reset();
     run(1500);
     stat_print("one polarization");
     env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    spike_load();
     run(500);
     same_pol_next = 1'b1;
     run(1);
@@ -778,6 +823,12 @@ module tb_kd_adapt;
     run(300);
     same_pol_next = 1'b1;
     run(40);
+    same_pol_next = 1'b0;
+    run(100);
+    seq_next.adapt_run = 1'b0;
+    same_pol_next = 1'b1;
+    run(3);
+    seq_next.adapt_run = 1'b1;
     same_pol_next = 1'b0;
     run(300);
 
@@ -796,10 +847,9 @@ module tb_kd_adapt;
         load_taps();
       end
     end
-    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
-    load_taps();
+    spike_load();
 
-    // Reacquire pulses, alone and meeting a load
+    // Reacquire pulses, alone and meeting a load, a reinit request and each other
     $display("reacquire");
     run(300);
     reacquire_next = 1'b1;
@@ -810,6 +860,13 @@ module tb_kd_adapt;
     reacquire_next = 1'b1;
     run(1);
     reacquire_next = 1'b1;
+    run(200);
+    same_pol_next = 1'b1;
+    reacquire_next = 1'b1;
+    run(1);
+    reacquire_next = 1'b1;
+    run(5);
+    same_pol_next = 1'b0;
     run(200);
 
     // Freeze and words that are not clean in the middle of adaptation
@@ -827,27 +884,24 @@ module tb_kd_adapt;
     invalid_percent = 0;
     unclean_percent = 0;
 
-    // Aligner settings as kd_frame moves them
+    // Aligner settings as kd_frame moves them, including values outside -2 .. +2
     $display("aligner");
     for (int step = 0; step < 12; step++) begin
-      align_next[0] = env_urand(5) - 2;
-      align_next[1] = env_urand(5) - 2;
+      align_next[0] = env_urand(8) - 4;
+      align_next[1] = env_urand(8) - 4;
       run(150);
     end
     align_next[0] = 0;
     align_next[1] = 0;
 
-    // Overload towards saturation
+    // Overload towards the accumulator clamp
     $display("saturation");
     cfg_next.adapt_mu_cma = 4'd0;
-    cfg_next.adapt_leak_shift = 4'd15;
     commit_next = 1'b1;
     run(400);
-    cfg_next = kd_regs_pkg::CFG_RESET;
-    cfg_next.adapt_enable = 1'b1;
+    cfg_next.adapt_mu_cma = 4'd6;
     commit_next = 1'b1;
-    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
-    load_taps();
+    spike_load();
     run(100);
 
     // Reset in mid-traffic with a write and a load in the first cycle after it
@@ -857,7 +911,12 @@ module tb_kd_adapt;
     op_wdata = random_tap(300);
     op_load = 1'b1;
     apply_reset(4);
-    run(600);
+    run(100);
+    cfg_next = kd_regs_pkg::CFG_RESET;
+    cfg_next.adapt_enable = 1'b1;
+    cfg_next.adapt_mu_cma = 4'd6;
+    commit_next = 1'b1;
+    run(500);
 
     // Update delay in every mode
     $display("update delay");
@@ -893,6 +952,11 @@ module tb_kd_adapt;
     if (cog_nonzero == 0) report("COG never moved");
     if (delays_measured != 4) report("update delay not measured in every mode");
 
+    for (int kind = 0; kind < NKIND; kind++) begin
+      if (kind_count[kind] != 0)
+        $display("RESULT kd_adapt %s: %0d mismatching cycles, first in cycle %0d", kind_name[kind],
+                 kind_count[kind], kind_first[kind]);
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
