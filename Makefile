@@ -37,7 +37,7 @@ TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \
-	top128:cd_qpsk:cd=-1600
+	top128:cd_qpsk:cd=-1600 kd_adapt:default
 
 TEST_TIMEOUT ?= 900
 

@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -83,6 +84,8 @@ static int ref_rdata_re, ref_rdata_im;
 static int ref_load_out, ref_reinit_out, ref_sat_out;
 static long long ref_cog;
 static long long ref_cog_term;  /* last D added, for messages */
+static int ref_clamp_index;     /* first clamped accumulator of the last update, for messages */
+static long long ref_clamp_value;
 
 /* SINGULARITY STATE */
 static long long ref_corr_re, ref_corr_im, ref_energy_x, ref_energy_y;
@@ -532,6 +535,12 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   load = tap_load || now->reacquire;
   reinit = request && cfg.adapt_enable && now->adapt_run && !now->freeze && !load &&
            ref_hold_off == 0;
+  if (request) {
+    printf("model: reinit request in cycle %lld from %s, %s\n", c,
+           ref_frame_request ? "the frame report" : "the output measure",
+           reinit ? "taken" : load ? "dropped by a load or reacquire"
+           : ref_hold_off ? "dropped in the hold-off" : "dropped, adaptation held");
+  }
 
   /* accumulators, by priority */
   if (load) {
@@ -548,7 +557,13 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
                             ref_shift(grad_re[index], slot->mu);
         long long next_im = ref_acc_im[index] - ref_shift(ref_acc_im[index], slot->leak) +
                             ref_shift(grad_im[index], slot->mu);
-        if (next_re < low || next_re > high || next_im < low || next_im > high) sat = 1;
+        if (next_re < low || next_re > high || next_im < low || next_im > high) {
+          if (!sat) {
+            ref_clamp_index = index;
+            ref_clamp_value = next_re < low || next_re > high ? next_re : next_im;
+          }
+          sat = 1;
+        }
         ref_acc_re[index] = ref_clamp(next_re, low, high);
         ref_acc_im[index] = ref_clamp(next_im, low, high);
       }
@@ -641,6 +656,8 @@ int adapt_ref_cog(void) { return (int)ref_shift(ref_cog, 9); }
 int adapt_ref_reinit(void) { return ref_reinit_out; }
 int adapt_ref_sat(void) { return ref_sat_out; }
 int adapt_ref_cog_term(void) { return (int)ref_cog_term; }
+int adapt_ref_clamp_index(void) { return ref_clamp_index; }
+int adapt_ref_clamp_value(void) { return (int)ref_clamp_value; }
 
 /* COUNTERS */
 int adapt_ref_count(int which) {

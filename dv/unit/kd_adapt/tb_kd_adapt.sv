@@ -149,6 +149,8 @@ module tb_kd_adapt;
   import "DPI-C" function int adapt_ref_sat();
   import "DPI-C" function int adapt_ref_count(input int which);
   import "DPI-C" function int adapt_ref_cog_term();
+  import "DPI-C" function int adapt_ref_clamp_index();
+  import "DPI-C" function int adapt_ref_clamp_value();
 
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
@@ -330,11 +332,28 @@ module tb_kd_adapt;
   string kind_name[NKIND] = '{"taps", "load", "read data", "cog", "reinit", "sat"};
   int kind_count[NKIND];
   int kind_first[NKIND];
+  int kind_shown[NKIND];  // cases printed in this phase
+
+  int phase_errors = 0;
+  string phase_name = "start";
+
+  function automatic void phase(string name);
+    if (errors != phase_errors)
+      $display("  %0d mismatches in %s", errors - phase_errors, phase_name);
+    phase_errors = errors;
+    phase_name = name;
+    for (int kind = 0; kind < NKIND; kind++) kind_shown[kind] = 0;
+    dumped = 1'b0;
+    $display("%s", name);
+  endfunction
 
   function automatic void mismatch(int kind, string message);
     errors++;
     if (kind_count[kind] == 0) kind_first[kind] = cycle;
-    if (kind_count[kind] < KIND_LIMIT) $display("MISMATCH %s cycle %0d: %s", kind_name[kind], cycle, message);
+    if (kind_shown[kind] < KIND_LIMIT) begin
+      $display("MISMATCH %s cycle %0d: %s", kind_name[kind], cycle, message);
+      kind_shown[kind]++;
+    end
     kind_count[kind]++;
   endfunction
 
@@ -356,6 +375,25 @@ module tb_kd_adapt;
     return tap;
   endfunction
 
+  // Model set of the previous cycle, which a reinit mirrors
+  int previous_re[TAP_COUNT];
+  int previous_im[TAP_COUNT];
+  bit dumped = 1'b0;
+
+  function automatic void dump_taps();
+    dumped = 1'b1;
+    $display("  taps at the first mismatch of the phase: index, design, model, model a cycle before");
+    for (int index = 0; index < TAP_COUNT; index++) begin
+      kd_tap_t got;
+      got = dut_tap(index);
+      if (int'(got.re) != adapt_ref_tap_re(index) || int'(got.im) != adapt_ref_tap_im(index)
+          || index < 2 * NTAP)
+        $display("    %2d  (%0d, %0d)  (%0d, %0d)  (%0d, %0d)", index, int'(got.re), int'(got.im),
+                 adapt_ref_tap_re(index), adapt_ref_tap_im(index), previous_re[index],
+                 previous_im[index]);
+    end
+  endfunction
+
   // OUTPUT CHECK
   // The model holds the outputs after the last edge, the same instant the design shows.
   task automatic check_outputs();
@@ -369,21 +407,30 @@ module tb_kd_adapt;
         tap_errors++;
         if (tap_errors == 1) begin
           mismatch(0, $sformatf(
-                 "tap %0d is (%0d, %0d), model (%0d, %0d)",
+                 "tap %0d is (%0d, %0d), model (%0d, %0d), load %b reinit %b",
                  index,
-                 got.re,
-                 got.im,
+                 int'(got.re),
+                 int'(got.im),
                  adapt_ref_tap_re(
                      index
                  ),
                  adapt_ref_tap_im(
                      index
-                 )
+                 ),
+                 adapt_mimo_taps_load,
+                 adapt_ctrl_reinit
                  ));
         end
       end
     end
-    if (tap_errors != 0) tap_mismatch_cycles++;
+    if (tap_errors != 0) begin
+      tap_mismatch_cycles++;
+      if (kind_shown[0] == 1 && !dumped) dump_taps();
+    end
+    for (int index = 0; index < TAP_COUNT; index++) begin
+      previous_re[index] = adapt_ref_tap_re(index);
+      previous_im[index] = adapt_ref_tap_im(index);
+    end
     if (adapt_mimo_taps_load !== 1'(adapt_ref_taps_load())) begin
       mismatch(1, $sformatf("taps load %b, model %0d", adapt_mimo_taps_load, adapt_ref_taps_load()));
     end
@@ -391,8 +438,8 @@ module tb_kd_adapt;
         || int'(adapt_ctrl_tap_rdata.im) != adapt_ref_rdata_im()) begin
       mismatch(2, $sformatf(
              "tap read data (%0d, %0d), model (%0d, %0d)",
-             adapt_ctrl_tap_rdata.re,
-             adapt_ctrl_tap_rdata.im,
+             int'(adapt_ctrl_tap_rdata.re),
+             int'(adapt_ctrl_tap_rdata.im),
              adapt_ref_rdata_re(),
              adapt_ref_rdata_im()
              ));
@@ -405,7 +452,9 @@ module tb_kd_adapt;
       mismatch(4, $sformatf("reinit %b, model %0d", adapt_ctrl_reinit, adapt_ref_reinit()));
     end
     if (adapt_ctrl_sat !== 1'(adapt_ref_sat())) begin
-      mismatch(5, $sformatf("sat %b, model %0d", adapt_ctrl_sat, adapt_ref_sat()));
+      mismatch(5, $sformatf("sat %b, model %0d (accumulator %0d before the clamp %0d), load %b reinit %b",
+                            adapt_ctrl_sat, adapt_ref_sat(), adapt_ref_clamp_index(),
+                            adapt_ref_clamp_value(), adapt_mimo_taps_load, adapt_ctrl_reinit));
     end
     if (adapt_mimo_taps_load) load_pulses++;
     if (probe_armed && probe_clean_cycle >= 0 && probe_load_cycle < 0 && adapt_mimo_taps_load) begin
@@ -578,6 +627,14 @@ module tb_kd_adapt;
     @(posedge clk);
   endtask
 
+  // Spike into the shadow, then a reacquire, which reloads the taps and clears the COG in the
+  // design and the model alike, so one phase's mismatch does not run into the next.
+  task automatic isolate();
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
+    reacquire_next = 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic spike_load();
     for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
     load_taps();
@@ -687,7 +744,7 @@ module tb_kd_adapt;
     run(20);
 
     // Tap store with adaptation off
-    $display("tap store, adaptation off");
+    phase("tap store, adaptation off");
     invalid_percent = 5;
     for (int addr = 0; addr < 64; addr++) write_tap(addr, random_tap(300));
     load_taps();
@@ -696,7 +753,7 @@ module tb_kd_adapt;
     run(50);
 
     // Enabled but held by the sequencer, then by freeze
-    $display("held by adapt_run and freeze");
+    phase("held by adapt_run and freeze");
     cfg_next.adapt_enable = 1'b1;
     commit_next = 1'b1;
     seq_next.adapt_run = 1'b0;
@@ -707,7 +764,7 @@ module tb_kd_adapt;
     seq_next.freeze = 1'b0;
 
     // CMA from the sequencer, at the reset step sizes and then at a faster step
-    $display("CMA from the sequencer");
+    phase("CMA from the sequencer");
     invalid_percent = 0;
     run(400);
     cfg_next.adapt_mu_cma = 4'd6;
@@ -727,7 +784,8 @@ module tb_kd_adapt;
       report("CMA did not bring the QPSK dispersion below 0.1");
 
     // Pilot-aided LMS through FORCE, with every swap and conjugation of the references
-    $display("PILOT, forced");
+    phase("PILOT, forced");
+    isolate();
     set_mode(1'b1, ADAPT_PILOT);
     commit_next = 1'b1;
     env_carrier(300, 2000, 20);
@@ -746,7 +804,8 @@ module tb_kd_adapt;
     run(2000);
 
     // Decision-directed LMS through FORCE, with a frequency offset taken out by the NCO
-    $display("DD, forced");
+    phase("DD, forced");
+    isolate();
     set_mode(1'b1, ADAPT_DD);
     commit_next = 1'b1;
     env_carrier(700, 3000, 20);
@@ -758,7 +817,8 @@ module tb_kd_adapt;
       report("DD did not hold the QPSK dispersion below 0.1");
 
     // 16QAM: CMA, then RDE, DD and pilots through FORCE
-    $display("16QAM CMA, RDE, DD and PILOT");
+    phase("16QAM CMA, RDE, DD and PILOT");
+    isolate();
     env_channel(1, 280, 25000, -15000, 15, 0, 0, 0);
     cfg_next.mode_16qam = 1'b1;
     set_mode(1'b1, ADAPT_CMA);
@@ -775,7 +835,8 @@ module tb_kd_adapt;
     commit_next = 1'b1;
 
     // Sequencer modes in turn, with FORCE off
-    $display("sequencer modes");
+    phase("sequencer modes");
+    isolate();
     set_mode(1'b0, ADAPT_CMA);
     commit_next = 1'b1;
     spike_load();
@@ -786,7 +847,8 @@ module tb_kd_adapt;
     seq_next.adapt_mode = ADAPT_CMA;
 
     // Strong leakage
-    $display("leakage");
+    phase("leakage");
+    isolate();
     cfg_next.adapt_leak_shift = 4'd4;
     commit_next = 1'b1;
     run(300);
@@ -795,7 +857,8 @@ module tb_kd_adapt;
     spike_load();
 
     // Centre of gravity pulled off the centre tap by half-symbol delays
-    $display("centre of gravity");
+    phase("centre of gravity");
+    isolate();
     env_channel(0, 250, 25000, -15000, 15, 1, 1, 0);
     cfg_next.adapt_cog_shift = 4'd2;
     commit_next = 1'b1;
@@ -808,7 +871,8 @@ module tb_kd_adapt;
     commit_next = 1'b1;
 
     // Both outputs on one polarization, by the channel and by the frame report
-    $display("singularity");
+    phase("singularity");
+    isolate();
     env_channel(0, 250, 20000, 0, 10, 0, 0, 1);
     spike_load();
     stat_reset();
@@ -833,7 +897,8 @@ module tb_kd_adapt;
     run(300);
 
     // Software loads meeting updates, back to back and with writes in the load cycle
-    $display("software loads during adaptation");
+    phase("software loads during adaptation");
+    isolate();
     for (int count = 0; count < 600; count++) begin
       if (env_urand(100) < 30) begin
         op_write = 1'b1;
@@ -850,7 +915,8 @@ module tb_kd_adapt;
     spike_load();
 
     // Reacquire pulses, alone and meeting a load, a reinit request and each other
-    $display("reacquire");
+    phase("reacquire");
+    isolate();
     run(300);
     reacquire_next = 1'b1;
     run(300);
@@ -870,7 +936,8 @@ module tb_kd_adapt;
     run(200);
 
     // Freeze and words that are not clean in the middle of adaptation
-    $display("freeze, invalid and unclean words");
+    phase("freeze, invalid and unclean words");
+    isolate();
     invalid_percent = 8;
     unclean_percent = 8;
     run(600);
@@ -885,7 +952,8 @@ module tb_kd_adapt;
     unclean_percent = 0;
 
     // Aligner settings as kd_frame moves them, including values outside -2 .. +2
-    $display("aligner");
+    phase("aligner");
+    isolate();
     for (int step = 0; step < 12; step++) begin
       align_next[0] = env_urand(8) - 4;
       align_next[1] = env_urand(8) - 4;
@@ -895,7 +963,8 @@ module tb_kd_adapt;
     align_next[1] = 0;
 
     // Overload towards the accumulator clamp
-    $display("saturation");
+    phase("saturation");
+    isolate();
     cfg_next.adapt_mu_cma = 4'd0;
     commit_next = 1'b1;
     run(400);
@@ -905,7 +974,7 @@ module tb_kd_adapt;
     run(100);
 
     // Reset in mid-traffic with a write and a load in the first cycle after it
-    $display("reset in mid-traffic");
+    phase("reset in mid-traffic");
     op_write = 1'b1;
     op_addr = 52;
     op_wdata = random_tap(300);
@@ -919,7 +988,7 @@ module tb_kd_adapt;
     run(500);
 
     // Update delay in every mode
-    $display("update delay");
+    phase("update delay");
     env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
     env_carrier(700, 3000, 20);
     cfg_next.mode_16qam = 1'b0;
@@ -934,6 +1003,7 @@ module tb_kd_adapt;
     end
 
     // Coverage of the checks themselves
+    phase("summary");
     $display("model: %0d updates, %0d reinits (%0d frame and %0d measure requests), %0d of %0d windows singular",
              adapt_ref_count(0), adapt_ref_count(1), adapt_ref_count(2), adapt_ref_count(3),
              adapt_ref_count(4), adapt_ref_count(5));
