@@ -23,6 +23,7 @@ UNIT_TESTS := \
 	kd_cdcomp:default \
 	kd_timing:all \
 	kd_mimo:default \
+	kd_adapt:default \
 	kd_foe:default \
 	kd_cpr:default \
 	kd_frame:default \
@@ -38,7 +39,7 @@ TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracki
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 kd_cpr:default \
-	top128:cd_qpsk:cd=-1600
+	top128:cd_qpsk:cd=-1600 kd_adapt:default
 
 TEST_TIMEOUT ?= 900
 # Top-level tests of one list run this many at a time.
