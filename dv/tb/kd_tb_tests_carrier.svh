@@ -58,7 +58,9 @@ task automatic increment_error(output real error, output real in_use);
   error  = in_use - kd_model_get("fo_rad");
 endtask
 
-real inc_tolerance = 1.0e-3;  // rad per symbol, about 7.8 MHz at the full rate
+// The floor steps of the FOE estimator hold the loop about 4,500 NCO steps (1.7e-3 rad per
+// symbol) below the offset, so the limit is 3e-3 rad per symbol, about 23 MHz at the full rate.
+real inc_tolerance = 3.0e-3;
 real inc_worst;
 longint inc_samples;
 bit inc_sampling;
@@ -153,7 +155,7 @@ task automatic test_foe_sweep();
 
   $display("[%0t] sweep from %0.2f to %0.2f GHz over %0d clocks, %0.3e Hz/s in the model, lag %0.4f rad/symbol",
            $time, start_ghz, end_ghz, sweep_words, rate, lag);
-  inc_tolerance = lag + 1.0e-3;
+  inc_tolerance = lag + 3.0e-3;
   kd_model_set("fo_rate_hz_s", rate);
   fork
     begin

@@ -717,6 +717,34 @@ module tb_kd_cpr;
     residual_words++;
   endtask
 
+  // Phase the unit applied to a block, read from its output against its input, less the
+  // injected phase of the block centre
+  function automatic real applied_error(input int slot, input int pol, input int block);
+    real sum_re;
+    real sum_im;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
+      real in_re;
+      real in_im;
+      real out_re;
+      real out_im;
+      in_re  = real'(input_symbol[slot][pol][lane].re);
+      in_im  = real'(input_symbol[slot][pol][lane].im);
+      out_re = real'(cpr_demap_data[pol][lane].re);
+      out_im = real'(cpr_demap_data[pol][lane].im);
+      sum_re += in_re * out_re + in_im * out_im;
+      sum_im += in_im * out_re - in_re * out_im;
+    end
+    return wrap_pi($atan2(sum_im, sum_re) - sent_phase[slot][pol][BLOCK*block+8]);
+  endfunction
+
+  function automatic int quadrant_of(input real error);
+    int quadrant;
+    quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+    return ((quadrant % 4) + 4) % 4;
+  endfunction
+
   // APPLIED PHASE AGAINST THE INJECTED PHASE
   // The phase applied to a block is read from the output against the input, so this check
   // does not lean on the reference model.
@@ -724,33 +752,15 @@ module tb_kd_cpr;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int block = 0; block < NBLOCK; block++) begin
         longint first_symbol;
-        real sum_re;
-        real sum_im;
         real error;
         real folded;
         int quadrant;
         first_symbol = word * P + BLOCK * block;
         if (word < 8 || !quadrant_done) continue;
-
-        sum_re = 0.0;
-        sum_im = 0.0;
-        for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
-          real in_re;
-          real in_im;
-          real out_re;
-          real out_im;
-          in_re  = real'(input_symbol[slot][pol][lane].re);
-          in_im  = real'(input_symbol[slot][pol][lane].im);
-          out_re = real'(cpr_demap_data[pol][lane].re);
-          out_im = real'(cpr_demap_data[pol][lane].im);
-          sum_re += in_re * out_re + in_im * out_im;
-          sum_im += in_im * out_re - in_re * out_im;
-        end
-        error = wrap_pi($atan2(sum_im, sum_re) - sent_phase[slot][pol][BLOCK*block+8]);
+        error = applied_error(slot, pol, block);
 
         // quadrant slips over training and data
-        quadrant = int'($floor(error / (PI / 2.0) + 0.5));
-        quadrant = ((quadrant % 4) + 4) % 4;
+        quadrant = quadrant_of(error);
         if (last_quadrant[pol] >= 0 && quadrant != last_quadrant[pol]) begin
           quadrant_slips++;
           if (scenario.known_check && quadrant_slips < 10)
@@ -795,28 +805,9 @@ module tb_kd_cpr;
     if (word < 8 || !quadrant_done) return;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int block = 0; block < NBLOCK; block++) begin
-        real sum_re;
-        real sum_im;
-        real error;
-        int  quadrant;
-        int  window;
-        sum_re = 0.0;
-        sum_im = 0.0;
-        for (int lane = BLOCK * block; lane < BLOCK * (block + 1); lane++) begin
-          real in_re;
-          real in_im;
-          real out_re;
-          real out_im;
-          in_re  = real'(input_symbol[slot][pol][lane].re);
-          in_im  = real'(input_symbol[slot][pol][lane].im);
-          out_re = real'(cpr_demap_data[pol][lane].re);
-          out_im = real'(cpr_demap_data[pol][lane].im);
-          sum_re += in_re * out_re + in_im * out_im;
-          sum_im += in_im * out_re - in_re * out_im;
-        end
-        error = wrap_pi($atan2(sum_im, sum_re) - sent_phase[slot][pol][BLOCK*block+8]);
-        quadrant = int'($floor(error / (PI / 2.0) + 0.5));
-        quadrant = ((quadrant % 4) + 4) % 4;
+        int quadrant;
+        int window;
+        quadrant = quadrant_of(applied_error(slot, pol, block));
         if (quadrant == 0) continue;
         window = slip_window(word * P + BLOCK * block);
         if (window >= 0) begin
