@@ -50,6 +50,7 @@ int kd_model_configure(kd_model_t *m, const char *key, double value) {
   else if (!strcmp(key, "tap_shift")) m->tap_shift = (int)value;
   else if (!strcmp(key, "tap_design")) m->tap_design = (int)value;
   else if (!strcmp(key, "blank")) m->blank = value != 0.0;
+  else if (!strcmp(key, "sop_jump_deg")) m->sop_jump_deg = value;
   else {
     for (lane = 0; lane < 4; lane++) {
       if (!strcmp(key, dc_keys[lane])) {
@@ -94,6 +95,9 @@ void kd_model_init(kd_model_t *m) {
 
   kd_tx_init(m);
   kd_channel_init(m);
+  m->sop_angle_base = 0.0;
+  m->sop_grid_base = 0;
+  kd_channel_sop_jump(m, m->sop_jump_deg);
 
   m->t_next = m->clock_phase * m->sample_period;
   m->t_last = -1.0;
@@ -269,6 +273,8 @@ void kd_model_set(const char *key, double value) {
   if (model.started) {
     if (!strcmp(key, "esn0_db") || !strcmp(key, "adc_rms")) update_levels(&model);
     if (!strcmp(key, "fo_hz")) model.fo_rad = 2.0 * KD_PI * model.fo_hz / model.symbol_rate;
+    if (!strcmp(key, "sop_rate_rad_s")) kd_channel_sop_rate(&model, value);
+    if (!strcmp(key, "sop_jump_deg")) kd_channel_sop_jump(&model, value);
   }
 }
 

@@ -32,7 +32,9 @@ extern "C" {
  *   tap_shift       static taps moved by this many T/2 samples (other root of the timing loop)
  *   tap_design      0 matched filter, 1 MMSE equalizer of 15 taps
  *   blank           1 makes every following ADC word all zero (loss of signal)
- * esn0_db, fo_hz, phase_rad, adc_rms and blank may also change while the model runs. */
+ *   sop_jump_deg    extra SOP rotation about the S2 axis (180 swaps X and Y)
+ * esn0_db, fo_hz, phase_rad, adc_rms, blank, sop_rate_rad_s and sop_jump_deg may also change
+ * while the model runs. A new SOP rate continues from the angle already reached. */
 void kd_model_set(const char *key, double value);
 void kd_model_start(void);
 

@@ -95,24 +95,52 @@ static void sop_matrix(double theta, kd_cplx u[2][2]) {
   u[1][1].im = s * axis;
 }
 
+static void rotate(const kd_cplx u[2][2], kd_cplx v[2]) {
+  kd_cplx out[2];
+  int a;
+  for (a = 0; a < 2; a++) {
+    kd_cplx t0 = cmul(u[a][0], v[0]);
+    kd_cplx t1 = cmul(u[a][1], v[1]);
+    out[a].re = t0.re + t1.re;
+    out[a].im = t0.im + t1.im;
+  }
+  v[0] = out[0];
+  v[1] = out[1];
+}
+
+static double sop_angle(const kd_model_t *m, long long n) {
+  return m->sop_angle_base + m->sop_rate_t * (double)(n - m->sop_grid_base) / KD_OVERSAMPLE;
+}
+
+/* A rate set while the model runs continues from the angle reached at the next grid point. */
+void kd_channel_sop_rate(kd_model_t *m, double rate_rad_s) {
+  m->sop_angle_base = sop_angle(m, m->rx_made);
+  m->sop_grid_base = m->rx_made;
+  m->sop_rate_t = rate_rad_s / m->symbol_rate;
+}
+
+/* Rotation by angle about the S2 axis from the next grid point on; 180 degrees swaps X and Y. */
+void kd_channel_sop_jump(kd_model_t *m, double angle_deg) {
+  double half = 0.5 * angle_deg * KD_PI / 180.0;
+  memset(m->sop_jump, 0, sizeof(m->sop_jump));
+  m->sop_jump[0][0].re = cos(half);
+  m->sop_jump[0][1].im = -sin(half);
+  m->sop_jump[1][0].im = -sin(half);
+  m->sop_jump[1][1].re = cos(half);
+  m->sop_jump_on = angle_deg != 0.0;
+}
+
 static void apply_time_varying(kd_model_t *m, long long n, kd_cplx in[2]) {
   kd_cplx out[2];
   int a;
-  if (m->sop_rate_t != 0.0) {
+  out[0] = in[0];
+  out[1] = in[1];
+  if (m->sop_rate_t != 0.0 || m->sop_angle_base != 0.0) {
     kd_cplx u[2][2];
-    kd_cplx t0;
-    kd_cplx t1;
-    sop_matrix(m->sop_rate_t * (double)n / KD_OVERSAMPLE, u);
-    for (a = 0; a < 2; a++) {
-      t0 = cmul(u[a][0], in[0]);
-      t1 = cmul(u[a][1], in[1]);
-      out[a].re = t0.re + t1.re;
-      out[a].im = t0.im + t1.im;
-    }
-  } else {
-    out[0] = in[0];
-    out[1] = in[1];
+    sop_matrix(sop_angle(m, n), u);
+    rotate(u, out);
   }
+  if (m->sop_jump_on) rotate(m->sop_jump, out);
   for (a = 0; a < 2; a++) {
     kd_cplx *dst = &m->rx_grid[a][n & (KD_GRID_RING - 1)];
     dst->re = out[a].re * m->pdl_gain[a];

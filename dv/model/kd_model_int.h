@@ -57,6 +57,7 @@ typedef struct {
   int tap_shift;
   int tap_design;           /* 0 matched filter, 1 MMSE */
   int blank;
+  double sop_jump_deg;
 
   /* derived, in symbol periods T */
   double symbol_rate;
@@ -67,6 +68,10 @@ typedef struct {
   double pn_var;             /* phase-noise variance per T */
   double dgd_t;
   double sop_rate_t;         /* rad per T on the sphere */
+  double sop_angle_base;     /* rotation angle at grid point sop_grid_base */
+  long long sop_grid_base;
+  int sop_jump_on;
+  kd_cplx sop_jump[2][2];    /* extra rotation set while the model runs */
   kd_cplx sop_init[2][2];
   double pdl_gain[2];
   int channel_filtered;
@@ -132,6 +137,8 @@ kd_cplx kd_map_bits(int mode_16qam, int bits);
 /* kd_model_channel.c */
 void kd_channel_init(kd_model_t *m);
 void kd_channel_fill(kd_model_t *m, long long upto);
+void kd_channel_sop_rate(kd_model_t *m, double rate_rad_s);
+void kd_channel_sop_jump(kd_model_t *m, double angle_deg);
 void kd_fft(kd_cplx *data, int size, const kd_cplx *twiddle, int inverse);
 void kd_fft_twiddles(kd_cplx *twiddle, int size);
 
