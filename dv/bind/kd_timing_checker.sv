@@ -96,7 +96,8 @@ module kd_timing_checker
       {timing_mimo_sb, timing_cdcomp_metric_valid, timing_ctrl_locked, timing_ctrl_sat}
   ));
 
-  // The word holds while the sequencer freezes the loops.
+  // The word holds while the sequencer freezes the loops. A restart acts through a freeze and
+  // takes the word to zero.
   a_clkctl_freeze :
   assert property ($past(
       ctrl_all_seq.freeze, 3
@@ -106,7 +107,7 @@ module kd_timing_checker
       ctrl_all_seq.freeze
   ) && ctrl_all_seq.freeze |-> $stable(
       timing_synth_clkctl
-  ));
+  ) || timing_synth_clkctl == '0);
 
 endmodule
 

@@ -14,7 +14,7 @@ module tb_bx_timing;
     input int bin_values[NPOL*N*2],
     input int bins_sb_bits,
     input int cfg[3],
-    input int seq[3],
+    input int seq[4],
     input int cog,
     output int out[NPOL*T2*2],
     output int ctrl[9]
@@ -48,6 +48,7 @@ module tb_bx_timing;
   logic signed [CLKCTL_W-1:0]         timing_synth_clkctl;
   logic                               timing_ctrl_locked;
   logic                               timing_ctrl_sat;
+  logic                               cdcomp_timing_bins_new;
 
   kd_timing u_dut (
       .clk                       (clk),
@@ -56,7 +57,7 @@ module tb_bx_timing;
       .cdcomp_timing_sb          (cdcomp_timing_sb),
       .cdcomp_timing_bins        (cdcomp_timing_bins),
       .cdcomp_timing_bins_sb     (cdcomp_timing_bins_sb),
-      .cdcomp_timing_bins_new    (1'b0),
+      .cdcomp_timing_bins_new    (cdcomp_timing_bins_new),
       .ctrl_all_cfg              (ctrl_all_cfg),
       .ctrl_all_seq              (ctrl_all_seq),
       .adapt_timing_cog          (adapt_timing_cog),
@@ -98,7 +99,7 @@ module tb_bx_timing;
   int     data_word                                 [ NPOL*S*2];
   int     bins_word                                 [ NPOL*N*2];
   int     cfg_word                                  [        3];
-  int     seq_word                                  [        3];
+  int     seq_word                                  [        4];
   int     expect_out                                [NPOL*T2*2];
   int     expect_ctrl                               [        9];
 
@@ -230,8 +231,8 @@ module tb_bx_timing;
     slot = (cycle - age + HISTORY) % HISTORY;
     $display("MISMATCH %0s index %0d in clock %0d (input clock %0d): expected %0d seen %0d", what,
              index, cycle, cycle - age, expected, seen);
-    $display("  at that input: sb %05h bins sb %05h freeze/track/reacquire %03b cog %0d",
-             hist_sb[slot], hist_bins_sb[slot], hist_seq[slot][2:0], hist_cog[slot]);
+    $display("  at that input: sb %05h bins sb %05h new/reacquire/track/freeze %04b cog %0d",
+             hist_sb[slot], hist_bins_sb[slot], hist_seq[slot][3:0], hist_cog[slot]);
     $display("  bins scene %s angle %f, model fine phase %0d, turns %0d, lock run %0d",
              bins_kind.name(), angle, expect_ctrl[8], bx_timing_state(0), bx_timing_state(3), hist_seq[cycle%HISTORY][2:0]);
   endtask
@@ -331,6 +332,9 @@ module tb_bx_timing;
     bins_sb.tag           = bx_front_uniform(5) == 0;
     cdcomp_timing_bins_sb = bins_sb;
 
+    // new coefficient sets, while locked as well as unlocked
+    cdcomp_timing_bins_new = !realistic && bx_front_uniform(700) == 0;
+
     if (!realistic) begin
       if (freeze_left > 0) freeze_left--;
       else if (bx_front_uniform(300) == 0) freeze_left = 1 + bx_front_uniform(60);
@@ -348,11 +352,12 @@ module tb_bx_timing;
     seq_word[0] = int'(ctrl_all_seq.freeze);
     seq_word[1] = int'(ctrl_all_seq.timing_track);
     seq_word[2] = int'(ctrl_all_seq.reacquire);
+    seq_word[3] = int'(cdcomp_timing_bins_new);
 
     slot = cycle % HISTORY;
     hist_sb[slot] = int'(sb);
     hist_bins_sb[slot] = int'(bins_sb);
-    hist_seq[slot] = {seq_word[2][0], seq_word[1][0], seq_word[0][0]};
+    hist_seq[slot] = {seq_word[3][0], seq_word[2][0], seq_word[1][0], seq_word[0][0]};
     hist_cog[slot] = cog;
 
     bx_timing_step(data_word, int'(sb), bins_word, int'(bins_sb), cfg_word, seq_word, cog,
@@ -365,6 +370,7 @@ module tb_bx_timing;
     rst_n = 1'b0;
     cdcomp_timing_sb = SB_IDLE;
     cdcomp_timing_bins_sb = SB_IDLE;
+    cdcomp_timing_bins_new = 1'b0;
     repeat (clocks) @(negedge clk);
     bx_timing_reset(P);
     rst_n = 1'b1;
@@ -394,6 +400,7 @@ module tb_bx_timing;
     ctrl_all_seq = '0;
     cdcomp_timing_sb = SB_IDLE;
     cdcomp_timing_bins_sb = SB_IDLE;
+    cdcomp_timing_bins_new = 1'b0;
     adapt_timing_cog = '0;
     cog = 0;
     angle = 0.1;

@@ -195,16 +195,14 @@ typedef struct {
   int control_word;
   long long lock_filter;
   int lock_run;
-  int lock_judge;
   int locked;
+  int update_age[2];  /* an update taken one and two clocks ago */
+  int update_err;
   long long smooth;
   int mu;
   int mu_history[KD_BX_TIMING_RING];
   int sat_events[KD_BX_TIMING_RING];  /* by the clock in which they show */
-  /* inputs kept for the later stages */
-  int freeze_history[KD_BX_TIMING_RING];
-  int running_history[KD_BX_TIMING_RING];
-  int cog_history[KD_BX_TIMING_RING];
+  int new_set_history[KD_BX_TIMING_RING];
 } kd_bx_timing_t;
 
 typedef struct {
@@ -221,12 +219,12 @@ typedef struct {
 
 void kd_bx_timing_reset(kd_bx_timing_t *unit, int p);
 int kd_bx_timing_bias(int p);
-/* One clock: the cdcomp word and its sideband, the bins and their sideband, the pending
- * TIMING fields, freeze, timing_track, reacquire and the COG word */
+/* One clock: the cdcomp word and its sideband, the bins, their sideband and new-set flag, the
+ * pending TIMING fields, freeze, timing_track, reacquire and the COG word */
 void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_S],
                        const kd_bx_sb_t *sb, const kd_bx_cplx_t bins[KD_BX_NPOL][KD_BX_MAX_N],
-                       const kd_bx_sb_t *bins_sb, const int pending[3], int freeze, int track,
-                       int reacquire, int cog, kd_bx_timing_out_t *out);
+                       const kd_bx_sb_t *bins_sb, int bins_new, const int pending[3],
+                       int freeze, int track, int reacquire, int cog, kd_bx_timing_out_t *out);
 
 /* FRONT DPI
  * Arrays as in tb_bx_*: one model instance per simulation. */
@@ -246,7 +244,7 @@ void bx_cdcomp_reset(int p);
 void bx_cdcomp_step(const int *data, int sb_bits, int cd_pending, int *out, int *bins, int *ctrl);
 void bx_timing_reset(int p);
 /* data as [pol][sample][re, im], bins as [pol][bin][re, im], cfg = enable, KP, KI, seq =
- * freeze, timing_track, reacquire; ctrl holds the output sideband, known, metric (low and high
+ * freeze, timing_track, reacquire, bins new-set flag; ctrl holds the output sideband, known, metric (low and high
  * halves), metric_valid, clkctl, locked, sat, fine phase */
 void bx_timing_step(const int *data, int sb_bits, const int *bins, int bins_sb_bits,
                     const int *cfg, const int *seq, int cog, int *out, int *ctrl);

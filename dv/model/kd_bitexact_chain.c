@@ -185,10 +185,12 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   pending_timing[0] = cfg[16] & 1;
   pending_timing[1] = cfg[17] & 15;
   pending_timing[2] = cfg[18] & 15;
+  /* Every commit flips the coefficient bank on its marker block, and no scan runs in the chain,
+   * so the marker on the bins is the new-set flag. */
   kd_bx_timing_step(&chain_timing, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])cdcomp_out.data,
                     &cdcomp_out.sb, (const kd_bx_cplx_t(*)[KD_BX_MAX_N])cdcomp_out.bins,
-                    &cdcomp_out.bins_sb, pending_timing, seq[0] & 1, seq[1] & 1, seq[2] & 1,
-                    sign_extend(cog, 16), &timing_out);
+                    &cdcomp_out.bins_sb, cdcomp_out.bins_sb.commit, pending_timing, seq[0] & 1,
+                    seq[1] & 1, seq[2] & 1, sign_extend(cog, 16), &timing_out);
   copy_wide(timing, (const kd_bx_cplx_t(*)[KD_BX_MAX_N])timing_out.data, t2);
   chain_defined[CHAIN_TIMING][at] =
       (char)(timing_out.known && defined_span(CHAIN_CDCOMP, now - 17, now - 16));

@@ -639,17 +639,13 @@ void kd_bx_cdcomp_step(kd_bx_cdcomp_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
 /* KD_TIMING */
 #define TIMING_DEPTH 16
 #define DETECT_DEPTH 22
-#define UPDATE_AGE 23
 #define LOCK_FILTER_BITS 25
-#define LOCK_UPDATES 33
+#define LOCK_UPDATES 32
 
 /* Clock alignments the unit note leaves open, each matched against the design */
 #define MU_AGE 7  /* input clock of a word to the fine phase it uses */
-#define GATE_AGE 22  /* detector word to the clock that samples freeze, running and COG */
 #define SAT_AGE_RESAMP 15
 #define SAT_AGE_INTERP 17
-#define SAT_AGE_UNWRAP 23
-#define SAT_AGE_ACC 24
 
 static const int cordic_atan[12] = {131072, 77376, 40884, 20753, 10417, 5213,
                                     2607,   1304,  652,   326,   163,   81};
@@ -947,78 +943,108 @@ static void timing_block(kd_bx_timing_t *unit, kd_bx_timing_block_t *block,
   timing_detect(unit, block);
 }
 
-static void timing_clear_lock(kd_bx_timing_t *unit) {
-  unit->locked = 0;
-  unit->lock_run = 0;
+/* LOOP CONTROL
+ * One action per clock t, from the inputs of t: restart, freeze, stop, update or none. An update
+ * writes the turn count and previous error at the end of t, the integrator, proportional term,
+ * smoother and lock filter at the end of t + 1, and judges lock at the end of t + 2. A restart
+ * or a stop wins over the update writes that fall at the end of its own clock. */
+static void timing_restart(kd_bx_timing_t *unit) {
+  unit->turns = 0;
+  unit->previous_error = 0;
+  unit->acc = 0;
+  unit->prop = 0;
+  unit->smooth = 0;
   unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
+  unit->lock_run = 0;
+  unit->locked = 0;
 }
 
-/* The lock decision is taken in the clock after the lock filter moves */
+static void timing_stop(kd_bx_timing_t *unit) {
+  unit->turns = 0;
+  unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
+  unit->lock_run = 0;
+  unit->locked = 0;
+}
+
+/* Lock judgement on the lock filter as it stands in the clock of the judgement */
 static void timing_judge_lock(kd_bx_timing_t *unit) {
-  if (!unit->lock_judge) return;
-  unit->lock_judge = 0;
   if ((unit->lock_filter >> 5) < 6554) {
     if (unit->lock_run < LOCK_UPDATES) unit->lock_run++;
-    if (unit->lock_run >= LOCK_UPDATES) unit->locked = 1;
+    if (unit->lock_run == LOCK_UPDATES) unit->locked = 1;
   } else {
     unit->lock_run = 0;
   }
   if ((unit->lock_filter >> 5) >= 13107) unit->locked = 0;
 }
 
-/* Loop update at the closing edge of the clock UPDATE_AGE after the detector word's bins */
-static void timing_update(kd_bx_timing_t *unit) {
-  long long detector = unit->cycle - UPDATE_AGE;
-  const kd_bx_timing_block_t *block;
-  int gate, pass, error, err, turn;
+/* Second clock of an update: filter registers from the error taken one clock earlier */
+static void timing_filter(kd_bx_timing_t *unit, int err) {
   long long next_acc;
+  next_acc = unit->acc + floor_shift((long long)err * 65536, unit->ki_shift - unit->pn);
+  if (next_acc > (1LL << 37) - 1 || next_acc < -((1LL << 37) - 1))
+    timing_event(unit, unit->cycle + 1);
+  unit->acc = clamp_ll(next_acc, -((1LL << 37) - 1), (1LL << 37) - 1);
+  unit->prop = floor_shift((long long)err * (1LL << 22), unit->kp_shift - unit->pn);
+  unit->lock_filter += (err < 0 ? -err : err) - (unit->lock_filter >> 5);
+  unit->lock_filter &= (1LL << LOCK_FILTER_BITS) - 1;
+  unit->smooth = wrap_signed(unit->smooth - (unit->smooth >> 5) + err, 25);
+}
 
-  if (detector < 0) return;
-  block = &unit->blocks[timing_index(detector)];
-  gate = timing_index(detector + GATE_AGE);
+/* Closing edge of the clock in which the detector word of the bins of DETECT_DEPTH clocks
+ * earlier reaches the loop */
+static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int reacquire,
+                             int new_set, int cog) {
+  long long detector = unit->cycle - DETECT_DEPTH;
+  const kd_bx_timing_block_t *block = NULL;
+  int usable = 0, pass = 1, judge, filter, filter_err, error, turn;
 
-  /* confidence */
-  pass = 1;
-  if (block->present && block->window_clean) {
+  if (detector >= 0) block = &unit->blocks[timing_index(detector)];
+  if (block && block->present && block->window_clean) {
     long long mean = unit->mean_sum >> 4;
     unit->mean_sum += (long long)block->metric - (unit->mean_sum >> 4);
     pass = (long long)block->metric >= mean >> 1;
+    usable = 1;
   }
 
-  if (unit->freeze_history[gate] || !unit->running_history[gate]) return;
-  if (!block->present || !block->window_clean || !pass) return;
+  /* writes of earlier updates that fall at this edge */
+  judge = unit->update_age[1];
+  filter = unit->update_age[0];
+  filter_err = unit->update_err;
+  unit->update_age[1] = unit->update_age[0];
+  unit->update_age[0] = 0;
 
-  /* unwrap, no turn while locked */
+  if (reacquire || (new_set && !unit->locked)) {
+    timing_restart(unit);
+    return;
+  }
+  if (!freeze && !running) {
+    timing_stop(unit);
+    return;
+  }
+  if (judge) timing_judge_lock(unit);
+  if (filter) timing_filter(unit, filter_err);
+  if (freeze || !usable || !pass) return;
+
+  /* first clock of an update: unwrap, no turn while locked */
   error = block->error;
   turn = 0;
   if (!unit->locked && unit->previous_error > 16384 && error < -16384) turn = 1;
   if (!unit->locked && unit->previous_error < -16384 && error > 16384) turn = -1;
   if (unit->turns + turn > 3 || unit->turns + turn < -3)
-    timing_event(unit, detector + SAT_AGE_UNWRAP);
+    timing_event(unit, unit->cycle + 1);
   else
     unit->turns += turn;
   unit->previous_error = error;
-  err = unit->turns * 65536 + error + unit->cog_history[gate];
-
-  /* PI filter */
-  next_acc = unit->acc + floor_shift((long long)err * 65536, unit->ki_shift - unit->pn);
-  if (next_acc > (1LL << 37) - 1 || next_acc < -((1LL << 37) - 1))
-    timing_event(unit, detector + SAT_AGE_ACC);
-  unit->acc = clamp_ll(next_acc, -((1LL << 37) - 1), (1LL << 37) - 1);
-  unit->prop = floor_shift((long long)err * (1LL << 22), unit->kp_shift - unit->pn);
-
-  /* lock filter and fine phase */
-  unit->lock_filter += (err < 0 ? -err : err) - (unit->lock_filter >> 5);
-  unit->lock_filter &= (1LL << LOCK_FILTER_BITS) - 1;
-  unit->lock_judge = 1;
-  unit->smooth = wrap_signed(unit->smooth - (unit->smooth >> 5) + err, 25);
+  unit->update_err = unit->turns * 65536 + error + cog;
+  unit->update_age[0] = 1;
 }
 
 void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_S],
                        const kd_bx_sb_t *sb, const kd_bx_cplx_t bins[KD_BX_NPOL][KD_BX_MAX_N],
-                       const kd_bx_sb_t *bins_sb, const int pending[3], int freeze, int track,
-                       int reacquire, int cog, kd_bx_timing_out_t *out) {
+                       const kd_bx_sb_t *bins_sb, int bins_new, const int pending[3],
+                       int freeze, int track, int reacquire, int cog, kd_bx_timing_out_t *out) {
   int now = timing_index(unit->cycle);
+  int new_set;
   kd_bx_timing_word_t *word = &unit->words[now];
   kd_bx_timing_block_t *block = &unit->blocks[now];
   long long word_sum;
@@ -1054,10 +1080,10 @@ void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
     }
   }
 
-  /* inputs of this clock */
-  unit->freeze_history[now] = freeze;
-  unit->running_history[now] = unit->enable || track;
-  unit->cog_history[now] = cog;
+  /* the restart on a new set falls on the last detector word whose window holds an old block */
+  unit->new_set_history[now] = bins_new;
+  new_set = unit->cycle >= 20 + unit->window &&
+            unit->new_set_history[timing_index(unit->cycle - 20 - unit->window)];
 
   /* data word entering */
   memset(word, 0, sizeof(*word));
@@ -1080,15 +1106,7 @@ void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
   next_word = (int)clamp_ll(word_sum, -32768, 32767);
   if (next_word != word_sum) timing_event(unit, unit->cycle + 1);
   next_mu = (int)clamp_ll(-((unit->smooth >> 5) >> 6), -512, 512);
-  timing_judge_lock(unit);
-  timing_update(unit);
-
-  /* A stop or a reacquire clears the unwrap count and the lock state in the clock it is seen,
-   * one clock ahead of the update gating, as the design does. */
-  if (reacquire || (!freeze && !unit->running_history[now])) {
-    unit->turns = 0;
-    timing_clear_lock(unit);
-  }
+  timing_loop_edge(unit, freeze, unit->enable || track, reacquire, new_set, cog);
   unit->control_word = next_word;
   unit->mu = next_mu;
   if (sb->commit) {
@@ -1249,8 +1267,9 @@ void bx_timing_step(const int *data, int sb_bits, const int *bins, int bins_sb_b
   pending[1] = cfg[1] & 15;
   pending[2] = cfg[2] & 15;
   kd_bx_timing_step(&timing_unit, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])samples, &sb,
-                    (const kd_bx_cplx_t(*)[KD_BX_MAX_N])bin_values, &bins_sb, pending,
-                    seq[0] & 1, seq[1] & 1, seq[2] & 1, sign_extend(cog, 16), &timing_out);
+                    (const kd_bx_cplx_t(*)[KD_BX_MAX_N])bin_values, &bins_sb, seq[3] & 1,
+                    pending, seq[0] & 1, seq[1] & 1, seq[2] & 1, sign_extend(cog, 16),
+                    &timing_out);
 
   for (pol = 0; pol < KD_BX_NPOL; pol++) {
     for (index = 0; index < t2; index++) {
