@@ -35,6 +35,9 @@ TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic rand
 	foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 foe_sweep phase_slip snr_estimate llr_auto \
 	qpsk_low_snr
 TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking
+TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
+	adapt_cog acq_zero_input acq_lock_loss
+TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \

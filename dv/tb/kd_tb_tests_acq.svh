@@ -1,9 +1,807 @@
 // ACQUISITION TESTS
 // Sequencer, CD scan, adaptation and reacquisition.
 
+localparam int ACQ_TARGET_CLOCKS = 4096;
+localparam int ACQ_LOG_MAX = 64;
+
+string acq_state_names[8] = '{
+    "IDLE", "CD_SCAN", "TIMING", "CMA", "FOE", "FRAME", "DD", "LOS_WAIT"
+};
+
+// STIMULUS HELPERS
+// A repeatable uniform draw in [0, 1) from a key, so channel settings follow the test seed.
+function automatic real acq_uniform(input int unsigned key);
+  int unsigned value;
+  value = key * 32'h9E37_79B1 + 32'h7F4A_7C15;
+  value = value ^ (value >> 15);
+  value = value * 32'h2C1B_3C6D;
+  value = value ^ (value >> 12);
+  value = value * 32'h297A_2D39;
+  value = value ^ (value >> 15);
+  return real'(value) / 4294967296.0;
+endfunction
+
+// Random SOP, uniform on the Poincare sphere
+task automatic acq_random_sop(input int key);
+  real theta;
+  real phi;
+  theta = $acos(1.0 - 2.0 * acq_uniform(32'(key) * 2 + 1)) * 180.0 / 3.14159265358979;
+  phi = 360.0 * acq_uniform(32'(key) * 2 + 2);
+  kd_model_set("sop_theta_deg", theta);
+  kd_model_set("sop_phi_deg", phi);
+  $display("SOP theta %0.1f phi %0.1f degrees on the Poincare sphere", theta, phi);
+endtask
+
+function automatic logic [31:0] acq_mode(input bit seq, input bit scan, input bit adapt,
+                                         input bit foe_track);
+  logic [31:0] word;
+  word = mode_word();
+  word[1] = seq;
+  word[2] = scan;
+  word[4] = adapt;
+  word[5] = foe_track;
+  return word;
+endfunction
+
+function automatic logic [31:0] acq_adapt(input bit forced, input kd_adapt_mode_e force_mode);
+  logic [31:0] word;
+  word = ADAPT_RESET;
+  word[25:24] = force_mode;
+  word[26] = forced;
+  return word;
+endfunction
+
+task automatic acq_commit(input logic [31:0] mode, input logic [31:0] adapt);
+  reg_write(ADDR_MODE, mode);
+  reg_write(ADDR_ADAPT, adapt);
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+endtask
+
+function automatic int sign_extend16(input logic [31:0] word);
+  return int'(signed'(word[15:0]));
+endfunction
+
+function automatic real abs_real(input real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+// TAP SETS
+typedef logic [31:0] acq_taps_t[NPOL*NPOL*NTAP];
+
+function automatic int tap_index(input int out_pol, input int in_pol, input int tap);
+  return (out_pol * NPOL + in_pol) * NTAP + tap;
+endfunction
+
+function automatic real tap_power(input logic [31:0] word);
+  real re;
+  real im;
+  re = real'(signed'(word[11:0]));
+  im = real'(signed'(word[27:16]));
+  return re * re + im * im;
+endfunction
+
+// Loads a whole set with adaptation off and checks the read-back of the set in use
+task automatic write_tap_set(input acq_taps_t taps);
+  foreach (taps[index]) reg_write(ADDR_TAP_BASE + 16'(4 * index), taps[index]);
+  reg_write(ADDR_CMD, 32'h20);
+  repeat (8) @(posedge clk);
+  foreach (taps[index])
+    reg_expect(ADDR_TAP_BASE + 16'(4 * index), taps[index], 32'h0FFF_0FFF, $sformatf(
+               "TAP[%0d] after the load", index));
+endtask
+
+task automatic read_tap_set(output acq_taps_t taps);
+  foreach (taps[index]) reg_read(ADDR_TAP_BASE + 16'(4 * index), taps[index]);
+endtask
+
+function automatic real block_power(input acq_taps_t taps, input int out_pol, input int in_pol);
+  real sum;
+  sum = 0.0;
+  for (int tap = 0; tap < NTAP; tap++) sum += tap_power(taps[tap_index(out_pol, in_pol, tap)]);
+  return sum;
+endfunction
+
+// Energy-weighted tap centre of one output row, in T/2 taps
+function automatic real row_centroid(input acq_taps_t taps, input int out_pol);
+  real weighted;
+  real total;
+  weighted = 0.0;
+  total = 0.0;
+  for (int in_pol = 0; in_pol < NPOL; in_pol++)
+    for (int tap = 0; tap < NTAP; tap++) begin
+      weighted += real'(tap) * tap_power(taps[tap_index(out_pol, in_pol, tap)]);
+      total += tap_power(taps[tap_index(out_pol, in_pol, tap)]);
+    end
+  return total > 0.0 ? weighted / total : -1.0;
+endfunction
+
+// Normalized distance between two sets, 0 for equal sets
+function automatic real tap_change(input acq_taps_t old_taps, input acq_taps_t new_taps);
+  real diff;
+  real total;
+  diff  = 0.0;
+  total = 0.0;
+  foreach (old_taps[index]) begin
+    real dre;
+    real dim;
+    dre = real'(signed'(new_taps[index][11:0])) - real'(signed'(old_taps[index][11:0]));
+    dim = real'(signed'(new_taps[index][27:16])) - real'(signed'(old_taps[index][27:16]));
+    diff += dre * dre + dim * dim;
+    total += tap_power(old_taps[index]);
+  end
+  return total > 0.0 ? $sqrt(diff / total) : 0.0;
+endfunction
+
+function automatic bit is_reset_spike(input acq_taps_t taps);
+  foreach (taps[index]) begin
+    logic [31:0] expected;
+    expected = (index == tap_index(0, 0, NTAP / 2) || index == tap_index(1, 1, NTAP / 2)) ?
+        32'h400 : 32'h0;
+    if ((taps[index] & 32'h0FFF_0FFF) != expected) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic show_taps(input string when, input acq_taps_t taps);
+  $display("[%0t] taps %s: power XX %0.0f XY %0.0f YX %0.0f YY %0.0f, centre X %0.2f Y %0.2f", $time,
+           when, block_power(taps, 0, 0), block_power(taps, 0, 1), block_power(taps, 1, 0),
+           block_power(taps, 1, 1), row_centroid(taps, 0), row_centroid(taps, 1));
+endtask
+
+// SEQUENCER
+typedef struct {
+  longint clock;
+  int     state;
+} acq_step_t;
+
+acq_step_t acq_steps[$];
+longint acq_start;  // first clock in which the sequencer can have left IDLE
+longint acq_done;  // first read that showed DD and LOCKED
+
+// Done means ACQUIRED, superframe lock and the locked flag on the output
+task automatic read_seq_state(output int state, output bit done, output logic [31:0] status);
+  reg_read(ADDR_STATUS, status);
+  state = int'(status[STATUS_SEQ_STATE_LSB+:3]);
+  done  = status[STATUS_LOCKED] && status[STATUS_ACQUIRED] && out_locked;
+endtask
+
+// Polls STATUS back to back (one read every three clocks) and logs every state change until
+// the acquisition is done.
+task automatic seq_poll(input longint limit, output bit done);
+  logic [31:0] status;
+  int state;
+  int last_state;
+  bit acquired;
+  longint start;
+  start = cycle;
+  done = 1'b0;
+  last_state = acq_steps.size() != 0 ? acq_steps[$].state : -1;
+  while (cycle - start < limit) begin
+    read_seq_state(state, acquired, status);
+    if (state != last_state) begin
+      acq_step_t step;
+      step.clock = cycle - 1;
+      step.state = state;
+      if (acq_steps.size() < ACQ_LOG_MAX) acq_steps.push_back(step);
+      $display("[%0t] clock %0d: sequencer %s, STATUS 0x%08h", $time, cycle - 1,
+               acq_state_names[state], status);
+      last_state = state;
+    end
+    if (acquired) begin
+      done = 1'b1;
+      acq_done = cycle - 1;
+      return;
+    end
+  end
+endtask
+
+// Launches SEQ_ENABLE and marks the start of acquisition. The start is the clock after the last
+// read that still showed IDLE, so the figure errs long by up to one poll.
+task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
+  logic [31:0] status;
+  int state;
+  bit acquired;
+  longint start;
+  acq_steps.delete();
+  reg_write(ADDR_MODE, mode);
+  reg_write(ADDR_ADAPT, adapt);
+  reg_write(ADDR_CMD, 32'h1);
+  start = cycle;
+  acq_start = -1;
+  while (cycle - start < commit_wait) begin
+    read_seq_state(state, acquired, status);
+    if (state != int'(SEQ_IDLE)) begin
+      acq_step_t step;
+      step.clock = cycle - 1;
+      step.state = state;
+      acq_steps.push_back(step);
+      $display("[%0t] clock %0d: sequencer %s, STATUS 0x%08h", $time, cycle - 1,
+               acq_state_names[state], status);
+      return;
+    end
+    acq_start = cycle;
+  end
+  tb_error($sformatf("sequencer still IDLE %0d clocks after the commit of SEQ_ENABLE", commit_wait
+           ));
+endtask
+
+// The acquisition-time registers must agree with the polled log within two polls
+task automatic show_state_times(input bit expect_single);
+  logic [15:0] addr[6];
+  longint times[6];
+  longint total;
+  longint sum;
+  longint dd_start;
+  addr = '{ADDR_ACQ_CD_SCAN, ADDR_ACQ_TIMING, ADDR_ACQ_CMA, ADDR_ACQ_FOE, ADDR_ACQ_FRAME,
+           ADDR_ACQ_DD};
+  sum = 0;
+  foreach (addr[index]) begin
+    read_counter(addr[index], times[index]);
+    sum += times[index];
+  end
+  read_counter(ADDR_ACQ_TOTAL, total);
+  $display("RESULT acq_state_clocks CD_SCAN=%0d TIMING=%0d CMA=%0d FOE=%0d FRAME=%0d DD=%0d TOTAL=%0d",
+           times[0], times[1], times[2], times[3], times[4], times[5], total);
+  dd_start = -1;
+  foreach (acq_steps[index]) if (acq_steps[index].state == int'(SEQ_DD)) dd_start = acq_steps[index].clock;
+  if (dd_start >= 0)
+    $display("RESULT acq_dd_mode_clocks=%0d (DD adaptation from DD state time 128)",
+             dd_start + 128 - acq_start);
+  if (times[5] != 256) tb_error($sformatf("ACQ_DD %0d after completion, expected 256", times[5]));
+  if (expect_single && sum != total)
+    tb_error($sformatf("state times add up to %0d, ACQ_TOTAL %0d", sum, total));
+  if (total > acq_done - acq_start || total < acq_done - acq_start - 8)
+    tb_error($sformatf("ACQ_TOTAL %0d against %0d clocks polled", total, acq_done - acq_start));
+endtask
+
+task automatic show_seq_log();
+  for (int index = 0; index < acq_steps.size(); index++) begin
+    longint finish;
+    finish = index + 1 < acq_steps.size() ? acq_steps[index+1].clock : acq_done;
+    $display("  %-9s from clock %0d for %0d clocks", acq_state_names[acq_steps[index].state],
+             acq_steps[index].clock, finish - acq_steps[index].clock);
+  end
+endtask
+
+task automatic expect_counter(input logic [15:0] addr, input longint expected, input string name);
+  longint value;
+  read_counter(addr, value);
+  if (value != expected) tb_error($sformatf("%s is %0d, expected %0d", name, value, expected));
+endtask
+
+// ADAPTATION TESTS
+// Blind CMA from the reset spike, then RDE and DD forced in manual mode.
+task automatic test_adapt_blind();
+  bit locked;
+  longint wrong;
+  longint checked;
+  acq_taps_t taps;
+
+  mode_16qam = 1'b1;
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("pdl_db", 2.0);
+  acq_random_sop(seed);
+  configure_model();
+  reset_dut(16);
+  read_tap_set(taps);
+  if (!is_reset_spike(taps)) tb_error("tap set in use is not the reset spike");
+  reg_write(ADDR_LLR, llr_scale_word);
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b0, ADAPT_CMA));
+
+  wait_lock(lock_wait, locked);
+  if (!locked) begin
+    tb_error($sformatf("no superframe lock %0d clocks into CMA", lock_wait));
+    return;
+  end
+  $display("[%0t] locked under CMA at clock %0d", $time, cycle);
+  read_tap_set(taps);
+  show_taps("under CMA", taps);
+  if (is_reset_spike(taps)) tb_error("taps still at the reset spike under CMA");
+  probe_link(SF_WORDS, wrong, checked);
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_RDE));
+  probe_link(SF_WORDS, wrong, checked);
+  if (checked == 0) tb_error("no aligned beat under RDE");
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+  repeat (SF_WORDS / 2) @(posedge clk);
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  read_tap_set(taps);
+  show_taps("under DD", taps);
+  expect_counter(ADDR_LOCK_LOSSES, 0, "LOCK_LOSSES");
+  expect_counter(ADDR_REACQS, 0, "REACQS");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// Both rows start on input X. The singularity detector must reinitialize the Y row, count it
+// once per event, and lock must follow.
+task automatic test_adapt_same_pol();
+  bit locked;
+  acq_taps_t taps;
+  longint reinits;
+  longint reinits_at_lock;
+
+  kd_model_set("sop_theta_deg", 0.0);
+  configure_model();
+  reset_dut(16);
+  foreach (taps[index]) taps[index] = 32'h0;
+  taps[tap_index(0, 0, NTAP/2)] = 32'h400;
+  taps[tap_index(1, 0, NTAP/2)] = 32'h400;
+  write_tap_set(taps);
+  expect_counter(ADDR_REINITS, 0, "REINITS before adaptation");
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b0, ADAPT_CMA));
+
+  wait_lock(lock_wait, locked);
+  read_counter(ADDR_REINITS, reinits_at_lock);
+  read_tap_set(taps);
+  show_taps("at the end of the wait for lock", taps);
+  $display("[%0t] REINITS %0d, %s", $time, reinits_at_lock, locked ? "locked" : "no lock");
+  if (reinits_at_lock == 0) tb_error("no singularity reinitialization counted");
+  if (!locked) begin
+    tb_error("no superframe lock after the reinitialization");
+    return;
+  end
+  if (block_power(taps, 1, 1) <= block_power(taps, 1, 0))
+    tb_error("Y output still taken from input X");
+  if (block_power(taps, 0, 0) <= block_power(taps, 0, 1))
+    tb_error("X output no longer taken from input X");
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  read_counter(ADDR_REINITS, reinits);
+  if (reinits != reinits_at_lock)
+    tb_error($sformatf("REINITS rose from %0d to %0d on a separated link", reinits_at_lock, reinits
+             ));
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// Static taps for the channel with the Y row moved by one or two symbols. The aligner must
+// take the skew up, and DD adaptation must then run on the aligned streams.
+task automatic test_adapt_align();
+  int skew;
+  bit locked;
+  acq_taps_t taps;
+
+  if (!$value$plusargs("skew=%d", skew)) skew = 1;
+  mode_16qam = 1'b1;
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("sop_theta_deg", 90.0);
+  kd_model_set("sop_phi_deg", 0.0);
+  $display("Y row moved by %0d symbols, DGD 30 ps, SOP at 45 degrees (90 on the sphere)", skew);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_MODE, mode_word());
+  reg_write(ADDR_LLR, llr_scale_word);
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+
+  locked = 1'b0;
+  for (int attempt = 0; attempt < 2 && !locked; attempt++) begin
+    kd_model_set("tap_shift", real'(tap_shift + attempt));
+    for (int out_pol = 0; out_pol < NPOL; out_pol++)
+      for (int in_pol = 0; in_pol < NPOL; in_pol++)
+        for (int tap = 0; tap < NTAP; tap++) begin
+          int source;
+          source = out_pol == 1 ? tap - 2 * skew : tap;
+          taps[tap_index(out_pol, in_pol, tap)] = source >= 0 && source < NTAP ?
+              32'(kd_model_static_tap(out_pol, in_pol, source)) : 32'h0;
+        end
+    write_tap_set(taps);
+    wait_lock(lock_wait, locked);
+    $display("[%0t] tap shift %0d: %s", $time, tap_shift + attempt, locked ? "locked" : "no lock");
+  end
+  if (!locked) begin
+    tb_error("no superframe lock with the skewed rows");
+    return;
+  end
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+  repeat (SF_WORDS / 2) @(posedge clk);
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  read_tap_set(taps);
+  show_taps("after DD", taps);
+  expect_counter(ADDR_LOCK_LOSSES, 0, "LOCK_LOSSES");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// DD tracking of a rotating SOP, switched on after convergence
+task automatic test_adapt_sop_track();
+  real rate;
+  bit locked;
+  acq_taps_t old_taps;
+  acq_taps_t new_taps;
+  real start_time;
+
+  if (!$value$plusargs("sop_rate=%f", rate)) rate = 5.0e5;
+  mode_16qam = 1'b1;
+  kd_model_set("dgd_ps", 30.0);
+  acq_random_sop(seed + 100);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_LLR, llr_scale_word);
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b0, ADAPT_CMA));
+  wait_lock(lock_wait, locked);
+  if (!locked) begin
+    tb_error("no superframe lock under CMA");
+    return;
+  end
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+
+  read_tap_set(old_taps);
+  kd_model_set("sop_rate_rad_s", rate);
+  start_time = kd_model_get("t");
+  measure(measure_beats);
+  read_tap_set(new_taps);
+  $display("RESULT sop_track rate=%0.0f rad/s, %0.2f rad turned on the sphere, tap change %0.3f",
+           rate, rate * (kd_model_get("t") - start_time) / kd_model_get("symbol_rate"),
+           tap_change(old_taps, new_taps));
+  expect_clean_link(measure_beats * P);
+  if (tap_change(old_taps, new_taps) < 0.1) tb_error("taps did not follow the rotating SOP");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// DGD with PDL on the same axes puts the energy centre of the taps away from the point where
+// the determinant detector locks, so the COG steer stays non-zero. The taps and the loop must
+// settle with the link clean. The COG term and the fine phase have no port or register, so the
+// tap centre, CLKCTL and SAT_TIMING stand in for them.
+task automatic test_adapt_cog();
+  int periods;
+  bit locked;
+  acq_taps_t taps;
+  real centre[$];
+  real clkctl_mean[$];
+  real lock_word;
+  longint sat_timing;
+
+  if (!$value$plusargs("periods=%d", periods)) periods = 12;
+  kd_model_set("dgd_ps", 100.0);
+  kd_model_set("pdl_db", 4.0);
+  kd_model_set("sop_theta_deg", 90.0);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_LLR, llr_scale_word);
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b0, ADAPT_CMA));
+  wait_lock(lock_wait, locked);
+  if (!locked) begin
+    tb_error("no superframe lock under CMA");
+    return;
+  end
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+
+  lock_word = kd_model_get("clkctl_lock");
+  for (int period = 0; period < periods; period++) begin
+    real sum;
+    sum = 0.0;
+    for (int clock = 0; clock < SF_WORDS; clock++) begin
+      @(posedge clk);
+      sum += real'(clkctl_word);
+    end
+    read_tap_set(taps);
+    read_counter(ADDR_SAT_TIMING, sat_timing);
+    centre.push_back(0.5 * (row_centroid(taps, 0) + row_centroid(taps, 1)));
+    clkctl_mean.push_back(sum / real'(SF_WORDS));
+    $display("[%0t] superframe %0d: tap centre X %0.3f Y %0.3f, mean clkctl %0.1f (%0.1f cancels f0), SAT_TIMING %0d, locked %0b",
+             $time, period, row_centroid(taps, 0), row_centroid(taps, 1), clkctl_mean[$],
+             lock_word, sat_timing, out_locked);
+  end
+
+  begin
+    real low;
+    real high;
+    low  = centre[periods-4];
+    high = centre[periods-4];
+    for (int index = periods - 4; index < periods; index++) begin
+      if (centre[index] < low) low = centre[index];
+      if (centre[index] > high) high = centre[index];
+    end
+    $display("RESULT cog centre=%0.3f spread=%0.3f over the last 4 superframes, centre tap %0d",
+             centre[periods-1], high - low, NTAP / 2);
+    if (high - low > 0.5) tb_error($sformatf("tap centre still moving by %0.3f taps", high - low));
+    if (centre[periods-1] < NTAP / 2 - 2 || centre[periods-1] > NTAP / 2 + 2)
+      tb_error($sformatf("tap centre %0.3f pinned away from tap %0d", centre[periods-1], NTAP / 2));
+  end
+  if (sat_timing != 0) tb_error($sformatf("SAT_TIMING counted %0d", sat_timing));
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// ACQUISITION TESTS WITH THE SEQUENCER
+typedef struct {
+  real cd;
+  real fo;
+  int  seed;
+  int  sf_phase;
+  bit  qam;
+  real esn0;
+} acq_case_t;
+
+// Conditions of the acquisition runs, selected by +case
+acq_case_t acq_cases[6] = '{
+    '{1600.0, 2.5e9, 1, 0, 1'b1, 30.0},
+    '{-1600.0, -2.5e9, 2, 4096, 1'b1, 30.0},
+    '{1600.0, -2.5e9, 3, 8192, 1'b1, 30.0},
+    '{-1600.0, 2.5e9, 4, 12288, 1'b0, 30.0},
+    '{1600.0, 2.5e9, 5, 0, 1'b1, 20.0},
+    '{-1600.0, -2.5e9, 6, 0, 1'b1, 20.0}
+};
+
+task automatic acq_setup(input acq_case_t setting);
+  seed = setting.seed;
+  mode_16qam = setting.qam;
+  esn0_db = setting.esn0;
+  cd_ps_nm = setting.cd;
+  kd_model_set("fo_hz", setting.fo);
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("sf_phase", real'(setting.sf_phase));
+  acq_random_sop(setting.seed);
+  $display("acquisition: %s, CD %0.0f ps/nm, offset %0.2f GHz, DGD 30 ps, Es/N0 %0.1f dB, superframe phase %0d, seed %0d",
+           setting.qam ? "16QAM" : "QPSK", setting.cd, setting.fo * 1e-9, setting.esn0,
+           setting.sf_phase, setting.seed);
+endtask
+
+task automatic expect_cd_near(input logic [15:0] addr, input real expected, input real tolerance,
+                              input string name);
+  logic [31:0] data;
+  reg_read(addr, data);
+  $display("[%0t] %s %0d ps/nm", $time, name, sign_extend16(data));
+  if (abs_real(real'(sign_extend16(data)) - expected) > tolerance)
+    tb_error($sformatf("%s %0d ps/nm, expected %0.0f within %0.0f", name, sign_extend16(data),
+                       expected, tolerance));
+endtask
+
+task automatic expect_foe_near(input real fo);
+  logic [31:0] data;
+  real expected;
+  real seen;
+  reg_read(ADDR_FOE_INC_MON, data);
+  seen = real'(signed'(data[23:0]));
+  expected = fo / kd_model_get("symbol_rate") * 16777216.0;
+  $display("[%0t] FOE_INC_MON %0.0f, offset %0.0f", $time, seen, expected);
+  if (abs_real(seen - expected) > 0.01 * 16777216.0 * 2.5e9 / kd_model_get("symbol_rate") + 64.0)
+    tb_error($sformatf("NCO increment %0.0f, offset needs %0.0f", seen, expected));
+endtask
+
+// Acquisition time under the specification's conditions, from the launch of SEQ_ENABLE to DD
+// with superframe lock
+task automatic test_acq_time();
+  int index;
+  acq_case_t setting;
+  bit done;
+  longint total;
+  longint reacqs;
+
+  if (!$value$plusargs("case=%d", index)) index = 0;
+  setting = acq_cases[index];
+  void'($value$plusargs("cd=%f", setting.cd));
+  void'($value$plusargs("fo=%f", setting.fo));
+  void'($value$plusargs("sf_phase=%d", setting.sf_phase));
+  void'($value$plusargs("esn0=%f", setting.esn0));
+  acq_setup(setting);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'h0);
+  reg_write(ADDR_LLR, llr_scale_word);
+  seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  seq_poll(2 * ACQ_TARGET_CLOCKS, done);
+  total = done ? acq_done - acq_start : -1;
+  show_seq_log();
+  read_counter(ADDR_REACQS, reacqs);
+  if (done) show_state_times(reacqs == 0);
+  $display("RESULT acq_clocks=%0d target=%0d case=%0d reacqs=%0d", total, ACQ_TARGET_CLOCKS,
+           index, reacqs);
+  if (!done) begin
+    tb_error($sformatf("no DD with lock %0d clocks after the launch", 2 * ACQ_TARGET_CLOCKS));
+    return;
+  end
+  if (total > ACQ_TARGET_CLOCKS)
+    tb_error($sformatf("acquisition took %0d clocks, target %0d", total, ACQ_TARGET_CLOCKS));
+  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, 200.0, "CD_SCAN_RESULT");
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE");
+  measure(4 * SF_WORDS);
+  expect_clean_link(4 * SF_WORDS * P);
+  expect_foe_near(setting.fo);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// CD register of the wrong sign with the scan off. The sequencer must time out, force the scan
+// and lock; a later commit of an unrelated field must leave the scan result in use.
+task automatic test_acq_wrong_cd();
+  acq_case_t setting;
+  bit done;
+  longint reacqs;
+  longint losses;
+  logic [31:0] status;
+  longint start;
+
+  setting = '{1600.0, 0.0, seed, 0, 1'b0, 30.0};
+  acq_setup(setting);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'(-int'(setting.cd)) & 32'h0000_FFFF);
+  reg_write(ADDR_LLR, llr_scale_word);
+  seq_launch(acq_mode(1'b1, 1'b0, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  seq_poll(6 * ACQ_TARGET_CLOCKS, done);
+  show_seq_log();
+  read_counter(ADDR_REACQS, reacqs);
+  $display("RESULT wrong_cd_clocks=%0d reacqs=%0d", done ? acq_done - acq_start : -1, reacqs);
+  if (!done) begin
+    tb_error("no DD with lock after a CD register of the wrong sign");
+    return;
+  end
+  if (reacqs == 0) tb_error("locked without a reacquisition on a CD register of the wrong sign");
+  reg_expect(ADDR_STATUS, 32'h1 << STATUS_SCAN_FORCED, 32'h1 << STATUS_SCAN_FORCED,
+             "STATUS.SCAN_FORCED");
+  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, 200.0, "CD_SCAN_RESULT");
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE");
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+
+  // unrelated commit after lock
+  read_counter(ADDR_LOCK_LOSSES, losses);
+  reg_write(ADDR_LLR, llr_scale_word);
+  reg_write(ADDR_CMD, 32'h1);
+  start = cycle;
+  do begin
+    reg_read(ADDR_STATUS, status);
+    if (!status[STATUS_LOCKED] || !out_locked) begin
+      tb_error($sformatf("lock dropped %0d clocks after an unrelated commit", cycle - start));
+      break;
+    end
+  end while (status[STATUS_COMMIT_PENDING] && cycle - start < commit_wait);
+  repeat (2 * LATENCY) @(posedge clk);
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE after the commit");
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+  expect_counter(ADDR_LOCK_LOSSES, losses, "LOCK_LOSSES after the commit");
+  expect_counter(ADDR_REACQS, reacqs, "REACQS after the commit");
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// Lock with the sequencer at the condition of +case, without the timing figure
+task automatic seq_bring_up(output bit done);
+  acq_case_t setting;
+  int index;
+  if (!$value$plusargs("case=%d", index)) index = 0;
+  setting = acq_cases[index];
+  if (P < 128) begin
+    setting.cd = 0.0;
+    setting.fo = setting.fo / 8.0;
+  end
+  acq_setup(setting);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'h0);
+  reg_write(ADDR_LLR, llr_scale_word);
+  seq_launch(acq_mode(1'b1, P >= 128, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  seq_poll(3 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+  show_seq_log();
+  if (!done) begin
+    tb_error("no DD with lock from the sequencer");
+    return;
+  end
+  $display("[%0t] acquired in %0d clocks", $time, acq_done - acq_start);
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+endtask
+
+// All-zero ADC input in mid-traffic with the sequencer on, then the signal back without reset
+task automatic test_acq_zero_input();
+  bit done;
+  logic [31:0] data;
+  longint los_count;
+  longint rise;
+  longint fall;
+  longint reacqs;
+  int state;
+  bit acquired;
+  logic [31:0] status;
+
+  seq_bring_up(done);
+  if (!done) return;
+  read_counter(ADDR_REACQS, reacqs);
+  reg_read(ADDR_LOS, data);
+  los_count = longint'(data[31:16]);
+
+  @(posedge clk);
+  kd_model_set("blank", 1.0);
+  wait_los(1'b1, los_count + 200, rise);
+  if (rise < 0) tb_error("STATUS.LOS not set in the gap");
+  repeat (int'(los_count)) @(posedge clk);
+  read_seq_state(state, acquired, status);
+  $display("[%0t] in the gap: sequencer %s, STATUS 0x%08h", $time, acq_state_names[state],
+           status);
+  if (state != int'(SEQ_LOS_WAIT)) tb_error("sequencer not in LOS_WAIT during loss of signal");
+  expect_saturation_zero("in the gap");
+
+  @(posedge clk);
+  kd_model_set("blank", 0.0);
+  wait_los(1'b0, los_count + 200, fall);
+  if (fall < 0) tb_error("STATUS.LOS still set after the return");
+  acq_steps.delete();
+  acq_start = cycle;
+  seq_poll(3 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+  show_seq_log();
+  $display("RESULT zero_input_relock_clocks=%0d", done ? acq_done - acq_start : -1);
+  if (!done) begin
+    tb_error("no DD with lock after the signal returned");
+    return;
+  end
+  expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the return");
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
+// A polarization swap in the channel after lock. The frame must lose lock and the sequencer must
+// reacquire without reset, counted once in REACQS.
+task automatic test_acq_lock_loss();
+  bit done;
+  longint reacqs;
+  longint losses;
+  longint jump_clock;
+
+  seq_bring_up(done);
+  if (!done) return;
+  read_counter(ADDR_REACQS, reacqs);
+  read_counter(ADDR_LOCK_LOSSES, losses);
+  reg_write(ADDR_IRQ_STATUS, 32'hFF);
+
+  @(posedge clk);
+  kd_model_set("sop_jump_deg", 180.0);
+  jump_clock = cycle;
+  acq_steps.delete();
+  while (out_locked && cycle - jump_clock < 8 * SF_WORDS + LATENCY) @(posedge clk);
+  if (out_locked) begin
+    tb_error($sformatf("lock held %0d clocks after a polarization swap", cycle - jump_clock));
+    return;
+  end
+  $display("[%0t] lock lost %0d clocks after the swap", $time, cycle - jump_clock);
+  acq_start = cycle;
+  seq_poll(3 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+  show_seq_log();
+  $display("RESULT lock_loss_relock_clocks=%0d", done ? acq_done - acq_start : -1);
+  if (!done) begin
+    tb_error("no DD with lock after the loss of lock");
+    return;
+  end
+  expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the loss of lock");
+  expect_counter(ADDR_LOCK_LOSSES, losses + 1, "LOCK_LOSSES after the loss of lock");
+  reg_expect(ADDR_IRQ_STATUS, 32'h0E, 32'h0E, "IRQ_STATUS LOCK_LOST, LOCK_GAINED and REACQ");
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
 task automatic run_acq_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "adapt_blind": test_adapt_blind();
+    "adapt_same_pol": test_adapt_same_pol();
+    "adapt_align": test_adapt_align();
+    "adapt_sop_track": test_adapt_sop_track();
+    "adapt_cog": test_adapt_cog();
+    "acq_time": test_acq_time();
+    "acq_wrong_cd": test_acq_wrong_cd();
+    "acq_zero_input": test_acq_zero_input();
+    "acq_lock_loss": test_acq_lock_loss();
     default: found = 1'b0;
   endcase
 endtask
