@@ -208,7 +208,7 @@ task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
   reg_write(ADDR_ADAPT, adapt);
   reg_write(ADDR_CMD, 32'h1);
   start = cycle;
-  acq_start = -1;
+  acq_start = cycle;
   while (cycle - start < commit_wait) begin
     read_seq_state(state, acquired, status);
     if (state != int'(SEQ_IDLE)) begin
@@ -226,8 +226,9 @@ task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
            ));
 endtask
 
-// The acquisition-time registers must agree with the polled log within two polls
-task automatic show_state_times(input bit expect_single);
+// The acquisition-time registers must agree with the polled log within two polls, when the
+// polled start is the sequencer leaving IDLE
+task automatic show_state_times(input bit expect_single, input bit check_total);
   logic [15:0] addr[6];
   longint times[6];
   longint total;
@@ -251,7 +252,7 @@ task automatic show_state_times(input bit expect_single);
   if (times[5] != 256) tb_error($sformatf("ACQ_DD %0d after completion, expected 256", times[5]));
   if (expect_single && sum != total)
     tb_error($sformatf("state times add up to %0d, ACQ_TOTAL %0d", sum, total));
-  if (total > acq_done - acq_start || total < acq_done - acq_start - 8)
+  if (check_total && (total > acq_done - acq_start || total < acq_done - acq_start - 8))
     tb_error($sformatf("ACQ_TOTAL %0d against %0d clocks polled", total, acq_done - acq_start));
 endtask
 
@@ -600,7 +601,7 @@ task automatic test_acq_time();
   total = done ? acq_done - acq_start : -1;
   show_seq_log();
   read_counter(ADDR_REACQS, reacqs);
-  if (done) show_state_times(reacqs == 0);
+  if (done) show_state_times(reacqs == 0, 1'b1);
   $display("RESULT acq_clocks=%0d target=%0d case=%0d reacqs=%0d", total, ACQ_TARGET_CLOCKS,
            index, reacqs);
   if (!done) begin
@@ -742,6 +743,7 @@ task automatic test_acq_zero_input();
     tb_error("no DD with lock after the signal returned");
     return;
   end
+  show_state_times(1'b1, 1'b0);
   expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the return");
   measure(2 * SF_WORDS);
   expect_clean_link(2 * SF_WORDS * P);
@@ -781,6 +783,7 @@ task automatic test_acq_lock_loss();
     tb_error("no DD with lock after the loss of lock");
     return;
   end
+  show_state_times(1'b1, 1'b0);
   expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the loss of lock");
   expect_counter(ADDR_LOCK_LOSSES, losses + 1, "LOCK_LOSSES after the loss of lock");
   reg_expect(ADDR_IRQ_STATUS, 32'h0E, 32'h0E, "IRQ_STATUS LOCK_LOST, LOCK_GAINED and REACQ");
