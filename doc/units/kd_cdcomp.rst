@@ -267,6 +267,8 @@ Fill, banks and swap
 * The bank select flips in cycle ``d + 12``, so the block at the bin multiply in that cycle and
   every later block use the new set. At ``P = 128`` this leaves one spare clock between the last
   write and the read.
+* ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
+  block of the new set, so that kd_timing can restart its acquisition on it.
 * A decision cancels the flip of any earlier decision that has not flipped yet, so only the
   newest fill reaches the multiply and no fill writes a bank that is about to go into use.
 * The generator restarts on every decision, also when the value did not change.
@@ -375,14 +377,39 @@ Accuracy. The fine step gives a resolution of 8 ps/nm, so quantization alone lea
 4 ps/nm. The metric falls off with the residual CD because the phase of the bin products
 drifts across the roll-off band. At ``P = 128`` the main lobe reaches its first null at a residual
 of about 480 ps/nm, so the 128 ps/nm coarse grid always has a hypothesis well inside it.
-Expected errors, from a floating-point model of the scan (random SOP, QPSK, no DGD), are given
-in the table below. At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
+We estimated the error with a floating-point model of the scan (QPSK with 0.1 roll-off, random
+SOP, no DGD, true CD uniform over +/-1,600 ps/nm, 30 runs per row). At ``P = 16`` the roll-off band is one eighth as wide and the phase drift
 64 times smaller, so the metric changes by only a few per cent across the whole range. The scan then
 returns a hypothesis chosen by the metric noise, anywhere in the coarse range. This is harmless
 at ``P = 16``, where even 2,000 ps/nm spreads the pulse by less than one symbol, which the
 equalizer absorbs, but a scan result at ``P = 16`` says nothing about the fibre.
 
-SCAN_ACCURACY_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - SNR per symbol
+     - RMS error (ps/nm)
+     - largest error (ps/nm)
+   * - 128
+     - 15 dB
+     - 76
+     - 187
+   * - 128
+     - 30 dB
+     - 67
+     - 147
+   * - 16
+     - 15 dB
+     - 1,534
+     - 3,526
+
+At ``P = 128`` the error hardly depends on the noise. It comes from the data pattern, because a
+single dwell of 16 blocks holds only about 16 x 22 bin pairs in the roll-off band, so the fine
+step is well below the scatter of the score. A residual of 150 ps/nm spreads the pulse by about
+three symbols, which the 15-tap equalizer can still absorb but which uses part of its span.
+These figures are estimates. No test in the project measures the scan accuracy on a dispersed
+signal yet.
 
 * Markers must be at least 30 clocks apart. The commit protocol keeps them much further apart
   (the pending set stays frozen until the marker has left the last unit), and the checker
@@ -442,6 +469,22 @@ Further cases are invalid words (clean bits and a marker on an invalid word), th
 extremes +32767 and -32768 ps/nm (many phase wraps, against the reference only), an overload case
 (sparse impulses of amplitude 2400, dispersed, which must saturate), and a reset in mid-traffic
 with valid words from the first clock after it. The sidebands are checked in every cycle.
+
+Two scan cases follow. The testbench drives a synthetic metric that the C reference derives from
+the set that the note places at the bin multiply in each cycle: a parabolic peak 400 ps/nm wide
+with noise, and a large value on every window that mixes two sets, so that a misaligned score
+changes the result. The reference runs the scan as given above and supplies the CD of every
+block, the expected ``cdcomp_ctrl_cd_in_use`` in every cycle, the busy and done cycles and the
+result. Every output word is then checked against the overlap-save reference at the CD that the
+plan gives for its block.
+
+* Scan enabled. A commit with CD_SCAN_ENABLE set takes the old result, the scan starts from a
+  register of the wrong sign, a commit of a new register value arrives during the scan and must
+  wait, and the final set is the result. Words after the scan are also checked against the
+  undispersed field.
+* Scan forced. With CD_SCAN_ENABLE clear and ``scan_forced`` set, every seventh metric is marked
+  invalid. The final set is the result, and when ``scan_forced`` falls 20 clocks after the scan
+  the committed register value comes back through a source change, without a commit.
 
 Run at ``P = 16`` (``CD_LARGE`` = 8000 ps/nm, which spreads about 3.4 samples against an overlap
 of 12), errors in dB against the signal:
@@ -586,7 +629,10 @@ Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sam
      -
      -
 
-The test also passes at ``P = 32`` and ``P = 64``. The Verilator build takes about 20 s at
+At ``P = 16`` the enabled scan returns 1616 ps/nm for a peak at 1611 and the forced scan
+-1600 ps/nm for a peak at -1605, both equal to the reference, and both are done 878 clocks after
+``scan_start``. The cases without the scan also pass at ``P = 32`` and ``P = 64``. The scan
+cases have been run at ``P = 16`` only. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set
 leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
