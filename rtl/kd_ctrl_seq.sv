@@ -8,8 +8,8 @@ module kd_ctrl_seq
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
-    parameter int RDE_END       = DD_BOUND / 4,  // DD state time where 16QAM leaves RDE
-    parameter int PILOT_END     = DD_BOUND / 2   // DD state time where PILOT gives way to DD
+    parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
+    parameter int PILOT_END     = DD_BOUND / 2     // DD state time where PILOT gives way to DD
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,10 +38,17 @@ module kd_ctrl_seq
     // Acquisition times, taken at the clock edge that starts the next clock
     output logic seq_times_clear,
     output logic seq_total_clear,
-    output logic seq_acquiring      // this clock belongs to an acquisition
+    output logic seq_acquiring     // this clock belongs to an acquisition
 );
 
-  localparam int BOUNDS[6] = '{CD_SCAN_BOUND, TIMING_BOUND, CMA_BOUND, FOE_BOUND, FRAME_BOUND, DD_BOUND};
+  localparam int BOUNDS[6] = '{
+      CD_SCAN_BOUND,
+      TIMING_BOUND,
+      CMA_BOUND,
+      FOE_BOUND,
+      FRAME_BOUND,
+      DD_BOUND
+  };
 
   function automatic int max_bound();
     int result = 0;
@@ -192,11 +199,13 @@ module kd_ctrl_seq
                           && ((cfg_cd_scan_enable && !scan_enable_q) || (regs_reacquire && cfg_cd_scan_enable));
 
   // OUTPUTS
+  // A command in the clock after a pulse joins that reacquisition instead of pulsing again, so
+  // every pulse stays one clock long and is counted once.
   always_comb begin
     seq_next               = SEQ_RESET;
     seq_next.state         = state_next;
     seq_next.freeze        = ingest_ctrl_los;
-    seq_next.reacquire     = reacquire_next || regs_reacquire;
+    seq_next.reacquire     = (reacquire_next || regs_reacquire) && !seq_q.reacquire;
     seq_next.counter_clear = regs_counter_clear;
     seq_next.scan_forced   = forced_next;
     seq_next.scan_start    = manual_scan_start;
@@ -231,7 +240,7 @@ module kd_ctrl_seq
   end
 
   // ACQUISITION SPAN
-  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || seq_next.reacquire);
+  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
   assign seq_times_clear = attempt;
   assign seq_total_clear = attempt && !acquiring_q;
 
