@@ -240,10 +240,6 @@ module kd_top
   logic                           frame_adapt_same_pol;
   logic                           frame_ctrl_lock_lost;
   logic                           frame_ctrl_lock_gained;
-  // No reader in kd_ctrl yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           frame_ctrl_detected;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NPOL-1:0][SNR_W-1:0]     frame_ctrl_snr;
 
   kd_frame u_frame (
@@ -273,9 +269,6 @@ module kd_top
     .frame_ctrl_detected      (frame_ctrl_detected),
     .frame_ctrl_snr           (frame_ctrl_snr)
   );
-
-  // kd_frame has no training-detection output yet, so the sequencer's CMA state always times out.
-  assign frame_ctrl_detected = 1'b0;
 
   // DEMAPPER
   logic                                       demap_out_tvalid;
