@@ -548,8 +548,6 @@ The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-at
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
 the master keeps the APB4 phase order. The capture RAM is replaced by a black box whose read
-data is free, which keeps the model small and covers every value the RAM could return. The
-sequencer and the acquisition-time counters are black boxes too, because no commit property
-reads them. With them in the model the proof took 1,009 s on a loaded machine, close to the
-1,200 s limit of the formal run. Their outputs are free, so every value read from them is
-covered.
+data is free, which keeps the model small and covers every value the RAM could return. With the
+sequencer and the acquisition-time counters in the model, the proof took 1,009 s on a loaded
+machine, close to the 1,200 s limit of the formal run.
