@@ -40,7 +40,7 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - abc pdr
      - unbounded
      - pass
-     - 234 s
+     - 234 s, 1,009 s with the sequencer (run alone, load 20 to 45)
    * - ``kd_ctrl_seq_prove``
      - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8
      - abc pdr
