@@ -468,3 +468,7 @@ Known limits
 - At P = 16 the reset gains lock in about 600 clocks from +20 ppm. The faster KP_SHIFT 7,
   KI_SHIFT 10 must be committed for the reduced build to meet 512 clocks.
 - P = 32 and P = 64 are lint-clean but have not been run closed loop.
+- At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
+  noise and reaches the unwrap limit, which counts as saturation events (10 and 11 in the
+  top-level cd_qpsk runs at -1,600 and +1,600 ps/nm). The restart on the new CD set then gives a
+  clean pull-in and error-free data, but the events remain counted.
