@@ -490,6 +490,7 @@ module tb_kd_cpr;
           level_re = bits[0] ? -amplitude_level : amplitude_level;
           level_im = (bits[1] ^ scenario.ref_map[0]) ? -amplitude_level : amplitude_level;
           if (scenario.pilot_kick && pilot % 7 == 3 &&
+              slip_window(longint'(cycle) * P + lane) < 0 &&
               slip_window(longint'(cycle) * P + lane - 2 * PILOT_SPACING) < 0 &&
               slip_window(longint'(cycle) * P + lane + 2 * PILOT_SPACING) < 0) begin
             int turned;
