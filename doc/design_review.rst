@@ -27,8 +27,9 @@ Plan review
      - Detection runs from the CMA state on, because the autocorrelation is blind to offset,
        SOP, swap and conjugation. FOE takes the coarse estimate at the next training and counts
        it as the first confirmation. The bounds are FOE 192 and FRAME 192, 3,200 in all.
-     - No test yet. The sequencer and the acquisition test at the worst superframe phase are
-       not built.
+     - Sequencer progress proof (``make formal``) and kd_ctrl unit test. Top-level test
+       acq_time at four superframe phases at P = 128, which does not pass yet (README known
+       issues).
    * - 2
      - The two equalizer outputs converge one symbol apart (T/2 ambiguity of the determinant
        TED, per-row CMA, 30 ps DGD). With one frame position Y's training correlates to about
@@ -38,16 +39,17 @@ Plan review
        sits at the MIMO output, and kd_adapt indexes its gradient with the same offset. The Y
        reinitialization is mirrored about the X row's centroid.
      - kd_frame unit test (Y one symbol ahead and two behind, aligner setting), kd_mimo unit
-       test (all 25 aligner pairs). The top-level test with forced offsets needs adaptation and
-       is not built.
+       test (all 25 aligner pairs), kd_adapt unit test (aligner settings in the gradient
+       index). Top-level test adapt_align with the rows one and two symbols apart.
    * - 3
      - The tap-update delay was counted from the MIMO output and left out the MIMO depth. The
        real loop was 49 to 52 clocks against 48.
      - high
      - The delay is the whole loop, from tap set to tap set. DD decisions use kd_cpr's early
        block estimate. The budget is 43 clocks in every mode.
-     - No test yet, because adaptation is not built. kd_cpr already hands out the early
-       estimates.
+     - The delay is 44 clocks in every mode. The kd_adapt bound checker asserts it, and the
+       kd_adapt unit test measures it in all four modes. The tracking run with SOP rotation is
+       not yet run.
    * - 4
      - A COMMIT is in flight (marker past the MIMO, not yet at the demapper) when software
        writes staging again, so units load different values.
@@ -62,7 +64,8 @@ Plan review
      - high
      - The CD in use is the scan result whenever the scan is enabled or forced, and the result
        is held in a read-only register. A committed CD waits until the scan ends.
-     - No test yet. The scan is not built.
+     - kd_cdcomp unit test (enabled and forced scan against the C reference). Top-level test
+       acq_wrong_cd at P = 128, which does not pass yet (README known issues).
    * - 6
      - With TREADY low the block drops a beat, TDATA changes under TVALID and a tag is lost.
      - high
@@ -84,22 +87,23 @@ Plan review
        so the returning signal saturates the ingest.
      - medium
      - The AGC, DC and IQ estimators freeze on the raw per-word low-power flag.
-     - kd_ingest unit test (all-zero gap, estimators hold, saturation zero). No top-level test
-       yet.
+     - kd_ingest unit test (all-zero gap, estimators hold, saturation zero), top-level tests
+       zero_input and acq_zero_input.
    * - 9
      - At 2.5 GHz the phase moves 5.1 rad per 16-symbol block, so a fine loop on the CPR block
        phases aliases.
      - medium
      - Fine tracking uses a fourth-power differential-phase estimator with a range of about
        +/-6 GHz.
-     - No test yet. The fine frequency loop is not built. The NCO derotation is tested in the
-       kd_foe unit test at -0.32 rad per symbol.
+     - kd_foe unit test (pull-in to 0.3 rad per symbol, coarse load, sweep) and its bit-exact
+       comparison. Top-level tests foe_offset at +2.5 and -2.5 GHz and foe_sweep.
    * - 10
      - The Farrow feeds forward the TED residual and cancels the COG steer applied through the
        PLL, so COG integrates until the Farrow pins at T/4.
      - medium
      - The Farrow and the loop filter take the same combined error, TED plus COG.
-     - kd_timing unit test with a static TED bias
+     - kd_timing unit test with a static TED bias, top-level test adapt_cog (the tap energy
+       centre under DGD and PDL, because the COG term cannot be read at the ports)
    * - 11
      - Against an ideal receiver at 13.90 dB, the 33-symbol phase search and the 15-tap
        equalizer use up the 0.148 dB allowance before any fixed-point loss.
@@ -115,7 +119,7 @@ Plan review
      - ``make synth`` synthesizes hierarchically, each unique module once, which is sound
        because every unit and slice boundary is registered. Constant multipliers are shift-add
        and complex products use three multiplies.
-     - Not run.
+     - ``make synth`` is hierarchical but has been run on kd_demap at P = 16 only.
    * - 13
      - A 16-bit multiply and an add in one stage leave 4 ps of slack.
      - low
@@ -151,7 +155,8 @@ Second review
        difference, and then from the block after the second pilot. Starting after the first
        pilot instead needs lookahead of one pilot spacing (one word at P = 128, four at P = 16),
        which must stay within the 120-clock limit.
-     - Not built. The rule is in the kd_cpr unit note and the test is in the test plan.
+     - kd_cpr unit test (forced slips at QPSK 12 dB with single pilots a quarter turn off) and
+       its bit-exact comparison. Top-level test phase_slip.
    * - S2
      - With training at QPSK mean power, the 16QAM phase search inside the training sequence
        finds its minimum 26.6 degrees off the true angle, and the training inflates the noise

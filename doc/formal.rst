@@ -213,8 +213,9 @@ Not proved
 
 * Sequencer progress is proved at small bounds only. LOS_WAIT has no bound by design and
   waits on the input, and whether the units ever report their exits is outside the proof.
-* Pilot slip correction in kd_cpr is not built, so the unwrap proof covers the prefix sum, the
-  carry, the holds and the kd_frame quadrant, but no slip correction.
+* The unwrap proof covers the prefix sum, the carry, the holds and the kd_frame quadrant. The
+  pilot slip correction sits in its own quadrant state after the unwrap and is not proved. The
+  kd_cpr unit test and the bit-exact comparison cover it.
 * The hold decision of kd_cpr (freeze, or a window that holds an unclean word) is an input of
   the unwrap proof and is not proved. The kd_cpr unit test covers it, comparing every output bit
   with the C model through freezes and unclean words.

@@ -162,7 +162,8 @@ Q level is ``(1 - 2 c1)(1 + 2 c3)`` in 16QAM, and ``1 - 2 c0`` and ``1 - 2 c1`` 
 An LLR is ``ln(P(c = 0) / P(c = 1))`` in max-log form, so a positive value means that the bit is
 more likely 0. LLRs are 6-bit two's complement, saturated symmetrically to the range -31 to +31,
 so -32 never appears. Zero is an erasure. The scale is the LLR register (1.0 is 0x0100), or the
-noise-based scale from the pilots once that estimator exists. The exact scaling of each slot is
+noise-based scale that kd_frame computes from the pilots and training when MODE.LLR_SCALE_AUTO
+is 1. The exact scaling of each slot is
 given in the kd_demap unit note.
 
 .. list-table:: TUSER layout

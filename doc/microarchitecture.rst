@@ -145,10 +145,10 @@ Loops
      - built
    * - Tap update
      - MIMO output, FOE and CPR phase, gradient, taps
-     - tap store only, adaptation not built
+     - built, 44 clocks from tap set to tap set in every mode
    * - Fine frequency
      - FOE differential-phase estimator, NCO
-     - not built, increment from the FOE register
+     - built, coarse load from kd_frame, then a second-order loop
    * - CD scan
      - cdcomp hypothesis, timing metric
      - built

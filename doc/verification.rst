@@ -237,6 +237,63 @@ Tests
        sampling phase of 0.3, STATUS is read back to back (one read every 3 clocks).
        TIMING_LOCKED must read 0 on the first read, rise within 512 clocks of the reset
        release and stay set up to 1,024 clocks. Prints ``RESULT timing_lock_clocks=<value>``.
+   * - foe_offset
+     - ``+fo_ghz=`` of +2.5 or -2.5 GHz at the full rate, FOE tracking on. The coarse estimate
+       must be loaded at lock, FOE_INC_MON is sampled every 256 clocks, and the link must be
+       clean with SLIPS at zero.
+   * - foe_sweep
+     - The offset sweeps from -2.5 to +2.5 GHz over twelve superframes with FOE_LOOP.KI_SHIFT 8.
+       The increment must stay within the predicted loop lag plus 3e-3 rad per symbol, with no
+       bit error and no loss of lock.
+   * - phase_slip
+     - Phase steps of +1/4, -1/4 and 1/2 turn in one symbol after lock. SLIPS must rise by
+       exactly two per step (one per polarization), bit errors must end by the block after the
+       second pilot that follows the step, and IRQ_STATUS.SLIP must be set.
+   * - snr_estimate
+     - QPSK and 16QAM from 20 down to 8 dB Es/N0. SNR_X and SNR_Y must lie within -2.0/+0.8 dB
+       of the channel value, the tolerance of the kd_frame note.
+   * - llr_auto
+     - QPSK at 8 dB with LLR_SCALE_AUTO. The error rate against the LLR magnitude must follow
+       one step per nat within a factor of 1.25, and the mean LLR must lie within 12 % of the
+       value the measured SNR predicts.
+   * - qpsk_low_snr
+     - QPSK at 9.18 dB over three seeds, then a drop from 30 dB to 9.18 dB after lock. Two wrong
+       measurement windows in a row while ``locked`` is high fail the test.
+   * - adapt_blind
+     - 16QAM with 30 ps DGD, 2 dB PDL and a random SOP from the centre spike. CMA must reach
+       lock, then RDE and DD are forced through ADAPT.FORCE, and the link must be clean with no
+       saturation and no reacquisition.
+   * - adapt_same_pol
+     - Both rows are loaded on input X. REINITS must count, lock must follow with the Y row
+       taken mainly from input Y, and no further reinit may follow.
+   * - adapt_align
+     - ``+skew=`` 1 or 2. Static taps for 30 ps DGD and a 45 degree SOP with the Y row moved by
+       that many symbols. The link must be clean with static taps and again under forced DD.
+   * - adapt_sop_track
+     - DD tracking after convergence with 500 krad/s SOP rotation switched on. The link must
+       stay clean.
+   * - adapt_cog
+     - 100 ps DGD with 4 dB PDL on the same axes as a stand-in for a static detector bias. The
+       tap energy centre must settle within half a tap over four superframes and stay within
+       two taps of tap 7, with SAT_TIMING at zero.
+   * - acq_zero_input
+     - Sequencer on. All-zero input after lock must give LOS_WAIT, one reacquisition and relock
+       with zero saturation counts.
+   * - acq_lock_loss
+     - Sequencer on. A polarization swap after lock must count one lock loss and one
+       reacquisition, set the three IRQ bits and relock.
+   * - acq_time (P = 128)
+     - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
+       superframe phases. DD and lock must be reached within 4,096 clocks, and the ACQ_*
+       registers must agree with the logged state times.
+   * - acq_wrong_cd (P = 128)
+     - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
+       force the scan, and an unrelated COMMIT after lock must not drop the link or change
+       CD_IN_USE.
+   * - tracking (P = 128)
+     - 500 kHz combined linewidth at the Es/N0 of the accuracy target, 2^20 symbols per
+       polarization. BER at most 1.3e-2 and no uncorrected slip. SOP rotation is not part of
+       this run yet.
 
 Bound checker
 -------------
@@ -427,49 +484,8 @@ ber_16qam uses the MMSE taps.
 Results
 -------
 
-These runs used the reduced build (P = 16), seed 1, on the design as it stood when this note
-was written. The P = 128 build elaborates (Verilator lint of the testbench and design) but has
-not been simulated.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Notes
-   * - smoke_qpsk
-     - pass
-     - 127,008 data bits, no error, no erasure
-   * - smoke_16qam
-     - fail
-     - 254,016 data bits with no error, but SAT_CPR reads 9, all counted during acquisition
-   * - cd_qpsk
-     - pass
-     - 200 ps/nm
-   * - ber_16qam
-     - fail
-     - BER 0.258 at 13.90 dB, spread evenly over the run. The errors are on X (250,301 of
-       508,032 bits, so X decisions are unrelated to the data) while Y alone gives 7.7e-3. At
-       16 dB both are right and the BER is 3.9e-3 against 1.8e-3 in theory, with erasures
-       counted as half an error.
-   * - reset_mid_traffic
-     - pass
-     -
-   * - random_init
-     - pass
-     -
-   * - invalid_words
-     - pass
-     - 1,328 erasures around 7 invalid words, no bit error
-   * - commit_in_flight
-     - pass
-     - the LLR scale switched at output clocks 5227 and 6251, one superframe apart
-   * - apb_regs
-     - pass
-     - 176 transfers
-
-The reduced build simulates at 1,000 to 2,000 clocks per second when three runs share the
-machine, and each test takes 3 to 10 seconds after a build of about 4 to 10 minutes.
+Measured figures and the state of every test are kept in the README, each with the make target
+that produced it.
 
 Running
 -------
@@ -494,13 +510,10 @@ Not yet checked
 ---------------
 
 - The bit-exact chain check at P = 128. It runs at P = 16 in every top-level test.
-- The paths the bit-exact models leave out: the CD scan, FOE tracking and the coarse offset,
-  and kd_timing's freeze, reacquire and loop-stop interplay with its unwrap state, on which the
-  kd_timing model and the design still disagree.
+- The paths the bit-exact chain leaves out: the CD scan and the automatic LLR scale. kd_frame,
+  kd_adapt and kd_ctrl outputs are taken from the design.
 - The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
   is defined against it, so ber_16qam compares with theory instead, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.
-- Adaptation, frequency-offset tracking, the CD scan, the sequencer, LOS, capture, SOP
-  tracking, DGD and PDL at the top level. The model produces these impairments, but no test
-  uses them yet.
-- P = 128 runs of the accuracy, CD, acquisition and tracking targets.
+- The COG term and the Farrow phase, which cannot be seen at the ports or registers. adapt_cog
+  watches the tap energy centre instead.

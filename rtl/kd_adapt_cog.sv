@@ -67,6 +67,7 @@ module kd_adapt_cog
   end
 
   // STAGES 4 AND 5: SUMS OVER THE TAPS
+  // An element of a signed packed array is unsigned, so each weight is sign-extended by hand.
   logic signed [PARTS-1:0][MOMENT_W-1:0] moment_part_c4;
   logic signed [PARTS-1:0][XMOMENT_W-1:0] moment_x_part_c4;
   logic [PARTS-1:0][TOTAL_W-1:0] energy_x_part_c4;
@@ -76,12 +77,16 @@ module kd_adapt_cog
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTS; part++) begin
-      moment_part_c4[part] <= MOMENT_W'(weight_all_c3[PARTS*part])
-          + MOMENT_W'(weight_all_c3[PARTS*part+1]) + MOMENT_W'(weight_all_c3[PARTS*part+2])
-          + ((PARTS * part + 3 < NTAP) ? MOMENT_W'(weight_all_c3[(PARTS*part+3)%NTAP]) : '0);
-      moment_x_part_c4[part] <= XMOMENT_W'(weight_x_c3[PARTS*part])
-          + XMOMENT_W'(weight_x_c3[PARTS*part+1]) + XMOMENT_W'(weight_x_c3[PARTS*part+2])
-          + ((PARTS * part + 3 < NTAP) ? XMOMENT_W'(weight_x_c3[(PARTS*part+3)%NTAP]) : '0);
+      moment_part_c4[part] <= MOMENT_W'($signed(weight_all_c3[PARTS*part]))
+          + MOMENT_W'($signed(weight_all_c3[PARTS*part+1]))
+          + MOMENT_W'($signed(weight_all_c3[PARTS*part+2]))
+          + ((PARTS * part + 3 < NTAP) ? MOMENT_W'($signed(weight_all_c3[(PARTS*part+3)%NTAP]))
+                                       : '0);
+      moment_x_part_c4[part] <= XMOMENT_W'($signed(weight_x_c3[PARTS*part]))
+          + XMOMENT_W'($signed(weight_x_c3[PARTS*part+1]))
+          + XMOMENT_W'($signed(weight_x_c3[PARTS*part+2]))
+          + ((PARTS * part + 3 < NTAP) ? XMOMENT_W'($signed(weight_x_c3[(PARTS*part+3)%NTAP]))
+                                       : '0);
       energy_x_part_c4[part] <= TOTAL_W'(energy_x_c3[PARTS*part])
           + TOTAL_W'(energy_x_c3[PARTS*part+1]) + TOTAL_W'(energy_x_c3[PARTS*part+2])
           + ((PARTS * part + 3 < NTAP) ? TOTAL_W'(energy_x_c3[(PARTS*part+3)%NTAP]) : '0);

@@ -7,11 +7,12 @@ export TMPDIR ?= /tmp
 
 .PHONY: synth pnr
 
-# Full-size hierarchical synthesis, each unique module once with the hierarchy kept
+# Hierarchical synthesis and pre-placement timing of every unit at the slow corner
+UNITS ?= kd_ingest kd_cdcomp kd_timing kd_mimo kd_adapt kd_foe kd_cpr kd_frame kd_demap kd_ctrl
+
 synth:
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && yosys -l $(BUILD)/synth_p$(P).log \
-	  -p 'read_slang -f rtl/kd_p$(P).f --top kd_top; synth -top kd_top -noabc; tee -o $(BUILD)/synth_p$(P)_stat.txt stat'
+	cd $(ROOT) && syn/synth.sh $(P) $(BUILD)/p$(P) $(UNITS)
 
 # One unit at P = 16 through the stock OpenROAD flow
 pnr:

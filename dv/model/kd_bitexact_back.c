@@ -197,8 +197,8 @@ int kd_bx_foe_estimate(const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_P],
       square_re = foe_clip12(shift_right(square_re, 11));
       square_im = foe_clip12(shift_right(square_im, 11));
       foe_square(square_re, square_im, &fourth_re, &fourth_im);
-      sum_re += shift_right(fourth_re, 8);
-      sum_im += shift_right(fourth_im, 8);
+      sum_re += shift_right(fourth_re + 128, 8);
+      sum_im += shift_right(fourth_im + 128, 8);
     }
   }
 

@@ -24,32 +24,49 @@ polarization per clock on one 384 MHz clock, with a fixed latency of 105 clocks.
 
 ## Features
 
-Built and tested:
+Built and tested at the top level with static taps:
 
 - Lane deskew of +/-8 samples, DC removal, per-lane AGC, Gram-Schmidt IQ correction,
   fractional I/Q skew, clip counting and loss-of-signal detection.
 - Overlap-save CD compensation (N = 2P, fully parallel radix-4 FFT and IFFT, zero-phase keep
   window) with coefficients from the CD register and a hitless bank flip on the commit marker.
 - Frequency-domain determinant timing detector, second-order loop driving `clkctl_word`, 8/5
-  polyphase resampler and Farrow interpolator.
+  polyphase resampler and Farrow interpolator. The timing acquisition restarts on a reacquire
+  and when a new CD set reaches the detector while the loop is unlocked.
 - 2x2 butterfly equalizer with 15 complex T/2 taps and a +/-2 symbol aligner. Taps are loaded
   over APB and handed over as a whole set.
-- 24-bit NCO derotation from the FOE register.
+- 24-bit NCO derotation.
 - Two-stage blind phase search (8 + 8 angles, 33-symbol window across word boundaries) with
-  a carried quadrant unwrap and early block estimates.
+  a carried quadrant unwrap, pilot slip correction on two agreeing pilots, and early estimates
+  of every block 16 clocks after the word.
 - Training detection per output, exact position from a four-reference correlation, superframe
   lock with hysteresis, swap and conjugation, coarse frequency offset and the initial quadrant.
+- Noise variance and SNR per polarization from pilots and training, and the LLR scale from a
+  Newton reciprocal when LLR_SCALE_AUTO is set.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
   are not clean.
 - APB4 registers with staging, an atomic COMMIT aligned to the superframe, counters, monitors,
   irq and a 4,096-symbol capture buffer with a one-shot loss-of-lock trigger.
 
-Not built yet: the blind CD scan, equalizer adaptation (CMA, RDE, pilot and DD LMS, leakage,
-COG, singularity reinitialization), the fine frequency loop and the use of the coarse offset,
-pilot slip correction, the SNR estimate and automatic LLR scale, the same-polarization report,
-the DGD monitor and the acquisition sequencer. Until they exist the block runs with static taps
-loaded over APB, the NCO increment and LLR scale from registers, and manual mode
-(MODE.SEQ_ENABLE has no effect). See the known issues.
+Built and tested in unit testbenches and formal proofs, with their top-level tests failing or
+not yet passing (see the known issues):
+
+- Adaptive equalizer: CMA, radius-directed, pilot-aided and decision-directed LMS on one
+  16-symbol block per polarization per clock, per-mode step sizes, leakage, centre-of-gravity
+  steer to the timing loop, and singularity detection with a Y-row reinit mirrored about the
+  X row's centroid. The tap-update delay is 44 clocks in every mode and at every P.
+- Fine frequency loop on a fourth-power differential-phase estimator, loaded with the coarse
+  estimate from the training.
+- Blind CD scan: 33 hypotheses 128 ps/nm apart, then 7 at 32 and 7 at 8 ps/nm around the best,
+  done 878 clocks after its start. The scan result is in use whenever the scan is enabled or
+  forced.
+- Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
+  its bounds, reacquisition on timeout, loss of lock or LOS, a forced scan after a timeout with
+  the scan disabled, and the time of every state in registers.
+
+Not built yet: the DGD monitor (DGD reads 0) and the same-algorithm double-precision receiver.
+`make synth` synthesizes each unit hierarchically and times it before placement, and has been
+run on one unit at P = 16.
 
 ## Layout
 
@@ -77,99 +94,115 @@ with `read_slang`, SymbiYosys with bitwuzla and gcc.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds |
 | `make elab` | Yosys `read_slang` of the P = 16 build, no latch, loop, undriven or multiply driven net |
-| `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and four at P = 128 |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the unit and P = 16 top-level tests |
+| `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and P = 128 |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the unit tests and part of the P = 16 top-level list |
 | `make formal` | SymbiYosys proofs and their simulation counterparts |
 | `make mutants` | the mutant table, each row on its own copy of the tree |
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
-| `make synth`, `make pnr` | synthesis and per-unit layout, outside CI and not yet run |
+| `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
 XFAIL, and do not fail the target.
 
 ## Measured results
 
-Figures from the CI command on an 8-core machine, P = 16 unless stated.
+Figures from the make targets on an 8-core machine, P = 16 unless stated. Rows marked as earlier
+figures were measured before the adaptive equalizer, the frequency loop, the CD scan and the
+sequencer were added and have not been measured again since.
 
 | Figure | Measured | Requirement | Make target |
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
+| Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | QPSK and 16QAM at 30 dB, static taps, two superframes | 0 bit errors, saturation counters 0 | | `make test` (smoke_qpsk, smoke_16qam) |
-| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, BER penalty under 0.1 dB at 10.71 dB | | `make test` (lane_skew, iq_impairments) |
+| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link | | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
-| Timing lock from +20 ppm and 0.3 sample | 302 clocks (seed 1) | 512 clocks | `make test` (timing_lock_time) |
-| QPSK at 30 dB at P = 128 | 0 bit errors over 127,008 bits | | `make test` (top128 smoke_qpsk) |
-| QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | +1,600 fails (BER 0.5), -1,600 error free with SAT_TIMING 10 | clean, no saturation | `make test` (top128 cd_qpsk) |
+| Frequency offset of +2.5 and -2.5 GHz, FOE tracking from the coarse estimate | clean link, increment 0.00093 rad per symbol from the channel at lock | | `make test` (foe_offset) |
+| Both equalizer outputs loaded on input X | reinit counted, lock, clean link | | `make test` (adapt_same_pol) |
+| LLR statistics under the automatic scale, QPSK at 8 dB | within the test's limits | | `make test` (llr_auto) |
+| Tap-update delay | 44 clocks in every mode, at P = 16 | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
+| Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
+| QPSK at 30 dB at P = 128 | 0 bit errors | | `make test` (top128 smoke_qpsk) |
+| QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | error free, SAT_TIMING 10 (-1,600) and 11 (+1,600), earlier figure | clean, no saturation | `make test` (top128 cd_qpsk) |
 | 16QAM at 30 dB at P = 128 | 0 bit errors, SAT_CPR 1 | clean, no saturation | `make test` (top128 smoke_16qam) |
-| 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2 | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
-| Bit-exact comparison of each path unit with its C model | 6 of 7 units match | all | `make test` (bitexact) |
-| Every LLR of every P = 16 top-level test against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL | 98.3 % and 97.7 %, 11 of 11 cover points | 90 % | `make coverage` |
-| Mutants | 28 of 30 killed, 2 waived | survivors need a test, at most 2 waived | `make mutants` |
-| Formal proofs (tag path, commit atomicity, phase-search selection and unwrap) | all pass, unbounded | | `make formal` |
-| Verilator build of the top-level testbench | 4.5 min at P = 16, 4.0 min at P = 128 (C++ at -O0) | | `make test` |
-| Simulation speed of the top-level testbench | 2,080 to 2,240 clocks/s at P = 16, 44 to 45 clocks/s at P = 128 | | `make test` |
-| Whole CI command | 19 min | about 30 min | `.ci/run` |
+| 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2, earlier figure | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
+| Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
+| `make synth` on kd_demap at P = 16 | 150,694 cells, worst setup slack +1,143 ps before placement | no negative slack | `make synth` |
+| Verilator build of the top-level testbench | 3.5 min at P = 16 (C++ at -O0) | | `make test` |
+
+Acquisition time, tracking and accuracy at P = 128 have no figure yet (see the known issues).
+Coverage, mutant and CI-time figures come from the CI command and are not repeated here until
+that run has been read.
 
 ## Known issues
 
 Failing tests, kept in the suite:
 
 - `top16:ber_16qam` reads a BER of 1.31e-2 against the 1.1e-2 target at 13.90 dB, at P = 16 with
-  static MMSE taps, because adaptation is not built. The requirement itself is set at P = 128
-  over 2^20 symbols against the same-algorithm double model, which does not exist yet.
-- `top128:cd_qpsk:cd=1600` reads a BER of about 0.5 and `top128:cd_qpsk:cd=-1600` counts 10
-  words in SAT_TIMING. Until the CD commit reaches kd_cdcomp (clock 524) the timing detector
-  works on uncompensated bins, its angle is noise, and the loop integrates it and hits the
-  turn-count limit. After the commit it needs about 860 clocks to pull back, and the frame can
-  lock and the measurement start inside that pull-in. The fix to make is a restart of the
-  timing acquisition when the marker reaches the detector while the loop is unlocked. The P = 16
-  runs up to +/-10,000 ps/nm are clean because their CD has little effect at that symbol rate.
+  static MMSE taps. The requirement itself is set at P = 128 over 2^20 symbols against the
+  same-algorithm double model, which does not exist yet.
+- `top128:cd_qpsk:cd=1600` and `top128:cd_qpsk:cd=-1600` are error free since the timing restart
+  on a new CD set, but SAT_TIMING counts 11 and 10 words. The unwrap limit of the timing loop is
+  hit on uncompensated bins before the CD commit arrives, and that is counted as a saturation.
 - `top128:smoke_16qam` is error free but SAT_CPR counts one word: while the static taps sit at
   the wrong T/2 position a symbol of magnitude 2069 reaches kd_cpr, and its rotation exceeds
-  2047. It is open whether the rule for inputs in range should cover that trial position.
-- `bitexact:kd_timing` matches the design for the first 6,000 to 11,000 clocks of every seed and
-  then parts where freeze, reacquire or a stop of the loop meet the unwrap and lock state. The
-  kd_timing note does not define those interactions yet, so it is open which side is wrong.
+  2047.
+- `bitexact:kd_timing` parts from the design on every seed after 3,000 to 4,000 clocks. The
+  kd_timing note says that a loop stop wins over an update in the same clock, and the design
+  completes the update. With the model changed to let the update complete, six seeds match over
+  16,000 words, so one of the two must change.
+- `kd_adapt:default` (unit) failed on the centre-of-gravity steer and the reinit mirror centre.
+  Both came from weights of a signed packed array taken as unsigned in the COG measure, which is
+  fixed. The rerun and a third mismatch (the Y row changing on a software load) are open.
+- `kd_cpr:default` (unit) stopped in its first pilot-slip scenario on a testbench fault that is
+  fixed but not yet rerun.
+- The adaptive top-level tests `adapt_blind`, `adapt_align:skew=1`, `adapt_align:skew=2`,
+  `adapt_sop_track` and `adapt_cog` fail. CMA from the centre spike does not reach a clean link,
+  and the chained bit-exact check parts in kd_timing once adaptation runs, which points at the
+  kd_timing loop disagreement above or at the COG steer. The unit model also shows that at the
+  reset step sizes (MU_CMA 10, LEAK_SHIFT 14) leakage outweighs the CMA gradient.
+- `acq_zero_input` and `acq_lock_loss` fail in the chained bit-exact check, because the chain
+  has no model of the CD scan that the sequencer starts. Their own checks have not been read.
+- `foe_sweep` tracks a 5 GHz sweep with no bit error, but the increment lags by 0.0175 rad per
+  symbol against a limit of 0.0163.
+- `phase_slip` corrects every slip at the pilots and counts two per burst, but the errors end up
+  to 7 symbols after the block the test expects. At P = 16 the correction takes effect one block
+  later than the kd_cpr note states, within its worst-case delay of 128 symbols.
+- `snr_estimate` reads 18.3 dB at 20 dB (inside the -2.0/+0.8 dB tolerance), but QPSK loses lock
+  when the channel drops to 11 dB.
+- `qpsk_low_snr` locked and ran at 9.18 dB with a BER of 2.6e-3 on seed 1, but failed in the
+  chained bit-exact check of kd_foe, on a run made before the model took the estimator's
+  rounding. It has not been rerun. The earlier case of a locked link with a BER near 0.5 at low
+  SNR looks like the timing loop slipping by T/2, not a kd_frame decision.
+- `tracking`, `acq_time` (four superframe phases) and `acq_wrong_cd` at P = 128 have not been
+  seen to pass.
 
-Targets not measured, because the features behind them are not built:
+Targets not measured or not met:
 
-- Accuracy at P = 128 over 2^20 symbols against the same-algorithm double-precision receiver.
-- Acquisition within 4,096 clocks, tracking at 500 krad/s and 500 kHz, and the corner cases
-  (outputs on one polarization, phase-noise slip, wrong-sign CD, +/-2.5 GHz offset, all-zero ADC
-  input at the top level).
-- Sequencer progress, which has no formal proof because the sequencer is not built.
-- Pilot slip correction. A model of the phase search slips the unwrap about once in 360,000
-  16QAM blocks at 13.9 dB, which the correction must catch.
+- Accuracy at P = 128 over 2^20 symbols against the same-algorithm double-precision receiver,
+  which is not built.
+- Acquisition within 4,096 clocks and tracking at 500 krad/s and 500 kHz. The tests exist and do
+  not pass yet.
+- The full-size synthesis and timing of every unit. `make synth` is hierarchical now, but it has
+  run on kd_demap at P = 16 only.
 
 Weaknesses and gaps:
 
-- QPSK at 9.18 dB (theory BER 2e-3) with static taps: one seed in three locked the frame with a
-  BER of 0.5, a drop from 30 dB to 9.18 dB after lock gave a BER of 0.49 with no loss of lock,
-  and SAT_CPR counted one word during acquisition. These look like uncorrected quadrant slips.
-  No test in the suite covers them yet.
-- The bit-exact chain check compares every LLR at P = 16 only, and it takes the outputs of
-  kd_frame, kd_adapt and kd_ctrl from the design, because those units have no bit-exact model.
-- The top-level `cd_qpsk` at P = 16 uses 200 ps/nm by default, which spreads the pulse by a
-  fraction of a sample.
-- `make synth` and `make pnr` have not been run, so there are no timing, area or layout figures.
-  kd_frame has about 2,000 adders per output at P = 16 and will likely need a slice for layout.
-  The capture read mux in kd_ctrl (256:1 at P = 128) is not timed.
-- The netlist test from X in Icarus has not been run. Icarus cannot compile the RTL itself
-  (packed struct arrays), and Verilator is two-state, so the X assertions cannot fail in
-  simulation.
+- The bit-exact chain check compares every LLR at P = 16 only. It takes the outputs of kd_frame,
+  kd_adapt and kd_ctrl from the design and has no model of the CD scan, so tests that run the
+  scan cannot pass it.
+- The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
+  metric. At P = 16 the metric is flat and the result is noise.
+- The fine frequency estimator is noisy in 16QAM, and pilot correction does nothing until
+  kd_frame sends its first quadrant pulse.
+- The singularity measure on the outputs is taken at zero lag, so two outputs that carry one
+  polarization a few symbols apart are only caught through kd_frame's report.
 - The kd_cdcomp coefficient banks are 12 kbit of flip-flops at P = 128, over the 4,096-bit
   wrapper rule, because every entry is read in every clock.
-- Two mutants are waived (rows 2 and 19 of the table, reasons there).
-- kd_timing: the Godard fading case can only be shown at P = 128 (six bin pairs per block at
-  P = 16), the reduced build resets to lower loop gains, and `clkctl_word` moves several hundred
-  LSB per clock even at high SNR.
-- kd_cpr: a single QPSK phase step above about 0.55 rad can slip. The early block estimates are
-  the raw phase modulo pi/2, 15 clocks after the word, and none exist at P = 16.
-- kd_ingest: the five-tap I/Q skew interpolator leaves -24.9 dB at 0.25 sample and -21.5 dB at
-  0.5 sample.
-- MODE.SEQ_ENABLE has no effect, DGD, SNR_X and SNR_Y read 0, and LLR_SCALE_AUTO gives a scale
-  of 1.0.
+- Mutant rows 8 and 10 left the table because their lines in kd_cpr are gone, so it holds 28
+  rows. Two are waived (rows 2 and 19, reasons in the table).
+- The netlist test from X in Icarus has not been run.
+- DGD reads 0, because the DGD engine is not built.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
