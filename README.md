@@ -153,9 +153,12 @@ Failing tests, kept in the suite:
   kd_timing note says that a loop stop wins over an update in the same clock, and the design
   completes the update. With the model changed to let the update complete, six seeds match over
   16,000 words, so one of the two must change.
-- `kd_adapt:default` (unit) failed on the centre-of-gravity steer and the reinit mirror centre.
-  Both came from weights of a signed packed array taken as unsigned in the COG measure, which is
-  fixed. The rerun and a third mismatch (the Y row changing on a software load) are open.
+- `kd_adapt:default` (unit) failed on the centre-of-gravity steer, the reinit mirror centre and
+  the Y row on a software load. The first two came from weights of a signed packed array taken
+  as unsigned in the COG measure, which is fixed. On the rerun every tap matches the model in
+  all 30,724 cycles, but the COG output differs in 1,051 cycles (first by 25 LSB in cycle
+  19,568), the singularity outputs differ in 61 cycles, and one DD phase did not hold the QPSK
+  dispersion below 0.1.
 - `kd_cpr:default` (unit) stopped in its first pilot-slip scenario on a testbench fault that is
   fixed but not yet rerun.
 - The adaptive top-level tests `adapt_blind`, `adapt_align:skew=1`, `adapt_align:skew=2`,
@@ -176,8 +179,10 @@ Failing tests, kept in the suite:
   chained bit-exact check of kd_foe, on a run made before the model took the estimator's
   rounding. It has not been rerun. The earlier case of a locked link with a BER near 0.5 at low
   SNR looks like the timing loop slipping by T/2, not a kd_frame decision.
-- `tracking`, `acq_time` (four superframe phases) and `acq_wrong_cd` at P = 128 have not been
-  seen to pass.
+- `acq_time` at P = 128 fails at the first three superframe phases: no DD mode with lock within
+  8,192 clocks, after 17 reacquisitions. CMA does not converge at the top level (see the
+  adaptive tests above), so the sequencer times out.
+- `acq_time:case=3`, `acq_wrong_cd` and `tracking` at P = 128 have not been seen to pass.
 
 Targets not measured or not met:
 
