@@ -270,9 +270,10 @@ module tb_bx_cdcomp;
     sb.pos           = SF_POS_W'(bx_front_uniform(1 << SF_POS_W));
     ingest_cdcomp_sb = sb;
 
-    // Nothing here may reach the data path: the scan is not built, the pending set moves.
+    // Nothing here may reach the data path. The pending set moves, and the scan is never started
+    // because this model leaves it out (the kd_cdcomp unit test covers it).
     if (!commit && bx_front_uniform(8) == 0) ctrl_all_cfg.cd_value = CD_W'(pick_cd());
-    ctrl_all_seq.scan_start = bx_front_uniform(64) == 0;
+    ctrl_all_seq.scan_start = 1'b0;
     ctrl_all_seq.freeze = bx_front_uniform(16) == 0;
     timing_cdcomp_metric = METRIC_W'(bx_front_uniform(1 << 30));
     timing_cdcomp_metric_valid = bx_front_uniform(16) == 0;
