@@ -26,6 +26,7 @@ UNIT_TESTS := \
 	kd_adapt:default \
 	kd_foe:default \
 	kd_cpr:default \
+	kd_cpr:search \
 	kd_frame:default \
 	kd_demap:default \
 	kd_ctrl:default

@@ -1012,7 +1012,10 @@ module tb_kd_cpr;
 
   initial begin
     scenario_t s;
+    string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // "search" runs every scenario but the pilot slips, "default" runs them all
+    if (!$value$plusargs("test=%s", test_name)) test_name = "default";
     $display("kd_cpr unit test, P = %0d, seed %0d", P, seed);
     random_state = {32'h9e3779b9, seed};
     rst_n = 1'b0;
@@ -1108,7 +1111,7 @@ module tb_kd_cpr;
     // Forced slips: steps of a quarter or half turn, alone or with a small extra angle, inside one
     // symbol. The search sees only the extra angle, so the unwrap keeps the old quadrant. Single
     // pilots a quarter off must not correct anything. Every reference map is covered.
-    for (int map = 0; map < 4; map++) begin
+    for (int map = 0; map < 4 && test_name != "search"; map++) begin
       s = base($sformatf("pilot_slip_%0d", map), 0, 28000);
       s.esn0_qpsk_db = 12.0;
       s.theta0 = 0.2 + 0.3 * real'(map);
