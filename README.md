@@ -159,8 +159,11 @@ Failing tests, kept in the suite:
   all 30,724 cycles, but the COG output differs in 1,051 cycles (first by 25 LSB in cycle
   19,568), the singularity outputs differ in 61 cycles, and one DD phase did not hold the QPSK
   dispersion below 0.1.
-- `kd_cpr:default` (unit) stopped in its first pilot-slip scenario on a testbench fault that is
-  fixed but not yet rerun.
+- `kd_cpr:default` (unit) matches the C model bit for bit in every phase-search scenario and in
+  `pilot_slip_0` (8 corrections as expected), then stops in `pilot_slip_1` with a block a
+  quarter turn off and no slip to correct (polarization Y, word 106). `kd_cpr:search` runs the
+  same testbench without the pilot-slip scenarios, passes, and is the test of the kd_cpr mutant
+  rows.
 - The adaptive top-level tests `adapt_blind`, `adapt_align:skew=1`, `adapt_align:skew=2`,
   `adapt_sop_track` and `adapt_cog` fail. CMA from the centre spike does not reach a clean link,
   and the chained bit-exact check parts in kd_timing once adaptation runs, which points at the
