@@ -406,7 +406,8 @@ The first matching row wins. The Y row is mirrored about tap ``7 + n`` from the 
    w[1][0][t] = (-w[0][1][m].re, w[0][1][m].im)       if 0 <= m <= 14, else 0
 
 which is ``w_yy(n) = conj(w_xx(-n))`` and ``w_yx(n) = -conj(w_xy(-n))`` about the X row's centre.
-Negation is safe because taps never reach -2048. The Y accumulators take these taps with
+Negation is safe because updated taps never reach -2048. A tap of -2048 loaded by software and
+mirrored before any update would wrap, so software should not write -2048. The Y accumulators take these taps with
 fraction bits 0.
 
 The zero-lag measure does not see two outputs that carry the same polarization several symbols
@@ -471,7 +472,7 @@ words in flight. It asserts that
   pulse, or 44 clocks after the input cycle of a word that updates, which holds the update delay
   constant (a static check keeps it at most 48),
 - the taps change only with the load pulse, a load or reacquire hands over the shadow set, and
-  no tap reaches -2048,
+  no tap of a set made by an update or a reinit reaches -2048 (software may load -2048),
 - a reinit pulse lasts one clock, comes with a load pulse, is at least 33 clocks after the last
   one unless a reacquire came between, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
   the mirror of the previous X row about an even centre offset,

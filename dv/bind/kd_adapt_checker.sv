@@ -167,9 +167,28 @@ module kd_adapt_checker
                    |-> taps_flat == $past(shadow_model))
   else $error("kd_adapt: a load or reacquire did not hand over the shadow set");
 
+  // Software may load -2048, so the range rule holds for sets made by an update or a reinit.
+  // A set is new in the clock of its load pulse and came from the shadow when a load or
+  // reacquire command was given in the clock before.
+  logic shadow_command_q;
+  logic set_from_shadow_q;
+  logic set_from_shadow;
+
+  assign set_from_shadow = adapt_mimo_taps_load ? shadow_command_q : set_from_shadow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_command_q  <= 1'b0;
+      set_from_shadow_q <= 1'b1;
+    end else begin
+      shadow_command_q  <= ctrl_adapt_tap_load || ctrl_all_seq.reacquire;
+      set_from_shadow_q <= set_from_shadow;
+    end
+  end
+
   a_taps_in_range :
-  assert property (run_started |-> taps_range_ok(taps_flat))
-  else $error("kd_adapt: a tap reached -2048");
+  assert property (run_started && !set_from_shadow |-> taps_range_ok(taps_flat))
+  else $error("kd_adapt: an updated tap reached -2048");
 
   function automatic logic taps_range_ok(kd_tap_t [TAP_COUNT-1:0] taps);
     for (int index = 0; index < TAP_COUNT; index++) begin
