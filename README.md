@@ -35,14 +35,14 @@ Built and tested at the top level with static taps:
   and when a new CD set reaches the detector while the loop is unlocked.
 - 2x2 butterfly equalizer with 15 complex T/2 taps and a +/-2 symbol aligner. Taps are loaded
   over APB and handed over as a whole set.
-- 24-bit NCO derotation.
+- 24-bit NCO derotation, loaded with the coarse offset from the training and then tracked by a
+  fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz.
 - Two-stage blind phase search (8 + 8 angles, 33-symbol window across word boundaries) with
-  a carried quadrant unwrap, pilot slip correction on two agreeing pilots, and early estimates
-  of every block 16 clocks after the word.
+  a carried quadrant unwrap and early estimates of every block 16 clocks after the word.
 - Training detection per output, exact position from a four-reference correlation, superframe
   lock with hysteresis, swap and conjugation, coarse frequency offset and the initial quadrant.
-- Noise variance and SNR per polarization from pilots and training, and the LLR scale from a
-  Newton reciprocal when LLR_SCALE_AUTO is set.
+- The LLR scale from the noise variance by a Newton reciprocal when LLR_SCALE_AUTO is set.
+- Singularity reinit of the Y row when both equalizer outputs start on one polarization.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
   are not clean.
 - APB4 registers with staging, an atomic COMMIT aligned to the superframe, counters, monitors,
@@ -55,8 +55,8 @@ not yet passing (see the known issues):
   16-symbol block per polarization per clock, per-mode step sizes, leakage, centre-of-gravity
   steer to the timing loop, and singularity detection with a Y-row reinit mirrored about the
   X row's centroid. The tap-update delay is 44 clocks in every mode and at every P.
-- Fine frequency loop on a fourth-power differential-phase estimator, loaded with the coarse
-  estimate from the training.
+- Pilot slip correction on two agreeing pilots, counted in SLIPS.
+- Noise variance and SNR per polarization from pilots and training (SNR_X, SNR_Y).
 - Blind CD scan: 33 hypotheses 128 ps/nm apart, then 7 at 32 and 7 at 8 ps/nm around the best,
   done 878 clocks after its start. The scan result is in use whenever the scan is enabled or
   forced.
