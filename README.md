@@ -129,12 +129,12 @@ sequencer were added and have not been measured again since.
 | 16QAM at 30 dB at P = 128 | 0 bit errors, SAT_CPR 1 | clean, no saturation | `make test` (top128 smoke_16qam) |
 | 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2, earlier figure | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
+| Line and branch coverage of the RTL | 97.4 % of 4,105 lines and 96.6 % of 4,523 branches, 11 of 11 cover points | 90 % | `make coverage` |
 | `make synth` on kd_demap at P = 16 | 150,694 cells, worst setup slack +1,143 ps before placement | no negative slack | `make synth` |
 | Verilator build of the top-level testbench | 3.5 min at P = 16 (C++ at -O0) | | `make test` |
 
 Acquisition time, tracking and accuracy at P = 128 have no figure yet (see the known issues).
-Coverage, mutant and CI-time figures come from the CI command and are not repeated here until
-that run has been read.
+The mutant and CI-time figures of the present design have not been read to the end of a CI run.
 
 ## Known issues
 
