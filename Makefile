@@ -49,11 +49,6 @@ KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qp
 	top16:acq_zero_input top16:acq_lock_loss top128:tracking top128:acq_time:case=0 \
 	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd
 
-# Coverage runs the unit tests and this part of the P = 16 list, which reaches every unit.
-COV_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
-	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time \
-	foe_offset:fo_ghz=2.5 adapt_same_pol acq_zero_input llr_auto
-
 TEST_TIMEOUT ?= 2400
 # Top-level tests of one list run this many at a time.
 TOP_JOBS ?= 4
@@ -96,17 +91,22 @@ $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-# The top-level models compile in reasonable time only without C++ optimization. At -Os one
-# generated file of the P = 16 model took over 20 minutes on its own.
-TOP_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-TOP_OPT_16 := $(TOP_OPT)
-TOP_OPT_128 := $(TOP_OPT)
+# The test sequence of the top-level testbench becomes one coroutine of about 200,000 lines,
+# which gcc takes more than 15 minutes to optimize. dv/top_build.mk compiles generated files
+# over 4 MB at -O0 and the rest at TOP_CXX_OPT.
+TOP_CXX_OPT ?= -O1
+TOP_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --main --exe --timescale 1ps/1ps
+# The P = 16 model carries coverage, so its test runs also give the top-level coverage data.
+TOP_COV_FLAGS_16 = $(COV_FLAGS)
+TOP_COV_DIR_16 = COVERAGE_DIR=$(BUILD)/top16/cov
 
-$(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC)
+$(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC) dv/top_build.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) $(TOP_OPT_$*) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
+	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 OPT=$(TOP_CXX_OPT) \
+		>> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	@fail=0; for t in $(UNIT_TESTS); do \
@@ -121,7 +121,8 @@ TOP_ARGS_16 := +chain
 TOP_ARGS_128 :=
 
 top16 top128: top%: $(BUILD)/top%/Vtb
-	@dv/run_top.sh top$* $(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" \
+	@rm -rf $(BUILD)/top$*/cov && mkdir -p $(BUILD)/top$*/cov
+	@$(TOP_COV_DIR_$*) dv/run_top.sh top$* $(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" \
 		$(TOP_ARGS_$*)
 
 test: theory unit bitexact top16 top128
@@ -138,24 +139,16 @@ $(BUILD)/cov/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(BUILD)/cov/top16/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(TOP_OPT_16) --timescale 1ps/1ps -Mdir $(@D)/obj -o ../Vtb \
-		-f rtl/kd_p16.f $(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
-		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
-
-coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) $(BUILD)/cov/top16/Vtb
+coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) top16
 	@rm -f $(BUILD)/cov/*.dat
 	@fail=0; for t in $(UNIT_TESTS); do u=$${t%%:*}; n=$${t##*:}; \
 	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
 	  dv/run_test.sh cov:$$u $(BUILD)/cov/unit/$$u/run.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/unit/$$u/Vtb \
 	    +test=$$n +seed=$(SEED) +verilator+coverage+file+$(BUILD)/cov/unit_$$u.dat || fail=1; done; \
-	COVERAGE_DIR=$(BUILD)/cov dv/run_top.sh top16 $(BUILD)/cov/top16 $(TEST_TIMEOUT) $(SEED) \
-	  "$(KNOWN_FAIL)" "$(COV_TESTS_P16)" || fail=1; \
 	exit $$fail
-	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat
+	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat $(BUILD)/top16/cov/*.dat
 	python3 dv/coverage.py $(BUILD)/cov/merged.info dv/coverage_exclusions.txt \
-		$(COVERAGE_KNOWN_MISS) $(BUILD)/cov/*.dat
+		$(COVERAGE_KNOWN_MISS) $(BUILD)/cov/*.dat $(BUILD)/top16/cov/*.dat
 
 # FORMAL
 formal:
