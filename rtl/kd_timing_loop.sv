@@ -48,11 +48,17 @@ module kd_timing_loop
   logic loop_stop;
   logic loop_clear_lock;
   logic loop_update;
+  logic loop_update_l1;
+  logic loop_filter;
 
   assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
   assign loop_clear_lock = loop_restart | loop_stop;
   assign loop_update     = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
                            & ted_loop_valid;
+
+  // An update taken in the clock before completes its filter writes unless that clock is a
+  // restart or a stop, which win.
+  assign loop_filter = loop_update_l1 & ~loop_clear_lock;
 
   // L1 UNWRAP AND COMBINED ERROR
   // A wrap is counted only from the outer quarter on one side to the outer quarter on the other,
@@ -62,7 +68,6 @@ module kd_timing_loop
   logic signed [  TURN_W-1:0] loop_turns_next;
   logic signed [UNWRAP_W-1:0] loop_unwrapped;
   logic signed [   ERR_W-1:0] loop_error_l1;
-  logic                       loop_update_l1;
   logic                       loop_turn_sat;
   logic                       loop_wrap_up;
   logic                       loop_wrap_down;
@@ -146,7 +151,7 @@ module kd_timing_loop
     end else if (loop_restart) begin
       loop_acc     <= '0;
       loop_prop_l2 <= '0;
-    end else if (loop_update_l1) begin
+    end else if (loop_filter) begin
       loop_acc     <= ACC_W'(loop_acc_next);
       loop_prop_l2 <= PROP_W'(loop_error_l1) <<< (ACC_FRAC + P_NORM - int'(loop_kp_shift));
     end
@@ -204,7 +209,7 @@ module kd_timing_loop
       loop_lock_filter <= '1;
     end else if (loop_clear_lock) begin
       loop_lock_filter <= '1;
-    end else if (loop_update_l1) begin
+    end else if (loop_filter) begin
       loop_lock_filter <= loop_lock_filter - loop_lock_level + LOCK_W'(loop_error_abs);
     end
   end
@@ -249,7 +254,7 @@ module kd_timing_loop
     end else begin
       if (loop_restart) begin
         loop_smooth <= '0;
-      end else if (loop_update_l1) begin
+      end else if (loop_filter) begin
         loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
       end
       if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
@@ -275,6 +280,6 @@ module kd_timing_loop
   );
 
   // SATURATION EVENTS
-  assign loop_out_sat = (loop_update & loop_turn_sat) | (loop_update_l1 & loop_acc_sat) | loop_word_sat;
+  assign loop_out_sat = (loop_update & loop_turn_sat) | (loop_filter & loop_acc_sat) | loop_word_sat;
 
 endmodule

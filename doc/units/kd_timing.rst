@@ -332,16 +332,19 @@ Restart takes effect whatever ``freeze`` is. A restart, a freeze and a stop drop
 word of their clock, so the previous error and the turn count move only on updates. The
 confidence mean is not a loop register. It follows every clean metric word in every case.
 
-An update is spread over three clocks, and once taken in clock ``t`` it completes whatever the
-inputs of the next two clocks are:
+An update is spread over three clocks. Once taken in clock ``t``, its writes fall at these
+edges:
 
 - end of ``t``: turn count and previous error (the wrap test reads ``timing_ctrl_locked`` of
   clock ``t``),
 - end of ``t + 1``: ``acc``, ``prop``, ``sm`` and ``f``,
 - end of ``t + 2``: lock count and lock indicator, judged on the value of ``f`` in clock ``t + 2``.
 
-A restart or a stop in clock ``u`` writes its values at the end of ``u`` and wins over any update
-write in that clock. The lock judgement reads ``f`` as it is, so an update whose filter value was
+A freeze or a clock with no action lets the pending writes complete. A restart or a stop in clock ``u``
+writes its own values at the end of ``u``, and every update write due at that edge is dropped.
+This holds for the registers a stop leaves alone as well, so an update taken in ``u - 1`` leaves
+``acc``, ``prop`` and ``sm`` as they were, and an integrator clamp on the dropped write is not a
+saturation event. The lock judgement reads ``f`` as it is, so an update whose filter value was
 cleared in between judges the all-ones value, which clears the count.
 
 The lock judgement is:
