@@ -47,51 +47,48 @@ module kd_timing_loop
   logic loop_locked;
   logic loop_stop;
   logic loop_clear_lock;
+  logic loop_offer;
   logic loop_update;
   logic loop_update_l1;
   logic loop_filter;
+  logic loop_turn_limit;
 
   assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
   assign loop_clear_lock = loop_restart | loop_stop;
-  assign loop_update     = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
+  assign loop_offer      = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
                            & ted_loop_valid;
+  assign loop_update     = loop_offer & ~loop_turn_limit;
 
   // An update taken in the clock before completes its filter writes unless that clock is a
   // restart or a stop, which win.
   assign loop_filter = loop_update_l1 & ~loop_clear_lock;
 
   // L1 UNWRAP AND COMBINED ERROR
-  // A wrap is counted only from the outer quarter on one side to the outer quarter on the other,
-  // and never while locked, so a burst of bad windows in tracking cannot add a turn.
+  // A wrap is counted only from the outer quarter on one side to the outer quarter on the other.
+  // Never while locked, so a burst of bad windows in tracking cannot add a turn. Unlocked, a word
+  // that would take the count past its limit is dropped, because before the CD is right the
+  // error is noise and its wraps walk the count outwards.
   logic signed [        15:0] loop_prev_error;
   logic signed [  TURN_W-1:0] loop_turns;
   logic signed [  TURN_W-1:0] loop_turns_next;
   logic signed [UNWRAP_W-1:0] loop_unwrapped;
   logic signed [   ERR_W-1:0] loop_error_l1;
-  logic                       loop_turn_sat;
   logic                       loop_wrap_up;
   logic                       loop_wrap_down;
 
   assign loop_wrap_up   = (loop_prev_error > 16'sd16384) && (ted_loop_error < -16'sd16384);
   assign loop_wrap_down = (loop_prev_error < -16'sd16384) && (ted_loop_error > 16'sd16384);
 
+  assign loop_turn_limit = ~loop_locked
+      & ((loop_wrap_up & (loop_turns == TURN_W'(TURN_MAX)))
+         | (loop_wrap_down & (loop_turns == -TURN_W'(TURN_MAX))));
+
   always_comb begin
     loop_turns_next = loop_turns;
-    loop_turn_sat   = 1'b0;
-    if (loop_locked) begin
-      loop_turns_next = loop_turns;
-    end else if (loop_wrap_up) begin
-      if (loop_turns == TURN_W'(TURN_MAX)) begin
-        loop_turn_sat = 1'b1;
-      end else begin
-        loop_turns_next = loop_turns + 1'b1;
-      end
-    end else if (loop_wrap_down) begin
-      if (loop_turns == -TURN_W'(TURN_MAX)) begin
-        loop_turn_sat = 1'b1;
-      end else begin
-        loop_turns_next = loop_turns - 1'b1;
-      end
+    if (!loop_locked && loop_wrap_up) begin
+      loop_turns_next = loop_turns + 1'b1;
+    end else if (!loop_locked && loop_wrap_down) begin
+      loop_turns_next = loop_turns - 1'b1;
     end
     loop_unwrapped = {loop_turns_next, 16'b0} + UNWRAP_W'(ted_loop_error);
   end
@@ -280,6 +277,6 @@ module kd_timing_loop
   );
 
   // SATURATION EVENTS
-  assign loop_out_sat = (loop_update & loop_turn_sat) | (loop_filter & loop_acc_sat) | loop_word_sat;
+  assign loop_out_sat = (loop_filter & loop_acc_sat) | loop_word_sat;
 
 endmodule

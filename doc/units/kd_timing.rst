@@ -252,9 +252,13 @@ All loop quantities are in 2\ :sup:`-16` of a T/2 sample. Positive error means t
 late, and the loop then raises the control word, which shortens the sample period.
 
 Unwrap. The loop works on an unwrapped error so that a frequency offset cannot make it slip
-cycles during acquisition. A turn is counted when the previous error was above +16384 and the new
-one is below -16384 (turns + 1), or the reverse (turns - 1). No turn is counted while the lock
-indicator is set. The count is limited to +/-3, and reaching the limit is a saturation event.
+cycles during acquisition. A wrap is a previous error above +16384 followed by an error below
+-16384 (up), or the reverse (down). A wrap up adds one turn and a wrap down takes one away. No
+turn is counted while the lock indicator is set. The count is limited to +/-3, and a detector
+word whose wrap would take it past the limit is not used at all (see loop control). Before the
+CD in use is right the bins carry no clock tone, the error is noise and its wraps walk the count
+outwards. Dropping those words keeps the loop inside its unwrap range until the restart on the
+new CD set, and the limit is never a saturation event.
 
 .. code-block:: text
 
@@ -294,7 +298,7 @@ the interpolator and the PLL take the same combined error, the COG steer moves b
 the interpolator never has to hold it on its own.
 
 Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
-a valid word, unwrap count at its limit, integrator clamp and control-word clamp.
+a valid word, integrator clamp and control-word clamp.
 
 Loop control
 ------------
@@ -322,7 +326,8 @@ from the inputs of that clock:
      - turns 0, ``f`` all ones, lock count 0, lock indicator 0; ``acc``, ``prop``, ``sm`` and the
        previous error hold
    * - update
-     - a detector word arrives whose window was clean and that passes the confidence test
+     - a detector word arrives whose window was clean, that passes the confidence test and whose
+       wrap, with the lock indicator low, would not take the turn count past +/-3
      - the word is used as described under loop
    * - none
      - otherwise
@@ -472,6 +477,5 @@ Known limits
   KI_SHIFT 10 must be committed for the reduced build to meet 512 clocks.
 - P = 32 and P = 64 are lint-clean but have not been run closed loop.
 - At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
-  noise and reaches the unwrap limit, which counts as saturation events (10 and 11 in the
-  top-level cd_qpsk runs at -1,600 and +1,600 ps/nm). The restart on the new CD set then gives a
-  clean pull-in and error-free data, but the events remain counted.
+  noise until the CD commit arrives. Its integrator drifts in that time (the turn count sits near
+  its limit), and the restart on the new CD set clears it.
