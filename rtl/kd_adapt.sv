@@ -330,7 +330,7 @@ module kd_adapt
       .rst_n           (rst_n),
       .taps            (adapt_mimo_taps),
       .taps_updated    (taps_updated),
-      .cog_shift       (active_q.cog_shift),
+      .cog_shift       (word_cfg.cog_shift),
       .seq_reload      (ctrl_all_seq.reacquire),
       .adapt_timing_cog(adapt_timing_cog),
       .mirror_offset   (mirror_offset)

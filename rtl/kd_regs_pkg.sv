@@ -137,11 +137,11 @@ package kd_regs_pkg;
   // lower loop gains to lock within the TIMING bound.
   localparam logic [3:0] TIMING_KP_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd7 : 4'd6;
   localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd10 : 4'd8;
-  localparam logic [3:0] ADAPT_MU_CMA_RESET = 4'd10;
-  localparam logic [3:0] ADAPT_MU_RDE_RESET = 4'd11;
-  localparam logic [3:0] ADAPT_MU_PILOT_RESET = 4'd10;
-  localparam logic [3:0] ADAPT_MU_DD_RESET = 4'd11;
-  localparam logic [3:0] ADAPT_LEAK_SHIFT_RESET = 4'd14;
+  localparam logic [3:0] ADAPT_MU_CMA_RESET = 4'd4;
+  localparam logic [3:0] ADAPT_MU_RDE_RESET = 4'd4;
+  localparam logic [3:0] ADAPT_MU_PILOT_RESET = 4'd2;
+  localparam logic [3:0] ADAPT_MU_DD_RESET = 4'd3;
+  localparam logic [3:0] ADAPT_LEAK_SHIFT_RESET = 4'd15;
   localparam logic [3:0] ADAPT_COG_SHIFT_RESET = 4'd8;
   // Whole-register reset word, for the testbenches.
   /* verilator lint_off UNUSEDPARAM */

@@ -232,8 +232,73 @@ by the word:
 Leakage is applied on every update, also when the gradient is zero. A clamp of any component sets
 ``adapt_ctrl_sat`` for one clock, in the clock in which the new set is on the port.
 
-A gradient component is below 2^26 in magnitude, so with a step shift of 10 one update moves a
-tap by at most 4 LSB.
+A gradient component is below 2^26 in magnitude, so with a step shift of 3 one update moves a
+tap by at most 512 LSB.
+
+Step sizes
+----------
+
+The step shifts are set from the signal levels at the unit's ports. kd_ingest holds a mean power
+of 4096 per real component, so a T/2 sample has ``|u|^2`` of about 8192. A unit-gain set
+multiplies by 8 (kd_mimo drops 7 bits from a tap of 1024), so the symbols have ``|y|^2`` of about
+2^19, which is the QPSK modulus R2 and the power of the QPSK decisions at 256 per level. The CMA
+error is then close to ``y (1 - |y|^2 / R2)`` and the LMS error is ``d - y``, both in symbol
+units.
+
+We normalize taps to 1024, symbols to 724 and samples to 90.5. Because 724 x 90.5 / 2^24 is
+2^-8 within 0.1 %, one update changes a normalized tap by
+
+.. code-block:: text
+
+   dw = 2^-(mu + 8) * sum over the 16 symbols of e * conj(u)        (normalized e, u)
+
+which is a step of 2^-(mu + 4) on the mean gradient of the block. Near convergence the gain
+error of a row then shrinks by ``g * 2^-(mu + 4)`` per update, with ``g`` = 1 for the LMS
+errors, 2 for QPSK CMA and ``2 R2 / 2^19`` = 3.3 for 16QAM CMA. The fastest modes are about twice
+as fast, because the signal fills only half of the T/2 band and its spectrum there is about 2.
+
+The update loop carries 44 clocks of delay. A first-order loop with gain ``k`` per update and
+delay ``D`` is stable for ``k D`` below pi/2 and rings little below about 0.7. That bounds the
+shifts from below, and the reset values sit at that bound for the DD and CMA modes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - gain per update
+     - time constant (clocks)
+     - fastest mode, ``k D``
+   * - MU_CMA
+     - 4
+     - 1/128 (QPSK), 1/78 (16QAM)
+     - 128, 78
+     - 0.69, 1.1
+   * - MU_RDE
+     - 4
+     - about 1/100
+     - about 100
+     - 0.9
+   * - MU_PILOT
+     - 2
+     - 1/4,096 on pilots, 1/64 per training block
+     - about 4,000 on pilots alone
+     - below 0.1 on pilots
+   * - MU_DD
+     - 3
+     - 1/128
+     - 128
+     - 0.69
+
+The gradient always takes one 16-symbol block per clock, so these figures hold in clocks at every
+P. In pilot mode one symbol in 64 carries an error outside the training, so the pilot step is
+larger. A training pass of 16 clocks at P = 16 moves a row by about a quarter of its error,
+because all of its gradients were formed on the set in use before it.
+
+Leakage removes ``acc >>> lambda`` on every update. Against the gradient of a converged row it
+leaves a gain error of ``2^(mu + 4 - lambda) / g``, which is 0.4 % (0.03 dB) for DD and QPSK CMA
+at the reset values, and it pulls taps that the signal does not constrain (the response of the
+T/2 taps outside the signal band) towards zero with a time constant of 2^lambda updates.
 
 Pipeline and update delay
 -------------------------
@@ -338,7 +403,7 @@ update), the COG accumulator takes at the end of ``c + 5``
 
    cog = clamp(cog + (D >>> COG_SHIFT), -2^24, 2^24 - 1)       (25-bit signed)
 
-with COG_SHIFT from the active copy in ``c + 5``, and ``adapt_timing_cog = cog >>> 9`` from the
+with COG_SHIFT from the active copy of ``c + 5`` (a commit marker in ``c + 5`` counts), and ``adapt_timing_cog = cog >>> 9`` from the
 next cycle on. The output is in kd_timing's unit (2^-16 of a T/2 sample) and sign, so a late
 centre moves the sampling earlier. A centre one T/2 tap off on a unit-gain set (D about
 2^21) moves the steer by 16 LSB per update at the reset COG_SHIFT of 8. The steer never shifts

@@ -486,8 +486,8 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
      - 256 clocks
    * - TIMING.KP_SHIFT, TIMING.KI_SHIFT
      - 7, 10
-   * - ADAPT.MU_SHIFT, ADAPT.LEAK_SHIFT
-     - 10, 14
+   * - ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD, LEAK_SHIFT
+     - 4, 4, 2, 3, 15
    * - FOE_LOOP.KP_SHIFT, FOE_LOOP.KI_SHIFT
      - 6, 12
    * - LLR.SCALE

@@ -371,13 +371,13 @@ Other staging registers
      - MU_CMA, MU_RDE, MU_PILOT, MU_DD
      - 3:0, 7:4, 11:8, 15:12
      - RWS
-     - 10, 11, 10, 11
-     - step size of each mode as a right shift
+     - 4, 4, 2, 3
+     - step size of each mode as a right shift of the gradient
    * - ADAPT (0x011C)
      - LEAK_SHIFT
      - 19:16
      - RWS
-     - 14
+     - 15
      - tap leakage as a right shift
    * - ADAPT (0x011C)
      - COG_SHIFT
@@ -411,7 +411,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008EBABA, FOE_LOOP 0x000000CE, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008F3244, FOE_LOOP 0x000000CE, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors
