@@ -52,6 +52,8 @@ module kd_timing_loop
   logic loop_update_l1;
   logic loop_filter;
   logic loop_turn_limit;
+  logic loop_tracking;
+  logic loop_count_turns;
 
   assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
   assign loop_clear_lock = loop_restart | loop_stop;
@@ -64,10 +66,12 @@ module kd_timing_loop
   assign loop_filter = loop_update_l1 & ~loop_clear_lock;
 
   // L1 UNWRAP AND COMBINED ERROR
-  // A wrap is counted only from the outer quarter on one side to the outer quarter on the other.
-  // Never while locked, so a burst of bad windows in tracking cannot add a turn. Unlocked, a word
-  // that would take the count past its limit is dropped, because before the CD is right the
-  // error is noise and its wraps walk the count outwards.
+  // A wrap is counted only from the outer quarter on one side to the outer quarter on the other,
+  // and only until the first lock after a restart or a stop. At low SNR single words land near
+  // +/-1/2 T/2, and counting their wraps after a loss of lock in tracking walks the count and
+  // pulls the loop onto the next lock point, one T/2 sample away. Unlocked, a word that would
+  // take the count past its limit is dropped, because before the CD is right the error is noise
+  // and its wraps walk the count outwards.
   logic signed [        15:0] loop_prev_error;
   logic signed [  TURN_W-1:0] loop_turns;
   logic signed [  TURN_W-1:0] loop_turns_next;
@@ -79,15 +83,16 @@ module kd_timing_loop
   assign loop_wrap_up   = (loop_prev_error > 16'sd16384) && (ted_loop_error < -16'sd16384);
   assign loop_wrap_down = (loop_prev_error < -16'sd16384) && (ted_loop_error > 16'sd16384);
 
-  assign loop_turn_limit = ~loop_locked
+  assign loop_count_turns = ~loop_locked & ~loop_tracking;
+  assign loop_turn_limit  = loop_count_turns
       & ((loop_wrap_up & (loop_turns == TURN_W'(TURN_MAX)))
          | (loop_wrap_down & (loop_turns == -TURN_W'(TURN_MAX))));
 
   always_comb begin
     loop_turns_next = loop_turns;
-    if (!loop_locked && loop_wrap_up) begin
+    if (loop_count_turns && loop_wrap_up) begin
       loop_turns_next = loop_turns + 1'b1;
-    end else if (!loop_locked && loop_wrap_down) begin
+    end else if (loop_count_turns && loop_wrap_down) begin
       loop_turns_next = loop_turns - 1'b1;
     end
     loop_unwrapped = {loop_turns_next, 16'b0} + UNWRAP_W'(ted_loop_error);
@@ -230,6 +235,16 @@ module kd_timing_loop
                    && loop_lock_count >= COUNT_W'(LOCK_WORDS - 1)) begin
         loop_locked <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_tracking <= 1'b0;
+    end else if (loop_clear_lock) begin
+      loop_tracking <= 1'b0;
+    end else if (loop_locked) begin
+      loop_tracking <= 1'b1;
     end
   end
 

@@ -253,12 +253,18 @@ late, and the loop then raises the control word, which shortens the sample perio
 
 Unwrap. The loop works on an unwrapped error so that a frequency offset cannot make it slip
 cycles during acquisition. A wrap is a previous error above +16384 followed by an error below
--16384 (up), or the reverse (down). A wrap up adds one turn and a wrap down takes one away. No
-turn is counted while the lock indicator is set. The count is limited to +/-3, and a detector
-word whose wrap would take it past the limit is not used at all (see loop control). Before the
-CD in use is right the bins carry no clock tone, the error is noise and its wraps walk the count
-outwards. Dropping those words keeps the loop inside its unwrap range until the restart on the
-new CD set, and the limit is never a saturation event.
+-16384 (up), or the reverse (down). A wrap up adds one turn and a wrap down takes one away.
+Turns are counted only during acquisition, which ends in the first clock the lock indicator is
+set and starts again at the next restart or stop. The count is limited to +/-3, and a detector
+word whose wrap would take it past the limit is not used at all (see loop control).
+
+We count no turns in tracking, even after the lock indicator has dropped again, because at low
+SNR single detector words land near +/-1/2 T/2. Counted, their wraps walk the turn count, and the
+loop follows it onto a neighbouring lock point one T/2 sample away, which puts the symbol-rate
+outputs of kd_mimo between symbols. The limit matters before the CD in use is right, when the
+bins carry no clock tone and the error is noise. Dropping the words at the limit keeps the loop
+inside its unwrap range until the restart on the new CD set, and the limit is never a saturation
+event.
 
 .. code-block:: text
 
@@ -284,7 +290,9 @@ control-word LSBs per error LSB.
 Lock. A filter ``f`` of 25 bits with 5 fraction bits follows ``|err|``
 (``f = f - (f >> 5) + |err|`` on every update, reset to all ones). ``timing_ctrl_locked`` is set
 when ``f >> 5`` has been below 6554 (0.1 T/2) at 32 judgements in a row, and it is cleared when
-``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control.
+``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control. A lock
+indicator that drops in tracking leaves the loop out of acquisition, and only a restart or a stop
+brings it back (the sequencer reacquires on the loss).
 
 Fine phase. The same ``err`` is smoothed and fed forward:
 
@@ -317,17 +325,18 @@ from the inputs of that clock:
      - ``ctrl_all_seq.reacquire`` is high, or a new CD set arrives (below) while
        ``timing_ctrl_locked`` is low
      - every loop register returns to its reset value: turns 0, previous error 0, ``acc`` 0,
-       ``prop`` 0, ``sm`` 0, ``f`` all ones, lock count 0, lock indicator 0
+       ``prop`` 0, ``sm`` 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in
+       acquisition
    * - freeze
      - ``ctrl_all_seq.freeze`` is high
      - every loop register holds
    * - stop
      - the loop does not run
-     - turns 0, ``f`` all ones, lock count 0, lock indicator 0; ``acc``, ``prop``, ``sm`` and the
-       previous error hold
+     - turns 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in acquisition.
+       ``acc``, ``prop``, ``sm`` and the previous error hold
    * - update
      - a detector word arrives whose window was clean, that passes the confidence test and whose
-       wrap, with the lock indicator low, would not take the turn count past +/-3
+       wrap, in acquisition, would not take the turn count past +/-3
      - the word is used as described under loop
    * - none
      - otherwise
@@ -340,8 +349,9 @@ confidence mean is not a loop register. It follows every clean metric word in ev
 An update is spread over three clocks. Once taken in clock ``t``, its writes fall at these
 edges:
 
-- end of ``t``: turn count and previous error (the wrap test reads ``timing_ctrl_locked`` of
-  clock ``t``),
+- end of ``t``: turn count and previous error (the wrap test reads whether the loop is in
+  acquisition in clock ``t``, which is the case when ``timing_ctrl_locked`` has been low in every
+  clock from the last restart or stop up to ``t``),
 - end of ``t + 1``: ``acc``, ``prop``, ``sm`` and ``f``,
 - end of ``t + 2``: lock count and lock indicator, judged on the value of ``f`` in clock ``t + 2``.
 
