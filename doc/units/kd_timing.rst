@@ -252,9 +252,19 @@ All loop quantities are in 2\ :sup:`-16` of a T/2 sample. Positive error means t
 late, and the loop then raises the control word, which shortens the sample period.
 
 Unwrap. The loop works on an unwrapped error so that a frequency offset cannot make it slip
-cycles during acquisition. A turn is counted when the previous error was above +16384 and the new
-one is below -16384 (turns + 1), or the reverse (turns - 1). No turn is counted while the lock
-indicator is set. The count is limited to +/-3, and reaching the limit is a saturation event.
+cycles during acquisition. A wrap is a previous error above +16384 followed by an error below
+-16384 (up), or the reverse (down). A wrap up adds one turn and a wrap down takes one away.
+Turns are counted only during acquisition, which ends in the first clock the lock indicator is
+set and starts again at the next restart or stop. The count is limited to +/-3, and a detector
+word whose wrap would take it past the limit is not used at all (see loop control).
+
+We count no turns in tracking, even after the lock indicator has dropped again, because at low
+SNR single detector words land near +/-1/2 T/2. Counted, their wraps walk the turn count, and the
+loop follows it onto a neighbouring lock point one T/2 sample away, which puts the symbol-rate
+outputs of kd_mimo between symbols. The limit matters before the CD in use is right, when the
+bins carry no clock tone and the error is noise. Dropping the words at the limit keeps the loop
+inside its unwrap range until the restart on the new CD set, and the limit is never a saturation
+event.
 
 .. code-block:: text
 
@@ -280,7 +290,9 @@ control-word LSBs per error LSB.
 Lock. A filter ``f`` of 25 bits with 5 fraction bits follows ``|err|``
 (``f = f - (f >> 5) + |err|`` on every update, reset to all ones). ``timing_ctrl_locked`` is set
 when ``f >> 5`` has been below 6554 (0.1 T/2) at 32 judgements in a row, and it is cleared when
-``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control.
+``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control. A lock
+indicator that drops in tracking leaves the loop out of acquisition, and only a restart or a stop
+brings it back (the sequencer reacquires on the loss).
 
 Fine phase. The same ``err`` is smoothed and fed forward:
 
@@ -294,7 +306,7 @@ the interpolator and the PLL take the same combined error, the COG steer moves b
 the interpolator never has to hold it on its own.
 
 Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
-a valid word, unwrap count at its limit, integrator clamp and control-word clamp.
+a valid word, integrator clamp and control-word clamp.
 
 Loop control
 ------------
@@ -313,16 +325,18 @@ from the inputs of that clock:
      - ``ctrl_all_seq.reacquire`` is high, or a new CD set arrives (below) while
        ``timing_ctrl_locked`` is low
      - every loop register returns to its reset value: turns 0, previous error 0, ``acc`` 0,
-       ``prop`` 0, ``sm`` 0, ``f`` all ones, lock count 0, lock indicator 0
+       ``prop`` 0, ``sm`` 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in
+       acquisition
    * - freeze
      - ``ctrl_all_seq.freeze`` is high
      - every loop register holds
    * - stop
      - the loop does not run
-     - turns 0, ``f`` all ones, lock count 0, lock indicator 0; ``acc``, ``prop``, ``sm`` and the
-       previous error hold
+     - turns 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in acquisition.
+       ``acc``, ``prop``, ``sm`` and the previous error hold
    * - update
-     - a detector word arrives whose window was clean and that passes the confidence test
+     - a detector word arrives whose window was clean, that passes the confidence test and whose
+       wrap, in acquisition, would not take the turn count past +/-3
      - the word is used as described under loop
    * - none
      - otherwise
@@ -332,16 +346,20 @@ Restart takes effect whatever ``freeze`` is. A restart, a freeze and a stop drop
 word of their clock, so the previous error and the turn count move only on updates. The
 confidence mean is not a loop register. It follows every clean metric word in every case.
 
-An update is spread over three clocks, and once taken in clock ``t`` it completes whatever the
-inputs of the next two clocks are:
+An update is spread over three clocks. Once taken in clock ``t``, its writes fall at these
+edges:
 
-- end of ``t``: turn count and previous error (the wrap test reads ``timing_ctrl_locked`` of
-  clock ``t``),
+- end of ``t``: turn count and previous error (the wrap test reads whether the loop is in
+  acquisition in clock ``t``, which is the case when ``timing_ctrl_locked`` has been low in every
+  clock from the last restart or stop up to ``t``),
 - end of ``t + 1``: ``acc``, ``prop``, ``sm`` and ``f``,
 - end of ``t + 2``: lock count and lock indicator, judged on the value of ``f`` in clock ``t + 2``.
 
-A restart or a stop in clock ``u`` writes its values at the end of ``u`` and wins over any update
-write in that clock. The lock judgement reads ``f`` as it is, so an update whose filter value was
+A freeze or a clock with no action lets the pending writes complete. A restart or a stop in clock ``u``
+writes its own values at the end of ``u``, and every update write due at that edge is dropped.
+This holds for the registers a stop leaves alone as well, so an update taken in ``u - 1`` leaves
+``acc``, ``prop`` and ``sm`` as they were, and an integrator clamp on the dropped write is not a
+saturation event. The lock judgement reads ``f`` as it is, so an update whose filter value was
 cleared in between judges the all-ones value, which clears the count.
 
 The lock judgement is:
@@ -469,6 +487,5 @@ Known limits
   KI_SHIFT 10 must be committed for the reduced build to meet 512 clocks.
 - P = 32 and P = 64 are lint-clean but have not been run closed loop.
 - At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
-  noise and reaches the unwrap limit, which counts as saturation events (10 and 11 in the
-  top-level cd_qpsk runs at -1,600 and +1,600 ps/nm). The restart on the new CD set then gives a
-  clean pull-in and error-free data, but the events remain counted.
+  noise until the CD commit arrives. Its integrator drifts in that time (the turn count sits near
+  its limit), and the restart on the new CD set clears it.
