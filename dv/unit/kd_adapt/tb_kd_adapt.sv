@@ -157,6 +157,7 @@ module tb_kd_adapt;
   localparam int MAX_CYCLES = 200000;
   localparam int REPORT_LIMIT = 20;
   localparam int UPDATE_DELAY = 44;  // word on timing_adapt_data to the set holding its gradient
+  localparam int UPDATE_LIMIT = 48;
   localparam int CLEAN_TO_FIRST_WORD = 2;  // a MIMO output word is clean after three clean inputs
   localparam int CLEAN_TO_FIRST_PHASE = 3;  // the block phase window also needs the next word
 
@@ -667,6 +668,8 @@ module tb_kd_adapt;
                label, measured, probe_clean_cycle, probe_load_cycle);
       if (measured != UPDATE_DELAY)
         report($sformatf("%s update delay %0d, expected %0d", label, measured, UPDATE_DELAY));
+      if (measured > UPDATE_LIMIT)
+        report($sformatf("%s update delay %0d over the limit of %0d", label, measured, UPDATE_LIMIT));
       delays_measured++;
     end
     run(100);
@@ -803,9 +806,17 @@ module tb_kd_adapt;
     commit_next = 1'b1;
     run(2000);
 
-    // Decision-directed LMS through FORCE, with a frequency offset taken out by the NCO
+    // Decision-directed LMS through FORCE, with a frequency offset taken out by the NCO. DD
+    // takes over from a converged CMA set, because decisions from the spike on a mixed SOP are
+    // mostly wrong and DD is not meant to open the eye.
     phase("DD, forced");
     isolate();
+    set_mode(1'b1, ADAPT_CMA);
+    commit_next = 1'b1;
+    run(2500);
+    stat_reset();
+    run(300);
+    stat_print("CMA before DD");
     set_mode(1'b1, ADAPT_DD);
     commit_next = 1'b1;
     env_carrier(700, 3000, 20);
