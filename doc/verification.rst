@@ -81,6 +81,19 @@ their outputs into the path are taken from the design in the clock they appear: 
 configuration and the marker, ``ctrl_all_seq``, the taps and their load, the COG word, and
 kd_frame's position, aligner, quadrant, swap, conjugation, scale and lock.
 
+The blind CD scan is modelled in the chain (``kd_bitexact_scan.c``), from the decision rules and
+the scan timing of the kd_cdcomp note. It takes the scan start and ``scan_forced`` from
+``ctrl_all_seq``, the CD fields from the pending set and the marker at the kd_cdcomp input, and
+scores each hypothesis with the metric of the chain's own kd_timing model. Each decision is
+handed to the kd_cdcomp model as a set change on the word that enters in that clock, which is
+where the note places the flip. We model the scan rather than take the CD in use from the
+design because at P = 16 the scan result is decided by metric noise. Only a model fed with the
+same bit-exact metric predicts it, and a CD copied from the design would let a wrong pass
+order, dwell alignment or tie rule through unseen. The scan sequence itself is also checked on
+its own in the kd_cdcomp unit testbench against a synthetic metric. The cdcomp model cannot
+cancel a set that is already decided, so a decision less than 12 clocks after the one before
+fails the run as not modelled. The note's rules never produce one in the tests we run.
+
 It compares the sideband at every unit boundary and ``clkctl_word`` in every clock, the data at
 every boundary wherever the unit notes define it, and every LLR and TUSER bit of every beat with
 TVALID high. A mismatch is reported at the first unit that differs, as clock, unit, lane,
@@ -273,9 +286,14 @@ Tests
      - DD tracking after convergence with 500 krad/s SOP rotation switched on. The link must
        stay clean.
    * - adapt_cog
-     - 100 ps DGD with 4 dB PDL on the same axes as a stand-in for a static detector bias. The
-       tap energy centre must settle within half a tap over four superframes and stay within
-       two taps of tap 7, with SAT_TIMING at zero.
+     - 100 ps DGD with 4 dB PDL on the same axes as a stand-in for a static detector bias, DD
+       forced after lock, twelve superframes. Every superframe logs the COG word on
+       ``adapt_timing_cog``, the Farrow phase of the chain's kd_timing model (so the test needs
+       ``+chain``), the tap centre and the mean CLKCTL. Over the last four superframes the tap
+       centre must move by less than half a tap and stay within two taps of tap 7, the mean COG
+       word must move by less than 4,096 (1/16 of a T/2 sample), and neither the COG word nor
+       the Farrow phase (clamp 512) may reach its clamp. A COG word that never leaves zero fails,
+       because the bias was then not seen. SAT_TIMING must stay at zero.
    * - acq_zero_input
      - Sequencer on. All-zero input after lock must give LOS_WAIT, one reacquisition and relock
        with zero saturation counts.
@@ -510,10 +528,10 @@ Not yet checked
 ---------------
 
 - The bit-exact chain check at P = 128. It runs at P = 16 in every top-level test.
-- The paths the bit-exact chain leaves out: the CD scan and the automatic LLR scale. kd_frame,
-  kd_adapt and kd_ctrl outputs are taken from the design.
+- The paths the bit-exact chain leaves out: the automatic LLR scale. kd_frame, kd_adapt and
+  kd_ctrl outputs are taken from the design.
 - The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
   is defined against it, so ber_16qam compares with theory instead, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.
-- The COG term and the Farrow phase, which cannot be seen at the ports or registers. adapt_cog
-  watches the tap energy centre instead.
+- A true static bias of the timing detector. No register or port can add one, so adapt_cog
+  uses a channel whose tap centre sits away from the detector's lock point.

@@ -1,6 +1,7 @@
 #include <string.h>
 
 #include "kd_bitexact.h"
+#include "kd_bitexact_scan.h"
 
 /* The simulator compiles this file as C++, so the DPI entry points need C linkage. */
 #ifdef __cplusplus
@@ -12,6 +13,9 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
                       const int *taps, const int *frame, int *ingest, int *cdcomp, int *bins,
                       int *timing, int *mimo, int *foe, int *cpr, int *llr, int *flags,
                       int *status);
+int kd_bx_chain_scan_result(void);
+int kd_bx_chain_scan_count(void);
+int kd_bx_chain_fine_phase(void);
 
 #ifdef __cplusplus
 }
@@ -37,6 +41,8 @@ static char chain_defined[CHAIN_STAGES][CHAIN_RING];
 
 static kd_bx_ingest_t chain_ingest;
 static kd_bx_cdcomp_t chain_cdcomp;
+static kd_bx_scan_t chain_scan;
+static char chain_marker[CHAIN_RING];  /* commit marker at the kd_cdcomp input, by clock */
 static kd_bx_timing_t chain_timing;
 static kd_bx_mimo_t chain_mimo;
 static kd_bx_foe_t chain_foe;
@@ -126,6 +132,8 @@ void kd_bx_chain_reset(int p) {
   memset(chain_defined, 0, sizeof(chain_defined));
   kd_bx_ingest_reset(&chain_ingest, p);
   kd_bx_cdcomp_reset(&chain_cdcomp, p);
+  kd_bx_scan_reset(&chain_scan, p);
+  memset(chain_marker, 0, sizeof(chain_marker));
   kd_bx_timing_reset(&chain_timing, p);
   kd_bx_mimo_init(&chain_mimo, p);
   kd_bx_foe_init(&chain_foe, p);
@@ -137,12 +145,14 @@ void kd_bx_chain_reset(int p) {
 /* ONE CLOCK
  * cfg: deskew[4], iq_skew[4], dc, agc, iq enables, agc target, agc shift, los threshold, los
  * count, cd, timing enable, kp, ki, foe inc, 16qam, cpr enable, llr scale auto, llr scale, foe
- * track enable, foe kp, foe ki.
- * seq: freeze, timing_track, reacquire, foe_track.
+ * track enable, foe kp, foe ki, cd scan enable.
+ * seq: freeze, timing_track, reacquire, foe_track, scan_start, scan_forced.
  * frame: taps_load, align x, align y, pos, pos_valid, ref_map, quadrant x, quadrant y,
  * quadrant_valid, swap, conj, scale x, scale y, locked, coarse inc, coarse valid.
  * status: sideband and defined flag of ingest, cdcomp, bins, timing, mimo, foe and cpr, then
- * clkctl, demap reset word, tvalid, locked, tag, foe increment, cpr slips. */
+ * clkctl, demap reset word, tvalid, locked, tag, foe increment, cpr slips, and a flag for a
+ * kd_cdcomp decision less than 12 clocks after the one before, which the chain cannot model
+ * because the earlier set would then never reach the multiply. */
 void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq, int cog,
                       const int *taps, const int *frame, int *ingest, int *cdcomp, int *bins,
                       int *timing, int *mimo, int *foe, int *cpr, int *llr, int *flags,
@@ -152,6 +162,8 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   int pending_timing[3];
   int p = chain_p, s = 5 * p / 4, n = 2 * p, t2 = 2 * p;
   int lane, pol, tap, slot, known;
+  int decision, decided_cd = 0, close_before, bins_new;
+  kd_bx_sb_t decision_sb;
   long long now = chain_clock;
   int at = (int)(now % CHAIN_RING);
 
@@ -172,9 +184,20 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   copy_samples(ingest, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])ingest_out.data, s);
   chain_defined[CHAIN_INGEST][at] = (char)ingest_out.known;
 
-  /* cdcomp, whose block spans the word and the one before it */
+  /* cdcomp, whose block spans the word and the one before it. The cdcomp model switches its
+   * set on a marker, so every decision of the scan model is handed to it as a marker, and the
+   * real markers are put back on the two sidebands that leave. */
+  chain_marker[at] = (char)ingest_out.sb.commit;
+  decision = kd_bx_scan_decide(&chain_scan, seq[4] & 1, seq[5] & 1, ingest_out.sb.commit,
+                               sign_extend(cfg[15], 16), cfg[27] & 1, &decided_cd);
+  close_before = chain_scan.close_decisions;
+  decision_sb = ingest_out.sb;
+  decision_sb.commit = decision;
   kd_bx_cdcomp_step(&chain_cdcomp, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])ingest_out.data,
-                    &ingest_out.sb, sign_extend(cfg[15], 16), &cdcomp_out);
+                    &decision_sb, decided_cd, &cdcomp_out);
+  bins_new = cdcomp_out.bins_sb.commit;
+  cdcomp_out.bins_sb.commit = now >= 15 && chain_marker[(now - 15) % CHAIN_RING];
+  cdcomp_out.sb.commit = now >= 30 && chain_marker[(now - 30) % CHAIN_RING];
   copy_samples(cdcomp, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])cdcomp_out.data, s);
   copy_wide(bins, (const kd_bx_cplx_t(*)[KD_BX_MAX_N])cdcomp_out.bins, n);
   chain_defined[CHAIN_CDCOMP][at] =
@@ -186,12 +209,11 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   pending_timing[0] = cfg[16] & 1;
   pending_timing[1] = cfg[17] & 15;
   pending_timing[2] = cfg[18] & 15;
-  /* Every commit flips the coefficient bank on its marker block, and no scan runs in the chain,
-   * so the marker on the bins is the new-set flag. */
   kd_bx_timing_step(&chain_timing, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])cdcomp_out.data,
                     &cdcomp_out.sb, (const kd_bx_cplx_t(*)[KD_BX_MAX_N])cdcomp_out.bins,
-                    &cdcomp_out.bins_sb, cdcomp_out.bins_sb.commit, pending_timing, seq[0] & 1,
-                    seq[1] & 1, seq[2] & 1, sign_extend(cog, 16), &timing_out);
+                    &cdcomp_out.bins_sb, bins_new, pending_timing, seq[0] & 1, seq[1] & 1,
+                    seq[2] & 1, sign_extend(cog, 16), &timing_out);
+  kd_bx_scan_metric(&chain_scan, timing_out.metric, timing_out.metric_valid);
   copy_wide(timing, (const kd_bx_cplx_t(*)[KD_BX_MAX_N])timing_out.data, t2);
   chain_defined[CHAIN_TIMING][at] =
       (char)(timing_out.known && defined_span(CHAIN_CDCOMP, now - 17, now - 16));
@@ -290,6 +312,12 @@ void kd_bx_chain_step(const int *adc, int adc_sb, const int *cfg, const int *seq
   status[18] = demap_out.tag;
   status[19] = foe_out.reset_word ? 0 : foe_out.inc;
   status[20] = cpr_out.slips;
+  status[21] = chain_scan.close_decisions != close_before;
 
   chain_clock++;
 }
+
+/* REPORTS */
+int kd_bx_chain_scan_result(void) { return chain_scan.result; }
+int kd_bx_chain_scan_count(void) { return chain_scan.scans; }
+int kd_bx_chain_fine_phase(void) { return timing_out.mu; }

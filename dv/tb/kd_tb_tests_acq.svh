@@ -2,6 +2,8 @@
 // Sequencer, CD scan, adaptation and reacquisition.
 
 localparam int ACQ_TARGET_CLOCKS = 4096;
+localparam int ACQ_DD_CLOCKS = 256;
+localparam int ACQ_DD_MODE_AT = 128;  // DD state time at which adaptation switches to DD
 localparam int ACQ_LOG_MAX = 64;
 
 string acq_state_names[8] = '{
@@ -247,9 +249,10 @@ task automatic show_state_times(input bit expect_single, input bit check_total);
   dd_start = -1;
   foreach (acq_steps[index]) if (acq_steps[index].state == int'(SEQ_DD)) dd_start = acq_steps[index].clock;
   if (dd_start >= 0)
-    $display("RESULT acq_dd_mode_clocks=%0d (DD adaptation from DD state time 128)",
-             dd_start + 128 - acq_start);
-  if (times[5] != 256) tb_error($sformatf("ACQ_DD %0d after completion, expected 256", times[5]));
+    $display("[%0t] polled DD adaptation from clock %0d of the acquisition", $time,
+             dd_start + ACQ_DD_MODE_AT - acq_start);
+  if (times[5] != ACQ_DD_CLOCKS)
+    tb_error($sformatf("ACQ_DD %0d after completion, expected %0d", times[5], ACQ_DD_CLOCKS));
   if (expect_single && sum != total)
     tb_error($sformatf("state times add up to %0d, ACQ_TOTAL %0d", sum, total));
   if (check_total && (total > acq_done - acq_start || total < acq_done - acq_start - 8))
@@ -454,19 +457,32 @@ task automatic test_adapt_sop_track();
 endtask
 
 // DGD with PDL on the same axes puts the energy centre of the taps away from the point where
-// the determinant detector locks, so the COG steer stays non-zero. The taps and the loop must
-// settle with the link clean. The COG term and the fine phase have no port or register, so the
-// tap centre, CLKCTL and SAT_TIMING stand in for them.
+// the determinant detector locks, which stands in for a static detector bias, so the COG steer
+// must settle at a non-zero value. The COG word is read off the kd_adapt port and the Farrow
+// phase from the bit-exact chain, which follows the design clock by clock while it matches, so
+// the test needs +chain.
+import "DPI-C" function int kd_bx_chain_fine_phase();
+
+localparam int FINE_PHASE_CLAMP = 512;
+localparam int COG_CLAMP = 32767;
+localparam real COG_SETTLED = 4096.0;  // 1/16 of a T/2 sample in COG units
+
 task automatic test_adapt_cog();
   int periods;
   bit locked;
   acq_taps_t taps;
   real centre[$];
-  real clkctl_mean[$];
+  real cog_mean[$];
+  int fine_peak[$];
+  int cog_peak[$];
   real lock_word;
   longint sat_timing;
 
   if (!$value$plusargs("periods=%d", periods)) periods = 12;
+  if (!$test$plusargs("chain")) begin
+    tb_error("adapt_cog reads the Farrow phase from the bit-exact chain and needs +chain");
+    return;
+  end
   kd_model_set("dgd_ps", 100.0);
   kd_model_set("pdl_db", 4.0);
   kd_model_set("sop_theta_deg", 90.0);
@@ -483,35 +499,77 @@ task automatic test_adapt_cog();
 
   lock_word = kd_model_get("clkctl_lock");
   for (int period = 0; period < periods; period++) begin
-    real sum;
-    sum = 0.0;
+    real clkctl_sum;
+    real cog_sum;
+    int fine_low;
+    int fine_high;
+    int cog_low;
+    int cog_high;
+    clkctl_sum = 0.0;
+    cog_sum = 0.0;
+    fine_low = FINE_PHASE_CLAMP;
+    fine_high = -FINE_PHASE_CLAMP;
+    cog_low = COG_CLAMP;
+    cog_high = -COG_CLAMP;
     for (int clock = 0; clock < SF_WORDS; clock++) begin
+      int fine;
+      int cog;
       @(posedge clk);
-      sum += real'(clkctl_word);
+      fine = kd_bx_chain_fine_phase();
+      cog = int'(dut.adapt_timing_cog);
+      clkctl_sum += real'(clkctl_word);
+      cog_sum += real'(cog);
+      if (fine < fine_low) fine_low = fine;
+      if (fine > fine_high) fine_high = fine;
+      if (cog < cog_low) cog_low = cog;
+      if (cog > cog_high) cog_high = cog;
     end
     read_tap_set(taps);
     read_counter(ADDR_SAT_TIMING, sat_timing);
     centre.push_back(0.5 * (row_centroid(taps, 0) + row_centroid(taps, 1)));
-    clkctl_mean.push_back(sum / real'(SF_WORDS));
-    $display("[%0t] superframe %0d: tap centre X %0.3f Y %0.3f, mean clkctl %0.1f (%0.1f cancels f0), SAT_TIMING %0d, locked %0b",
-             $time, period, row_centroid(taps, 0), row_centroid(taps, 1), clkctl_mean[$],
+    cog_mean.push_back(cog_sum / real'(SF_WORDS));
+    fine_peak.push_back(fine_high > -fine_low ? fine_high : -fine_low);
+    cog_peak.push_back(cog_high > -cog_low ? cog_high : -cog_low);
+    $display("[%0t] superframe %0d: COG %0.0f (%0d to %0d), fine phase %0d to %0d, tap centre X %0.3f Y %0.3f, mean clkctl %0.1f (%0.1f cancels f0), SAT_TIMING %0d, locked %0b",
+             $time, period, cog_mean[$], cog_low, cog_high, fine_low, fine_high,
+             row_centroid(taps, 0), row_centroid(taps, 1), clkctl_sum / real'(SF_WORDS),
              lock_word, sat_timing, out_locked);
   end
 
   begin
     real low;
     real high;
-    low  = centre[periods-4];
+    real cog_low;
+    real cog_high;
+    int fine_worst;
+    int cog_worst;
+    low = centre[periods-4];
     high = centre[periods-4];
+    cog_low = cog_mean[periods-4];
+    cog_high = cog_mean[periods-4];
+    fine_worst = 0;
+    cog_worst = 0;
     for (int index = periods - 4; index < periods; index++) begin
       if (centre[index] < low) low = centre[index];
       if (centre[index] > high) high = centre[index];
+      if (cog_mean[index] < cog_low) cog_low = cog_mean[index];
+      if (cog_mean[index] > cog_high) cog_high = cog_mean[index];
+      if (fine_peak[index] > fine_worst) fine_worst = fine_peak[index];
+      if (cog_peak[index] > cog_worst) cog_worst = cog_peak[index];
     end
     $display("RESULT cog centre=%0.3f spread=%0.3f over the last 4 superframes, centre tap %0d",
              centre[periods-1], high - low, NTAP / 2);
+    $display("RESULT cog term=%0.0f spread=%0.0f peak=%0d, fine phase peak=%0d of %0d",
+             cog_mean[periods-1], cog_high - cog_low, cog_worst, fine_worst, FINE_PHASE_CLAMP);
     if (high - low > 0.5) tb_error($sformatf("tap centre still moving by %0.3f taps", high - low));
     if (centre[periods-1] < NTAP / 2 - 2 || centre[periods-1] > NTAP / 2 + 2)
       tb_error($sformatf("tap centre %0.3f pinned away from tap %0d", centre[periods-1], NTAP / 2));
+    if (cog_high - cog_low > COG_SETTLED)
+      tb_error($sformatf("COG term still moving by %0.0f over the last 4 superframes",
+                         cog_high - cog_low));
+    if (cog_worst >= COG_CLAMP) tb_error("COG term at its clamp");
+    if (fine_worst >= FINE_PHASE_CLAMP) tb_error("Farrow phase pinned at its clamp");
+    if (cog_worst == 0) tb_error("COG term stayed at zero, so the static bias was not seen");
   end
   if (sat_timing != 0) tb_error($sformatf("SAT_TIMING counted %0d", sat_timing));
   measure(measure_beats);
@@ -608,8 +666,19 @@ task automatic test_acq_time();
     tb_error($sformatf("no DD with lock %0d clocks after the launch", 2 * ACQ_TARGET_CLOCKS));
     return;
   end
-  if (total > ACQ_TARGET_CLOCKS)
-    tb_error($sformatf("acquisition took %0d clocks, target %0d", total, ACQ_TARGET_CLOCKS));
+  // DD adaptation starts at DD state time 128 and lock holds through DD, so the DD-mode time is
+  // the register total less the last 128 clocks of DD.
+  begin
+    longint register_total;
+    longint dd_mode;
+    read_counter(ADDR_ACQ_TOTAL, register_total);
+    dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+    $display("RESULT acq_dd_lock_clocks=%0d target=%0d case=%0d (completion at %0d)", dd_mode,
+             ACQ_TARGET_CLOCKS, index, register_total);
+    if (dd_mode > ACQ_TARGET_CLOCKS)
+      tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
+                         ACQ_TARGET_CLOCKS));
+  end
   expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, 200.0, "CD_SCAN_RESULT");
   expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE");
   measure(4 * SF_WORDS);
@@ -672,6 +741,21 @@ task automatic test_acq_wrong_cd();
   expect_counter(ADDR_REACQS, reacqs, "REACQS after the commit");
   expect_no_saturation();
   test_checked = 1'b1;
+endtask
+
+import "DPI-C" function int kd_bx_chain_scan_result();
+import "DPI-C" function int kd_bx_chain_scan_count();
+
+// With +chain the scan model has run beside the design, and CD_SCAN_RESULT must be its result
+task automatic expect_chain_scan();
+  logic [31:0] data;
+  if (!$test$plusargs("chain")) return;
+  reg_read(ADDR_CD_SCAN_RESULT, data);
+  $display("[%0t] CD scans in the chain model %0d, result %0d, CD_SCAN_RESULT %0d", $time,
+           kd_bx_chain_scan_count(), kd_bx_chain_scan_result(), sign_extend16(data));
+  if (sign_extend16(data) != kd_bx_chain_scan_result())
+    tb_error($sformatf("CD_SCAN_RESULT %0d, the scan model gives %0d", sign_extend16(data),
+                       kd_bx_chain_scan_result()));
 endtask
 
 // Lock with the sequencer at the condition of +case, without the timing figure
@@ -744,6 +828,7 @@ task automatic test_acq_zero_input();
     return;
   end
   show_state_times(1'b1, 1'b0);
+  expect_chain_scan();
   expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the return");
   measure(2 * SF_WORDS);
   expect_clean_link(2 * SF_WORDS * P);
@@ -784,6 +869,7 @@ task automatic test_acq_lock_loss();
     return;
   end
   show_state_times(1'b1, 1'b0);
+  expect_chain_scan();
   expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the loss of lock");
   expect_counter(ADDR_LOCK_LOSSES, losses + 1, "LOCK_LOSSES after the loss of lock");
   reg_expect(ADDR_IRQ_STATUS, 32'h0E, 32'h0E, "IRQ_STATUS LOCK_LOST, LOCK_GAINED and REACQ");
