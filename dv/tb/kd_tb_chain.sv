@@ -55,10 +55,10 @@ module kd_tb_chain
     input kd_sb_t                     cpr_demap_sb
 );
 
-  localparam int CFG_WORDS = 27;
-  localparam int SEQ_WORDS = 4;
+  localparam int CFG_WORDS = 28;
+  localparam int SEQ_WORDS = 6;
   localparam int FRAME_WORDS = 16;
-  localparam int STATUS_WORDS = 21;
+  localparam int STATUS_WORDS = 22;
   localparam int NSTAGE = 10;
 
   import "DPI-C" function void kd_bx_chain_reset(input int p);
@@ -255,11 +255,14 @@ module kd_tb_chain
     cfg_word[24] = int'(ctrl_all_cfg.foe_track_enable);
     cfg_word[25] = int'(ctrl_all_cfg.foe_kp_shift);
     cfg_word[26] = int'(ctrl_all_cfg.foe_ki_shift);
+    cfg_word[27] = int'(ctrl_all_cfg.cd_scan_enable);
 
     seq_word[0]  = int'(ctrl_all_seq.freeze);
     seq_word[1]  = int'(ctrl_all_seq.timing_track);
     seq_word[2]  = int'(ctrl_all_seq.reacquire);
     seq_word[3]  = int'(ctrl_all_seq.foe_track);
+    seq_word[4]  = int'(ctrl_all_seq.scan_start);
+    seq_word[5]  = int'(ctrl_all_seq.scan_forced);
 
     for (int out_pol = 0; out_pol < NPOL; out_pol++)
     for (int in_pol = 0; in_pol < NPOL; in_pol++)
@@ -413,6 +416,9 @@ module kd_tb_chain
                          tap_word, frame_word, ingest_model, cdcomp_model, bins_model, timing_model,
                          mimo_model, foe_model, cpr_model, llr_model, flag_model, status);
         compare_boundaries();
+        if (status[21] != 0)
+          fail($sformatf("chain: kd_cdcomp decision at clock %0d within 12 clocks of the last one, not modelled",
+                         clock_index));
         if (adc_valid) valid_words_in++;
 
         out_llr = llr_model;
