@@ -60,7 +60,7 @@ typedef struct {
   long long d_all, d_x, e_x;
 } ref_slot_t;
 
-static const int ref_cfg_reset[10] = {0, 0, 10, 11, 10, 11, 14, 8, 0, 0};
+static const int ref_cfg_reset[10] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0};
 
 static int ref_p = 16;
 static int ref_nblock = 1;

@@ -766,25 +766,25 @@ module tb_kd_adapt;
     run(200);
     seq_next.freeze = 1'b0;
 
-    // CMA from the sequencer, at the reset step sizes and then at a faster step
+    // CMA from the sequencer at the reset step sizes, which must converge on their own, then
+    // slower steps for the phases that follow
     phase("CMA from the sequencer");
     invalid_percent = 0;
-    run(400);
-    cfg_next.adapt_mu_cma = 4'd6;
-    cfg_next.adapt_mu_rde = 4'd7;
-    cfg_next.adapt_mu_pilot = 4'd4;
-    cfg_next.adapt_mu_dd = 4'd7;
-    cfg_next.adapt_leak_shift = 4'd15;
-    commit_next = 1'b1;
     stat_reset();
     run(200);
     stat_print("start");
-    run(2500);
+    run(1500);
     stat_reset();
     run(300);
     stat_print("end");
     if (stat_dispersion[0] / stat_symbols > 0.1 || stat_dispersion[1] / stat_symbols > 0.1)
-      report("CMA did not bring the QPSK dispersion below 0.1");
+      report("CMA at the reset step sizes did not bring the QPSK dispersion below 0.1");
+    cfg_next.adapt_mu_cma = 4'd6;
+    cfg_next.adapt_mu_rde = 4'd7;
+    cfg_next.adapt_mu_pilot = 4'd4;
+    cfg_next.adapt_mu_dd = 4'd7;
+    commit_next = 1'b1;
+    run(200);
 
     // Pilot-aided LMS through FORCE, with every swap and conjugation of the references
     phase("PILOT, forced");
