@@ -302,8 +302,12 @@ Tests
        reacquisition, set the three IRQ bits and relock.
    * - acq_time (P = 128)
      - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
-       superframe phases. DD and lock must be reached within 4,096 clocks, and the ACQ_*
-       registers must agree with the logged state times.
+       seeds and four superframe phases a quarter superframe apart. The run waits for
+       STATUS.ACQUIRED with lock. DD adaptation starts at DD state time 128 and lock must hold
+       through DD, so the DD-mode time is ACQ_TOTAL less 128, and it must be at most 4,096
+       clocks. The ACQ_* registers must agree with the polled state log, CD_SCAN_RESULT and
+       CD_IN_USE must lie within 200 ps/nm of the channel, and the link must be clean over four
+       superframes.
    * - acq_wrong_cd (P = 128)
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
