@@ -295,11 +295,13 @@ Tests
        the Farrow phase (clamp 512) may reach its clamp. A COG word that never leaves zero fails,
        because the bias was then not seen. SAT_TIMING must stay at zero.
    * - acq_zero_input
-     - Sequencer on. All-zero input after lock must give LOS_WAIT, one reacquisition and relock
-       with zero saturation counts.
+     - Sequencer and CD scan on. All-zero input after lock must give LOS_WAIT, one
+       reacquisition and relock with zero saturation counts. With ``+chain``, CD_SCAN_RESULT
+       must equal the result of the chain's scan model.
    * - acq_lock_loss
-     - Sequencer on. A polarization swap after lock must count one lock loss and one
-       reacquisition, set the three IRQ bits and relock.
+     - Sequencer and CD scan on. A polarization swap after lock must count one lock loss and one
+       reacquisition, set the three IRQ bits and relock. CD_SCAN_RESULT is checked as in
+       acq_zero_input.
    * - acq_time (P = 128)
      - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
        seeds and four superframe phases a quarter superframe apart. The run waits for

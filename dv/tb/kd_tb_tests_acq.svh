@@ -773,7 +773,9 @@ task automatic seq_bring_up(output bit done);
   reset_dut(16);
   reg_write(ADDR_CD, 32'h0);
   reg_write(ADDR_LLR, llr_scale_word);
-  seq_launch(acq_mode(1'b1, P >= 128, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  // The scan runs at every P. At P = 16 its result is set by metric noise, and the residual CD
+  // it leaves is under one symbol of spread, which the equalizer takes up.
+  seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
   seq_poll(3 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
   show_seq_log();
   if (!done) begin
