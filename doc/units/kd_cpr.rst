@@ -308,14 +308,17 @@ while kd_frame is still measuring the same training.
 ``cpr_ctrl_slips`` is the number of corrections applied in a clock over both polarizations, at
 most one per polarization, and it is registered, so it shows one clock after the ``Q`` update.
 
-Delay from a slip to its correction. Pilots are 64 symbols, which is exactly 4 blocks, apart. A
-slip that first turns the block right after a pilot's block is seen by the next two pilots, and
-the correction starts after the block of the second one. At most 8 blocks (128 symbols per
-polarization) leave a quarter turn off. Across the training the pilots at 16,320 and at 256 of
-the next superframe are 320 symbols apart, and the bound becomes 24 blocks (384 symbols). A
-pilot that noise puts into yet another quadrant adds 4 blocks. The decision is taken 18 clocks
-after the word holding the second pilot entered, and 19 when that pilot is in the last block of
-its word.
+Delay from a slip to its correction. A slip at symbol ``s`` turns every pilot from ``s`` on, so
+the first two pilots at or after ``s`` decide it, and the correction takes effect from the first
+block that starts after the second of them. The turned symbols therefore end with the last
+symbol of the block that holds that pilot. Pilots are 64 symbols apart, and a pilot can sit at
+any lane of its block, so at most 143 symbols per polarization leave turned (``s`` one symbol
+after a pilot, the second pilot 127 symbols later at lane 0 of its block). Across the training
+the pilots at 16,320 and at 256 of the next superframe are 320 symbols apart, and the bound
+becomes 399 symbols. A pilot that noise puts into yet another quadrant adds 64 symbols. These
+bounds count symbols, so they are the same at P = 16 and P = 128. The decision is taken 18
+clocks after the word holding the second pilot entered, and 19 when that pilot is in the last
+block of its word, which at P = 16 is every pilot.
 
 Noise. A false correction needs two pilots in a row that both land in the same wrong quadrant.
 The phase estimate of the pilot's block has an error of about 0.03 rad rms, against the pi/4
@@ -337,7 +340,7 @@ Limits
 
 * Noise alone slips the unwrap now and then near the operating point (about once in 360,000
   blocks in 16QAM at 13.9 dB). The pilots correct such a slip within the delay given above, and
-  until then up to 128 symbols (384 across the training) leave a quarter turn off.
+  until then up to 143 symbols (399 across the training) leave a quarter turn off.
 * The unwrap follows the phase as long as it moves less than pi/4 between neighbouring blocks.
   A step of more than pi/4 is taken as a step the other way, and one of exactly pi/4 as no wrap.
 * Pilot correction starts only after the initial quadrant from kd_frame. Without that pulse (for
