@@ -36,6 +36,9 @@ module kd_foe
   localparam int FRACTION_W = 16;  // loop integrator fraction
   localparam int FREQ_W = NCO_W + FRACTION_W;
   localparam int ERROR_W = NCO_W - 2;
+  localparam int RATE_FRACTION = 32;  // sweep integrator fraction
+  localparam int RATE_W = 48;
+  localparam int RATE_STEP_W = ERROR_W + RATE_FRACTION;
   localparam int BLANK = 24;  // clocks from a load to the first estimate that contains it
   localparam int BLANK_W = $clog2(BLANK + 1);
 
@@ -46,6 +49,7 @@ module kd_foe
   typedef logic signed [TABLE_W:0] difference_t;
   typedef logic signed [FREQ_W-1:0] freq_t;
   typedef logic signed [NCO_W-1:0] increment_t;
+  typedef logic signed [RATE_W-1:0] rate_t;
 
   typedef struct packed {
     increment_t inc;
@@ -106,49 +110,73 @@ module kd_foe
   logic signed [ERROR_W-1:0] detect_error;
   logic                      detect_valid;
   freq_t                     loop_freq;  // NCO steps, FRACTION_W fraction bits
+  rate_t                     loop_rate;  // NCO steps per update, RATE_FRACTION fraction bits
   increment_t                loop_prop;
   logic        [BLANK_W-1:0] loop_blank;
   logic                      loop_load;
   logic                      loop_update;
   freq_t                     freq_step;
   freq_t                     freq_sum;
+  rate_t                     rate_sum;
   logic signed [    NCO_W:0] inc_sum;
 
   assign loop_load = !cfg_next.track || ctrl_all_seq.reacquire || frame_foe_coarse_valid;
   assign loop_update = detect_valid && loop_blank == '0 && ctrl_all_seq.foe_track &&
       !ctrl_all_seq.freeze;
 
-  // The step is added with one guard bit, so the sum saturates instead of wrapping.
+  // Sums carry guard bits, so they saturate instead of wrapping.
   localparam freq_t FREQ_MAX = {1'b0, {(FREQ_W - 1) {1'b1}}};
   localparam freq_t FREQ_MIN = {1'b1, {(FREQ_W - 1) {1'b0}}};
+  localparam rate_t RATE_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
+  localparam rate_t RATE_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
 
+  // FREQUENCY AND SWEEP INTEGRATORS
+  // The sweep gain is the square of the frequency gain over two, which gives a damping of 0.707
+  // at every KI_SHIFT, so a linear sweep is followed without a standing lag.
   always_comb begin
-    logic signed [FREQ_W:0] wide;
+    logic signed [FREQ_W+1:0] wide;
+    logic signed [RATE_STEP_W:0] rate_wide;
+    logic [5:0] rate_shift;
     freq_step = freq_t'(($signed(FREQ_W'(detect_error)) <<< FRACTION_W) >>> cfg_active.ki_shift);
-    wide = (FREQ_W + 1)'(loop_freq) + (FREQ_W + 1)'(freq_step);
-    if (wide > (FREQ_W + 1)'(FREQ_MAX)) begin
+    wide = (FREQ_W + 2)'(loop_freq) + (FREQ_W + 2)'(freq_step) +
+        (FREQ_W + 2)'(loop_rate >>> (RATE_FRACTION - FRACTION_W));
+    if (wide > (FREQ_W + 2)'(FREQ_MAX)) begin
       freq_sum = FREQ_MAX;
-    end else if (wide < (FREQ_W + 1)'(FREQ_MIN)) begin
+    end else if (wide < (FREQ_W + 2)'(FREQ_MIN)) begin
       freq_sum = FREQ_MIN;
     end else begin
       freq_sum = freq_t'(wide);
+    end
+
+    rate_shift = 6'(RATE_FRACTION - 1) - {1'b0, cfg_active.ki_shift, 1'b0};
+    rate_wide = (RATE_STEP_W + 1)'(loop_rate) +
+        ($signed((RATE_STEP_W + 1)'(detect_error)) <<< rate_shift);
+    if (rate_wide > (RATE_STEP_W + 1)'(RATE_MAX)) begin
+      rate_sum = RATE_MAX;
+    end else if (rate_wide < (RATE_STEP_W + 1)'(RATE_MIN)) begin
+      rate_sum = RATE_MIN;
+    end else begin
+      rate_sum = rate_t'(rate_wide);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_freq  <= '0;
+      loop_rate  <= '0;
       loop_prop  <= '0;
       loop_blank <= '0;
     end else if (loop_load) begin
       loop_freq <= (!cfg_next.track || ctrl_all_seq.reacquire) ?
           freq_t'(cfg_next.inc) <<< FRACTION_W : freq_t'(frame_foe_coarse_inc) <<< FRACTION_W;
+      loop_rate <= '0;
       loop_prop <= '0;
       loop_blank <= BLANK_W'(BLANK);
     end else if (loop_blank != '0) begin
       loop_blank <= loop_blank - 1'b1;
     end else if (loop_update) begin
       loop_freq <= freq_sum;
+      loop_rate <= rate_sum;
       loop_prop <= increment_t'(detect_error) >>> cfg_active.kp_shift;
     end
   end

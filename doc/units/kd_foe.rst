@@ -67,56 +67,73 @@ reaches the word in stage 1 in clock ``t + 2``.
 Frequency loop
 --------------
 
-The loop state is ``freq`` (40 bits signed, 16 fraction bits, in NCO steps) and ``prop``
-(24 bits signed), both reset to 0, and a hold-off counter ``blank`` (reset 0). In every clock the
-first matching rule applies:
+The loop state is ``freq`` (40 bits signed, 16 fraction bits, in NCO steps), ``rate``
+(48 bits signed, 32 fraction bits, in NCO steps per update) and ``prop`` (24 bits signed), all
+reset to 0, and a hold-off counter ``blank`` (reset 0). In every clock the first matching rule
+applies:
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
      - ``freq``
+     - ``rate``
      - ``prop``
      - ``blank``
    * - FOE_TRACK_ENABLE_next = 0, or ``ctrl_all_seq.reacquire``
      - ``INC_next * 2^16``
      - 0
+     - 0
      - 24
    * - ``frame_foe_coarse_valid``
      - ``frame_foe_coarse_inc * 2^16``
+     - 0
      - 0
      - 24
    * - ``blank`` > 0
      - hold
      - hold
+     - hold
      - ``blank - 1``
    * - update (below)
-     - ``sat40(freq + floor(e * 2^16 / 2^KI_SHIFT))``
+     - ``sat40(freq + floor(e * 2^16 / 2^KI_SHIFT) + floor(rate / 2^16))``
+     - ``sat48(rate + e * 2^(31 - 2 * KI_SHIFT))``
      - ``floor(e / 2^KP_SHIFT)``
      - 0
    * - otherwise
      - hold
      - hold
+     - hold
      - 0
 
-``sat40`` clips to the 40-bit signed range. An update takes place in a clock when the estimate
-``e`` of an eligible word arrives, ``ctrl_all_seq.foe_track`` is 1 and ``ctrl_all_seq.freeze``
-is 0. A word is eligible when its own output sideband and that of the word before it have
-``clean`` set. Tracking off keeps ``freq`` equal to the increment in use, so switching it on
-starts the loop from the increment the NCO already has. The coarse estimate is ignored while
-tracking is off, and a reacquire returns the loop to FOE.INC.
+``sat40`` and ``sat48`` clip to the 40-bit and 48-bit signed ranges. Both sums are formed
+exactly before the clip, and the ``freq`` sum uses ``rate`` from before the update. An update
+takes place in a clock when the estimate ``e`` of an eligible word arrives,
+``ctrl_all_seq.foe_track`` is 1 and ``ctrl_all_seq.freeze`` is 0. A word is eligible when its
+own output sideband and that of the word before it have ``clean`` set. Tracking off keeps
+``freq`` equal to the increment in use, so switching it on starts the loop from the increment
+the NCO already has. The coarse estimate is ignored while tracking is off, and a reacquire
+returns the loop to FOE.INC.
 
 ``blank`` drops the estimates that were measured, in full or in part, with the increment from
 before a load. A load in clock ``t`` first reaches the estimate that arrives in clock ``t + 25``,
 so the estimates of clocks ``t + 1`` to ``t + 24`` are dropped.
 
-This is a proportional-integral filter on a frequency error. ``freq`` removes a constant offset
-completely. ``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the
-increment and turns into phase noise at the output, because at P = 128 a word moves ``phi0`` by
+The estimator measures a frequency error, so ``freq`` and ``rate`` form a second-order loop on
+the frequency. ``freq`` removes a constant offset, and ``rate`` removes the standing lag that a
+linear sweep would otherwise leave (``2^KI_SHIFT`` times the change of the offset per update).
+With the frequency gain ``K1 = 2^-KI_SHIFT`` and the sweep gain ``K1^2 / 2`` the damping is
+0.707 at every KI_SHIFT. The natural frequency is ``K1 / sqrt(2)`` per update, and after the
+start of a sweep the error peaks at about 0.65 of the old standing lag and then decays. The
+estimates arrive about 24 clocks after the increment they measure, which keeps the loop stable
+down to KI_SHIFT = 6.
+
+``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the increment
+and turns into phase noise at the output, because at P = 128 a word moves ``phi0`` by
 128 increments. The fourth power over only 32 terms is noisy in 16QAM, and we expect single
 estimates to scatter by roughly 0.3 rad per symbol. At KP_SHIFT = 6 that would put a random
 phase step of the order of 0.5 rad on every word at P = 128, so KP_SHIFT resets to 14 and the
-integral path does the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
+integral paths do the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
 divided by the slope of the estimator, which falls below 1 at large offsets because the noise
 wraps around +/-pi/4.
 
