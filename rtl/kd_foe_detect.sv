@@ -216,30 +216,19 @@ module kd_foe_detect
 
   // STAGES 10 TO 17: CORDIC, TWO STEPS EACH
   for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_cordic
-    always_ff @(posedge clk) begin
-      coord_t x;
-      coord_t y;
-      coord_t x_next;
-      angle_t angle;
-      x     = x_stage[stage];
-      y     = y_stage[stage];
-      angle = angle_stage[stage];
-      for (int step = 2 * stage; step < 2 * stage + 2; step++) begin
-        if (y >= 0) begin
-          x_next = x + (y >>> step);
-          y      = y - (x >>> step);
-          angle  = angle + FOE_ATAN[step];
-        end else begin
-          x_next = x - (y >>> step);
-          y      = y + (x >>> step);
-          angle  = angle - FOE_ATAN[step];
-        end
-        x = x_next;
-      end
-      x_stage[stage+1]     <= x;
-      y_stage[stage+1]     <= y;
-      angle_stage[stage+1] <= angle;
-    end
+    kd_frame_cordic_stage #(
+        .COORD_W   (COORD_W),
+        .FIRST_STEP(2 * stage),
+        .ATAN      ({FOE_ATAN[2*stage+1], FOE_ATAN[2*stage]})
+    ) u_stage (
+        .clk            (clk),
+        .stage_x_in     (x_stage[stage]),
+        .stage_y_in     (y_stage[stage]),
+        .stage_angle_in (angle_stage[stage]),
+        .stage_x_out    (x_stage[stage+1]),
+        .stage_y_out    (y_stage[stage+1]),
+        .stage_angle_out(angle_stage[stage+1])
+    );
   end
 
   // ESTIMATE

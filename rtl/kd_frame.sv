@@ -114,19 +114,23 @@ module kd_frame
   logic        [NPOL-1:0]                 fine_done;
   logic        [NPOL-1:0]                 fine_clean;
   logic        [NPOL-1:0]                 fine_over;
-  logic signed [NPOL-1:0][           4:0] fine_offset;
+  logic signed [           4:0] fine_offset   [NPOL];
   logic        [NPOL-1:0][           1:0] fine_ref;
-  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_re;
-  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_im;
+  logic signed [FINE_SUM_W-1:0] fine_metric_re[NPOL];
+  logic signed [FINE_SUM_W-1:0] fine_metric_im[NPOL];
   logic        [NPOL-1:0]                 quadrant_done;
   logic        [NPOL-1:0]                 quadrant_clean;
   logic        [NPOL-1:0][           1:0] quadrant_value;
-  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] quadrant_re;
-  logic        [NPOL-1:0][ NOISE_E_W-1:0] quadrant_energy;
   logic        [NPOL-1:0]                 pilot_done;
   logic        [NPOL-1:0]                 pilot_clean;
-  logic signed [NPOL-1:0][ NOISE_R_W-1:0] pilot_re;
+  logic signed [ NOISE_R_W-1:0] pilot_re      [NPOL];
   logic        [NPOL-1:0][ NOISE_E_W-1:0] pilot_energy;
+  logic        [NPOL-1:0][PILOT_COUNT_W-1:0] pilot_wrong;
+  // Both outputs see one sideband, so the pilot count and clean bit of output 0 stand for both.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NPOL-1:0][PILOT_COUNT_W-1:0] pilot_count;
+  logic        [NPOL-1:0]                 pilot_word_clean;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_frame_detect u_detect (
@@ -169,9 +173,7 @@ module kd_frame
         .frame_quadrant_conj (frame_demap_conj),
         .quadrant_frame_done  (quadrant_done[pol]),
         .quadrant_frame_clean (quadrant_clean[pol]),
-        .quadrant_frame_value (quadrant_value[pol]),
-        .quadrant_frame_re    (quadrant_re[pol]),
-        .quadrant_frame_energy(quadrant_energy[pol])
+        .quadrant_frame_value (quadrant_value[pol])
     );
 
     kd_frame_pilot u_pilot (
@@ -185,7 +187,10 @@ module kd_frame
         .pilot_frame_done  (pilot_done[pol]),
         .pilot_frame_clean (pilot_clean[pol]),
         .pilot_frame_re    (pilot_re[pol]),
-        .pilot_frame_energy(pilot_energy[pol])
+        .pilot_frame_energy(pilot_energy[pol]),
+        .pilot_frame_count_s3(pilot_count[pol]),
+        .pilot_frame_wrong_s3(pilot_wrong[pol]),
+        .pilot_frame_clean_s3(pilot_word_clean[pol])
     );
   end
 
@@ -223,7 +228,7 @@ module kd_frame
 
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'($signed(fine_offset[pol])));
+      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'(fine_offset[pol]));
     end
     found_skew = signed_pos_t'(found_start[0] - found_start[1]);
     first_good = result_over && fine_ref[0][0] != fine_ref[1][0]
@@ -250,6 +255,55 @@ module kd_frame
   logic        [1:0] misses;
   logic              quadrant_pending;
   logic              cordic_start;
+
+  // PILOT AGREEMENT
+  // Groups count only once the initial quadrant has reached the CPR output. A second bad group
+  // in a row loses lock, because a link whose pilots disagree delivers wrong bits.
+  localparam int SETTLE_W = $clog2(AGREE_SETTLE + 1);
+
+  logic [SETTLE_W-1:0] agree_settle;
+  logic                agree_enable;
+  logic                agree_done;
+  logic                agree_bad;
+  logic                agree_miss;
+  logic                agree_loss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agree_settle <= '0;
+    end else if (frame_cpr_quadrant_valid) begin
+      agree_settle <= SETTLE_W'(AGREE_SETTLE);
+    end else if (agree_settle != '0) begin
+      agree_settle <= agree_settle - 1'b1;
+    end
+  end
+
+  assign agree_enable = lock_state == LOCK_LOCKED && !quadrant_pending && agree_settle == '0 &&
+      !ctrl_all_seq.reacquire;
+
+  kd_frame_agree u_agree (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .frame_agree_enable  (agree_enable),
+      .frame_agree_count_s3(pilot_count[0]),
+      .frame_agree_wrong_s3(pilot_wrong),
+      .frame_agree_clean_s3(pilot_word_clean[0]),
+      .agree_frame_done    (agree_done),
+      .agree_frame_bad     (agree_bad)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agree_miss <= 1'b0;
+    end else if (!agree_enable) begin
+      agree_miss <= 1'b0;
+    end else if (agree_done) begin
+      agree_miss <= agree_bad;
+    end
+  end
+
+  assign agree_loss = agree_enable && agree_done && agree_bad &&
+      (agree_miss || AGREE_MISS_LIMIT == 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,6 +367,7 @@ module kd_frame
       end else begin
         case (lock_state)
           LOCK_SEARCH: begin
+            result_seen <= '0;
             if (pair_ready && !(|peak)) begin
               pair_seen <= '0;
               if (pair_close) begin
@@ -369,7 +424,16 @@ module kd_frame
             if (quadrant_pending && (&quadrant_done) && (&quadrant_clean)) begin
               quadrant_pending <= 1'b0;
             end
-            if (result_ready) begin
+            if (agree_loss) begin
+              lock_state           <= LOCK_SEARCH;
+              misses               <= '0;
+              result_seen          <= '0;
+              quadrant_pending     <= 1'b0;
+              frame_mimo_pos_valid <= 1'b0;
+              frame_mimo_align     <= '0;
+              frame_demap_locked   <= 1'b0;
+              frame_ctrl_lock_lost <= 1'b1;
+            end else if (result_ready) begin
               result_seen <= '0;
               if (!result_clean) begin
                 fine_arm <= '1;
@@ -395,7 +459,7 @@ module kd_frame
     end
   end
 
-  assign fine_cancel = ctrl_all_seq.reacquire;
+  assign fine_cancel = ctrl_all_seq.reacquire || agree_loss;
 
   // COARSE OFFSET
   logic                          cordic_done;
@@ -404,16 +468,8 @@ module kd_frame
   logic signed [CORDIC_IN_W-1:0] cordic_im;
 
   always_ff @(posedge clk) begin
-    cordic_re <= CORDIC_IN_W'($signed(
-        fine_metric_re[0]
-    )) + CORDIC_IN_W'($signed(
-        fine_metric_re[1]
-    ));
-    cordic_im <= CORDIC_IN_W'($signed(
-        fine_metric_im[0]
-    )) + CORDIC_IN_W'($signed(
-        fine_metric_im[1]
-    ));
+    cordic_re <= CORDIC_IN_W'(fine_metric_re[0]) + CORDIC_IN_W'(fine_metric_re[1]);
+    cordic_im <= CORDIC_IN_W'(fine_metric_im[0]) + CORDIC_IN_W'(fine_metric_im[1]);
   end
 
   kd_frame_cordic u_cordic (
@@ -469,14 +525,13 @@ module kd_frame
   end
 
   // NOISE ESTIMATE
-  // Training sums wait for the pilots of the same superframe. A superframe counts only when the
-  // quadrant was set before its training and lock held to its last pilot.
+  // Pilots only, because the training symbols sit among corner points in 16QAM and see more ISI
+  // than the data. A superframe counts only when the quadrant was set before its training and
+  // lock held to its last pilot.
   logic                                   cfg_mode_16qam;
   logic                                   train_ready;
-  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] train_re;
-  logic        [NPOL-1:0][ NOISE_E_W-1:0] train_energy;
   logic                                   noise_start;
-  logic signed [NPOL-1:0][ NOISE_R_W-1:0] known_re;
+  logic signed [ NOISE_R_W-1:0] known_re [NPOL];
   logic        [NPOL-1:0][ NOISE_E_W-1:0] known_energy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,13 +556,9 @@ module kd_frame
   end
 
   always_ff @(posedge clk) begin
-    if (&quadrant_done) begin
-      train_re     <= quadrant_re;
-      train_energy <= quadrant_energy;
-    end
     for (int pol = 0; pol < NPOL; pol++) begin
-      known_re[pol]     <= NOISE_R_W'(train_re[pol]) + pilot_re[pol];
-      known_energy[pol] <= train_energy[pol] + pilot_energy[pol];
+      known_re[pol]     <= pilot_re[pol];
+      known_energy[pol] <= pilot_energy[pol];
     end
   end
 

@@ -227,9 +227,9 @@ module kd_frame_fine
     endcase
   endfunction
 
-  logic signed [NMETRIC-1:0][          P-1:0][TERM_W-1:0] term_re;
-  logic signed [NMETRIC-1:0][          P-1:0][TERM_W-1:0] term_im;
-  logic signed [      P-1:0][ENERGY_IN_W-1:0]             term_energy;
+  logic signed [     TERM_W-1:0] term_re    [NMETRIC][P];
+  logic signed [     TERM_W-1:0] term_im    [NMETRIC][P];
+  logic signed [ENERGY_IN_W-1:0] term_energy[P];
 
   always_comb begin
     for (int candidate = 0; candidate < NCAND; candidate++) begin
@@ -239,8 +239,8 @@ module kd_frame_fine
           diff_t re;
           diff_t im;
           logic [1:0] step;
-          int metric;
-          metric = candidate * NREF + reference;
+          logic [METRIC_INDEX_W-1:0] metric;
+          metric = METRIC_INDEX_W'(candidate * NREF + reference);
           code = control_a0.column[reference%2][lane-candidate+2*SPAN];
           step = (reference >= 2) ? 2'(-code[1:0]) : code[1:0];
           re = aligned_a0[lane][LANE_DATA_W-1-:DIFF_W];
@@ -261,8 +261,8 @@ module kd_frame_fine
   end
 
   // LANE SUMS
-  logic signed [      NMETRIC-1:0][TREE_W-1:0] word_re;
-  logic signed [      NMETRIC-1:0][TREE_W-1:0] word_im;
+  logic signed [TREE_W-1:0] word_re[NMETRIC];
+  logic signed [TREE_W-1:0] word_im[NMETRIC];
   logic signed [ENERGY_TREE_W-1:0]             word_energy;
 
   for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
@@ -325,12 +325,10 @@ module kd_frame_fine
   always_ff @(posedge clk) begin
     if (active_tree[TREE_STAGES-1]) begin
       for (int metric = 0; metric < NMETRIC; metric++) begin
-        sum_re[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_re[metric]) + FINE_SUM_W'($signed(
-            word_re[metric]
-        ));
-        sum_im[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_im[metric]) + FINE_SUM_W'($signed(
-            word_im[metric]
-        ));
+        sum_re[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_re[metric]) +
+            FINE_SUM_W'(word_re[metric]);
+        sum_im[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_im[metric]) +
+            FINE_SUM_W'(word_im[metric]);
       end
       sum_energy <= (first_tree[TREE_STAGES-1] ? '0 : sum_energy) + FINE_ENERGY_W'(word_energy);
     end

@@ -38,8 +38,8 @@ module kd_frame_noise
     end
   end
 
-  // SQUARE OF R+ AND 1016 E
-  // R+^2 is exact, from three products of 11-bit halves. 1016 is twice the 508 known symbols.
+  // SQUARE OF R+ AND 504 E
+  // R+^2 is exact, from three products of 11-bit halves. 504 is twice the 252 pilots.
   logic [    ROOT_W-1:0] root;
   logic [2*HALF_W-3:0] high_high_s1;
   logic [2*HALF_W-2:0] high_low_s1;
@@ -64,7 +64,7 @@ module kd_frame_noise
     high_high_s1 <= high * high;
     high_low_s1  <= high * low;
     low_low_s1   <= low * low;
-    energy_s1    <= (NOISE_W'(frame_noise_energy) << 10) - (NOISE_W'(frame_noise_energy) << 3);
+    energy_s1    <= (NOISE_W'(frame_noise_energy) << 9) - (NOISE_W'(frame_noise_energy) << 3);
   end
 
   logic [NOISE_W-1:0] square_s2;
@@ -198,7 +198,7 @@ module kd_frame_noise
   end
 
   // SCALE
-  // scale = L * recip * 64516 * 2^(10 - e), L = 2 in 16QAM
+  // scale = L * recip * 15876 * 2^(10 - e), L = 2 in 16QAM
   logic signed [  SHIFT_W-1:0] scale_shift;
   logic        [WIDE_W-1:0] scale_s14;
   logic                        scale_full_s14;

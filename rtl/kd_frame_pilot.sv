@@ -18,11 +18,15 @@ module kd_frame_pilot
     output logic                        pilot_frame_done,   // one clock
     output logic                        pilot_frame_clean,
     output logic signed [NOISE_R_W-1:0] pilot_frame_re,
-    output logic        [NOISE_E_W-1:0] pilot_frame_energy
+    output logic        [NOISE_E_W-1:0] pilot_frame_energy,
+
+    output logic [PILOT_COUNT_W-1:0] pilot_frame_count_s3,  // pilots in the word
+    output logic [PILOT_COUNT_W-1:0] pilot_frame_wrong_s3,  // of those, off their reference
+    output logic                     pilot_frame_clean_s3
 );
 
   localparam int OFFSET_W = $clog2(PILOT_SPACING);
-  localparam int SLOT_W = $clog2(PILOT_SLOTS) + 1;
+  localparam int SLOT_W = PILOT_COUNT_W;
   localparam logic [SF_POS_W-1:0] LAST_PILOT = SF_POS_W'(SF_SYMBOLS - PILOT_SPACING);
 
   // SLOT SELECT
@@ -76,14 +80,31 @@ module kd_frame_pilot
   end
 
   // TERMS
-  logic signed [PILOT_SLOTS-1:0][ NOISE_TERM_W-1:0] slot_re_s2;
-  logic signed [PILOT_SLOTS-1:0][ENERGY_TERM_W-1:0] slot_energy_s2;
+  // A pilot is wrong when the sign of either component differs from its reference.
+  logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
+  logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];
+  logic [PILOT_SLOTS-1:0] slot_pilot_s2;
+  logic [PILOT_SLOTS-1:0] slot_wrong_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pilot_s2 <= '0;
+      slot_wrong_s2 <= '0;
+    end else begin
+      for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+        slot_pilot_s2[slot] <= slot_pilot_s1[slot];
+        slot_wrong_s2[slot] <= slot_pilot_s1[slot] && (
+            slot_data_s1[slot].re[SYM_W-1] != slot_bits_s1[slot][0] ||
+            slot_data_s1[slot].im[SYM_W-1] != (slot_bits_s1[slot][1] ^ frame_pilot_conj));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       if (slot_pilot_s1[slot]) begin
         slot_re_s2[slot]     <= known_term(slot_data_s1[slot], slot_bits_s1[slot], frame_pilot_conj);
-        slot_energy_s2[slot] <= symbol_energy(slot_data_s1[slot]);
+        slot_energy_s2[slot] <= ENERGY_TERM_W'(symbol_energy(slot_data_s1[slot]));
       end else begin
         slot_re_s2[slot]     <= '0;
         slot_energy_s2[slot] <= '0;
@@ -102,11 +123,42 @@ module kd_frame_pilot
     energy = '0;
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       re     = re + (NOISE_TERM_W + SLOT_W)'(slot_re_s2[slot]);
-      energy = energy + NOISE_E_W'(unsigned'(slot_energy_s2[slot]));
+      energy = energy + NOISE_E_W'(slot_energy_s2[slot]);
     end
     word_re_s3     <= re;
     word_energy_s3 <= energy;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_frame_count_s3 <= '0;
+      pilot_frame_wrong_s3 <= '0;
+    end else begin
+      logic [SLOT_W-1:0] count;
+      logic [SLOT_W-1:0] wrong;
+      count = '0;
+      wrong = '0;
+      for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+        count = count + SLOT_W'(slot_pilot_s2[slot]);
+        wrong = wrong + SLOT_W'(slot_wrong_s2[slot]);
+      end
+      pilot_frame_count_s3 <= count;
+      pilot_frame_wrong_s3 <= wrong;
+    end
+  end
+
+  // WORD CLEAN
+  logic [2:0] clean_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_pipe <= '0;
+    end else begin
+      clean_pipe <= {clean_pipe[1:0], cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold};
+    end
+  end
+
+  assign pilot_frame_clean_s3 = clean_pipe[2];
 
   // ACCUMULATION
   // The window opens on the word with pilot 0 and closes on the word with pilot 251.

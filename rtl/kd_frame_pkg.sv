@@ -59,7 +59,14 @@ package kd_frame_pkg;
   localparam int RECIP_W = 18;  // reciprocal, 1.17
   localparam int PILOT_SLOTS = P >= PILOT_SPACING ? P / PILOT_SPACING : 1;
   localparam int PILOT_INDEX_W = 8;
-  localparam logic [15:0] SCALE_FACTOR = 16'd64516;  // 1016^2 / 16
+  localparam int PILOT_COUNT_W = $clog2(PILOT_SLOTS) + 1;  // pilots in one word
+
+  // PILOT AGREEMENT
+  localparam int AGREE_GROUP = 64;  // pilots per verdict
+  localparam int AGREE_WRONG_MAX = 16;  // wrong pilots a group of a right link may hold
+  localparam int AGREE_MISS_LIMIT = 2;  // bad groups in a row that lose lock
+  localparam int AGREE_SETTLE = 24;  // clocks from the quadrant pulse to a corrected CPR output
+  localparam logic [15:0] SCALE_FACTOR = 16'd15876;  // 504^2 / 16
   localparam logic [15:0] SNR_QAM_FACTOR = 16'd36409;  // 5/9 in 0.16
 
   // 1 / (1 + (i + 0.5) / 16) in 1.17, the Newton start for a mantissa in [1 + i/16, 1 + (i+1)/16)

@@ -1,4 +1,4 @@
-// Training correlation and energy at the phase-search output, for the quadrant and the noise.
+// Training correlation at the phase-search output, for the initial quadrant.
 module kd_frame_quadrant
   import kd_pkg::*;
   import kd_seq_pkg::*;
@@ -17,16 +17,13 @@ module kd_frame_quadrant
 
     output logic                         quadrant_frame_done,    // one clock
     output logic                         quadrant_frame_clean,
-    output logic        [           1:0] quadrant_frame_value,
-    output logic signed [QUAD_SUM_W-1:0] quadrant_frame_re,
-    output logic        [ NOISE_E_W-1:0] quadrant_frame_energy
+    output logic        [           1:0] quadrant_frame_value
 );
 
   localparam int TERM_W = SYM_W + 1;
   localparam int TREE_W = TERM_W + LANE_W;
   localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
   localparam int TABLE_W = 2 * TRAIN_HALF;
-  localparam int ENERGY_TREE_W = ENERGY_TERM_W + LANE_W;
 
   // REFERENCE AND MASK
   // Lane l holds superframe symbol pos + l, so the training table is rotated by pos.
@@ -56,9 +53,8 @@ module kd_frame_quadrant
 
   // TERMS
   // c conj(t) for t = (1 - 2 c0) + j (1 - 2 c1), with the Q sign flipped for the conjugate.
-  logic signed [P-1:0][       TERM_W-1:0] term_re_q1;
-  logic signed [P-1:0][       TERM_W-1:0] term_im_q1;
-  logic signed [P-1:0][ENERGY_TERM_W-1:0] energy_q1;
+  logic signed [TERM_W-1:0] term_re_q1[P];
+  logic signed [TERM_W-1:0] term_im_q1[P];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < P; lane++) begin
@@ -73,12 +69,10 @@ module kd_frame_quadrant
       if (!in_training[lane]) begin
         term_re_q1[lane] <= '0;
         term_im_q1[lane] <= '0;
-        energy_q1[lane]  <= '0;
       end else begin
         term_re_q1[lane] <= known_term(cpr_quadrant_data[lane], reference_bits[2*lane+:2],
                                        frame_quadrant_conj);
         term_im_q1[lane] <= (negative_i ? -im : im) - (negative_q ? -re : re);
-        energy_q1[lane]  <= symbol_energy(cpr_quadrant_data[lane]);
       end
     end
   end
@@ -104,17 +98,6 @@ module kd_frame_quadrant
       .tree_out(word_im)
   );
 
-  logic signed [ENERGY_TREE_W-1:0] word_energy;
-
-  kd_frame_tree #(
-      .COUNT(P),
-      .IN_W (ENERGY_TERM_W)
-  ) u_tree_energy (
-      .clk     (clk),
-      .tree_in (energy_q1),
-      .tree_out(word_energy)
-  );
-
   // ACCUMULATION
   // The window opens on the word with symbol 0 and closes on the word with symbol 255.
   logic                         sum_add;
@@ -123,7 +106,6 @@ module kd_frame_quadrant
   logic                         sum_clean;
   logic signed [QUAD_SUM_W-1:0] sum_re;
   logic signed [QUAD_SUM_W-1:0] sum_im;
-  logic        [ NOISE_E_W-1:0] sum_energy;
 
   kd_frame_window #(
       .DELAY(1 + TREE_STAGES)
@@ -144,7 +126,6 @@ module kd_frame_quadrant
     if (sum_add) begin
       sum_re <= (sum_restart ? '0 : sum_re) + QUAD_SUM_W'(word_re);
       sum_im <= (sum_restart ? '0 : sum_im) + QUAD_SUM_W'(word_im);
-      sum_energy <= (sum_restart ? '0 : sum_energy) + NOISE_E_W'(unsigned'(word_energy));
     end
   end
 
@@ -155,13 +136,6 @@ module kd_frame_quadrant
 
   assign abs_re = sum_re[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_re) : QUAD_SUM_W'(sum_re);
   assign abs_im = sum_im[QUAD_SUM_W-1] ? QUAD_SUM_W'(-sum_im) : QUAD_SUM_W'(sum_im);
-
-  always_ff @(posedge clk) begin
-    if (sum_done) begin
-      quadrant_frame_re     <= sum_re;
-      quadrant_frame_energy <= sum_energy;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,25 +7,24 @@ module kd_frame_tree #(
     localparam int PADDED = 2 ** LEVELS
 ) (
     input  logic                              clk,
-    input  logic signed [COUNT-1:0][IN_W-1:0] tree_in,
-    output logic signed [OUT_W-1:0]           tree_out
+    input  logic signed [ IN_W-1:0] tree_in [COUNT],
+    output logic signed [OUT_W-1:0] tree_out
 );
 
   // LEAVES
-  logic signed [PADDED-1:0][OUT_W-1:0] leaf;
+  logic signed [OUT_W-1:0] leaf[PADDED];
 
   always_comb begin
-    leaf = '0;
-    for (int index = 0; index < COUNT; index++) begin
-      leaf[index] = OUT_W'($signed(tree_in[index]));
+    for (int index = 0; index < PADDED; index++) begin
+      leaf[index] = (index < COUNT) ? OUT_W'(tree_in[index]) : '0;
     end
   end
 
   // LEVELS
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int WIDTH = PADDED >> (level + 1);
-    logic signed [  WIDTH-1:0][OUT_W-1:0] sum;
-    logic signed [2*WIDTH-1:0][OUT_W-1:0] operand;
+    logic signed [OUT_W-1:0] sum    [  WIDTH];
+    logic signed [OUT_W-1:0] operand[2*WIDTH];
 
     if (level == 0) begin : g_first
       assign operand = leaf;
@@ -39,7 +38,7 @@ module kd_frame_tree #(
       end
     end
 
-    logic signed [WIDTH-1:0][OUT_W-1:0] sum_out;
+    logic signed [OUT_W-1:0] sum_out[WIDTH];
 
     if (level % 2 == 1 || level == LEVELS - 1) begin : g_register
       always_ff @(posedge clk) begin

@@ -47,8 +47,10 @@ rtl/kd_demap.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
 rtl/kd_frame.sv
+rtl/kd_frame_agree.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
+rtl/kd_frame_cordic_stage.sv
 rtl/kd_frame_detect.sv
 rtl/kd_frame_fine.sv
 rtl/kd_frame_noise.sv

@@ -171,9 +171,34 @@ Lock
        position invalid, aligner 0, go to SEARCH
      - no change to the miss count
 
-A training that is not clean is therefore neither a good confirmation nor a miss. A pulse on
+A training that is not clean is therefore neither a good confirmation nor a miss.
+
+The trainings alone can stay good on a link that delivers wrong bits, for example after the
+timing loop has moved by T/2 under static taps, because each symbol then still holds about half
+of two neighbours and the differential correlation can stay over its threshold. In LOCKED the unit therefore also checks the pilots at the
+phase-search output:
+
+- A pilot is wrong when the sign of the real or the imaginary part of the kd_cpr output
+  differs from its reference ``u(s)`` (the resolved reference of the noise estimate below).
+- The pilots are taken in groups of whole words. A group closes with the word that brings it to
+  64 pilots or more, so at P = 128 a group can hold 65. A group is bad when either output has
+  more than 16 wrong pilots in it.
+- Groups count only in LOCKED, once the initial quadrant has been driven and 24 clocks have
+  passed since its pulse. Before that, and whenever a word with a pilot is not valid, not clean
+  or frozen, the group in progress is dropped and a new one starts with the next word.
+- The second bad group in a row loses lock in the clock after it closes, with
+  ``frame_ctrl_lock_lost`` for one clock, exactly as the fourth training miss does. A good group
+  clears the count, and so does leaving LOCKED.
+
+A right link has a pilot error rate of a few percent down to 5 dB Es/N0 in QPSK, so a group of
+64 with more than 16 wrong pilots does not happen by noise (below 1e-5 per group at 5 dB). A
+quarter-turn slip spoils at most two pilots before the slip correction in kd_cpr. A link off by
+T/2 gets about 44 % of its pilots wrong and a wrong symbol position about 75 %. A wrong link is
+therefore lost within three groups (12,288 symbols) of going wrong. A pulse on
 ``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock, clears
-the lock, the position and the aligner, and drops any window in progress. It does not pulse
+the lock, the position and the aligner, and drops any window in progress. A loss of lock by the
+pilot check also drops the fine window in progress, and a fine result that reaches the unit in
+SEARCH is ignored. It does not pulse
 ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is high
 in LOCKED only.
 
@@ -209,28 +234,31 @@ Noise and SNR estimate
 ----------------------
 
 Once per superframe the unit measures the noise on each phase-search output ``q`` against the
-known symbols, after phase recovery. The known symbols are the 256 training symbols and the 252
-pilots, so K = 508. The reference of symbol ``s`` is ``u(s) = (1 - 2 c0) + j (1 - 2 c1)``, taken
-from the training table (index ``s mod 128``) for ``s < 256`` and from the pilot table (pilot
-``k = (s - 256) / 64``) otherwise, for polarization ``q xor swap``, with the imaginary part negated
-when ``conj`` is set. This is the resolved reference of the initial quadrant. With ``c`` the
-kd_cpr output symbol we sum
+252 pilots, after phase recovery, so K = 252. The reference of pilot ``k`` (symbol
+``s = 256 + 64 k``) is ``u(s) = (1 - 2 c0) + j (1 - 2 c1)`` from the pilot table of polarization
+``q xor swap``, with the imaginary part negated when ``conj`` is set. With ``c`` the kd_cpr
+output symbol we sum
 
 - ``R = sum Re(c conj(u))`` (22 bits, signed),
 - ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits, unsigned).
 
 Both sums are exact. With ``R+ = max(R, 0)`` the unit forms the exact integer
 
-``W = 1016 E - R+^2``,
+``W = 504 E - R+^2``,
 
 which is never negative. For known symbols ``a u + n`` with noise variance ``sigma^2`` per real
 dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
 
-- the noise variance is ``sigma^2 = W / 1016^2`` in LSB squared of the kd_cpr output,
+- the noise variance is ``sigma^2 = W / 504^2`` in LSB squared of the kd_cpr output,
 - the SNR of the known symbols is ``rho = R+^2 / W``, which does not depend on the gain of the
   path,
 - the data Es/N0 is ``rho`` in QPSK and ``5 rho / 9`` in 16QAM, because 16QAM known symbols are
   corner points at 1.8 times the mean data power.
+
+The training is left out of the sums. In 16QAM its symbols are corner points among corner points,
+so the residual ISI of the equalizer on them is 1.8 times that on the data, and the pilots, whose
+neighbours are data, see what the data sees. With training and pilots pooled, 16QAM read about
+0.5 dB below QPSK at 20 dB with static taps (top16:snr_estimate, 17.79 against 18.33 dB).
 
 The SNR leaves on ``frame_ctrl_snr`` (registers SNR_X and SNR_Y) as an unsigned linear ratio in
 Q10.6, so a value ``v`` means ``10 log10(v / 64)`` dB. It reads 0 when ``R+`` is 0 and 0xFFFF
@@ -241,7 +269,7 @@ polarization that kd_demap emits as X, that is phase-search output ``swap``, and
 A superframe is used only when all of the following hold, and otherwise the previous values
 stay in force:
 
-- every kd_cpr output word holding one of its known symbols is valid, clean and not frozen,
+- every kd_cpr output word holding one of its pilots is valid, clean and not frozen,
 - the unit is LOCKED from its training to its last pilot,
 - the initial quadrant was driven before its training, so the superframe that sets the
   quadrant after lock is never used.
@@ -254,7 +282,7 @@ LLR scale
 
 The scale per phase-search output is
 
-``scale = min(0xFFFF, floor(L * 2^23 * 1016^2 / W))``, with ``L = 1`` in QPSK and ``L = 2`` in 16QAM,
+``scale = min(0xFFFF, floor(L * 2^23 * 504^2 / W))``, with ``L = 1`` in QPSK and ``L = 2`` in 16QAM,
 
 and 0xFFFF when ``W`` is 0. kd_demap multiplies the metric ``D`` by ``scale / 16384``, so an
 LLR is ``L * 512 * D / sigma^2``, which is ``L`` times the max-log LLR in nats for the measured
@@ -279,8 +307,8 @@ LOCKED.
 The estimate counts everything that is not the known symbol times one gain as noise, which
 includes the residual ISI of the equalizer. With AWGN only and static matched-filter taps
 (EVM about -25 dB), every reading over 8 to 20 dB Es/N0 must lie within -2.0 dB and +0.8 dB of
-the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.2 dB (K = 508), and
-the low side allows for the ISI, which costs about 1.2 dB at 20 dB.
+the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.28 dB (K = 252), and
+the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimate.
 
 Same-polarization report
 ------------------------
@@ -304,8 +332,8 @@ pipeline, the 136 fine accumulators and control. The fine search dominates the a
 136 P-lane adder trees of 11-bit terms per output, which is about 2,000 adders per output at
 P = 16.
 
-The noise estimate adds, per output, 2P squarers and one P-lane tree for the training energy,
-P/64 pilot slots (one below P = 64), each a lane mux with its own squarers, and a 17-stage
+The noise estimate adds, per output, P/64 pilot slots (one below P = 64), each a lane mux with
+its own squarer, sign check and counter for the pilot agreement, and a 17-stage
 arithmetic pipeline that runs once per superframe. Its multiplies are 11 x 11, 16 x 18,
 18 x 18 and 19 x 16 bits, each in a stage of its own. The result is ready about 22 clocks
 after the word holding the last pilot.
