@@ -29,7 +29,8 @@ module kd_frame_checker
     input logic                                    frame_ctrl_lock_lost,
     input logic                                    frame_ctrl_lock_gained,
     input logic                                    frame_ctrl_detected,
-    input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr
+    input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr,
+    input logic                                    agree_loss
 );
 
   // The history below resets with the unit and also disables the assertions.
@@ -127,10 +128,12 @@ module kd_frame_checker
   assert property (frame_ctrl_lock_gained |-> pos_valid_clocks >= COUNT_W'(SF_WORDS - 2 * TRAIN_LEN / P))
   else $error("kd_frame: lock gained less than a superframe after the first confirmation");
 
-  // Four misses in a row take at least three superframes after the lock.
+  // Four misses in a row take at least three superframes after the lock, and two bad pilot
+  // groups at least 128 pilots, which is half a superframe.
   a_loss_after_four :
-  assert property (frame_ctrl_lock_lost |-> $past(locked_clocks) >= COUNT_W'(3 * SF_WORDS))
-  else $error("kd_frame: lock lost sooner than four misses allow");
+  assert property (frame_ctrl_lock_lost |-> $past(locked_clocks) >= COUNT_W'(3 * SF_WORDS) ||
+      ($past(agree_loss) && $past(locked_clocks) >= COUNT_W'(SF_WORDS / 2)))
+  else $error("kd_frame: lock lost sooner than four misses or two bad pilot groups allow");
 
   // PULSES
   a_gained_pulse :
