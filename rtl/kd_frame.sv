@@ -125,11 +125,11 @@ module kd_frame
   logic        [NPOL-1:0]                 pilot_clean;
   logic signed [ NOISE_R_W-1:0] pilot_re      [NPOL];
   logic        [NPOL-1:0][ NOISE_E_W-1:0] pilot_energy;
-  logic        [NPOL-1:0][PILOT_COUNT_W-1:0] pilot_wrong;
-  // Both outputs see one sideband, so the pilot count and clean bit of output 0 stand for both.
+  logic        [NPOL-1:0][PILOT_SLOTS-1:0][1:0] pilot_turn;
+  // Both outputs see one sideband, so the pilot flags and clean bit of output 0 stand for both.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [NPOL-1:0][PILOT_COUNT_W-1:0] pilot_count;
-  logic        [NPOL-1:0]                 pilot_word_clean;
+  logic        [NPOL-1:0][PILOT_SLOTS-1:0]      pilot_present;
+  logic        [NPOL-1:0]                       pilot_word_clean;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
@@ -188,9 +188,9 @@ module kd_frame
         .pilot_frame_clean (pilot_clean[pol]),
         .pilot_frame_re    (pilot_re[pol]),
         .pilot_frame_energy(pilot_energy[pol]),
-        .pilot_frame_count_s3(pilot_count[pol]),
-        .pilot_frame_wrong_s3(pilot_wrong[pol]),
-        .pilot_frame_clean_s3(pilot_word_clean[pol])
+        .pilot_frame_present_s3(pilot_present[pol]),
+        .pilot_frame_turn_s3   (pilot_turn[pol]),
+        .pilot_frame_clean_s3  (pilot_word_clean[pol])
     );
   end
 
@@ -257,8 +257,9 @@ module kd_frame
   logic              cordic_start;
 
   // PILOT AGREEMENT
-  // Groups count only once the initial quadrant has reached the CPR output. A second bad group
-  // in a row loses lock, because a link whose pilots disagree delivers wrong bits.
+  // Groups count from the first confirmation on, once the coarse offset and any quadrant pulse
+  // have reached the CPR output. A bad group fails a confirmation, and a second bad group in a
+  // row loses lock, because a link whose pilots turn at random delivers wrong bits.
   localparam int SETTLE_W = $clog2(AGREE_SETTLE + 1);
 
   logic [SETTLE_W-1:0] agree_settle;
@@ -266,44 +267,47 @@ module kd_frame
   logic                agree_done;
   logic                agree_bad;
   logic                agree_miss;
-  logic                agree_loss;
+  logic                agree_fail;  // in CONFIRM
+  logic                agree_loss;  // in LOCKED
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agree_settle <= '0;
-    end else if (frame_cpr_quadrant_valid) begin
+    end else if (frame_foe_coarse_valid || frame_cpr_quadrant_valid) begin
       agree_settle <= SETTLE_W'(AGREE_SETTLE);
     end else if (agree_settle != '0) begin
       agree_settle <= agree_settle - 1'b1;
     end
   end
 
-  assign agree_enable = lock_state == LOCK_LOCKED && !quadrant_pending && agree_settle == '0 &&
+  assign agree_enable = (lock_state == LOCK_CONFIRM || lock_state == LOCK_LOCKED) &&
+      agree_settle == '0 && !frame_foe_coarse_valid && !frame_cpr_quadrant_valid &&
       !ctrl_all_seq.reacquire;
 
   kd_frame_agree u_agree (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .frame_agree_enable  (agree_enable),
-      .frame_agree_count_s3(pilot_count[0]),
-      .frame_agree_wrong_s3(pilot_wrong),
-      .frame_agree_clean_s3(pilot_word_clean[0]),
-      .agree_frame_done    (agree_done),
-      .agree_frame_bad     (agree_bad)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .frame_agree_enable    (agree_enable),
+      .frame_agree_present_s3(pilot_present[0]),
+      .frame_agree_turn_s3   (pilot_turn),
+      .frame_agree_clean_s3  (pilot_word_clean[0]),
+      .agree_frame_done      (agree_done),
+      .agree_frame_bad       (agree_bad)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agree_miss <= 1'b0;
-    end else if (!agree_enable) begin
+    end else if (lock_state != LOCK_LOCKED || !agree_enable) begin
       agree_miss <= 1'b0;
     end else if (agree_done) begin
       agree_miss <= agree_bad;
     end
   end
 
-  assign agree_loss = agree_enable && agree_done && agree_bad &&
-      (agree_miss || AGREE_MISS_LIMIT == 1);
+  assign agree_fail = lock_state == LOCK_CONFIRM && agree_enable && agree_done && agree_bad;
+  assign agree_loss = lock_state == LOCK_LOCKED && agree_enable && agree_done && agree_bad &&
+      agree_miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +405,12 @@ module kd_frame
           end
 
           LOCK_CONFIRM: begin
-            if (result_ready) begin
+            if (agree_fail) begin
+              lock_state           <= LOCK_SEARCH;
+              result_seen          <= '0;
+              frame_mimo_pos_valid <= 1'b0;
+              frame_mimo_align     <= '0;
+            end else if (result_ready) begin
               result_seen <= '0;
               if (!result_clean) begin
                 fine_arm <= '1;
@@ -459,7 +468,7 @@ module kd_frame
     end
   end
 
-  assign fine_cancel = ctrl_all_seq.reacquire || agree_loss;
+  assign fine_cancel = ctrl_all_seq.reacquire || agree_fail || agree_loss;
 
   // COARSE OFFSET
   logic                          cordic_done;

@@ -20,13 +20,13 @@ module kd_frame_pilot
     output logic signed [NOISE_R_W-1:0] pilot_frame_re,
     output logic        [NOISE_E_W-1:0] pilot_frame_energy,
 
-    output logic [PILOT_COUNT_W-1:0] pilot_frame_count_s3,  // pilots in the word
-    output logic [PILOT_COUNT_W-1:0] pilot_frame_wrong_s3,  // of those, off their reference
-    output logic                     pilot_frame_clean_s3
+    output logic [PILOT_SLOTS-1:0]      pilot_frame_present_s3,
+    output logic [PILOT_SLOTS-1:0][1:0] pilot_frame_turn_s3,     // quarter turns off the reference
+    output logic                        pilot_frame_clean_s3
 );
 
   localparam int OFFSET_W = $clog2(PILOT_SPACING);
-  localparam int SLOT_W = PILOT_COUNT_W;
+  localparam int SLOT_W = $clog2(PILOT_SLOTS) + 1;
   localparam logic [SF_POS_W-1:0] LAST_PILOT = SF_POS_W'(SF_SYMBOLS - PILOT_SPACING);
 
   // SLOT SELECT
@@ -80,23 +80,35 @@ module kd_frame_pilot
   end
 
   // TERMS
-  // A pilot is wrong when the sign of either component differs from its reference.
+  // Quadrants count counter-clockwise from the first, so their difference is the quarter turn of
+  // the pilot against its reference.
+  function automatic logic [1:0] sign_quadrant(input logic negative_re, input logic negative_im);
+    case ({negative_re, negative_im})
+      2'b00:   return 2'd0;
+      2'b10:   return 2'd1;
+      2'b11:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
   logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
   logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];
   logic [PILOT_SLOTS-1:0] slot_pilot_s2;
-  logic [PILOT_SLOTS-1:0] slot_wrong_s2;
+  logic [PILOT_SLOTS-1:0][1:0] slot_turn_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_pilot_s2 <= '0;
-      slot_wrong_s2 <= '0;
     end else begin
-      for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
-        slot_pilot_s2[slot] <= slot_pilot_s1[slot];
-        slot_wrong_s2[slot] <= slot_pilot_s1[slot] && (
-            slot_data_s1[slot].re[SYM_W-1] != slot_bits_s1[slot][0] ||
-            slot_data_s1[slot].im[SYM_W-1] != (slot_bits_s1[slot][1] ^ frame_pilot_conj));
-      end
+      slot_pilot_s2 <= slot_pilot_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+      slot_turn_s2[slot] <=
+          sign_quadrant(slot_data_s1[slot].re[SYM_W-1], slot_data_s1[slot].im[SYM_W-1]) -
+          sign_quadrant(slot_bits_s1[slot][0], slot_bits_s1[slot][1] ^ frame_pilot_conj);
     end
   end
 
@@ -131,20 +143,14 @@ module kd_frame_pilot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pilot_frame_count_s3 <= '0;
-      pilot_frame_wrong_s3 <= '0;
+      pilot_frame_present_s3 <= '0;
     end else begin
-      logic [SLOT_W-1:0] count;
-      logic [SLOT_W-1:0] wrong;
-      count = '0;
-      wrong = '0;
-      for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
-        count = count + SLOT_W'(slot_pilot_s2[slot]);
-        wrong = wrong + SLOT_W'(slot_wrong_s2[slot]);
-      end
-      pilot_frame_count_s3 <= count;
-      pilot_frame_wrong_s3 <= wrong;
+      pilot_frame_present_s3 <= slot_pilot_s2;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    pilot_frame_turn_s3 <= slot_turn_s2;
   end
 
   // WORD CLEAN

@@ -59,13 +59,11 @@ package kd_frame_pkg;
   localparam int RECIP_W = 18;  // reciprocal, 1.17
   localparam int PILOT_SLOTS = P >= PILOT_SPACING ? P / PILOT_SPACING : 1;
   localparam int PILOT_INDEX_W = 8;
-  localparam int PILOT_COUNT_W = $clog2(PILOT_SLOTS) + 1;  // pilots in one word
 
   // PILOT AGREEMENT
   localparam int AGREE_GROUP = 64;  // pilots per verdict
-  localparam int AGREE_WRONG_MAX = 16;  // wrong pilots a group of a right link may hold
-  localparam int AGREE_MISS_LIMIT = 2;  // bad groups in a row that lose lock
-  localparam int AGREE_SETTLE = 24;  // clocks from the quadrant pulse to a corrected CPR output
+  localparam int AGREE_CHANGE_MAX = 16;  // turn changes a group of a right link may hold
+  localparam int AGREE_SETTLE = 64;  // clocks from a coarse offset or quadrant to the CPR output
   localparam logic [15:0] SCALE_FACTOR = 16'd15876;  // 504^2 / 16
   localparam logic [15:0] SNR_QAM_FACTOR = 16'd36409;  // 5/9 in 0.16
 

@@ -175,30 +175,37 @@ A training that is not clean is therefore neither a good confirmation nor a miss
 
 The trainings alone can stay good on a link that delivers wrong bits, for example after the
 timing loop has moved by T/2 under static taps, because each symbol then still holds about half
-of two neighbours and the differential correlation can stay over its threshold. In LOCKED the unit therefore also checks the pilots at the
-phase-search output:
+of two neighbours and the differential correlation can stay over its threshold. From the first
+confirmation on, the unit therefore also checks the pilots at the phase-search output:
 
-- A pilot is wrong when the sign of the real or the imaginary part of the kd_cpr output
-  differs from its reference ``u(s)`` (the resolved reference of the noise estimate below).
+- The turn of a pilot is ``m_c - m_u`` modulo 4, where ``m_c`` is the quadrant of the kd_cpr
+  output symbol and ``m_u`` that of its resolved reference ``u(s)`` (the reference of the noise
+  estimate below). Quadrants count counter-clockwise from the first (0 for both signs positive,
+  1 for a negative real part only, 2 for both negative, 3 for a negative imaginary part only).
+- A pilot is a change when its turn differs from the turn of the pilot before it on the same
+  output. A right link keeps one turn, whatever its quadrant, so the check needs no initial
+  quadrant and a slip costs one change.
 - The pilots are taken in groups of whole words. A group closes with the word that brings it to
   64 pilots or more, so at P = 128 a group can hold 65. A group is bad when either output has
-  more than 16 wrong pilots in it.
-- Groups count only in LOCKED, once the initial quadrant has been driven and 24 clocks have
-  passed since its pulse. Before that, and whenever a word with a pilot is not valid, not clean
-  or frozen, the group in progress is dropped and a new one starts with the next word.
-- The second bad group in a row loses lock in the clock after it closes, with
-  ``frame_ctrl_lock_lost`` for one clock, exactly as the fourth training miss does. A good group
-  clears the count, and so does leaving LOCKED.
+  more than 16 changes in it. The first pilot of a group is compared with the last pilot of the
+  group before, unless that group was dropped.
+- Groups count in CONFIRM and LOCKED, from 64 clocks after the last ``frame_foe_coarse_valid`` or
+  ``frame_cpr_quadrant_valid`` pulse, so that the new offset and quadrant have reached the
+  kd_cpr output. Before that, in any other state, and whenever a word with a pilot is not
+  valid, not clean or frozen, the group in progress is dropped.
+- A bad group in CONFIRM fails the confirmation, exactly as a missed training does. In LOCKED
+  the second bad group in a row loses lock, with ``frame_ctrl_lock_lost`` for one clock as on
+  the fourth training miss. A good group clears the count, and so does leaving LOCKED.
 
-A right link has a pilot error rate of a few percent down to 5 dB Es/N0 in QPSK, so a group of
-64 with more than 16 wrong pilots does not happen by noise (below 1e-5 per group at 5 dB). A
-quarter-turn slip spoils at most two pilots before the slip correction in kd_cpr. A link off by
-T/2 gets about 44 % of its pilots wrong and a wrong symbol position about 75 %. A wrong link is
-therefore lost within three groups (12,288 symbols) of going wrong. A pulse on
+A right link changes turn on a pilot about twice as often as a pilot symbol is wrong, which is
+under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
+noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a wrong symbol position
+on about 75 %. A wrong link is therefore refused before lock, and a link that goes wrong in
+LOCKED is lost within three groups (12,288 symbols). A pulse on
 ``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock, clears
-the lock, the position and the aligner, and drops any window in progress. A loss of lock by the
-pilot check also drops the fine window in progress, and a fine result that reaches the unit in
-SEARCH is ignored. It does not pulse
+the lock, the position and the aligner, and drops any window in progress. A failed confirmation or a
+loss of lock by the pilot check also drops the fine window in progress, and a fine result that
+reaches the unit in SEARCH is ignored. It does not pulse
 ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is high
 in LOCKED only.
 
