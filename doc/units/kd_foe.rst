@@ -289,5 +289,12 @@ These results predate the frequency loop. The loop has no unit test yet. It need
 the coarse pulse, offsets of +/-2.5 GHz and a slow sweep with noise, and that compares ``freq``
 through ``foe_ctrl_inc`` with a bit-exact model of the rules above.
 
+At the top level (``make test``, top16:foe_sweep, seed 1) the loop with the sweep integrator
+followed a sweep from -2.5 to +2.5 GHz over twelve superframes at KI_SHIFT 8 with a worst
+increment error of 0.0130 rad per symbol against the test's limit of 0.0163, no bit error and no
+loss of lock. The loop without it lagged by 0.0175 rad per symbol in the same test. The chained
+bit-exact check of that run parts in kd_foe, because its model does not have the sweep
+integrator yet.
+
 For the first 6 clocks after reset the sideband is the reset value, and the data,
 ``foe_adapt_phase`` and the increment outputs are undefined.
