@@ -54,8 +54,8 @@ module kd_cpr_rotate
       logic signed [COEF_W-1:0] table_sin;
       logic signed [COEF_W-1:0] cosine;
       logic signed [COEF_W-1:0] sine;
-      table_cos = $signed(OUT_COS[phase_s23[block][7:2]]);
-      table_sin = $signed(OUT_SIN[phase_s23[block][7:2]]);
+      table_cos = OUT_COS[phase_s23[block][7:2]];
+      table_sin = OUT_SIN[phase_s23[block][7:2]];
       case (phase_s23[block][9:8])
         2'd0: begin
           cosine = table_cos;

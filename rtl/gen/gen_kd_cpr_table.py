@@ -38,9 +38,9 @@ def angle(steps):
     return 2.0 * math.pi * steps / PHASE_STEPS
 
 
-def packed(name, width, values):
-    body = ", ".join(f"{width}'sd{v}" if v >= 0 else f"-{width}'sd{-v}" for v in reversed(values))
-    return f"  localparam logic signed [{len(values) - 1}:0][{width - 1}:0] {name} = {{{body}}};\n"
+def unpacked(name, width, values):
+    body = ", ".join(f"{width}'sd{v}" if v >= 0 else f"-{width}'sd{-v}" for v in values)
+    return f"  localparam logic signed [{width - 1}:0] {name}[{len(values)}] = '{{{body}}};\n"
 
 
 def comment(name, values):
@@ -82,8 +82,8 @@ def main():
     text += masks("FINE_COS", fine_cos)
     text += masks("FINE_SIN", fine_sin)
     text += "\n  // OUTPUT ROTATION 4k+2 OF 1024, FIRST QUADRANT\n"
-    text += packed("OUT_COS", CSD_W, out_cos)
-    text += packed("OUT_SIN", CSD_W, out_sin)
+    text += unpacked("OUT_COS", CSD_W, out_cos)
+    text += unpacked("OUT_SIN", CSD_W, out_sin)
     text += "\nendpackage\n"
 
     with open(out, "w", encoding="ascii") as handle:
