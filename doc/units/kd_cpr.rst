@@ -436,8 +436,12 @@ worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
 
 The testbench also forces slips of a quarter and a half turn between pilots under each of the
 four reference maps, and turns every seventh pilot away from the slips a quarter off, which must
-correct nothing. In that run the first of these scenarios stopped at the first block after the
-second pilot following a slip. The first pilot after that slip is one of the pilots turned a
-quarter off, so it shows a half turn, the two pilots disagree and the rule above corrects one
-pilot later. The expected window in the testbench does not allow for that case yet, and the
-other three slip scenarios and the training scenarios after them did not run.
+correct nothing. At P = 16, seed 1, the design matches the model bit for bit in all of them, and
+pilot_slip_0 passes with 8 corrections and no block off outside the allowed windows. pilot_slip_1
+stops at its first checked block, a quarter turn off on Y. Its phase of 0.9 rad gives a raw
+estimate of 147, so the first clean batch after reset takes a jump from the reset value 0 of
+``r_last``, as the unwrap rule says. The initial quadrant should undo that, but the testbench
+builds its quadrant pulse from phase sums that it only collects in scenarios with the accuracy
+check, which the slip scenarios turn off, so the pulse carries 0. With the sums collected in
+every scenario (a private copy of the testbench), all four slip scenarios pass with 8
+corrections each and no block off elsewhere.
