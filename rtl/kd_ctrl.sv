@@ -70,7 +70,10 @@ module kd_ctrl
     output logic          ctrl_adapt_tap_load,
     input  kd_tap_t       adapt_ctrl_tap_rdata,
     input  logic          adapt_ctrl_reinit,
-    input  logic          adapt_ctrl_sat
+    input  logic          adapt_ctrl_sat,
+
+    // DGD monitor
+    input logic [DGD_W-1:0] dgd_ctrl_value
 );
 
   // APB FRONT END
@@ -164,6 +167,7 @@ module kd_ctrl
       .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
       .foe_ctrl_inc           (foe_ctrl_inc),
       .frame_ctrl_snr         (frame_ctrl_snr),
+      .dgd_ctrl_value         (dgd_ctrl_value),
       .timing_ctrl_clkctl     (timing_ctrl_clkctl),
       .sf_pos_valid           (mimo_ctrl_sb.pos_valid),
       .sf_pos                 (mimo_ctrl_sb.pos),
