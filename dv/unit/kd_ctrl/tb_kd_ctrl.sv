@@ -160,6 +160,7 @@ module tb_kd_ctrl;
   kd_tap_t adapt_ctrl_tap_rdata;
   logic adapt_ctrl_reinit = 1'b0;
   logic adapt_ctrl_sat = 1'b0;
+  logic [DGD_W-1:0] dgd_ctrl_value = '0;
 
   kd_ctrl u_dut (.*);
 
