@@ -29,6 +29,7 @@ UNIT_TESTS := \
 	kd_cpr:search \
 	kd_frame:default \
 	kd_demap:default \
+	kd_dgd:default \
 	kd_ctrl:default
 
 # TOP-LEVEL TESTS

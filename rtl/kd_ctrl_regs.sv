@@ -35,6 +35,7 @@ module kd_ctrl_regs
     input logic signed [          CD_W-1:0]                 cdcomp_ctrl_scan_result,
     input logic signed [         NCO_W-1:0]                 foe_ctrl_inc,
     input logic        [          NPOL-1:0][     SNR_W-1:0] frame_ctrl_snr,
+    input logic        [         DGD_W-1:0]                 dgd_ctrl_value,
     input logic signed [      CLKCTL_W-1:0]                 timing_ctrl_clkctl,
     input logic                                             sf_pos_valid,
     input logic        [      SF_POS_W-1:0]                 sf_pos,
@@ -223,7 +224,7 @@ module kd_ctrl_regs
       ADDR_FOE_INC_MON: regs_apb_rdata[23:0] = foe_ctrl_inc;
       ADDR_SNR_X: regs_apb_rdata[15:0] = frame_ctrl_snr[0];
       ADDR_SNR_Y: regs_apb_rdata[15:0] = frame_ctrl_snr[1];
-      ADDR_DGD: regs_apb_rdata = '0;
+      ADDR_DGD: regs_apb_rdata[DGD_W-1:0] = dgd_ctrl_value;
       ADDR_CLKCTL: regs_apb_rdata[15:0] = timing_ctrl_clkctl;
       ADDR_SF_POS: regs_apb_rdata[16:0] = {sf_pos_valid, 2'b00, sf_pos};
       ADDR_ACQ_CD_SCAN: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[0];

@@ -37,6 +37,7 @@ package kd_pkg;
   localparam int SNR_W = 16;
   localparam int SCALE_W = 16;
   localparam int CNT_W = 32;
+  localparam int DGD_W = 16;  // DGD monitor, 0.1 ps
 
   // FRAMING
   localparam int SF_SYMBOLS = 16384;

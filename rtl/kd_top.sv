@@ -331,6 +331,17 @@ module kd_top
     .adapt_ctrl_sat        (adapt_ctrl_sat)
   );
 
+  // DGD MONITOR
+  logic [DGD_W-1:0] dgd_ctrl_value;
+
+  kd_dgd u_dgd (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .adapt_dgd_taps      (adapt_mimo_taps),
+    .adapt_dgd_taps_load (adapt_mimo_taps_load),
+    .dgd_ctrl_value      (dgd_ctrl_value)
+  );
+
   // CONTROL, REGISTERS, MONITORS AND CAPTURE
   kd_ctrl u_ctrl (
     .clk                        (clk),
@@ -384,7 +395,8 @@ module kd_top
     .ctrl_adapt_tap_load        (ctrl_adapt_tap_load),
     .adapt_ctrl_tap_rdata       (adapt_ctrl_tap_rdata),
     .adapt_ctrl_reinit          (adapt_ctrl_reinit),
-    .adapt_ctrl_sat             (adapt_ctrl_sat)
+    .adapt_ctrl_sat             (adapt_ctrl_sat),
+    .dgd_ctrl_value             (dgd_ctrl_value)
   );
 
   // OUTPUT REGISTER

@@ -44,6 +44,9 @@ rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
 rtl/kd_demap.sv
+rtl/kd_dgd.sv
+rtl/kd_dgd_cordic.sv
+rtl/kd_dgd_sqrt.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
 rtl/kd_frame.sv

@@ -1,0 +1,316 @@
+module tb_kd_dgd;
+  import kd_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real SYMBOL_PS = 1.0e6 / (384.0 * P);  // symbol period of this build
+  localparam real LSB_PS = 0.1;
+  localparam real TAP_ONE = 1024.0;
+  localparam int TAP_MAX = 2047;
+
+  // Limits from the kd_dgd note, in symbol periods: the reading against the DGD the taps were
+  // built for, and against a double-precision eigenvalue estimate of the same quantized taps.
+  localparam real TOL_TRUE_T = 0.025;
+  localparam real TOL_MODEL_T = 0.01;
+  localparam real RANGE_T = 30.0 / (1.0e6 / (384.0 * 128));  // 30 ps at the full rate
+  localparam int RUN_CLOCKS = 142;  // load pulse to new value
+  localparam int CASES = 300;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT
+  kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps;
+  logic                                   adapt_dgd_taps_load;
+  logic    [   DGD_W-1:0]                 dgd_ctrl_value;
+
+  kd_dgd dut (.*);
+
+  int errors = 0;
+  int checked = 0;
+  real worst_true_t = 0.0;
+  real worst_model_t = 0.0;
+
+  task automatic report(input string text);
+    errors++;
+    $display("ERROR at %0t: %s", $time, text);
+  endtask
+
+  // COMPLEX ARITHMETIC
+  typedef struct {
+    real re;
+    real im;
+  } cplx_t;
+
+  function automatic cplx_t cmul(cplx_t a, cplx_t b);
+    cmul.re = a.re * b.re - a.im * b.im;
+    cmul.im = a.re * b.im + a.im * b.re;
+  endfunction
+
+  function automatic cplx_t cadd(cplx_t a, cplx_t b);
+    cadd.re = a.re + b.re;
+    cadd.im = a.im + b.im;
+  endfunction
+
+  function automatic cplx_t csub(cplx_t a, cplx_t b);
+    csub.re = a.re - b.re;
+    csub.im = a.im - b.im;
+  endfunction
+
+  function automatic cplx_t cexpj(real angle);
+    cexpj.re = $cos(angle);
+    cexpj.im = $sin(angle);
+  endfunction
+
+  function automatic real cabs(cplx_t a);
+    return $sqrt(a.re * a.re + a.im * a.im);
+  endfunction
+
+  function automatic cplx_t csqrt(cplx_t a);
+    real magnitude = cabs(a);
+    csqrt.re = $sqrt((magnitude + a.re) / 2.0);
+    csqrt.im = $sqrt((magnitude - a.re) / 2.0);
+    if (a.im < 0.0) csqrt.im = -csqrt.im;
+  endfunction
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * ($urandom() / 4294967296.0);
+  endfunction
+
+  // TAP SETS
+  // The taps undo a first-order DGD element between two random SOP rotations, followed by PDL
+  // and a gain. Each principal state gets a Hann-windowed sinc fractional delay, the two
+  // delays 2 tau T/2 samples apart, which is tau symbols.
+  typedef cplx_t matrix_t[2][2];
+  typedef cplx_t taps_t[2][2][NTAP];
+
+  function automatic real delay_tap(int tap, real delay);
+    real x = tap - delay;
+    real window;
+    real sinc;
+    if (x >= 8.0 || x <= -8.0) return 0.0;
+    window = 0.5 + 0.5 * $cos(PI * x / 8.0);
+    sinc = (x == 0.0) ? 1.0 : $sin(PI * x) / (PI * x);
+    return window * sinc;
+  endfunction
+
+  function automatic matrix_t random_sop();
+    real theta = uniform(0.0, PI);
+    real phi = uniform(-PI, PI);
+    real psi = uniform(-PI, PI);
+    cplx_t c = cexpj(psi);
+    cplx_t s = cexpj(phi);
+    random_sop[0][0].re = $cos(theta / 2) * c.re;
+    random_sop[0][0].im = $cos(theta / 2) * c.im;
+    random_sop[0][1].re = -$sin(theta / 2) * s.re;
+    random_sop[0][1].im = -$sin(theta / 2) * s.im;
+    random_sop[1][0].re = $sin(theta / 2) * s.re;
+    random_sop[1][0].im = -$sin(theta / 2) * s.im;
+    random_sop[1][1].re = $cos(theta / 2) * c.re;
+    random_sop[1][1].im = -$cos(theta / 2) * c.im;
+  endfunction
+
+  function automatic void build_taps(input real tau, input real centre, input real gain,
+                                     input real pdl_db, output taps_t taps);
+    matrix_t first = random_sop();
+    matrix_t second = random_sop();
+    cplx_t phase = cexpj(uniform(-PI, PI));
+    real pdl[2];
+    pdl[0] = 1.0;
+    pdl[1] = $pow(10.0, -pdl_db / 20.0);
+    for (int tap = 0; tap < NTAP; tap++) begin
+      real principal[2];
+      principal[0] = delay_tap(tap, centre - tau);
+      principal[1] = delay_tap(tap, centre + tau);
+      for (int out_pol = 0; out_pol < 2; out_pol++) begin
+        for (int in_pol = 0; in_pol < 2; in_pol++) begin
+          cplx_t sum = '{0.0, 0.0};
+          for (int state = 0; state < 2; state++) begin
+            cplx_t term = cmul(first[out_pol][state], second[state][in_pol]);
+            term.re = term.re * principal[state];
+            term.im = term.im * principal[state];
+            sum = cadd(sum, term);
+          end
+          sum = cmul(sum, phase);
+          taps[out_pol][in_pol][tap].re = sum.re * gain * pdl[in_pol];
+          taps[out_pol][in_pol][tap].im = sum.im * gain * pdl[in_pol];
+        end
+      end
+    end
+  endfunction
+
+  function automatic int quantize(real value);
+    int code = $rtoi(value * TAP_ONE + ((value < 0.0) ? -0.5 : 0.5));
+    if (code > TAP_MAX) code = TAP_MAX;
+    if (code < -TAP_MAX) code = -TAP_MAX;
+    return code;
+  endfunction
+
+  function automatic void drive_taps(input taps_t taps, output taps_t quantized);
+    for (int out_pol = 0; out_pol < 2; out_pol++) begin
+      for (int in_pol = 0; in_pol < 2; in_pol++) begin
+        for (int tap = 0; tap < NTAP; tap++) begin
+          int re = quantize(taps[out_pol][in_pol][tap].re);
+          int im = quantize(taps[out_pol][in_pol][tap].im);
+          adapt_dgd_taps[out_pol][in_pol][tap].re = TAP_W'(re);
+          adapt_dgd_taps[out_pol][in_pol][tap].im = TAP_W'(im);
+          quantized[out_pol][in_pol][tap].re = re / TAP_ONE;
+          quantized[out_pol][in_pol][tap].im = im / TAP_ONE;
+        end
+      end
+    end
+  endfunction
+
+  // REFERENCE ESTIMATE
+  // The phase difference of the eigenvalues of W(f2) W(f1)^-1 at f = -/+ 1/(8T), taken as
+  // W(f2) adj W(f1), whose eigenvalues are (t +/- sqrt(t^2 - 4 det)) / 2. Result in symbols.
+  function automatic real model_dgd(input taps_t taps);
+    cplx_t w1[2][2];
+    cplx_t w2[2][2];
+    cplx_t m[2][2];
+    cplx_t trace, det, root, first, second;
+    real difference;
+    for (int out_pol = 0; out_pol < 2; out_pol++) begin
+      for (int in_pol = 0; in_pol < 2; in_pol++) begin
+        w1[out_pol][in_pol] = '{0.0, 0.0};
+        w2[out_pol][in_pol] = '{0.0, 0.0};
+        for (int tap = 0; tap < NTAP; tap++) begin
+          w1[out_pol][in_pol] = cadd(w1[out_pol][in_pol],
+                                     cmul(taps[out_pol][in_pol][tap], cexpj(PI * tap / 8.0)));
+          w2[out_pol][in_pol] = cadd(w2[out_pol][in_pol],
+                                     cmul(taps[out_pol][in_pol][tap], cexpj(-PI * tap / 8.0)));
+        end
+      end
+    end
+    // W2 times the adjugate of W1
+    m[0][0] = csub(cmul(w2[0][0], w1[1][1]), cmul(w2[0][1], w1[1][0]));
+    m[0][1] = csub(cmul(w2[0][1], w1[0][0]), cmul(w2[0][0], w1[0][1]));
+    m[1][0] = csub(cmul(w2[1][0], w1[1][1]), cmul(w2[1][1], w1[1][0]));
+    m[1][1] = csub(cmul(w2[1][1], w1[0][0]), cmul(w2[1][0], w1[0][1]));
+    trace = cadd(m[0][0], m[1][1]);
+    det = csub(cmul(m[0][0], m[1][1]), cmul(m[0][1], m[1][0]));
+    root = csqrt(csub(cmul(trace, trace), cmul('{4.0, 0.0}, det)));
+    first = cadd(trace, root);
+    second = csub(trace, root);
+    difference = $atan2(first.im, first.re) - $atan2(second.im, second.re);
+    while (difference > PI) difference -= 2.0 * PI;
+    while (difference < -PI) difference += 2.0 * PI;
+    if (difference < 0.0) difference = -difference;
+    // The eigenvalue phases differ by 2 pi (f2 - f1) tau with f2 - f1 = 1/(4T).
+    return difference * 4.0 / (2.0 * PI);
+  endfunction
+
+  function automatic real reading_t();
+    return dgd_ctrl_value * LSB_PS / SYMBOL_PS;
+  endfunction
+
+  // STIMULUS
+  task automatic load_pulse();
+    adapt_dgd_taps_load <= 1'b1;
+    @(posedge clk);
+    adapt_dgd_taps_load <= 1'b0;
+  endtask
+
+  // One load in idle, then the value must change exactly RUN_CLOCKS later and hold after.
+  task automatic measure(input real tau, input taps_t quantized, input string name);
+    logic [DGD_W-1:0] previous = dgd_ctrl_value;
+    real model = model_dgd(quantized);
+    real error_true, error_model;
+    load_pulse();
+    for (int clock = 1; clock < RUN_CLOCKS; clock++) begin
+      @(posedge clk);
+      if (dgd_ctrl_value !== previous) begin
+        report($sformatf("%s: value changed %0d clocks after the load", name, clock));
+        break;
+      end
+    end
+    @(posedge clk);
+    repeat (4) @(posedge clk);
+    error_true = reading_t() - tau;
+    error_model = reading_t() - model;
+    if (error_true < 0.0) error_true = -error_true;
+    if (error_model < 0.0) error_model = -error_model;
+    if (error_true > worst_true_t) worst_true_t = error_true;
+    if (error_model > worst_model_t) worst_model_t = error_model;
+    checked++;
+    if (error_true > TOL_TRUE_T || error_model > TOL_MODEL_T) begin
+      report($sformatf("%s: DGD %0.4f T (model %0.4f T), read %0d (%0.4f T)", name, tau, model,
+                       dgd_ctrl_value, reading_t()));
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    taps_t ideal;
+    taps_t quantized;
+    int seed = 1;
+    real tau;
+    adapt_dgd_taps = '0;
+    adapt_dgd_taps_load = 1'b0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("kd_dgd unit test, P = %0d, seed %0d, symbol %0.3f ps", P, seed, SYMBOL_PS);
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // No load, no run
+    repeat (400) @(posedge clk);
+    if (dgd_ctrl_value !== '0) report("value moved without a load");
+
+    // Centre spike
+    build_taps(0.0, 7.0, 1.0, 0.0, ideal);
+    drive_taps(ideal, quantized);
+    measure(0.0, quantized, "centre spike");
+
+    // Random DGD over the range, with SOP, PDL, gain and centre
+    for (int index = 0; index < CASES; index++) begin
+      tau = (index == 0) ? RANGE_T : uniform(0.0, RANGE_T);
+      build_taps(tau, 7.0 + uniform(-0.5, 0.5), uniform(0.5, 1.2), uniform(0.0, 2.0), ideal);
+      drive_taps(ideal, quantized);
+      measure(tau, quantized, $sformatf("case %0d", index));
+    end
+
+    // A load on every clock while the engine is busy, then the last set must be read.
+    for (int index = 0; index < 3 * RUN_CLOCKS; index++) begin
+      build_taps(uniform(0.0, RANGE_T), 7.0, 1.0, 0.0, ideal);
+      drive_taps(ideal, quantized);
+      load_pulse();
+    end
+    tau = uniform(0.0, RANGE_T);
+    build_taps(tau, 7.0, 1.0, 1.0, ideal);
+    drive_taps(ideal, quantized);
+    load_pulse();
+    repeat (2 * RUN_CLOCKS + 4) @(posedge clk);
+    begin
+      real error = reading_t() - tau;
+      if (error < -TOL_TRUE_T || error > TOL_TRUE_T)
+        report($sformatf("after back-to-back loads: DGD %0.4f T, read %0.4f T", tau, reading_t()));
+    end
+
+    // Reset in the middle of a run, then a load in the first clock after it
+    build_taps(RANGE_T, 7.0, 1.0, 0.0, ideal);
+    drive_taps(ideal, quantized);
+    load_pulse();
+    repeat (70) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (dgd_ctrl_value !== '0) report("value not cleared by reset");
+    rst_n <= 1'b1;
+    repeat (2 * RUN_CLOCKS) @(posedge clk);
+    if (dgd_ctrl_value !== '0) report("a run survived the reset");
+    tau = uniform(0.0, RANGE_T);
+    build_taps(tau, 7.0, 0.8, 0.5, ideal);
+    drive_taps(ideal, quantized);
+    measure(tau, quantized, "after reset");
+
+    $display("RESULT kd_dgd: %0d estimates, worst error %0.4f T against the DGD, %0.4f T against the model",
+             checked, worst_true_t, worst_model_t);
+    $display("RESULT kd_dgd: worst error %0.3f ps and %0.3f ps at P = 128", worst_true_t * 20.345,
+             worst_model_t * 20.345);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

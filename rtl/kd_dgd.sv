@@ -1,0 +1,633 @@
+// Differential group delay estimated from the equalizer taps in use.
+module kd_dgd
+  import kd_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  kd_tap_t [    NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps,
+    input  logic                                       adapt_dgd_taps_load,
+    output logic    [   DGD_W-1:0]                     dgd_ctrl_value
+);
+
+  localparam int ENTRIES = NPOL * NPOL;  // XX, XY, YX, YY
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int TAP_INDEX_W = $clog2(NTAP);
+  localparam int TWIDDLE_W = 16;  // 1.0 = 2^14
+  localparam int TWIDDLE_PROD_W = TAP_W + TWIDDLE_W;
+  localparam int DFT_W = TWIDDLE_PROD_W + 3;  // 15 terms of at most 2^25.5
+  localparam int MANT_W = 18;
+  localparam int OPERAND_W = MANT_W + 1;  // holds the negated operand
+  localparam int PROD_W = OPERAND_W + MANT_W;
+  localparam int MAC_W = 2 * MANT_W + 4;
+  localparam int SHIFT_W = $clog2(MAC_W);
+  localparam int CORDIC_IN_W = 24;
+  localparam int COORD_W = CORDIC_IN_W + 2;
+  localparam int RADICAND_W = 32;
+  localparam int ROOT_W = RADICAND_W / 2;
+  localparam int ANGLE_IN_SHIFT = CORDIC_IN_W - 1 - ROOT_W;
+  localparam int ANGLE_W = 16;  // 2*pi = 2^16
+  localparam int STEPS = 10;
+  localparam int STEPS_DET = 8;
+  localparam int COUNT_W = 7;
+
+  // Phase lengths, the last stage of each pipeline included.
+  localparam int DFT_LEN = ENTRIES * NTAP + 3;
+  localparam int MAC_DET_LEN = STEPS_DET + 3;
+  localparam int MAC_AB_LEN = STEPS - STEPS_DET + 3;
+
+  // The estimate is half the eigenvalue phase difference, in 2^-16 turns, at frequencies of
+  // +/-1/(8T). The DGD is that angle times 8T, and the register counts 0.1 ps, so one angle
+  // step is 80 T / 2^16 register steps with T = 1 / (P x 384 MHz).
+  localparam int DGD_SCALE_W = 24;
+  localparam int SCALE_SHIFT = 24;
+  localparam longint DGD_SCALE = (64'd160_000_000 + 64'(3 * P) / 2) / 64'(3 * P);
+
+  typedef struct packed {
+    logic signed [DFT_W-1:0] re;
+    logic signed [DFT_W-1:0] im;
+  } dft_t;
+
+  typedef struct packed {
+    logic signed [MANT_W-1:0] re;
+    logic signed [MANT_W-1:0] im;
+  } mant_t;
+
+  typedef struct packed {
+    logic signed [MAC_W-1:0] re;
+    logic signed [MAC_W-1:0] im;
+  } wide_t;
+
+  typedef enum logic [3:0] {
+    IDLE,
+    DFT,
+    NORM_W,
+    MAC_DET,
+    NORM_P,
+    MAC_AB,
+    NORM_AB,
+    MAGNITUDE,
+    ROOT,
+    ANGLE,
+    SCALE
+  } state_e;
+
+  // MAC PROGRAM
+  // Operands 0 to 3 are W1 (XX, XY, YX, YY at -1/(8T)), 4 to 7 are W2 (at +1/(8T)), then the
+  // normalized trace and determinants.
+  localparam int REG_A1 = 0;
+  localparam int REG_B1 = 1;
+  localparam int REG_C1 = 2;
+  localparam int REG_D1 = 3;
+  localparam int REG_A2 = 4;
+  localparam int REG_B2 = 5;
+  localparam int REG_C2 = 6;
+  localparam int REG_D2 = 7;
+  localparam int REG_TRACE = 8;
+  localparam int REG_DET1 = 9;
+  localparam int REG_DET2 = 10;
+  localparam int REGS = 11;
+
+  typedef enum logic [1:0] {
+    OP_LOAD,
+    OP_ADD,
+    OP_SUB,
+    OP_SUB4
+  } mac_op_e;
+
+  typedef enum logic [2:0] {
+    DEST_NONE,
+    DEST_DET1,
+    DEST_DET2,
+    DEST_TRACE,
+    DEST_A,
+    DEST_B
+  } mac_dest_e;
+
+  typedef struct packed {
+    logic [3:0] x;
+    logic [3:0] y;
+    mac_op_e    op;
+    mac_dest_e  dest;
+  } mac_step_t;
+
+  // det1 = a1 d1 - b1 c1, det2 = a2 d2 - b2 c2, trace of W2 adj(W1), A = trace^2 and
+  // B = A - 4 det1 det2
+  localparam mac_step_t PROGRAM[STEPS] = '{
+      '{4'(REG_A1), 4'(REG_D1), OP_LOAD, DEST_NONE},
+      '{4'(REG_B1), 4'(REG_C1), OP_SUB, DEST_DET1},
+      '{4'(REG_A2), 4'(REG_D2), OP_LOAD, DEST_NONE},
+      '{4'(REG_B2), 4'(REG_C2), OP_SUB, DEST_DET2},
+      '{4'(REG_A2), 4'(REG_D1), OP_LOAD, DEST_NONE},
+      '{4'(REG_B2), 4'(REG_C1), OP_SUB, DEST_NONE},
+      '{4'(REG_C2), 4'(REG_B1), OP_SUB, DEST_NONE},
+      '{4'(REG_D2), 4'(REG_A1), OP_ADD, DEST_TRACE},
+      '{4'(REG_TRACE), 4'(REG_TRACE), OP_LOAD, DEST_A},
+      '{4'(REG_DET1), 4'(REG_DET2), OP_SUB4, DEST_B}
+  };
+
+  // TWIDDLES
+  // cos(k pi / 8) for k = 0 to 4 in Q1.14
+  localparam logic signed [TWIDDLE_W-1:0] COS_LEVEL[5] = '{
+      16'sd16384, 16'sd15137, 16'sd11585, 16'sd6270, 16'sd0
+  };
+
+  function automatic logic signed [TWIDDLE_W-1:0] twiddle_cos(input logic [3:0] index);
+    logic [2:0] level;
+    if (index <= 4'd4) begin
+      level = 3'(index);
+    end else if (index <= 4'd8) begin
+      level = 3'(4'd8 - index);
+    end else if (index <= 4'd12) begin
+      level = 3'(index - 4'd8);
+    end else begin
+      level = 3'(4'd0 - index);
+    end
+    return (index > 4'd4 && index < 4'd12) ? -COS_LEVEL[level] : COS_LEVEL[level];
+  endfunction
+
+  // NORMALIZATION
+  // Returns the right shift that brings values whose OR of one's-complement magnitudes is
+  // given into a signed word of width target. Small values are left as they are.
+  function automatic logic [SHIFT_W-1:0] norm_shift(input logic [MAC_W-1:0] magnitude,
+                                                     input int target);
+    logic [SHIFT_W-1:0] shift;
+    shift = '0;
+    for (int bit_index = 0; bit_index < MAC_W; bit_index++) begin
+      if (magnitude[bit_index] && bit_index + 2 > target) begin
+        shift = SHIFT_W'(bit_index + 2 - target);
+      end
+    end
+    return shift;
+  endfunction
+
+  function automatic logic [MAC_W-1:0] magnitude_bits(input logic signed [MAC_W-1:0] value);
+    return value ^ {MAC_W{value[MAC_W-1]}};
+  endfunction
+
+  // SEQUENCER
+  // A run starts when the engine is idle and a load pulse arrives or arrived while it was busy.
+  state_e                state_q;
+  logic   [ COUNT_W-1:0] count_q;
+  logic                  pending_q;
+  logic                  start;
+  logic                  cordic_a_done;
+  logic                  cordic_b_done;
+  logic                  sqrt_a_done;
+  logic                  sqrt_b_done;
+
+  assign start = state_q == IDLE && (adapt_dgd_taps_load || pending_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= IDLE;
+      count_q   <= '0;
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= !start && (pending_q || adapt_dgd_taps_load);
+      count_q   <= count_q + 1'b1;
+      case (state_q)
+        IDLE: begin
+          count_q <= '0;
+          if (start) state_q <= DFT;
+        end
+        DFT: begin
+          if (count_q == COUNT_W'(DFT_LEN - 1)) begin
+            state_q <= NORM_W;
+            count_q <= '0;
+          end
+        end
+        NORM_W: begin
+          if (count_q == COUNT_W'(1)) begin
+            state_q <= MAC_DET;
+            count_q <= '0;
+          end
+        end
+        MAC_DET: begin
+          if (count_q == COUNT_W'(MAC_DET_LEN - 1)) begin
+            state_q <= NORM_P;
+            count_q <= '0;
+          end
+        end
+        NORM_P: begin
+          if (count_q == COUNT_W'(1)) begin
+            state_q <= MAC_AB;
+            count_q <= '0;
+          end
+        end
+        MAC_AB: begin
+          if (count_q == COUNT_W'(MAC_AB_LEN - 1)) begin
+            state_q <= NORM_AB;
+            count_q <= '0;
+          end
+        end
+        NORM_AB: begin
+          if (count_q == COUNT_W'(1)) begin
+            state_q <= MAGNITUDE;
+            count_q <= '0;
+          end
+        end
+        MAGNITUDE: begin
+          if (cordic_a_done && cordic_b_done) begin
+            state_q <= ROOT;
+            count_q <= '0;
+          end
+        end
+        ROOT: begin
+          if (sqrt_a_done && sqrt_b_done) begin
+            state_q <= ANGLE;
+            count_q <= '0;
+          end
+        end
+        ANGLE: begin
+          if (cordic_a_done) begin
+            state_q <= SCALE;
+            count_q <= '0;
+          end
+        end
+        SCALE: begin
+          if (count_q == COUNT_W'(1)) begin
+            state_q <= IDLE;
+            count_q <= '0;
+          end
+        end
+        default: state_q <= IDLE;
+      endcase
+    end
+  end
+
+  // SNAPSHOT
+  kd_tap_t [ENTRIES-1:0][NTAP-1:0] snapshot_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+        for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
+          snapshot_q[out_pol*NPOL+in_pol] <= adapt_dgd_taps[out_pol][in_pol];
+        end
+      end
+    end
+  end
+
+  // DFT AT TWO FREQUENCIES
+  // W1 = sum w(t) exp(+j pi t / 8) and W2 = sum w(t) exp(-j pi t / 8), one tap per clock.
+  logic [    ENTRY_W-1:0] dft_entry_q;
+  logic [TAP_INDEX_W-1:0] dft_tap_q;
+  logic                   dft_issue;
+
+  assign dft_issue = state_q == DFT && count_q < COUNT_W'(ENTRIES * NTAP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dft_entry_q <= '0;
+      dft_tap_q   <= '0;
+    end else if (start) begin
+      dft_entry_q <= '0;
+      dft_tap_q   <= '0;
+    end else if (dft_issue) begin
+      if (dft_tap_q == TAP_INDEX_W'(NTAP - 1)) begin
+        dft_tap_q   <= '0;
+        dft_entry_q <= dft_entry_q + 1'b1;
+      end else begin
+        dft_tap_q <= dft_tap_q + 1'b1;
+      end
+    end
+  end
+
+  logic valid_d1, valid_d2, valid_d3;
+  logic first_d1, first_d2, first_d3;
+  logic [ENTRY_W-1:0] entry_d1, entry_d2, entry_d3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+      valid_d2 <= 1'b0;
+      valid_d3 <= 1'b0;
+    end else begin
+      valid_d1 <= dft_issue;
+      valid_d2 <= valid_d1;
+      valid_d3 <= valid_d2;
+    end
+  end
+
+  // tap and twiddles
+  kd_tap_t tap_d1;
+  logic signed [TWIDDLE_W-1:0] cos_d1;
+  logic signed [TWIDDLE_W-1:0] sin_d1;
+
+  always_ff @(posedge clk) begin
+    tap_d1   <= snapshot_q[dft_entry_q][dft_tap_q];
+    cos_d1   <= twiddle_cos(4'(dft_tap_q));
+    sin_d1   <= twiddle_cos(4'(dft_tap_q) - 4'd4);
+    first_d1 <= dft_tap_q == '0;
+    entry_d1 <= dft_entry_q;
+    first_d2 <= first_d1;
+    entry_d2 <= entry_d1;
+    first_d3 <= first_d2;
+    entry_d3 <= entry_d2;
+  end
+
+  // four products, alone in their stage
+  logic signed [TWIDDLE_PROD_W-1:0] re_cos_d2, im_cos_d2, re_sin_d2, im_sin_d2;
+
+  always_ff @(posedge clk) begin
+    re_cos_d2 <= tap_d1.re * cos_d1;
+    im_cos_d2 <= tap_d1.im * cos_d1;
+    re_sin_d2 <= tap_d1.re * sin_d1;
+    im_sin_d2 <= tap_d1.im * sin_d1;
+  end
+
+  // terms of both frequencies
+  dft_t term1_d3;
+  dft_t term2_d3;
+
+  always_ff @(posedge clk) begin
+    term1_d3.re <= DFT_W'(re_cos_d2) - DFT_W'(im_sin_d2);
+    term1_d3.im <= DFT_W'(im_cos_d2) + DFT_W'(re_sin_d2);
+    term2_d3.re <= DFT_W'(re_cos_d2) + DFT_W'(im_sin_d2);
+    term2_d3.im <= DFT_W'(im_cos_d2) - DFT_W'(re_sin_d2);
+  end
+
+  // accumulation
+  dft_t [ENTRIES-1:0] sum1_q;
+  dft_t [ENTRIES-1:0] sum2_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_d3) begin
+      if (first_d3) begin
+        sum1_q[entry_d3] <= term1_d3;
+        sum2_q[entry_d3] <= term2_d3;
+      end else begin
+        sum1_q[entry_d3].re <= sum1_q[entry_d3].re + term1_d3.re;
+        sum1_q[entry_d3].im <= sum1_q[entry_d3].im + term1_d3.im;
+        sum2_q[entry_d3].re <= sum2_q[entry_d3].re + term2_d3.re;
+        sum2_q[entry_d3].im <= sum2_q[entry_d3].im + term2_d3.im;
+      end
+    end
+  end
+
+  // BLOCK NORMALIZATION
+  // Each group shares one shift, which leaves the estimate unchanged because it is a ratio.
+  wide_t [ENTRIES-1:0] sum1_wide;
+  wide_t [ENTRIES-1:0] sum2_wide;
+  logic  [  MAC_W-1:0] w_magnitude;
+  logic  [  MAC_W-1:0] p_magnitude;
+  logic  [  MAC_W-1:0] ab_magnitude;
+  wide_t               det1_q;
+  wide_t               det2_q;
+  wide_t               trace_q;
+  wide_t               a_q;
+  wide_t               b_q;
+
+  always_comb begin
+    w_magnitude = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      sum1_wide[entry].re = MAC_W'(sum1_q[entry].re);
+      sum1_wide[entry].im = MAC_W'(sum1_q[entry].im);
+      sum2_wide[entry].re = MAC_W'(sum2_q[entry].re);
+      sum2_wide[entry].im = MAC_W'(sum2_q[entry].im);
+      w_magnitude = w_magnitude | magnitude_bits(sum1_wide[entry].re)
+          | magnitude_bits(sum1_wide[entry].im) | magnitude_bits(sum2_wide[entry].re)
+          | magnitude_bits(sum2_wide[entry].im);
+    end
+    p_magnitude = magnitude_bits(det1_q.re) | magnitude_bits(det1_q.im)
+        | magnitude_bits(det2_q.re) | magnitude_bits(det2_q.im)
+        | magnitude_bits(trace_q.re) | magnitude_bits(trace_q.im);
+    ab_magnitude = magnitude_bits(a_q.re) | magnitude_bits(a_q.im)
+        | magnitude_bits(b_q.re) | magnitude_bits(b_q.im);
+  end
+
+  logic [SHIFT_W-1:0] shift_q;
+
+  always_ff @(posedge clk) begin
+    case (state_q)
+      NORM_W:  shift_q <= norm_shift(w_magnitude, MANT_W);
+      NORM_P:  shift_q <= norm_shift(p_magnitude, MANT_W);
+      default: shift_q <= norm_shift(ab_magnitude, CORDIC_IN_W);
+    endcase
+  end
+
+  mant_t [REGS-1:0] operand_q;
+  logic signed [CORDIC_IN_W-1:0] a_re_q, a_im_q, b_re_q, b_im_q;
+
+  always_ff @(posedge clk) begin
+    if (count_q == COUNT_W'(1)) begin
+      if (state_q == NORM_W) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          operand_q[REG_A1+entry].re <= MANT_W'(sum1_wide[entry].re >>> shift_q);
+          operand_q[REG_A1+entry].im <= MANT_W'(sum1_wide[entry].im >>> shift_q);
+          operand_q[REG_A2+entry].re <= MANT_W'(sum2_wide[entry].re >>> shift_q);
+          operand_q[REG_A2+entry].im <= MANT_W'(sum2_wide[entry].im >>> shift_q);
+        end
+      end
+      if (state_q == NORM_P) begin
+        operand_q[REG_TRACE].re <= MANT_W'(trace_q.re >>> shift_q);
+        operand_q[REG_TRACE].im <= MANT_W'(trace_q.im >>> shift_q);
+        operand_q[REG_DET1].re  <= MANT_W'(det1_q.re >>> shift_q);
+        operand_q[REG_DET1].im  <= MANT_W'(det1_q.im >>> shift_q);
+        operand_q[REG_DET2].re  <= MANT_W'(det2_q.re >>> shift_q);
+        operand_q[REG_DET2].im  <= MANT_W'(det2_q.im >>> shift_q);
+      end
+      if (state_q == NORM_AB) begin
+        a_re_q <= CORDIC_IN_W'(a_q.re >>> shift_q);
+        a_im_q <= CORDIC_IN_W'(a_q.im >>> shift_q);
+        b_re_q <= CORDIC_IN_W'(b_q.re >>> shift_q);
+        b_im_q <= CORDIC_IN_W'(b_q.im >>> shift_q);
+      end
+    end
+  end
+
+  // COMPLEX MULTIPLY-ACCUMULATE
+  logic              mac_issue;
+  logic [3:0]        mac_index;
+  mac_step_t         step;
+
+  assign mac_issue = (state_q == MAC_DET && count_q < COUNT_W'(STEPS_DET))
+      || (state_q == MAC_AB && count_q < COUNT_W'(STEPS - STEPS_DET));
+  assign mac_index = (state_q == MAC_AB) ? 4'(STEPS_DET) + 4'(count_q) : 4'(count_q);
+  assign step = PROGRAM[mac_index];
+
+  logic valid_m1, valid_m2, valid_m3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m1 <= 1'b0;
+      valid_m2 <= 1'b0;
+      valid_m3 <= 1'b0;
+    end else begin
+      valid_m1 <= mac_issue;
+      valid_m2 <= valid_m1;
+      valid_m3 <= valid_m2;
+    end
+  end
+
+  // operands, the first one negated for a subtraction
+  logic signed [OPERAND_W-1:0] x_re_m1, x_im_m1;
+  logic signed [   MANT_W-1:0] y_re_m1, y_im_m1;
+  mac_op_e op_m1, op_m2, op_m3;
+  mac_dest_e dest_m1, dest_m2, dest_m3;
+
+  always_ff @(posedge clk) begin
+    if (step.op == OP_SUB || step.op == OP_SUB4) begin
+      x_re_m1 <= -OPERAND_W'(operand_q[step.x].re);
+      x_im_m1 <= -OPERAND_W'(operand_q[step.x].im);
+    end else begin
+      x_re_m1 <= OPERAND_W'(operand_q[step.x].re);
+      x_im_m1 <= OPERAND_W'(operand_q[step.x].im);
+    end
+    y_re_m1 <= operand_q[step.y].re;
+    y_im_m1 <= operand_q[step.y].im;
+    op_m1   <= step.op;
+    dest_m1 <= step.dest;
+    op_m2   <= op_m1;
+    dest_m2 <= dest_m1;
+    op_m3   <= op_m2;
+    dest_m3 <= dest_m2;
+  end
+
+  // four products, alone in their stage
+  logic signed [PROD_W-1:0] rr_m2, ii_m2, ri_m2, ir_m2;
+
+  always_ff @(posedge clk) begin
+    rr_m2 <= x_re_m1 * y_re_m1;
+    ii_m2 <= x_im_m1 * y_im_m1;
+    ri_m2 <= x_re_m1 * y_im_m1;
+    ir_m2 <= x_im_m1 * y_re_m1;
+  end
+
+  // complex product, times four for B
+  wide_t term_m3;
+
+  always_ff @(posedge clk) begin
+    term_m3.re <= (MAC_W'(rr_m2) - MAC_W'(ii_m2)) <<< ((op_m2 == OP_SUB4) ? 2 : 0);
+    term_m3.im <= (MAC_W'(ri_m2) + MAC_W'(ir_m2)) <<< ((op_m2 == OP_SUB4) ? 2 : 0);
+  end
+
+  // accumulator and results
+  wide_t acc_q;
+  wide_t acc_next;
+
+  always_comb begin
+    if (op_m3 == OP_LOAD) begin
+      acc_next = term_m3;
+    end else begin
+      acc_next.re = acc_q.re + term_m3.re;
+      acc_next.im = acc_q.im + term_m3.im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m3) begin
+      acc_q <= acc_next;
+      case (dest_m3)
+        DEST_DET1:  det1_q <= acc_next;
+        DEST_DET2:  det2_q <= acc_next;
+        DEST_TRACE: trace_q <= acc_next;
+        DEST_A:     a_q <= acc_next;
+        DEST_B:     b_q <= acc_next;
+        default:    ;
+      endcase
+    end
+  end
+
+  // MAGNITUDES OF A AND B
+  // Both go through the same CORDIC gain and the same square root, so the gain cancels in the
+  // final angle.
+  logic                      cordic_a_start;
+  logic                      cordic_b_start;
+  logic signed [CORDIC_IN_W-1:0] cordic_a_x;
+  logic signed [CORDIC_IN_W-1:0] cordic_a_y;
+  logic [COORD_W-1:0]        cordic_a_magnitude;
+  logic [COORD_W-1:0]        cordic_b_magnitude;
+  logic [NCO_W-1:0]          cordic_a_angle;
+  // The angle of B is not used, only its magnitude.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NCO_W-1:0]          cordic_b_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ROOT_W-1:0]         root_a;
+  logic [ROOT_W-1:0]         root_b;
+
+  assign cordic_a_start = (state_q == MAGNITUDE || state_q == ANGLE) && count_q == '0;
+  assign cordic_b_start = state_q == MAGNITUDE && count_q == '0;
+  assign cordic_a_x = (state_q == ANGLE) ? CORDIC_IN_W'({root_a, ANGLE_IN_SHIFT'(0)}) : a_re_q;
+  assign cordic_a_y = (state_q == ANGLE) ? CORDIC_IN_W'({root_b, ANGLE_IN_SHIFT'(0)}) : a_im_q;
+
+  kd_dgd_cordic #(
+      .IN_W(CORDIC_IN_W)
+  ) u_cordic_a (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dgd_cordic_start    (cordic_a_start),
+      .dgd_cordic_x        (cordic_a_x),
+      .dgd_cordic_y        (cordic_a_y),
+      .cordic_dgd_done     (cordic_a_done),
+      .cordic_dgd_magnitude(cordic_a_magnitude),
+      .cordic_dgd_angle    (cordic_a_angle)
+  );
+
+  kd_dgd_cordic #(
+      .IN_W(CORDIC_IN_W)
+  ) u_cordic_b (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dgd_cordic_start    (cordic_b_start),
+      .dgd_cordic_x        (b_re_q),
+      .dgd_cordic_y        (b_im_q),
+      .cordic_dgd_done     (cordic_b_done),
+      .cordic_dgd_magnitude(cordic_b_magnitude),
+      .cordic_dgd_angle    (cordic_b_angle)
+  );
+
+  // SQUARE ROOTS
+  // sqrt|A| and sqrt|B| are |cos| and |sin| of half the eigenvalue phase difference, times a
+  // common factor.
+  logic sqrt_start;
+
+  assign sqrt_start = state_q == ROOT && count_q == '0;
+
+  kd_dgd_sqrt #(
+      .RADICAND_W(RADICAND_W)
+  ) u_sqrt_a (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dgd_sqrt_start   (sqrt_start),
+      .dgd_sqrt_radicand({cordic_a_magnitude, (RADICAND_W - COORD_W)'(0)}),
+      .sqrt_dgd_done    (sqrt_a_done),
+      .sqrt_dgd_root    (root_a)
+  );
+
+  kd_dgd_sqrt #(
+      .RADICAND_W(RADICAND_W)
+  ) u_sqrt_b (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dgd_sqrt_start   (sqrt_start),
+      .dgd_sqrt_radicand({cordic_b_magnitude, (RADICAND_W - COORD_W)'(0)}),
+      .sqrt_dgd_done    (sqrt_b_done),
+      .sqrt_dgd_root    (root_b)
+  );
+
+  // SCALE TO 0.1 PS
+  // The angle of (sqrt|A|, sqrt|B|) lies in the first quadrant. A value just below zero from the
+  // last CORDIC step reads as zero, and so does a tap set with A and B both zero.
+  logic [ANGLE_W-1:0] angle;
+  logic               degenerate;
+  logic [ANGLE_W+DGD_SCALE_W-1:0] scaled_q;
+
+  assign angle = cordic_a_angle[NCO_W-1] ? '0 : cordic_a_angle[NCO_W-1-:ANGLE_W];
+  assign degenerate = root_a == '0 && root_b == '0;
+
+  always_ff @(posedge clk) begin
+    if (state_q == SCALE && count_q == '0) begin
+      scaled_q <= degenerate ? '0 : angle * DGD_SCALE_W'(DGD_SCALE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dgd_ctrl_value <= '0;
+    end else if (state_q == SCALE && count_q == COUNT_W'(1)) begin
+      dgd_ctrl_value <= DGD_W'((scaled_q + (ANGLE_W + DGD_SCALE_W)'(1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT);
+    end
+  end
+
+endmodule
