@@ -170,4 +170,5 @@ The exact arithmetic of each unit is in its own note.
    units/kd_cpr
    units/kd_frame
    units/kd_demap
+   units/kd_dgd
    units/kd_ctrl

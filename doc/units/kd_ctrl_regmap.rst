@@ -448,7 +448,9 @@ Monitors
    * - DGD (0x0214)
      - 15:0
      - RO
-     - reads 0, the DGD engine is not built yet
+     - differential group delay estimated from the taps in use, unsigned, in 0.1 ps at the
+       symbol rate of the build (P x 384 MHz), 0 from reset until the first estimate. Range
+       and update rule are in the kd_dgd note
    * - CLKCTL (0x0218)
      - 15:0
      - RO
