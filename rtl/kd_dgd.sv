@@ -1,6 +1,7 @@
 // Differential group delay estimated from the equalizer taps in use.
 module kd_dgd
   import kd_pkg::*;
+  import kd_foe_table_pkg::FOE_CORDIC_STEPS;
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -34,6 +35,9 @@ module kd_dgd
   localparam int DFT_LEN = ENTRIES * NTAP + 3;
   localparam int MAC_DET_LEN = STEPS_DET + 3;
   localparam int MAC_AB_LEN = STEPS - STEPS_DET + 3;
+  localparam int CORDIC_LEN = FOE_CORDIC_STEPS + 1;  // load, then one step per clock
+  localparam int ROOT_LEN = ROOT_W + 1;
+  localparam int CORDIC_STEP_W = $clog2(FOE_CORDIC_STEPS);
 
   // The estimate is half the eigenvalue phase difference, in 2^-16 turns, at frequencies of
   // +/-1/(8T). The DGD is that angle times 8T, and the register counts 0.1 ps, so one angle
@@ -170,10 +174,6 @@ module kd_dgd
   logic   [ COUNT_W-1:0] count_q;
   logic                  pending_q;
   logic                  start;
-  logic                  cordic_a_done;
-  logic                  cordic_b_done;
-  logic                  sqrt_a_done;
-  logic                  sqrt_b_done;
 
   assign start = state_q == IDLE && (adapt_dgd_taps_load || pending_q);
 
@@ -227,19 +227,19 @@ module kd_dgd
           end
         end
         MAGNITUDE: begin
-          if (cordic_a_done && cordic_b_done) begin
+          if (count_q == COUNT_W'(CORDIC_LEN - 1)) begin
             state_q <= ROOT;
             count_q <= '0;
           end
         end
         ROOT: begin
-          if (sqrt_a_done && sqrt_b_done) begin
+          if (count_q == COUNT_W'(ROOT_LEN - 1)) begin
             state_q <= ANGLE;
             count_q <= '0;
           end
         end
         ANGLE: begin
-          if (cordic_a_done) begin
+          if (count_q == COUNT_W'(CORDIC_LEN - 1)) begin
             state_q <= SCALE;
             count_q <= '0;
           end
@@ -532,22 +532,24 @@ module kd_dgd
   // MAGNITUDES OF A AND B
   // Both go through the same CORDIC gain and the same square root, so the gain cancels in the
   // final angle.
-  logic                      cordic_a_start;
-  logic                      cordic_b_start;
+  logic                          cordic_load;
+  logic                          cordic_iterate;
+  logic [     CORDIC_STEP_W-1:0] cordic_step;
   logic signed [CORDIC_IN_W-1:0] cordic_a_x;
   logic signed [CORDIC_IN_W-1:0] cordic_a_y;
-  logic [COORD_W-1:0]        cordic_a_magnitude;
-  logic [COORD_W-1:0]        cordic_b_magnitude;
-  logic [NCO_W-1:0]          cordic_a_angle;
+  logic [           COORD_W-1:0] cordic_a_magnitude;
+  logic [           COORD_W-1:0] cordic_b_magnitude;
+  logic [             NCO_W-1:0] cordic_a_angle;
   // The angle of B is not used, only its magnitude.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NCO_W-1:0]          cordic_b_angle;
+  logic [             NCO_W-1:0] cordic_b_angle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ROOT_W-1:0]         root_a;
-  logic [ROOT_W-1:0]         root_b;
+  logic [            ROOT_W-1:0] root_a;
+  logic [            ROOT_W-1:0] root_b;
 
-  assign cordic_a_start = (state_q == MAGNITUDE || state_q == ANGLE) && count_q == '0;
-  assign cordic_b_start = state_q == MAGNITUDE && count_q == '0;
+  assign cordic_load    = (state_q == MAGNITUDE || state_q == ANGLE) && count_q == '0;
+  assign cordic_iterate = (state_q == MAGNITUDE || state_q == ANGLE) && count_q != '0;
+  assign cordic_step    = CORDIC_STEP_W'(count_q - 1'b1);
   assign cordic_a_x = (state_q == ANGLE) ? CORDIC_IN_W'({root_a, ANGLE_IN_SHIFT'(0)}) : a_re_q;
   assign cordic_a_y = (state_q == ANGLE) ? CORDIC_IN_W'({root_b, ANGLE_IN_SHIFT'(0)}) : a_im_q;
 
@@ -555,11 +557,11 @@ module kd_dgd
       .IN_W(CORDIC_IN_W)
   ) u_cordic_a (
       .clk                 (clk),
-      .rst_n               (rst_n),
-      .dgd_cordic_start    (cordic_a_start),
+      .dgd_cordic_load     (cordic_load),
+      .dgd_cordic_iterate  (cordic_iterate),
+      .dgd_cordic_step     (cordic_step),
       .dgd_cordic_x        (cordic_a_x),
       .dgd_cordic_y        (cordic_a_y),
-      .cordic_dgd_done     (cordic_a_done),
       .cordic_dgd_magnitude(cordic_a_magnitude),
       .cordic_dgd_angle    (cordic_a_angle)
   );
@@ -568,11 +570,11 @@ module kd_dgd
       .IN_W(CORDIC_IN_W)
   ) u_cordic_b (
       .clk                 (clk),
-      .rst_n               (rst_n),
-      .dgd_cordic_start    (cordic_b_start),
+      .dgd_cordic_load     (cordic_load && state_q == MAGNITUDE),
+      .dgd_cordic_iterate  (cordic_iterate && state_q == MAGNITUDE),
+      .dgd_cordic_step     (cordic_step),
       .dgd_cordic_x        (b_re_q),
       .dgd_cordic_y        (b_im_q),
-      .cordic_dgd_done     (cordic_b_done),
       .cordic_dgd_magnitude(cordic_b_magnitude),
       .cordic_dgd_angle    (cordic_b_angle)
   );
@@ -580,18 +582,19 @@ module kd_dgd
   // SQUARE ROOTS
   // sqrt|A| and sqrt|B| are |cos| and |sin| of half the eigenvalue phase difference, times a
   // common factor.
-  logic sqrt_start;
+  logic sqrt_load;
+  logic sqrt_iterate;
 
-  assign sqrt_start = state_q == ROOT && count_q == '0;
+  assign sqrt_load    = state_q == ROOT && count_q == '0;
+  assign sqrt_iterate = state_q == ROOT && count_q != '0;
 
   kd_dgd_sqrt #(
       .RADICAND_W(RADICAND_W)
   ) u_sqrt_a (
       .clk              (clk),
-      .rst_n            (rst_n),
-      .dgd_sqrt_start   (sqrt_start),
+      .dgd_sqrt_load    (sqrt_load),
+      .dgd_sqrt_iterate (sqrt_iterate),
       .dgd_sqrt_radicand({cordic_a_magnitude, (RADICAND_W - COORD_W)'(0)}),
-      .sqrt_dgd_done    (sqrt_a_done),
       .sqrt_dgd_root    (root_a)
   );
 
@@ -599,10 +602,9 @@ module kd_dgd
       .RADICAND_W(RADICAND_W)
   ) u_sqrt_b (
       .clk              (clk),
-      .rst_n            (rst_n),
-      .dgd_sqrt_start   (sqrt_start),
+      .dgd_sqrt_load    (sqrt_load),
+      .dgd_sqrt_iterate (sqrt_iterate),
       .dgd_sqrt_radicand({cordic_b_magnitude, (RADICAND_W - COORD_W)'(0)}),
-      .sqrt_dgd_done    (sqrt_b_done),
       .sqrt_dgd_root    (root_b)
   );
 

@@ -1,40 +1,16 @@
-// Bit-serial integer square root, one result bit per clock.
+// Bit-serial integer square root, one result bit per iteration.
 module kd_dgd_sqrt #(
     parameter  int RADICAND_W = 32,
     localparam int ROOT_W     = RADICAND_W / 2
 ) (
     input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  dgd_sqrt_start,
+    input  logic                  dgd_sqrt_load,
+    input  logic                  dgd_sqrt_iterate,
     input  logic [RADICAND_W-1:0] dgd_sqrt_radicand,
-    output logic                  sqrt_dgd_done,
     output logic [    ROOT_W-1:0] sqrt_dgd_root      // floor of the square root
 );
 
   localparam int REM_W = ROOT_W + 1;  // the remainder stays below 2 root + 1
-  localparam int STEP_W = $clog2(ROOT_W);
-
-  // CONTROL
-  logic              busy_q;
-  logic [STEP_W-1:0] step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q        <= 1'b0;
-      step_q        <= '0;
-      sqrt_dgd_done <= 1'b0;
-    end else begin
-      sqrt_dgd_done <= busy_q && step_q == STEP_W'(ROOT_W - 1);
-      if (dgd_sqrt_start) begin
-        busy_q <= 1'b1;
-        step_q <= '0;
-      end else if (busy_q) begin
-        busy_q <= step_q != STEP_W'(ROOT_W - 1);
-        step_q <= step_q + 1'b1;
-      end
-    end
-  end
-
   // RESTORING STEPS
   logic [RADICAND_W-1:0] radicand_q;
   logic [     REM_W-1:0] remainder_q;
@@ -46,11 +22,11 @@ module kd_dgd_sqrt #(
   assign trial          = {1'b0, root_q, 2'b01};
 
   always_ff @(posedge clk) begin
-    if (dgd_sqrt_start) begin
+    if (dgd_sqrt_load) begin
       radicand_q  <= dgd_sqrt_radicand;
       remainder_q <= '0;
       root_q      <= '0;
-    end else if (busy_q) begin
+    end else if (dgd_sqrt_iterate) begin
       radicand_q <= radicand_q << 2;
       if (remainder_next >= trial) begin
         remainder_q <= REM_W'(remainder_next - trial);

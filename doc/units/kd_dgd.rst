@@ -4,7 +4,7 @@ kd_dgd DGD monitor
 kd_dgd estimates the differential group delay of the link from the equalizer taps in use and
 holds the result for the DGD register. It sits beside the data path, reads ``adapt_mimo_taps``
 and ``adapt_mimo_taps_load`` only, and adds no clock to the path. The engine is sequential: one
-estimate takes 142 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, two
+estimate takes 139 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, two
 iterative CORDICs and two bit-serial square roots.
 
 Estimate
@@ -51,12 +51,12 @@ Run schedule
 The engine is idle after reset. A run starts in a cycle ``c`` in which the engine is idle and
 ``adapt_mimo_taps_load`` is high, or was high in any cycle while the last run was busy. The run
 copies ``adapt_mimo_taps`` at the end of ``c``, which is the set kd_mimo takes in the same clock.
-The result is on ``dgd_ctrl_value`` from cycle ``c + 142``, and the engine is idle again in that
-cycle, so a load in ``c + 142`` starts the next run at once. Loads during a run are merged into
+The result is on ``dgd_ctrl_value`` from cycle ``c + 139``, and the engine is idle again in that
+cycle, so a load in ``c + 139`` starts the next run at once. Loads during a run are merged into
 one pending start, and the next run copies the taps in use when it starts.
 
 During adaptation the taps load nearly every clock, so the register follows the taps with a new
-value every 142 clocks. With static taps the register changes only after a tap load over APB. The
+value every 139 clocks. With static taps the register changes only after a tap load over APB. The
 reset set is the centre spike, which reads 0.
 
 Arithmetic
@@ -80,13 +80,13 @@ Arithmetic
      - ``A`` and ``B`` (40 bits)
    * - 84, 85
      - normalization of ``A`` and ``B`` to 24 bits with one common shift
-   * - 86 to 103
+   * - 86 to 102
      - two vectoring CORDICs give ``K |A|`` and ``K |B|`` (16 steps, ``K`` = 1.647)
-   * - 104 to 121
+   * - 103 to 119
      - bit-serial square roots of both magnitudes, shifted up to 32 bits, giving 16-bit roots
-   * - 122 to 139
+   * - 120 to 136
      - vectoring CORDIC on ``(sqrt(K|A|), sqrt(K|B|))`` for the angle, in 2^-24 turns
-   * - 140, 141
+   * - 137, 138
      - angle in 2^-16 turns times the scale, rounded into the register
 
 Every shared shift and the CORDIC gain cancel in the ratio, so the normalizations only set the
@@ -189,6 +189,6 @@ The unit testbench (``dv/unit/kd_dgd``) runs, besides the 300 random sets above,
 spike, a load on every clock for three run times followed by a last set that must be read within
 two run times, a reset in the middle of a run (the value must clear and the run must not finish),
 and a load in the first clock after reset. It checks that the value never changes before the run
-time of 142 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
+time of 139 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
 schedule from the ports and asserts that the value moves only at the end of a run, that a load in
 idle starts a run and that the value is never unknown.
