@@ -15,9 +15,10 @@ module kd_foe_detect
   localparam int NTERM = NPOL * BLOCK;
   localparam int NGROUP = NTERM / 4;
   localparam int DIFF_W = 2 * SYM_W + 1;  // exact z(k) conj(z(k-1))
-  localparam int CLIP_W = SYM_W;
+  localparam int CLIP_W = 12;  // x and y clip, independent of the symbol word
   localparam int PAIR_W = CLIP_W + 1;
   localparam int SQUARE_W = 2 * PAIR_W;
+  localparam int WIDE_W = (DIFF_W > SQUARE_W) ? DIFF_W : SQUARE_W;  // input of a clip
   localparam int TERM_W = 17;
   localparam int GROUP_W = TERM_W + 2;
   localparam int HALF_W = TERM_W + 4;
@@ -53,12 +54,12 @@ module kd_foe_detect
   } power_t;
 
   // Floor division by a power of two, then clip to 12 bits.
-  function automatic clip_t scale_clip(input square_t value, input int shift);
-    square_t shifted;
+  function automatic clip_t scale_clip(input logic signed [WIDE_W-1:0] value, input int shift);
+    logic signed [WIDE_W-1:0] shifted;
     shifted = value >>> shift;
-    if (shifted > square_t'(2 ** (CLIP_W - 1) - 1)) begin
+    if (shifted > WIDE_W'(2 ** (CLIP_W - 1) - 1)) begin
       return clip_t'(2 ** (CLIP_W - 1) - 1);
-    end else if (shifted < -square_t'(2 ** (CLIP_W - 1))) begin
+    end else if (shifted < -WIDE_W'(2 ** (CLIP_W - 1))) begin
       return clip_t'(-(2 ** (CLIP_W - 1)));
     end
     return clip_t'(shifted);
@@ -119,8 +120,8 @@ module kd_foe_detect
 
   always_ff @(posedge clk) begin
     for (int term = 0; term < NTERM; term++) begin
-      first_e2[term] <= pre_add(scale_clip(square_t'(diff_e1[term].re), 10),
-                                scale_clip(square_t'(diff_e1[term].im), 10));
+      first_e2[term] <= pre_add(scale_clip(WIDE_W'(diff_e1[term].re), 10),
+                                scale_clip(WIDE_W'(diff_e1[term].im), 10));
     end
   end
 
@@ -140,7 +141,8 @@ module kd_foe_detect
   always_ff @(posedge clk) begin
     for (int term = 0; term < NTERM; term++) begin
       second_e4[term] <=
-          pre_add(scale_clip(square_e3[term].re, 11), scale_clip(square_e3[term].im, 10));
+          pre_add(scale_clip(WIDE_W'(square_e3[term].re), 11),
+                  scale_clip(WIDE_W'(square_e3[term].im), 10));
     end
   end
 
