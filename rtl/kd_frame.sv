@@ -70,14 +70,14 @@ module kd_frame
   pos_t                           stream_s1;
 
   function automatic logic signed [ZQ_W-1:0] quantize(input logic signed [SYM_W-1:0] value);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [SYM_W:0] rounded;  // the low bits are rounded away
-    /* verilator lint_on UNUSEDSIGNAL */
-    rounded = (SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1));
-    if (rounded[SYM_W:SYM_W-1] == 2'b01) begin
+    logic signed [SYM_W:0] rounded;
+    rounded = ((SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1))) >>> ZQ_SHIFT;
+    if (rounded > (SYM_W + 1)'(2 ** (ZQ_W - 1) - 1)) begin
       return ZQ_W'(2 ** (ZQ_W - 1) - 1);
+    end else if (rounded < -(SYM_W + 1)'(2 ** (ZQ_W - 1))) begin
+      return ZQ_W'(-(2 ** (ZQ_W - 1)));
     end
-    return rounded[SYM_W-1:ZQ_SHIFT];
+    return ZQ_W'(rounded);
   endfunction
 
   always_ff @(posedge clk) begin

@@ -6,7 +6,7 @@ package kd_frame_pkg;
 
   // QUANTIZED SYMBOLS
   localparam int ZQ_W = 6;  // z / 64, rounded and saturated
-  localparam int ZQ_SHIFT = SYM_W - ZQ_W;
+  localparam int ZQ_SHIFT = 6;
   localparam int PRODUCT_W = 2 * ZQ_W + 2;  // one component of a * conj(b)
   localparam int POWER_W = 2 * ZQ_W;  // |a|^2, at most 2048
 
