@@ -138,8 +138,8 @@ module kd_ctrl_capture
 
   always_comb begin
     capture_apb_rdata        = '0;
-    capture_apb_rdata[11:0]  = read_symbol.re;
-    capture_apb_rdata[27:16] = read_symbol.im;
+    capture_apb_rdata[SYM_W-1:0]  = read_symbol.re;
+    capture_apb_rdata[16+:SYM_W]  = read_symbol.im;
   end
 
   assign capture_apb_rdata_valid = read_valid_q;

@@ -558,7 +558,7 @@ Windows
    * - CAPTURE[j], j = 0 to 8191
      - 0x8000 + 4j
      - RO
-     - RE 11:0, IM 27:16, both signed
+     - RE 12:0, IM 28:16, both signed
 
 The tap index is i = (out_pol · 2 + in_pol) · 15 + tap. Tap writes go to the shadow set in
 kd_adapt and CMD.TAP_LOAD hands the whole shadow set to the equalizer. Tap reads return the
