@@ -43,8 +43,8 @@ P = 16. All sizes, widths and depths are in ``kd_pkg``.
    * - timing output
      - 2 x 2P T/2 samples, complex 10-bit
    * - MIMO output on
-     - 2 x P symbols, complex 12-bit (``kd_sym_t``). Decisions lie on +/-256 and +/-768
-       (16QAM) or +/-512 (QPSK).
+     - 2 x P symbols, complex 13-bit (``kd_sym_t``, ``SYM_W``), each component within
+       +/-2,880 at the MIMO output. Decisions lie on +/-256 and +/-768 (16QAM) or +/-512 (QPSK).
    * - taps
      - complex 12-bit, 1.0 = 1024
 
@@ -74,6 +74,32 @@ A stage with history (deskew, fractional skew, overlap, resampler, Farrow, MIMO,
 window) ANDs the clean bits of every word it used. No estimator, loop or adaptation updates on a
 word that is not clean, and kd_demap sends zero LLRs for it. TVALID always follows the word's own
 valid bit, so a spoiled neighbour of an invalid word leaves as an erasure with TVALID high.
+
+Clamps along the symbol path
+----------------------------
+
+Only one clamp on the symbol path can act, the one at the kd_mimo output. Every unit after it
+works in the symbol word of ``SYM_W`` = 13 bits per component and saturates only at the rails of
+that word (-4096 and +4095), which a symbol that passed the clamp cannot reach.
+
+- kd_mimo clamps each component to +/-``SYM_CLAMP`` = 2,880, which is 45/64 of the rail. A
+  symbol then has a magnitude of at most 4,073.
+- kd_foe rotates with its table (1.0 = 2048) and rounds once. That grows a magnitude by at most
+  0.035 % plus 0.71 LSB, to 4,075.
+- kd_cpr rotates with its tables (1.0 = 1024), by at most 0.07 % plus 0.71 LSB per rotation. The
+  output rotation gives at most 4,079, and the coarse and fine search rotations at most 4,083.
+- kd_demap conjugates and negates in 14 bits.
+
+A unit that adds a rotation, a gain or a sum to the path must recheck this bound, and a change of
+``SYM_W`` moves ``SYM_CLAMP`` with it. The clamp sits 15 dB above the output RMS of 512 per
+component that unit taps give at the AGC target, far above the symbols that a realistic tap set
+produces during acquisition. The largest one seen at the top level, 2,069 in magnitude with static
+taps at the wrong T/2 position, is below the clamp on both components.
+
+Side consumers of the symbols keep their own ranges, and their limits are not saturation events:
+kd_frame quantizes to ``z / 64`` and saturates to 6 bits, the kd_foe estimator clips its scaled
+products to 12 bits, and kd_adapt clamps its errors and its turned symbols to 12 bits, each as
+its note gives.
 
 Depth budget
 ------------

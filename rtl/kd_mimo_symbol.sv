@@ -24,8 +24,8 @@ module kd_mimo_symbol
   // tap must already land near the grid.
   localparam int GAIN_SHIFT = 7;
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (GAIN_SHIFT - 1);
-  localparam logic signed [ACC_W-1:0] SYM_MAX = ACC_W'(2 ** (SYM_W - 1) - 1);
-  localparam logic signed [ACC_W-1:0] SYM_MIN = -SYM_MAX;
+  localparam logic signed [ACC_W-1:0] CLAMP_MAX = ACC_W'(SYM_CLAMP);
+  localparam logic signed [ACC_W-1:0] CLAMP_MIN = -CLAMP_MAX;
 
   localparam int PAIRS = TERMS / 2;  // 15
   localparam int QUADS = (PAIRS + 1) / 2;  // 8
@@ -95,43 +95,52 @@ module kd_mimo_symbol
     acc_im_s5 <= (oct_im_s4[0] + oct_im_s4[1]) + (oct_im_s4[2] + oct_im_s4[3]);
   end
 
-  // ROUND AND SATURATE
-  // Round half up, then clamp symmetrically to +/-2047 so a later negation cannot overflow.
-  logic signed [ACC_W-1:0] round_re;
-  logic signed [ACC_W-1:0] round_im;
+  // ROUND AND CLAMP
+  // The clamp is symmetric and sits well inside the word, so every later rotation, negation
+  // and conjugation of a clamped symbol stays in range. The clamp tests compare the unrounded
+  // sum with thresholds, in parallel with the rounding add, so the stage holds one add level.
+  localparam logic signed [ACC_W-1:0] OVER_HIGH = ((CLAMP_MAX + 1) <<< GAIN_SHIFT) - ROUND_HALF;
+  localparam logic signed [ACC_W-1:0] OVER_LOW = (CLAMP_MIN <<< GAIN_SHIFT) - ROUND_HALF;
+
+  logic signed [SYM_W-1:0] round_re;  // only the bits kept when the clamp does not act
+  logic signed [SYM_W-1:0] round_im;
   logic signed [SYM_W-1:0] clamp_re;
   logic signed [SYM_W-1:0] clamp_im;
-  logic                    over_re;
-  logic                    over_im;
+  logic                    high_re;
+  logic                    high_im;
+  logic                    low_re;
+  logic                    low_im;
 
   always_comb begin
-    round_re = (acc_re_s5 + ROUND_HALF) >>> GAIN_SHIFT;
-    round_im = (acc_im_s5 + ROUND_HALF) >>> GAIN_SHIFT;
+    round_re = SYM_W'((acc_re_s5 + ROUND_HALF) >>> GAIN_SHIFT);
+    round_im = SYM_W'((acc_im_s5 + ROUND_HALF) >>> GAIN_SHIFT);
 
-    over_re  = (round_re > SYM_MAX) || (round_re < SYM_MIN);
-    over_im  = (round_im > SYM_MAX) || (round_im < SYM_MIN);
+    high_re  = acc_re_s5 >= OVER_HIGH;
+    high_im  = acc_im_s5 >= OVER_HIGH;
+    low_re   = acc_re_s5 < OVER_LOW;
+    low_im   = acc_im_s5 < OVER_LOW;
 
-    if (round_re > SYM_MAX) begin
-      clamp_re = SYM_W'(SYM_MAX);
-    end else if (round_re < SYM_MIN) begin
-      clamp_re = SYM_W'(SYM_MIN);
+    if (high_re) begin
+      clamp_re = SYM_W'(CLAMP_MAX);
+    end else if (low_re) begin
+      clamp_re = SYM_W'(CLAMP_MIN);
     end else begin
-      clamp_re = SYM_W'(round_re);
+      clamp_re = round_re;
     end
 
-    if (round_im > SYM_MAX) begin
-      clamp_im = SYM_W'(SYM_MAX);
-    end else if (round_im < SYM_MIN) begin
-      clamp_im = SYM_W'(SYM_MIN);
+    if (high_im) begin
+      clamp_im = SYM_W'(CLAMP_MAX);
+    end else if (low_im) begin
+      clamp_im = SYM_W'(CLAMP_MIN);
     end else begin
-      clamp_im = SYM_W'(round_im);
+      clamp_im = round_im;
     end
   end
 
   always_ff @(posedge clk) begin
     symbol_s6.re <= clamp_re;
     symbol_s6.im <= clamp_im;
-    sat_s6       <= over_re || over_im;
+    sat_s6       <= high_re || low_re || high_im || low_im;
   end
 
 endmodule

@@ -25,7 +25,10 @@ package kd_pkg;
   localparam int SMP_W = 10;  // ingest, cdcomp and timing samples
   localparam int BIN_W = 12;  // compensated bins handed to the TED
   localparam int TAP_W = 12;
-  localparam int SYM_W = 12;  // symbols from the MIMO output on
+  localparam int SYM_W = 13;  // symbols from the MIMO output on
+  // The MIMO clamps each component to SYM_CLAMP, so a symbol's magnitude stays below
+  // SYM_CLAMP * sqrt(2) = 4073, and the rotations after it cannot reach the rail of the word.
+  localparam int SYM_CLAMP = 2 ** (SYM_W - 1) * 45 / 64;
   localparam int LLR_W = 6;
   localparam int LLR_PER_SYM = 4;
   localparam int CLKCTL_W = 16;

@@ -59,7 +59,7 @@ A word presented in cycle ``n`` leaves on ``mimo_foe_data`` in cycle ``n + 9``.
    * - s5
      - tree levels 5 and 6, the full sum
    * - s6
-     - rounding and clamping to 12 bits, saturation flag per symbol
+     - rounding and clamping to +/-2,880, saturation flag per symbol
    * - s7
      - aligner lane mux, saturation OR per 16 symbols
    * - s8
@@ -92,12 +92,14 @@ order.
 The exact sum ``s`` (real and imaginary parts alike) becomes a symbol by
 
 - ``v = floor((s + 64) / 128)``, which is a shift right by 7 with rounding half up,
-- ``Q(s) = v`` clamped to the range -2047 to +2047.
+- ``Q(s) = v`` clamped to the range -2880 to +2880 (``SYM_CLAMP``), in the 13-bit symbol word.
 
 The shift of 7 rather than 10 gives the unit a fixed gain of 8. Samples arrive at an RMS of
 about 64 per component and the decision grid sits at 256 to 768 (QPSK at 512), so a main tap
-near 1.0 already lands on the grid. The clamp is symmetric so that downstream negation and
-conjugation never overflow. The code -2048 never appears.
+near 1.0 already lands on the grid. The clamp is symmetric and sits at 45/64 of the rail of
+the word, so a symbol has a magnitude of at most 4,073. The rotations of kd_foe and kd_cpr and
+the negations of kd_demap therefore never reach the rail, as the microarchitecture note sets out
+under clamps along the symbol path.
 
 Taps
 ----
@@ -157,9 +159,11 @@ filter word ``k`` was clamped and filter word ``k`` is clean (``c_k AND c_(k-1)`
 symbol that the aligner moves into the next output word is reported with its own filter word.
 Gating by ``clean`` also keeps unknown history after reset away from the saturation counter.
 
-The clamp at 2047 sits 12 dB above an output RMS of 512, which is what the reset spike gives for
-an input RMS of 64. With taps that put the output on the 16QAM grid, the outer level of 768
-leaves 8.5 dB of headroom.
+The clamp at 2,880 sits 15 dB above an output RMS of 512 per component, which is what the
+reset spike gives for an input RMS of 64. With taps that put the output on the 16QAM grid, the
+outer level of 768 leaves 11.5 dB of headroom. The largest symbol seen at the top level, 2,069 in
+magnitude with static taps at the wrong T/2 position (top128 smoke_16qam), stays below the clamp
+on both components.
 
 Reset
 -----
