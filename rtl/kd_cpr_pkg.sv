@@ -15,7 +15,7 @@ package kd_cpr_pkg;
   localparam int BLOCK_INDEX_W = (NBLOCK > 1) ? $clog2(NBLOCK) : 1;
 
   // WIDTHS
-  localparam int ROT_W = 13;  // rotated symbol component
+  localparam int ROT_W = SYM_W;  // rotated symbol component, inside the word by the MIMO clamp
   localparam int PRODUCT_W = 26;
   localparam int ERROR_W = 7;  // clamped distance per component
   localparam int ERROR_MAX = (1 << ERROR_W) - 1;
