@@ -50,9 +50,11 @@ A rotation by minus angle ``a`` of a complex value ``x`` (components ``x.re``, `
 * ``y.re = floor((x.re*C(a) + x.im*S(a) + 512) / 1024)``
 * ``y.im = floor((x.im*C(a) - x.re*S(a) + 512) / 1024)``
 
-with 13-bit signed results, which never overflow for 12-bit inputs.
+with results in the 13-bit symbol word. They cannot overflow, because a symbol inside the kd_mimo
+clamp has a magnitude of at most 4,073, and the kd_foe rotation and both search rotations keep it
+below 4,083.
 
-For each window symbol ``z`` (12 bits) the coarse stage forms ``w = rot(z, 32c+16)`` for all
+For each window symbol ``z`` (13 bits) the coarse stage forms ``w = rot(z, 32c+16)`` for all
 eight ``c``. The fine stage rotates the coarse-rotated symbol again,
 ``v = rot(rot(z, 32c*+16), 4f-14)``, where ``c*`` is the coarse winner of that block. Both
 roundings are kept, so the fine stage does not see exactly the angle ``32c*+4f+2``.
@@ -164,12 +166,11 @@ The corrected symbol is
 * ``re = floor((z.re*cos + z.im*sin + 512) / 1024)``
 * ``im = floor((z.im*cos - z.re*sin + 512) / 1024)``
 
-saturated to [-2048, 2047]. The hardware uses three multiplies, ``k1 = c*(a+b)``,
+saturated to [-4096, 4095]. The hardware uses three multiplies, ``k1 = c*(a+b)``,
 ``k2 = a*(d-c)``, ``k3 = b*(c+d)`` with ``c = cos`` and ``d = -sin``, and forms
 ``re = k1 - k3`` and ``im = k1 + k2`` before rounding. That is exact, so the result equals the
 formula above. A saturation in any symbol of a valid word sets ``cpr_ctrl_sat`` with that word.
-It can only happen for inputs near full scale (magnitude above 2047), never for symbols on the
-grid with the noise of the operating range.
+It needs an input of magnitude above about 4,090, which the kd_mimo clamp never lets through.
 
 Pipeline
 --------
@@ -263,7 +264,7 @@ batch entered).
 The reference quadrant ``m_t`` is 0 for ``(c0, c1) = (0, 0)``, 1 for ``(1, 0)``, 2 for ``(1, 1)`` and
 3 for ``(0, 1)``.
 
-Measurement. The pilot symbol ``z`` (12 bits, as it entered the unit) is turned by the raw
+Measurement. The pilot symbol ``z`` (13 bits, as it entered the unit) is turned by the raw
 estimate ``r`` of its block, exactly, with ``C = C(r)`` and ``S = S(r)`` as in the search:
 
 * ``w.re = z.re*C + z.im*S``

@@ -32,7 +32,7 @@ Pipeline
    * - 4
      - table lookup
    * - 5
-     - three multiplies, alone in their stage (13-bit operands)
+     - three multiplies, alone in their stage (operands up to 14 bits)
    * - 6
      - quarter turn, rounding and saturation
 
@@ -125,7 +125,7 @@ Estimator
 
 The estimator takes the derotated output. For every word it uses lanes 0 to 15 of each
 polarization, and the symbol before lane 0 is lane ``P-1`` of the previous output word. For
-symbols ``z(k) = a + jb`` and ``z(k-1) = c + jd`` (12 bits each) and ``k = 0..15``, per
+symbols ``z(k) = a + jb`` and ``z(k-1) = c + jd`` (13 bits each) and ``k = 0..15``, per
 polarization:
 
 #. ``D = z(k) conj(z(k-1))``, exactly: ``D.re = a*c + b*d``, ``D.im = b*c - a*d``.
@@ -194,7 +194,7 @@ table (``rtl/gen/gen_kd_foe_table.py``) holds, for ``e = 0..255``,
 stored as ``C``, ``C + S`` and ``C - S``. ``C(0) = 2048`` fits because the table entries are
 unsigned. The same generator writes the CORDIC angles ``A(i)``.
 
-For a symbol ``a + jb`` (12 bits each) the exact products are
+For a symbol ``a + jb`` (13 bits each) the exact products are
 
 * ``R = a*C + b*S``
 * ``I = b*C - a*S``
@@ -222,7 +222,7 @@ applied to the exact sums:
      - -I
      - R
 
-Each turned part ``x`` leaves as ``floor((x + 1024) / 2048)``, saturated to [-2048, 2047].
+Each turned part ``x`` leaves as ``floor((x + 1024) / 2048)``, saturated to [-4096, 4095].
 Rounding happens once, after the quarter turn, so it is the same in every quadrant. With
 ``inc = 0`` and ``phi0 = 0`` the entry is 0 and the output equals the input bit for bit.
 
@@ -233,8 +233,8 @@ rounding.
 Saturation
 ----------
 
-Only the final clip can saturate. It needs a symbol outside the circle of radius 2047, which the
-decision grid (corners at 1,086) never reaches. ``foe_ctrl_sat`` is high for a valid word in
+Only the final clip can saturate. It needs a symbol outside the circle of radius about 4,094,
+which no symbol inside the kd_mimo clamp (magnitude at most 4,073) reaches. ``foe_ctrl_sat`` is high for a valid word in
 which any component of either polarization was clipped, and it is low for invalid words. The
 clips inside the estimator are not counted, because they only limit the weight of a few large
 symbols in the estimate.
