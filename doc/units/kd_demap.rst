@@ -41,8 +41,8 @@ Swap and conjugation
 --------------------
 
 Output polarization ``p`` takes CPR polarization ``q = 1 - p`` when the swap is set and
-``q = p`` otherwise. Conjugation negates the imaginary part. We carry it in 13 bits, so -2048
-becomes +2048 without overflow.
+``q = p`` otherwise. Conjugation negates the imaginary part. We carry it in 14 bits (one more
+than the symbol word), so -4096 becomes +4096 without overflow.
 
 The scale of output polarization ``p`` is LLR.SCALE, or ``frame_demap_scale[q]`` when
 LLR_SCALE_AUTO is set. The frame scale is thus indexed by the CPR polarization on which kd_frame
@@ -105,8 +105,8 @@ At scale 1.0 an LLR step is 64 metric units. Points on the grid then give these 
      - 16
      - -4
 
-Widths are sized to the range. The magnitude of a metric is at most 4096 (13 bits), the product
-with the scale fits 29 bits, and nothing but the final clip to 31 can saturate. That clip is
+Widths are sized to the range. The magnitude of a metric is at most 8192 (14 bits), the product
+with the scale fits 30 bits, and nothing but the final clip to 31 can saturate. That clip is
 normal operation and is not a saturation event, so ``demap_ctrl_sat`` is tied low.
 
 Output beat
