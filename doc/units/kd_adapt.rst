@@ -134,7 +134,7 @@ Errors
 Every error ``eps`` is a complex value with 12-bit components clamped to -2047 .. 2047. A clamp
 of an error is ordinary limiting during acquisition and is not a saturation event.
 
-CMA and RDE. With ``m = a^2 + b^2`` (exact, 23 bits):
+CMA and RDE. With ``m = a^2 + b^2`` (exact, 26 bits):
 
 .. code-block:: text
 
@@ -354,12 +354,12 @@ Two sources raise a reinit request:
   ``c + 1``.
 - The output measure. Every word with ``valid``, ``clean`` and not ``freeze`` in ``L + 9`` and
   outside the hold-off is measured on its gradient block. With ``y' = y >>> 4`` per component
-  (8 bits), 64 measured words are summed:
+  (9 bits), 64 measured words are summed:
 
   .. code-block:: text
 
-     C  = sum y'_X conj(y'_Y)          (27-bit signed per component)
-     EX = sum |y'_X|^2,  EY = sum |y'_Y|^2     (26-bit unsigned)
+     C  = sum y'_X conj(y'_Y)          (29-bit signed per component)
+     EX = sum |y'_X|^2,  EY = sum |y'_Y|^2     (28-bit unsigned)
 
   At the 64th word, with ``C' = C >>> 9`` and ``E' = E >> 9``, the window is singular when
   ``2 (C're^2 + C'im^2) >= EX' EY'`` and ``EX' >= 256`` and ``EY' >= 256``. That is a normalized
