@@ -448,7 +448,9 @@ Monitors
    * - DGD (0x0214)
      - 15:0
      - RO
-     - reads 0, the DGD engine is not built yet
+     - differential group delay estimated from the taps in use, unsigned, in 0.1 ps at the
+       symbol rate of the build (P x 384 MHz), 0 from reset until the first estimate. Range
+       and update rule are in the kd_dgd note
    * - CLKCTL (0x0218)
      - 15:0
      - RO
@@ -556,7 +558,7 @@ Windows
    * - CAPTURE[j], j = 0 to 8191
      - 0x8000 + 4j
      - RO
-     - RE 11:0, IM 27:16, both signed
+     - RE 12:0, IM 28:16, both signed
 
 The tap index is i = (out_pol · 2 + in_pol) · 15 + tap. Tap writes go to the shadow set in
 kd_adapt and CMD.TAP_LOAD hands the whole shadow set to the equalizer. Tap reads return the
