@@ -52,7 +52,9 @@ A rotation by minus angle ``a`` of a complex value ``x`` (components ``x.re``, `
 
 with results in the 13-bit symbol word. They cannot overflow, because a symbol inside the kd_mimo
 clamp has a magnitude of at most 4,073, and the kd_foe rotation and both search rotations keep it
-below 4,083.
+below 4,083. A symbol outside the clamp, which only a unit testbench can drive, may give a result
+outside the word, and that result wraps to 13 bits (two's complement). Only the output rotation
+saturates.
 
 For each window symbol ``z`` (13 bits) the coarse stage forms ``w = rot(z, 32c+16)`` for all
 eight ``c``. The fine stage rotates the coarse-rotated symbol again,
