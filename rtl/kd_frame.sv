@@ -257,57 +257,22 @@ module kd_frame
   logic              cordic_start;
 
   // PILOT AGREEMENT
-  // Groups count from the first confirmation on, once the coarse offset and any quadrant pulse
-  // have reached the CPR output. A bad group fails a confirmation, and a second bad group in a
-  // row loses lock, because a link whose pilots turn at random delivers wrong bits.
-  localparam int SETTLE_W = $clog2(AGREE_SETTLE + 1);
-
-  logic [SETTLE_W-1:0] agree_settle;
-  logic                agree_enable;
-  logic                agree_done;
-  logic                agree_bad;
-  logic                agree_miss;
-  logic                agree_fail;  // in CONFIRM
-  logic                agree_loss;  // in LOCKED
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      agree_settle <= '0;
-    end else if (frame_foe_coarse_valid || frame_cpr_quadrant_valid) begin
-      agree_settle <= SETTLE_W'(AGREE_SETTLE);
-    end else if (agree_settle != '0) begin
-      agree_settle <= agree_settle - 1'b1;
-    end
-  end
-
-  assign agree_enable = (lock_state == LOCK_CONFIRM || lock_state == LOCK_LOCKED) &&
-      agree_settle == '0 && !frame_foe_coarse_valid && !frame_cpr_quadrant_valid &&
-      !ctrl_all_seq.reacquire;
+  logic agree_fail;  // in CONFIRM
+  logic agree_loss;  // in LOCKED
 
   kd_frame_agree u_agree (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .frame_agree_enable    (agree_enable),
+      .frame_agree_confirm   (lock_state == LOCK_CONFIRM),
+      .frame_agree_locked    (lock_state == LOCK_LOCKED),
+      .frame_agree_settle    (frame_foe_coarse_valid || frame_cpr_quadrant_valid),
+      .frame_agree_reacquire (ctrl_all_seq.reacquire),
       .frame_agree_present_s3(pilot_present[0]),
       .frame_agree_turn_s3   (pilot_turn),
       .frame_agree_clean_s3  (pilot_word_clean[0]),
-      .agree_frame_done      (agree_done),
-      .agree_frame_bad       (agree_bad)
+      .agree_frame_fail      (agree_fail),
+      .agree_frame_loss      (agree_loss)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      agree_miss <= 1'b0;
-    end else if (lock_state != LOCK_LOCKED || !agree_enable) begin
-      agree_miss <= 1'b0;
-    end else if (agree_done) begin
-      agree_miss <= agree_bad;
-    end
-  end
-
-  assign agree_fail = lock_state == LOCK_CONFIRM && agree_enable && agree_done && agree_bad;
-  assign agree_loss = lock_state == LOCK_LOCKED && agree_enable && agree_done && agree_bad &&
-      agree_miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,18 +6,40 @@ module kd_frame_agree
     input logic clk,
     input logic rst_n,
 
-    input logic                                        frame_agree_enable,
-    input logic [PILOT_SLOTS-1:0]                      frame_agree_present_s3,
+    input logic                                         frame_agree_confirm,    // lock state
+    input logic                                         frame_agree_locked,
+    input logic                                         frame_agree_settle,     // offset or quadrant
+    input logic                                         frame_agree_reacquire,
+    input logic [PILOT_SLOTS-1:0]                       frame_agree_present_s3,
     input logic [       NPOL-1:0][PILOT_SLOTS-1:0][1:0] frame_agree_turn_s3,
-    input logic                                        frame_agree_clean_s3,
+    input logic                                         frame_agree_clean_s3,
 
-    output logic agree_frame_done,  // one clock
-    output logic agree_frame_bad
+    output logic agree_frame_fail,  // a bad group in CONFIRM
+    output logic agree_frame_loss   // the second bad group in a row in LOCKED
 );
 
   localparam int COUNT_W = $clog2(AGREE_GROUP) + 2;
+  localparam int SETTLE_W = $clog2(AGREE_SETTLE + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
+
+  // ENABLE
+  // Groups count once a new coarse offset or quadrant has reached the CPR output.
+  logic [SETTLE_W-1:0] settle;
+  logic enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (frame_agree_settle) begin
+      settle <= SETTLE_W'(AGREE_SETTLE);
+    end else if (settle != '0) begin
+      settle <= settle - 1'b1;
+    end
+  end
+
+  assign enable = (frame_agree_confirm || frame_agree_locked) && settle == '0 &&
+      !frame_agree_settle && !frame_agree_reacquire;
 
   // GROUP COUNTS
   // A pilot counts as a change when its quarter turn differs from that of the pilot before it on
@@ -27,7 +49,7 @@ module kd_frame_agree
   count_t pilots;
   count_t [NPOL-1:0] changes;
   logic [NPOL-1:0][1:0] last_turn;
-  logic started;  // last_turn holds a pilot of this group
+  logic started;  // last_turn holds a pilot of an unbroken run of groups
 
   logic drop;
   count_t pilots_next;
@@ -35,7 +57,7 @@ module kd_frame_agree
   logic [NPOL-1:0][1:0] last_next;
   logic started_next;
 
-  assign drop = !frame_agree_enable || (|frame_agree_present_s3 && !frame_agree_clean_s3);
+  assign drop = !enable || (|frame_agree_present_s3 && !frame_agree_clean_s3);
 
   always_comb begin
     pilots_next  = pilots;
@@ -56,30 +78,33 @@ module kd_frame_agree
     end
   end
 
+  logic done;
+  logic bad;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pilots           <= '0;
-      changes          <= '0;
-      last_turn        <= '0;
-      started          <= 1'b0;
-      agree_frame_done <= 1'b0;
-      agree_frame_bad  <= 1'b0;
+      pilots    <= '0;
+      changes   <= '0;
+      last_turn <= '0;
+      started   <= 1'b0;
+      done      <= 1'b0;
+      bad       <= 1'b0;
     end else begin
-      agree_frame_done <= 1'b0;
-      agree_frame_bad  <= 1'b0;
+      done <= 1'b0;
+      bad  <= 1'b0;
       if (drop) begin
         pilots  <= '0;
         changes <= '0;
         started <= 1'b0;
       end else if (pilots_next >= count_t'(AGREE_GROUP)) begin
-        pilots           <= '0;
-        changes          <= '0;
-        last_turn        <= last_next;
-        started          <= 1'b1;
-        agree_frame_done <= 1'b1;
+        pilots    <= '0;
+        changes   <= '0;
+        last_turn <= last_next;
+        started   <= 1'b1;
+        done      <= 1'b1;
         for (int pol = 0; pol < NPOL; pol++) begin
           if (changes_next[pol] > count_t'(AGREE_CHANGE_MAX)) begin
-            agree_frame_bad <= 1'b1;
+            bad <= 1'b1;
           end
         end
       end else begin
@@ -90,5 +115,21 @@ module kd_frame_agree
       end
     end
   end
+
+  // VERDICT
+  logic miss;  // the last group in LOCKED was bad
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss <= 1'b0;
+    end else if (!frame_agree_locked || !enable) begin
+      miss <= 1'b0;
+    end else if (done) begin
+      miss <= bad;
+    end
+  end
+
+  assign agree_frame_fail = frame_agree_confirm && enable && done && bad;
+  assign agree_frame_loss = frame_agree_locked && enable && done && bad && miss;
 
 endmodule
