@@ -643,7 +643,9 @@ module tb_kd_cpr;
     if (scenario.known_level != 0) measure_known(word, slot);
     if (scenario.expected_slips >= 0) measure_slips(word, slot);
 
-    if (!scenario.accuracy || !scenario.enable) return;
+    // The residual sums also feed the quadrant pulse, so they run in every scenario with the
+    // phase search enabled, including those without accuracy figures.
+    if (!scenario.enable) return;
 
     // residual phase of every block against the injected phase
     for (int pol = 0; pol < NPOL; pol++) begin
@@ -673,7 +675,7 @@ module tb_kd_cpr;
         end
         word_re += sum_re;
         word_im += sum_im;
-        if (word < 8 || near_event(word * P + BLOCK * block)) continue;
+        if (!scenario.accuracy || word < 8 || near_event(word * P + BLOCK * block)) continue;
 
         residual = $atan2(sum_im, sum_re);
         model_phase = cpr_ref_out_phase(pol, block);
