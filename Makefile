@@ -35,8 +35,8 @@ UNIT_TESTS := \
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
 	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time \
 	foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 foe_sweep phase_slip snr_estimate llr_auto \
-	qpsk_low_snr
-TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking
+	qpsk_low_snr monitors
+TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
@@ -47,7 +47,8 @@ KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qp
 	top16:foe_sweep top16:phase_slip top16:snr_estimate top16:qpsk_low_snr top16:adapt_blind \
 	top16:adapt_align:skew=1 top16:adapt_align:skew=2 top16:adapt_sop_track top16:adapt_cog \
 	top16:acq_zero_input top16:acq_lock_loss top128:tracking top128:acq_time:case=0 \
-	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd
+	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd \
+	top16:monitors top128:sat_invariant
 
 # Coverage runs the unit tests and this part of the P = 16 list, which reaches every unit.
 COV_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \

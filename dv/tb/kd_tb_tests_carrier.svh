@@ -3,6 +3,7 @@
 
 localparam logic [31:0] MODE_FOE_TRACK = 32'h0000_0020;
 localparam logic [31:0] MODE_LLR_AUTO = 32'h0000_0080;
+localparam logic [31:0] MODE_CD_SCAN = 32'h0000_0004;
 localparam int IRQ_SLIP_BIT = 5;
 localparam real NCO_TURN = 16777216.0;
 localparam real TWO_PI = 6.28318530717958647692;
@@ -135,6 +136,12 @@ endtask
 // From -2.5 to +2.5 GHz after lock. The integral path follows a sweep with a lag of the sweep
 // per word times 2^KI_SHIFT, so the loop runs at KI_SHIFT 8 to keep a sweep of twelve
 // superframes at P = 16 inside 0.014 rad per symbol of lag, which the phase search absorbs.
+// FOE_INC_MON shows the increment of the word leaving kd_foe, which was sampled by the channel
+// INPUT_TO_MIMO_OUT + FOE_DEPTH clocks before the read, so the sweep over those clocks adds to
+// the lag.
+localparam int FOE_SWEEP_KI_SHIFT = 8;
+localparam int FOE_MONITOR_AGE = INPUT_TO_MIMO_OUT + FOE_DEPTH;
+
 task automatic test_foe_sweep();
   bit locked;
   real start_ghz = -2.5;
@@ -145,8 +152,8 @@ task automatic test_foe_sweep();
   if (!$value$plusargs("sweep_words=%d", sweep_words)) sweep_words = 12 * SF_WORDS;
   rate = (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(sweep_words) / 384.0e6);
   lag = TWO_PI * (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(P) * 384.0e6) /
-      real'(sweep_words) * 256.0;
-  foe_loop_word = 32'h0000_008E;
+      real'(sweep_words) * real'((1 << FOE_SWEEP_KI_SHIFT) + FOE_MONITOR_AGE);
+  foe_loop_word = {24'h0, 4'(FOE_SWEEP_KI_SHIFT), FOE_KP_SHIFT_RESET};
   kd_model_set("fo_hz", offset_hz(start_ghz));
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
@@ -179,14 +186,16 @@ endtask
 longint error_first;
 longint error_last;
 
+// The monitor checks the beat of clock cycle - 2 at the rising edge before this falling edge,
+// so the count read here is settled and belongs to a known beat.
 task automatic watch_errors(input longint clocks);
   longint seen_errors;
   seen_errors = bit_errors + known_errors;
   repeat (clocks) begin
-    @(posedge clk);
+    @(negedge clk);
     if (aligned && bit_errors + known_errors != seen_errors) begin
       longint symbol;
-      symbol = align_base + (cycle - 1 - align_clock) * P;
+      symbol = align_base + (cycle - 2 - align_clock) * P;
       if (error_first < 0) error_first = symbol;
       error_last  = symbol + P - 1;
       seen_errors = bit_errors + known_errors;
@@ -194,27 +203,79 @@ task automatic watch_errors(input longint clocks);
   end
 endtask
 
-// First symbol of the second pilot after the burst, where the correction must take effect
-function automatic longint second_pilot_after(input longint symbol);
-  longint index;
+// nth pilot after a symbol, as a transmitted index
+function automatic longint pilot_after(input longint symbol, input int nth);
   int found;
   found = 0;
-  for (index = symbol + 1; index < symbol + 3 * SF_SYMBOLS; index++) begin
+  for (longint index = symbol + 1; index < symbol + 3 * SF_SYMBOLS; index++) begin
     int pos;
     pos = kd_model_tx_pos(index);
     if (pos >= TRAIN_LEN && pos % PILOT_SPACING == 0) begin
       found++;
-      if (found == 2) return index;
+      if (found == nth) return index;
     end
   end
   return -1;
 endfunction
 
+// Last symbol of the phase-search block that holds a transmitted symbol. Output lane j belongs
+// to block j / BLOCK, and lane 0 of the aligned beats is align_base + k P.
+function automatic longint block_last(input longint symbol);
+  return align_base + ((symbol - align_base) / BLOCK) * BLOCK + BLOCK - 1;
+endfunction
+
+// The kd_cpr note corrects a slip from the first block after the block of the second pilot that
+// sees it. The burst turns the symbol after the model's last sample in part and every later
+// symbol in full, so the first pilot after that symbol is the first one that surely sees it.
+task automatic slip_burst(input int index, input real quarter_turns);
+  longint burst_symbol;
+  longint due;
+  longint bound;
+  longint slips_before;
+  longint slips_after;
+  read_counter(ADDR_SLIPS, slips_before);
+  kd_model_set("burst_symbols", 1.0);
+  kd_model_set("burst_rad", quarter_turns * TWO_PI / 4.0);
+  burst_symbol = longint'($ceil(kd_model_get("t")));
+  due = block_last(pilot_after(burst_symbol, 2));
+  bound = kd_model_tx_pos(burst_symbol) > SF_SYMBOLS - PILOT_SPACING ? 24 * BLOCK : 8 * BLOCK;
+  error_first = -1;
+  error_last = -1;
+  watch_errors(LATENCY + 2 * SF_WORDS + 400);
+  read_counter(ADDR_SLIPS, slips_after);
+
+  $display(
+      "RESULT slip burst=%0.1f quarter turns at symbol %0d (superframe position %0d): errors from %0d to %0d, correction due after %0d, SLIPS %0d -> %0d",
+      quarter_turns, burst_symbol, kd_model_tx_pos(burst_symbol), error_first, error_last, due,
+      slips_before, slips_after);
+  if (due - block_last(burst_symbol) > bound)
+    tb_error($sformatf("burst %0d: the pilots put the correction %0d symbols after the burst block, over the note's %0d",
+                       index, due - block_last(burst_symbol), bound));
+  if (lock_losses != 0) tb_error($sformatf("burst %0d: lock lost", index));
+  if (error_first < 0) tb_error($sformatf("burst %0d: no bit error, the burst did not slip", index));
+  else if (error_first < burst_symbol - CPR_WINDOW)
+    tb_error($sformatf("burst %0d: errors start at %0d, before the burst", index, error_first));
+  if (error_last > due)
+    tb_error($sformatf("burst %0d: errors up to symbol %0d, correction due after %0d", index,
+                       error_last, due));
+  if (slips_after - slips_before != NPOL)
+    tb_error($sformatf("burst %0d: SLIPS rose by %0d, expected %0d (one per polarization)", index,
+                       slips_after - slips_before, NPOL));
+  if (flag_errors != 0) tb_error($sformatf("burst %0d: %0d flag errors", index, flag_errors));
+endtask
+
+task automatic slip_align();
+  scoreboard_reset();
+  aligned = 1'b0;
+  sb_enable = 1'b1;
+  while (!aligned) @(posedge clk);
+endtask
+
+// Three bursts at different distances from the next pilot, then one after the last pilot of a
+// superframe, whose correction waits across the training.
 task automatic test_phase_slip();
   bit locked;
   real turns[3] = '{1.0, -1.0, 2.0};
-  longint slips_before;
-  longint slips_after;
   logic [31:0] irq_status;
 
   carrier_bring_up(32'h0, locked);
@@ -226,46 +287,18 @@ task automatic test_phase_slip();
 
   check_erasures = 1'b0;
   foreach (turns[index]) begin
-    longint burst_symbol;
-    longint limit;
-    scoreboard_reset();
-    aligned = 1'b0;
-    sb_enable = 1'b1;
-    while (!aligned) @(posedge clk);
+    slip_align();
     repeat (50 + 37 * index) @(posedge clk);
-    read_counter(ADDR_SLIPS, slips_before);
-
-    kd_model_set("burst_symbols", 1.0);
-    kd_model_set("burst_rad", turns[index] * TWO_PI / 4.0);
-    burst_symbol = longint'($ceil(kd_model_get("t")));
-    limit = second_pilot_after(burst_symbol) + BLOCK;
-    error_first = -1;
-    error_last = -1;
-    watch_errors(LATENCY + 4 * SF_SYMBOLS / (2 * P) + 400);
+    slip_burst(index, turns[index]);
     sb_enable = 1'b0;
-    read_counter(ADDR_SLIPS, slips_after);
-
-    $display(
-        "RESULT slip burst=%0.1f quarter turns at symbol %0d (superframe position %0d): errors from %0d to %0d, correction due by %0d, SLIPS %0d -> %0d",
-        turns[index], burst_symbol, kd_model_tx_pos(burst_symbol), error_first, error_last, limit,
-        slips_before, slips_after);
-    if (lock_losses != 0) tb_error($sformatf("burst %0d: lock lost", index));
-    if (error_first < 0) tb_error($sformatf("burst %0d: no bit error, the burst did not slip", index));
-    else if (error_first < burst_symbol - CPR_WINDOW)
-      tb_error($sformatf("burst %0d: errors start at %0d, before the burst", index, error_first));
-    if (error_last > limit)
-      tb_error($sformatf(
-               "burst %0d: errors up to symbol %0d, correction due from %0d", index, error_last, limit
-               ));
-    if (slips_after - slips_before != NPOL)
-      tb_error($sformatf(
-               "burst %0d: SLIPS rose by %0d, expected %0d (one per polarization)",
-               index,
-               slips_after - slips_before,
-               NPOL
-               ));
-    if (flag_errors != 0) tb_error($sformatf("burst %0d: %0d flag errors", index, flag_errors));
   end
+
+  slip_align();
+  while (kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) <
+         SF_SYMBOLS - PILOT_SPACING + 2 * BLOCK)
+    @(posedge clk);
+  slip_burst(3, 1.0);
+  sb_enable = 1'b0;
 
   reg_read(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_SLIP_BIT]) tb_error("IRQ_STATUS.SLIP not set after corrected slips");
@@ -488,48 +521,91 @@ task automatic test_llr_auto();
 endtask
 
 // LOW SNR
-// Error rate per polarization over windows of window_clocks output clocks. A window above 0.1
-// while locked means wrong bits. A slip that the pilots correct spoils at most a few hundred
-// symbols and stays under that, so a run of such windows is a slip that stayed.
-int wrong_windows_run;
-int wrong_windows_total;
-longint windows_seen;
+// The link is judged in windows of window_clocks output clocks. A window is wrong when either
+// polarization shows an error rate above 0.1, which a slip corrected at the pilots cannot cause
+// (at most 384 symbols turned in a window of 8,192). Wrong windows on a locked link are allowed
+// only as the lead-up to a loss of lock, which kd_frame declares at the fourth missed training
+// in a row, so within five superframes. A run of wrong windows that outlasts that, or that ends
+// without a loss of lock, is a locked link that delivered wrong bits.
+localparam real WRONG_WINDOW_RATE = 0.1;
+localparam int LOSS_BOUND_CLOCKS = 5 * SF_WORDS;
 
-task automatic observe_link(input longint clocks, input longint window_clocks, input int run_limit);
+int wrong_windows_total;
+int wrong_runs;
+int wrong_run_longest;
+int wrong_locked_faults;
+longint windows_seen;
+longint windows_after_loss;
+longint good_windows_at_end;
+
+task automatic observe_link(input string name, input longint clocks, input longint window_clocks);
   longint window_errors[NPOL];
   longint window_bits;
   longint window_losses;
+  longint window;
   int run;
+  int run_limit;
   scoreboard_reset();
   aligned = 1'b0;
   sb_enable = 1'b1;
-  wrong_windows_run = 0;
   wrong_windows_total = 0;
+  wrong_runs = 0;
+  wrong_run_longest = 0;
+  wrong_locked_faults = 0;
   windows_seen = 0;
+  windows_after_loss = 0;
+  good_windows_at_end = 0;
   run = 0;
-  for (longint window = 0; window < clocks / window_clocks; window++) begin
+  run_limit = int'(LOSS_BOUND_CLOCKS / window_clocks);
+  window = 0;
+
+  // a run still open at the planned end is followed until it resolves
+  while (window < clocks / window_clocks || (run > 0 && run <= run_limit)) begin
     bit wrong;
     window_errors = pol_errors;
     window_bits   = data_bits;
     window_losses = lock_losses;
     repeat (window_clocks) @(posedge clk);
-    if (lock_losses != window_losses || !aligned || data_bits == window_bits) continue;
+    window++;
+    if (lock_losses != window_losses) begin
+      if (run > 0)
+        $display("[%0t] %s: lock lost after %0d wrong windows", $time, name, run);
+      run = 0;
+      good_windows_at_end = 0;
+      continue;
+    end
+    if (!aligned || data_bits == window_bits) continue;
     windows_seen++;
+    if (lock_losses != 0) windows_after_loss++;
     wrong = 1'b0;
     for (int pol = 0; pol < NPOL; pol++)
-      if (real'(pol_errors[pol] - window_errors[pol]) > 0.1 * real'(data_bits - window_bits) / 2.0)
+      if (real'(pol_errors[pol] - window_errors[pol]) >
+          WRONG_WINDOW_RATE * real'(data_bits - window_bits) / 2.0)
         wrong = 1'b1;
+    if (trace || wrong)
+      $display("[%0t] %s window %0d: errors X %0d Y %0d in %0d bits%s", $time, name, window,
+               pol_errors[0] - window_errors[0], pol_errors[1] - window_errors[1],
+               data_bits - window_bits, wrong ? ", wrong" : "");
     if (wrong) begin
+      if (run == 0) wrong_runs++;
       run++;
       wrong_windows_total++;
-      if (trace || run == run_limit)
-        $display("[%0t] window %0d: errors X %0d Y %0d in %0d bits, %0d wrong windows in a row",
-                 $time, window, pol_errors[0] - window_errors[0], pol_errors[1] - window_errors[1],
-                 data_bits - window_bits, run);
+      good_windows_at_end = 0;
+      if (run > wrong_run_longest) wrong_run_longest = run;
+      if (run == run_limit + 1) begin
+        wrong_locked_faults++;
+        tb_error($sformatf("%s: wrong bits on a locked link for %0d clocks with no loss of lock",
+                           name, run * window_clocks));
+      end
     end else begin
+      if (run > 0 && run <= run_limit) begin
+        wrong_locked_faults++;
+        tb_error($sformatf("%s: %0d wrong windows on a locked link that ended without a loss of lock",
+                           name, run));
+      end
       run = 0;
+      good_windows_at_end++;
     end
-    if (run > wrong_windows_run) wrong_windows_run = run;
   end
   sb_enable = 1'b0;
 endtask
@@ -538,22 +614,38 @@ function automatic real observed_ber();
   return data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
 endfunction
 
-// A run ends either with a clean link at the end, or with a loss of lock that was followed by a
-// new lock. A locked link with a run of wrong windows fails, whatever came after it.
+// Every run ends with a correct link: locked, with correct windows after the last loss of lock,
+// and, when lock was never lost, a BER close to theory.
 task automatic judge_low_snr(input string name, input real ber_limit);
   real ber;
   ber = observed_ber();
   $display(
-      "RESULT %s ber=%0.4e limit=%0.2e windows=%0d wrong_windows=%0d longest_wrong_run=%0d lock_losses=%0d locked_at_end=%0b",
-      name, ber, ber_limit, windows_seen, wrong_windows_total, wrong_windows_run, lock_losses,
-      out_locked);
-  if (wrong_windows_run >= 2)
-    tb_error($sformatf("%s: locked link delivered wrong bits for %0d windows in a row", name,
-                       wrong_windows_run));
+      "RESULT %s ber=%0.4e limit=%0.2e windows=%0d wrong_windows=%0d longest_wrong_run=%0d wrong_on_locked_link=%0d lock_losses=%0d locked_at_end=%0b",
+      name, ber, ber_limit, windows_seen, wrong_windows_total, wrong_run_longest,
+      wrong_locked_faults, lock_losses, out_locked);
   if (!out_locked) tb_error($sformatf("%s: not locked at the end", name));
   if (windows_seen < 8) tb_error($sformatf("%s: only %0d windows observed", name, windows_seen));
+  if (good_windows_at_end < 2)
+    tb_error($sformatf("%s: the run does not end with a correct link (%0d good windows at the end)",
+                       name, good_windows_at_end));
   if (lock_losses == 0 && ber > ber_limit)
     tb_error($sformatf("%s: BER %0.4e above %0.2e", name, ber, ber_limit));
+endtask
+
+// A window of 8,192 symbols per polarization, six superframes per run, and a run after a loss of
+// lock gets two more superframes to relock and show correct windows.
+task automatic low_snr_run(input string name, input real ber_limit);
+  longint window_clocks;
+  window_clocks = 8192 / P;
+  observe_link(name, 6 * SF_WORDS, window_clocks);
+  if (lock_losses != 0 && good_windows_at_end < 2) begin
+    longint losses;
+    losses = lock_losses;
+    $display("[%0t] %s: %0d losses of lock, observing the reacquisition", $time, name, losses);
+    observe_link(name, 2 * SF_WORDS + lock_wait, window_clocks);
+    lock_losses += losses;
+  end
+  judge_low_snr(name, ber_limit);
 endtask
 
 task automatic test_qpsk_low_snr();
@@ -569,8 +661,7 @@ task automatic test_qpsk_low_snr();
     $display("[%0t] seed %0d at %0.2f dB, theory BER %0.3e", $time, seed, esn0_db, theory);
     carrier_bring_up(MODE_FOE_TRACK, locked);
     if (!locked) continue;
-    observe_link(6 * SF_WORDS, 8192 / P, 2);
-    judge_low_snr($sformatf("qpsk_9db seed %0d", seed), 2.0 * theory);
+    low_snr_run($sformatf("qpsk_9db seed %0d", seed), 2.0 * theory);
   end
   seed = first_seed;
 
@@ -582,8 +673,7 @@ task automatic test_qpsk_low_snr();
   expect_clean_link(SF_WORDS / 2 * P);
   kd_model_set("esn0_db", 9.18);
   $display("[%0t] Es/N0 dropped to 9.18 dB", $time);
-  observe_link(6 * SF_WORDS, 8192 / P, 2);
-  judge_low_snr("qpsk_drop", 2.0 * theory);
+  low_snr_run("qpsk_drop", 2.0 * theory);
   test_checked = 1'b1;
 endtask
 
@@ -595,38 +685,256 @@ function automatic logic [31:0] llr_scale_16qam(input real esn0);
   return 32'(int'(4.0 * 8388608.0 / variance)) & 32'h0000_FFFF;
 endfunction
 
-// 500 kHz combined linewidth at the Es/N0 where the double model gives DP-16QAM a BER of 1e-2.
-// A run of two wrong windows of 4,096 symbols is a slip that the pilots did not correct.
+// 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 where theory gives
+// DP-16QAM a BER of 1e-2. The static bring-up is followed by forced DD adaptation, which must
+// follow the SOP. Every run of wrong windows of 4,096 symbols is a slip that the pilots did not
+// correct, because a corrected one turns at most 384 symbols.
 task automatic test_tracking();
   bit locked;
   longint symbols;
   longint slips;
   real ber;
+  real sop_rate;
   mode_16qam = 1'b1;
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = kd_model_esn0_for_ber(1, 1.0e-2);
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  if (!$value$plusargs("sop_rate=%f", sop_rate)) sop_rate = 5.0e5;
   kd_model_set("linewidth_hz", 500.0e3);
+  acq_random_sop(seed + 200);
   check_erasures = 1'b0;
-  $display("Es/N0 %0.3f dB, 500 kHz linewidth, %0d symbols per polarization", esn0_db, symbols);
+  $display("Es/N0 %0.3f dB, 500 kHz linewidth, %0.0f rad/s SOP rotation, %0d symbols per polarization",
+           esn0_db, sop_rate, symbols);
   llr_scale_word = llr_scale_16qam(esn0_db);
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b1), acq_adapt(1'b1, ADAPT_DD));
   reg_write(ADDR_CMD, 32'h8);
-  observe_link(symbols / P, 4096 / P, 2);
+  kd_model_set("sop_rate_rad_s", sop_rate);
+  observe_link("tracking", symbols / P, 4096 / P);
   read_counter(ADDR_SLIPS, slips);
   ber = observed_ber();
   $display(
-      "RESULT tracking ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_runs=%0d (%0d errors, %0d erasures, %0d bits, %0d windows)",
-      ber, slips, wrong_windows_run, bit_errors, erasures, data_bits, windows_seen);
+      "RESULT tracking ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_slips=%0d (%0d errors, %0d erasures, %0d bits, %0d windows, %0d lock losses)",
+      ber, slips, wrong_runs, bit_errors, erasures, data_bits, windows_seen, lock_losses);
   if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
-  if (wrong_windows_run >= 2) tb_error("a cycle slip stayed uncorrected");
+  if (wrong_runs != 0) tb_error($sformatf("%0d cycle slips stayed uncorrected", wrong_runs));
   if (data_bits < symbols * 2 * 4 * 9 / 10)
     tb_error($sformatf("only %0d data bits checked", data_bits));
   if (ber > 1.3e-2) tb_error($sformatf("BER %0.4e above the 1.3e-2 target", ber));
   if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
   expect_no_saturation();
   test_checked = data_bits > 0;
+endtask
+
+// MONITORS
+// Every monitor of the register map against the channel that the model built. CD_IN_USE,
+// SLIPS and the saturation counters are exact, SNR_X and SNR_Y have the tolerance of the
+// kd_frame note. FOE_INC_MON, CD_SCAN_RESULT and DGD have no tolerance in the specification, so
+// they are printed against the channel and fail only when they cannot be an estimate at all.
+localparam real MONITOR_ESN0_DB = 15.0;
+localparam real MONITOR_CD_PS_NM = 400.0;
+localparam real MONITOR_FO_GHZ = 1.0;
+
+function automatic real dgd_one_symbol_ps();
+  return 1.0e12 / kd_model_get("symbol_rate");
+endfunction
+
+// Static taps for a DGD of one symbol. The channel delays its X axis by half the DGD and
+// advances Y by as much, so the column of input X is moved one T/2 tap earlier and the column
+// of input Y one tap later. Tap t meets the sample t positions back, so a larger shift delays.
+task automatic load_dgd_taps(input int root_shift);
+  for (int out_pol = 0; out_pol < NPOL; out_pol++)
+    for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
+      kd_model_set("tap_shift", real'(root_shift + (in_pol == 0 ? -1 : 1)));
+      for (int tap = 0; tap < NTAP; tap++)
+        reg_write(ADDR_TAP_BASE + 16'(4 * ((out_pol * NPOL + in_pol) * NTAP + tap)),
+                  kd_model_static_tap(out_pol, in_pol, tap));
+    end
+  reg_write(ADDR_CMD, 32'h20);
+  repeat (8) @(posedge clk);
+  kd_model_set("tap_shift", real'(root_shift));
+endtask
+
+task automatic monitor_bring_up(output bit locked);
+  logic [31:0] status;
+  esn0_db = MONITOR_ESN0_DB;
+  cd_ps_nm = MONITOR_CD_PS_NM;
+  kd_model_set("fo_hz", offset_hz(MONITOR_FO_GHZ));
+  kd_model_set("dgd_ps", dgd_one_symbol_ps());
+  acq_random_sop(seed + 300);
+  configure_model();
+  reset_dut(16);
+  carrier_program(MODE_FOE_TRACK);
+  locked = 1'b0;
+  for (int attempt = 0; attempt < 2 && !locked; attempt++) begin
+    load_dgd_taps(tap_shift + attempt);
+    wait_lock(lock_wait, locked);
+    reg_read(ADDR_STATUS, status);
+    $display("[%0t] DGD taps at root shift %0d: %s at clock %0d, STATUS 0x%08h", $time,
+             tap_shift + attempt, locked ? "locked" : "no lock", cycle, status);
+  end
+  if (!locked) tb_error("no superframe lock with the DGD taps at either root");
+endtask
+
+task automatic expect_monitor_exact(input logic [15:0] addr, input int width, input longint expected,
+                                    input string name);
+  logic [31:0] data;
+  longint seen;
+  reg_read(addr, data);
+  seen = longint'(signed_field(data, width));
+  $display("RESULT monitor %s=%0d expected=%0d", name, seen, expected);
+  if (seen != expected) tb_error($sformatf("%s reads %0d, expected %0d", name, seen, expected));
+endtask
+
+task automatic test_monitors();
+  bit locked;
+  logic [31:0] data;
+  logic [31:0] status;
+  real value;
+  real channel;
+  longint slips;
+  longint start;
+
+  monitor_bring_up(locked);
+  if (!locked) return;
+  measure(SF_WORDS / 2);
+  expect_clean_link(SF_WORDS / 2 * P);
+
+  // CD in use from the register, no scan yet
+  expect_monitor_exact(ADDR_CD_IN_USE, CD_W, longint'(MONITOR_CD_PS_NM), "CD_IN_USE");
+  expect_monitor_exact(ADDR_CD_SCAN_RESULT, CD_W, 0, "CD_SCAN_RESULT before a scan");
+
+  // frequency offset
+  reg_read(ADDR_FOE_INC_MON, data);
+  value = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
+  channel = kd_model_get("fo_rad");
+  $display("RESULT monitor FOE_INC_MON=%0.5f rad/symbol channel=%0.5f error=%0.5f (no tolerance in the specification, not checked)",
+           value, channel, value - channel);
+  if (value * channel <= 0.0) tb_error("FOE_INC_MON does not follow the sign of the offset");
+
+  // SNR per polarization, a full estimate after lock takes effect four superframes on
+  repeat (4 * SF_WORDS) @(posedge clk);
+  for (int pol = 0; pol < NPOL; pol++) begin
+    real db;
+    reg_read(pol == 0 ? ADDR_SNR_X : ADDR_SNR_Y, data);
+    db = snr_db(data);
+    $display("RESULT monitor SNR_%s=0x%04h (%0.2f dB) channel=%0.2f dB", pol == 0 ? "X" : "Y",
+             data[15:0], db, MONITOR_ESN0_DB);
+    if (db < MONITOR_ESN0_DB - SNR_LOW_DB || db > MONITOR_ESN0_DB + SNR_HIGH_DB)
+      tb_error($sformatf("SNR_%s reads %0.2f dB at Es/N0 %0.1f dB, allowed -%0.1f to +%0.1f dB",
+                         pol == 0 ? "X" : "Y", db, MONITOR_ESN0_DB, SNR_LOW_DB, SNR_HIGH_DB));
+  end
+
+  // DGD from the taps in use
+  reg_read(ADDR_DGD, data);
+  $display("RESULT monitor DGD=0x%04h channel=%0.1f ps (unit and tolerance not in the specification)",
+           data[15:0], dgd_one_symbol_ps());
+  if (data[15:0] == 0) tb_error("DGD reads 0 against a channel DGD of one symbol");
+
+  // cycle slips, none so far and exactly one per polarization after a quarter turn
+  expect_monitor_exact(ADDR_SLIPS, CNT_W, 0, "SLIPS before the burst");
+  kd_model_set("burst_symbols", 1.0);
+  kd_model_set("burst_rad", TWO_PI / 4.0);
+  repeat (LATENCY + SF_WORDS) @(posedge clk);
+  expect_monitor_exact(ADDR_SLIPS, CNT_W, NPOL, "SLIPS after one quarter-turn burst");
+
+  // saturation counters of every unit
+  for (int index = 0; index < 8; index++)
+    expect_monitor_exact(ADDR_SAT_INGEST + 16'(4 * index), CNT_W, 0, $sformatf("SAT counter %0d",
+                         index));
+
+  // Blind CD scan in manual mode. The result is in use from the end of the scan on.
+  reg_write(ADDR_MODE, mode_word() | MODE_FOE_TRACK | MODE_CD_SCAN);
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+  start = cycle;
+  do reg_read(ADDR_STATUS, status);
+  while (!status[STATUS_SCAN_BUSY] && cycle - start < SF_WORDS + 2 * LATENCY);
+  if (!status[STATUS_SCAN_BUSY]) tb_error("the CD scan did not start after the commit");
+  while (status[STATUS_SCAN_BUSY] && cycle - start < 4 * SF_WORDS) reg_read(ADDR_STATUS, status);
+  if (status[STATUS_SCAN_BUSY]) tb_error("the CD scan did not end");
+  reg_read(ADDR_CD_SCAN_RESULT, data);
+  $display("RESULT monitor CD_SCAN_RESULT=%0d ps/nm channel=%0.0f ps/nm (no tolerance in the specification at P = %0d, not checked)",
+           longint'(signed_field(data, CD_W)), MONITOR_CD_PS_NM, P);
+  expect_monitor_exact(ADDR_CD_IN_USE, CD_W, longint'(signed_field(data, CD_W)),
+                       "CD_IN_USE after the scan");
+  test_checked = 1'b1;
+endtask
+
+// SATURATION INVARIANT
+// The interface allows an input RMS of 15 to 45 LSB per lane with at most one clip in 10^4
+// samples. A dispersed signal is close to Gaussian, so the clip rule binds first: one clip in
+// 10^4 is 3.89 standard deviations, an RMS of 32 LSB. The test runs the sequencer from reset at
+// both edges with CD, DGD and a random SOP, and every saturation counter must read zero
+// throughout. CLIPS shows that the input stayed inside the range.
+localparam real SAT_RMS_LOW = 15.0;
+localparam real SAT_RMS_HIGH = 32.0;
+localparam real SAT_CLIP_LIMIT = 1.0e-4;
+
+task automatic sat_invariant_run(input real rms, input int key);
+  logic [31:0] counts[8];
+  logic [31:0] status;
+  logic [31:0] clips;
+  longint start;
+  longint acquired_at;
+  bit reported;
+  bit saturated;
+  real clip_rate;
+
+  mode_16qam = 1'b1;
+  esn0_db = 20.0;
+  cd_ps_nm = 1600.0;
+  kd_model_set("adc_rms", rms);
+  kd_model_set("dgd_ps", 30.0);
+  acq_random_sop(key);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'(int'(cd_ps_nm)) & 32'h0000_FFFF);
+  reg_write(ADDR_LLR, llr_scale_word);
+  acq_commit(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+
+  start = cycle;
+  acquired_at = -1;
+  reported = 1'b0;
+  while (cycle - start < 2 * ACQ_TARGET_CLOCKS) begin
+    repeat (256) @(posedge clk);
+    reg_read(ADDR_STATUS, status);
+    if (acquired_at < 0 && status[STATUS_ACQUIRED] && status[STATUS_LOCKED])
+      acquired_at = cycle - start;
+    saturated = 1'b0;
+    for (int index = 0; index < 8; index++) begin
+      reg_read(ADDR_SAT_INGEST + 16'(4 * index), counts[index]);
+      if (counts[index] != 0) saturated = 1'b1;
+    end
+    if (!reported && saturated) begin
+      reported = 1'b1;
+      tb_error($sformatf(
+               "RMS %0.0f: saturation at clock %0d in state %0d: ingest %0d cdcomp %0d timing %0d mimo %0d adapt %0d foe %0d cpr %0d demap %0d",
+               rms, cycle - start, status[14:12], counts[0], counts[1], counts[2], counts[3],
+               counts[4], counts[5], counts[6], counts[7]));
+    end
+  end
+
+  reg_read(ADDR_CLIPS, clips);
+  clip_rate = real'(clips) / (real'(cycle - start) * real'(NLANE * S));
+  $display(
+      "RESULT sat_invariant rms=%0.0f clip_rate=%0.2e acquired_at=%0d saturated=%0b ingest %0d cdcomp %0d timing %0d mimo %0d adapt %0d foe %0d cpr %0d demap %0d",
+      rms, clip_rate, acquired_at, reported, counts[0], counts[1], counts[2], counts[3],
+      counts[4], counts[5], counts[6], counts[7]);
+  if (clip_rate > SAT_CLIP_LIMIT)
+    tb_error($sformatf("RMS %0.0f: clip rate %0.2e, the input is outside the specified range",
+                       rms, clip_rate));
+  if (acquired_at < 0)
+    tb_error($sformatf("RMS %0.0f: no DD mode with lock within %0d clocks", rms,
+                       2 * ACQ_TARGET_CLOCKS));
+endtask
+
+task automatic test_sat_invariant();
+  sat_invariant_run(SAT_RMS_LOW, seed + 400);
+  sat_invariant_run(SAT_RMS_HIGH, seed + 401);
+  test_checked = 1'b1;
 endtask
 
 // DISPATCH
@@ -640,6 +948,8 @@ task automatic run_carrier_test(input string name, output bit found);
     "llr_auto": test_llr_auto();
     "qpsk_low_snr": test_qpsk_low_snr();
     "tracking": test_tracking();
+    "monitors": test_monitors();
+    "sat_invariant": test_sat_invariant();
     default: found = 1'b0;
   endcase
 endtask
