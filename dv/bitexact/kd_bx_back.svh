@@ -218,22 +218,29 @@ function automatic int bx_clip(int value, int low, int high);
   return value;
 endfunction
 
-// One symbol component near the grid, at a rail or anywhere in the 12-bit range.
+// One symbol component near the grid, at a rail or anywhere in the symbol word.
+localparam int BX_SYM_RAIL = 2 ** (SYM_W - 1);
+
 function automatic int bx_component(bit mode_16qam, real sigma, int rail_percent);
   int pick = int'($urandom_range(99, 0));
   if (pick < rail_percent) begin
     case ($urandom_range(
         5, 0
     ))
-      0: return -2048;
-      1: return 2047;
-      2: return -2047;
-      3: return int'($urandom_range(4095, 0)) - 2048;
-      4: return bx_clip(bx_level(mode_16qam) * 2 + int'($urandom_range(64, 0)) - 32, -2048, 2047);
-      default: return (1 - 2 * int'($urandom_range(1, 0))) * int'($urandom_range(2047, 1536));
+      0: return -BX_SYM_RAIL;
+      1: return BX_SYM_RAIL - 1;
+      2: return -BX_SYM_RAIL + 1;
+      3: return int'($urandom_range(2 * BX_SYM_RAIL - 1, 0)) - BX_SYM_RAIL;
+      4:
+      return bx_clip(bx_level(mode_16qam) * 2 + int'($urandom_range(64, 0)) - 32, -BX_SYM_RAIL,
+                     BX_SYM_RAIL - 1);
+      default:
+      return (1 - 2 * int'($urandom_range(1, 0))) *
+          int'($urandom_range(BX_SYM_RAIL - 1, 3 * BX_SYM_RAIL / 4));
     endcase
   end
-  return bx_clip(bx_level(mode_16qam) + int'($floor(sigma * bx_gauss() + 0.5)), -2048, 2047);
+  return bx_clip(bx_level(mode_16qam) + int'($floor(sigma * bx_gauss() + 0.5)), -BX_SYM_RAIL,
+                 BX_SYM_RAIL - 1);
 endfunction
 
 // Mismatch bookkeeping shared by the testbenches: the first few are printed in full, and the

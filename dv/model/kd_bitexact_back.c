@@ -62,6 +62,12 @@ static int cplx_pack(kd_bx_cplx_t value, int width) {
   return ((value.re & mask) << width) | (value.im & mask);
 }
 
+/* Symbol word from the MIMO output on, and the MIMO clamp inside it */
+#define KD_BX_SYM_W 13
+#define KD_BX_SYM_MAX ((1 << (KD_BX_SYM_W - 1)) - 1)
+#define KD_BX_SYM_MIN (-(1 << (KD_BX_SYM_W - 1)))
+#define KD_BX_SYM_CLAMP ((1 << (KD_BX_SYM_W - 1)) * 45 / 64)
+
 /* KD_DEMAP */
 void kd_bx_demap_init(kd_bx_demap_t *unit, int p) {
   int slot;
@@ -268,8 +274,10 @@ void kd_bx_foe_step(kd_bx_foe_t *unit, const kd_bx_foe_in_t *in, kd_bx_foe_out_t
         case 2: turned_re = -r; turned_im = -i; break;
         default: turned_re = -i; turned_im = r; break;
       }
-      word.data[pol][lane].re = clamp_int(floor_div(turned_re + 1024, 2048), -2048, 2047, &clipped);
-      word.data[pol][lane].im = clamp_int(floor_div(turned_im + 1024, 2048), -2048, 2047, &clipped);
+      word.data[pol][lane].re =
+          clamp_int(floor_div(turned_re + 1024, 2048), KD_BX_SYM_MIN, KD_BX_SYM_MAX, &clipped);
+      word.data[pol][lane].im =
+          clamp_int(floor_div(turned_im + 1024, 2048), KD_BX_SYM_MIN, KD_BX_SYM_MAX, &clipped);
     }
   }
   word.sat = in->sb.valid && clipped;
@@ -298,17 +306,21 @@ void kd_bx_foe_step(kd_bx_foe_t *unit, const kd_bx_foe_in_t *in, kd_bx_foe_out_t
   /* loop, first matching rule */
   if (!track_next || in->reacquire) {
     unit->freq = (long long)inc_next * 65536;
+    unit->rate = 0;
     unit->prop = 0;
     unit->blank = KD_BX_FOE_BLANK;
   } else if (in->coarse_valid) {
     unit->freq = (long long)sign_extend(in->coarse_inc, 24) * 65536;
+    unit->rate = 0;
     unit->prop = 0;
     unit->blank = KD_BX_FOE_BLANK;
   } else if (unit->blank > 0) {
     unit->blank--;
   } else if (arriving.eligible && in->track && !in->freeze) {
     long long e = arriving.estimate;
-    unit->freq = saturate_signed(unit->freq + shift_right(e * 65536, unit->ki_shift), 40);
+    unit->freq = saturate_signed(
+        unit->freq + shift_right(e * 65536, unit->ki_shift) + shift_right(unit->rate, 16), 40);
+    unit->rate = saturate_signed(unit->rate + e * (1LL << (31 - 2 * unit->ki_shift)), 48);
     unit->prop = (int)shift_right(e, unit->kp_shift);
     unit->last_estimate = (int)e;
   }
@@ -375,8 +387,10 @@ void kd_bx_mimo_step(kd_bx_mimo_t *unit, const kd_bx_mimo_in_t *in, kd_bx_mimo_o
           sum_im += (long long)w.re * x.im + (long long)w.im * x.re;
         }
       }
-      word.filter[row][lane].re = clamp_int(floor_div(sum_re + 64, 128), -2047, 2047, &clipped);
-      word.filter[row][lane].im = clamp_int(floor_div(sum_im + 64, 128), -2047, 2047, &clipped);
+      word.filter[row][lane].re =
+          clamp_int(floor_div(sum_re + 64, 128), -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, &clipped);
+      word.filter[row][lane].im =
+          clamp_int(floor_div(sum_im + 64, 128), -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, &clipped);
       word.filter_known[row][lane] = known;
     }
   }
@@ -509,8 +523,8 @@ static kd_bx_cplx_t cpr_rotate(kd_bx_cplx_t x, int angle) {
   kd_bx_cplx_t y;
   long long c = cpr_cos[angle + CPR_ANGLE_OFFSET];
   long long s = cpr_sin[angle + CPR_ANGLE_OFFSET];
-  y.re = (int)floor_div(x.re * c + x.im * s + 512, 1024);
-  y.im = (int)floor_div(x.im * c - x.re * s + 512, 1024);
+  y.re = sign_extend((int)floor_div(x.re * c + x.im * s + 512, 1024), KD_BX_SYM_W);
+  y.im = sign_extend((int)floor_div(x.im * c - x.re * s + 512, 1024), KD_BX_SYM_W);
   return y;
 }
 
@@ -775,9 +789,11 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
           long long re = leaving->data[pol][lane].re;
           long long im = leaving->data[pol][lane].im;
           out->data[pol][lane].re =
-              clamp_int(floor_div(re * cosine + im * sine + 512, 1024), -2048, 2047, &clipped);
+              clamp_int(floor_div(re * cosine + im * sine + 512, 1024), KD_BX_SYM_MIN,
+                        KD_BX_SYM_MAX, &clipped);
           out->data[pol][lane].im =
-              clamp_int(floor_div(im * cosine - re * sine + 512, 1024), -2048, 2047, &clipped);
+              clamp_int(floor_div(im * cosine - re * sine + 512, 1024), KD_BX_SYM_MIN,
+                        KD_BX_SYM_MAX, &clipped);
           out->data_known[pol][lane] = batch->batch_known || !leaving->cpr_enable;
           if (!out->data_known[pol][lane]) all_known = 0;
         }
@@ -866,7 +882,7 @@ void kd_bx_demap_reset(int handle) {
 }
 
 void kd_bx_demap_set_symbol(int handle, int pol, int lane, int value) {
-  demap_handles[handle]->in.data[pol][lane] = cplx_unpack(value, 12);
+  demap_handles[handle]->in.data[pol][lane] = cplx_unpack(value, KD_BX_SYM_W);
 }
 
 void kd_bx_demap_set_sideband(int handle, int value) {
@@ -929,7 +945,7 @@ void kd_bx_foe_reset(int handle) {
 }
 
 void kd_bx_foe_set_symbol(int handle, int pol, int lane, int value) {
-  foe_handles[handle]->in.data[pol][lane] = cplx_unpack(value, 12);
+  foe_handles[handle]->in.data[pol][lane] = cplx_unpack(value, KD_BX_SYM_W);
 }
 
 void kd_bx_foe_set_sideband(int handle, int value) {
@@ -971,7 +987,7 @@ int kd_bx_foe_inc(int handle) { return foe_handles[handle]->out.inc; }
 int kd_bx_foe_sat(int handle) { return foe_handles[handle]->out.sat; }
 
 int kd_bx_foe_symbol(int handle, int pol, int lane) {
-  return cplx_pack(foe_handles[handle]->out.data[pol][lane], 12);
+  return cplx_pack(foe_handles[handle]->out.data[pol][lane], KD_BX_SYM_W);
 }
 
 /* mimo */
@@ -1022,7 +1038,7 @@ int kd_bx_mimo_sideband(int handle) { return sb_pack(mimo_handles[handle]->out.s
 int kd_bx_mimo_sat(int handle) { return mimo_handles[handle]->out.sat; }
 
 int kd_bx_mimo_symbol(int handle, int pol, int lane) {
-  return cplx_pack(mimo_handles[handle]->out.data[pol][lane], 12);
+  return cplx_pack(mimo_handles[handle]->out.data[pol][lane], KD_BX_SYM_W);
 }
 
 int kd_bx_mimo_symbol_known(int handle, int pol, int lane) {
@@ -1055,7 +1071,7 @@ void kd_bx_cpr_reset(int handle) {
 }
 
 void kd_bx_cpr_set_symbol(int handle, int pol, int lane, int value) {
-  cpr_handles[handle]->in.data[pol][lane] = cplx_unpack(value, 12);
+  cpr_handles[handle]->in.data[pol][lane] = cplx_unpack(value, KD_BX_SYM_W);
 }
 
 void kd_bx_cpr_set_sideband(int handle, int value) {
@@ -1096,7 +1112,7 @@ int kd_bx_cpr_slips(int handle) { return cpr_handles[handle]->out.slips; }
 int kd_bx_cpr_early_known(int handle) { return cpr_handles[handle]->out.early_known; }
 
 int kd_bx_cpr_symbol(int handle, int pol, int lane) {
-  return cplx_pack(cpr_handles[handle]->out.data[pol][lane], 12);
+  return cplx_pack(cpr_handles[handle]->out.data[pol][lane], KD_BX_SYM_W);
 }
 
 int kd_bx_cpr_symbol_known(int handle, int pol, int lane) {
