@@ -353,6 +353,7 @@ typedef struct {
   int ki_shift;
   int phase;
   long long freq;  /* 40 bit, 16 fraction bits */
+  long long rate;  /* 48 bit, 32 fraction bits */
   int prop;
   int blank;
   long long clock;
