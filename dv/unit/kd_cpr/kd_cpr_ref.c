@@ -20,6 +20,9 @@ extern "C" {
 #define NANGLE 8
 #define WINDOW 33
 #define BLOCK 16
+#define SYM_W 13
+#define SYM_MAX ((1 << (SYM_W - 1)) - 1)
+#define SYM_MIN (-(1 << (SYM_W - 1)))
 
 typedef struct {
   int re;
@@ -259,13 +262,13 @@ static void pilots(long long index, int quadrant_valid, int reacquire) {
 static int saturation;
 
 static int saturate(long long value) {
-  if (value > 2047) {
+  if (value > SYM_MAX) {
     saturation = 1;
-    return 2047;
+    return SYM_MAX;
   }
-  if (value < -2048) {
+  if (value < SYM_MIN) {
     saturation = 1;
-    return -2048;
+    return SYM_MIN;
   }
   return (int)value;
 }

@@ -327,11 +327,11 @@ module tb_kd_cpr;
     return x;
   endfunction
 
-  function automatic int clip12(real x);
+  function automatic int clip_symbol(real x);
     int value;
     value = int'(x);
-    if (value > 2047) value = 2047;
-    if (value < -2048) value = -2048;
+    if (value > 2 ** (SYM_W - 1) - 1) value = 2 ** (SYM_W - 1) - 1;
+    if (value < -(2 ** (SYM_W - 1))) value = -(2 ** (SYM_W - 1));
     return value;
   endfunction
 
@@ -512,18 +512,18 @@ module tb_kd_cpr;
         re = amplitude * (level_re * $cos(theta) - level_im * $sin(theta)) + sigma * gauss();
         im = amplitude * (level_re * $sin(theta) + level_im * $cos(theta)) + sigma * gauss();
         if (!valid) begin
-          re = real'(urand(4096)) - 2048.0;
-          im = real'(urand(4096)) - 2048.0;
+          re = real'(urand(2 ** SYM_W)) - real'(2 ** (SYM_W - 1));
+          im = real'(urand(2 ** SYM_W)) - real'(2 ** (SYM_W - 1));
         end else if (noise) begin
           re = real'(urand(2048)) - 1024.0;
           im = real'(urand(2048)) - 1024.0;
         end
-        foe_cpr_data[pol][lane].re = 12'(clip12(re));
-        foe_cpr_data[pol][lane].im = 12'(clip12(im));
-        sent_symbol[slot][pol][lane].re = 12'(level_re);
-        sent_symbol[slot][pol][lane].im = 12'(level_im);
+        foe_cpr_data[pol][lane].re = SYM_W'(clip_symbol(re));
+        foe_cpr_data[pol][lane].im = SYM_W'(clip_symbol(im));
+        sent_symbol[slot][pol][lane].re = SYM_W'(level_re);
+        sent_symbol[slot][pol][lane].im = SYM_W'(level_im);
         sent_phase[slot][pol][lane] = theta;
-        cpr_ref_symbol(pol, lane, clip12(re), clip12(im));
+        cpr_ref_symbol(pol, lane, clip_symbol(re), clip_symbol(im));
       end
     end
     input_symbol[slot] = foe_cpr_data;
@@ -1105,7 +1105,7 @@ module tb_kd_cpr;
     list.push_back(s);
 
     s = base("overload", 0, 4000);
-    s.scale = 3.5;
+    s.scale = 7.0;  // symbols at the rail of the word, which only an overload reaches
     s.theta0 = 0.6;
     s.accuracy = 0;
     list.push_back(s);

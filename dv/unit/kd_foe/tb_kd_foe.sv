@@ -47,14 +47,16 @@ module tb_kd_foe;
   int cosine_table[256];
   int sine_table[256];
 
+  localparam int SYM_RAIL = 2 ** (SYM_W - 1);
+
   function automatic int saturate(longint value, ref logic sat);
-    if (value > 2047) begin
+    if (value > SYM_RAIL - 1) begin
       sat = 1'b1;
-      return 2047;
+      return SYM_RAIL - 1;
     end
-    if (value < -2048) begin
+    if (value < -SYM_RAIL) begin
       sat = 1'b1;
-      return -2048;
+      return -SYM_RAIL;
     end
     return int'(value);
   endfunction
@@ -162,11 +164,11 @@ module tb_kd_foe;
         int lane_phase;
         lane_phase = (model_phase + lane * model_inc) & 24'hffffff;
         if (segment == 0) begin
-          re = $urandom_range(4095) - 2048;
-          im = $urandom_range(4095) - 2048;
+          re = $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
+          im = $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
         end else if (segment == 3) begin
-          re = $urandom_range(1) ? 2047 : -2048;
-          im = $urandom_range(1) ? 2047 : -2048;
+          re = $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
+          im = $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
         end else begin
           // 16QAM point turned by the carrier ramp since the marker word
           real point_re;
@@ -272,9 +274,9 @@ module tb_kd_foe;
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
   endfunction
 
-  function automatic int clip12(real value);
-    if (value > 2047.0) return 2047;
-    if (value < -2048.0) return -2048;
+  function automatic int clip_symbol(real value);
+    if (value > real'(SYM_RAIL - 1)) return SYM_RAIL - 1;
+    if (value < -real'(SYM_RAIL)) return -SYM_RAIL;
     return int'($floor(value + 0.5));
   endfunction
 
@@ -291,9 +293,9 @@ module tb_kd_foe;
         real level_im;
         level_re = $urandom_range(1) ? 512.0 : -512.0;
         level_im = $urandom_range(1) ? 512.0 : -512.0;
-        mimo_foe_data[pol][lane].re = SYM_W'(clip12(
+        mimo_foe_data[pol][lane].re = SYM_W'(clip_symbol(
             level_re * $cos(loop_phase) - level_im * $sin(loop_phase) + loop_sigma * gauss()));
-        mimo_foe_data[pol][lane].im = SYM_W'(clip12(
+        mimo_foe_data[pol][lane].im = SYM_W'(clip_symbol(
             level_re * $sin(loop_phase) + level_im * $cos(loop_phase) + loop_sigma * gauss()));
       end
       loop_phase += loop_omega;
@@ -307,7 +309,7 @@ module tb_kd_foe;
     return real'(foe_ctrl_inc) * 2.0 * PI / NCO_TURN - loop_omega;
   endfunction
 
-  // bias is the lag that the integral path leaves on a sweep, the rate per word times 2^KI_SHIFT
+  // bias is a lag the loop is expected to leave on the increment
   task automatic loop_run(input int words, input string what, input real bias, input real limit);
     real worst;
     worst = 0.0;
@@ -386,9 +388,10 @@ module tb_kd_foe;
     if (words_held != 25) loop_errors++;
     loop_run(40000, "pull-in from a coarse load 20000 steps low", 0.0, 4.0e-3);
 
-    // slow sweep from 0.3 down to -0.3 rad/symbol over 60000 words
+    // Slow sweep from 0.3 down to -0.3 rad/symbol over 60000 words. The sweep integrator
+    // removes the standing lag, and its transient has decayed long before the last 2000 words.
     loop_rate = -0.6 / (60000.0 * real'(P));
-    loop_run(60000, "sweep down to -0.3 rad/symbol", -loop_rate * real'(P) * 4096.0, 4.0e-3);
+    loop_run(60000, "sweep down to -0.3 rad/symbol", 0.0, 4.0e-3);
     loop_rate = 0.0;
 
     // reacquire returns the loop to FOE.INC, which is 0 here
