@@ -128,11 +128,11 @@ module kd_frame_checker
   assert property (frame_ctrl_lock_gained |-> pos_valid_clocks >= COUNT_W'(SF_WORDS - 2 * TRAIN_LEN / P))
   else $error("kd_frame: lock gained less than a superframe after the first confirmation");
 
-  // Four misses in a row take at least three superframes after the lock, and two bad pilot
-  // groups at least 128 pilots, which is half a superframe.
+  // Four misses in a row take at least three superframes after the lock. Two bad pilot groups
+  // in a row take at least the 64 pilots of the second group in LOCKED, a quarter superframe.
   a_loss_after_four :
   assert property (frame_ctrl_lock_lost |-> $past(locked_clocks) >= COUNT_W'(3 * SF_WORDS) ||
-      ($past(agree_loss) && $past(locked_clocks) >= COUNT_W'(SF_WORDS / 2)))
+      ($past(agree_loss) && $past(locked_clocks) >= COUNT_W'(SF_WORDS / 4)))
   else $error("kd_frame: lock lost sooner than four misses or two bad pilot groups allow");
 
   // PULSES
