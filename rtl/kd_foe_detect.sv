@@ -15,9 +15,10 @@ module kd_foe_detect
   localparam int NTERM = NPOL * BLOCK;
   localparam int NGROUP = NTERM / 4;
   localparam int DIFF_W = 2 * SYM_W + 1;  // exact z(k) conj(z(k-1))
-  localparam int CLIP_W = SYM_W;
+  localparam int CLIP_W = 12;  // x and y clip, independent of the symbol word
   localparam int PAIR_W = CLIP_W + 1;
   localparam int SQUARE_W = 2 * PAIR_W;
+  localparam int WIDE_W = (DIFF_W > SQUARE_W) ? DIFF_W : SQUARE_W;  // input of a clip
   localparam int TERM_W = 17;
   localparam int GROUP_W = TERM_W + 2;
   localparam int HALF_W = TERM_W + 4;
@@ -53,12 +54,12 @@ module kd_foe_detect
   } power_t;
 
   // Floor division by a power of two, then clip to 12 bits.
-  function automatic clip_t scale_clip(input square_t value, input int shift);
-    square_t shifted;
+  function automatic clip_t scale_clip(input logic signed [WIDE_W-1:0] value, input int shift);
+    logic signed [WIDE_W-1:0] shifted;
     shifted = value >>> shift;
-    if (shifted > square_t'(2 ** (CLIP_W - 1) - 1)) begin
+    if (shifted > WIDE_W'(2 ** (CLIP_W - 1) - 1)) begin
       return clip_t'(2 ** (CLIP_W - 1) - 1);
-    end else if (shifted < -square_t'(2 ** (CLIP_W - 1))) begin
+    end else if (shifted < -WIDE_W'(2 ** (CLIP_W - 1))) begin
       return clip_t'(-(2 ** (CLIP_W - 1)));
     end
     return clip_t'(shifted);
@@ -119,8 +120,8 @@ module kd_foe_detect
 
   always_ff @(posedge clk) begin
     for (int term = 0; term < NTERM; term++) begin
-      first_e2[term] <= pre_add(scale_clip(square_t'(diff_e1[term].re), 10),
-                                scale_clip(square_t'(diff_e1[term].im), 10));
+      first_e2[term] <= pre_add(scale_clip(WIDE_W'(diff_e1[term].re), 10),
+                                scale_clip(WIDE_W'(diff_e1[term].im), 10));
     end
   end
 
@@ -140,7 +141,8 @@ module kd_foe_detect
   always_ff @(posedge clk) begin
     for (int term = 0; term < NTERM; term++) begin
       second_e4[term] <=
-          pre_add(scale_clip(square_e3[term].re, 11), scale_clip(square_e3[term].im, 10));
+          pre_add(scale_clip(WIDE_W'(square_e3[term].re), 11),
+                  scale_clip(WIDE_W'(square_e3[term].im), 10));
     end
   end
 
@@ -216,30 +218,19 @@ module kd_foe_detect
 
   // STAGES 10 TO 17: CORDIC, TWO STEPS EACH
   for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_cordic
-    always_ff @(posedge clk) begin
-      coord_t x;
-      coord_t y;
-      coord_t x_next;
-      angle_t angle;
-      x     = x_stage[stage];
-      y     = y_stage[stage];
-      angle = angle_stage[stage];
-      for (int step = 2 * stage; step < 2 * stage + 2; step++) begin
-        if (y >= 0) begin
-          x_next = x + (y >>> step);
-          y      = y - (x >>> step);
-          angle  = angle + FOE_ATAN[step];
-        end else begin
-          x_next = x - (y >>> step);
-          y      = y + (x >>> step);
-          angle  = angle - FOE_ATAN[step];
-        end
-        x = x_next;
-      end
-      x_stage[stage+1]     <= x;
-      y_stage[stage+1]     <= y;
-      angle_stage[stage+1] <= angle;
-    end
+    kd_frame_cordic_stage #(
+        .COORD_W   (COORD_W),
+        .FIRST_STEP(2 * stage),
+        .ATAN      ({FOE_ATAN[2*stage+1], FOE_ATAN[2*stage]})
+    ) u_stage (
+        .clk            (clk),
+        .stage_x_in     (x_stage[stage]),
+        .stage_y_in     (y_stage[stage]),
+        .stage_angle_in (angle_stage[stage]),
+        .stage_x_out    (x_stage[stage+1]),
+        .stage_y_out    (y_stage[stage+1]),
+        .stage_angle_out(angle_stage[stage+1])
+    );
   end
 
   // ESTIMATE

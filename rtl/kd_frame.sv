@@ -70,14 +70,14 @@ module kd_frame
   pos_t                           stream_s1;
 
   function automatic logic signed [ZQ_W-1:0] quantize(input logic signed [SYM_W-1:0] value);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [SYM_W:0] rounded;  // the low bits are rounded away
-    /* verilator lint_on UNUSEDSIGNAL */
-    rounded = (SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1));
-    if (rounded[SYM_W:SYM_W-1] == 2'b01) begin
+    logic signed [SYM_W:0] rounded;
+    rounded = ((SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1))) >>> ZQ_SHIFT;
+    if (rounded > (SYM_W + 1)'(2 ** (ZQ_W - 1) - 1)) begin
       return ZQ_W'(2 ** (ZQ_W - 1) - 1);
+    end else if (rounded < -(SYM_W + 1)'(2 ** (ZQ_W - 1))) begin
+      return ZQ_W'(-(2 ** (ZQ_W - 1)));
     end
-    return rounded[SYM_W-1:ZQ_SHIFT];
+    return ZQ_W'(rounded);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -114,19 +114,23 @@ module kd_frame
   logic        [NPOL-1:0]                 fine_done;
   logic        [NPOL-1:0]                 fine_clean;
   logic        [NPOL-1:0]                 fine_over;
-  logic signed [NPOL-1:0][           4:0] fine_offset;
+  logic signed [           4:0] fine_offset   [NPOL];
   logic        [NPOL-1:0][           1:0] fine_ref;
-  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_re;
-  logic signed [NPOL-1:0][FINE_SUM_W-1:0] fine_metric_im;
+  logic signed [FINE_SUM_W-1:0] fine_metric_re[NPOL];
+  logic signed [FINE_SUM_W-1:0] fine_metric_im[NPOL];
   logic        [NPOL-1:0]                 quadrant_done;
   logic        [NPOL-1:0]                 quadrant_clean;
   logic        [NPOL-1:0][           1:0] quadrant_value;
-  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] quadrant_re;
-  logic        [NPOL-1:0][ NOISE_E_W-1:0] quadrant_energy;
   logic        [NPOL-1:0]                 pilot_done;
   logic        [NPOL-1:0]                 pilot_clean;
-  logic signed [NPOL-1:0][ NOISE_R_W-1:0] pilot_re;
+  logic signed [ NOISE_R_W-1:0] pilot_re      [NPOL];
   logic        [NPOL-1:0][ NOISE_E_W-1:0] pilot_energy;
+  logic        [NPOL-1:0][PILOT_SLOTS-1:0][1:0] pilot_turn;
+  // Both outputs see one sideband, so the pilot flags and clean bit of output 0 stand for both.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NPOL-1:0][PILOT_SLOTS-1:0]      pilot_present;
+  logic        [NPOL-1:0]                       pilot_word_clean;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_frame_detect u_detect (
@@ -169,9 +173,7 @@ module kd_frame
         .frame_quadrant_conj (frame_demap_conj),
         .quadrant_frame_done  (quadrant_done[pol]),
         .quadrant_frame_clean (quadrant_clean[pol]),
-        .quadrant_frame_value (quadrant_value[pol]),
-        .quadrant_frame_re    (quadrant_re[pol]),
-        .quadrant_frame_energy(quadrant_energy[pol])
+        .quadrant_frame_value (quadrant_value[pol])
     );
 
     kd_frame_pilot u_pilot (
@@ -185,7 +187,10 @@ module kd_frame
         .pilot_frame_done  (pilot_done[pol]),
         .pilot_frame_clean (pilot_clean[pol]),
         .pilot_frame_re    (pilot_re[pol]),
-        .pilot_frame_energy(pilot_energy[pol])
+        .pilot_frame_energy(pilot_energy[pol]),
+        .pilot_frame_present_s3(pilot_present[pol]),
+        .pilot_frame_turn_s3   (pilot_turn[pol]),
+        .pilot_frame_clean_s3  (pilot_word_clean[pol])
     );
   end
 
@@ -223,7 +228,7 @@ module kd_frame
 
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'($signed(fine_offset[pol])));
+      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'(fine_offset[pol]));
     end
     found_skew = signed_pos_t'(found_start[0] - found_start[1]);
     first_good = result_over && fine_ref[0][0] != fine_ref[1][0]
@@ -250,6 +255,24 @@ module kd_frame
   logic        [1:0] misses;
   logic              quadrant_pending;
   logic              cordic_start;
+
+  // PILOT AGREEMENT
+  logic agree_fail;  // in CONFIRM
+  logic agree_loss;  // in LOCKED
+
+  kd_frame_agree u_agree (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .frame_agree_confirm   (lock_state == LOCK_CONFIRM),
+      .frame_agree_locked    (lock_state == LOCK_LOCKED),
+      .frame_agree_settle    (frame_foe_coarse_valid || frame_cpr_quadrant_valid),
+      .frame_agree_reacquire (ctrl_all_seq.reacquire),
+      .frame_agree_present_s3(pilot_present[0]),
+      .frame_agree_turn_s3   (pilot_turn),
+      .frame_agree_clean_s3  (pilot_word_clean[0]),
+      .agree_frame_fail      (agree_fail),
+      .agree_frame_loss      (agree_loss)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,6 +336,7 @@ module kd_frame
       end else begin
         case (lock_state)
           LOCK_SEARCH: begin
+            result_seen <= '0;
             if (pair_ready && !(|peak)) begin
               pair_seen <= '0;
               if (pair_close) begin
@@ -346,7 +370,12 @@ module kd_frame
           end
 
           LOCK_CONFIRM: begin
-            if (result_ready) begin
+            if (agree_fail) begin
+              lock_state           <= LOCK_SEARCH;
+              result_seen          <= '0;
+              frame_mimo_pos_valid <= 1'b0;
+              frame_mimo_align     <= '0;
+            end else if (result_ready) begin
               result_seen <= '0;
               if (!result_clean) begin
                 fine_arm <= '1;
@@ -369,7 +398,16 @@ module kd_frame
             if (quadrant_pending && (&quadrant_done) && (&quadrant_clean)) begin
               quadrant_pending <= 1'b0;
             end
-            if (result_ready) begin
+            if (agree_loss) begin
+              lock_state           <= LOCK_SEARCH;
+              misses               <= '0;
+              result_seen          <= '0;
+              quadrant_pending     <= 1'b0;
+              frame_mimo_pos_valid <= 1'b0;
+              frame_mimo_align     <= '0;
+              frame_demap_locked   <= 1'b0;
+              frame_ctrl_lock_lost <= 1'b1;
+            end else if (result_ready) begin
               result_seen <= '0;
               if (!result_clean) begin
                 fine_arm <= '1;
@@ -395,7 +433,7 @@ module kd_frame
     end
   end
 
-  assign fine_cancel = ctrl_all_seq.reacquire;
+  assign fine_cancel = ctrl_all_seq.reacquire || agree_fail || agree_loss;
 
   // COARSE OFFSET
   logic                          cordic_done;
@@ -404,16 +442,8 @@ module kd_frame
   logic signed [CORDIC_IN_W-1:0] cordic_im;
 
   always_ff @(posedge clk) begin
-    cordic_re <= CORDIC_IN_W'($signed(
-        fine_metric_re[0]
-    )) + CORDIC_IN_W'($signed(
-        fine_metric_re[1]
-    ));
-    cordic_im <= CORDIC_IN_W'($signed(
-        fine_metric_im[0]
-    )) + CORDIC_IN_W'($signed(
-        fine_metric_im[1]
-    ));
+    cordic_re <= CORDIC_IN_W'(fine_metric_re[0]) + CORDIC_IN_W'(fine_metric_re[1]);
+    cordic_im <= CORDIC_IN_W'(fine_metric_im[0]) + CORDIC_IN_W'(fine_metric_im[1]);
   end
 
   kd_frame_cordic u_cordic (
@@ -469,14 +499,13 @@ module kd_frame
   end
 
   // NOISE ESTIMATE
-  // Training sums wait for the pilots of the same superframe. A superframe counts only when the
-  // quadrant was set before its training and lock held to its last pilot.
+  // Pilots only, because the training symbols sit among corner points in 16QAM and see more ISI
+  // than the data. A superframe counts only when the quadrant was set before its training and
+  // lock held to its last pilot.
   logic                                   cfg_mode_16qam;
   logic                                   train_ready;
-  logic signed [NPOL-1:0][QUAD_SUM_W-1:0] train_re;
-  logic        [NPOL-1:0][ NOISE_E_W-1:0] train_energy;
   logic                                   noise_start;
-  logic signed [NPOL-1:0][ NOISE_R_W-1:0] known_re;
+  logic signed [ NOISE_R_W-1:0] known_re [NPOL];
   logic        [NPOL-1:0][ NOISE_E_W-1:0] known_energy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,13 +530,9 @@ module kd_frame
   end
 
   always_ff @(posedge clk) begin
-    if (&quadrant_done) begin
-      train_re     <= quadrant_re;
-      train_energy <= quadrant_energy;
-    end
     for (int pol = 0; pol < NPOL; pol++) begin
-      known_re[pol]     <= NOISE_R_W'(train_re[pol]) + pilot_re[pol];
-      known_energy[pol] <= train_energy[pol] + pilot_energy[pol];
+      known_re[pol]     <= pilot_re[pol];
+      known_energy[pol] <= pilot_energy[pol];
     end
   end
 

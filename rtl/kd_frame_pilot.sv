@@ -18,7 +18,11 @@ module kd_frame_pilot
     output logic                        pilot_frame_done,   // one clock
     output logic                        pilot_frame_clean,
     output logic signed [NOISE_R_W-1:0] pilot_frame_re,
-    output logic        [NOISE_E_W-1:0] pilot_frame_energy
+    output logic        [NOISE_E_W-1:0] pilot_frame_energy,
+
+    output logic [PILOT_SLOTS-1:0]      pilot_frame_present_s3,
+    output logic [PILOT_SLOTS-1:0][1:0] pilot_frame_turn_s3,     // quarter turns off the reference
+    output logic                        pilot_frame_clean_s3
 );
 
   localparam int OFFSET_W = $clog2(PILOT_SPACING);
@@ -76,14 +80,43 @@ module kd_frame_pilot
   end
 
   // TERMS
-  logic signed [PILOT_SLOTS-1:0][ NOISE_TERM_W-1:0] slot_re_s2;
-  logic signed [PILOT_SLOTS-1:0][ENERGY_TERM_W-1:0] slot_energy_s2;
+  // Quadrants count counter-clockwise from the first, so their difference is the quarter turn of
+  // the pilot against its reference.
+  function automatic logic [1:0] sign_quadrant(input logic negative_re, input logic negative_im);
+    case ({negative_re, negative_im})
+      2'b00:   return 2'd0;
+      2'b10:   return 2'd1;
+      2'b11:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
+  logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];
+  logic [PILOT_SLOTS-1:0] slot_pilot_s2;
+  logic [PILOT_SLOTS-1:0][1:0] slot_turn_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pilot_s2 <= '0;
+    end else begin
+      slot_pilot_s2 <= slot_pilot_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+      slot_turn_s2[slot] <=
+          sign_quadrant(slot_data_s1[slot].re[SYM_W-1], slot_data_s1[slot].im[SYM_W-1]) -
+          sign_quadrant(slot_bits_s1[slot][0], slot_bits_s1[slot][1] ^ frame_pilot_conj);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       if (slot_pilot_s1[slot]) begin
         slot_re_s2[slot]     <= known_term(slot_data_s1[slot], slot_bits_s1[slot], frame_pilot_conj);
-        slot_energy_s2[slot] <= symbol_energy(slot_data_s1[slot]);
+        slot_energy_s2[slot] <= ENERGY_TERM_W'(symbol_energy(slot_data_s1[slot]));
       end else begin
         slot_re_s2[slot]     <= '0;
         slot_energy_s2[slot] <= '0;
@@ -102,11 +135,36 @@ module kd_frame_pilot
     energy = '0;
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       re     = re + (NOISE_TERM_W + SLOT_W)'(slot_re_s2[slot]);
-      energy = energy + NOISE_E_W'(unsigned'(slot_energy_s2[slot]));
+      energy = energy + NOISE_E_W'(slot_energy_s2[slot]);
     end
     word_re_s3     <= re;
     word_energy_s3 <= energy;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_frame_present_s3 <= '0;
+    end else begin
+      pilot_frame_present_s3 <= slot_pilot_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pilot_frame_turn_s3 <= slot_turn_s2;
+  end
+
+  // WORD CLEAN
+  logic [2:0] clean_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_pipe <= '0;
+    end else begin
+      clean_pipe <= {clean_pipe[1:0], cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold};
+    end
+  end
+
+  assign pilot_frame_clean_s3 = clean_pipe[2];
 
   // ACCUMULATION
   // The window opens on the word with pilot 0 and closes on the word with pilot 251.

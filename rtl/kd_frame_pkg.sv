@@ -6,7 +6,7 @@ package kd_frame_pkg;
 
   // QUANTIZED SYMBOLS
   localparam int ZQ_W = 6;  // z / 64, rounded and saturated
-  localparam int ZQ_SHIFT = SYM_W - ZQ_W;
+  localparam int ZQ_SHIFT = 6;
   localparam int PRODUCT_W = 2 * ZQ_W + 2;  // one component of a * conj(b)
   localparam int POWER_W = 2 * ZQ_W;  // |a|^2, at most 2048
 
@@ -59,7 +59,12 @@ package kd_frame_pkg;
   localparam int RECIP_W = 18;  // reciprocal, 1.17
   localparam int PILOT_SLOTS = P >= PILOT_SPACING ? P / PILOT_SPACING : 1;
   localparam int PILOT_INDEX_W = 8;
-  localparam logic [15:0] SCALE_FACTOR = 16'd64516;  // 1016^2 / 16
+
+  // PILOT AGREEMENT
+  localparam int AGREE_GROUP = 64;  // pilots per verdict
+  localparam int AGREE_CHANGE_MAX = 16;  // turn changes a group of a right link may hold
+  localparam int AGREE_SETTLE = 64;  // clocks from a coarse offset or quadrant to the CPR output
+  localparam logic [15:0] SCALE_FACTOR = 16'd15876;  // 504^2 / 16
   localparam logic [15:0] SNR_QAM_FACTOR = 16'd36409;  // 5/9 in 0.16
 
   // 1 / (1 + (i + 0.5) / 16) in 1.17, the Newton start for a mantissa in [1 + i/16, 1 + (i+1)/16)

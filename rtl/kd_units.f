@@ -44,11 +44,16 @@ rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
 rtl/kd_demap.sv
+rtl/kd_dgd.sv
+rtl/kd_dgd_cordic.sv
+rtl/kd_dgd_sqrt.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
 rtl/kd_frame.sv
+rtl/kd_frame_agree.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
+rtl/kd_frame_cordic_stage.sv
 rtl/kd_frame_detect.sv
 rtl/kd_frame_fine.sv
 rtl/kd_frame_noise.sv

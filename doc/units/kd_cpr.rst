@@ -50,9 +50,13 @@ A rotation by minus angle ``a`` of a complex value ``x`` (components ``x.re``, `
 * ``y.re = floor((x.re*C(a) + x.im*S(a) + 512) / 1024)``
 * ``y.im = floor((x.im*C(a) - x.re*S(a) + 512) / 1024)``
 
-with 13-bit signed results, which never overflow for 12-bit inputs.
+with results in the 13-bit symbol word. They cannot overflow, because a symbol inside the kd_mimo
+clamp has a magnitude of at most 4,073, and the kd_foe rotation and both search rotations keep it
+below 4,083. A symbol outside the clamp, which only a unit testbench can drive, may give a result
+outside the word, and that result wraps to 13 bits (two's complement). Only the output rotation
+saturates.
 
-For each window symbol ``z`` (12 bits) the coarse stage forms ``w = rot(z, 32c+16)`` for all
+For each window symbol ``z`` (13 bits) the coarse stage forms ``w = rot(z, 32c+16)`` for all
 eight ``c``. The fine stage rotates the coarse-rotated symbol again,
 ``v = rot(rot(z, 32c*+16), 4f-14)``, where ``c*`` is the coarse winner of that block. Both
 roundings are kept, so the fine stage does not see exactly the angle ``32c*+4f+2``.
@@ -164,12 +168,11 @@ The corrected symbol is
 * ``re = floor((z.re*cos + z.im*sin + 512) / 1024)``
 * ``im = floor((z.im*cos - z.re*sin + 512) / 1024)``
 
-saturated to [-2048, 2047]. The hardware uses three multiplies, ``k1 = c*(a+b)``,
+saturated to [-4096, 4095]. The hardware uses three multiplies, ``k1 = c*(a+b)``,
 ``k2 = a*(d-c)``, ``k3 = b*(c+d)`` with ``c = cos`` and ``d = -sin``, and forms
 ``re = k1 - k3`` and ``im = k1 + k2`` before rounding. That is exact, so the result equals the
 formula above. A saturation in any symbol of a valid word sets ``cpr_ctrl_sat`` with that word.
-It can only happen for inputs near full scale (magnitude above 2047), never for symbols on the
-grid with the noise of the operating range.
+It needs an input of magnitude above about 4,090, which the kd_mimo clamp never lets through.
 
 Pipeline
 --------
@@ -263,7 +266,7 @@ batch entered).
 The reference quadrant ``m_t`` is 0 for ``(c0, c1) = (0, 0)``, 1 for ``(1, 0)``, 2 for ``(1, 1)`` and
 3 for ``(0, 1)``.
 
-Measurement. The pilot symbol ``z`` (12 bits, as it entered the unit) is turned by the raw
+Measurement. The pilot symbol ``z`` (13 bits, as it entered the unit) is turned by the raw
 estimate ``r`` of its block, exactly, with ``C = C(r)`` and ``S = S(r)`` as in the search:
 
 * ``w.re = z.re*C + z.im*S``
@@ -308,14 +311,17 @@ while kd_frame is still measuring the same training.
 ``cpr_ctrl_slips`` is the number of corrections applied in a clock over both polarizations, at
 most one per polarization, and it is registered, so it shows one clock after the ``Q`` update.
 
-Delay from a slip to its correction. Pilots are 64 symbols, which is exactly 4 blocks, apart. A
-slip that first turns the block right after a pilot's block is seen by the next two pilots, and
-the correction starts after the block of the second one. At most 8 blocks (128 symbols per
-polarization) leave a quarter turn off. Across the training the pilots at 16,320 and at 256 of
-the next superframe are 320 symbols apart, and the bound becomes 24 blocks (384 symbols). A
-pilot that noise puts into yet another quadrant adds 4 blocks. The decision is taken 18 clocks
-after the word holding the second pilot entered, and 19 when that pilot is in the last block of
-its word.
+Delay from a slip to its correction. A slip at symbol ``s`` turns every pilot from ``s`` on, so
+the first two pilots at or after ``s`` decide it, and the correction takes effect from the first
+block that starts after the second of them. The turned symbols therefore end with the last
+symbol of the block that holds that pilot. Pilots are 64 symbols apart, and a pilot can sit at
+any lane of its block, so at most 143 symbols per polarization leave turned (``s`` one symbol
+after a pilot, the second pilot 127 symbols later at lane 0 of its block). Across the training
+the pilots at 16,320 and at 256 of the next superframe are 320 symbols apart, and the bound
+becomes 399 symbols. A pilot that noise puts into yet another quadrant adds 64 symbols. These
+bounds count symbols, so they are the same at P = 16 and P = 128. The decision is taken 18
+clocks after the word holding the second pilot entered, and 19 when that pilot is in the last
+block of its word, which at P = 16 is every pilot.
 
 Noise. A false correction needs two pilots in a row that both land in the same wrong quadrant.
 The phase estimate of the pilot's block has an error of about 0.03 rad rms, against the pi/4
@@ -337,7 +343,7 @@ Limits
 
 * Noise alone slips the unwrap now and then near the operating point (about once in 360,000
   blocks in 16QAM at 13.9 dB). The pilots correct such a slip within the delay given above, and
-  until then up to 128 symbols (384 across the training) leave a quarter turn off.
+  until then up to 143 symbols (399 across the training) leave a quarter turn off.
 * The unwrap follows the phase as long as it moves less than pi/4 between neighbouring blocks.
   A step of more than pi/4 is taken as a step the other way, and one of exactly pi/4 as no wrap.
 * Pilot correction starts only after the initial quadrant from kd_frame. Without that pulse (for
@@ -433,8 +439,12 @@ worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
 
 The testbench also forces slips of a quarter and a half turn between pilots under each of the
 four reference maps, and turns every seventh pilot away from the slips a quarter off, which must
-correct nothing. In that run the first of these scenarios stopped at the first block after the
-second pilot following a slip. The first pilot after that slip is one of the pilots turned a
-quarter off, so it shows a half turn, the two pilots disagree and the rule above corrects one
-pilot later. The expected window in the testbench does not allow for that case yet, and the
-other three slip scenarios and the training scenarios after them did not run.
+correct nothing. At P = 16, seed 1, the design matches the model bit for bit in all of them, and
+pilot_slip_0 passes with 8 corrections and no block off outside the allowed windows. pilot_slip_1
+stops at its first checked block, a quarter turn off on Y. Its phase of 0.9 rad gives a raw
+estimate of 147, so the first clean batch after reset takes a jump from the reset value 0 of
+``r_last``, as the unwrap rule says. The initial quadrant should undo that, but the testbench
+builds its quadrant pulse from phase sums that it only collects in scenarios with the accuracy
+check, which the slip scenarios turn off, so the pulse carries 0. With the sums collected in
+every scenario (a private copy of the testbench), all four slip scenarios pass with 8
+corrections each and no block off elsewhere.

@@ -32,7 +32,7 @@ Pipeline
    * - 4
      - table lookup
    * - 5
-     - three multiplies, alone in their stage (13-bit operands)
+     - three multiplies, alone in their stage (operands up to 14 bits)
    * - 6
      - quarter turn, rounding and saturation
 
@@ -67,56 +67,73 @@ reaches the word in stage 1 in clock ``t + 2``.
 Frequency loop
 --------------
 
-The loop state is ``freq`` (40 bits signed, 16 fraction bits, in NCO steps) and ``prop``
-(24 bits signed), both reset to 0, and a hold-off counter ``blank`` (reset 0). In every clock the
-first matching rule applies:
+The loop state is ``freq`` (40 bits signed, 16 fraction bits, in NCO steps), ``rate``
+(48 bits signed, 32 fraction bits, in NCO steps per update) and ``prop`` (24 bits signed), all
+reset to 0, and a hold-off counter ``blank`` (reset 0). In every clock the first matching rule
+applies:
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
      - ``freq``
+     - ``rate``
      - ``prop``
      - ``blank``
    * - FOE_TRACK_ENABLE_next = 0, or ``ctrl_all_seq.reacquire``
      - ``INC_next * 2^16``
      - 0
+     - 0
      - 24
    * - ``frame_foe_coarse_valid``
      - ``frame_foe_coarse_inc * 2^16``
+     - 0
      - 0
      - 24
    * - ``blank`` > 0
      - hold
      - hold
+     - hold
      - ``blank - 1``
    * - update (below)
-     - ``sat40(freq + floor(e * 2^16 / 2^KI_SHIFT))``
+     - ``sat40(freq + floor(e * 2^16 / 2^KI_SHIFT) + floor(rate / 2^16))``
+     - ``sat48(rate + e * 2^(31 - 2 * KI_SHIFT))``
      - ``floor(e / 2^KP_SHIFT)``
      - 0
    * - otherwise
      - hold
      - hold
+     - hold
      - 0
 
-``sat40`` clips to the 40-bit signed range. An update takes place in a clock when the estimate
-``e`` of an eligible word arrives, ``ctrl_all_seq.foe_track`` is 1 and ``ctrl_all_seq.freeze``
-is 0. A word is eligible when its own output sideband and that of the word before it have
-``clean`` set. Tracking off keeps ``freq`` equal to the increment in use, so switching it on
-starts the loop from the increment the NCO already has. The coarse estimate is ignored while
-tracking is off, and a reacquire returns the loop to FOE.INC.
+``sat40`` and ``sat48`` clip to the 40-bit and 48-bit signed ranges. Both sums are formed
+exactly before the clip, and the ``freq`` sum uses ``rate`` from before the update. An update
+takes place in a clock when the estimate ``e`` of an eligible word arrives,
+``ctrl_all_seq.foe_track`` is 1 and ``ctrl_all_seq.freeze`` is 0. A word is eligible when its
+own output sideband and that of the word before it have ``clean`` set. Tracking off keeps
+``freq`` equal to the increment in use, so switching it on starts the loop from the increment
+the NCO already has. The coarse estimate is ignored while tracking is off, and a reacquire
+returns the loop to FOE.INC.
 
 ``blank`` drops the estimates that were measured, in full or in part, with the increment from
 before a load. A load in clock ``t`` first reaches the estimate that arrives in clock ``t + 25``,
 so the estimates of clocks ``t + 1`` to ``t + 24`` are dropped.
 
-This is a proportional-integral filter on a frequency error. ``freq`` removes a constant offset
-completely. ``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the
-increment and turns into phase noise at the output, because at P = 128 a word moves ``phi0`` by
+The estimator measures a frequency error, so ``freq`` and ``rate`` form a second-order loop on
+the frequency. ``freq`` removes a constant offset, and ``rate`` removes the standing lag that a
+linear sweep would otherwise leave (``2^KI_SHIFT`` times the change of the offset per update).
+With the frequency gain ``K1 = 2^-KI_SHIFT`` and the sweep gain ``K1^2 / 2`` the damping is
+0.707 at every KI_SHIFT. The natural frequency is ``K1 / sqrt(2)`` per update, and after the
+start of a sweep the error peaks at about 0.65 of the old standing lag and then decays. The
+estimates arrive about 24 clocks after the increment they measure, which keeps the loop stable
+down to KI_SHIFT = 6.
+
+``prop`` adds ``e / 2^KP_SHIFT`` of the last estimate, which is white jitter on the increment
+and turns into phase noise at the output, because at P = 128 a word moves ``phi0`` by
 128 increments. The fourth power over only 32 terms is noisy in 16QAM, and we expect single
 estimates to scatter by roughly 0.3 rad per symbol. At KP_SHIFT = 6 that would put a random
 phase step of the order of 0.5 rad on every word at P = 128, so KP_SHIFT resets to 14 and the
-integral path does the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
+integral paths do the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
 divided by the slope of the estimator, which falls below 1 at large offsets because the noise
 wraps around +/-pi/4.
 
@@ -125,7 +142,7 @@ Estimator
 
 The estimator takes the derotated output. For every word it uses lanes 0 to 15 of each
 polarization, and the symbol before lane 0 is lane ``P-1`` of the previous output word. For
-symbols ``z(k) = a + jb`` and ``z(k-1) = c + jd`` (12 bits each) and ``k = 0..15``, per
+symbols ``z(k) = a + jb`` and ``z(k-1) = c + jd`` (13 bits each) and ``k = 0..15``, per
 polarization:
 
 #. ``D = z(k) conj(z(k-1))``, exactly: ``D.re = a*c + b*d``, ``D.im = b*c - a*d``.
@@ -194,7 +211,7 @@ table (``rtl/gen/gen_kd_foe_table.py``) holds, for ``e = 0..255``,
 stored as ``C``, ``C + S`` and ``C - S``. ``C(0) = 2048`` fits because the table entries are
 unsigned. The same generator writes the CORDIC angles ``A(i)``.
 
-For a symbol ``a + jb`` (12 bits each) the exact products are
+For a symbol ``a + jb`` (13 bits each) the exact products are
 
 * ``R = a*C + b*S``
 * ``I = b*C - a*S``
@@ -222,7 +239,7 @@ applied to the exact sums:
      - -I
      - R
 
-Each turned part ``x`` leaves as ``floor((x + 1024) / 2048)``, saturated to [-2048, 2047].
+Each turned part ``x`` leaves as ``floor((x + 1024) / 2048)``, saturated to [-4096, 4095].
 Rounding happens once, after the quarter turn, so it is the same in every quadrant. With
 ``inc = 0`` and ``phi0 = 0`` the entry is 0 and the output equals the input bit for bit.
 
@@ -233,8 +250,8 @@ rounding.
 Saturation
 ----------
 
-Only the final clip can saturate. It needs a symbol outside the circle of radius 2047, which the
-decision grid (corners at 1,086) never reaches. ``foe_ctrl_sat`` is high for a valid word in
+Only the final clip can saturate. It needs a symbol outside the circle of radius about 4,094,
+which no symbol inside the kd_mimo clamp (magnitude at most 4,073) reaches. ``foe_ctrl_sat`` is high for a valid word in
 which any component of either polarization was clipped, and it is low for invalid words. The
 clips inside the estimator are not counted, because they only limit the weight of a few large
 symbols in the estimate.
@@ -271,6 +288,13 @@ words and known control outputs.
 These results predate the frequency loop. The loop has no unit test yet. It needs one that drives
 the coarse pulse, offsets of +/-2.5 GHz and a slow sweep with noise, and that compares ``freq``
 through ``foe_ctrl_inc`` with a bit-exact model of the rules above.
+
+At the top level (``make test``, top16:foe_sweep, seed 1) the loop with the sweep integrator
+followed a sweep from -2.5 to +2.5 GHz over twelve superframes at KI_SHIFT 8 with a worst
+increment error of 0.0130 rad per symbol against the test's limit of 0.0163, no bit error and no
+loss of lock. The loop without it lagged by 0.0175 rad per symbol in the same test. The chained
+bit-exact check of that run parts in kd_foe, because its model does not have the sweep
+integrator yet.
 
 For the first 6 clocks after reset the sideband is the reset value, and the data,
 ``foe_adapt_phase`` and the increment outputs are undefined.
