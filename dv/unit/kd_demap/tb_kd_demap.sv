@@ -92,12 +92,14 @@ module tb_kd_demap;
   int model_scale;
   int sweep_value;
 
+  localparam int SYM_RAIL = 2 ** (SYM_W - 1);
+
   function automatic int draw_value(int kind);
     case (kind)
-      0: return $urandom_range(4095) - 2048;
+      0: return $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
       1: return ($urandom_range(3) * 2 - 3) * 256 + $urandom_range(160) - 80;
       2: return ($urandom_range(1) * 2 - 1) * 512 + $urandom_range(300) - 150;
-      default: return $urandom_range(1) ? 2047 : -2048;
+      default: return $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
     endcase
   endfunction
 
@@ -157,7 +159,8 @@ module tb_kd_demap;
           // deterministic sweep over the whole input range
           re = sweep_value;
           im = -1 - sweep_value;
-          sweep_value = (sweep_value + 7 > 2047) ? sweep_value + 7 - 4096 : sweep_value + 7;
+          sweep_value = (sweep_value + 7 > SYM_RAIL - 1) ? sweep_value + 7 - 2 * SYM_RAIL :
+              sweep_value + 7;
         end else begin
           re = draw_value($urandom_range(3));
           im = draw_value($urandom_range(3));
@@ -259,7 +262,7 @@ module tb_kd_demap;
     model_16qam = 1'b0;
     model_auto = 1'b0;
     model_scale = 16'h0100;
-    sweep_value = -2048;
+    sweep_value = -SYM_RAIL;
     cpr_demap_sb = SB_IDLE;
     cpr_demap_data = '0;
     frame_demap_swap = 1'b0;
