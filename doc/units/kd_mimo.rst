@@ -71,6 +71,13 @@ Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which 
 2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. The
 slice is the natural unit for layout runs.
 
+Every multiply sits alone in s2, with operands of 10 x 13 and 12 x 11 bits. Stages s3 to s5
+each hold two adder levels of at most 28 bits. A 32-bit add takes 1.1 ns at the slow corner, so
+two levels take about 2.2 ns of the 2,604 ps period, and the tree needs no further register. s6
+compares the unrounded sum with the two clamp thresholds in parallel with the 20-bit rounding
+add, so it holds one add level and a three-way select. s8 holds no logic. If layout finds a tree
+stage too slow, a third tree register can take its place and the depth stays at 9.
+
 Arithmetic
 ----------
 
