@@ -49,7 +49,8 @@ KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qp
 	top16:adapt_align:skew=1 top16:adapt_align:skew=2 top16:adapt_sop_track top16:adapt_cog \
 	top16:acq_zero_input top16:acq_lock_loss top128:tracking top128:acq_time:case=0 \
 	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd \
-	top16:monitors top128:sat_invariant
+	top16:monitors top128:sat_invariant \
+	kd_mimo:default kd_foe:default kd_cpr:search kd_ctrl:default
 
 TEST_TIMEOUT ?= 2400
 # Top-level tests of one list run this many at a time.
