@@ -40,6 +40,7 @@ TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracki
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
+TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \
@@ -63,7 +64,7 @@ export TOP_JOBS
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory unit top16 top128 coverage formal mutants synth pnr clean
+.PHONY: all lint elab test theory accuracy unit top16 top128 coverage formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -88,6 +89,20 @@ theory: $(BUILD)/theory/theory_check
 $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
+
+# ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
+# The first run is the figure the accuracy tests use (static MMSE taps, as the tests run today).
+# The second adapts from the centre spike with the step sizes given, because CMA does not
+# converge at the reset values of ADAPT.
+ACCURACY_ADAPT := --mu 4,5,5,4 --leak-shift 15 --cma-hold 2048
+
+accuracy: $(BUILD)/accuracy/accuracy_check
+	$(BUILD)/accuracy/accuracy_check --static
+	$(BUILD)/accuracy/accuracy_check $(ACCURACY_ADAPT)
+
+$(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c) -lm
 
 # SIMULATION BUILDS
 $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)

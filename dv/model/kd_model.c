@@ -203,7 +203,10 @@ static int quantize(double v) {
 }
 
 /* SYNTHESIZER AND ADC */
-void kd_model_make_word(kd_model_t *m, int clkctl) {
+void kd_model_make_word(kd_model_t *m, int clkctl) { kd_model_make_word_real(m, (double)clkctl); }
+
+/* The double-precision receiver drives a control word with fraction bits. */
+void kd_model_make_word_real(kd_model_t *m, double clkctl) {
   double period;
   double q_gain = pow(10.0, m->iq_gain_db / 20.0);
   double q_cos = cos(m->iq_phase_deg * KD_PI / 180.0);

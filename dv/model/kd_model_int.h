@@ -110,7 +110,7 @@ typedef struct {
   /* synthesizer and ADC */
   double t_next;             /* time of the next sample */
   double t_last;
-  int clkctl_hist[3];
+  double clkctl_hist[3];
   long long words;
   double pn_phase;
   double pn_time;
@@ -130,9 +130,13 @@ int kd_model_configure(kd_model_t *m, const char *key, double value);
 void kd_model_init(kd_model_t *m);
 void kd_model_release(kd_model_t *m);
 void kd_model_make_word(kd_model_t *m, int clkctl);
+void kd_model_make_word_real(kd_model_t *m, double clkctl);
 void kd_rx_field(kd_model_t *m, double t, kd_cplx out[2]);
 
 kd_model_t *kd_model_dpi_instance(void);
+
+/* kd_model_ref.c */
+kd_cplx kd_static_tap_value(const kd_model_t *m, int out_pol, int in_pol, int tap);
 
 /* kd_model_tx.c */
 void kd_tx_init(kd_model_t *m);

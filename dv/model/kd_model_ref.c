@@ -172,9 +172,7 @@ static void mmse_taps(const kd_model_t *m, double lambda, double weights[KD_NTAP
  * T/2 matched filter scaled to the decision grid. The AGC sets the total power per real
  * component (signal and noise) to 4096 LSB^2, cdcomp and timing have unity gain, and the MIMO
  * output is the product sum shifted right by mimo_shift. */
-int kd_model_static_tap(int out_pol, int in_pol, int tap) {
-  static int warned;
-  kd_model_t *m = kd_model_dpi_instance();
+kd_cplx kd_static_tap_value(const kd_model_t *m, int out_pol, int in_pol, int tap) {
   double esn0;
   double agc_gain;
   double grid;
@@ -184,11 +182,8 @@ int kd_model_static_tap(int out_pol, int in_pol, int tap) {
   kd_cplx inverse[2][2];
   kd_cplx value;
   int k;
-  int re;
-  int im;
-
-  if (out_pol < 0 || out_pol > 1 || in_pol < 0 || in_pol > 1 || tap < 0 || tap >= KD_NTAP) return 0;
-  if (!m->started) kd_model_start();
+  int row;
+  int col;
 
   esn0 = pow(10.0, m->esn0_db / 10.0);
   agc_gain = 64.0 / sqrt(0.5 + (m->esn0_db >= 99.0 ? 0.0 : 0.5 / (esn0 * m->sample_period)));
@@ -210,18 +205,27 @@ int kd_model_static_tap(int out_pol, int in_pol, int tap) {
   }
 
   /* inverse of the static part of the channel, (PDL R1)^-1 = R1^H PDL^-1 */
-  {
-    int row;
-    int col;
-    for (row = 0; row < 2; row++) {
-      for (col = 0; col < 2; col++) {
-        inverse[row][col].re = m->sop_init[col][row].re / m->pdl_gain[col];
-        inverse[row][col].im = -m->sop_init[col][row].im / m->pdl_gain[col];
-      }
+  for (row = 0; row < 2; row++) {
+    for (col = 0; col < 2; col++) {
+      inverse[row][col].re = m->sop_init[col][row].re / m->pdl_gain[col];
+      inverse[row][col].im = -m->sop_init[col][row].im / m->pdl_gain[col];
     }
   }
   value.re = base * inverse[out_pol][in_pol].re;
   value.im = base * inverse[out_pol][in_pol].im;
+  return value;
+}
+
+int kd_model_static_tap(int out_pol, int in_pol, int tap) {
+  static int warned;
+  kd_model_t *m = kd_model_dpi_instance();
+  kd_cplx value;
+  int re;
+  int im;
+
+  if (out_pol < 0 || out_pol > 1 || in_pol < 0 || in_pol > 1 || tap < 0 || tap >= KD_NTAP) return 0;
+  if (!m->started) kd_model_start();
+  value = kd_static_tap_value(m, out_pol, in_pol, tap);
 
   re = (int)floor(value.re + 0.5);
   im = (int)floor(value.im + 0.5);

@@ -304,6 +304,51 @@ task automatic test_ber_16qam();
   test_checked = data_bits > 0;
 endtask
 
+// ACCURACY
+// Es/N0 at which the double-precision receiver, in the configuration below, gives DP-16QAM a BER
+// of 1.0e-2 over 2^20 symbols per polarization at 0 Hz (make accuracy)
+localparam real ACCURACY_ESN0_DB = 14.12;
+
+// The adaptive equalizer does not yet converge at the top level, so the link runs in manual mode
+// on the static MMSE taps with adaptation off, and the model figure above is taken the same way.
+// Frequency tracking is on at every offset, as it is in the model.
+task automatic test_accuracy();
+  bit locked;
+  real full_ghz;
+  real ber;
+  real error;
+  real in_use;
+  longint symbols;
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+  if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 0.0;
+  if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  kd_model_set("fo_hz", offset_hz(full_ghz));
+  llr_scale_word = llr_scale_16qam(esn0_db);
+  check_erasures = 1'b0;
+  $display("Es/N0 %0.3f dB, offset %0.2f GHz, %0d symbols per polarization, LLR scale 0x%04h",
+           esn0_db, full_ghz, symbols, llr_scale_word);
+
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+  show_saturation("at lock");
+  measure(symbols / P);
+  increment_error(error, in_use);
+  show_saturation("at the end");
+
+  ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
+  $display(
+      "RESULT accuracy fo_ghz=%0.2f esn0=%0.3f ber=%0.4e target=1.1e-2 (%0d errors, %0d erasures counted as half, %0d bits, FOE error %0.5f rad/symbol)",
+      full_ghz, esn0_db, ber, bit_errors, erasures, data_bits, error);
+  if (data_bits < symbols * 2 * 4 * 9 / 10)
+    tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (ber > 1.1e-2) tb_error($sformatf("BER %0.4e above the 1.1e-2 target", ber));
+  test_checked = data_bits > 0;
+endtask
+
 task automatic test_reset_mid_traffic();
   bit locked;
   logic [31:0] data;
@@ -1060,6 +1105,7 @@ initial begin
     "iq_impairments": test_iq_impairments();
     "zero_input": test_zero_input();
     "timing_lock_time": test_timing_lock_time();
+    "accuracy": test_accuracy();
     default: begin
       bit found;
       run_carrier_test(test_name, found);

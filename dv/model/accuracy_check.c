@@ -1,0 +1,96 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "kd_model.h"
+#include "kd_model_rx.h"
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--field]\n"
+          "                      [--mu CMA,RDE,PILOT,DD] [--leak-shift N] [--settle WORDS] [--trace]\n"
+          "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n");
+}
+
+static int run(const kd_rx_config *config, kd_rx_result *result) {
+  int failed = kd_rx_run(config, result);
+  printf("Es/N0 %.3f dB: BER %.4e (%lld errors in %lld bits), acquired at clock %lld, %d reacquisitions, %lld slips,"
+         " swap %d conj %d, FOE %.5f rad/symbol, drift %.3f symbols%s\n",
+         config->esn0_db, result->ber, result->errors, result->bits, result->acquired_clock,
+         result->reacquisitions, result->slips, result->swap, result->conj, result->foe_rad,
+         result->drift_symbols, failed ? ", COUNT NOT COMPLETED" : "");
+  fflush(stdout);
+  return failed;
+}
+
+int main(int argc, char **argv) {
+  const double target = 1.0e-2;
+  kd_rx_config config;
+  kd_rx_result result;
+  double theory;
+  double fo_ghz = 0.0;
+  int search = 1;
+  int arg;
+
+  kd_rx_defaults(&config);
+  for (arg = 1; arg < argc; arg++) {
+    const char *key = argv[arg];
+    const char *value = arg + 1 < argc ? argv[arg + 1] : NULL;
+    if (!strcmp(key, "--static")) config.static_taps = 1;
+    else if (!strcmp(key, "--qpsk")) config.mode_16qam = 0;
+    else if (!strcmp(key, "--field")) config.use_field = 1;
+    else if (!strcmp(key, "--trace")) config.trace++;
+    else if (value && !strcmp(key, "--esn0")) { config.esn0_db = atof(value); search = 0; arg++; }
+    else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }
+    else if (value && !strcmp(key, "--symbols")) { config.symbols = atoll(value); arg++; }
+    else if (value && !strcmp(key, "--seed")) { config.seed = (unsigned)atoi(value); arg++; }
+    else if (value && !strcmp(key, "--cma-hold")) { config.cma_hold = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--leak-shift")) { config.leak_shift = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--mu")) {
+      if (sscanf(value, "%d,%d,%d,%d", &config.mu_shift[0], &config.mu_shift[1], &config.mu_shift[2], &config.mu_shift[3]) != 4) {
+        usage();
+        return 2;
+      }
+      arg++;
+    }
+    else if (value && !strcmp(key, "--settle")) { config.settle_words = atoi(value); arg++; }
+    else {
+      usage();
+      return 2;
+    }
+  }
+  config.fo_hz = fo_ghz * 1e9 * config.p / 128.0;
+  theory = kd_model_esn0_for_ber(config.mode_16qam, target);
+  printf("DP-%s, P %d, %lld symbols per polarization, offset %.2f GHz, %s taps, theory %.3f dB for %.1e\n",
+         config.mode_16qam ? "16QAM" : "QPSK", config.p, config.symbols, fo_ghz,
+         config.static_taps ? "static MMSE" : "adaptive", theory, target);
+
+  if (!search) return run(&config, &result);
+
+  /* secant on log BER against Es/N0, same seed at every point */
+  {
+    double x[2];
+    double y[2];
+    int step;
+    x[0] = theory + 0.1;
+    x[1] = theory + 0.4;
+    for (step = 0; step < 2; step++) {
+      config.esn0_db = x[step];
+      if (run(&config, &result)) return 1;
+      y[step] = log10(result.ber / target);
+    }
+    for (step = 0; step < 6 && fabs(y[1]) > 0.002; step++) {
+      double next = x[1] - y[1] * (x[1] - x[0]) / (y[1] - y[0]);
+      if (y[1] == y[0] || !isfinite(next)) break;
+      x[0] = x[1];
+      y[0] = y[1];
+      x[1] = next;
+      config.esn0_db = next;
+      if (run(&config, &result)) return 1;
+      y[1] = log10(result.ber / target);
+    }
+    printf("RESULT accuracy_esn0=%.3f ber=%.4e theory=%.3f loss=%.3f dB\n", x[1], result.ber, theory, x[1] - theory);
+    return fabs(y[1]) > 0.01;
+  }
+}

@@ -1,0 +1,1394 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "kd_model.h"
+#include "kd_model_int.h"
+#include "kd_model_rx.h"
+
+#define RX_PI 3.14159265358979323846
+#define RX_TWO_PI (2.0 * RX_PI)
+#define RX_NCO_TURN 16777216.0
+
+/* SIZES AND RINGS */
+#define RX_MAX_P 128
+#define RX_MAX_N (2 * RX_MAX_P)
+#define RX_BLOCK 16
+#define RX_WINDOW_BEFORE 8
+#define RX_WINDOW_AFTER 9
+#define RX_RESAMP_PHASES 8
+#define RX_RESAMP_TAPS 16
+#define RX_SAMPLE_RING 1024
+#define RX_HALF_RING 2048
+#define RX_SYMBOL_RING 65536
+#define RX_WORD_RING 256
+#define RX_PENDING 64
+
+/* LOOP DELAYS IN CLOCKS
+ * ADC word to its detector error on the control-word port (ingest 12, bins 15, detector and
+ * loop 25), the fine phase seen by the interpolator (three words older than the data word),
+ * the frequency estimate to the increment, and the tap-update delay. */
+#define RX_TED_TO_PORT 52
+#define RX_MU_LAG 3
+#define RX_FOE_LAG 24
+#define RX_FOE_COARSE_LAG 14
+#define RX_UPDATE_DELAY 44
+
+/* SEQUENCER */
+enum { SEQ_IDLE, SEQ_TIMING, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD };
+enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
+enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
+
+/* REGISTER DEFAULTS */
+#define RX_TIMING_KP 6
+#define RX_TIMING_KI 8
+#define RX_MU_CMA 10
+#define RX_MU_RDE 11
+#define RX_MU_PILOT 10
+#define RX_MU_DD 11
+#define RX_LEAK_SHIFT 14
+#define RX_COG_SHIFT 8
+#define RX_FOE_KP 14
+#define RX_FOE_KI 12
+
+typedef struct {
+  double re;
+  double im;
+} cplx;
+
+static cplx cmul(cplx a, cplx b) {
+  cplx r = {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+  return r;
+}
+
+static cplx cmulc(cplx a, cplx b) {
+  cplx r = {a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im};
+  return r;
+}
+
+static cplx cadd(cplx a, cplx b) {
+  cplx r = {a.re + b.re, a.im + b.im};
+  return r;
+}
+
+static cplx csub(cplx a, cplx b) {
+  cplx r = {a.re - b.re, a.im - b.im};
+  return r;
+}
+
+static cplx cscale(cplx a, double s) {
+  cplx r = {a.re * s, a.im * s};
+  return r;
+}
+
+static cplx cexpj(double angle) {
+  cplx r = {cos(angle), sin(angle)};
+  return r;
+}
+
+static double cabs2(cplx a) { return a.re * a.re + a.im * a.im; }
+
+static int mod4(int v) { return ((v % 4) + 4) % 4; }
+
+static long long mod_sf(long long v) {
+  long long r = v % KD_SF_SYMBOLS;
+  return r < 0 ? r + KD_SF_SYMBOLS : r;
+}
+
+/* Quadrant of a point: 0 (+,+), 1 (-,+), 2 (-,-), 3 (+,-) */
+static int quadrant_of(double re, double im) {
+  if (re >= 0.0) return im >= 0.0 ? 0 : 3;
+  return im >= 0.0 ? 1 : 2;
+}
+
+static int quadrant_of_bits(int bits) {
+  static const int table[4] = {0, 1, 3, 2};
+  return table[bits & 3];
+}
+
+typedef struct {
+  /* timing loop */
+  int turns;
+  double prev_error;
+  double acc;
+  double prop;
+  double smooth;
+  double filter;
+  int lock_count;
+  int locked;
+  double metric_sum;
+} timing_loop_t;
+
+typedef struct {
+  int state;
+  long long report_start[2];  /* coarse start, -1 when none */
+  long long report_word[2];
+  long long peak_open[2];     /* word that opened the peak window, -1 when closed */
+  double peak_value[2];
+  long long peak_pos[2];
+  long long ignore_until[2];
+  long long expect;           /* expected training start of the fine search, per output */
+  long long expect_pol[2];
+  int misses;
+  long long origin;
+  int pos_valid;
+  long long stamp_word;       /* first word stamped with a position */
+  int swap;
+  int conj;
+  int quadrant_sent;
+  double csum[2][2];          /* running half correlation, re and im */
+  double esum[2];
+} frame_t;
+
+typedef struct {
+  kd_rx_config cfg;
+  kd_model_t *model;
+  int p;
+  int s;
+  int n;
+  int overlap;
+  int blocks;                 /* 16-symbol blocks per word */
+
+  /* ingest and cdcomp */
+  double input_scale;
+  cplx history[2][RX_MAX_N];
+  cplx coef[RX_MAX_N];
+  kd_cplx twiddle[RX_MAX_N];
+  cplx bins[2][RX_MAX_N];
+  cplx cd_out[2][RX_SAMPLE_RING];
+
+  /* timing */
+  int lag;
+  int first_bin;
+  int last_bin;
+  int window;
+  double bias_turns;
+  int pn;
+  cplx corr_hist[4][4];       /* last WINDOW blocks of the four correlations */
+  timing_loop_t loop;
+  double port_word[RX_WORD_RING];  /* control word once the error of word w is in */
+  double mu_word[RX_WORD_RING];
+  double resamp[RX_RESAMP_PHASES][RX_RESAMP_TAPS];
+  cplx resampled[2][RX_SAMPLE_RING];
+  cplx half[2][RX_HALF_RING];
+
+  /* mimo and adapt */
+  double taps[2][2][KD_NTAP][2];   /* [out][in][tap][re, im], tap LSB, 1.0 = 1024 */
+  double filtered[2][RX_SAMPLE_RING][2];
+  int align[2];
+  int align_word[RX_WORD_RING][2];
+  int mode_word[RX_WORD_RING];
+  int run_word[RX_WORD_RING];
+  double pending[RX_PENDING][2][2][KD_NTAP][2];
+  int pending_valid[RX_PENDING];
+  double cog;
+  int adapt_enable;
+
+  /* foe */
+  double phi0;                /* NCO steps */
+  double freq;
+  double foe_prop;
+  double inc_word[RX_WORD_RING];
+  double phi_word[RX_WORD_RING];
+  double estimate[RX_WORD_RING];
+  long long estimate_from;    /* estimates of earlier words are dropped */
+  long long load_word;        /* word that takes the coarse estimate, -1 when none */
+  double load_value;
+
+  /* cpr */
+  int quad_state[2];
+  int raw_last[2];
+  int pilot_state[2];
+  int candidate[2];
+  int armed;
+  int raw[2][RX_WORD_RING][RX_BLOCK];   /* raw estimate of block b of word w */
+  int unwrapped[2][RX_WORD_RING][RX_BLOCK];
+  long long slips;
+
+  /* symbol rings by stream count */
+  cplx *mimo_out[2];
+  cplx *foe_out[2];
+  cplx *cpr_out[2];
+
+  frame_t frame;
+
+  /* sequencer */
+  int seq;
+  long long seq_time;
+  int reacqs;
+  long long done_clock;
+  int tap_shift;
+  long long lock_wait_start;
+
+  /* training and pilot tables from the model */
+  int train_bits[2][KD_TRAIN_HALF];
+  int pilot_bits[2][KD_NPILOT];
+  int train_step[2][KD_TRAIN_LEN];
+} rx_t;
+
+void kd_rx_defaults(kd_rx_config *config) {
+  memset(config, 0, sizeof(*config));
+  config->p = 128;
+  config->mode_16qam = 1;
+  config->seed = 1;
+  config->esn0_db = 14.0;
+  config->symbols = 1LL << 20;
+  config->settle_words = -1;
+  config->mu_shift[MODE_CMA] = RX_MU_CMA;
+  config->mu_shift[MODE_RDE] = RX_MU_RDE;
+  config->mu_shift[MODE_PILOT] = RX_MU_PILOT;
+  config->mu_shift[MODE_DD] = RX_MU_DD;
+  config->leak_shift = RX_LEAK_SHIFT;
+}
+
+/* RESAMPLER TABLE
+ * Kaiser-windowed sinc of 128 taps with the cutoff at half the input rate, split into eight
+ * phases that each sum to one. */
+static double bessel_i0(double x) {
+  double sum = 1.0;
+  double term = 1.0;
+  int k;
+  for (k = 1; k < 60; k++) {
+    term *= (x / (2.0 * k)) * (x / (2.0 * k));
+    sum += term;
+  }
+  return sum;
+}
+
+static void make_resampler(rx_t *rx) {
+  const int length = RX_RESAMP_PHASES * RX_RESAMP_TAPS;
+  const double attenuation = 48.0;
+  double beta = 0.5842 * pow(attenuation - 21.0, 0.4) + 0.07886 * (attenuation - 21.0);
+  double centre = 0.5 * (length - 1);
+  int phase;
+  int tap;
+
+  for (phase = 0; phase < RX_RESAMP_PHASES; phase++) {
+    double sum = 0.0;
+    for (tap = 0; tap < RX_RESAMP_TAPS; tap++) {
+      int index = phase + RX_RESAMP_PHASES * tap;
+      double arg = (index - centre) / RX_RESAMP_PHASES;
+      double sinc = fabs(arg) < 1e-12 ? 1.0 : sin(RX_PI * arg) / (RX_PI * arg);
+      double ratio = (index - centre) / centre;
+      double window = bessel_i0(beta * sqrt(1.0 - ratio * ratio)) / bessel_i0(beta);
+      rx->resamp[phase][tap] = sinc * window;
+      sum += rx->resamp[phase][tap];
+    }
+    for (tap = 0; tap < RX_RESAMP_TAPS; tap++) rx->resamp[phase][tap] /= sum;
+  }
+}
+
+/* SETUP */
+static void timing_table(rx_t *rx) {
+  static const int table[4][5] = {
+      {16, 26, 10, 15, 16}, {32, 51, 20, 31, 8}, {64, 102, 40, 62, 4}, {128, 205, 81, 124, 2}};
+  double delta;
+  double bias;
+  int row;
+  for (row = 0; row < 4; row++) {
+    if (table[row][0] != rx->p) continue;
+    rx->lag = table[row][1];
+    rx->first_bin = table[row][2];
+    rx->last_bin = table[row][3];
+    rx->window = table[row][4];
+  }
+  delta = rx->lag - 1.6 * rx->p;
+  bias = 2.0 * (0.35 - 0.3 * rx->p - delta * (rx->n - 1) / (2.0 * rx->n));
+  rx->bias_turns = bias - floor(bias);
+  rx->pn = 0;
+  while ((128 >> rx->pn) > rx->p) rx->pn++;
+}
+
+static void cd_coefficients(rx_t *rx) {
+  const double lambda = 1550e-9;
+  const double light = 299792458.0;
+  double k_cd = RX_PI * lambda * lambda / light;
+  double d = rx->cfg.cd_ps_nm * 1e-3;
+  int k;
+  for (k = 0; k < rx->n; k++) {
+    double f = (k < rx->n / 2 ? k : k - rx->n) * 240e6;
+    rx->coef[k] = cexpj(-k_cd * d * f * f);
+  }
+}
+
+static void centre_spike(rx_t *rx) {
+  memset(rx->taps, 0, sizeof(rx->taps));
+  rx->taps[0][0][KD_TAP_CENTRE][0] = 1024.0;
+  rx->taps[1][1][KD_TAP_CENTRE][0] = 1024.0;
+}
+
+static void static_taps(rx_t *rx) {
+  int out_pol;
+  int in_pol;
+  int tap;
+  rx->model->tap_design = 1;
+  rx->model->tap_shift = rx->tap_shift;
+  for (out_pol = 0; out_pol < 2; out_pol++)
+    for (in_pol = 0; in_pol < 2; in_pol++)
+      for (tap = 0; tap < KD_NTAP; tap++) {
+        kd_cplx value = kd_static_tap_value(rx->model, out_pol, in_pol, tap);
+        rx->taps[out_pol][in_pol][tap][0] = value.re;
+        rx->taps[out_pol][in_pol][tap][1] = value.im;
+      }
+}
+
+static void known_tables(rx_t *rx) {
+  int pol;
+  int k;
+  for (pol = 0; pol < 2; pol++) {
+    for (k = 0; k < KD_TRAIN_HALF; k++) rx->train_bits[pol][k] = rx->model->train_bits[pol][k] & 3;
+    for (k = 0; k < KD_NPILOT; k++) rx->pilot_bits[pol][k] = rx->model->pilot_bits[pol][k] & 3;
+    for (k = 1; k < KD_TRAIN_LEN; k++)
+      rx->train_step[pol][k] = mod4(quadrant_of_bits(rx->train_bits[pol][k % KD_TRAIN_HALF]) -
+                                    quadrant_of_bits(rx->train_bits[pol][(k - 1) % KD_TRAIN_HALF]));
+  }
+}
+
+/* Bits c0, c1 of a known symbol at superframe position pos, or -1 for data */
+static int known_bits_at(const rx_t *rx, int pol, long long pos) {
+  if (pos < KD_TRAIN_LEN) return rx->train_bits[pol][pos % KD_TRAIN_HALF];
+  if (pos % KD_PILOT_SPACING == 0) return rx->pilot_bits[pol][(pos - KD_TRAIN_LEN) / KD_PILOT_SPACING];
+  return -1;
+}
+
+/* TIMING LOOP */
+static void timing_restart(timing_loop_t *loop) {
+  double metric_sum = loop->metric_sum;
+  memset(loop, 0, sizeof(*loop));
+  loop->filter = 33554431.0;
+  loop->metric_sum = metric_sum;
+}
+
+static void timing_update(rx_t *rx, double error) {
+  timing_loop_t *loop = &rx->loop;
+  double err;
+  double magnitude;
+
+  if (!loop->locked) {
+    if (loop->prev_error > 16384.0 && error < -16384.0) loop->turns++;
+    if (loop->prev_error < -16384.0 && error > 16384.0) loop->turns--;
+    if (loop->turns > 3) loop->turns = 3;
+    if (loop->turns < -3) loop->turns = -3;
+  }
+  loop->prev_error = error;
+
+  err = loop->turns * 65536.0 + error + rx->cog / 512.0;
+  loop->acc += err * ldexp(1.0, rx->pn - RX_TIMING_KI - 6);
+  loop->prop = err * ldexp(1.0, rx->pn - RX_TIMING_KP);
+  loop->smooth += err - loop->smooth / 32.0;
+  magnitude = fabs(err);
+  loop->filter += magnitude - loop->filter / 32.0;
+
+  if (loop->filter / 32.0 < 6554.0) {
+    if (loop->lock_count < 32) loop->lock_count++;
+    if (loop->lock_count == 32) loop->locked = 1;
+  } else {
+    loop->lock_count = 0;
+    if (loop->filter / 32.0 >= 13107.0) loop->locked = 0;
+  }
+}
+
+static double timing_word(const timing_loop_t *loop) {
+  double word = loop->acc + loop->prop;
+  return word > 32767.0 ? 32767.0 : (word < -32768.0 ? -32768.0 : word);
+}
+
+static double timing_mu(const timing_loop_t *loop) {
+  double mu = -(loop->smooth / 32.0) / 64.0;
+  return mu > 512.0 ? 512.0 : (mu < -512.0 ? -512.0 : mu);
+}
+
+/* Detector on the compensated bins of one word. Returns the error in 2^-16 of a T/2 sample, or
+ * a value above 1e9 when the confidence test withholds it. */
+static double timing_detector(rx_t *rx) {
+  cplx sum[4] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}};
+  cplx det;
+  double turns;
+  double metric;
+  double mean;
+  int k;
+  int f;
+  int g;
+  int slot;
+
+  for (slot = rx->window - 1; slot > 0; slot--) memcpy(rx->corr_hist[slot], rx->corr_hist[slot - 1], sizeof(rx->corr_hist[0]));
+  for (f = 0; f < 2; f++)
+    for (g = 0; g < 2; g++) {
+      cplx c = {0.0, 0.0};
+      for (k = rx->first_bin; k <= rx->last_bin; k++) {
+        int pair = ((k - rx->lag) % rx->n + rx->n) % rx->n;
+        c = cadd(c, cmulc(rx->bins[f][k], rx->bins[g][pair]));
+      }
+      rx->corr_hist[0][2 * f + g] = c;
+    }
+  for (slot = 0; slot < rx->window; slot++)
+    for (k = 0; k < 4; k++) sum[k] = cadd(sum[k], rx->corr_hist[slot][k]);
+
+  det = csub(cmul(sum[0], sum[3]), cmul(sum[1], sum[2]));
+  metric = sqrt(cabs2(det));
+  mean = rx->loop.metric_sum / 16.0;
+  rx->loop.metric_sum += metric - rx->loop.metric_sum / 16.0;
+  if (metric == 0.0 || metric < mean / 2.0) return 2e9;
+
+  turns = atan2(det.im, det.re) / RX_TWO_PI - rx->bias_turns;
+  turns -= floor(turns + 0.5);
+  if (turns >= 0.5) turns -= 1.0;
+  return turns * 65536.0;
+}
+
+/* FRONT END: ingest, cdcomp, timing detector, resampler and interpolator for word w */
+static void front_end(rx_t *rx, long long w) {
+  const kd_model_t *m = rx->model;
+  kd_cplx block[RX_MAX_N];
+  double error;
+  double mu;
+  int pol;
+  int i;
+
+  for (pol = 0; pol < 2; pol++) {
+    for (i = 0; i < rx->overlap; i++) {
+      block[i].re = rx->history[pol][i].re;
+      block[i].im = rx->history[pol][i].im;
+    }
+    for (i = 0; i < rx->s; i++) {
+      cplx x;
+      if (rx->cfg.use_field) {
+        x.re = m->field[pol][i].re * m->lane_gain * rx->input_scale;
+        x.im = m->field[pol][i].im * m->lane_gain * rx->input_scale;
+      } else {
+        x.re = m->adc[2 * pol][i] * rx->input_scale;
+        x.im = m->adc[2 * pol + 1][i] * rx->input_scale;
+      }
+      block[rx->overlap + i].re = x.re;
+      block[rx->overlap + i].im = x.im;
+    }
+    for (i = 0; i < rx->overlap; i++) {
+      rx->history[pol][i].re = block[rx->s + i].re;
+      rx->history[pol][i].im = block[rx->s + i].im;
+    }
+
+    kd_fft(block, rx->n, rx->twiddle, 0);
+    for (i = 0; i < rx->n; i++) {
+      cplx bin = {block[i].re, block[i].im};
+      bin = cmul(bin, rx->coef[i]);
+      rx->bins[pol][i] = bin;
+      block[i].re = bin.re;
+      block[i].im = bin.im;
+    }
+    kd_fft(block, rx->n, rx->twiddle, 1);
+    for (i = 0; i < rx->s; i++) {
+      long long index = (long long)rx->s * w + i;
+      rx->cd_out[pol][index & (RX_SAMPLE_RING - 1)].re = block[rx->overlap / 2 + i].re;
+      rx->cd_out[pol][index & (RX_SAMPLE_RING - 1)].im = block[rx->overlap / 2 + i].im;
+    }
+  }
+
+  /* detector and loop */
+  error = timing_detector(rx);
+  if (error < 1e9) timing_update(rx, error);
+  rx->port_word[w & (RX_WORD_RING - 1)] = timing_word(&rx->loop);
+  rx->mu_word[w & (RX_WORD_RING - 1)] = timing_mu(&rx->loop);
+
+  /* resampler, output m at input position 5m/8 less the group delay */
+  for (pol = 0; pol < 2; pol++) {
+    for (i = 0; i < 2 * rx->p; i++) {
+      long long out = 2LL * rx->p * w + i;
+      int phase = (int)((5 * out) % 8);
+      long long base = (5 * out) / 8;
+      cplx acc = {0.0, 0.0};
+      int tap;
+      for (tap = 0; tap < RX_RESAMP_TAPS; tap++) {
+        long long index = base - tap;
+        if (index < 0) continue;
+        acc = cadd(acc, cscale(rx->cd_out[pol][index & (RX_SAMPLE_RING - 1)], rx->resamp[phase][tap]));
+      }
+      rx->resampled[pol][out & (RX_SAMPLE_RING - 1)] = acc;
+    }
+  }
+
+  /* cubic Lagrange interpolator, output i at resampled position i - 2 + mu/1024 */
+  mu = w >= RX_MU_LAG ? rx->mu_word[(w - RX_MU_LAG) & (RX_WORD_RING - 1)] : 0.0;
+  {
+    double position = mu / 1024.0;
+    int back = position < 0.0;
+    double t = back ? position + 1.0 : position;
+    double weight[4];
+    weight[0] = -t * (t - 1.0) * (t - 2.0) / 6.0;
+    weight[1] = (t + 1.0) * (t - 1.0) * (t - 2.0) / 2.0;
+    weight[2] = -(t + 1.0) * t * (t - 2.0) / 2.0;
+    weight[3] = (t + 1.0) * t * (t - 1.0) / 6.0;
+    for (pol = 0; pol < 2; pol++) {
+      for (i = 0; i < 2 * rx->p; i++) {
+        long long out = 2LL * rx->p * w + i;
+        cplx acc = {0.0, 0.0};
+        int node;
+        for (node = 0; node < 4; node++) {
+          long long index = out - 3 - back + node;
+          if (index < 0) continue;
+          acc = cadd(acc, cscale(rx->resampled[pol][index & (RX_SAMPLE_RING - 1)], weight[node]));
+        }
+        rx->half[pol][out & (RX_HALF_RING - 1)] = acc;
+      }
+    }
+  }
+}
+
+/* MIMO AND ALIGNER */
+static cplx half_at(const rx_t *rx, int pol, long long index) {
+  cplx zero = {0.0, 0.0};
+  if (index < 0) return zero;
+  return rx->half[pol][index & (RX_HALF_RING - 1)];
+}
+
+static void mimo(rx_t *rx, long long w) {
+  int out_pol;
+  int j;
+  for (out_pol = 0; out_pol < 2; out_pol++) {
+    for (j = 0; j < rx->p; j++) {
+      long long m = (long long)rx->p * w + j;
+      double re = 0.0;
+      double im = 0.0;
+      int in_pol;
+      int tap;
+      for (in_pol = 0; in_pol < 2; in_pol++)
+        for (tap = 0; tap < KD_NTAP; tap++) {
+          cplx x = half_at(rx, in_pol, 2 * m + 1 - tap);
+          const double *c = rx->taps[out_pol][in_pol][tap];
+          re += c[0] * x.re - c[1] * x.im;
+          im += c[0] * x.im + c[1] * x.re;
+        }
+      rx->filtered[out_pol][m & (RX_SAMPLE_RING - 1)][0] = re / 128.0;
+      rx->filtered[out_pol][m & (RX_SAMPLE_RING - 1)][1] = im / 128.0;
+    }
+  }
+  for (out_pol = 0; out_pol < 2; out_pol++) {
+    rx->align_word[w & (RX_WORD_RING - 1)][out_pol] = rx->align[out_pol];
+    for (j = 0; j < rx->p; j++) {
+      long long stream = (long long)rx->p * w + j;
+      long long m = stream - 2 - rx->align[out_pol];
+      cplx y = {0.0, 0.0};
+      if (m >= 0) {
+        y.re = rx->filtered[out_pol][m & (RX_SAMPLE_RING - 1)][0];
+        y.im = rx->filtered[out_pol][m & (RX_SAMPLE_RING - 1)][1];
+      }
+      rx->mimo_out[out_pol][stream & (RX_SYMBOL_RING - 1)] = y;
+    }
+  }
+}
+
+/* FOE: NCO derotation and the fourth-power differential estimator */
+static void foe_load(rx_t *rx, double increment, long long first_word) {
+  rx->freq = increment;
+  rx->foe_prop = 0.0;
+  rx->estimate_from = first_word + 1;
+}
+
+static void foe(rx_t *rx, long long w, int track) {
+  cplx sum = {0.0, 0.0};
+  long long old = w - RX_FOE_LAG;
+  double inc;
+  int pol;
+  int j;
+
+  if (w == rx->load_word) {
+    foe_load(rx, rx->load_value, w);
+    rx->load_word = -1;
+  }
+  if (track && old >= rx->estimate_from && old >= 0) {
+    double e = rx->estimate[old & (RX_WORD_RING - 1)];
+    rx->freq += e / ldexp(1.0, RX_FOE_KI);
+    rx->foe_prop = e / ldexp(1.0, RX_FOE_KP);
+  }
+  inc = rx->freq + rx->foe_prop;
+  rx->inc_word[w & (RX_WORD_RING - 1)] = inc;
+  rx->phi_word[w & (RX_WORD_RING - 1)] = rx->phi0;
+
+  for (pol = 0; pol < 2; pol++)
+    for (j = 0; j < rx->p; j++) {
+      long long stream = (long long)rx->p * w + j;
+      double phase = RX_TWO_PI * (rx->phi0 + j * inc) / RX_NCO_TURN;
+      cplx z = cmul(rx->mimo_out[pol][stream & (RX_SYMBOL_RING - 1)], cexpj(-phase));
+      rx->foe_out[pol][stream & (RX_SYMBOL_RING - 1)] = z;
+    }
+  rx->phi0 = fmod(rx->phi0 + rx->p * inc, RX_NCO_TURN);
+
+  for (pol = 0; pol < 2; pol++)
+    for (j = 0; j < RX_BLOCK; j++) {
+      long long stream = (long long)rx->p * w + j;
+      cplx d = cmulc(rx->foe_out[pol][stream & (RX_SYMBOL_RING - 1)],
+                     rx->foe_out[pol][(stream - 1) & (RX_SYMBOL_RING - 1)]);
+      cplx d2 = cmul(d, d);
+      sum = cadd(sum, cmul(d2, d2));
+    }
+  rx->estimate[w & (RX_WORD_RING - 1)] = atan2(sum.im, sum.re) / RX_TWO_PI * RX_NCO_TURN / 4.0;
+}
+
+/* CPR: blind phase search, unwrap and pilot slip correction */
+static double bps_distance(double x, int mode_16qam) {
+  double level;
+  double e;
+  if (mode_16qam) {
+    level = x >= 512.0 ? 768.0 : (x >= 0.0 ? 256.0 : (x >= -512.0 ? -256.0 : -768.0));
+    e = fabs(x - level) / 4.0;
+  } else {
+    level = x >= 0.0 ? 512.0 : -512.0;
+    e = fabs(x - level) / 8.0;
+  }
+  if (e > 127.0) e = 127.0;
+  return e * e;
+}
+
+static double window_metric(const rx_t *rx, int pol, long long first, double angle) {
+  cplx turn = cexpj(-angle);
+  double sum = 0.0;
+  int k;
+  for (k = 0; k < 2 * RX_BLOCK + 1; k++) {
+    cplx z = cmul(rx->foe_out[pol][(first + k) & (RX_SYMBOL_RING - 1)], turn);
+    sum += bps_distance(z.re, rx->cfg.mode_16qam) + bps_distance(z.im, rx->cfg.mode_16qam);
+  }
+  return sum;
+}
+
+static int phase_search(const rx_t *rx, int pol, long long block) {
+  long long first = RX_BLOCK * block - RX_WINDOW_BEFORE;
+  double best = 1e300;
+  int coarse = 0;
+  int fine = 0;
+  int c;
+  int f;
+  for (c = 0; c < 8; c++) {
+    double metric = window_metric(rx, pol, first, RX_TWO_PI * (32 * c + 16) / 1024.0);
+    if (metric < best) {
+      best = metric;
+      coarse = c;
+    }
+  }
+  best = 1e300;
+  for (f = 0; f < 8; f++) {
+    double metric = window_metric(rx, pol, first, RX_TWO_PI * (32 * coarse + 4 * f + 2) / 1024.0);
+    if (metric < best) {
+      best = metric;
+      fine = f;
+    }
+  }
+  return 32 * coarse + 4 * fine + 2;
+}
+
+static long long word_pos(const rx_t *rx, long long w) {
+  return mod_sf((long long)rx->p * w - rx->frame.origin);
+}
+
+static int pos_valid_for(const rx_t *rx, long long w) {
+  return rx->frame.pos_valid && w >= rx->frame.stamp_word;
+}
+
+/* Batch n holds the last block of word n - 1 (position 0) and blocks 0 .. P/16 - 2 of word n. */
+static void cpr_batch(rx_t *rx, long long n) {
+  int positions = rx->blocks;
+  int pol;
+  for (pol = 0; pol < 2; pol++) {
+    int raw[RX_BLOCK + 1];
+    int quad[RX_BLOCK + 1];
+    int applied[RX_BLOCK + 1];
+    long long word_of[RX_BLOCK + 1];
+    int block_of[RX_BLOCK + 1];
+    int q = rx->quad_state[pol];
+    int previous = rx->raw_last[pol];
+    int correction = 0;
+    int i;
+
+    for (i = 0; i < positions; i++) {
+      int delta;
+      word_of[i] = i == 0 ? n - 1 : n;
+      block_of[i] = i == 0 ? positions - 1 : i - 1;
+      raw[i] = phase_search(rx, pol, word_of[i] * positions + block_of[i]);
+      delta = raw[i] - previous;
+      if (delta > 128) q--;
+      if (delta < -128) q++;
+      quad[i] = mod4(q);
+      previous = raw[i];
+    }
+    rx->raw_last[pol] = previous;
+    rx->quad_state[pol] = mod4(q);
+
+    /* pilots in position order, each against its block's full quadrant */
+    for (i = 0; i < positions; i++) {
+      long long w = word_of[i];
+      applied[i] = correction;
+      if (rx->armed && pos_valid_for(rx, w)) {
+        long long pos = word_pos(rx, w);
+        int lane;
+        for (lane = (int)((64 - pos % 64) % 64); lane < rx->p; lane += 64) {
+          long long sp = mod_sf(pos + lane);
+          long long stream = (long long)rx->p * w + lane;
+          int bits;
+          cplx z;
+          int measured;
+          int reference;
+          int k;
+          if (lane / RX_BLOCK != block_of[i] || sp < KD_TRAIN_LEN) continue;
+          bits = rx->pilot_bits[pol ^ rx->frame.swap][sp / 64 - 4];
+          if (rx->frame.conj) bits ^= 2;
+          z = cmul(rx->foe_out[pol][stream & (RX_SYMBOL_RING - 1)], cexpj(-RX_TWO_PI * raw[i] / 1024.0));
+          measured = quadrant_of(z.re, z.im);
+          reference = quadrant_of_bits(bits);
+          k = mod4(measured - reference - (quad[i] + rx->pilot_state[pol] + correction));
+          if (k != 0 && k == rx->candidate[pol]) {
+            correction += k;
+            rx->candidate[pol] = 0;
+            rx->slips++;
+          } else {
+            rx->candidate[pol] = k;
+          }
+        }
+      }
+    }
+
+    for (i = 0; i < positions; i++) {
+      int u = (raw[i] + 256 * mod4(quad[i] + rx->pilot_state[pol] + applied[i])) % 1024;
+      long long w = word_of[i];
+      rx->raw[pol][w & (RX_WORD_RING - 1)][block_of[i]] = raw[i];
+      rx->unwrapped[pol][w & (RX_WORD_RING - 1)][block_of[i]] = u;
+    }
+    rx->pilot_state[pol] = mod4(rx->pilot_state[pol] + correction);
+  }
+}
+
+static void cpr_output(rx_t *rx, long long w) {
+  int pol;
+  int j;
+  for (pol = 0; pol < 2; pol++)
+    for (j = 0; j < rx->p; j++) {
+      long long stream = (long long)rx->p * w + j;
+      int u = rx->unwrapped[pol][w & (RX_WORD_RING - 1)][j / RX_BLOCK];
+      rx->cpr_out[pol][stream & (RX_SYMBOL_RING - 1)] =
+          cmul(rx->foe_out[pol][stream & (RX_SYMBOL_RING - 1)], cexpj(-RX_TWO_PI * u / 1024.0));
+    }
+}
+
+/* ADAPT: gradient of one 16-symbol block of word w, landing on the taps of word w + 44 */
+static double slice_level(double v, int mode_16qam) {
+  if (!mode_16qam) return v >= 0.0 ? 2.0 : -2.0;
+  return v >= 512.0 ? 3.0 : (v >= 0.0 ? 1.0 : (v >= -512.0 ? -1.0 : -3.0));
+}
+
+static void adapt_gradient(rx_t *rx, long long w) {
+  int slot = (int)((w + RX_UPDATE_DELAY) % RX_PENDING);
+  int mode = rx->mode_word[w & (RX_WORD_RING - 1)];
+  int b = (int)(w % rx->blocks);
+  int qam = rx->cfg.mode_16qam;
+  double (*grad)[2][KD_NTAP][2] = rx->pending[slot];
+  int r;
+
+  memset(grad, 0, sizeof(rx->pending[0]));
+  rx->pending_valid[slot] = rx->run_word[w & (RX_WORD_RING - 1)];
+  if (!rx->pending_valid[slot]) return;
+  if (mode == MODE_PILOT && !pos_valid_for(rx, w)) {
+    rx->pending_valid[slot] = 0;
+    return;
+  }
+
+  for (r = 0; r < 2; r++) {
+    cplx eps[RX_BLOCK];
+    cplx turned[RX_BLOCK];
+    cplx rotation[RX_BLOCK];
+    int known[RX_BLOCK];
+    int l;
+    int align = rx->align_word[w & (RX_WORD_RING - 1)][r];
+    double big_u = 0.0;
+    double big_v = 0.0;
+    int turn = 0;
+
+    for (l = 0; l < RX_BLOCK; l++) {
+      int j = RX_BLOCK * b + l;
+      long long stream = (long long)rx->p * w + j;
+      cplx y = rx->mimo_out[r][stream & (RX_SYMBOL_RING - 1)];
+      double phase = RX_TWO_PI * (rx->phi_word[w & (RX_WORD_RING - 1)] + j * rx->inc_word[w & (RX_WORD_RING - 1)]) / RX_NCO_TURN +
+                     RX_TWO_PI * rx->raw[r][w & (RX_WORD_RING - 1)][b] / 1024.0;
+      double m2 = cabs2(y);
+      rotation[l] = cexpj(phase);
+      turned[l] = cmulc(y, rotation[l]);
+      known[l] = -1;
+      eps[l].re = eps[l].im = 0.0;
+
+      if (mode == MODE_CMA || mode == MODE_RDE) {
+        double radius = qam ? 865075.0 : 524288.0;
+        if (mode == MODE_RDE && qam) radius = m2 < 393216.0 ? 131072.0 : (m2 < 917504.0 ? 655360.0 : 1179648.0);
+        eps[l] = cscale(y, (radius - m2) / 524288.0);
+      } else if (mode == MODE_DD) {
+        cplx decision = {256.0 * slice_level(turned[l].re, qam), 256.0 * slice_level(turned[l].im, qam)};
+        eps[l] = csub(cmul(decision, rotation[l]), y);
+      } else {
+        long long sp = mod_sf(word_pos(rx, w) + j);
+        int bits = known_bits_at(rx, r ^ rx->frame.swap, sp);
+        if (bits >= 0) {
+          double sr = (bits & 1) ? -1.0 : 1.0;
+          double si = ((bits >> 1) & 1) ? -1.0 : 1.0;
+          cplx c;
+          if (rx->frame.conj) si = -si;
+          known[l] = (sr < 0) | ((si < 0) << 1);
+          c.re = sr;
+          c.im = si;
+          c = cmulc(turned[l], c);
+          big_u += 0.5 * (c.re + c.im);
+          big_v += 0.5 * (c.re - c.im);
+        }
+      }
+    }
+
+    if (mode == MODE_PILOT) {
+      double amplitude = qam ? 3.0 : 2.0;
+      turn = big_u >= 0.0 ? (big_v >= 0.0 ? 0 : 1) : (big_v < 0.0 ? 2 : 3);
+      for (l = 0; l < RX_BLOCK; l++) {
+        cplx symbol;
+        cplx quarter = {turn == 0 ? 1.0 : (turn == 2 ? -1.0 : 0.0), turn == 1 ? 1.0 : (turn == 3 ? -1.0 : 0.0)};
+        if (known[l] < 0) continue;
+        symbol.re = 256.0 * amplitude * ((known[l] & 1) ? -1.0 : 1.0);
+        symbol.im = 256.0 * amplitude * ((known[l] & 2) ? -1.0 : 1.0);
+        symbol = cmul(symbol, quarter);
+        {
+          long long stream = (long long)rx->p * w + RX_BLOCK * b + l;
+          eps[l] = csub(cmul(symbol, rotation[l]), rx->mimo_out[r][stream & (RX_SYMBOL_RING - 1)]);
+        }
+      }
+    }
+
+    for (l = 0; l < RX_BLOCK; l++) {
+      long long m = (long long)rx->p * w + RX_BLOCK * b + l - 2 - align;
+      int c;
+      int t;
+      if (eps[l].re == 0.0 && eps[l].im == 0.0) continue;
+      for (c = 0; c < 2; c++)
+        for (t = 0; t < KD_NTAP; t++) {
+          cplx u = half_at(rx, c, 2 * m + 1 - t);
+          cplx g = cmulc(eps[l], u);
+          grad[r][c][t][0] += g.re;
+          grad[r][c][t][1] += g.im;
+        }
+    }
+  }
+}
+
+static void adapt_apply(rx_t *rx, long long w) {
+  int slot = (int)(w % RX_PENDING);
+  long long source = w - RX_UPDATE_DELAY;
+  double step;
+  double leak = ldexp(1.0, -rx->cfg.leak_shift);
+  double moment = 0.0;
+  int r;
+  int c;
+  int t;
+
+  if (source < 0 || !rx->pending_valid[slot]) return;
+  rx->pending_valid[slot] = 0;
+  step = ldexp(1.0, -(rx->cfg.mu_shift[rx->mode_word[source & (RX_WORD_RING - 1)]] + 14));
+  for (r = 0; r < 2; r++)
+    for (c = 0; c < 2; c++)
+      for (t = 0; t < KD_NTAP; t++) {
+        double *tap = rx->taps[r][c][t];
+        tap[0] += rx->pending[slot][r][c][t][0] * step - tap[0] * leak;
+        tap[1] += rx->pending[slot][r][c][t][1] * step - tap[1] * leak;
+      }
+
+  /* centre of gravity of the updated set, steering the timing loop */
+  for (t = 0; t < KD_NTAP; t++)
+    for (r = 0; r < 2; r++)
+      for (c = 0; c < 2; c++)
+        moment += (t - KD_TAP_CENTRE) * (rx->taps[r][c][t][0] * rx->taps[r][c][t][0] + rx->taps[r][c][t][1] * rx->taps[r][c][t][1]);
+  rx->cog += moment / ldexp(1.0, RX_COG_SHIFT);
+  if (rx->cog > 16777216.0) rx->cog = 16777216.0;
+  if (rx->cog < -16777216.0) rx->cog = -16777216.0;
+}
+
+/* FRAME */
+static void frame_to_search(rx_t *rx) {
+  frame_t *fr = &rx->frame;
+  int r;
+  fr->state = FRAME_SEARCH;
+  fr->pos_valid = 0;
+  fr->misses = 0;
+  fr->quadrant_sent = 0;
+  rx->align[0] = rx->align[1] = 0;
+  for (r = 0; r < 2; r++) {
+    fr->report_start[r] = -1;
+    fr->peak_open[r] = -1;
+  }
+}
+
+static void frame_detect(rx_t *rx, long long w, int listen) {
+  frame_t *fr = &rx->frame;
+  int r;
+  for (r = 0; r < 2; r++) {
+    int j;
+    for (j = 0; j < rx->p; j++) {
+      long long s = (long long)rx->p * w + j;
+      cplx y = rx->mimo_out[r][s & (RX_SYMBOL_RING - 1)];
+      cplx y128 = rx->mimo_out[r][(s - 128) & (RX_SYMBOL_RING - 1)];
+      cplx y256 = rx->mimo_out[r][(s - 256) & (RX_SYMBOL_RING - 1)];
+      cplx d_new = cmulc(y, y128);
+      cplx d_old = cmulc(y128, y256);
+      double c2;
+      fr->csum[r][0] += d_new.re - d_old.re;
+      fr->csum[r][1] += d_new.im - d_old.im;
+      fr->esum[r] += cabs2(y) - cabs2(y256);
+      if (!listen || s < 256 || w < fr->ignore_until[r]) continue;
+      c2 = fr->csum[r][0] * fr->csum[r][0] + fr->csum[r][1] * fr->csum[r][1];
+      if (16.0 * c2 < fr->esum[r] * fr->esum[r] || fr->esum[r] <= 0.0) continue;
+      if (fr->peak_open[r] < 0) {
+        fr->peak_open[r] = w;
+        fr->peak_value[r] = -1.0;
+      }
+      if (c2 > fr->peak_value[r]) {
+        fr->peak_value[r] = c2;
+        fr->peak_pos[r] = s;
+      }
+    }
+    if (fr->peak_open[r] >= 0 && w >= fr->peak_open[r] + 128 / rx->p) {
+      fr->peak_open[r] = -1;
+      fr->ignore_until[r] = w + 1 + 256 / rx->p;
+      if (fr->state == FRAME_SEARCH) {
+        fr->report_start[r] = fr->peak_pos[r] - 255;
+        fr->report_word[r] = w;
+      }
+    }
+  }
+  if (fr->state != FRAME_SEARCH) return;
+  for (r = 0; r < 2; r++)
+    if (fr->report_start[r] >= 0 && w > fr->report_word[r] + 128 / rx->p + 2) fr->report_start[r] = -1;
+  if (fr->report_start[0] >= 0 && fr->report_start[1] >= 0) {
+    long long diff = mod_sf(fr->report_start[0] - fr->report_start[1]);
+    if (diff <= 8 || diff >= KD_SF_SYMBOLS - 8) {
+      fr->expect_pol[0] = fr->report_start[0] + KD_SF_SYMBOLS;
+      fr->expect_pol[1] = fr->report_start[1] + KD_SF_SYMBOLS;
+      fr->state = FRAME_FINE;
+      if (rx->cfg.trace) printf("frame: training detected at clock %lld, starts %lld %lld\n", w, fr->report_start[0], fr->report_start[1]);
+    }
+    fr->report_start[0] = fr->report_start[1] = -1;
+  }
+}
+
+/* Differential correlation of one output against the four references over +/-8 symbols */
+static void fine_search(const rx_t *rx, int r, long long c, int *best_delta, int *best_ref, cplx *best_metric, int *over) {
+  double best = -1.0;
+  double energy = 0.0;
+  int delta;
+  int k;
+  for (k = 1; k < KD_TRAIN_LEN; k++) energy += cabs2(rx->mimo_out[r][(c + k) & (RX_SYMBOL_RING - 1)]);
+  *best_delta = 0;
+  *best_ref = 0;
+  best_metric->re = best_metric->im = 0.0;
+  for (delta = -8; delta <= 8; delta++) {
+    cplx sums[4] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}};
+    int ref;
+    for (k = 1; k < KD_TRAIN_LEN; k++) {
+      long long s = c + delta + k;
+      cplx u = cmulc(rx->mimo_out[r][s & (RX_SYMBOL_RING - 1)], rx->mimo_out[r][(s - 1) & (RX_SYMBOL_RING - 1)]);
+      for (ref = 0; ref < 4; ref++) {
+        int step = rx->train_step[ref & 1][k];
+        int turn = ref >= 2 ? mod4(step) : mod4(-step);
+        cplx quarter = {turn == 0 ? 1.0 : (turn == 2 ? -1.0 : 0.0), turn == 1 ? 1.0 : (turn == 3 ? -1.0 : 0.0)};
+        sums[ref] = cadd(sums[ref], cmul(u, quarter));
+      }
+    }
+    for (ref = 0; ref < 4; ref++) {
+      double a = fabs(sums[ref].re);
+      double b = fabs(sums[ref].im);
+      double score = (a > b ? a : b) + 0.5 * (a > b ? b : a);
+      if (score > best) {
+        best = score;
+        *best_delta = delta;
+        *best_ref = ref;
+        *best_metric = sums[ref];
+      }
+    }
+  }
+  *over = sqrt(cabs2(*best_metric)) >= energy / 2.0;
+}
+
+static void frame_confirm(rx_t *rx, long long w) {
+  frame_t *fr = &rx->frame;
+  int delta[2];
+  int ref[2];
+  int over[2];
+  cplx metric[2];
+  int good;
+  int r;
+
+  if (fr->state == FRAME_SEARCH) return;
+  for (r = 0; r < 2; r++)
+    if ((long long)rx->p * (w + 1) - 1 < fr->expect_pol[r] + 8 + KD_TRAIN_LEN) return;
+  for (r = 0; r < 2; r++) fine_search(rx, r, fr->expect_pol[r], &delta[r], &ref[r], &metric[r], &over[r]);
+  if (rx->cfg.trace)
+    printf("frame: fine search at %lld %lld: delta %d %d, reference %d %d, over %d %d, |M| %.3g %.3g\n", fr->expect_pol[0],
+           fr->expect_pol[1], delta[0], delta[1], ref[0], ref[1], over[0], over[1], sqrt(cabs2(metric[0])), sqrt(cabs2(metric[1])));
+
+  if (fr->state == FRAME_FINE) {
+    long long start_x = fr->expect_pol[0] + delta[0];
+    long long start_y = fr->expect_pol[1] + delta[1];
+    long long skew = start_x - start_y;
+    good = over[0] && over[1] && (ref[0] & 1) != (ref[1] & 1) && (ref[0] >> 1) == (ref[1] >> 1) && llabs(skew) <= 4;
+    if (!good) {
+      if (rx->cfg.trace) printf("frame: first confirmation missed at clock %lld\n", w);
+      frame_to_search(rx);
+      return;
+    }
+    rx->align[1] = (int)((skew + 1) >> 1);
+    rx->align[0] = rx->align[1] - (int)skew;
+    fr->origin = start_x + rx->align[0];
+    fr->swap = ref[0] & 1;
+    fr->conj = ref[0] >> 1;
+    fr->pos_valid = 1;
+    fr->stamp_word = w + 1;
+    {
+      cplx total = cadd(metric[0], metric[1]);
+      double increment = atan2(total.im, total.re) / RX_TWO_PI * RX_NCO_TURN;
+      rx->load_word = w + RX_FOE_COARSE_LAG;
+      rx->load_value = increment;
+      if (rx->cfg.trace)
+        printf("frame: first confirmation at clock %lld, start %lld, skew %lld, swap %d conj %d, coarse %.0f steps\n", w,
+               fr->origin, skew, fr->swap, fr->conj, increment);
+    }
+    fr->state = FRAME_CONFIRM;
+  } else {
+    good = over[0] && over[1] && delta[0] == 0 && delta[1] == 0 && ref[0] == ((fr->conj << 1) | fr->swap) &&
+           ref[1] == ((fr->conj << 1) | (fr->swap ^ 1));
+    if (fr->state == FRAME_CONFIRM) {
+      if (!good) {
+        if (rx->cfg.trace) printf("frame: second confirmation missed at clock %lld\n", w);
+        frame_to_search(rx);
+        return;
+      }
+      fr->state = FRAME_LOCKED;
+      fr->misses = 0;
+      if (rx->cfg.trace) printf("frame: locked at clock %lld\n", w);
+    } else if (good) {
+      fr->misses = 0;
+    } else if (++fr->misses == 4) {
+      if (rx->cfg.trace) printf("frame: lock lost at clock %lld\n", w);
+      frame_to_search(rx);
+      return;
+    }
+  }
+  if (fr->state == FRAME_CONFIRM)
+    fr->expect_pol[0] = fr->origin + KD_SF_SYMBOLS;
+  else
+    fr->expect_pol[0] += KD_SF_SYMBOLS;
+  fr->expect_pol[1] = fr->expect_pol[0];
+}
+
+/* Initial quadrant of each phase-search output from the training after lock */
+static void frame_quadrant(rx_t *rx, long long w) {
+  frame_t *fr = &rx->frame;
+  long long start;
+  int r;
+  if (fr->state != FRAME_LOCKED || fr->quadrant_sent) return;
+  start = fr->origin + KD_SF_SYMBOLS * ((((long long)rx->p * w - fr->origin) / KD_SF_SYMBOLS));
+  if (start < fr->origin || start < (long long)rx->p * fr->stamp_word || (long long)rx->p * (w + 1) < start + KD_TRAIN_LEN) return;
+  if ((long long)rx->p * w >= start + KD_TRAIN_LEN) return;
+  for (r = 0; r < 2; r++) {
+    cplx q = {0.0, 0.0};
+    int k;
+    int quadrant;
+    for (k = 0; k < KD_TRAIN_LEN; k++) {
+      int bits = rx->train_bits[r ^ fr->swap][k % KD_TRAIN_HALF];
+      cplx t = {(bits & 1) ? -1.0 : 1.0, (bits & 2) ? -1.0 : 1.0};
+      if (fr->conj) t.im = -t.im;
+      q = cadd(q, cmulc(rx->cpr_out[r][(start + k) & (RX_SYMBOL_RING - 1)], t));
+    }
+    if (fabs(q.re) >= fabs(q.im))
+      quadrant = q.re >= 0.0 ? 0 : 2;
+    else
+      quadrant = q.im >= 0.0 ? 1 : 3;
+    rx->quad_state[r] = mod4(rx->quad_state[r] + quadrant);
+    if (rx->cfg.trace) printf("frame: initial quadrant %d on output %d at clock %lld\n", quadrant, r, w);
+  }
+  rx->armed = 1;
+  rx->candidate[0] = rx->candidate[1] = 0;
+  fr->quadrant_sent = 1;
+}
+
+/* SEQUENCER */
+static void reacquire(rx_t *rx, long long w) {
+  rx->reacqs++;
+  if (rx->cfg.trace) printf("sequencer: reacquisition at clock %lld from state %d\n", w, rx->seq);
+  timing_restart(&rx->loop);
+  if (rx->cfg.static_taps) {
+    rx->tap_shift ^= 1;
+    static_taps(rx);
+  } else {
+    centre_spike(rx);
+  }
+  memset(rx->pending_valid, 0, sizeof(rx->pending_valid));
+  rx->cog = 0.0;
+  frame_to_search(rx);
+  foe_load(rx, 0.0, w);
+  rx->load_word = -1;
+  rx->armed = 0;
+  rx->candidate[0] = rx->candidate[1] = 0;
+  rx->seq = rx->cfg.static_taps ? SEQ_IDLE : SEQ_TIMING;
+  rx->seq_time = 0;
+  rx->done_clock = -1;
+  rx->lock_wait_start = w;
+}
+
+static void sequencer(rx_t *rx, long long w) {
+  long long sf_words = KD_SF_SYMBOLS / rx->p;
+  long long bound = 0;
+  int next = rx->seq;
+  if (rx->seq == SEQ_IDLE) {
+    if (rx->frame.state == FRAME_LOCKED && rx->frame.quadrant_sent && rx->done_clock < 0) rx->done_clock = w;
+    if (rx->done_clock < 0 && w - rx->lock_wait_start > 8 * sf_words + 2000) reacquire(rx, w);
+    return;
+  }
+  switch (rx->seq) {
+    case SEQ_TIMING:
+      bound = 512;
+      if (rx->loop.locked) next = SEQ_CMA;
+      break;
+    case SEQ_CMA:
+      bound = 896 + sf_words;
+      if (rx->cfg.cma_hold + sf_words > bound) bound = rx->cfg.cma_hold + sf_words;
+      if (rx->frame.state != FRAME_SEARCH && rx->seq_time >= rx->cfg.cma_hold) next = SEQ_FOE;
+      break;
+    case SEQ_FOE:
+      bound = 64 + sf_words;
+      if (rx->frame.state == FRAME_CONFIRM || rx->frame.state == FRAME_LOCKED) next = SEQ_FRAME;
+      break;
+    case SEQ_FRAME:
+      bound = 64 + sf_words;
+      if (rx->frame.state == FRAME_LOCKED) next = SEQ_DD;
+      break;
+    default:
+      if (rx->seq_time == 256) rx->done_clock = w;
+      if (rx->frame.state == FRAME_SEARCH) {
+        reacquire(rx, w);
+        return;
+      }
+      break;
+  }
+  if (next != rx->seq) {
+    if (rx->cfg.trace) printf("sequencer: state %d to %d at clock %lld\n", rx->seq, next, w);
+    rx->seq = next;
+    rx->seq_time = 0;
+    return;
+  }
+  rx->seq_time++;
+  if (bound && rx->seq_time >= bound) reacquire(rx, w);
+}
+
+static int adapt_mode(const rx_t *rx) {
+  if (rx->seq != SEQ_DD) return MODE_CMA;
+  if (rx->seq_time < 64) return rx->cfg.mode_16qam ? MODE_RDE : MODE_PILOT;
+  if (rx->seq_time < 128) return MODE_PILOT;
+  return MODE_DD;
+}
+
+/* TRACE
+ * Every 64 clocks the loop state, and every 512 clocks the SINR of each MIMO output against the
+ * transmitted symbols at the best lag. */
+static void trace_link(const rx_t *rx, long long w) {
+  if (w % 512 == 500) {
+    int lag;
+    int r;
+    for (r = 0; r < 2; r++) {
+      double best = 0.0;
+      int best_lag = 0;
+      for (lag = -120; lag < 20; lag++) {
+        cplx acc = {0, 0};
+        double ey = 0.0;
+        double et = 0.0;
+        long long k;
+        for (k = 0; k < 1024; k++) {
+          long long stream = (long long)rx->p * w - 2048 + k;
+          cplx y = rx->mimo_out[r][stream & (RX_SYMBOL_RING - 1)];
+          kd_cplx t = rx->model->sym_value[r][(stream + lag) & (KD_SYM_RING - 1)];
+          cplx tc = {t.re, t.im};
+          acc = cadd(acc, cmulc(y, tc));
+          ey += cabs2(y);
+          et += cabs2(tc);
+        }
+        if (cabs2(acc) / (ey * et) > best) {
+          best = cabs2(acc) / (ey * et);
+          best_lag = lag;
+        }
+      }
+      printf("sinr %lld: output %d, lag %d, SINR %.2f dB\n", w, r, best_lag, 10 * log10(best / (1 - best)));
+    }
+  }
+  if (w % 64 == 0) {
+    double dispersion = 0.0;
+    double power = 0.0;
+    int j;
+    for (j = 0; j < rx->p; j++) {
+      double m2 = cabs2(rx->mimo_out[0][((long long)rx->p * w + j) & (RX_SYMBOL_RING - 1)]);
+      dispersion += (m2 - 865075.0) * (m2 - 865075.0);
+      power += m2;
+    }
+    printf("trace %lld: seq %d mode %d, power %.0f, dispersion %.3f, centre taps %.0f %.0f, timing word %.1f locked %d, cog %.1f\n", w, rx->seq,
+           adapt_mode(rx), power / rx->p, dispersion / rx->p / 865075.0 / 865075.0, rx->taps[0][0][7][0], rx->taps[1][1][7][0],
+           timing_word(&rx->loop), rx->loop.locked, rx->cog / 512.0);
+  }
+}
+
+/* RUN */
+int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
+  rx_t *rx = (rx_t *)calloc(1, sizeof(rx_t));
+  kd_model_t *m = (kd_model_t *)calloc(1, sizeof(kd_model_t));
+  long long count_start = -1;
+  long long count_words = 0;
+  long long count_end;
+  long long offset = 0;
+  long long limit;
+  long long w;
+  long long bits = 0;
+  long long errors = 0;
+  double time_start = 0.0;
+  int finished = 0;
+  int pol;
+
+  memset(result, 0, sizeof(*result));
+  result->acquired_clock = -1;
+  rx->cfg = *config;
+  rx->p = config->p;
+  rx->s = 5 * rx->p / 4;
+  rx->n = 2 * rx->p;
+  rx->overlap = rx->n - rx->s;
+  rx->blocks = rx->p / RX_BLOCK;
+  if (rx->cfg.settle_words < 0) rx->cfg.settle_words = 2 * KD_SF_SYMBOLS / rx->p;
+
+  kd_model_defaults(m);
+  m->p = rx->p;
+  m->mode_16qam = config->mode_16qam;
+  m->seed = config->seed;
+  m->esn0_db = config->esn0_db;
+  m->fo_hz = config->fo_hz;
+  m->cd_ps_nm = config->cd_ps_nm;
+  kd_model_init(m);
+  rx->model = m;
+
+  rx->input_scale = 64.0 / m->adc_rms;
+  kd_fft_twiddles(rx->twiddle, rx->n);
+  cd_coefficients(rx);
+  timing_table(rx);
+  make_resampler(rx);
+  known_tables(rx);
+  timing_restart(&rx->loop);
+  rx->loop.metric_sum = 0.0;
+  for (pol = 0; pol < 2; pol++) {
+    rx->mimo_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
+    rx->foe_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
+    rx->cpr_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
+  }
+  frame_to_search(rx);
+  rx->frame.ignore_until[0] = rx->frame.ignore_until[1] = 0;
+  rx->estimate_from = 0;
+  rx->load_word = -1;
+  rx->done_clock = -1;
+  if (config->static_taps) {
+    rx->seq = SEQ_IDLE;
+    static_taps(rx);
+  } else {
+    rx->seq = SEQ_TIMING;
+    centre_spike(rx);
+  }
+  rx->adapt_enable = !config->static_taps;
+
+  limit = 40 * KD_SF_SYMBOLS / rx->p + config->symbols / rx->p;
+  count_end = config->symbols / rx->p;
+  for (w = 0; w < limit && !finished; w++) {
+    int track;
+    double word = w >= RX_TED_TO_PORT + 1 ? rx->port_word[(w - RX_TED_TO_PORT - 1) & (RX_WORD_RING - 1)] : 0.0;
+
+    kd_model_make_word_real(m, word);
+    adapt_apply(rx, w);
+    front_end(rx, w);
+    mimo(rx, w);
+
+    track = rx->seq == SEQ_IDLE || rx->seq == SEQ_FRAME || rx->seq == SEQ_DD;
+    rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
+    rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
+    foe(rx, w, track);
+    frame_detect(rx, w, rx->seq != SEQ_TIMING && !(rx->seq == SEQ_CMA && rx->seq_time < rx->cfg.cma_hold));
+    frame_confirm(rx, w);
+
+    if (w >= 2) {
+      cpr_batch(rx, w);
+      cpr_output(rx, w - 1);
+      frame_quadrant(rx, w - 1);
+      adapt_gradient(rx, w - 1);
+    }
+    sequencer(rx, w);
+    if (config->trace > 1) trace_link(rx, w);
+
+    /* BER count on the phase-search output of word w - 1 */
+    if (count_start < 0 && rx->done_clock >= 0 && w >= rx->done_clock + rx->cfg.settle_words) {
+      long long stream = (long long)rx->p * (w - 1);
+      long long pos = word_pos(rx, w - 1);
+      long long delta = mod_sf(pos - kd_sf_pos(m, stream));
+      if (delta > KD_SF_SYMBOLS / 2) delta -= KD_SF_SYMBOLS;
+      offset = delta;
+      count_start = w - 1;
+      time_start = m->t_last;
+      result->acquired_clock = rx->done_clock;
+      if (config->trace) printf("count: from clock %lld, transmitted index = stream %+lld\n", w, offset);
+    }
+    if (count_start >= 0) {
+      long long cw = w - 1;
+      int tx_pol;
+      int j;
+      if (rx->frame.state != FRAME_LOCKED) break;
+      for (j = 0; j < rx->p; j++) {
+        long long stream = (long long)rx->p * cw + j;
+        long long index = stream + offset;
+        long long pos = word_pos(rx, cw) + j;
+        if (known_bits_at(rx, 0, mod_sf(pos)) >= 0) continue;
+        if (index < 0 || index >= m->sym_made || index < m->sym_made - KD_SYM_RING) {
+          fprintf(stderr, "kd_model_rx: transmitted symbol %lld no longer kept\n", index);
+          break;
+        }
+        for (tx_pol = 0; tx_pol < 2; tx_pol++) {
+          cplx z = rx->cpr_out[tx_pol ^ rx->frame.swap][stream & (RX_SYMBOL_RING - 1)];
+          int sent = m->sym_bits[tx_pol][index & (KD_SYM_RING - 1)];
+          int decided;
+          int diff;
+          if (rx->frame.conj) z.im = -z.im;
+          decided = (z.re < 0.0) | ((z.im < 0.0) << 1);
+          if (config->mode_16qam) decided |= ((fabs(z.re) > 512.0) << 2) | ((fabs(z.im) > 512.0) << 3);
+          diff = (decided ^ sent) & (config->mode_16qam ? 15 : 3);
+          errors += (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
+          bits += config->mode_16qam ? 4 : 2;
+        }
+      }
+      count_words++;
+      if (config->trace && count_words % (KD_SF_SYMBOLS / rx->p) == 0)
+        printf("count: %lld words, %lld errors in %lld bits, BER %.4e, FOE %.0f steps, cog %.0f\n", count_words, errors, bits,
+               bits ? (double)errors / bits : 0.0, rx->freq, rx->cog / 512.0);
+      if (count_words == count_end) {
+        finished = 1;
+        result->drift_symbols = m->t_last - time_start - (double)(count_words - 1) * rx->p;
+      }
+    }
+  }
+
+  result->bits = bits;
+  result->errors = errors;
+  result->ber = bits ? (double)errors / (double)bits : 1.0;
+  result->clocks = w;
+  result->reacquisitions = rx->reacqs;
+  result->slips = rx->slips;
+  result->swap = rx->frame.swap;
+  result->conj = rx->frame.conj;
+  result->tap_shift = rx->tap_shift;
+  result->foe_rad = RX_TWO_PI * (rx->freq + rx->foe_prop) / RX_NCO_TURN;
+
+  for (pol = 0; pol < 2; pol++) {
+    free(rx->mimo_out[pol]);
+    free(rx->foe_out[pol]);
+    free(rx->cpr_out[pol]);
+  }
+  kd_model_release(m);
+  free(m);
+  free(rx);
+  return finished ? 0 : 1;
+}
