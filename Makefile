@@ -91,10 +91,10 @@ $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
 
 # ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
-# The first run is the figure the accuracy tests use (static MMSE taps, as the tests run today).
-# The second adapts from the centre spike with the step sizes given, because CMA does not
-# converge at the reset values of ADAPT.
-ACCURACY_ADAPT := --mu 4,5,5,4 --leak-shift 15 --cma-hold 2048
+# The first run gives the figure the accuracy tests use (static MMSE taps, as they run today).
+# The second adapts from the centre spike with the settings below, because CMA does not converge
+# at the reset values of ADAPT and the COG steer does not settle.
+ACCURACY_ADAPT := --mu 4,5,5,4 --leak-shift 15 --cog-shift 99 --cma-hold 2048
 
 accuracy: $(BUILD)/accuracy/accuracy_check
 	$(BUILD)/accuracy/accuracy_check --static

@@ -294,6 +294,13 @@ Tests
      - 500 kHz combined linewidth at the Es/N0 of the accuracy target, 2^20 symbols per
        polarization. BER at most 1.3e-2 and no uncorrected slip. SOP rotation is not part of
        this run yet.
+   * - accuracy (P = 128)
+     - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the same-algorithm receiver
+       (14.12 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
+       the channel noise. Over 2^20 symbols per polarization after lock it prints
+       ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
+       counted as half an error, and fails above the target, on a loss of lock or on a flag
+       error. Saturation counters are printed at lock and at the end.
 
 Bound checker
 -------------
@@ -481,6 +488,93 @@ The rule is a loss within +/-0.1 dB. 2^17 symbols per polarization are run at 1e
 Note that the matched filter alone costs about 0.35 dB at the 16QAM 1e-2 point, which is why
 ber_16qam uses the MMSE taps.
 
+Same-algorithm receiver
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/kd_model_rx.c`` runs the model's transmitter and channel into a receiver written from
+the unit notes in double precision. Every rounding, floor and word-width clamp of the notes is
+left out. The algorithmic choices stay as the notes give them: the overlap-save block and its
+keep window, the determinant detector with its pairing, window, confidence test and bias, the
+loop gains, the Kaiser resampler and cubic interpolator, the 15 T/2 taps with their indexing,
+aligner, gradient block and step shifts, the fourth-power frequency estimator and its loop, the
+8 + 8 angle phase search with its error clamp, the unwrap and pilot slip rules, and the kd_frame
+detection, fine search, lock and quadrant rules. The receiver works word by word at P = 128 and
+keeps the loop delays of the design in words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Delay in the model
+   * - Timing, control word
+     - the error of ADC word w sets the sample period of word w + 54
+   * - Timing, fine phase
+     - word w is interpolated with the phase formed from the errors up to word w - 3
+   * - Frequency
+     - the estimate of word w enters the increment of word w + 24, the coarse estimate the word
+       14 clocks after the first confirmation
+   * - Taps
+     - the gradient of word w enters the taps of word w + 44
+
+It departs from the design where the accuracy run does not need the feature:
+
+- Ingest is an ideal gain of 64 / adc_rms on the ADC codes. There is no DC, I/Q or skew in the
+  run, and ``--field`` takes the unquantized field instead, which gives the same BER.
+- The CD in use is the channel CD, so the blind scan is not modelled. Singularity detection,
+  LOS and the capture path are not modelled either.
+- Timeouts and a loss of lock restart at TIMING with the centre spike, or with the static taps
+  moved by one T/2 sample in manual mode, as the static bring-up does.
+- ``--cma-hold`` keeps the sequencer in CMA, with the frame search off, for that many clocks.
+
+``make accuracy`` builds ``accuracy_check`` and searches for the Es/N0 at which the receiver
+gives DP-16QAM a BER of 1.0e-2 at 0 Hz. It runs 2^20 symbols per polarization on seed 1 at
+each point, starting two superframes after the acquisition, and steps by the secant on the log
+of the BER. It counts data symbols only, with hard decisions on the max-log signs.
+
+.. list-table:: Accuracy baseline (``make accuracy``)
+   :header-rows: 1
+
+   * - Receiver
+     - Es/N0 for 1.0e-2
+     - Against theory (13.90 dB)
+   * - Manual mode, static MMSE taps, adaptation off (the configuration of the accuracy tests)
+     - 14.12 dB
+     - +0.22 dB
+   * - Sequencer, adaptation from the centre spike with MU 4, 5, 5, 4, LEAK_SHIFT 15, no COG
+       steer and CMA held for 2,048 clocks
+     - 14.43 dB
+     - +0.52 dB
+
+The static figure moves by about 0.02 dB with the seed (BER 1.033e-2 and 1.010e-2 at 14.12 dB
+on seeds 2 and 3). The accuracy tests take the static figure, because the design runs them on
+the static taps today and the target is meant to measure the fixed-point loss. Once the
+adaptive equalizer converges at the top level, the tests should move to the sequencer and the
+adaptive figure.
+
+We found these limits of the algorithms themselves, and they show in the double model as in the
+design:
+
+- At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
+  gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
+  MU_DD 11 the DD loop loses the same way. In a run at 14.2 dB the output power fell by 0.8 dB
+  over the first 1,500 clocks of DD and was still falling. The adaptive line above therefore
+  uses other step sizes.
+- kd_frame's fine search can confirm and lock on a link whose equalizer has not converged (an
+  SINR near 1 dB), with a wrong coarse offset and quadrant. With the sequencer leaving CMA on
+  the first detection, CMA has about 200 clocks to converge. In our runs it needed about 1,700
+  clocks at MU_CMA 4 when the timing loop settled at the root that puts the symbol instant on
+  an odd T/2 sample.
+- With the COG steer on, the tap energy centre keeps drifting towards the newer taps and the
+  steer integrates without settling, until the link slips a symbol (about 5,000 clocks into the
+  count at 14.0 dB). With the steer off, the centre still drifts by about 0.3 tap over 2^20
+  symbols, but the BER stays steady.
+- The fine frequency loop random-walks in 16QAM at this Es/N0. The fourth-power estimate over 32
+  symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
+  symbol. At +2.5 GHz and 14.12 dB the static receiver reads a BER of 1.64e-2 with 20 pilot
+  corrections, against 0.997e-2 at 0 Hz. In QPSK at 30 dB and +2.5 GHz the same loop stays
+  within about 1e-4 rad per symbol of the offset, which suggests that the 1.7e-3 rad per symbol
+  that foe_offset allows for is a fixed-point effect.
+
 Results
 -------
 
@@ -512,8 +606,8 @@ Not yet checked
 - The bit-exact chain check at P = 128. It runs at P = 16 in every top-level test.
 - The paths the bit-exact chain leaves out: the CD scan and the automatic LLR scale. kd_frame,
   kd_adapt and kd_ctrl outputs are taken from the design.
-- The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
-  is defined against it, so ber_16qam compares with theory instead, which is stricter by the
+- The same-algorithm receiver has no bit-exact counterpart, so a difference between it and the
+  design is not located by unit. ber_16qam still compares with theory, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.
 - The COG term and the Farrow phase, which cannot be seen at the ports or registers. adapt_cog
   watches the tap energy centre instead.

@@ -240,6 +240,7 @@ void kd_rx_defaults(kd_rx_config *config) {
   config->mu_shift[MODE_PILOT] = RX_MU_PILOT;
   config->mu_shift[MODE_DD] = RX_MU_DD;
   config->leak_shift = RX_LEAK_SHIFT;
+  config->cog_shift = RX_COG_SHIFT;
 }
 
 /* RESAMPLER TABLE
@@ -896,7 +897,7 @@ static void adapt_apply(rx_t *rx, long long w) {
     for (r = 0; r < 2; r++)
       for (c = 0; c < 2; c++)
         moment += (t - KD_TAP_CENTRE) * (rx->taps[r][c][t][0] * rx->taps[r][c][t][0] + rx->taps[r][c][t][1] * rx->taps[r][c][t][1]);
-  rx->cog += moment / ldexp(1.0, RX_COG_SHIFT);
+  if (rx->cfg.cog_shift <= 31) rx->cog += moment / ldexp(1.0, rx->cfg.cog_shift);
   if (rx->cog > 16777216.0) rx->cog = 16777216.0;
   if (rx->cog < -16777216.0) rx->cog = -16777216.0;
 }
@@ -1215,6 +1216,23 @@ static void trace_link(const rx_t *rx, long long w) {
       }
       printf("sinr %lld: output %d, lag %d, SINR %.2f dB\n", w, r, best_lag, 10 * log10(best / (1 - best)));
     }
+  }
+  if (w % 512 == 0) {
+    double moment = 0.0;
+    double energy = 0.0;
+    int t;
+    int r;
+    int c;
+    printf("taps %lld:", w);
+    for (t = 0; t < KD_NTAP; t++) {
+      double e = 0.0;
+      for (r = 0; r < 2; r++)
+        for (c = 0; c < 2; c++) e += rx->taps[r][c][t][0] * rx->taps[r][c][t][0] + rx->taps[r][c][t][1] * rx->taps[r][c][t][1];
+      moment += (t - KD_TAP_CENTRE) * e;
+      energy += e;
+      printf(" %.0f", sqrt(e));
+    }
+    printf(", centre %+.4f\n", energy > 0.0 ? moment / energy : 0.0);
   }
   if (w % 64 == 0) {
     double dispersion = 0.0;

@@ -18,6 +18,7 @@ typedef struct {
   int settle_words;     /* words between acquisition and the BER count */
   int mu_shift[4];      /* ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD */
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
+  int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
   int trace;
 } kd_rx_config;
