@@ -570,10 +570,16 @@ design:
   symbols, but the BER stays steady.
 - The fine frequency loop random-walks in 16QAM at this Es/N0. The fourth-power estimate over 32
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
-  symbol. At +2.5 GHz and 14.12 dB the static receiver reads a BER of 1.64e-2 with 20 pilot
-  corrections, against 0.997e-2 at 0 Hz. In QPSK at 30 dB and +2.5 GHz the same loop stays
-  within about 1e-4 rad per symbol of the offset, which suggests that the 1.7e-3 rad per symbol
-  that foe_offset allows for is a fixed-point effect.
+  symbol. At 0 Hz this costs nothing we can measure (BER 0.996e-2 at 14.12 dB with the
+  increment held at the coarse estimate, 0.997e-2 with tracking). In QPSK at 30 dB and +2.5 GHz
+  the same loop stays within about 1e-4 rad per symbol of the offset, which suggests that the
+  1.7e-3 rad per symbol that foe_offset allows for is a fixed-point effect.
+- At +2.5 GHz the static receiver loses about 0.5 dB. At 14.12 dB it reads a BER of 1.37e-2
+  with the increment held at the coarse estimate (7.8e-4 rad per symbol off), so the loss comes
+  from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
+  follow a spectrum shifted towards the resampler's transition band. We have not separated the
+  two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
+  1.38e-2 on seed 2).
 
 Results
 -------

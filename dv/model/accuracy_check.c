@@ -8,7 +8,8 @@
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--field]\n"
+          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk] [--field]\n"
+          "                      [--foe-hold]\n"
           "                      [--mu CMA,RDE,PILOT,DD] [--leak-shift N] [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--trace]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n");
 }
@@ -40,6 +41,7 @@ int main(int argc, char **argv) {
     if (!strcmp(key, "--static")) config.static_taps = 1;
     else if (!strcmp(key, "--qpsk")) config.mode_16qam = 0;
     else if (!strcmp(key, "--field")) config.use_field = 1;
+    else if (!strcmp(key, "--foe-hold")) config.foe_hold = 1;
     else if (!strcmp(key, "--trace")) config.trace++;
     else if (value && !strcmp(key, "--esn0")) { config.esn0_db = atof(value); search = 0; arg++; }
     else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }

@@ -1323,7 +1323,7 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     front_end(rx, w);
     mimo(rx, w);
 
-    track = rx->seq == SEQ_IDLE || rx->seq == SEQ_FRAME || rx->seq == SEQ_DD;
+    track = !config->foe_hold && (rx->seq == SEQ_IDLE || rx->seq == SEQ_FRAME || rx->seq == SEQ_DD);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
     foe(rx, w, track);

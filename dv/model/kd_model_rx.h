@@ -15,6 +15,7 @@ typedef struct {
   long long symbols;    /* symbols per polarization in the BER count */
   int static_taps;      /* 1: MMSE taps from the model, adaptation off, manual mode */
   int use_field;        /* 1: take the unquantized field instead of the ADC codes */
+  int foe_hold;         /* 1: MODE.FOE_TRACK_ENABLE off, the increment stays at the coarse load */
   int settle_words;     /* words between acquisition and the BER count */
   int mu_shift[4];      /* ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD */
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
