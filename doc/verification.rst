@@ -551,6 +551,35 @@ the static taps today and the target is meant to measure the fixed-point loss. O
 adaptive equalizer converges at the top level, the tests should move to the sequencer and the
 adaptive figure.
 
+The accuracy tests ran the design at that figure with the command of the top-level list
+(``build/top128/Vtb +test=accuracy +seed=1 +fo_ghz=<value>``, part of ``make test``):
+
+.. list-table:: Accuracy tests at 14.12 dB, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Design BER
+     - Model BER, same configuration
+     - Target
+     - Result
+   * - accuracy, 0 Hz
+     - 1.025e-2
+     - 0.997e-2
+     - 1.1e-2
+     - pass
+   * - accuracy, +2.5 GHz
+     - 1.463e-2
+     - 1.64e-2
+     - 1.1e-2
+     - fail
+
+At 0 Hz the design is about 0.05 dB behind the double model, which is its fixed-point loss in
+this configuration (the BER falls by about 0.26 decade per dB here). At +2.5 GHz the double
+model fails as well, for the reasons below, so that failure is not a fixed-point loss. Both
+runs counted saturation events before lock (FOE 23 and CPR 16 at 0 Hz, MIMO 7, FOE 5 and CPR 5
+at +2.5 GHz) and none during the measurement. A P = 128 run takes about 12,600 clocks, which
+was 13 minutes on the shared machine.
+
 We found these limits of the algorithms themselves, and they show in the double model as in the
 design:
 
