@@ -608,7 +608,8 @@ design:
   from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
   follow a spectrum shifted towards the resampler's transition band. We have not separated the
   two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
-  1.38e-2 on seed 2).
+  1.38e-2 on seed 2). The adaptive receiver does not show the loss: at 14.43 dB and +2.5 GHz it
+  reads 1.036e-2, against 0.996e-2 at 0 Hz.
 
 Results
 -------
