@@ -492,8 +492,9 @@ Same-algorithm receiver
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/model/kd_model_rx.c`` runs the model's transmitter and channel into a receiver written from
-the unit notes in double precision. Every rounding, floor and word-width clamp of the notes is
-left out. The algorithmic choices stay as the notes give them: the overlap-save block and its
+the unit notes in double precision. Every rounding and floor of the notes, and every clamp that
+only keeps a value inside its word, is left out. The algorithmic choices stay as the notes give
+them: the overlap-save block and its
 keep window, the determinant detector with its pairing, window, confidence test and bias, the
 loop gains, the Kaiser resampler and cubic interpolator, the 15 T/2 taps with their indexing,
 aligner, gradient block and step shifts, the fourth-power frequency estimator and its loop, the
