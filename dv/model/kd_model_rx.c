@@ -16,7 +16,6 @@
 #define RX_MAX_N (2 * RX_MAX_P)
 #define RX_BLOCK 16
 #define RX_WINDOW_BEFORE 8
-#define RX_WINDOW_AFTER 9
 #define RX_RESAMP_PHASES 8
 #define RX_RESAMP_TAPS 16
 #define RX_SAMPLE_RING 1024
@@ -128,8 +127,7 @@ typedef struct {
   double peak_value[2];
   long long peak_pos[2];
   long long ignore_until[2];
-  long long expect;           /* expected training start of the fine search, per output */
-  long long expect_pol[2];
+  long long expect_pol[2];    /* expected training start of the fine search, per output */
   int misses;
   long long origin;
   int pos_valid;
@@ -165,7 +163,7 @@ typedef struct {
   int window;
   double bias_turns;
   int pn;
-  cplx corr_hist[4][4];       /* last WINDOW blocks of the four correlations */
+  cplx corr_hist[16][4];      /* last WINDOW blocks of the four correlations */
   timing_loop_t loop;
   double port_word[RX_WORD_RING];  /* control word once the error of word w is in */
   double mu_word[RX_WORD_RING];
