@@ -553,33 +553,45 @@ adaptive equalizer converges at the top level, the tests should move to the sequ
 adaptive figure.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
-(``build/top128/Vtb +test=accuracy +seed=1 +fo_ghz=<value>``, part of ``make test``):
+(``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
+seed 1). The increment error is FOE_INC_MON against the channel at the end of the run.
 
-.. list-table:: Accuracy tests at 14.12 dB, seed 1
+.. list-table:: Accuracy tests at 14.12 dB
    :header-rows: 1
 
    * - Test
-     - Design BER
-     - Model BER, same configuration
+     - Seed
+     - Design BER, increment error
+     - Model BER, increment error
      - Target
      - Result
    * - accuracy, 0 Hz
-     - 1.025e-2
-     - 0.997e-2
+     - 1
+     - 1.025e-2, +1.1e-3 rad
+     - 0.997e-2, +2.7e-3 rad
      - 1.1e-2
      - pass
+   * - accuracy, 0 Hz
+     - 2
+     - 1.226e-2, +8.1e-3 rad
+     - 1.033e-2, -5.6e-3 rad
+     - 1.1e-2
+     - fail
    * - accuracy, +2.5 GHz
-     - 1.463e-2
-     - 1.64e-2
+     - 1
+     - 1.463e-2, -4.6e-3 rad
+     - 1.64e-2, -8.0e-3 rad
      - 1.1e-2
      - fail
 
-At 0 Hz the design is about 0.05 dB behind the double model, which is its fixed-point loss in
-this configuration (the BER falls by about 0.26 decade per dB here). At +2.5 GHz the double
-model fails as well, for the reasons below, so that failure is not a fixed-point loss. Both
-runs counted saturation events before lock (FOE 23 and CPR 16 at 0 Hz, MIMO 7, FOE 5 and CPR 5
-at +2.5 GHz) and none during the measurement. A P = 128 run takes about 12,600 clocks, which
-was 13 minutes on the shared machine.
+On seed 1 at 0 Hz the design is about 0.05 dB behind the double model (the BER falls by about
+0.26 decade per dB here), which bounds its fixed-point loss in this configuration. The result
+depends on the wander of the fine frequency loop, though (below). On seed 2 the design ended
+8.1e-3 rad per symbol off and failed, so the 0 Hz test passes on the seed of the suite but is
+not a margin. At +2.5 GHz the double model fails as well, so that failure is not a fixed-point
+loss. The runs counted saturation events before lock (FOE 23 and CPR 16 on seed 1 at 0 Hz, FOE
+13 and CPR 17 on seed 2, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement.
+A P = 128 run takes about 12,600 clocks, which was 11 to 13 minutes on the shared machine.
 
 We found these limits of the algorithms themselves, and they show in the double model as in the
 design:
@@ -600,8 +612,10 @@ design:
   symbols, but the BER stays steady.
 - The fine frequency loop random-walks in 16QAM at this Es/N0. The fourth-power estimate over 32
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
-  symbol. At 0 Hz this costs nothing we can measure (BER 0.996e-2 at 14.12 dB with the
-  increment held at the coarse estimate, 0.997e-2 with tracking). In QPSK at 30 dB and +2.5 GHz
+  symbol and differs from seed to seed. On seed 1 at 0 Hz the double model reads 0.996e-2 at
+  14.12 dB with the increment held at the coarse estimate and 0.997e-2 with tracking, but 8e-3
+  rad per symbol turns the 33-symbol window by 0.13 rad end to end, which costs BER (seed 2 of
+  the design above). In QPSK at 30 dB and +2.5 GHz
   the same loop stays within about 1e-4 rad per symbol of the offset, which suggests that the
   1.7e-3 rad per symbol that foe_offset allows for is a fixed-point effect.
 - At +2.5 GHz the static receiver loses about 0.5 dB. At 14.12 dB it reads a BER of 1.37e-2
