@@ -580,12 +580,12 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
    * - accuracy, +2.5 GHz
      - 1
      - 1.463e-2, -4.6e-3 rad
-     - 1.64e-2, -8.0e-3 rad
+     - 1.64e-2, -8.1e-3 rad
      - 1.1e-2
      - fail
 
 On seed 1 at 0 Hz the design is about 0.05 dB behind the double model (the BER falls by about
-0.26 decade per dB here), which bounds its fixed-point loss in this configuration. The result
+0.26 decade per dB here), which is its fixed-point loss as far as one seed shows it. The result
 depends on the wander of the fine frequency loop, though (below). On seed 2 the design ended
 8.1e-3 rad per symbol off and failed, so the 0 Hz test passes on the seed of the suite but is
 not a margin. At +2.5 GHz the double model fails as well, so that failure is not a fixed-point
