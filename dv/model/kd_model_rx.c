@@ -219,6 +219,13 @@ typedef struct {
   int tap_shift;
   long long lock_wait_start;
 
+  /* BER count */
+  long long count_start;
+  long long count_offset;     /* transmitted index minus stream count */
+  long long count_words;
+  long long count_bits;
+  long long count_errors;
+
   /* training and pilot tables from the model */
   int train_bits[2][KD_TRAIN_HALF];
   int pilot_bits[2][KD_NPILOT];
@@ -1247,24 +1254,42 @@ static void trace_link(const rx_t *rx, long long w) {
   }
 }
 
-/* RUN */
-int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
-  rx_t *rx = (rx_t *)calloc(1, sizeof(rx_t));
-  kd_model_t *m = (kd_model_t *)calloc(1, sizeof(kd_model_t));
-  long long count_start = -1;
-  long long count_words = 0;
-  long long count_end;
-  long long offset = 0;
-  long long limit;
-  long long w;
-  long long bits = 0;
-  long long errors = 0;
-  double time_start = 0.0;
-  int finished = 0;
-  int pol;
+/* BER COUNT
+ * Data symbols of the phase-search output against the transmitted bits, through the swap and
+ * conjugation that kd_demap applies. Returns 1 when a transmitted symbol is no longer kept. */
+static int count_word(rx_t *rx, long long w) {
+  const kd_model_t *m = rx->model;
+  int bits_per_symbol = rx->cfg.mode_16qam ? 4 : 2;
+  int j;
+  for (j = 0; j < rx->p; j++) {
+    long long stream = (long long)rx->p * w + j;
+    long long index = stream + rx->count_offset;
+    int tx_pol;
+    if (known_bits_at(rx, 0, mod_sf(word_pos(rx, w) + j)) >= 0) continue;
+    if (index < 0 || index >= m->sym_made || index < m->sym_made - KD_SYM_RING) {
+      fprintf(stderr, "kd_model_rx: transmitted symbol %lld no longer kept\n", index);
+      return 1;
+    }
+    for (tx_pol = 0; tx_pol < 2; tx_pol++) {
+      cplx z = rx->cpr_out[tx_pol ^ rx->frame.swap][stream & (RX_SYMBOL_RING - 1)];
+      int sent = m->sym_bits[tx_pol][index & (KD_SYM_RING - 1)];
+      int decided;
+      int diff;
+      if (rx->frame.conj) z.im = -z.im;
+      decided = (z.re < 0.0) | ((z.im < 0.0) << 1);
+      if (rx->cfg.mode_16qam) decided |= ((fabs(z.re) > 512.0) << 2) | ((fabs(z.im) > 512.0) << 3);
+      diff = (decided ^ sent) & ((1 << bits_per_symbol) - 1);
+      rx->count_errors += (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
+      rx->count_bits += bits_per_symbol;
+    }
+  }
+  rx->count_words++;
+  return 0;
+}
 
-  memset(result, 0, sizeof(*result));
-  result->acquired_clock = -1;
+/* SETUP */
+static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
+  int pol;
   rx->cfg = *config;
   rx->p = config->p;
   rx->s = 5 * rx->p / 4;
@@ -1290,17 +1315,16 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
   make_resampler(rx);
   known_tables(rx);
   timing_restart(&rx->loop);
-  rx->loop.metric_sum = 0.0;
   for (pol = 0; pol < 2; pol++) {
     rx->mimo_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
     rx->foe_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
     rx->cpr_out[pol] = (cplx *)calloc(RX_SYMBOL_RING, sizeof(cplx));
   }
   frame_to_search(rx);
-  rx->frame.ignore_until[0] = rx->frame.ignore_until[1] = 0;
-  rx->estimate_from = 0;
   rx->load_word = -1;
   rx->done_clock = -1;
+  rx->count_start = -1;
+  rx->adapt_enable = !config->static_taps;
   if (config->static_taps) {
     rx->seq = SEQ_IDLE;
     static_taps(rx);
@@ -1308,20 +1332,32 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     rx->seq = SEQ_TIMING;
     centre_spike(rx);
   }
-  rx->adapt_enable = !config->static_taps;
+}
 
-  limit = 40 * KD_SF_SYMBOLS / rx->p + config->symbols / rx->p;
-  count_end = config->symbols / rx->p;
+/* RUN */
+int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
+  rx_t *rx = (rx_t *)calloc(1, sizeof(rx_t));
+  kd_model_t *m = (kd_model_t *)calloc(1, sizeof(kd_model_t));
+  long long count_end = config->symbols / config->p;
+  long long limit = 40 * KD_SF_SYMBOLS / config->p + count_end;
+  long long w;
+  double time_start = 0.0;
+  int finished = 0;
+  int pol;
+
+  memset(result, 0, sizeof(*result));
+  result->acquired_clock = -1;
+  setup(rx, m, config);
+
   for (w = 0; w < limit && !finished; w++) {
-    int track;
-    double word = w >= RX_TED_TO_PORT + 1 ? rx->port_word[(w - RX_TED_TO_PORT - 1) & (RX_WORD_RING - 1)] : 0.0;
+    double word = w > RX_TED_TO_PORT ? rx->port_word[(w - RX_TED_TO_PORT - 1) & (RX_WORD_RING - 1)] : 0.0;
+    int track = !config->foe_hold && (rx->seq == SEQ_IDLE || rx->seq == SEQ_FRAME || rx->seq == SEQ_DD);
 
     kd_model_make_word_real(m, word);
     adapt_apply(rx, w);
     front_end(rx, w);
     mimo(rx, w);
 
-    track = !config->foe_hold && (rx->seq == SEQ_IDLE || rx->seq == SEQ_FRAME || rx->seq == SEQ_DD);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
     foe(rx, w, track);
@@ -1337,59 +1373,30 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     sequencer(rx, w);
     if (config->trace > 1) trace_link(rx, w);
 
-    /* BER count on the phase-search output of word w - 1 */
-    if (count_start < 0 && rx->done_clock >= 0 && w >= rx->done_clock + rx->cfg.settle_words) {
-      long long stream = (long long)rx->p * (w - 1);
-      long long pos = word_pos(rx, w - 1);
-      long long delta = mod_sf(pos - kd_sf_pos(m, stream));
-      if (delta > KD_SF_SYMBOLS / 2) delta -= KD_SF_SYMBOLS;
-      offset = delta;
-      count_start = w - 1;
+    /* count from the phase-search output of word w - 1 */
+    if (rx->count_start < 0 && rx->done_clock >= 0 && w >= rx->done_clock + rx->cfg.settle_words) {
+      long long delta = mod_sf(word_pos(rx, w - 1) - kd_sf_pos(m, (long long)rx->p * (w - 1)));
+      rx->count_offset = delta > KD_SF_SYMBOLS / 2 ? delta - KD_SF_SYMBOLS : delta;
+      rx->count_start = w - 1;
       time_start = m->t_last;
       result->acquired_clock = rx->done_clock;
-      if (config->trace) printf("count: from clock %lld, transmitted index = stream %+lld\n", w, offset);
+      if (config->trace) printf("count: from clock %lld, transmitted index = stream %+lld\n", w, rx->count_offset);
     }
-    if (count_start >= 0) {
-      long long cw = w - 1;
-      int tx_pol;
-      int j;
-      if (rx->frame.state != FRAME_LOCKED) break;
-      for (j = 0; j < rx->p; j++) {
-        long long stream = (long long)rx->p * cw + j;
-        long long index = stream + offset;
-        long long pos = word_pos(rx, cw) + j;
-        if (known_bits_at(rx, 0, mod_sf(pos)) >= 0) continue;
-        if (index < 0 || index >= m->sym_made || index < m->sym_made - KD_SYM_RING) {
-          fprintf(stderr, "kd_model_rx: transmitted symbol %lld no longer kept\n", index);
-          break;
-        }
-        for (tx_pol = 0; tx_pol < 2; tx_pol++) {
-          cplx z = rx->cpr_out[tx_pol ^ rx->frame.swap][stream & (RX_SYMBOL_RING - 1)];
-          int sent = m->sym_bits[tx_pol][index & (KD_SYM_RING - 1)];
-          int decided;
-          int diff;
-          if (rx->frame.conj) z.im = -z.im;
-          decided = (z.re < 0.0) | ((z.im < 0.0) << 1);
-          if (config->mode_16qam) decided |= ((fabs(z.re) > 512.0) << 2) | ((fabs(z.im) > 512.0) << 3);
-          diff = (decided ^ sent) & (config->mode_16qam ? 15 : 3);
-          errors += (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
-          bits += config->mode_16qam ? 4 : 2;
-        }
-      }
-      count_words++;
-      if (config->trace && count_words % (KD_SF_SYMBOLS / rx->p) == 0)
-        printf("count: %lld words, %lld errors in %lld bits, BER %.4e, FOE %.0f steps, cog %.0f\n", count_words, errors, bits,
-               bits ? (double)errors / bits : 0.0, rx->freq, rx->cog / 512.0);
-      if (count_words == count_end) {
-        finished = 1;
-        result->drift_symbols = m->t_last - time_start - (double)(count_words - 1) * rx->p;
-      }
+    if (rx->count_start < 0) continue;
+    if (rx->frame.state != FRAME_LOCKED || count_word(rx, w - 1)) break;
+    if (config->trace && rx->count_words % (KD_SF_SYMBOLS / rx->p) == 0)
+      printf("count: %lld words, %lld errors in %lld bits, BER %.4e, FOE %.0f steps, cog %.0f\n", rx->count_words,
+             rx->count_errors, rx->count_bits, rx->count_bits ? (double)rx->count_errors / rx->count_bits : 0.0, rx->freq,
+             rx->cog / 512.0);
+    if (rx->count_words == count_end) {
+      finished = 1;
+      result->drift_symbols = m->t_last - time_start - (double)(rx->count_words - 1) * rx->p;
     }
   }
 
-  result->bits = bits;
-  result->errors = errors;
-  result->ber = bits ? (double)errors / (double)bits : 1.0;
+  result->bits = rx->count_bits;
+  result->errors = rx->count_errors;
+  result->ber = rx->count_bits ? (double)rx->count_errors / (double)rx->count_bits : 1.0;
   result->clocks = w;
   result->reacquisitions = rx->reacqs;
   result->slips = rx->slips;
