@@ -645,11 +645,12 @@ The testbench builds with Verilator:
    build/p16/Vtb_top +test=smoke_qpsk +seed=1
    build/p16/Vtb_top +test=random_init +verilator+rand+reset+2 +verilator+seed+7
 
-Only ``kd_model*.c`` goes into the simulation, because ``theory_check.c`` and
-``model_check.c`` have their own ``main``. ``CFLAGS`` sets the optimization of the model alone,
-because ``-CFLAGS`` would also apply to the generated C++. The two programs build with
-``cc -O2 -std=c99 dv/model/theory_check.c dv/model/kd_model*.c -lm`` (and the same for
-``model_check.c``, which takes ``rtl/kd_seq_pkg.sv`` as its argument).
+Only ``kd_model*.c`` goes into the simulation, because ``theory_check.c``, ``model_check.c``
+and ``accuracy_check.c`` have their own ``main``. ``CFLAGS`` sets the optimization of the model
+alone, because ``-CFLAGS`` would also apply to the generated C++. The three programs build with
+``cc -O2 -std=c99 dv/model/theory_check.c dv/model/kd_model*.c -lm`` (and the same for the
+other two). ``model_check.c`` takes ``rtl/kd_seq_pkg.sv`` as its argument, and
+``accuracy_check --help`` lists the options of the accuracy search.
 
 Not yet checked
 ---------------

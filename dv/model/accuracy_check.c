@@ -8,10 +8,11 @@
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk] [--field]\n"
-          "                      [--foe-hold]\n"
-          "                      [--mu CMA,RDE,PILOT,DD] [--leak-shift N] [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--trace]\n"
-          "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n");
+          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk]\n"
+          "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
+          "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--trace]\n"
+          "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
+          "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n");
 }
 
 static int run(const kd_rx_config *config, kd_rx_result *result) {
