@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Hierarchical synthesis and pre-placement timing of every unit, each unique module once.
 # usage: syn/synth.sh P OUT UNIT...   from the repository root, with FLOW_HOME set
 set -u
 p=$1 out=$2
 shift 2
 root=$(pwd)
+limit=${SYNTH_TIMEOUT:-3600}
+
+# SLOW CORNER LIBRARIES
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out/lib"
 for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
@@ -16,30 +18,56 @@ export ROOT=$root P=$p PERIOD=2604 TMPDIR=/tmp
 LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ' | sed 's/ $//')
 export LIBS
 
+# UNITS
+# A unit that fails or runs out of time is reported as failed and never as a figure.
+units=("$@")
 status=0
-for unit in "$@"; do
+for unit in "${units[@]}"; do
   dir=$out/$unit
+  rm -rf "$dir"
   mkdir -p "$dir"
-  if ! UNIT=$unit OUT=$dir yosys -q -l "$dir/synth.log" -c syn/synth_unit.tcl > "$dir/synth.out" 2>&1
-  then
-    echo "$unit synthesis failed" > "$dir/summary.txt"
+  start=$(date +%s)
+  UNIT=$unit OUT=$dir timeout "$limit" yosys -q -l "$dir/synth.log" -c syn/synth_unit.tcl \
+    > "$dir/synth.out" 2>&1
+  rc=$?
+  if [ $rc -ne 0 ]; then
+    reason="synthesis failed"
+    [ $rc -eq 124 ] && reason="synthesis not finished in $limit s"
+    echo "$unit failed ($reason)" > "$dir/summary.txt"
     status=1
     continue
   fi
-  sed -n '/modules:/,$p' "$dir/modules.txt" | tail -n +2 | sed 's/^ *//; s/^\\//' \
-    | grep -v '^$' > "$dir/module_list.txt"
-  : > "$dir/timing.txt"
-  while read -r module; do
-    log=$dir/timing_${module//[^A-Za-z0-9_]/_}.log
-    MODULE=$module NETLIST=$dir/netlist.v openroad -no_init -no_splash -exit \
-      syn/timing_module.tcl > "$log" 2>&1
-    grep -h '^RESULT' "$log" >> "$dir/timing.txt" || { echo "RESULT $module failed" \
-      >> "$dir/timing.txt"; status=1; }
-  done < "$dir/module_list.txt"
-  cells=$(awk '/design hierarchy/ {h=1} /cells$/ {last=$1} END {print last}' "$dir/stat.txt")
-  worst=$(awk '$3 ~ /^-?[0-9]+$/ {print $3, $2}' "$dir/timing.txt" | sort -n | head -n 1)
-  echo "$unit cells $cells worst $worst" > "$dir/summary.txt"
-  grep -q failed "$dir/timing.txt" && status=1
+
+  left=$((limit - ($(date +%s) - start)))
+  [ $left -lt 60 ] && left=60
+  UNIT=$unit OUT=$dir timeout "$left" openroad -no_init -no_splash -exit syn/timing_unit.tcl \
+    > "$dir/timing.log" 2>&1
+  rc=$?
+  if [ $rc -ne 0 ] || grep -q '^\[ERROR' "$dir/timing.log" || [ ! -s "$dir/timing.txt" ]; then
+    reason="timing failed"
+    [ $rc -eq 124 ] && reason="timing not finished"
+    echo "$unit failed ($reason)" > "$dir/summary.txt"
+    status=1
+    continue
+  fi
+
+  # Cells of the unit with every instance counted, and the worst logic path of any module
+  cells=$(awk '/design hierarchy/ {h = 1} h && $NF == "cells" {n = $1} END {print n}' \
+    "$dir/stat.txt")
+  worst=$(awk '$1 == "logic" && $3 ~ /^-?[0-9]+$/' "$dir/timing.txt" | sort -k3,3n | head -n 1)
+  failing=$(awk '$1 == "logic" && $3 ~ /^-?[0-9]+$/ && $3 < 0' "$dir/timing.txt" | wc -l)
+  modules=$(awk '$1 == "logic"' "$dir/timing.txt" | wc -l)
+  if [ -z "$cells" ] || [ -z "$worst" ]; then
+    echo "$unit failed (report not parsed)" > "$dir/summary.txt"
+    status=1
+    continue
+  fi
+  read -r _ worst_module worst_slack _ <<< "$worst"
+  echo "$unit cells $cells worst $worst_slack module $worst_module failing $failing of $modules" \
+    "time $(($(date +%s) - start)) s" > "$dir/summary.txt"
+  [ "$failing" -gt 0 ] && status=1
 done
-cat "$out"/*/summary.txt
+for unit in "${units[@]}"; do
+  cat "$out/$unit/summary.txt"
+done
 exit $status
