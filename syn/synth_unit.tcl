@@ -40,6 +40,7 @@ write_verilog -noattr -noexpr $out/netlist.v
 # A module without a clock is inlined into its parent, because its paths start and end at the
 # parent's registers. Every other instance is cut out and its pins become ports of the parent,
 # so each unique module is timed once, on its own.
+tee -q -o $out/rams.txt select -list t:kd_ram_*
 tee -q -o $out/ports_mapped.txt portlist *
 set clocked {}
 set module {}

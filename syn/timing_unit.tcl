@@ -30,7 +30,14 @@ while {[gets $file line] >= 0} {
 }
 close $file
 
-foreach kind {unit_input unit_output cut_input cut_output} {
+set rams {}
+set file [open $out/rams.txt r]
+while {[gets $file line] >= 0} {
+  lappend rams [string trim $line]
+}
+close $file
+
+foreach kind {unit_input unit_output cut_input cut_output ram_input ram_output} {
   set budget_ports($kind) {}
 }
 set header [list clk rst_n]
@@ -54,7 +61,12 @@ foreach name $modules {
     lappend header $net
     lappend declarations "  $dir \[$msb:$lsb\] $net;"
     lappend connections ".[verilog_name $port]\($net\)"
-    set kind [expr {$name eq $unit && [string first . $port] < 0 ? "unit" : "cut"}]
+    set kind cut
+    if {[regexp {^(.*)\.[^.]+$} $port -> instance] && "$name/$instance" in $rams} {
+      set kind ram
+    } elseif {$name eq $unit && [string first . $port] < 0} {
+      set kind unit
+    }
     lappend budget_ports(${kind}_$dir) $net
   }
   set instance_name($index) $name
@@ -78,9 +90,10 @@ link_design kd_timing_wrapper
 # CONSTRAINTS
 # The unit's own ports take the layout budget of 30 % of the period outside. A cut between two
 # modules of the unit gives each side half the period, so a path that crosses one cut is within
-# the period whenever both sides meet their own budget.
+# the period whenever both sides meet their own budget. The RAM macros of the PDK read out in
+# 218 ps and need 50 ps of setup, so their pins get 10 %.
 create_clock -name clk -period $period [get_ports clk]
-foreach {kind fraction} {unit 0.3 cut 0.5} {
+foreach {kind fraction} {unit 0.3 cut 0.5 ram 0.1} {
   set delay [expr {$period * $fraction}]
   if {[llength $budget_ports(${kind}_input)]} {
     set_input_delay -max $delay -clock clk [get_ports $budget_ports(${kind}_input)]
