@@ -26,15 +26,11 @@ module kd_demap
 
   localparam int DIM_W = SYM_W + 1;  // conjugation can negate -2048
   localparam int DIST_W = SYM_W + 1;  // magnitude of a distance metric, up to 4096
-  localparam int PRODUCT_W = DIST_W + SCALE_W;
-  localparam int ROUND_SHIFT = 14;
-  localparam int LLR_MAX = 31;
   localparam int NDIM = 2;  // I and Q
   localparam logic signed [DIM_W-1:0] INNER_EDGE = DIM_W'(512);
 
   typedef logic signed [DIM_W-1:0] dim_t;
   typedef logic [DIST_W-1:0] metric_t;
-  typedef logic [PRODUCT_W-1:0] product_t;
 
   // sign and magnitude of one metric
   typedef struct packed {
@@ -142,39 +138,26 @@ module kd_demap
     end
   end
 
-  // STAGE 3: SCALE
-  logic [NPOL-1:0][P-1:0][LLR_PER_SYM-1:0] demap_negative_s3;
-  product_t [NPOL-1:0][P-1:0][LLR_PER_SYM-1:0] demap_product_s3;
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        for (int slot = 0; slot < LLR_PER_SYM; slot++) begin
-          demap_negative_s3[pol][lane][slot] <= demap_metric_s2[pol][lane][slot].negative;
-          demap_product_s3[pol][lane][slot] <=
-              PRODUCT_W'(demap_metric_s2[pol][lane][slot].magnitude) * PRODUCT_W'(demap_scale_s2[pol]);
-        end
-      end
-    end
-  end
-
-  // STAGE 4: ROUND AND SATURATE
+  // STAGES 3 AND 4: SCALE, ROUND AND SATURATE
   kd_llr_t [NPOL-1:0][P-1:0][LLR_PER_SYM-1:0] demap_llr_s4;
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        for (int slot = 0; slot < LLR_PER_SYM; slot++) begin
-          automatic
-          product_t
-          rounded = (demap_product_s3[pol][lane][slot]
-                                         + PRODUCT_W'(1 << (ROUND_SHIFT - 1))) >> ROUND_SHIFT;
-          automatic
-          kd_llr_t
-          size = (rounded > PRODUCT_W'(LLR_MAX)) ? LLR_W'(LLR_MAX) : LLR_W'(rounded);
-          demap_llr_s4[pol][lane][slot] <= demap_negative_s3[pol][lane][slot] ? -size : size;
-        end
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar lane = 0; lane < P; lane++) begin : g_lane
+      logic [LLR_PER_SYM-1:0]             negative_s2;
+      logic [LLR_PER_SYM-1:0][DIST_W-1:0] magnitude_s2;
+
+      for (genvar slot = 0; slot < LLR_PER_SYM; slot++) begin : g_slot
+        assign negative_s2[slot]  = demap_metric_s2[pol][lane][slot].negative;
+        assign magnitude_s2[slot] = demap_metric_s2[pol][lane][slot].magnitude;
       end
+
+      kd_demap_symbol u_symbol (
+          .clk               (clk),
+          .demap_negative_s2 (negative_s2),
+          .demap_magnitude_s2(magnitude_s2),
+          .demap_scale_s2    (demap_scale_s2[pol]),
+          .demap_llr_s4      (demap_llr_s4[pol][lane])
+      );
     end
   end
 

@@ -43,6 +43,7 @@ rtl/kd_ctrl_counter.sv
 rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_seq.sv
+rtl/kd_demap_symbol.sv
 rtl/kd_demap.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
