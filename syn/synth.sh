@@ -27,13 +27,14 @@ for unit in "${units[@]}"; do
   rm -rf "$dir"
   mkdir -p "$dir"
   start=$(date +%s)
+  revision=$(git describe --always --dirty 2>/dev/null || echo unknown)
   UNIT=$unit OUT=$dir timeout "$limit" yosys -q -l "$dir/synth.log" -c syn/synth_unit.tcl \
     > "$dir/synth.out" 2>&1
   rc=$?
   if [ $rc -ne 0 ]; then
     reason="synthesis failed"
     [ $rc -eq 124 ] && reason="synthesis not finished in $limit s"
-    echo "$unit failed ($reason)" > "$dir/summary.txt"
+    echo "$unit failed ($reason) source $revision" > "$dir/summary.txt"
     status=1
     continue
   fi
@@ -46,7 +47,7 @@ for unit in "${units[@]}"; do
   if [ $rc -ne 0 ] || grep -q '^\[ERROR' "$dir/timing.log" || [ ! -s "$dir/timing.txt" ]; then
     reason="timing failed"
     [ $rc -eq 124 ] && reason="timing not finished"
-    echo "$unit failed ($reason)" > "$dir/summary.txt"
+    echo "$unit failed ($reason) source $revision" > "$dir/summary.txt"
     status=1
     continue
   fi
@@ -64,7 +65,7 @@ for unit in "${units[@]}"; do
   fi
   read -r _ worst_module worst_slack _ <<< "$worst"
   echo "$unit cells $cells worst $worst_slack module $worst_module failing $failing of $modules" \
-    "time $(($(date +%s) - start)) s" > "$dir/summary.txt"
+    "time $(($(date +%s) - start)) s source $revision" > "$dir/summary.txt"
   [ "$failing" -gt 0 ] && status=1
 done
 for unit in "${units[@]}"; do
