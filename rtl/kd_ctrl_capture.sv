@@ -51,8 +51,8 @@ module kd_ctrl_capture
   logic    [WORD_W-1:0]        ram_rdata;
   kd_sym_t [  NPOL-1:0][P-1:0] ram_symbols;
   kd_sym_t                     read_symbol;
-  logic    [LANE_W-1:0]        read_lane;
-  logic                        read_pol;
+  logic    [LANE_W-1:0]        read_lane_q;  // symbol of the word being read out
+  logic                        read_pol_q;
 
   // ACTIVE TAP POINT
   // The capture point switches with the marker at the MIMO output, like a unit active copy.
@@ -123,18 +123,24 @@ module kd_ctrl_capture
   );
 
   // APB READ
+  // The symbol select is registered with the RAM address, so the wide read mux starts from flops
+  // and not from PADDR through the decoder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
+      read_pol_q   <= 1'b0;
+      read_lane_q  <= '0;
     end else begin
       read_valid_q <= apb_capture_read && !busy_q;
+      if (apb_capture_read) begin
+        read_pol_q  <= apb_capture_index[0];
+        read_lane_q <= apb_capture_index[1+:LANE_W];
+      end
     end
   end
 
-  assign read_pol    = apb_capture_index[0];
-  assign read_lane   = apb_capture_index[1+:LANE_W];
   assign ram_symbols = ram_rdata;
-  assign read_symbol = ram_symbols[read_pol][read_lane];
+  assign read_symbol = ram_symbols[read_pol_q][read_lane_q];
 
   always_comb begin
     capture_apb_rdata        = '0;
