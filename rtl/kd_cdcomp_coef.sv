@@ -29,18 +29,34 @@ module kd_cdcomp_coef
   localparam logic signed [TURN_W-1:0] BIAS_STEP = TURN_W'(PHASE_PER_CD_BIN2 * 2048);
 
   // CONTROL
-  logic              fill_active_q;
-  logic [FILL_W-1:0] fill_count_q;
-  logic              lane_valid_q;
-  logic [FILL_W-1:0] lane_fill_q;
-  logic              read_bank_q;
-  logic              read_bank;
+  // The CD is registered before the phase multiplies, which then start from a local flop. The
+  // lookup writes the banks without a register of its own, so a set still takes the same clocks.
+  logic                     load_q;
+  logic signed [  CD_W-1:0] cd_q;
+  logic                     fill_active_q;
+  logic        [FILL_W-1:0] fill_count_q;
+  logic                     read_bank_q;
+  logic                     read_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= coef_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coef_start) begin
+      cd_q <= coef_cd;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_active_q <= 1'b0;
       fill_count_q  <= '0;
-    end else if (coef_start) begin
+    end else if (load_q) begin
       fill_active_q <= 1'b1;
       fill_count_q  <= '0;
     end else if (fill_active_q) begin
@@ -49,24 +65,14 @@ module kd_cdcomp_coef
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_q <= 1'b0;
-      lane_fill_q  <= '0;
-    end else begin
-      lane_valid_q <= fill_active_q;
-      lane_fill_q  <= fill_count_q;
-    end
-  end
-
   // PHASE ACCUMULATORS
   logic signed [TURN_W-1:0] bias_q;
   logic signed [TURN_W-1:0] bias_step_q;
 
   always_ff @(posedge clk) begin
-    if (coef_start) begin
-      bias_q      <= TURN_W'(coef_cd) * BIAS_FIRST;
-      bias_step_q <= TURN_W'(coef_cd) * BIAS_STEP;
+    if (load_q) begin
+      bias_q      <= TURN_W'(cd_q) * BIAS_FIRST;
+      bias_step_q <= TURN_W'(cd_q) * BIAS_STEP;
     end else if (fill_active_q) begin
       bias_q <= bias_q + bias_step_q;
     end
@@ -87,13 +93,12 @@ module kd_cdcomp_coef
     logic            [      COEF_W-1:0] sine_near;
     logic            [      COEF_W-1:0] sine_far;
     kd_cdcomp_coef_t                    coef;
-    kd_cdcomp_coef_t                    coef_q;
 
     // phase(c+1) = phase(c) + cd*C*64*k0 + cd*C*1024*(2c+1), all modulo one turn
     always_ff @(posedge clk) begin
-      if (coef_start) begin
-        phase_q <= TURN_W'(coef_cd) * PHASE_FIRST;
-        step_q  <= TURN_W'(coef_cd) * PHASE_STEP;
+      if (load_q) begin
+        phase_q <= TURN_W'(cd_q) * PHASE_FIRST;
+        step_q  <= TURN_W'(cd_q) * PHASE_STEP;
       end else if (fill_active_q) begin
         phase_q <= phase_q + step_q + bias_q;
       end
@@ -127,20 +132,14 @@ module kd_cdcomp_coef
       endcase
     end
 
-    always_ff @(posedge clk) begin
-      if (fill_active_q) begin
-        coef_q <= coef;
-      end
-    end
-
-    assign lane_coef[lane] = coef_q;
+    assign lane_coef[lane] = coef;
   end
 
   // BANKS
   // Every entry is read in every clock, so the banks are registers and not a RAM. Bank 0 resets to
   // the CD = 0 set, which matches the reset value of the CD register, and bank 1 is always
   // written before its first use.
-  assign coef_write = lane_valid_q;
+  assign coef_write = fill_active_q;
   assign coef_write_bank = ~read_bank_q;
 
   for (genvar bin = 0; bin < N; bin++) begin : g_bin
@@ -152,7 +151,7 @@ module kd_cdcomp_coef
     kd_cdcomp_coef_t bank0_q;
     kd_cdcomp_coef_t bank1_q;
 
-    assign write_here = lane_valid_q && (32'(lane_fill_q) == FILL);
+    assign write_here = fill_active_q && (32'(fill_count_q) == FILL);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
