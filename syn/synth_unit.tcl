@@ -13,11 +13,97 @@ foreach lib $libs {
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 set period $::env(PERIOD)
 
+# MERGE IDENTICAL COPIES
+# The frontend keeps the hierarchy by making one module per instance. Copies of one module with
+# the same body are merged here, bottom up, so each unique module is mapped once and counted once
+# per instance.
+proc merge_copies {file} {
+  for {set pass 0} {$pass < 8} {incr pass} {
+    write_rtlil $file
+    set text [read [set channel [open $file r]]]
+    close $channel
+    set bodies [dict create]
+    set name {}
+    foreach line [split $text "\n"] {
+      if {$name eq {}} {
+        if {[regexp {^module \\?(\S+)$} $line -> name]} {
+          set lines {}
+        }
+        continue
+      }
+      if {$line eq "end"} {
+        dict set bodies $name [join $lines "\n"]
+        set name {}
+        continue
+      }
+      if {![regexp {^\s*attribute } $line]} {
+        lappend lines $line
+      }
+    }
+
+    # Private names are numbered in order of first use, so two copies of one body compare equal.
+    set keep [dict create]
+    set merged 0
+    dict for {name body} $bodies {
+      set base [lindex [split $name $] 0]
+      set count 0
+      set numbers [dict create]
+      set normal {}
+      set position 0
+      foreach {start end} [join [regexp -all -inline -indices {\s\$\S+} $body]] {
+        incr start
+        append normal [string range $body $position [expr {$start - 1}]]
+        set token [string range $body $start $end]
+        if {![dict exists $numbers $token]} {
+          dict set numbers $token [incr count]
+        }
+        append normal "\$[dict get $numbers $token]"
+        set position [expr {$end + 1}]
+      }
+      append normal [string range $body $position end]
+      set key "$base\n$normal"
+      if {[dict exists $keep $key]} {
+        chtype -map $name [dict get $keep $key]
+        incr merged
+      } else {
+        dict set keep $key $name
+      }
+    }
+    if {$merged == 0} {
+      break
+    }
+    hierarchy -top $::unit
+  }
+
+  # Plain names, numbered where one module has several different bodies
+  set used [dict create]
+  foreach name [dict keys $bodies] {
+    set base [regsub -all {[^A-Za-z0-9_]} [lindex [split $name $] 0] _]
+    set new $base
+    set number 0
+    while {[dict exists $used $new]} {
+      set new ${base}_[incr number]
+    }
+    dict set used $new 1
+    if {$new ne $name} {
+      yosys rename $name $new
+      chtype -map $name $new
+    }
+  }
+}
+
 # READ
 # RAM wrappers become PDK macros in layout, so they are black boxes here. Their ports are
-# budgeted like any other module boundary.
-read_slang -f $root/rtl/kd_p$p.f --top $unit --unroll-limit 1000000 \
-  --blackboxed-module kd_ram_sp --blackboxed-module kd_ram_1r1w
+# budgeted like any other module boundary. The frontend flattens unless told to keep the
+# hierarchy, and its hierarchy mode is experimental, so the best-effort mode is the fallback.
+set read_args [list -f $root/rtl/kd_p$p.f --top $unit --unroll-limit 1000000 \
+  --blackboxed-module kd_ram_sp --blackboxed-module kd_ram_1r1w]
+if {[catch {read_slang {*}$read_args --keep-hierarchy}]} {
+  design -reset
+  read_slang {*}$read_args --best-effort-hierarchy
+}
+hierarchy -check -top $unit
+merge_copies $out/elaborated.il
 hierarchy -check -top $unit
 
 # MAP
