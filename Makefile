@@ -105,7 +105,7 @@ $(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC) dv/top_build.
 	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
-	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 OPT=$(TOP_CXX_OPT) \
+	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 TOP_OPT_LEVEL=$(TOP_CXX_OPT) \
 		>> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)

@@ -1,8 +1,8 @@
 # Compiles the generated top-level model, with optimization off for the largest files.
 include Vtb_top.mk
 
-OPT ?= -O1
-OPT_FAST := $(OPT)
+TOP_OPT_LEVEL ?= -O1
+OPT_FAST := $(TOP_OPT_LEVEL)
 OPT_SLOW := -O0
 OPT_GLOBAL := -O1
 
