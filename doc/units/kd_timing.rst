@@ -489,3 +489,8 @@ Known limits
 - At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
   noise until the CD commit arrives. Its integrator drifts in that time (the turn count sits near
   its limit), and the restart on the new CD set clears it.
+- At P = 128 the detector window holds two blocks, and near 9 dB the loop can still lose lock in
+  tracking and drift onto a neighbouring lock point. The lock indicator is low while it does, so
+  the sequencer reacquires, but in manual mode the link stays on the wrong point. We have seen
+  this in closed-loop runs of the unit testbench with added noise, which are not part of
+  ``make test``. A narrower loop in tracking would reduce it.
