@@ -15,11 +15,27 @@ module kd_adapt_cog
 
   localparam int SQUARE_W = 2 * TAP_W - 1;  // |tap|^2 per component, at most 2047^2
   localparam int ROW_W = ENERGY_W - 2;  // one row, four squares
-  localparam int WEIGHT_W = ENERGY_W + 4;  // energy times -7 .. 7
+  localparam int DISTANCE_W = 5;  // tap distance from a row centre, -14 .. 14
+  localparam int WEIGHT_W = ROW_W + DISTANCE_W + 1;
   localparam int TOTAL_W = 28;
   localparam int XMOMENT_W = 32;
+  localparam int ROW_MOMENT_W = MOMENT_W;
+  localparam int RESIDUAL_W = MOMENT_W + 1;
   localparam int PARTS = 4;
   localparam int MEASURE_DEPTH = 5;
+  localparam int CENTRE_MAX = NTAP / 2;
+
+  function automatic int part_end(int part);
+    return (PARTS * part + PARTS < NTAP) ? PARTS * part + PARTS : NTAP;
+  endfunction
+
+  // ROW CENTRES
+  // One integer centre per row, moved by one tap whenever the residual centre of a measured set
+  // passes half a tap. The steer then trims only the fraction of a tap, because a whole-tap
+  // offset of a row is a valid equalizer and the timing detector cannot be held more than half a
+  // T/2 sample away from its root.
+  logic signed [DISTANCE_W-1:0] row_centre_q[NPOL];
+  logic signed [DISTANCE_W-1:0] centre_used_q[3:MEASURE_DEPTH][NPOL];
 
   // STAGE 1: SQUARES
   logic [NPOL-1:0][NPOL-1:0][NTAP-1:0][1:0][SQUARE_W-1:0] square_c1;
@@ -51,51 +67,113 @@ module kd_adapt_cog
   end
 
   // STAGE 3: WEIGHTS
-  // The weights -7 .. 7 are constants, so each product is one shift-add.
-  logic signed [NTAP-1:0][WEIGHT_W-1:0] weight_all_c3;
-  logic signed [NTAP-1:0][WEIGHT_W-1:0] weight_x_c3;
-  logic [NTAP-1:0][ROW_W-1:0] energy_x_c3;
+  // Each row is weighted by the distance from its own centre, a 5 x 24 product, and the two rows
+  // are added for the steer. The X row is also weighted from tap 7 for the mirror.
+  logic signed [WEIGHT_W-1:0] weight_row_c3[NPOL][NTAP];
+  logic signed [WEIGHT_W-1:0] weight_all_c3[NTAP];
+  logic signed [WEIGHT_W-1:0] weight_x_c3[NTAP];
+  logic [ROW_W-1:0] energy_c3[NPOL][NTAP];
 
   always_ff @(posedge clk) begin
     for (int tap = 0; tap < NTAP; tap++) begin
-      weight_all_c3[tap] <= $signed(WEIGHT_W'(tap - CENTRE))
-          * $signed(WEIGHT_W'(ENERGY_W'(row_energy_c2[0][tap]) + ENERGY_W'(row_energy_c2[1][tap])));
-      weight_x_c3[tap] <= $signed(WEIGHT_W'(tap - CENTRE))
-          * $signed(WEIGHT_W'(row_energy_c2[0][tap]));
-      energy_x_c3[tap] <= row_energy_c2[0][tap];
+      logic signed [WEIGHT_W-1:0] weight[NPOL];
+      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+        logic signed [DISTANCE_W-1:0] distance;
+        distance = DISTANCE_W'(tap - CENTRE) - row_centre_q[out_pol];
+        weight[out_pol] = WEIGHT_W'(distance) * WEIGHT_W'($signed({1'b0, row_energy_c2[out_pol][tap]}));
+        weight_row_c3[out_pol][tap] <= weight[out_pol];
+        energy_c3[out_pol][tap] <= row_energy_c2[out_pol][tap];
+      end
+      weight_all_c3[tap] <= weight[0] + weight[1];
+      weight_x_c3[tap] <= WEIGHT_W'(tap - CENTRE) * WEIGHT_W'($signed({1'b0, row_energy_c2[0][tap]}));
     end
+    centre_used_q[3] <= row_centre_q;
   end
 
   // STAGES 4 AND 5: SUMS OVER THE TAPS
-  // An element of a signed packed array is unsigned, so each weight is sign-extended by hand.
-  logic signed [PARTS-1:0][MOMENT_W-1:0] moment_part_c4;
-  logic signed [PARTS-1:0][XMOMENT_W-1:0] moment_x_part_c4;
-  logic [PARTS-1:0][TOTAL_W-1:0] energy_x_part_c4;
-  logic signed [MOMENT_W-1:0] moment_c5;
+  logic signed [RESIDUAL_W-1:0] residual_part_c4[PARTS];
+  logic signed [ROW_MOMENT_W-1:0] row_part_c4[NPOL][PARTS];
+  logic signed [XMOMENT_W-1:0] moment_x_part_c4[PARTS];
+  logic [TOTAL_W-1:0] energy_part_c4[NPOL][PARTS];
+  logic signed [RESIDUAL_W-1:0] residual_c5;
+  logic signed [ROW_MOMENT_W-1:0] row_moment_c5[NPOL];
   logic signed [XMOMENT_W-1:0] moment_x_c5;
-  logic [TOTAL_W-1:0] energy_x_c5;
+  logic [TOTAL_W-1:0] energy_c5[NPOL];
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTS; part++) begin
-      moment_part_c4[part] <= MOMENT_W'($signed(weight_all_c3[PARTS*part]))
-          + MOMENT_W'($signed(weight_all_c3[PARTS*part+1]))
-          + MOMENT_W'($signed(weight_all_c3[PARTS*part+2]))
-          + ((PARTS * part + 3 < NTAP) ? MOMENT_W'($signed(weight_all_c3[(PARTS*part+3)%NTAP]))
-                                       : '0);
-      moment_x_part_c4[part] <= XMOMENT_W'($signed(weight_x_c3[PARTS*part]))
-          + XMOMENT_W'($signed(weight_x_c3[PARTS*part+1]))
-          + XMOMENT_W'($signed(weight_x_c3[PARTS*part+2]))
-          + ((PARTS * part + 3 < NTAP) ? XMOMENT_W'($signed(weight_x_c3[(PARTS*part+3)%NTAP]))
-                                       : '0);
-      energy_x_part_c4[part] <= TOTAL_W'(energy_x_c3[PARTS*part])
-          + TOTAL_W'(energy_x_c3[PARTS*part+1]) + TOTAL_W'(energy_x_c3[PARTS*part+2])
-          + ((PARTS * part + 3 < NTAP) ? TOTAL_W'(energy_x_c3[(PARTS*part+3)%NTAP]) : '0);
+      logic signed [RESIDUAL_W-1:0] residual_sum;
+      logic signed [XMOMENT_W-1:0] moment_x_sum;
+      logic signed [ROW_MOMENT_W-1:0] row_sum[NPOL];
+      logic [TOTAL_W-1:0] energy_sum[NPOL];
+      residual_sum = '0;
+      moment_x_sum = '0;
+      row_sum = '{default: '0};
+      energy_sum = '{default: '0};
+      for (int tap = PARTS * part; tap < part_end(part); tap++) begin
+        residual_sum += RESIDUAL_W'(weight_all_c3[tap]);
+        moment_x_sum += XMOMENT_W'(weight_x_c3[tap]);
+        for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+          row_sum[out_pol] += ROW_MOMENT_W'(weight_row_c3[out_pol][tap]);
+          energy_sum[out_pol] += TOTAL_W'(energy_c3[out_pol][tap]);
+        end
+      end
+      residual_part_c4[part] <= residual_sum;
+      moment_x_part_c4[part] <= moment_x_sum;
+      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+        row_part_c4[out_pol][part] <= row_sum[out_pol];
+        energy_part_c4[out_pol][part] <= energy_sum[out_pol];
+      end
     end
-    moment_c5 <= moment_part_c4[0] + moment_part_c4[1] + moment_part_c4[2] + moment_part_c4[3];
+    centre_used_q[4] <= centre_used_q[3];
+
+    residual_c5 <= residual_part_c4[0] + residual_part_c4[1] + residual_part_c4[2]
+        + residual_part_c4[3];
     moment_x_c5 <= moment_x_part_c4[0] + moment_x_part_c4[1] + moment_x_part_c4[2]
         + moment_x_part_c4[3];
-    energy_x_c5 <= energy_x_part_c4[0] + energy_x_part_c4[1] + energy_x_part_c4[2]
-        + energy_x_part_c4[3];
+    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+      row_moment_c5[out_pol] <= row_part_c4[out_pol][0] + row_part_c4[out_pol][1]
+          + row_part_c4[out_pol][2] + row_part_c4[out_pol][3];
+      energy_c5[out_pol] <= energy_part_c4[out_pol][0] + energy_part_c4[out_pol][1]
+          + energy_part_c4[out_pol][2] + energy_part_c4[out_pol][3];
+    end
+    centre_used_q[5] <= centre_used_q[4];
+  end
+
+  // CENTRE TRACKING
+  // Strict comparisons keep an empty row at its centre. The measure pipeline holds no set of
+  // its own for five clocks after reset, so the tracker waits for it.
+  localparam int TRACK_W = ROW_MOMENT_W + 1;
+
+  logic [MEASURE_DEPTH-1:0] measured_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_q <= '0;
+    end else begin
+      measured_q <= {measured_q[MEASURE_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_centre_q <= '{default: '0};
+    end else if (measured_q[MEASURE_DEPTH-1]) begin
+      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+        logic signed [TRACK_W-1:0] twice;
+        logic signed [TRACK_W-1:0] energy;
+        logic signed [DISTANCE_W-1:0] centre;
+        twice = TRACK_W'(row_moment_c5[out_pol]) <<< 1;
+        energy = TRACK_W'(energy_c5[out_pol]);
+        centre = centre_used_q[MEASURE_DEPTH][out_pol];
+        if (twice > energy && centre < DISTANCE_W'(CENTRE_MAX)) begin
+          centre = centre + 1'b1;
+        end else if (twice < -energy && centre > DISTANCE_W'(-CENTRE_MAX)) begin
+          centre = centre - 1'b1;
+        end
+        row_centre_q[out_pol] <= centre;
+      end
+    end
   end
 
   // UPDATE FLAG
@@ -110,15 +188,17 @@ module kd_adapt_cog
   end
 
   // COG ACCUMULATOR
-  // The set of cycle c is measured in c + 5 and integrated at the end of that cycle.
-  localparam logic signed [COG_ACC_W:0] COG_ACC_MAX = (COG_ACC_W + 1)'((1 << (COG_ACC_W - 1)) - 1);
-  localparam logic signed [COG_ACC_W:0] COG_ACC_MIN = (COG_ACC_W + 1)'(-(1 << (COG_ACC_W - 1)));
-  localparam int COG_SUM_W = MOMENT_W + 1;
+  // The set of cycle c is measured in c + 5 and integrated at the end of that cycle. The clamp
+  // keeps the steer within a quarter of a T/2 sample, well inside the detector's half sample.
+  localparam int COG_LIMIT = 1 << (COG_ACC_W - 2);
+  localparam logic signed [COG_ACC_W:0] COG_ACC_MAX = (COG_ACC_W + 1)'(COG_LIMIT - 1);
+  localparam logic signed [COG_ACC_W:0] COG_ACC_MIN = (COG_ACC_W + 1)'(-COG_LIMIT);
+  localparam int COG_SUM_W = RESIDUAL_W + 1;
 
   logic signed [COG_ACC_W-1:0] cog_q;
   logic signed [COG_SUM_W-1:0] cog_sum;
 
-  assign cog_sum = COG_SUM_W'(cog_q) + COG_SUM_W'(moment_c5 >>> cog_shift);
+  assign cog_sum = COG_SUM_W'(cog_q) + COG_SUM_W'(residual_c5 >>> cog_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,15 +227,15 @@ module kd_adapt_cog
   logic signed [CMP_W-1:0] energy_five;
   logic signed [CMP_W-1:0] moment_x_wide;
 
-  assign energy_one    = CMP_W'(energy_x_c5);
-  assign energy_three  = CMP_W'(energy_x_c5) + CMP_W'({energy_x_c5, 1'b0});
-  assign energy_five   = CMP_W'(energy_x_c5) + CMP_W'({energy_x_c5, 2'b0});
+  assign energy_one    = CMP_W'(energy_c5[0]);
+  assign energy_three  = CMP_W'(energy_c5[0]) + CMP_W'({energy_c5[0], 1'b0});
+  assign energy_five   = CMP_W'(energy_c5[0]) + CMP_W'({energy_c5[0], 2'b0});
   assign moment_x_wide = CMP_W'(moment_x_c5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mirror_offset <= '0;
-    end else if (energy_x_c5 == '0) begin
+    end else if (energy_c5[0] == '0) begin
       mirror_offset <= '0;
     end else if (moment_x_wide < -energy_five) begin
       mirror_offset <= OFFSET_W'(-6);

@@ -385,30 +385,56 @@ raises it.
 Centre of gravity
 -----------------
 
+The timing detector locks on one of two roots a T/2 sample apart and cannot be held more than
+half a sample away from its root. A row whose energy sits a whole tap or more off tap 7 is still a
+valid equalizer, for example one polarization a symbol behind the other (taken up by the
+aligner) or DGD near an odd number of T/2 samples. The steer therefore measures each row against
+an integer centre of its own, ``n_x`` and ``n_y`` (-7 to 7), and trims only the fraction of a tap
+that the timing loop can serve.
+
 In every cycle ``c`` we measure the set in use. Per tap ``t``
 
 .. code-block:: text
 
    Ex(t) = |w[0][0][t]|^2 + |w[0][1][t]|^2,   Ey(t) = |w[1][0][t]|^2 + |w[1][1][t]|^2
-   D     = sum (t - 7) (Ex(t) + Ey(t))           (33-bit signed)
-   Dx    = sum (t - 7) Ex(t),  Ex = sum Ex(t)    (32-bit signed, 28-bit unsigned)
+   Rx    = sum (t - 7 - n_x) Ex(t),  Ry = sum (t - 7 - n_y) Ey(t)    (33-bit signed)
+   R     = Rx + Ry                                                  (34-bit signed)
+   Dx    = sum (t - 7) Ex(t)                                        (32-bit signed)
+   Ex    = sum Ex(t),  Ey = sum Ey(t)                               (28-bit unsigned)
 
-from the 12-bit taps, all exact. The results of the set of cycle ``c`` are ready in
-``c + 5``. A positive ``D`` means the energy sits on older samples, which means late sampling.
+from the 12-bit taps, all exact. ``n_x`` and ``n_y`` are the centres as they stand in cycle
+``c + 2``, and the results of the set of cycle ``c`` are ready in ``c + 5``. A positive ``R``
+means the energy sits on older samples than the centres, which means late sampling.
 
-When the set of cycle ``c`` came from an update (``adapt_mimo_taps_load`` high in ``c`` after an
-update), the COG accumulator takes at the end of ``c + 5``
+Row centres. Both reset to 0 and are not touched by loads, reinits or reacquires. At the end of
+every cycle ``c + 5`` from the sixth cycle after reset on, each centre takes the value used for
+the set of cycle ``c`` moved by one tap when that set's residual passes half a tap:
 
 .. code-block:: text
 
-   cog = clamp(cog + (D >>> COG_SHIFT), -2^24, 2^24 - 1)       (25-bit signed)
+   n' = n + 1   if 2 Rx > Ex and n < 7        (the same for Y with Ry, Ey)
+   n' = n - 1   if 2 Rx < -Ex and n > -7
+   n' = n       otherwise
 
-with COG_SHIFT from the active copy of ``c + 5`` (a commit marker in ``c + 5`` counts), and ``adapt_timing_cog = cog >>> 9`` from the
-next cycle on. The output is in kd_timing's unit (2^-16 of a T/2 sample) and sign, so a late
-centre moves the sampling earlier. A centre one T/2 tap off on a unit-gain set (D about
-2^21) moves the steer by 16 LSB per update at the reset COG_SHIFT of 8. The steer never shifts
-the taps. The accumulator clamp is not a saturation event. The COG accumulator resets to 0 and
-holds whenever no update happens.
+An empty row keeps its centre. The three sets that read a centre before an earlier set's step
+lands see the same residual and make the same step, so the centre moves by one tap at a time.
+
+Steer. When the set of cycle ``c`` came from an update (``adapt_mimo_taps_load`` high in ``c``
+after an update), the COG accumulator takes at the end of ``c + 5``
+
+.. code-block:: text
+
+   cog = clamp(cog + (R >>> COG_SHIFT), -2^23, 2^23 - 1)       (25-bit signed)
+
+with COG_SHIFT from the active copy of ``c + 5`` (a commit marker in ``c + 5`` counts), and
+``adapt_timing_cog = cog >>> 9`` from the next cycle on. The output is in kd_timing's unit
+(2^-16 of a T/2 sample) and sign, so a late centre moves the sampling earlier. The clamp holds
+the steer within a quarter of a T/2 sample, so the detector stays well inside its half sample
+even when the steer cannot centre the rows. A residual of a quarter tap on both rows of a
+unit-gain set (``R`` about 2^19) moves the steer by 4 LSB per update at the reset COG_SHIFT of
+8, so the steer settles over thousands of updates, well behind the tap loop (128 clocks). The
+steer never shifts the taps. The accumulator clamp is not a saturation event. The COG
+accumulator resets to 0, clears on a reacquire and holds whenever no update happens.
 
 Singularity
 -----------
