@@ -92,7 +92,8 @@ same bit-exact metric predicts it, and a CD copied from the design would let a w
 order, dwell alignment or tie rule through unseen. The scan sequence itself is also checked on
 its own in the kd_cdcomp unit testbench against a synthetic metric. The cdcomp model cannot
 cancel a set that is already decided, so a decision less than 12 clocks after the one before
-fails the run as not modelled. The note's rules never produce one in the tests we run.
+fails the run as not modelled. None occurred in acq_zero_input, which runs two scans and
+matches the design in every clock, with CD_SCAN_RESULT equal to the model's result.
 
 It compares the sideband at every unit boundary and ``clkctl_word`` in every clock, the data at
 every boundary wherever the unit notes define it, and every LLR and TUSER bit of every beat with
