@@ -282,7 +282,10 @@ Tests
        taken mainly from input Y, and no further reinit may follow.
    * - adapt_align
      - ``+skew=`` 1 or 2. Static taps for 30 ps DGD and a 45 degree SOP with the Y row moved by
-       that many symbols. The link must be clean with static taps and again under forced DD.
+       that many symbols. The static taps do not invert the DGD, so under them each
+       polarization must lock with a BER below 1e-2, no flag error and no loss of lock. A row
+       left misaligned would be wrong on about half of its bits. Under forced DD the link must
+       then be clean.
    * - adapt_sop_track
      - DD tracking after convergence with 500 krad/s SOP rotation switched on. The link must
        stay clean.

@@ -364,6 +364,8 @@ task automatic test_adapt_same_pol();
   test_checked = 1'b1;
 endtask
 
+localparam real ALIGN_STATIC_BER = 1.0e-2;
+
 // Static taps for the channel with the Y row moved by one or two symbols. The aligner must
 // take the skew up, and DD adaptation must then run on the aligned streams.
 task automatic test_adapt_align();
@@ -403,8 +405,20 @@ task automatic test_adapt_align();
     tb_error("no superframe lock with the skewed rows");
     return;
   end
+
+  // The static taps invert SOP and PDL but not the DGD, so a few errors remain on both rows. A
+  // row left one symbol off by the aligner would be wrong on about half of its bits.
   measure(measure_beats);
-  expect_clean_link(measure_beats * P);
+  for (int pol = 0; pol < NPOL; pol++) begin
+    real rate;
+    rate = real'(pol_errors[pol]) / real'(data_bits / NPOL + 1);
+    $display("RESULT align_static pol=%0d ber=%0.2e", pol, rate);
+    if (rate > ALIGN_STATIC_BER)
+      tb_error($sformatf("polarization %0d has a BER of %0.2e under static taps", pol, rate));
+  end
+  if (data_bits < measure_beats * P) tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors under static taps", flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock under static taps", lock_losses));
 
   acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
   repeat (SF_WORDS / 2) @(posedge clk);
