@@ -92,7 +92,8 @@ same bit-exact metric predicts it, and a CD copied from the design would let a w
 order, dwell alignment or tie rule through unseen. The scan sequence itself is also checked on
 its own in the kd_cdcomp unit testbench against a synthetic metric. The cdcomp model cannot
 cancel a set that is already decided, so a decision less than 12 clocks after the one before
-fails the run as not modelled. The note's rules never produce one in the tests we run.
+fails the run as not modelled. None occurred in acq_zero_input, which runs two scans and
+matches the design in every clock, with CD_SCAN_RESULT equal to the model's result.
 
 It compares the sideband at every unit boundary and ``clkctl_word`` in every clock, the data at
 every boundary wherever the unit notes define it, and every LLR and TUSER bit of every beat with
@@ -281,7 +282,10 @@ Tests
        taken mainly from input Y, and no further reinit may follow.
    * - adapt_align
      - ``+skew=`` 1 or 2. Static taps for 30 ps DGD and a 45 degree SOP with the Y row moved by
-       that many symbols. The link must be clean with static taps and again under forced DD.
+       that many symbols. The static taps do not invert the DGD, so under them each
+       polarization must lock with a BER below 1e-2, no flag error and no loss of lock. A row
+       left misaligned would be wrong on about half of its bits. Under forced DD the link must
+       then be clean.
    * - adapt_sop_track
      - DD tracking after convergence with 500 krad/s SOP rotation switched on. The link must
        stay clean.
