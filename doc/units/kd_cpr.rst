@@ -439,12 +439,9 @@ worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
 
 The testbench also forces slips of a quarter and a half turn between pilots under each of the
 four reference maps, and turns every seventh pilot away from the slips a quarter off, which must
-correct nothing. At P = 16, seed 1, the design matches the model bit for bit in all of them, and
-pilot_slip_0 passes with 8 corrections and no block off outside the allowed windows. pilot_slip_1
-stops at its first checked block, a quarter turn off on Y. Its phase of 0.9 rad gives a raw
-estimate of 147, so the first clean batch after reset takes a jump from the reset value 0 of
-``r_last``, as the unwrap rule says. The initial quadrant should undo that, but the testbench
-builds its quadrant pulse from phase sums that it only collects in scenarios with the accuracy
-check, which the slip scenarios turn off, so the pulse carries 0. With the sums collected in
-every scenario (a private copy of the testbench), all four slip scenarios pass with 8
-corrections each and no block off elsewhere.
+correct nothing. At P = 16, seed 1 (``make unit``, kd_cpr:default), the design matches the model
+bit for bit in all of them, each of the four scenarios makes its 8 corrections, no block is a
+quarter turn off outside the time the rule above allows, and the training scenarios after them
+pass. The testbench takes its initial quadrant from the output in every scenario, because the
+raw estimate of a block near pi/2 (0.9 rad on Y in pilot_slip_1) makes the first clean batch
+after reset jump from the reset value 0 of ``r_last``, which only the initial quadrant undoes.
