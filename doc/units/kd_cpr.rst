@@ -443,5 +443,5 @@ correct nothing. At P = 16, seed 1 (``make unit``, kd_cpr:default), the design m
 bit for bit in all of them, each of the four scenarios makes its 8 corrections, no block is a
 quarter turn off outside the time the rule above allows, and the training scenarios after them
 pass. The testbench takes its initial quadrant from the output in every scenario, because the
-raw estimate of a block near pi/2 (0.9 rad on Y in pilot_slip_1) makes the first clean batch
+raw estimate of a block above pi/4 (0.9 rad on Y in pilot_slip_1) makes the first clean batch
 after reset jump from the reset value 0 of ``r_last``, which only the initial quadrant undoes.
