@@ -445,3 +445,9 @@ quarter turn off outside the time the rule above allows, and the training scenar
 pass. The testbench takes its initial quadrant from the output in every scenario, because the
 raw estimate of a block above pi/4 (0.9 rad on Y in pilot_slip_1) makes the first clean batch
 after reset jump from the reset value 0 of ``r_last``, which only the initial quadrant undoes.
+
+At the top level at P = 128 (``make test``, top128:tracking, seed 1, 2^20 symbols per
+polarization of 16QAM at 13.903 dB with 500 kHz combined linewidth and static taps), the link
+had a BER of 1.18e-2, the pilots corrected one slip and no run of wrong windows was left. That
+run used the version of the test without SOP rotation, and its RTL had the pilot check of kd_frame
+and the sweep integrator of kd_foe but not the 13-bit symbol word.
