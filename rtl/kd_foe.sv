@@ -124,40 +124,35 @@ module kd_foe
   assign loop_update = detect_valid && loop_blank == '0 && ctrl_all_seq.foe_track &&
       !ctrl_all_seq.freeze;
 
-  // Sums carry guard bits, so they saturate instead of wrapping.
-  localparam freq_t FREQ_MAX = {1'b0, {(FREQ_W - 1) {1'b1}}};
-  localparam freq_t FREQ_MIN = {1'b1, {(FREQ_W - 1) {1'b0}}};
-  localparam rate_t RATE_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
-  localparam rate_t RATE_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
+  // Sums are formed with guard bits and then clipped to the register, so they never wrap.
+  localparam int SUM_W = RATE_STEP_W + 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic sum_t clip(input sum_t value, input int width);
+    sum_t high;
+    sum_t low;
+    high = (sum_t'(1) <<< (width - 1)) - sum_t'(1);
+    low  = -(sum_t'(1) <<< (width - 1));
+    if (value > high) begin
+      return high;
+    end else if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
 
   // FREQUENCY AND SWEEP INTEGRATORS
   // The sweep gain is the square of the frequency gain over two, which gives a damping of 0.707
   // at every KI_SHIFT, so a linear sweep is followed without a standing lag.
   always_comb begin
-    logic signed [FREQ_W+1:0] wide;
-    logic signed [RATE_STEP_W:0] rate_wide;
     logic [5:0] rate_shift;
     freq_step = freq_t'(($signed(FREQ_W'(detect_error)) <<< FRACTION_W) >>> cfg_active.ki_shift);
-    wide = (FREQ_W + 2)'(loop_freq) + (FREQ_W + 2)'(freq_step) +
-        (FREQ_W + 2)'(loop_rate >>> (RATE_FRACTION - FRACTION_W));
-    if (wide > (FREQ_W + 2)'(FREQ_MAX)) begin
-      freq_sum = FREQ_MAX;
-    end else if (wide < (FREQ_W + 2)'(FREQ_MIN)) begin
-      freq_sum = FREQ_MIN;
-    end else begin
-      freq_sum = freq_t'(wide);
-    end
+    freq_sum = freq_t'(clip(sum_t'(loop_freq) + sum_t'(freq_step) +
+                            (sum_t'(loop_rate) >>> (RATE_FRACTION - FRACTION_W)), FREQ_W));
 
     rate_shift = 6'(RATE_FRACTION - 1) - {1'b0, cfg_active.ki_shift, 1'b0};
-    rate_wide = (RATE_STEP_W + 1)'(loop_rate) +
-        ($signed((RATE_STEP_W + 1)'(detect_error)) <<< rate_shift);
-    if (rate_wide > (RATE_STEP_W + 1)'(RATE_MAX)) begin
-      rate_sum = RATE_MAX;
-    end else if (rate_wide < (RATE_STEP_W + 1)'(RATE_MIN)) begin
-      rate_sum = RATE_MIN;
-    end else begin
-      rate_sum = rate_t'(rate_wide);
-    end
+    rate_sum = rate_t'(clip(sum_t'(loop_rate) + (sum_t'(detect_error) <<< rate_shift), RATE_W));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -80,16 +80,7 @@ module kd_frame_pilot
   end
 
   // TERMS
-  // Quadrants count counter-clockwise from the first, so their difference is the quarter turn of
-  // the pilot against its reference.
-  function automatic logic [1:0] sign_quadrant(input logic negative_re, input logic negative_im);
-    case ({negative_re, negative_im})
-      2'b00:   return 2'd0;
-      2'b10:   return 2'd1;
-      2'b11:   return 2'd2;
-      default: return 2'd3;
-    endcase
-  endfunction
+  // The difference of the quadrants is the quarter turn of the pilot against its reference.
 
   logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
   logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];

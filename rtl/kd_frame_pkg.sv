@@ -139,21 +139,21 @@ package kd_frame_pkg;
   typedef code_t [CODE_LEN-1:0] code_table_t;
 
   // Quadrant of training symbol k: 0 for (+,+), 1 for (-,+), 2 for (-,-), 3 for (+,-).
-  function automatic logic [1:0] train_quadrant(input logic pol, input int k);
-    int   index;
-    logic c0;
-    logic c1;
-    index = k % TRAIN_HALF;
-    c0 = pol ? TRAIN_Y[2*index] : TRAIN_X[2*index];
-    c1 = pol ? TRAIN_Y[2*index+1] : TRAIN_X[2*index+1];
-    case ({
-      c0, c1
-    })
+  // Quadrant of a sign pair, counted counter-clockwise from the first quadrant.
+  function automatic logic [1:0] sign_quadrant(input logic negative_re, input logic negative_im);
+    case ({negative_re, negative_im})
       2'b00:   return 2'd0;
       2'b10:   return 2'd1;
       2'b11:   return 2'd2;
       default: return 2'd3;
     endcase
+  endfunction
+
+  function automatic logic [1:0] train_quadrant(input logic pol, input int k);
+    int index;
+    index = k % TRAIN_HALF;
+    return pol ? sign_quadrant(TRAIN_Y[2*index], TRAIN_Y[2*index+1]) :
+        sign_quadrant(TRAIN_X[2*index], TRAIN_X[2*index+1]);
   endfunction
 
   // Entry t holds the differential reference of training index k = t - 2*SPAN.
