@@ -5,7 +5,7 @@ module tb_kd_mimo;
   localparam int RING = 16;  // words of stimulus kept for the reference
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
-  localparam longint SYM_LIMIT = 2047;
+  localparam longint SYM_LIMIT = SYM_CLAMP;
   localparam real GAIN_DIVISOR = 128.0;  // sum / 2^7, rounded half up
   localparam int ALIGN_BASE = 2;  // lane j of align d carries filter output j - 2 - d
   localparam int MAX_CYCLES = 20000;
