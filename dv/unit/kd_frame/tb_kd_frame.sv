@@ -208,7 +208,7 @@ module tb_kd_frame;
     real level;
     sf  = int'(index / SF_SYMBOLS);
     sym = int'(index % SF_SYMBOLS);
-    if (sym >= TRAIN_LEN && sym % PILOT_SPACING != 0) return;
+    if (sym < TRAIN_LEN || sym % PILOT_SPACING != 0) return;
     source = same_source ? 0 : out_pol ^ swap;
     tx_symbol(source, index, re, im);
     if (conj) im = -im;
@@ -218,17 +218,19 @@ module tb_kd_frame;
     noise_count[sf][out_pol]++;
   endfunction
 
-  // Values that superframe sf should produce on phase-search output pol.
+  localparam int NOISE_K2 = 2 * NPILOT;  // twice the pilots of a superframe
+
+  // Values that superframe sf should produce on phase-search output pol, from its pilots
   task automatic expected_noise(input int sf, input int pol, output real scale, output real snr);
     real r_plus;
     real w;
     r_plus = noise_re[sf][pol] > 0.0 ? noise_re[sf][pol] : 0.0;
-    w = 1016.0 * noise_energy[sf][pol] - r_plus * r_plus;
+    w = real'(NOISE_K2) * noise_energy[sf][pol] - r_plus * r_plus;
     if (w <= 0.0) begin
       scale = 65535.0;
       snr   = 65535.0;
     end else begin
-      scale = (mode_16qam ? 2.0 : 1.0) * 8388608.0 * 1016.0 * 1016.0 / w;
+      scale = (mode_16qam ? 2.0 : 1.0) * 8388608.0 * real'(NOISE_K2) * real'(NOISE_K2) / w;
       snr   = (mode_16qam ? 5.0 / 9.0 : 1.0) * 64.0 * r_plus * r_plus / w;
     end
     if (scale > 65535.0) scale = 65535.0;
@@ -255,8 +257,8 @@ module tb_kd_frame;
     check(first < P, $sformatf("scale changed on a word without a superframe start (lane %0d at %0d)",
                                P - 1, first));
     if (sf < 0 || corrupt_sf[sf] || nonclean_sf[sf]) return;
-    check(noise_count[sf][0] == 508 && noise_count[sf][1] == 508, $sformatf(
-          "superframe %0d has %0d and %0d known symbols in the testbench", sf, noise_count[sf][0],
+    check(noise_count[sf][0] == NPILOT && noise_count[sf][1] == NPILOT, $sformatf(
+          "superframe %0d has %0d and %0d pilots in the testbench", sf, noise_count[sf][0],
           noise_count[sf][1]));
     for (int pol = 0; pol < NPOL; pol++) begin
       real snr_db;
