@@ -133,13 +133,13 @@ task automatic test_foe_offset();
   test_checked = 1'b1;
 endtask
 
-// From -2.5 to +2.5 GHz after lock. The integral path follows a sweep with a lag of the sweep
-// per word times 2^KI_SHIFT, so the loop runs at KI_SHIFT 8 to keep a sweep of twelve
-// superframes at P = 16 inside 0.014 rad per symbol of lag, which the phase search absorbs.
-// FOE_INC_MON shows the increment of the word leaving kd_foe, which was sampled by the channel
-// INPUT_TO_MIMO_OUT + FOE_DEPTH clocks before the read, so the sweep over those clocks adds to
-// the lag.
+// From -2.5 to +2.5 GHz after lock at KI_SHIFT 8. The sweep integrator of the loop removes the
+// standing lag of 2^KI_SHIFT times the sweep per word, but the kd_foe note puts the error peak
+// after the start of a sweep at about 0.65 of that lag. FOE_INC_MON shows the increment of the
+// word leaving kd_foe, which the channel sampled INPUT_TO_MIMO_OUT + FOE_DEPTH clocks before the
+// read, so the sweep over those clocks adds to it.
 localparam int FOE_SWEEP_KI_SHIFT = 8;
+localparam real FOE_SWEEP_PEAK = 0.65;
 localparam int FOE_MONITOR_AGE = INPUT_TO_MIMO_OUT + FOE_DEPTH;
 
 task automatic test_foe_sweep();
@@ -152,7 +152,7 @@ task automatic test_foe_sweep();
   if (!$value$plusargs("sweep_words=%d", sweep_words)) sweep_words = 12 * SF_WORDS;
   rate = (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(sweep_words) / 384.0e6);
   lag = TWO_PI * (offset_hz(end_ghz) - offset_hz(start_ghz)) / (real'(P) * 384.0e6) /
-      real'(sweep_words) * real'((1 << FOE_SWEEP_KI_SHIFT) + FOE_MONITOR_AGE);
+      real'(sweep_words) * (FOE_SWEEP_PEAK * real'(1 << FOE_SWEEP_KI_SHIFT) + real'(FOE_MONITOR_AGE));
   foe_loop_word = {24'h0, 4'(FOE_SWEEP_KI_SHIFT), FOE_KP_SHIFT_RESET};
   kd_model_set("fo_hz", offset_hz(start_ghz));
   carrier_bring_up(MODE_FOE_TRACK, locked);
@@ -183,6 +183,9 @@ endtask
 // PHASE SLIPS
 // A quarter turn within one symbol looks the same to the phase search before and after it, so
 // the unwrap cannot follow and the output turns by a quarter. The pilots must find and undo it.
+localparam int SLIP_TURNED_MAX = 143;
+localparam int SLIP_TURNED_TRAINING = 399;
+
 longint error_first;
 longint error_last;
 
@@ -225,20 +228,25 @@ function automatic longint block_last(input longint symbol);
 endfunction
 
 // The kd_cpr note corrects a slip from the first block after the block of the second pilot that
-// sees it. The burst turns the symbol after the model's last sample in part and every later
+// sees it, so at most 143 symbols leave turned, or 399 when the training lies between. The burst turns the symbol after the model's last sample in part and every later
 // symbol in full, so the first pilot after that symbol is the first one that surely sees it.
-task automatic slip_burst(input int index, input real quarter_turns);
+task automatic slip_burst(input int index, input real quarter_turns, input bit after_last_pilot);
   longint burst_symbol;
   longint due;
   longint bound;
   longint slips_before;
   longint slips_after;
   read_counter(ADDR_SLIPS, slips_before);
+  if (after_last_pilot)
+    while (kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) <
+           SF_SYMBOLS - PILOT_SPACING + BLOCK)
+      @(posedge clk);
   kd_model_set("burst_symbols", 1.0);
   kd_model_set("burst_rad", quarter_turns * TWO_PI / 4.0);
   burst_symbol = longint'($ceil(kd_model_get("t")));
   due = block_last(pilot_after(burst_symbol, 2));
-  bound = kd_model_tx_pos(burst_symbol) > SF_SYMBOLS - PILOT_SPACING ? 24 * BLOCK : 8 * BLOCK;
+  bound = kd_model_tx_pos(burst_symbol) >= SF_SYMBOLS - PILOT_SPACING ||
+      kd_model_tx_pos(burst_symbol) < TRAIN_LEN ? SLIP_TURNED_TRAINING : SLIP_TURNED_MAX;
   error_first = -1;
   error_last = -1;
   watch_errors(LATENCY + 2 * SF_WORDS + 400);
@@ -248,9 +256,9 @@ task automatic slip_burst(input int index, input real quarter_turns);
       "RESULT slip burst=%0.1f quarter turns at symbol %0d (superframe position %0d): errors from %0d to %0d, correction due after %0d, SLIPS %0d -> %0d",
       quarter_turns, burst_symbol, kd_model_tx_pos(burst_symbol), error_first, error_last, due,
       slips_before, slips_after);
-  if (due - block_last(burst_symbol) > bound)
-    tb_error($sformatf("burst %0d: the pilots put the correction %0d symbols after the burst block, over the note's %0d",
-                       index, due - block_last(burst_symbol), bound));
+  if (due - burst_symbol > bound)
+    tb_error($sformatf("burst %0d: %0d symbols turned before the correction, over the note's %0d",
+                       index, due - burst_symbol, bound));
   if (lock_losses != 0) tb_error($sformatf("burst %0d: lock lost", index));
   if (error_first < 0) tb_error($sformatf("burst %0d: no bit error, the burst did not slip", index));
   else if (error_first < burst_symbol - CPR_WINDOW)
@@ -289,15 +297,12 @@ task automatic test_phase_slip();
   foreach (turns[index]) begin
     slip_align();
     repeat (50 + 37 * index) @(posedge clk);
-    slip_burst(index, turns[index]);
+    slip_burst(index, turns[index], 1'b0);
     sb_enable = 1'b0;
   end
 
   slip_align();
-  while (kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) <
-         SF_SYMBOLS - PILOT_SPACING + 2 * BLOCK)
-    @(posedge clk);
-  slip_burst(3, 1.0);
+  slip_burst(3, 1.0, 1'b1);
   sb_enable = 1'b0;
 
   reg_read(ADDR_IRQ_STATUS, irq_status);
@@ -325,9 +330,13 @@ endfunction
 task automatic snr_sweep(input string name);
   bit locked;
   real points[5] = '{20.0, 17.0, 14.0, 11.0, 8.0};
+  real time_start;
+  longint clock_start;
   esn0_db = points[0];
   carrier_bring_up(32'h0, locked);
   if (!locked) return;
+  time_start = kd_model_get("t");
+  clock_start = cycle;
   foreach (points[index]) begin
     logic [31:0] snr_x;
     logic [31:0] snr_y;
@@ -338,8 +347,9 @@ task automatic snr_sweep(input string name);
     reg_read(ADDR_SNR_Y, snr_y);
     db[0] = snr_db(snr_x);
     db[1] = snr_db(snr_y);
-    $display("RESULT snr %s esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB)", name,
-             points[index], snr_x[15:0], db[0], snr_y[15:0], db[1]);
+    $display("RESULT snr %s esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB) sampling drift %0.3f symbols",
+             name, points[index], snr_x[15:0], db[0], snr_y[15:0], db[1],
+             kd_model_get("t") - time_start - real'((cycle - clock_start) * P));
     for (int pol = 0; pol < NPOL; pol++)
       if (db[pol] < points[index] - SNR_LOW_DB || db[pol] > points[index] + SNR_HIGH_DB)
         tb_error($sformatf(
@@ -523,12 +533,14 @@ endtask
 // LOW SNR
 // The link is judged in windows of window_clocks output clocks. A window is wrong when either
 // polarization shows an error rate above 0.1, which a slip corrected at the pilots cannot cause
-// (at most 384 symbols turned in a window of 8,192). Wrong windows on a locked link are allowed
-// only as the lead-up to a loss of lock, which kd_frame declares at the fourth missed training
-// in a row, so within five superframes. A run of wrong windows that outlasts that, or that ends
-// without a loss of lock, is a locked link that delivered wrong bits.
+// (at most 399 symbols turned in a window of 8,192). Wrong windows on a locked link are allowed
+// only as the lead-up to a loss of lock, which the pilot check of kd_frame declares within three
+// groups of 64 pilots (12,288 symbols) of the link going wrong. A run of wrong windows that
+// outlasts that, or that ends without a loss of lock, is a locked link that delivered wrong
+// bits. One window more is allowed, because a window that goes wrong in its middle may stay
+// under the rate and the groups close on whole words.
 localparam real WRONG_WINDOW_RATE = 0.1;
-localparam int LOSS_BOUND_CLOCKS = 5 * SF_WORDS;
+localparam int LOSS_BOUND_SYMBOLS = 3 * 64 * PILOT_SPACING;
 
 int wrong_windows_total;
 int wrong_runs;
@@ -545,6 +557,8 @@ task automatic observe_link(input string name, input longint clocks, input longi
   longint window;
   int run;
   int run_limit;
+  real time_start;
+  longint clock_start;
   scoreboard_reset();
   aligned = 1'b0;
   sb_enable = 1'b1;
@@ -556,8 +570,10 @@ task automatic observe_link(input string name, input longint clocks, input longi
   windows_after_loss = 0;
   good_windows_at_end = 0;
   run = 0;
-  run_limit = int'(LOSS_BOUND_CLOCKS / window_clocks);
+  run_limit = int'((LOSS_BOUND_SYMBOLS + window_clocks * P - 1) / (window_clocks * P)) + 1;
   window = 0;
+  time_start = kd_model_get("t");
+  clock_start = cycle;
 
   // a run still open at the planned end is followed until it resolves
   while (window < clocks / window_clocks || (run > 0 && run <= run_limit)) begin
@@ -582,10 +598,12 @@ task automatic observe_link(input string name, input longint clocks, input longi
       if (real'(pol_errors[pol] - window_errors[pol]) >
           WRONG_WINDOW_RATE * real'(data_bits - window_bits) / 2.0)
         wrong = 1'b1;
+    // A sampling drift of half a symbol or more is a slip of the timing loop.
     if (trace || wrong)
-      $display("[%0t] %s window %0d: errors X %0d Y %0d in %0d bits%s", $time, name, window,
-               pol_errors[0] - window_errors[0], pol_errors[1] - window_errors[1],
-               data_bits - window_bits, wrong ? ", wrong" : "");
+      $display("[%0t] %s window %0d: errors X %0d Y %0d in %0d bits%s, sampling drift %0.3f symbols",
+               $time, name, window, pol_errors[0] - window_errors[0],
+               pol_errors[1] - window_errors[1], data_bits - window_bits, wrong ? ", wrong" : "",
+               kd_model_get("t") - time_start - real'((cycle - clock_start) * P));
     if (wrong) begin
       if (run == 0) wrong_runs++;
       run++;
@@ -594,8 +612,8 @@ task automatic observe_link(input string name, input longint clocks, input longi
       if (run > wrong_run_longest) wrong_run_longest = run;
       if (run == run_limit + 1) begin
         wrong_locked_faults++;
-        tb_error($sformatf("%s: wrong bits on a locked link for %0d clocks with no loss of lock",
-                           name, run * window_clocks));
+        tb_error($sformatf("%s: wrong bits on a locked link for %0d windows with no loss of lock",
+                           name, run));
       end
     end else begin
       if (run > 0 && run <= run_limit) begin
@@ -632,17 +650,21 @@ task automatic judge_low_snr(input string name, input real ber_limit);
     tb_error($sformatf("%s: BER %0.4e above %0.2e", name, ber, ber_limit));
 endtask
 
-// A window of 8,192 symbols per polarization, six superframes per run, and a run after a loss of
-// lock gets two more superframes to relock and show correct windows.
+// A window of 8,192 symbols per polarization and six superframes per run. With static taps
+// nothing reacquires the timing root after a loss of lock, so the test does what software would
+// do: CMD.REACQUIRE and the static bring-up at both roots, then two more superframes.
 task automatic low_snr_run(input string name, input real ber_limit);
   longint window_clocks;
   window_clocks = 8192 / P;
   observe_link(name, 6 * SF_WORDS, window_clocks);
   if (lock_losses != 0 && good_windows_at_end < 2) begin
     longint losses;
+    bit locked;
     losses = lock_losses;
-    $display("[%0t] %s: %0d losses of lock, observing the reacquisition", $time, name, losses);
-    observe_link(name, 2 * SF_WORDS + lock_wait, window_clocks);
+    $display("[%0t] %s: %0d losses of lock, reacquiring", $time, name, losses);
+    reg_write(ADDR_CMD, 32'h2);
+    bring_up(locked);
+    if (locked) observe_link(name, 2 * SF_WORDS, window_clocks);
     lock_losses += losses;
   end
   judge_low_snr(name, ber_limit);
@@ -731,9 +753,11 @@ endtask
 // MONITORS
 // Every monitor of the register map against the channel that the model built. CD_IN_USE,
 // SLIPS and the saturation counters are exact, SNR_X and SNR_Y have the tolerance of the
-// kd_frame note. FOE_INC_MON, CD_SCAN_RESULT and DGD have no tolerance in the specification, so
-// they are printed against the channel and fail only when they cannot be an estimate at all.
+// kd_frame note and DGD that of the kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT have no
+// tolerance in the specification, so they are printed against the channel and fail only when
+// they cannot be an estimate at all.
 localparam real MONITOR_ESN0_DB = 15.0;
+localparam real DGD_TOLERANCE_T = 0.025;
 localparam real MONITOR_CD_PS_NM = 400.0;
 localparam real MONITOR_FO_GHZ = 1.0;
 
@@ -827,11 +851,16 @@ task automatic test_monitors();
                          pol == 0 ? "X" : "Y", db, MONITOR_ESN0_DB, SNR_LOW_DB, SNR_HIGH_DB));
   end
 
-  // DGD from the taps in use
+  // DGD from the taps in use, in 0.1 ps, within the kd_dgd note's 0.025 T of the DGD the taps
+  // were built for
   reg_read(ADDR_DGD, data);
-  $display("RESULT monitor DGD=0x%04h channel=%0.1f ps (unit and tolerance not in the specification)",
-           data[15:0], dgd_one_symbol_ps());
-  if (data[15:0] == 0) tb_error("DGD reads 0 against a channel DGD of one symbol");
+  value = real'(data[15:0]) / 10.0;
+  channel = dgd_one_symbol_ps();
+  $display("RESULT monitor DGD=%0.1f ps channel=%0.1f ps error=%0.3f T", value, channel,
+           (value - channel) / channel);
+  if (value < channel * (1.0 - DGD_TOLERANCE_T) || value > channel * (1.0 + DGD_TOLERANCE_T))
+    tb_error($sformatf("DGD reads %0.1f ps against %0.1f ps, allowed %0.3f T", value, channel,
+                       DGD_TOLERANCE_T));
 
   // cycle slips, none so far and exactly one per polarization after a quarter turn
   expect_monitor_exact(ADDR_SLIPS, CNT_W, 0, "SLIPS before the burst");
