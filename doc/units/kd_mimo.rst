@@ -78,6 +78,11 @@ compares the unrounded sum with the two clamp thresholds in parallel with the 20
 add, so it holds one add level and a three-way select. s8 holds no logic. If layout finds a tree
 stage too slow, a third tree register can take its place and the depth stays at 9.
 
+The hierarchical synthesis of ``make synth`` run on the slice alone (``P=16
+UNITS=kd_mimo_symbol`` in ``syn/``) gives 83,902 cells and a worst setup slack of +886 ps at
+the slow corner before placement. The worst path runs from an input port, with its 30 %
+input delay, through a multiply into s2, so every tree and clamp stage has more slack than that.
+
 Arithmetic
 ----------
 
