@@ -574,13 +574,13 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
    * - accuracy, 0 Hz
      - 2
      - 1.226e-2, +8.1e-3 rad
-     - 1.033e-2, -5.6e-3 rad
+     - 1.033e-2, +0.9e-3 rad
      - 1.1e-2
      - fail
    * - accuracy, 0 Hz
      - 3
      - 1.046e-2, -8.2e-3 rad
-     - 1.010e-2, +0.9e-3 rad
+     - 1.010e-2, -5.6e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, +2.5 GHz
