@@ -570,19 +570,31 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
    * - accuracy, 0 Hz
      - 1
      - 1.025e-2, +1.1e-3 rad
-     - 0.997e-2, +2.7e-3 rad
+     - 0.997e-2, +2.8e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, 0 Hz
      - 2
      - 1.226e-2, +8.1e-3 rad
-     - 1.033e-2, +0.9e-3 rad
+     - 1.032e-2, +0.9e-3 rad
      - 1.1e-2
      - fail
    * - accuracy, 0 Hz
      - 3
      - 1.046e-2, -8.2e-3 rad
-     - 1.010e-2, -5.6e-3 rad
+     - 1.008e-2, -5.6e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy, 0 Hz
+     - 4
+     - 1.008e-2, -1.8e-3 rad
+     - 1.090e-2, +4.9e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy, 0 Hz
+     - 5
+     - 1.013e-2, -2.6e-3 rad
+     - 1.017e-2, +4.8e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, +2.5 GHz
@@ -592,15 +604,15 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
      - 1.1e-2
      - fail
 
-On seed 1 at 0 Hz the design is about 0.05 dB behind the double model (the BER falls by about
-0.26 decade per dB here). Over the three seeds the design averages 1.099e-2 and the model
-1.013e-2, about 0.13 dB apart, so the 0 Hz test passes on the seed of the suite with no margin
-to speak of. The spread comes from the wander of the fine frequency loop (below). On seed 2 the
-design ended 8.1e-3 rad per symbol off and failed. At +2.5 GHz the double model fails as well,
-so that failure is not a fixed-point loss. The runs counted saturation events before lock
-(between 9 and 23 in FOE and 16 to 18 in CPR at 0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and
-none during the measurement. A P = 128 run takes about 12,600 clocks, which was 11 to 13
-minutes on the shared machine.
+Over the five seeds at 0 Hz the design averages 1.064e-2 and the model 1.029e-2, about 0.05 dB
+apart (the BER falls by about 0.26 decade per dB here), and the medians are 1.025e-2 and
+1.017e-2. That is the fixed-point loss as far as five seeds show it. Single runs scatter much
+more than that, because the fine frequency loop wanders differently in each (below). The 0 Hz
+test passes on the seed of the suite, and failed on seed 2, where the design ended 8.1e-3 rad
+per symbol off. At +2.5 GHz the double model fails as well, so that failure is not a fixed-point
+loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 19 in CPR at
+0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
+about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
 We found these limits of the algorithms themselves, and they show in the double model as in the
 design:
