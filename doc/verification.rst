@@ -604,7 +604,7 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
      - 1.1e-2
      - fail
 
-Over the five seeds at 0 Hz the design averages 1.064e-2 and the model 1.029e-2, about 0.05 dB
+Over the five seeds at 0 Hz the design averages 1.063e-2 and the model 1.029e-2, about 0.05 dB
 apart (the BER falls by about 0.26 decade per dB here), and the medians are 1.025e-2 and
 1.017e-2. That is the fixed-point loss as far as five seeds show it. Single runs scatter much
 more than that, because the fine frequency loop wanders differently in each (below). The 0 Hz
