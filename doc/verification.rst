@@ -549,10 +549,10 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
 The figure is from seed 1. Over seeds 1 to 10 at 14.12 dB the static receiver reads between
 0.994e-2 and 1.137e-2, 1.029e-2 on average, and seed 8 is above 1.1e-2 with 8 pilot
 corrections. The spread comes from the wander of the fine frequency loop (below). A figure
-averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure, because the design runs them on
-the static taps today and the target is meant to measure the fixed-point loss. Once the
-adaptive equalizer converges at the top level, the tests should move to the sequencer and the
-adaptive figure.
+averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure,
+because the design runs them on the static taps today and the target is meant to measure the
+fixed-point loss. Once the adaptive equalizer converges at the top level, the tests should move
+to the sequencer and the adaptive figure.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
