@@ -614,8 +614,9 @@ loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 
 0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
 about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
-We found these limits of the algorithms themselves, and they show in the double model as in the
-design:
+These limits of the algorithms show in the double model, so they are not fixed-point effects.
+Where the design has run the same case it shows them too (the leakage in the kd_adapt unit
+model, the wander and the +2.5 GHz loss in the runs above):
 
 - At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
   gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
@@ -635,10 +636,10 @@ design:
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
   symbol and differs from seed to seed. On seed 1 at 0 Hz the double model reads 0.996e-2 at
   14.12 dB with the increment held at the coarse estimate and 0.997e-2 with tracking, but 8e-3
-  rad per symbol turns the 33-symbol window by 0.13 rad end to end, which costs BER (seed 2 of
-  the design above). In QPSK at 30 dB and +2.5 GHz
-  the same loop stays within about 1e-4 rad per symbol of the offset, which suggests that the
-  1.7e-3 rad per symbol that foe_offset allows for is a fixed-point effect.
+  rad per symbol turns the 33-symbol window by 0.26 rad end to end, which costs BER (seed 2 of
+  the design above). In QPSK at 30 dB and +2.5 GHz the same loop stays within about 1e-4 rad
+  per symbol of the offset, which suggests that the 1.7e-3 rad per symbol that foe_offset
+  allows for is a fixed-point effect.
 - At +2.5 GHz the static receiver loses about 0.5 dB. At 14.12 dB it reads a BER of 1.37e-2
   with the increment held at the coarse estimate (7.8e-4 rad per symbol off), so the loss comes
   from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
