@@ -615,8 +615,8 @@ loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 
 about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
 These limits of the algorithms show in the double model, so they are not fixed-point effects.
-Where the design has run the same case it shows them too (the leakage in the kd_adapt unit
-model, the wander and the +2.5 GHz loss in the runs above):
+The design shows the wander and the +2.5 GHz loss in the runs above, and the bit-exact
+kd_adapt model shows the leakage:
 
 - At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
   gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
