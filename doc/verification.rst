@@ -574,11 +574,13 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
      - 14.43 dB
      - +0.52 dB
 
-The static figure moves by about 0.02 dB with the seed (BER 1.033e-2 and 1.010e-2 at 14.12 dB
-on seeds 2 and 3). The accuracy tests take the static figure, because the design runs them on
-the static taps today and the target is meant to measure the fixed-point loss. Once the
-adaptive equalizer converges at the top level, the tests should move to the sequencer and the
-adaptive figure.
+The figure is from seed 1. Over seeds 1 to 10 at 14.12 dB the static receiver reads between
+0.994e-2 and 1.137e-2, 1.029e-2 on average, and seed 8 is above 1.1e-2 with 8 pilot
+corrections. The spread comes from the wander of the fine frequency loop (below). A figure
+averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure,
+because the design runs them on the static taps today and the target is meant to measure the
+fixed-point loss. Once the adaptive equalizer converges at the top level, the tests should move
+to the sequencer and the adaptive figure.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
@@ -596,15 +598,33 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
    * - accuracy, 0 Hz
      - 1
      - 1.025e-2, +1.1e-3 rad
-     - 0.997e-2, +2.7e-3 rad
+     - 0.997e-2, +2.8e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, 0 Hz
      - 2
      - 1.226e-2, +8.1e-3 rad
-     - 1.033e-2, -5.6e-3 rad
+     - 1.032e-2, +0.9e-3 rad
      - 1.1e-2
      - fail
+   * - accuracy, 0 Hz
+     - 3
+     - 1.046e-2, -8.2e-3 rad
+     - 1.008e-2, -5.6e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy, 0 Hz
+     - 4
+     - 1.008e-2, -1.8e-3 rad
+     - 1.090e-2, +4.9e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy, 0 Hz
+     - 5
+     - 1.013e-2, -2.6e-3 rad
+     - 1.017e-2, +4.8e-3 rad
+     - 1.1e-2
+     - pass
    * - accuracy, +2.5 GHz
      - 1
      - 1.463e-2, -4.6e-3 rad
@@ -612,17 +632,19 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
      - 1.1e-2
      - fail
 
-On seed 1 at 0 Hz the design is about 0.05 dB behind the double model (the BER falls by about
-0.26 decade per dB here), which is its fixed-point loss as far as one seed shows it. The result
-depends on the wander of the fine frequency loop, though (below). On seed 2 the design ended
-8.1e-3 rad per symbol off and failed, so the 0 Hz test passes on the seed of the suite but is
-not a margin. At +2.5 GHz the double model fails as well, so that failure is not a fixed-point
-loss. The runs counted saturation events before lock (FOE 23 and CPR 16 on seed 1 at 0 Hz, FOE
-13 and CPR 17 on seed 2, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement.
-A P = 128 run takes about 12,600 clocks, which was 11 to 13 minutes on the shared machine.
+Over the five seeds at 0 Hz the design averages 1.063e-2 and the model 1.029e-2, about 0.05 dB
+apart (the BER falls by about 0.26 decade per dB here), and the medians are 1.025e-2 and
+1.017e-2. That is the fixed-point loss as far as five seeds show it. Single runs scatter much
+more than that, because the fine frequency loop wanders differently in each (below). The 0 Hz
+test passes on the seed of the suite, and failed on seed 2, where the design ended 8.1e-3 rad
+per symbol off. At +2.5 GHz the double model fails as well, so that failure is not a fixed-point
+loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 19 in CPR at
+0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
+about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
-We found these limits of the algorithms themselves, and they show in the double model as in the
-design:
+These limits of the algorithms show in the double model, so they are not fixed-point effects.
+The design shows the wander and the +2.5 GHz loss in the runs above, and the bit-exact
+kd_adapt model shows the leakage:
 
 - At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
   gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
@@ -642,10 +664,10 @@ design:
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
   symbol and differs from seed to seed. On seed 1 at 0 Hz the double model reads 0.996e-2 at
   14.12 dB with the increment held at the coarse estimate and 0.997e-2 with tracking, but 8e-3
-  rad per symbol turns the 33-symbol window by 0.13 rad end to end, which costs BER (seed 2 of
-  the design above). In QPSK at 30 dB and +2.5 GHz
-  the same loop stays within about 1e-4 rad per symbol of the offset, which suggests that the
-  1.7e-3 rad per symbol that foe_offset allows for is a fixed-point effect.
+  rad per symbol turns the 33-symbol window by 0.26 rad end to end, which costs BER (seed 2 of
+  the design above). In QPSK at 30 dB and +2.5 GHz the same loop stays within about 1e-4 rad
+  per symbol of the offset, which suggests that the 1.7e-3 rad per symbol that foe_offset
+  allows for is a fixed-point effect.
 - At +2.5 GHz the static receiver loses about 0.5 dB. At 14.12 dB it reads a BER of 1.37e-2
   with the increment held at the coarse estimate (7.8e-4 rad per symbol off), so the loss comes
   from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
