@@ -196,6 +196,7 @@ typedef struct {
   long long lock_filter;
   int lock_run;
   int locked;
+  int tracking;  /* lock seen since the last restart or stop, so no turn is counted */
   int update_age[2];  /* an update taken one and two clocks ago */
   int update_err;
   long long smooth;

@@ -947,7 +947,8 @@ static void timing_block(kd_bx_timing_t *unit, kd_bx_timing_block_t *block,
  * One action per clock t, from the inputs of t: restart, freeze, stop, update or none. An update
  * writes the turn count and previous error at the end of t, the integrator, proportional term,
  * smoother and lock filter at the end of t + 1, and judges lock at the end of t + 2. A restart
- * or a stop wins over the update writes that fall at the end of its own clock. */
+ * or a stop wins over the update writes that fall at the end of its own clock, and returns the
+ * loop to acquisition. */
 static void timing_restart(kd_bx_timing_t *unit) {
   unit->turns = 0;
   unit->previous_error = 0;
@@ -957,6 +958,7 @@ static void timing_restart(kd_bx_timing_t *unit) {
   unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
   unit->lock_run = 0;
   unit->locked = 0;
+  unit->tracking = 0;
 }
 
 static void timing_stop(kd_bx_timing_t *unit) {
@@ -964,6 +966,7 @@ static void timing_stop(kd_bx_timing_t *unit) {
   unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
   unit->lock_run = 0;
   unit->locked = 0;
+  unit->tracking = 0;
 }
 
 /* Lock judgement on the lock filter as it stands in the clock of the judgement */
@@ -997,6 +1000,7 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
   long long detector = unit->cycle - DETECT_DEPTH;
   const kd_bx_timing_block_t *block = NULL;
   int usable = 0, pass = 1, judge, filter, filter_err, error, turn;
+  int locked_before = unit->locked;
 
   if (detector >= 0) block = &unit->blocks[timing_index(detector)];
   if (block && block->present && block->window_clean) {
@@ -1021,19 +1025,21 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
     timing_stop(unit);
     return;
   }
+  if (locked_before) unit->tracking = 1;
   if (judge) timing_judge_lock(unit);
   if (filter) timing_filter(unit, filter_err);
   if (freeze || !usable || !pass) return;
 
-  /* first clock of an update: unwrap, no turn while locked */
+  /* first clock of an update: unwrap in acquisition only, and a word whose wrap would pass the
+   * turn limit is dropped */
   error = block->error;
   turn = 0;
-  if (!unit->locked && unit->previous_error > 16384 && error < -16384) turn = 1;
-  if (!unit->locked && unit->previous_error < -16384 && error > 16384) turn = -1;
-  if (unit->turns + turn > 3 || unit->turns + turn < -3)
-    timing_event(unit, unit->cycle + 1);
-  else
-    unit->turns += turn;
+  if (!locked_before && !unit->tracking) {
+    if (unit->previous_error > 16384 && error < -16384) turn = 1;
+    if (unit->previous_error < -16384 && error > 16384) turn = -1;
+  }
+  if (unit->turns + turn > 3 || unit->turns + turn < -3) return;
+  unit->turns += turn;
   unit->previous_error = error;
   unit->update_err = unit->turns * 65536 + error + cog;
   unit->update_age[0] = 1;
