@@ -104,7 +104,11 @@ module kd_frame_quadrant
       .tree_out(word_im)
   );
 
+  // A symbol inside the MIMO clamp has a magnitude below 4,096, so a word of 128 symbols has an
+  // energy below 2^31 and the top bits of the tree are never set.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ENERGY_TREE_W-1:0] word_energy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kd_frame_tree #(
       .COUNT(P),
