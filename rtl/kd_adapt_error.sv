@@ -35,6 +35,8 @@ module kd_adapt_error
   localparam int ROTATED_W = 16;
   localparam int LMS_W = ROTATED_W + 3;
   localparam int GROUPS = 4;  // known-symbol sums of four lanes
+  localparam int TURNED_MAX = 2047;  // turned symbols keep 12-bit range whatever SYM_W is
+  localparam int TURNED_MIN = -2048;
 
   localparam int R2_QPSK = 524288;
   localparam int R2_CMA_16QAM = 865075;
@@ -62,11 +64,11 @@ module kd_adapt_error
   function automatic logic signed [SYM_W-1:0] clamp_symbol(logic signed [TURN_W-1:0] value);
     logic signed [TURN_W-1:0] scaled;
     scaled = (value + TURN_W'(1024)) >>> 11;
-    if (scaled > TURN_W'(2047)) begin
-      return SYM_W'(2047);
+    if (scaled > TURN_W'(TURNED_MAX)) begin
+      return SYM_W'(TURNED_MAX);
     end
-    if (scaled < TURN_W'(-2048)) begin
-      return SYM_W'(-2048);
+    if (scaled < TURN_W'(TURNED_MIN)) begin
+      return SYM_W'(TURNED_MIN);
     end
     return scaled[SYM_W-1:0];
   endfunction
