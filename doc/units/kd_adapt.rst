@@ -548,8 +548,9 @@ Reset
 -----
 
 The accumulators, shadow, active configuration, run bits of every pipeline stage, COG
-accumulator, singularity window, hold-off and block index are reset. Data registers and the two
-delay lines are not, and every value read from them is gated by a run bit that is reset.
+accumulator, row centres, singularity window, hold-off and block index are reset. Data registers
+and the two delay lines are not, and every value read from them is gated by a run bit that is
+reset. The row centres wait five clocks after reset for the first measured set.
 
 Verification
 ------------
