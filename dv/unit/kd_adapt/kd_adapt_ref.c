@@ -27,6 +27,8 @@ extern "C" {
 #define REF_AT_UPDATE 43
 #define REF_CANCEL_SPAN 33
 #define REF_COG_READY 5
+#define REF_CENTRE_READ 2
+#define REF_CENTRE_LIMIT 7
 #define REF_MIRROR_MEASURE 6
 #define REF_DECISION_DELAY 8
 
@@ -56,8 +58,10 @@ typedef struct {
   int block;
   int run, mode, mode_16qam, mu, leak, canceled;
 
-  /* measure of the set in use in this cycle */
-  long long d_all, d_x, e_x;
+  /* measure of the set in use in this cycle, and the row centres it is judged against */
+  long long row_energy[REF_NPOL][REF_NTAP];
+  long long d_x, e_x;
+  int centre_used[REF_NPOL];
 } ref_slot_t;
 
 static const int ref_cfg_reset[10] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0};
@@ -83,6 +87,7 @@ static long long ref_acc_re[REF_TAPS], ref_acc_im[REF_TAPS];
 static int ref_rdata_re, ref_rdata_im;
 static int ref_load_out, ref_reinit_out, ref_sat_out;
 static long long ref_cog;
+static int ref_centre[REF_NPOL];  /* integer row centres of the COG steer */
 static long long ref_cog_term;  /* last D added, for messages */
 static int ref_clamp_index;     /* first clamped accumulator of the last update, for messages */
 static long long ref_clamp_value;
@@ -98,6 +103,7 @@ static long long ref_decision_at;  /* request cycle of a singular window, -1 for
 /* counters for the testbench */
 static int ref_update_count, ref_reinit_count, ref_frame_requests, ref_measure_requests;
 static int ref_singular_windows, ref_windows, ref_clamped_updates, ref_cancelled_words;
+static int ref_centre_steps, ref_cog_clamps;
 
 /* ARITHMETIC */
 static long long ref_floor_div(long long value, long long divisor) {
@@ -169,6 +175,7 @@ void adapt_ref_reset(int p) {
   ref_rdata_re = ref_rdata_im = 0;
   ref_load_out = ref_reinit_out = ref_sat_out = 0;
   ref_cog = 0;
+  ref_centre[0] = ref_centre[1] = 0;
   ref_empty_window();
   ref_hold_off = 0;
   ref_same_pol_last = 0;
@@ -430,19 +437,33 @@ static void ref_gradient(long long word, long long grad_re[REF_TAPS], long long 
 
 /* ENERGY CENTRE OF THE SET IN USE */
 static void ref_measure(ref_slot_t *slot) {
-  slot->d_all = slot->d_x = slot->e_x = 0;
+  slot->d_x = slot->e_x = 0;
   for (int t = 0; t < REF_NTAP; t++) {
-    long long ex = 0, ey = 0;
-    for (int c = 0; c < REF_NPOL; c++) {
-      long long xr = ref_tap_re(ref_index(0, c, t)), xi = ref_tap_im(ref_index(0, c, t));
-      long long yr = ref_tap_re(ref_index(1, c, t)), yi = ref_tap_im(ref_index(1, c, t));
-      ex += xr * xr + xi * xi;
-      ey += yr * yr + yi * yi;
+    for (int r = 0; r < REF_NPOL; r++) {
+      long long energy = 0;
+      for (int c = 0; c < REF_NPOL; c++) {
+        long long re = ref_tap_re(ref_index(r, c, t)), im = ref_tap_im(ref_index(r, c, t));
+        energy += re * re + im * im;
+      }
+      slot->row_energy[r][t] = energy;
     }
-    slot->d_all += (t - REF_CENTRE) * (ex + ey);
-    slot->d_x += (t - REF_CENTRE) * ex;
-    slot->e_x += ex;
+    slot->d_x += (t - REF_CENTRE) * slot->row_energy[0][t];
+    slot->e_x += slot->row_energy[0][t];
   }
+}
+
+/* residual of one row against its centre, and the centre after the set */
+static long long ref_row_residual(const ref_slot_t *slot, int r, int *centre_next) {
+  long long residual = 0, energy = 0;
+  int centre = slot->centre_used[r];
+  for (int t = 0; t < REF_NTAP; t++) {
+    residual += (t - REF_CENTRE - centre) * slot->row_energy[r][t];
+    energy += slot->row_energy[r][t];
+  }
+  *centre_next = centre;
+  if (2 * residual > energy && centre < REF_CENTRE_LIMIT) *centre_next = centre + 1;
+  if (2 * residual < -energy && centre > -REF_CENTRE_LIMIT) *centre_next = centre - 1;
+  return residual;
 }
 
 static int ref_mirror_centre(long long dx, long long ex) {
@@ -592,13 +613,28 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     }
   }
 
-  /* centre of gravity from the set of c - 5 */
-  if (now->reacquire) {
+  /* centre of gravity from the set of c - 5, against the row centres read in c - 3 */
+  if (c >= REF_CENTRE_READ) {
+    for (int r = 0; r < REF_NPOL; r++) ref_slot(c - REF_CENTRE_READ)->centre_used[r] = ref_centre[r];
+  }
+  if (c >= REF_COG_READY) {
+    ref_slot_t *measured = ref_slot(c - REF_COG_READY);
+    long long residual = 0;
+    for (int r = 0; r < REF_NPOL; r++) {
+      int before = ref_centre[r];
+      residual += ref_row_residual(measured, r, &ref_centre[r]);
+      if (ref_centre[r] != measured->centre_used[r] && ref_centre[r] != before) ref_centre_steps++;
+    }
+    if (now->reacquire) {
+      ref_cog = 0;
+    } else if (ref_from_update[(c - REF_COG_READY) % REF_RING]) {
+      long long sum = ref_cog + ref_shift(residual, cfg.cog_shift);
+      ref_cog_term = residual;
+      ref_cog = ref_clamp(sum, -(1LL << 23), (1LL << 23) - 1);
+      if (ref_cog != sum) ref_cog_clamps++;
+    }
+  } else if (now->reacquire) {
     ref_cog = 0;
-  } else if (c >= REF_COG_READY && ref_from_update[(c - REF_COG_READY) % REF_RING]) {
-    ref_cog_term = ref_slot(c - REF_COG_READY)->d_all;
-    ref_cog = ref_clamp(ref_cog + ref_shift(ref_slot(c - REF_COG_READY)->d_all, cfg.cog_shift),
-                        -(1LL << 24), (1LL << 24) - 1);
   }
 
   /* output measure of the word on mimo_adapt_data */
@@ -669,7 +705,9 @@ int adapt_ref_count(int which) {
     case 4: return ref_singular_windows;
     case 5: return ref_windows;
     case 6: return ref_clamped_updates;
-    default: return ref_cancelled_words;
+    case 7: return ref_cancelled_words;
+    case 8: return ref_centre_steps;
+    default: return ref_cog_clamps;
   }
 }
 

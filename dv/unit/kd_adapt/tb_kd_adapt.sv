@@ -1020,6 +1020,7 @@ module tb_kd_adapt;
              adapt_ref_count(4), adapt_ref_count(5));
     $display("model: %0d clamped updates, %0d words cancelled by reacquire", adapt_ref_count(6),
              adapt_ref_count(7));
+    $display("model: %0d row centre steps, %0d COG clamps", adapt_ref_count(8), adapt_ref_count(9));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
              compared_cycles, tap_mismatch_cycles, load_pulses, sw_loads);
     $display("%0d reinit pulses, %0d saturation cycles, %0d cycles with a non-zero COG",
@@ -1031,6 +1032,7 @@ module tb_kd_adapt;
     if (adapt_ref_count(6) == 0) report("no accumulator clamp");
     if (adapt_ref_count(7) == 0) report("no word cancelled by a reacquire");
     if (cog_nonzero == 0) report("COG never moved");
+    if (adapt_ref_count(8) == 0) report("no COG row centre step");
     if (delays_measured != 4) report("update delay not measured in every mode");
 
     for (int kind = 0; kind < NKIND; kind++) begin
