@@ -478,7 +478,7 @@ endtask
 import "DPI-C" function int kd_bx_chain_fine_phase();
 
 localparam int FINE_PHASE_CLAMP = 512;
-localparam int COG_CLAMP = 32767;
+localparam int COG_CLAMP = 16383;  // steer clamp of a quarter T/2 sample, 2^23 >>> 9
 localparam real COG_SETTLED = 4096.0;  // 1/16 of a T/2 sample in COG units
 
 task automatic test_adapt_cog();
