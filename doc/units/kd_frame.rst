@@ -317,6 +317,35 @@ includes the residual ISI of the equalizer. With AWGN only and static matched-fi
 the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.28 dB (K = 252), and
 the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimate.
 
+.. list-table:: top16:snr_estimate, seed 1, readings of SNR_X and SNR_Y in dB
+   :header-rows: 1
+
+   * - Es/N0
+     - QPSK
+     - 16QAM
+   * - 20
+     - 18.15, 18.09
+     - 18.30, 18.44
+   * - 17
+     - 16.00, 16.48
+     - 15.83, 16.42
+   * - 14
+     - 13.31, 13.58
+     - 13.59, 13.78
+   * - 11
+     - 10.62, 10.54
+     - 4.66, 5.90
+   * - 8
+     - 7.69, 7.76
+     - -0.07, -1.16
+
+QPSK holds the tolerance over the whole range, and 16QAM from 14 to 20 dB. In 16QAM at 11 and
+8 dB the readings fail. There the phase search on 16QAM data slips often, and every pilot
+measured between a slip and its pilot correction counts as a large error. About 7 % of the pilots
+in a wrong quadrant account for the reading at 11 dB. Measuring each pilot after turning it into
+the quadrant of its reference would remove that, at the cost of a small upward bias in QPSK at
+8 dB, and has not been done.
+
 Same-polarization report
 ------------------------
 
