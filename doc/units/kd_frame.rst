@@ -340,9 +340,10 @@ the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimat
      - -0.07, -1.16
 
 QPSK holds the tolerance over the whole range, and 16QAM from 14 to 20 dB. In 16QAM at 11 and
-8 dB the readings fail. There the phase search on 16QAM data slips often, and every pilot
-measured between a slip and its pilot correction counts as a large error. About 7 % of the pilots
-in a wrong quadrant account for the reading at 11 dB. Measuring each pilot after turning it into
+8 dB the readings fail. The likely cause, inferred from the readings and not yet measured, is
+that the phase search on 16QAM data slips often there, so every pilot taken between a slip and its
+pilot correction counts as a large error. About 7 % of the pilots in a wrong quadrant would
+account for the reading at 11 dB. Measuring each pilot after turning it into
 the quadrant of its reference would remove that, at the cost of a small upward bias in QPSK at
 8 dB, and has not been done.
 
