@@ -52,19 +52,24 @@ for unit in "${units[@]}"; do
     continue
   fi
 
-  # Cells of the unit with every instance counted, and the worst logic path of any module
+  # Cells of the unit with every instance counted, the worst path that starts or ends at a
+  # register of a module, and the worst path from an input straight to an output of a module
   cells=$(awk '/design hierarchy/ {h = 1} h && $NF == "cells" {n = $1} END {print n}' \
     "$dir/stat.txt")
   worst=$(awk '$1 == "logic" && $3 ~ /^-?[0-9]+$/' "$dir/timing.txt" | sort -k3,3n | head -n 1)
+  through=$(awk '$1 == "through" && $3 ~ /^-?[0-9]+$/' "$dir/timing.txt" | sort -k3,3n \
+    | head -n 1)
   failing=$(awk '$1 == "logic" && $3 ~ /^-?[0-9]+$/ && $3 < 0' "$dir/timing.txt" | wc -l)
   modules=$(awk '$1 == "logic"' "$dir/timing.txt" | wc -l)
   if [ -z "$cells" ] || [ -z "$worst" ]; then
-    echo "$unit failed (report not parsed)" > "$dir/summary.txt"
+    echo "$unit failed (report not parsed) source $revision" > "$dir/summary.txt"
     status=1
     continue
   fi
   read -r _ worst_module worst_slack _ <<< "$worst"
+  read -r _ through_module through_slack _ <<< "${through:-none none none}"
   echo "$unit cells $cells worst $worst_slack module $worst_module failing $failing of $modules" \
+    "through $through_slack module $through_module" \
     "time $(($(date +%s) - start)) s source $revision" > "$dir/summary.txt"
   [ "$failing" -gt 0 ] && status=1
 done

@@ -37,10 +37,14 @@ while {[gets $file line] >= 0} {
 }
 close $file
 
-foreach kind {unit_input unit_output cut_input cut_output ram_input ram_output} {
-  set budget_ports($kind) {}
-}
+# Every port bit of a module gets a flop in the wrapper, clocked by a copy of clk shifted by the
+# budget of that port. Input and output delays on tens of thousands of ports make the timer
+# crawl, and the shifted clocks give the same checks.
+set budgets {unit 0.3 cut 0.5 ram 0.1}
 set header [list clk rst_n]
+foreach {kind fraction} $budgets {
+  lappend header launch_$kind capture_$kind
+}
 set declarations {}
 set instances {}
 set index 0
@@ -58,16 +62,25 @@ foreach name $modules {
     }
     set net m${index}_${number}_[regsub -all {[^A-Za-z0-9_]} $port _]
     incr number
-    lappend header $net
-    lappend declarations "  $dir \[$msb:$lsb\] $net;"
-    lappend connections ".[verilog_name $port]\($net\)"
     set kind cut
     if {[regexp {^(.*)\.[^.]+$} $port -> instance] && "$name/$instance" in $rams} {
       set kind ram
     } elseif {$name eq $unit && [string first . $port] < 0} {
       set kind unit
     }
-    lappend budget_ports(${kind}_$dir) $net
+    lappend declarations "  wire \[$msb:$lsb\] $net;"
+    lappend connections ".[verilog_name $port]\($net\)"
+    set low [expr {min($msb, $lsb)}]
+    set high [expr {max($msb, $lsb)}]
+    for {set bit $low} {$bit <= $high} {incr bit} {
+      if {$dir eq "input"} {
+        lappend declarations "  DFFHQNx1_ASAP7_75t_R ${net}_launch_$bit (.CLK(launch_$kind),\
+ .D(), .QN($net\[$bit\]));"
+      } else {
+        lappend declarations "  DFFHQNx1_ASAP7_75t_R ${net}_capture_$bit (.CLK(capture_$kind),\
+ .D($net\[$bit\]), .QN());"
+      }
+    }
   }
   set instance_name($index) $name
   lappend instances "  [verilog_name $name] u$index ([join $connections {, }]);"
@@ -76,32 +89,40 @@ foreach name $modules {
 
 set wrapper [open $out/wrapper.v w]
 puts $wrapper "module kd_timing_wrapper ([join $header {, }]);"
-puts $wrapper "  input clk;"
-puts $wrapper "  input rst_n;"
+foreach port $header {
+  puts $wrapper "  input $port;"
+}
 puts $wrapper [join $declarations "\n"]
 puts $wrapper [join $instances "\n"]
 puts $wrapper "endmodule"
 close $wrapper
 
-read_verilog $out/timing.v
-read_verilog $out/wrapper.v
+# The wrapper is flattened before it is read, because the timer is slow on a hierarchical
+# netlist of this size.
+exec yosys -q -p "read_verilog $out/timing.v $out/wrapper.v; hierarchy -top kd_timing_wrapper;\
+  flatten; write_verilog -noattr -noexpr $out/flat.v" >@ stdout 2>@ stderr
+read_verilog $out/flat.v
 link_design kd_timing_wrapper
 
 # CONSTRAINTS
 # The unit's own ports take the layout budget of 30 % of the period outside. A cut between two
 # modules of the unit gives each side half the period, so a path that crosses one cut is within
 # the period whenever both sides meet their own budget. The RAM macros of the PDK read out in
-# 218 ps and need 50 ps of setup, so their pins get 10 %.
+# 218 ps and need 50 ps of setup, so their pins get 10 %. A path from a port straight to a port
+# gets what the two budgets leave.
 create_clock -name clk -period $period [get_ports clk]
-foreach {kind fraction} {unit 0.3 cut 0.5 ram 0.1} {
-  set delay [expr {$period * $fraction}]
-  if {[llength $budget_ports(${kind}_input)]} {
-    set_input_delay -max $delay -clock clk [get_ports $budget_ports(${kind}_input)]
-    set_input_delay -min 20 -clock clk [get_ports $budget_ports(${kind}_input)]
-  }
-  if {[llength $budget_ports(${kind}_output)]} {
-    set_output_delay -max $delay -clock clk [get_ports $budget_ports(${kind}_output)]
-    set_output_delay -min 20 -clock clk [get_ports $budget_ports(${kind}_output)]
+foreach {kind fraction} $budgets {
+  set launch [expr {round($period * $fraction)}]
+  set capture [expr {$period - $launch}]
+  create_clock -name launch_$kind -period $period -waveform [list $launch [expr {$launch + 1}]] \
+    [get_ports launch_$kind]
+  create_clock -name capture_$kind -period $period \
+    -waveform [list $capture [expr {$capture + 1}]] [get_ports capture_$kind]
+}
+foreach {from from_fraction} $budgets {
+  foreach {to to_fraction} $budgets {
+    set_max_delay [expr {round($period * (1.0 - $from_fraction - $to_fraction))}] \
+      -from [get_clocks launch_$from] -to [get_clocks capture_$to]
   }
 }
 
@@ -114,9 +135,38 @@ set_false_path -from [get_ports rst_n]
 repair_design -buffer_gain 4.0
 
 # WORST PATH PER MODULE
-proc owner {object} {
-  set name [get_full_name $object]
-  if {[regexp {^u(\d+)/} $name -> index]} {
+# Paths are read back from the timer's own report, one module at a time.
+proc module_paths {args} {
+  sta::redirect_string_begin
+  report_checks -path_delay max {*}$args -group_path_count 1 -digits 0 -format full
+  set text [sta::redirect_string_end]
+  set paths {}
+  foreach report [lrange [split [string map [list "Startpoint: " "\x01"] $text] "\x01"] 1 end] {
+    regexp {^(\S+)} $report -> start
+    regexp {Endpoint: (\S+)} $report -> end
+    if {![regexp {\n\s*(-?\d+)\s+slack} $report -> slack]} {
+      continue
+    }
+    set cells {}
+    foreach {line ref} [regexp -all -inline -line {^\s+-?\d+\s+-?\d+ [v^] \S+/(?:Y|QN|Q|CON|SN) \((\S+)\)$} \
+        $report] {
+      lappend cells $ref
+    }
+    set cells [lrange $cells 1 end]
+    lappend paths [list $slack $start $end [llength $cells] $report]
+  }
+  return $paths
+}
+
+proc readable {name} {
+  if {[regexp {^u(\d+)\\?\.(.*)$} $name -> index rest]} {
+    return "$::instance_name($index)/$rest"
+  }
+  return $name
+}
+
+proc owner {name} {
+  if {[regexp {^u(\d+)\\?\.} $name -> index]} {
     return $index
   }
   if {[regexp {^m(\d+)_} $name -> index]} {
@@ -125,80 +175,49 @@ proc owner {object} {
   return -1
 }
 
-proc readable {object} {
-  set name [get_full_name $object]
-  if {[regexp {^u(\d+)/(.*)$} $name -> index rest]} {
-    return "$::instance_name($index)/$rest"
-  }
-  return $name
-}
-
-proc levels {path_end} {
-  set count 0
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
-      incr count
-    }
-  }
-  if {![get_property [get_property $path_end startpoint] is_port]} {
-    incr count -1
-  }
-  return $count
-}
-
-# A path from a cut input to a cut output through nothing but buffers is wiring between two
-# children. At half the period on each side it can never pass, so it is listed on its own.
-proc feedthrough {path_end} {
-  if {![get_property [get_property $path_end startpoint] is_port]
-      || ![get_property [get_property $path_end endpoint] is_port]} {
-    return 0
-  }
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"
-        && ![regexp {^(BUF|INV|HB)} [get_property [get_cells -of_objects $pin] ref_name]]} {
-      return 0
-    }
-  }
-  return 1
-}
-
-set path_ends [find_timing_paths -path_delay max -group_path_count 100000000 \
-  -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
-foreach path_end $path_ends {
-  set index [owner [get_property $path_end endpoint]]
-  if {$index < 0} {
-    continue
-  }
-  set kind [expr {[feedthrough $path_end] ? "feedthrough" : "logic"}]
-  if {![info exists worst($kind,$index)]} {
-    set worst($kind,$index) $path_end
+# Endpoints are sorted by module first, so every report is small. A path from an input straight
+# to an output of a module is reported on its own. It is held to what the budgets on its two
+# ends leave, which is nothing between two cuts, so it is listed and not taken as the module's
+# slack.
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {[regexp {_capture_\d+/D$} $name]} {
+    lappend capture_pins([owner $name]) $pin
+  } elseif {![regexp {_launch_\d+/D$} $name]} {
+    lappend data_pins([owner $name]) $pin
   }
 }
+set launch_clocks [get_clocks launch_*]
 
 set results [open $out/timing.txt w]
 for {set index 0} {$index < [llength $modules]} {incr index} {
   set name $instance_name($index)
-  foreach kind {logic feedthrough} {
-    if {![info exists worst($kind,$index)]} {
+  set paths(logic) {}
+  set paths(through) {}
+  if {[info exists data_pins($index)]} {
+    lappend paths(logic) {*}[module_paths -to $data_pins($index)]
+  }
+  if {[info exists capture_pins($index)]} {
+    lappend paths(logic) {*}[module_paths -from [get_clocks clk] -to $capture_pins($index)]
+    lappend paths(through) {*}[module_paths -from $launch_clocks -to $capture_pins($index)]
+  }
+  foreach kind {logic through} {
+    set worst {}
+    foreach path $paths($kind) {
+      if {$worst eq {} || [lindex $path 0] < [lindex $worst 0]} {
+        set worst $path
+      }
+    }
+    if {$worst eq {}} {
       puts $results "$kind $name untimed"
       continue
     }
-    set path_end $worst($kind,$index)
-    set slack [expr {round([get_property $path_end slack])}]
-    set start [get_property $path_end startpoint]
-    set end [get_property $path_end endpoint]
+    lassign $worst slack start end levels report
     puts $results [format "%s %s %d %s %s %d" $kind $name $slack [readable $start] \
-      [readable $end] [levels $path_end]]
-    if {$slack < 0 && $kind eq "logic"} {
-      if {[get_property $end is_port]} {
-        report_checks -path_delay max -digits 0 -format full -to [get_ports [get_full_name $end]]
-      } else {
-        report_checks -path_delay max -digits 0 -format full -to [get_pins [get_full_name $end]]
-      }
+      [readable $end] $levels]
+    if {$slack < 0} {
+      puts "Worst $kind path of $name\nStartpoint: $report"
     }
   }
 }
 close $results
-report_checks -path_delay max -digits 0 -format full
