@@ -107,9 +107,9 @@ merge_copies $out/elaborated.il
 hierarchy -check -top $unit
 
 # MAP
-# The hierarchy is kept, so a module instanced many times with the same parameters is mapped
-# once. Adders and multipliers get the same architectures as in the layout flow.
-synth -top $unit -noabc -booth -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+# Adders and multipliers get the same architectures as in the layout flow. Resource sharing is
+# left out because its SAT search takes longer than the rest of synthesis on the wide units.
+synth -top $unit -noabc -noshare -booth -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 dfflibmap {*}$lib_args {*}$dont_use
 abc {*}$lib_args {*}$dont_use -D $period -script $root/syn/abc_speed.script
 opt_clean -purge
