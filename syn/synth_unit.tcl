@@ -108,7 +108,7 @@ hierarchy -check -top $unit
 
 # MAP
 # Adders and multipliers get the same architectures as in the layout flow. Resource sharing is
-# left out because its SAT search takes longer than the rest of synthesis on the wide units.
+# left out to keep the run time of the wide units down.
 synth -top $unit -noabc -noshare -booth -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 dfflibmap {*}$lib_args {*}$dont_use
 abc {*}$lib_args {*}$dont_use -D $period -script $root/syn/abc_speed.script
