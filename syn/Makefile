@@ -7,8 +7,8 @@ export TMPDIR ?= /tmp
 
 .PHONY: synth pnr
 
-# Hierarchical synthesis and pre-placement timing of every unit at the slow corner, smallest
-# unit first. SYNTH_TIMEOUT (seconds) stops a unit that runs longer and reports it as failed.
+# Hierarchical synthesis and pre-placement timing of every unit at the slow corner, one unit at
+# a time. SYNTH_TIMEOUT (seconds) stops a unit that runs longer and reports it as failed.
 UNITS ?= kd_demap kd_ctrl kd_foe kd_ingest kd_frame kd_cpr kd_timing kd_adapt kd_cdcomp kd_mimo
 
 synth:
