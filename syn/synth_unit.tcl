@@ -96,6 +96,7 @@ proc merge_copies {file} {
 # RAM wrappers become PDK macros in layout, so they are black boxes here. Their ports are
 # budgeted like any other module boundary. The frontend flattens unless told to keep the
 # hierarchy, and its hierarchy mode is experimental, so the best-effort mode is the fallback.
+# The lane loops at P = 128 unroll past the frontend's default limit.
 set read_args [list -f $root/rtl/kd_p$p.f --top $unit --unroll-limit 1000000 \
   --blackboxed-module kd_ram_sp --blackboxed-module kd_ram_1r1w]
 if {[catch {read_slang {*}$read_args --keep-hierarchy}]} {
@@ -109,7 +110,8 @@ hierarchy -check -top $unit
 # MAP
 # Adders and multipliers get the same architectures as in the layout flow. Resource sharing is
 # left out to keep the run time of the wide units down.
-synth -top $unit -noabc -noshare -booth -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+synth -top $unit -noabc -noshare -booth \
+  -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 dfflibmap {*}$lib_args {*}$dont_use
 abc {*}$lib_args {*}$dont_use -D $period -script $root/syn/abc_speed.script
 opt_clean -purge
@@ -118,7 +120,7 @@ setundef -zero
 opt_clean -purge
 
 # REPORT
-# The hierarchy section of stat counts every module once per instance.
+# The hierarchy section of stat counts the cells of every module once per instance.
 tee -o $out/stat.txt stat {*}$lib_args -top $unit
 write_verilog -noattr -noexpr $out/netlist.v
 
