@@ -317,8 +317,8 @@ block that starts after the second of them. The turned symbols therefore end wit
 symbol of the block that holds that pilot. Pilots are 64 symbols apart, and a pilot can sit at
 any lane of its block, so at most 143 symbols per polarization leave turned (``s`` one symbol
 after a pilot, the second pilot 127 symbols later at lane 0 of its block). Across the training
-the pilots at 16,320 and at 256 of the next superframe are 320 symbols apart, and the bound
-becomes 399 symbols. A pilot that noise puts into yet another quadrant adds 64 symbols. These
+the pilots at 16,320 and at 256 of the next superframe are 320 symbols apart, so a slip between
+them, which includes every slip inside the training, leaves at most 399 symbols turned. A pilot that noise puts into yet another quadrant adds 64 symbols. These
 bounds count symbols, so they are the same at P = 16 and P = 128. The decision is taken 18
 clocks after the word holding the second pilot entered, and 19 when that pilot is in the last
 block of its word, which at P = 16 is every pilot.
