@@ -199,15 +199,16 @@ confirmation on, the unit therefore also checks the pilots at the phase-search o
 
 A right link changes turn on a pilot about twice as often as a pilot symbol is wrong, which is
 under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
-noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a wrong symbol position
-on about 75 %. A wrong link is therefore refused before lock, and a link that goes wrong in
-LOCKED is lost within three groups (12,288 symbols). A pulse on
-``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock, clears
-the lock, the position and the aligner, and drops any window in progress. A failed confirmation or a
-loss of lock by the pilot check also drops the fine window in progress, and a fine result that
-reaches the unit in SEARCH is ignored. It does not pulse
-``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is high
-in LOCKED only.
+noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a
+wrong symbol position on about 75 %. A wrong link is therefore refused before lock, and a link
+that goes wrong in LOCKED is lost within three groups (12,288 symbols). A failed confirmation or
+a loss of lock by the pilot check also drops the fine window in progress, and a fine result that
+reaches the unit in SEARCH is ignored.
+
+A pulse on ``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock,
+clears the lock, the position and the aligner, and drops any window in progress. It does not
+pulse ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is
+high in LOCKED only.
 
 ``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
