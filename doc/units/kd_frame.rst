@@ -212,7 +212,7 @@ high in LOCKED only.
 
 ``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
-is a failed confirmation, the fourth miss or a reacquire. The sequencer ends CMA on it.
+is a failed confirmation, the fourth miss, a loss by the pilot check or a reacquire. The sequencer ends CMA on it.
 
 Coarse frequency offset
 -----------------------
