@@ -243,12 +243,16 @@ Tests
        clean with SLIPS at zero.
    * - foe_sweep
      - The offset sweeps from -2.5 to +2.5 GHz over twelve superframes with FOE_LOOP.KI_SHIFT 8.
-       The increment must stay within the predicted loop lag plus 3e-3 rad per symbol, with no
-       bit error and no loss of lock.
+       The increment must stay within the predicted error plus 3e-3 rad per symbol, with no
+       bit error and no loss of lock. The prediction is the sweep over 0.65 x 2^KI_SHIFT words
+       (the transient peak of the kd_foe note) and over the 73 clocks from the ADC to the NCO
+       output that FOE_INC_MON shows.
    * - phase_slip
-     - Phase steps of +1/4, -1/4 and 1/2 turn in one symbol after lock. SLIPS must rise by
-       exactly two per step (one per polarization), bit errors must end by the block after the
-       second pilot that follows the step, and IRQ_STATUS.SLIP must be set.
+     - Phase steps of +1/4, -1/4 and 1/2 turn in one symbol after lock, and a quarter turn after
+       the last pilot of a superframe. SLIPS must rise by exactly two per step (one per
+       polarization), bit errors must end with the block of the second pilot that follows the
+       step, no more than 143 symbols may be turned (399 across the training), and
+       IRQ_STATUS.SLIP must be set.
    * - snr_estimate
      - QPSK and 16QAM from 20 down to 8 dB Es/N0. SNR_X and SNR_Y must lie within -2.0/+0.8 dB
        of the channel value, the tolerance of the kd_frame note.
@@ -257,8 +261,21 @@ Tests
        one step per nat within a factor of 1.25, and the mean LLR must lie within 12 % of the
        value the measured SNR predicts.
    * - qpsk_low_snr
-     - QPSK at 9.18 dB over three seeds, then a drop from 30 dB to 9.18 dB after lock. Two wrong
-       measurement windows in a row while ``locked`` is high fail the test.
+     - QPSK at 9.18 dB over three seeds, then a drop from 30 dB to 9.18 dB after lock, judged in
+       windows of 8,192 symbols. A window is wrong above an error rate of 0.1 on either
+       polarization. Wrong windows while ``locked`` is high are allowed only when a loss of lock
+       follows within the pilot check's three groups of 64 pilots, plus one window. After a loss
+       the test issues CMD.REACQUIRE and the static bring-up. Every run must end locked with at
+       least two correct windows, and a run without a loss of lock must stay within twice the
+       theoretical BER.
+   * - monitors
+     - QPSK at 15 dB with 400 ps/nm of CD, a DGD of one symbol, a random SOP and +1 GHz at the
+       full rate, static taps that invert the DGD. CD_IN_USE must equal the register, SNR_X and
+       SNR_Y must lie within the kd_frame tolerance, SLIPS must read 0 and then exactly 2 after
+       a quarter-turn burst, every SAT counter must read 0, and after a blind scan CD_IN_USE
+       must equal CD_SCAN_RESULT. DGD must lie within 0.025 T of one symbol, the limit of the
+       kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT are printed against the channel without a
+       tolerance, because none is specified.
    * - adapt_blind
      - 16QAM with 30 ps DGD, 2 dB PDL and a random SOP from the centre spike. CMA must reach
        lock, then RDE and DD are forced through ADAPT.FORCE, and the link must be clean with no
@@ -291,9 +308,16 @@ Tests
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
        CD_IN_USE.
    * - tracking (P = 128)
-     - 500 kHz combined linewidth at the Es/N0 of the accuracy target, 2^20 symbols per
-       polarization. BER at most 1.3e-2 and no uncorrected slip. SOP rotation is not part of
-       this run yet.
+     - 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy
+       target, 2^20 symbols per polarization, static bring-up and then forced DD adaptation. BER
+       at most 1.3e-2, no loss of lock and no run of wrong windows of 4,096 symbols (an
+       uncorrected slip).
+   * - sat_invariant (P = 128)
+     - 16QAM at 20 dB with 1,600 ps/nm, 30 ps DGD and a random SOP, the sequencer started from
+       reset, at an input RMS of 15 and of 32 LSB per lane (32 is where a dispersed signal reaches
+       one clip in 10^4 samples). Every SAT counter is read every 256 clocks for 8,192 clocks and
+       must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
+       reached.
 
 Bound checker
 -------------
