@@ -46,7 +46,7 @@ KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qp
 	top128:cd_qpsk:cd=-1600 kd_cpr:default kd_adapt:default \
 	top16:foe_sweep top16:phase_slip top16:snr_estimate top16:qpsk_low_snr top16:adapt_blind \
 	top16:adapt_align:skew=1 top16:adapt_align:skew=2 top16:adapt_sop_track top16:adapt_cog \
-	top16:acq_zero_input top16:acq_lock_loss top128:tracking top128:acq_time:case=0 \
+	top128:tracking top128:acq_time:case=0 \
 	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd
 
 # Coverage runs the unit tests and this part of the P = 16 list, which reaches every unit.
