@@ -543,5 +543,7 @@ Not yet checked
 - The double-precision receiver that runs the same algorithms as the RTL. The accuracy target
   is defined against it, so ber_16qam compares with theory instead, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.
+- The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
+  superframe apart, so the worst case is approached within 32 clocks at P = 128.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
