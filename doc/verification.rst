@@ -735,5 +735,7 @@ Not yet checked
 - The same-algorithm receiver has no bit-exact counterpart, so a difference between it and the
   design is not located by unit. ber_16qam still compares with theory, which is stricter by the
   algorithmic loss of the phase search and the 15-tap equalizer.
+- The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
+  superframe apart, so the worst case is approached within 32 clocks at P = 128.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
