@@ -14,7 +14,7 @@ nothing between two cuts, so it is listed apart and is neither a pass nor a fail
 | kd_ctrl | 30,556 | +611 ps (kd_ctrl_seq) | -596 ps (kd_ctrl_regs read mux) | `make synth` |
 | kd_demap | failed | failed | failed | `make synth` |
 | kd_foe | failed | failed | failed | `make synth` |
-| kd_ingest | not finished | not finished | not finished | `make synth` |
+| kd_ingest | failed | failed | failed | `make synth` |
 | kd_frame | not run | not run | not run | `make synth` |
 | kd_cpr | not run | not run | not run | `make synth` |
 | kd_timing | not run | not run | not run | `make synth` |
@@ -30,7 +30,13 @@ What was run, one unit at a time at the lowest priority on a shared 8-core machi
 - kd_demap was stopped during its first synthesis, which still flattened the unit, and has not
   been run since.
 - kd_foe was stopped after 29 minutes in resource sharing, which the flow has left out since.
-- The other units did not get a turn before the end of the session. None of them has a figure.
+- kd_ingest was stopped after 38 minutes, in the optimization that follows the generic gate
+  mapping and before the mapping to ASAP7 cells. Its
+  copies had been merged as intended: the four lanes into one kd_ingest_lane, the two
+  polarizations into one kd_ingest_iq and 16 running sums into six kd_ingest_sum variants, which
+  left 10 modules to map out of 24.
+- The other units did not get a turn, so none of them has a figure. At the lowest priority on
+  a machine loaded to 20 a unit got between 1 % and 40 % of one core.
 - The kd_dgd unit was not on the main branch and is not in the list.
 
 Weak points of these figures:
