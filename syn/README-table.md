@@ -31,10 +31,9 @@ What was run, one unit at a time at the lowest priority on a shared 8-core machi
   been run since.
 - kd_foe was stopped after 29 minutes in resource sharing, which the flow has left out since.
 - kd_ingest was stopped after 38 minutes, in the optimization that follows the generic gate
-  mapping and before the mapping to ASAP7 cells. Its
-  copies had been merged as intended: the four lanes into one kd_ingest_lane, the two
-  polarizations into one kd_ingest_iq and 16 running sums into six kd_ingest_sum variants, which
-  left 10 modules to map out of 24.
+  mapping and before the mapping to ASAP7 cells. Its copies had been merged as intended: the
+  four lanes into one kd_ingest_lane, the two polarizations into one kd_ingest_iq and 16 running
+  sums into six kd_ingest_sum variants, which left 10 modules to map out of 24.
 - The other units did not get a turn, so none of them has a figure. At the lowest priority on
   a machine loaded to 20 a unit got between 1 % and 40 % of one core.
 - The kd_dgd unit was not on the main branch and is not in the list.
