@@ -45,7 +45,7 @@ TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam bitexact:kd_timing top128:smoke_16qam top128:cd_qpsk:cd=1600 \
 	top128:cd_qpsk:cd=-1600 kd_adapt:default \
-	top16:phase_slip top16:snr_estimate top16:qpsk_low_snr top16:adapt_blind \
+	top16:snr_estimate top16:qpsk_low_snr top16:adapt_blind \
 	top16:adapt_align:skew=1 top16:adapt_align:skew=2 top16:adapt_sop_track top16:adapt_cog \
 	top16:acq_zero_input top16:acq_lock_loss top128:tracking top128:acq_time:case=0 \
 	top128:acq_time:case=1 top128:acq_time:case=2 top128:acq_time:case=3 top128:acq_wrong_cd \
