@@ -377,7 +377,11 @@ module tb_kd_ctrl;
   endfunction
 
   function automatic logic [31:0] symbol_word(input kd_sym_t symbol);
-    return {4'h0, symbol.im, 4'h0, symbol.re};
+    logic [31:0] word;
+    word = '0;
+    word[SYM_W-1:0] = symbol.re;
+    word[16+:SYM_W] = symbol.im;
+    return word;
   endfunction
 
   function automatic logic [31:0] model_read(input logic [15:0] address);
