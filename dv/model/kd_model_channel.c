@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -212,7 +213,12 @@ void kd_channel_init(kd_model_t *m) {
     double span = fabs(kd_s2) * m->symbol_rate * m->symbol_rate / KD_PI * KD_OVERSAMPLE +
                   0.5 * m->dgd_t * KD_OVERSAMPLE + 64.0;
     int size = 512;
-    while (size < 4.0 * span) size <<= 1;
+    if (!isfinite(span)) {
+      fprintf(stderr, "kd_channel_init: channel span is not finite (cd %g ps/nm, dgd %g ps)\n",
+              m->cd_ps_nm, m->dgd_ps);
+      abort();
+    }
+    while (size < 4.0 * span && size < KD_GRID_RING / 4) size <<= 1;
     if (size > KD_GRID_RING / 4) size = KD_GRID_RING / 4;
     m->fft_size = size;
     m->fft_keep = size / 2;

@@ -761,8 +761,9 @@ localparam real DGD_TOLERANCE_T = 0.025;
 localparam real MONITOR_CD_PS_NM = 400.0;
 localparam real MONITOR_FO_GHZ = 1.0;
 
+// The model sets its symbol rate only when it starts, so the rate is taken from the clock.
 function automatic real dgd_one_symbol_ps();
-  return 1.0e12 / kd_model_get("symbol_rate");
+  return 1.0e12 / (real'(P) * 384.0e6);
 endfunction
 
 // Static taps for a DGD of one symbol. The channel delays its X axis by half the DGD and
