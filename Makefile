@@ -108,8 +108,10 @@ $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 
 # The test sequence of the top-level testbench becomes one coroutine of about 200,000 lines,
 # which gcc takes more than 15 minutes to optimize. dv/top_build.mk compiles generated files
-# over 4 MB at -O0 and the rest at TOP_CXX_OPT.
-TOP_CXX_OPT ?= -O1
+# over 4 MB at -O0 and the rest at TOP_CXX_OPT_<P>. At P = 128 the grouped files take over
+# 15 minutes each at -O1, so that model stays at -O0.
+TOP_CXX_OPT_16 ?= -O1
+TOP_CXX_OPT_128 ?= -O0
 TOP_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --main --exe --timescale 1ps/1ps
 # The P = 16 model carries coverage, so its test runs also give the top-level coverage data.
 TOP_COV_FLAGS_16 = $(COV_FLAGS)
@@ -120,7 +122,7 @@ $(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC) dv/top_build.
 	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
-	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 TOP_OPT_LEVEL=$(TOP_CXX_OPT) \
+	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 TOP_OPT_LEVEL=$(TOP_CXX_OPT_$*) \
 		>> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
