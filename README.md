@@ -24,49 +24,53 @@ polarization per clock on one 384 MHz clock, with a fixed latency of 105 clocks.
 
 ## Features
 
-Built and tested at the top level with static taps:
+Built and tested at the top level at P = 16, with the P = 128 status given in the known issues:
 
 - Lane deskew of +/-8 samples, DC removal, per-lane AGC, Gram-Schmidt IQ correction,
   fractional I/Q skew, clip counting and loss-of-signal detection.
 - Overlap-save CD compensation (N = 2P, fully parallel radix-4 FFT and IFFT, zero-phase keep
-  window) with coefficients from the CD register and a hitless bank flip on the commit marker.
+  window) with coefficients from the CD register or the blind scan and a hitless bank flip on
+  the commit marker.
+- Blind CD scan: 33 hypotheses 128 ps/nm apart, then 7 at 32 and 7 at 8 ps/nm around the best,
+  done 878 clocks after its start. The scan result is in use whenever the scan is enabled or
+  forced.
 - Frequency-domain determinant timing detector, second-order loop driving `clkctl_word`, 8/5
-  polyphase resampler and Farrow interpolator. The timing acquisition restarts on a reacquire
-  and when a new CD set reaches the detector while the loop is unlocked.
+  polyphase resampler and Farrow interpolator. Turns of the unwrap are counted only in
+  acquisition, and the timing acquisition restarts on a reacquire and when a new CD set reaches
+  the detector while the loop is unlocked.
 - 2x2 butterfly equalizer with 15 complex T/2 taps and a +/-2 symbol aligner. Taps are loaded
-  over APB and handed over as a whole set.
+  over APB and handed over as a whole set. The output is clamped at +/-2,880 in a 13-bit word, so
+  no rotation after it can saturate.
+- Adaptive equalizer: CMA, radius-directed, pilot-aided and decision-directed LMS on one
+  16-symbol block per polarization per clock, per-mode step sizes set from the signal scale,
+  leakage, a centre-of-gravity steer to the timing loop measured per row, and singularity
+  detection with a Y-row reinit mirrored about the X row's centroid. Blind CMA from the centre
+  spike converges with a random SOP, 2 dB PDL and 30 ps DGD, and DD tracks 500 krad/s of SOP
+  rotation. The tap-update delay is 44 clocks in every mode.
 - 24-bit NCO derotation, loaded with the coarse offset from the training and then tracked by a
-  fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz.
+  third-order fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz
+  and through a sweep across the range.
 - Two-stage blind phase search (8 + 8 angles, 33-symbol window across word boundaries) with
-  a carried quadrant unwrap and early estimates of every block 16 clocks after the word.
+  a carried quadrant unwrap, early estimates of every block 16 clocks after the word, and slip
+  correction on two agreeing pilots, counted in SLIPS.
 - Training detection per output, exact position from a four-reference correlation, superframe
-  lock with hysteresis, swap and conjugation, coarse frequency offset and the initial quadrant.
-- The LLR scale from the noise variance by a Newton reciprocal when LLR_SCALE_AUTO is set.
-- Singularity reinit of the Y row when both equalizer outputs start on one polarization.
+  lock with hysteresis and a pilot-agreement check that refuses or drops a link whose pilots
+  turn at random, swap and conjugation, coarse frequency offset and the initial quadrant.
+- Noise variance and SNR per polarization from the pilots, and the LLR scale from the noise
+  variance by a Newton reciprocal when LLR_SCALE_AUTO is set.
+- Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
+  its bounds, reacquisition on timeout, loss of lock or LOS, and the time of every state in
+  registers.
+- DGD monitor from the taps in use, through the eigenvalues of the 2x2 response at two
+  frequencies, in 0.1 ps.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
   are not clean.
 - APB4 registers with staging, an atomic COMMIT aligned to the superframe, counters, monitors,
   irq and a 4,096-symbol capture buffer with a one-shot loss-of-lock trigger.
 
-Built and tested in unit testbenches and formal proofs, with their top-level tests failing or
-not yet passing (see the known issues):
-
-- Adaptive equalizer: CMA, radius-directed, pilot-aided and decision-directed LMS on one
-  16-symbol block per polarization per clock, per-mode step sizes, leakage, centre-of-gravity
-  steer to the timing loop, and singularity detection with a Y-row reinit mirrored about the
-  X row's centroid. The tap-update delay is 44 clocks in every mode and at every P.
-- Pilot slip correction on two agreeing pilots, counted in SLIPS.
-- Noise variance and SNR per polarization from pilots and training (SNR_X, SNR_Y).
-- Blind CD scan: 33 hypotheses 128 ps/nm apart, then 7 at 32 and 7 at 8 ps/nm around the best,
-  done 878 clocks after its start. The scan result is in use whenever the scan is enabled or
-  forced.
-- Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
-  its bounds, reacquisition on timeout, loss of lock or LOS, a forced scan after a timeout with
-  the scan disabled, and the time of every state in registers.
-
-Not built yet: the DGD monitor (DGD reads 0) and the same-algorithm double-precision receiver.
-`make synth` synthesizes each unit hierarchically and times it before placement, and has been
-run on one unit at P = 16.
+A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
+baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
+times it before placement; it has given figures for one unit so far.
 
 ## Layout
 
@@ -74,7 +78,7 @@ run on one unit at P = 16.
 |---|---|
 | `rtl/` | RTL, `kd_p128.f` (shipped build) and `kd_p16.f` (reduced build), table generators in `rtl/gen/` |
 | `dv/tb/` | top-level testbench |
-| `dv/model/` | C model over DPI: transmitter, channel, synthesizer, theory and ideal receiver |
+| `dv/model/` | C model over DPI: transmitter, channel, synthesizer, theory, ideal and same-algorithm receivers, bit-exact unit models |
 | `dv/unit/` | unit testbenches |
 | `dv/bitexact/` | bit-exact comparisons of units against C models written from the unit notes |
 | `dv/bind/` | bound checker modules |
@@ -95,10 +99,11 @@ with `read_slang`, SymbiYosys with bitwuzla and gcc.
 | `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds |
 | `make elab` | Yosys `read_slang` of the P = 16 build, no latch, loop, undriven or multiply driven net |
 | `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and P = 128 |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the unit tests and part of the P = 16 top-level list |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the unit tests and the P = 16 top-level list |
 | `make formal` | SymbiYosys proofs and their simulation counterparts |
 | `make mutants` | the mutant table, each row on its own copy of the tree |
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
+| `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
