@@ -28,8 +28,8 @@ Plan review
        SOP, swap and conjugation. FOE takes the coarse estimate at the next training and counts
        it as the first confirmation. The bounds are FOE 192 and FRAME 192, 3,200 in all.
      - Sequencer progress proof (``make formal``) and kd_ctrl unit test. Top-level test
-       acq_time at four superframe phases at P = 128, which does not pass yet (README known
-       issues).
+       acq_time at four superframe phases at P = 128, which reaches DD mode with lock inside the
+       bound but does not pass yet (README known issues).
    * - 2
      - The two equalizer outputs converge one symbol apart (T/2 ambiguity of the determinant
        TED, per-row CMA, 30 ps DGD). With one frame position Y's training correlates to about
@@ -48,8 +48,9 @@ Plan review
      - The delay is the whole loop, from tap set to tap set. DD decisions use kd_cpr's early
        block estimate. The budget is 43 clocks in every mode.
      - The delay is 44 clocks in every mode. The kd_adapt bound checker asserts it, and the
-       kd_adapt unit test measures it in all four modes. The tracking run with SOP rotation is
-       not yet run.
+       kd_adapt unit test measures it in all four modes. Top-level test adapt_sop_track (DD at
+       500 krad/s, P = 16). The tracking run at P = 128 with SOP rotation fails (README known
+       issues).
    * - 4
      - A COMMIT is in flight (marker past the MIMO, not yet at the demapper) when software
        writes staging again, so units load different values.
@@ -65,7 +66,9 @@ Plan review
      - The CD in use is the scan result whenever the scan is enabled or forced, and the result
        is held in a read-only register. A committed CD waits until the scan ends.
      - kd_cdcomp unit test (enabled and forced scan against the C reference). Top-level test
-       acq_wrong_cd at P = 128, which does not pass yet (README known issues).
+       acq_wrong_cd at P = 128, in which the forced scan recovers the CD and the later commit
+       keeps it, but the test fails on saturation counts during acquisition (README known
+       issues).
    * - 6
      - With TREADY low the block drops a beat, TDATA changes under TVALID and a tag is lost.
      - high
@@ -111,21 +114,25 @@ Plan review
      - The double-precision receiver runs the same algorithms as the RTL, so the accuracy
        target measures the fixed-point loss alone. The theory check runs with ideal
        synchronization.
-     - The theory check (``make theory``) runs. The same-algorithm double receiver is not
-       built, so the accuracy figure is reported against theory (top-level test ber_16qam).
+     - The theory check (``make theory``) keeps ideal synchronization. The same-algorithm
+       receiver gives the Es/N0 of the accuracy tests (``make accuracy``), and top-level tests
+       accuracy at 0 and +2.5 GHz at P = 128 measure the RTL against it. The +2.5 GHz case fails
+       (README known issues).
    * - 12
      - A flat full-size synthesis is 25 to 30 million cells, beyond a 24 GB machine.
      - medium
      - ``make synth`` synthesizes hierarchically, each unique module once, which is sound
        because every unit and slice boundary is registered. Constant multipliers are shift-add
        and complex products use three multiplies.
-     - ``make synth`` is hierarchical but has been run on kd_demap at P = 16 only.
+     - ``make synth`` keeps the hierarchy and maps each unique module once. At P = 128 it has
+       given figures for kd_ctrl only (README).
    * - 13
      - A 16-bit multiply and an add in one stage leave 4 ps of slack.
      - low
      - A multiply with an operand over 12 bits gets its own stage. FOE is 6 clocks and timing
        16, for a latency of 105.
-     - Not run (per-unit timing from ``make synth``).
+     - Per-unit timing from ``make synth``, which has not run on kd_foe or kd_timing at
+       P = 128 yet.
    * - 14
      - A 16-tap-per-phase resampler that must reject from 31.9 GHz gives only -25 dB with
        8.4 dB of ripple.
