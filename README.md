@@ -111,9 +111,7 @@ XFAIL, and do not fail the target.
 
 ## Measured results
 
-Figures from the make targets on an 8-core machine, P = 16 unless stated. Rows marked as earlier
-figures were measured before the adaptive equalizer, the frequency loop, the CD scan and the
-sequencer were added and have not been measured again since.
+Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1.
 
 | Figure | Measured | Requirement | Make target |
 |---|---|---|---|
@@ -121,101 +119,131 @@ sequencer were added and have not been measured again since.
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
-| QPSK and 16QAM at 30 dB, static taps, two superframes | 0 bit errors, saturation counters 0 | | `make test` (smoke_qpsk, smoke_16qam) |
-| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link | | `make test` (lane_skew, iq_impairments) |
+| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.12 dB with static MMSE taps (theory 13.90 dB), 14.43 dB adaptive | | `make accuracy` |
+| RTL BER at P = 128 at that Es/N0, 2^20 symbols per polarization, static MMSE taps | 1.04e-2 at 0 Hz; no lock at +2.5 GHz | 1.1e-2 | `make test` (top128 accuracy) |
+| QPSK and 16QAM at 30 dB, static taps | 0 bit errors, saturation counters 0, at P = 16 and P = 128 | | `make test` (smoke_qpsk, smoke_16qam) |
+| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty -0.03 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
-| Frequency offset of +2.5 and -2.5 GHz, FOE tracking from the coarse estimate | clean link, increment 0.00093 rad per symbol from the channel at lock | | `make test` (foe_offset) |
-| Both equalizer outputs loaded on input X | reinit counted, lock, clean link | | `make test` (adapt_same_pol) |
-| LLR statistics under the automatic scale, QPSK at 8 dB | within the test's limits | | `make test` (llr_auto) |
-| Tap-update delay | 44 clocks in every mode, at P = 16 | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
+| Blind CMA from the centre spike, random SOP, 2 dB PDL, 30 ps DGD | clean link after RDE and DD | | `make test` (adapt_blind) |
+| Both equalizer outputs on one polarization | reinit counted, lock, clean link | | `make test` (adapt_same_pol) |
+| X and Y one and two symbols apart | clean link under DD | | `make test` (adapt_align) |
+| DD tracking of 500 krad/s SOP rotation | clean link, 3.33 rad turned | | `make test` (adapt_sop_track) |
+| COG steer under DGD and PDL | tap centre 6.997 (spread 0.008), steer -747 (spread 58), Farrow phase peak 74 of 512 | settles, no clamp | `make test` (adapt_cog) |
+| Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
+| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00091 rad per symbol of the channel at lock | | `make test` (foe_offset) |
+| Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
+| Phase slips of one and two quarter turns | corrected at the second pilot, two counted per burst | within the kd_cpr note's bound | `make test` (phase_slip) |
+| QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.6e-3 to 3.1e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
+| SNR estimate, QPSK at 8 to 20 dB | 7.69 to 18.15 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
+| LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
+| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP | DD mode with lock in 3,499 and 1,643 clocks in two of four superframe phases; the other two miss (known issues) | 4,096 | `make test` (top128 acq_time) |
+| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 2,681 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
+| DGD engine against tap sets built from a known DGD, 0 to 30 ps | worst error 0.22 ps at P = 128 | | `make test` (unit kd_dgd) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
-| QPSK at 30 dB at P = 128 | 0 bit errors | | `make test` (top128 smoke_qpsk) |
-| QPSK at 30 dB and +/-1,600 ps/nm at P = 128 | error free, SAT_TIMING 10 (-1,600) and 11 (+1,600), earlier figure | clean, no saturation | `make test` (top128 cd_qpsk) |
-| 16QAM at 30 dB at P = 128 | 0 bit errors, SAT_CPR 1 | clean, no saturation | `make test` (top128 smoke_16qam) |
-| 16QAM BER at 13.90 dB, static MMSE taps, 2^17 symbols per polarization | 1.31e-2, earlier figure | 1.1e-2 at P = 128 over 2^20 symbols | `make test` (ber_16qam) |
+| Timing lock from reset | 302 clocks | 512 | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL | 97.4 % of 4,105 lines and 96.6 % of 4,523 branches, 11 of 11 cover points | 90 % | `make coverage` |
-| `make synth` on kd_demap at P = 16 | 150,694 cells, worst setup slack +1,143 ps before placement | no negative slack | `make synth` |
-| Verilator build of the top-level testbench | 3.5 min at P = 16 (C++ at -O0) | | `make test` |
+| Line and branch coverage of the RTL | COVLINE | 90 % | `make coverage` |
+| Mutants | MUTANTS | every enabled row killed | `make mutants` |
+| CI command on a clean clone | CITIME | 30 minutes aimed, 120 at most | `.ci/run` |
 
-Acquisition time, tracking and accuracy at P = 128 have no figure yet (see the known issues).
-The mutant and CI-time figures of the present design have not been read to the end of a CI run.
+## Synthesis and timing at P = 128
+
+`make synth` synthesizes every unit at P = 128 on ASAP7 and times it before placement at the slow
+corner and 2,604 ps. The hierarchy is kept, copies of a module with the same body are merged so
+each unique module is mapped once, and the cell count adds up every instance. Each unique module
+is timed on its own, with 30 % of the period outside a unit port, 50 % on each side of a cut
+between two modules and 10 % at a RAM pin. A path from a module input straight to a module output
+gets only what its two budgets leave, so it is listed apart and is neither a pass nor a fail.
+
+| Unit | Cells | Worst register path slack | Worst port-to-port path slack | Make target |
+|---|---|---|---|---|
+| kd_ctrl | 30,556 | +611 ps (kd_ctrl_seq) | -596 ps (kd_ctrl_regs read mux) | `make synth` |
+| kd_demap, kd_foe, kd_ingest | failed (stopped) | | | `make synth` |
+| kd_cdcomp, kd_timing, kd_mimo, kd_adapt, kd_cpr, kd_frame, kd_dgd | not run | | | `make synth` |
+
+The runs were made one unit at a time at the lowest priority on a shared machine. kd_ctrl was
+mapped before identical copies were merged, so its 13 event counters were mapped 13 times.
+kd_demap was stopped while the flow still flattened it, kd_foe after 29 minutes in resource
+sharing (which the flow now leaves out), and kd_ingest after 38 minutes, before cell mapping. The
+other units did not get a turn. Outside the P = 128 flow, a kd_mimo symbol slice alone gave
+83,902 cells and +886 ps, and kd_dgd at P = 16 gave 40,027 cells and +1,290 ps, from runs
+outside `make synth` that the kd_mimo and kd_dgd notes record. The figures have no wires or placement, and a chain of logic through two
+modules shows as two port-to-port paths and is not proven either way.
 
 ## Known issues
 
 Failing tests, kept in the suite:
 
-- `top16:ber_16qam` reads a BER of 1.31e-2 against the 1.1e-2 target at 13.90 dB, at P = 16 with
-  static MMSE taps. The requirement itself is set at P = 128 over 2^20 symbols against the
-  same-algorithm double model, which does not exist yet.
-- `top128:cd_qpsk:cd=1600` and `top128:cd_qpsk:cd=-1600` are error free since the timing restart
-  on a new CD set, but SAT_TIMING counts 11 and 10 words. The unwrap limit of the timing loop is
-  hit on uncompensated bins before the CD commit arrives, and that is counted as a saturation.
-- `top128:smoke_16qam` is error free but SAT_CPR counts one word: while the static taps sit at
-  the wrong T/2 position a symbol of magnitude 2069 reaches kd_cpr, and its rotation exceeds
-  2047.
-- `bitexact:kd_timing` parts from the design on every seed after 3,000 to 4,000 clocks. The
-  kd_timing note says that a loop stop wins over an update in the same clock, and the design
-  completes the update. With the model changed to let the update complete, six seeds match over
-  16,000 words, so one of the two must change.
-- `kd_adapt:default` (unit) failed on the centre-of-gravity steer, the reinit mirror centre and
-  the Y row on a software load. The first two came from weights of a signed packed array taken
-  as unsigned in the COG measure, which is fixed. On the rerun every tap matches the model in
-  all 30,724 cycles, but the COG output differs in 1,051 cycles (first by 25 LSB in cycle
-  19,568), the singularity outputs differ in 61 cycles, and one DD phase did not hold the QPSK
-  dispersion below 0.1.
-- `kd_cpr:default` (unit) matches the C model bit for bit in every phase-search scenario and in
-  `pilot_slip_0` (8 corrections as expected), then stops in `pilot_slip_1` with a block a
-  quarter turn off and no slip to correct (polarization Y, word 106). `kd_cpr:search` runs the
-  same testbench without the pilot-slip scenarios, passes, and is the test of the kd_cpr mutant
-  rows.
-- The adaptive top-level tests `adapt_blind`, `adapt_align:skew=1`, `adapt_align:skew=2`,
-  `adapt_sop_track` and `adapt_cog` fail. CMA from the centre spike does not reach a clean link,
-  and the chained bit-exact check parts in kd_timing once adaptation runs, which points at the
-  kd_timing loop disagreement above or at the COG steer. The unit model also shows that at the
-  reset step sizes (MU_CMA 10, LEAK_SHIFT 14) leakage outweighs the CMA gradient.
-- `acq_zero_input` and `acq_lock_loss` fail in the chained bit-exact check, because the chain
-  has no model of the CD scan that the sequencer starts. Their own checks have not been read.
-- `foe_sweep` tracks a 5 GHz sweep with no bit error, but the increment lags by 0.0175 rad per
-  symbol against a limit of 0.0163.
-- `phase_slip` corrects every slip at the pilots and counts two per burst, but the errors end up
-  to 7 symbols after the block the test expects. At P = 16 the correction takes effect one block
-  later than the kd_cpr note states, within its worst-case delay of 128 symbols.
-- `snr_estimate` reads 18.3 dB at 20 dB (inside the -2.0/+0.8 dB tolerance), but QPSK loses lock
-  when the channel drops to 11 dB.
-- `qpsk_low_snr` locked and ran at 9.18 dB with a BER of 2.6e-3 on seed 1, but failed in the
-  chained bit-exact check of kd_foe, on a run made before the model took the estimator's
-  rounding. It has not been rerun. The earlier case of a locked link with a BER near 0.5 at low
-  SNR looks like the timing loop slipping by T/2, not a kd_frame decision.
-- `acq_time` at P = 128 fails at the first three superframe phases: no DD mode with lock within
-  8,192 clocks, after 17 reacquisitions. CMA does not converge at the top level (see the
-  adaptive tests above), so the sequencer times out.
-- `acq_time:case=3`, `acq_wrong_cd` and `tracking` at P = 128 have not been seen to pass.
+- `top128:cd_qpsk:cd=1600` and `top128:cd_qpsk:cd=-1600` no longer reach superframe lock at
+  either tap position (STATUS shows timing lock and no frame lock). They locked and were error
+  free on builds without the new kd_frame pilot check and the new timing-loop turn rule. A build
+  with the turn rule reverted fails the same way, so the pilot check is the suspect: it can fail
+  every confirmation while the fine frequency loop is still settling. `acq_wrong_cd` and
+  `accuracy:fo_ghz=2.5` below show the same regression.
+- `top128:tracking` reads a BER of 1.41e-2 against its 1.3e-2 limit with 500 kHz linewidth and
+  500 krad/s SOP rotation under DD at 13.90 dB, with 5 slips corrected, none uncorrected and no
+  loss of lock.
+- `top128:acq_time:case=0` reaches no DD mode with lock within 8,192 clocks (five
+  reacquisitions), and `case=2` reaches it in 5,003 clocks against 4,096 after two. Cases 1 and
+  3 pass in 3,499 and 1,643 clocks. In the failing 16QAM cases the sequencer leaves CMA after
+  45 to 110 clocks, on the first training detection, so the coarse frequency estimate is taken
+  on outputs that are still mixed. A minimum CMA dwell or a convergence test in the sequencer is
+  the likely fix.
+- `top128:acq_wrong_cd` reaches no DD mode with lock after 16 reacquisitions. Before the same
+  regression as `cd_qpsk` the forced scan recovered the CD (1,592 ps/nm), the link was error
+  free and the unrelated commit kept it, and the test failed only on saturation counts during
+  acquisition.
+- `top128:accuracy:fo_ghz=2.5` reaches no superframe lock at either tap position, like
+  `cd_qpsk` above; before that regression it read 1.46e-2. The same-algorithm receiver with the
+  same static taps also misses at +2.5 GHz (1.38e-2 to 1.64e-2 over seeds), and reaches 1.04e-2
+  when it adapts, so the test waits on adaptive bring-up at P = 128.
+- `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
+  16QAM from 14 to 20 dB, but 16QAM reads 4.66 and 5.90 dB at 11 dB and -0.07 and -1.16 dB at
+  8 dB. The cause is inferred, not measured: phase-search slips in 16QAM at low SNR put pilots
+  taken before their correction into the noise sum.
+- `top16:monitors` reads every monitor but fails on DGD: 168.7 ps against 162.8 ps for the
+  static taps of a one-symbol DGD, 0.036 T against the kd_dgd note's 0.025 T. CD_IN_USE, SLIPS
+  and the saturation counters are exact and SNR is inside its tolerance. FOE_INC_MON and
+  CD_SCAN_RESULT are printed but not checked, because the specification gives them no
+  tolerance.
+- `top16:ber_16qam` reads a BER of 1.31e-2 against 1.1e-2 at 13.90 dB, at P = 16 with static
+  MMSE taps against theory. The requirement itself is set at P = 128 against the same-algorithm
+  receiver, which the accuracy tests measure.
 
 Targets not measured or not met:
 
-- Accuracy at P = 128 over 2^20 symbols against the same-algorithm double-precision receiver,
-  which is not built.
-- Acquisition within 4,096 clocks and tracking at 500 krad/s and 500 kHz. The tests exist and do
-  not pass yet.
-- The full-size synthesis and timing of every unit. `make synth` is hierarchical now, but it has
-  run on kd_demap at P = 16 only.
+- Accuracy: `top128:accuracy:fo_ghz=0` passes on the suite's seed (1.04e-2) but has little margin.
+  Over seeds 2 to 5 the RTL read 1.23e-2, 1.05e-2, 1.01e-2 and 1.01e-2 against 1.0e-2 to 1.09e-2
+  for the model, so seed 2 misses. Both accuracy tests run with static MMSE taps in manual mode,
+  not with the adaptive bring-up.
+- Acquisition within 4,096 clocks: two of four superframe phases miss (above).
+- Tracking at 500 krad/s and 500 kHz at P = 128: BER 1.41e-2 against 1.3e-2 (above).
+- Synthesis and timing of every unit at P = 128: figures for kd_ctrl only (see the table above).
+  Its worst port-to-port path, the APB read mux from PADDR to PRDATA, is -596 ps, and the
+  register read data is not registered yet.
 
 Weaknesses and gaps:
 
 - The bit-exact chain check compares every LLR at P = 16 only. It takes the outputs of kd_frame,
-  kd_adapt and kd_ctrl from the design and has no model of the CD scan, so tests that run the
-  scan cannot pass it.
+  kd_adapt and kd_ctrl from the design. The CD scan is modelled in the chain from the kd_cdcomp
+  note and has been checked against the design in three scans.
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
-  metric. At P = 16 the metric is flat and the result is noise.
-- The fine frequency estimator is noisy in 16QAM, and pilot correction does nothing until
-  kd_frame sends its first quadrant pulse.
-- The singularity measure on the outputs is taken at zero lag, so two outputs that carry one
-  polarization a few symbols apart are only caught through kd_frame's report.
-- The kd_cdcomp coefficient banks are 12 kbit of flip-flops at P = 128, over the 4,096-bit
-  wrapper rule, because every entry is read in every clock.
-- Mutant rows 8 and 10 left the table because their lines in kd_cpr are gone, so it holds 28
-  rows. Two are waived (rows 2 and 19, reasons in the table).
+  metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
+  -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
+- At P = 128 the timing loop still loses lock near clock 9,000 to 10,000 at 9 dB and wanders by
+  one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
+- The kd_frame pilot check (64-pilot groups, more than 16 changes) has no unit test that drives a
+  wrong link into it, and its thresholds come from reasoning about error rates.
+- The DGD engine is shown accurate on synthetic tap sets only; a near-singular tap matrix reads
+  about T.
+- kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
+  pathological acquisition state.
+- acq_time runs four superframe phases a quarter superframe apart, so the worst phase is only
+  approached to within 32 clocks. adapt_cog uses a DGD and PDL channel as a stand-in for a
+  static detector bias, which gives a weak steer. Most top-level results are from one seed.
+- The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
+  generator is gone, and rows 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
+  the table).
 - The netlist test from X in Icarus has not been run.
-- DGD reads 0, because the DGD engine is not built.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
