@@ -141,7 +141,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 2,681 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against tap sets built from a known DGD, 0 to 30 ps | worst error 0.22 ps at P = 128 | | `make test` (unit kd_dgd) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
-| Timing lock from reset | 302 clocks | 512 | `make test` (timing_lock_time) |
+| Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL | COVLINE | 90 % | `make coverage` |
 | Mutants | MUTANTS | every enabled row killed | `make mutants` |
@@ -166,10 +166,11 @@ The runs were made one unit at a time at the lowest priority on a shared machine
 mapped before identical copies were merged, so its 13 event counters were mapped 13 times.
 kd_demap was stopped while the flow still flattened it, kd_foe after 29 minutes in resource
 sharing (which the flow now leaves out), and kd_ingest after 38 minutes, before cell mapping. The
-other units did not get a turn. Outside the P = 128 flow, a kd_mimo symbol slice alone gave
-83,902 cells and +886 ps, and kd_dgd at P = 16 gave 40,027 cells and +1,290 ps, from runs
-outside `make synth` that the kd_mimo and kd_dgd notes record. The figures have no wires or placement, and a chain of logic through two
-modules shows as two port-to-port paths and is not proven either way.
+other units did not get a turn. A kd_mimo symbol slice alone gave 83,902 cells and +886 ps, and
+kd_dgd at P = 16 gave 40,027 cells and +1,290 ps, from runs of the same flow outside
+`make synth` that the kd_mimo and kd_dgd notes record. The figures have no wires or placement,
+and a chain of logic through two modules shows as two port-to-port paths and is not proven
+either way.
 
 ## Known issues
 
