@@ -179,9 +179,11 @@ Failing tests, kept in the suite:
 - `top128:cd_qpsk:cd=1600` and `top128:cd_qpsk:cd=-1600` no longer reach superframe lock at
   either tap position (STATUS shows timing lock and no frame lock). They locked and were error
   free on builds without the new kd_frame pilot check and the new timing-loop turn rule. A build
-  with the turn rule reverted fails the same way, so the pilot check is the suspect: it can fail
-  every confirmation while the fine frequency loop is still settling. `acq_wrong_cd` and
-  `accuracy:fo_ghz=2.5` below show the same regression.
+  with the turn rule reverted fails the same way, and a build with the pilot check's two verdicts
+  held off passes `cd_qpsk:cd=1600` with every saturation counter at 0 and locks
+  `accuracy:fo_ghz=2.5` (BER 1.50e-2). The pilot check is therefore the cause: it fails every
+  confirmation of these static-tap bring-ups, probably while the fine frequency loop is still
+  settling. `acq_wrong_cd` and `accuracy:fo_ghz=2.5` below show the same regression.
 - `top128:tracking` reads a BER of 1.41e-2 against its 1.3e-2 limit with 500 kHz linewidth and
   500 krad/s SOP rotation under DD at 13.90 dB, with 5 slips corrected, none uncorrected and no
   loss of lock.
