@@ -143,8 +143,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL | COVLINE | 90 % | `make coverage` |
-| Mutants | MUTANTS | every enabled row killed | `make mutants` |
+| Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 97.9 % of 4,470 lines and 97.2 % of 4,950 branches, 12 of 12 cover points | 90 % | `make coverage` |
+| Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
 | CI command on a clean clone | CITIME | 30 minutes aimed, 120 at most | `.ci/run` |
 
 ## Synthesis and timing at P = 128
