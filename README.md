@@ -145,7 +145,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 97.9 % of 4,470 lines and 97.2 % of 4,950 branches, 12 of 12 cover points | 90 % | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
-| CI command on a clean clone | CITIME | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 65 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
 ## Synthesis and timing at P = 128
 
@@ -222,6 +222,9 @@ Targets not measured or not met:
   not with the adaptive bring-up.
 - Acquisition within 4,096 clocks: two of four superframe phases miss (above).
 - Tracking at 500 krad/s and 500 kHz at P = 128: BER 1.41e-2 against 1.3e-2 (above).
+- The CI command takes 65 minutes against the 30-minute aim. `make -j4` starts formal and the
+  mutants before the top-level tests, which then wait for a slot, and `acq_wrong_cd` alone runs
+  17 minutes at P = 128 (the P = 128 model is compiled at -O0).
 - Synthesis and timing of every unit at P = 128: figures for kd_ctrl only (see the table above).
   Its worst port-to-port path, the APB read mux from PADDR to PRDATA, is -596 ps, and the
   register read data is not registered yet.
