@@ -1000,7 +1000,6 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
   long long detector = unit->cycle - DETECT_DEPTH;
   const kd_bx_timing_block_t *block = NULL;
   int usable = 0, pass = 1, judge, filter, filter_err, error, turn;
-  int locked_before = unit->locked;
 
   if (detector >= 0) block = &unit->blocks[timing_index(detector)];
   if (block && block->present && block->window_clean) {
@@ -1025,7 +1024,7 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
     timing_stop(unit);
     return;
   }
-  if (locked_before) unit->tracking = 1;
+  if (unit->locked) unit->tracking = 1;
   if (judge) timing_judge_lock(unit);
   if (filter) timing_filter(unit, filter_err);
   if (freeze || !usable || !pass) return;
@@ -1034,7 +1033,7 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
    * turn limit is dropped */
   error = block->error;
   turn = 0;
-  if (!locked_before && !unit->tracking) {
+  if (!unit->tracking) {
     if (unit->previous_error > 16384 && error < -16384) turn = 1;
     if (unit->previous_error < -16384 && error > 16384) turn = -1;
   }
