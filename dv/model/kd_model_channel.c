@@ -219,7 +219,6 @@ void kd_channel_init(kd_model_t *m) {
       abort();
     }
     while (size < 4.0 * span && size < KD_GRID_RING / 4) size <<= 1;
-    if (size > KD_GRID_RING / 4) size = KD_GRID_RING / 4;
     m->fft_size = size;
     m->fft_keep = size / 2;
   }
