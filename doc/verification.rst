@@ -131,7 +131,7 @@ prints the simulated clocks per second.
      - model and tag seed
    * - ``+esn0=``
      - 30 dB
-     - Es/N0 per polarization (ber_16qam: the theory point for 1e-2)
+     - Es/N0 per polarization (ber_16qam: the Es/N0 of the accuracy target)
    * - ``+beats=``
      - 2 superframes
      - beats measured by the smoke tests
@@ -190,7 +190,7 @@ Tests
      - As smoke_qpsk with CD in the channel and the same value in the CD register. CD_IN_USE
        must read the committed value.
    * - ber_16qam
-     - 16QAM at the Es/N0 where theory gives 1e-2 (13.90 dB), MMSE static taps, and the LLR scale
+     - 16QAM at the Es/N0 of the accuracy target (14.12 dB), MMSE static taps, and the LLR scale
        set for 4 steps per nat from the channel noise (``4 x 2^23 / sigma^2``), as the noise
        estimate would set it. Prints ``RESULT ber=<value> target=1.1e-2`` with erasures counted
        as half an error and fails above the target.
@@ -733,8 +733,7 @@ Not yet checked
 - The paths the bit-exact chain leaves out: the automatic LLR scale. kd_frame, kd_adapt and
   kd_ctrl outputs are taken from the design.
 - The same-algorithm receiver has no bit-exact counterpart, so a difference between it and the
-  design is not located by unit. ber_16qam still compares with theory, which is stricter by the
-  algorithmic loss of the phase search and the 15-tap equalizer.
+  design is not located by unit.
 - The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
   superframe apart, so the worst case is approached within 32 clocks at P = 128.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog

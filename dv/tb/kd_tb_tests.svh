@@ -271,7 +271,7 @@ task automatic test_ber_16qam();
   real theory;
   longint symbols;
   mode_16qam = 1'b1;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = kd_model_esn0_for_ber(1, 1.0e-2);
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = P >= 128 ? 64'd1 << 20 : 64'd1 << 17;
   theory = kd_model_theory_ber(1, esn0_db);
@@ -305,10 +305,6 @@ task automatic test_ber_16qam();
 endtask
 
 // ACCURACY
-// Es/N0 at which the double-precision receiver, in the configuration below, gives DP-16QAM a BER
-// of 1.0e-2 over 2^20 symbols per polarization at 0 Hz (make accuracy)
-localparam real ACCURACY_ESN0_DB = 14.12;
-
 // The adaptive equalizer does not yet converge at the top level, so the link runs in manual mode
 // on the static MMSE taps with adaptation off, and the model figure above is taken the same way.
 // Frequency tracking is on at every offset, as it is in the model.

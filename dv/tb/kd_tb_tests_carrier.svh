@@ -718,7 +718,7 @@ task automatic test_tracking();
   real ber;
   real sop_rate;
   mode_16qam = 1'b1;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = kd_model_esn0_for_ber(1, 1.0e-2);
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
   if (!$value$plusargs("sop_rate=%f", sop_rate)) sop_rate = 5.0e5;

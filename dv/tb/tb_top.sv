@@ -446,6 +446,11 @@ module tb_top;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d clocks without the end of the test", cycle);
   end
 
+  // Es/N0 at which the same-algorithm double-precision receiver with static MMSE taps gives
+  // DP-16QAM a BER of 1.0e-2 over 2^20 symbols per polarization at 0 Hz (make accuracy). The
+  // accuracy, tracking and ber_16qam tests run at it.
+  localparam real ACCURACY_ESN0_DB = 14.12;
+
   `include "kd_tb_tests_carrier.svh"
   `include "kd_tb_tests_acq.svh"
   `include "kd_tb_tests.svh"
