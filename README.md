@@ -121,6 +121,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.12 dB with static MMSE taps (theory 13.90 dB), 14.43 dB adaptive | | `make accuracy` |
 | RTL BER at P = 128 at that Es/N0, 2^20 symbols per polarization, static MMSE taps | 1.04e-2 at 0 Hz; no lock at +2.5 GHz | 1.1e-2 | `make test` (top128 accuracy) |
+| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.12 dB, 2^20 symbols per polarization | BER 1.20e-2, 2 slips corrected, 0 uncorrected | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | QPSK and 16QAM at 30 dB, static taps | 0 bit errors, saturation counters 0, at P = 16 and P = 128 | | `make test` (smoke_qpsk, smoke_16qam) |
 | Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty -0.03 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
@@ -184,9 +185,6 @@ Failing tests, kept in the suite:
   `accuracy:fo_ghz=2.5` (BER 1.50e-2). The pilot check is therefore the cause: it fails every
   confirmation of these static-tap bring-ups, probably while the fine frequency loop is still
   settling. `acq_wrong_cd` and `accuracy:fo_ghz=2.5` below show the same regression.
-- `top128:tracking` reads a BER of 1.41e-2 against its 1.3e-2 limit with 500 kHz linewidth and
-  500 krad/s SOP rotation under DD at 13.90 dB, with 5 slips corrected, none uncorrected and no
-  loss of lock.
 - `top128:acq_time:case=0` reaches no DD mode with lock within 8,192 clocks (five
   reacquisitions), and `case=2` reaches it in 5,003 clocks against 4,096 after two. Cases 1 and
   3 pass in 3,499 and 1,643 clocks. In the failing 16QAM cases the sequencer leaves CMA after
@@ -210,9 +208,9 @@ Failing tests, kept in the suite:
   and the saturation counters are exact and SNR is inside its tolerance. FOE_INC_MON and
   CD_SCAN_RESULT are printed but not checked, because the specification gives them no
   tolerance.
-- `top16:ber_16qam` reads a BER of 1.31e-2 against 1.1e-2 at 13.90 dB, at P = 16 with static
-  MMSE taps against theory. The requirement itself is set at P = 128 against the same-algorithm
-  receiver, which the accuracy tests measure.
+- `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.12 dB, at P = 16 with static
+  MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
+  the accuracy tests measure.
 
 Targets not measured or not met:
 
@@ -221,7 +219,6 @@ Targets not measured or not met:
   for the model, so seed 2 misses. Both accuracy tests run with static MMSE taps in manual mode,
   not with the adaptive bring-up.
 - Acquisition within 4,096 clocks: two of four superframe phases miss (above).
-- Tracking at 500 krad/s and 500 kHz at P = 128: BER 1.41e-2 against 1.3e-2 (above).
 - The CI command takes 65 minutes against the 30-minute aim. `make -j4` starts formal and the
   mutants before the top-level tests, which then wait for a slot, and `acq_wrong_cd` alone runs
   17 minutes at P = 128 (the P = 128 model is compiled at -O0).
