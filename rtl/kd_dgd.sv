@@ -13,6 +13,17 @@ module kd_dgd
   localparam int ENTRIES = NPOL * NPOL;  // XX, XY, YX, YY
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int TAP_INDEX_W = $clog2(NTAP);
+  localparam int PASSES = 4;  // 0 and +/-0.15, +/-0.30, +/-0.45 of the symbol rate
+  localparam int PASS_W = $clog2(PASSES);
+  localparam int FREQS = 2 * PASSES - 1;
+  localparam int FREQ_W = $clog2(FREQS);
+  localparam int FREQ_CENTRE = PASSES - 1;
+  localparam int SEGMENTS = FREQS - 1;
+  localparam int SEGMENT_W = $clog2(SEGMENTS);
+  localparam int CIRCLE = 40;  // twiddle phase steps per turn
+  localparam int TWIDDLE_INDEX_W = $clog2(CIRCLE);
+  localparam int LEVEL_W = $clog2(CIRCLE / 4 + 1);
+  localparam int PASS_STEP = 3;  // 0.15/T is 3 phase steps per T/2 tap
   localparam int TWIDDLE_W = 16;  // 1.0 = 2^14
   localparam int TWIDDLE_PROD_W = TAP_W + TWIDDLE_W;
   localparam int DFT_W = TWIDDLE_PROD_W + 3;  // 15 terms of at most 2^25.5
@@ -27,24 +38,27 @@ module kd_dgd
   localparam int ROOT_W = RADICAND_W / 2;
   localparam int ANGLE_IN_SHIFT = CORDIC_IN_W - 1 - ROOT_W;
   localparam int ANGLE_W = 16;  // 2*pi = 2^16
-  localparam int STEPS = 10;
-  localparam int STEPS_DET = 8;
-  localparam int COUNT_W = 7;
+  localparam int WEIGHT_W = 2;
+  localparam int ANGLE_SUM_W = ANGLE_W + 4;  // weights add up to 12
+  localparam int STEPS = 15;
+  localparam int STEPS_M = 12;
+  localparam int COUNT_W = 8;
 
   // Phase lengths, the last stage of each pipeline included.
-  localparam int DFT_LEN = ENTRIES * NTAP + 3;
-  localparam int MAC_DET_LEN = STEPS_DET + 3;
-  localparam int MAC_AB_LEN = STEPS - STEPS_DET + 3;
+  localparam int DFT_LEN = PASSES * ENTRIES * NTAP + 3;
+  localparam int MAC_M_LEN = STEPS_M + 3;
+  localparam int MAC_AB_LEN = STEPS - STEPS_M + 3;
   localparam int CORDIC_LEN = FOE_CORDIC_STEPS + 1;  // load, then one step per clock
   localparam int ROOT_LEN = ROOT_W + 1;
   localparam int CORDIC_STEP_W = $clog2(FOE_CORDIC_STEPS);
 
-  // The estimate is half the eigenvalue phase difference, in 2^-16 turns, at frequencies of
-  // +/-1/(8T). The DGD is that angle times 8T, and the register counts 0.1 ps, so one angle
-  // step is 80 T / 2^16 register steps with T = 1 / (P x 384 MHz).
+  // The estimate is the weighted sum over six segments of 0.15/T of half the eigenvalue phase
+  // difference, in 2^-16 turns, with weights 1, 2, 3, 3, 2, 1. The DGD is that sum times
+  // T / (0.9 x 2^16), and the register counts 0.1 ps with T = 1 / (P x 384 MHz), so one step of
+  // the sum is 200,000,000 / (27 P) / 2^24 register steps.
   localparam int DGD_SCALE_W = 24;
   localparam int SCALE_SHIFT = 24;
-  localparam longint DGD_SCALE = (64'd160_000_000 + 64'(3 * P) / 2) / 64'(3 * P);
+  localparam longint DGD_SCALE = (64'd200_000_000 + 64'(27 * P) / 2) / 64'(27 * P);
 
   typedef struct packed {
     logic signed [DFT_W-1:0] re;
@@ -65,19 +79,21 @@ module kd_dgd
     IDLE,
     DFT,
     NORM_W,
-    MAC_DET,
+    MAC_M,
     NORM_P,
     MAC_AB,
     NORM_AB,
     MAGNITUDE,
     ROOT,
     ANGLE,
+    ACCUMULATE,
     SCALE
   } state_e;
 
   // MAC PROGRAM
-  // Operands 0 to 3 are W1 (XX, XY, YX, YY at -1/(8T)), 4 to 7 are W2 (at +1/(8T)), then the
-  // normalized trace and determinants.
+  // Operands 0 to 3 are XX, XY, YX, YY at the lower frequency of the segment, 4 to 7 the same
+  // at the upper one, then the normalized entries of M = W2 adj(W1): its trace, the difference
+  // of its diagonal and its two off-diagonal entries.
   localparam int REG_A1 = 0;
   localparam int REG_B1 = 1;
   localparam int REG_C1 = 2;
@@ -87,22 +103,24 @@ module kd_dgd
   localparam int REG_C2 = 6;
   localparam int REG_D2 = 7;
   localparam int REG_TRACE = 8;
-  localparam int REG_DET1 = 9;
-  localparam int REG_DET2 = 10;
-  localparam int REGS = 11;
+  localparam int REG_DIFF = 9;
+  localparam int REG_UPPER = 10;
+  localparam int REG_LOWER = 11;
+  localparam int PRODUCT_REGS = 4;
 
   typedef enum logic [1:0] {
     OP_LOAD,
     OP_ADD,
     OP_SUB,
-    OP_SUB4
+    OP_ADD4
   } mac_op_e;
 
   typedef enum logic [2:0] {
     DEST_NONE,
-    DEST_DET1,
-    DEST_DET2,
     DEST_TRACE,
+    DEST_DIFF,
+    DEST_UPPER,
+    DEST_LOWER,
     DEST_A,
     DEST_B
   } mac_dest_e;
@@ -114,39 +132,65 @@ module kd_dgd
     mac_dest_e  dest;
   } mac_step_t;
 
-  // det1 = a1 d1 - b1 c1, det2 = a2 d2 - b2 c2, trace of W2 adj(W1), A = trace^2 and
-  // B = A - 4 det1 det2
+  // M = [[a2 d1 - b2 c1, b2 a1 - a2 b1], [c2 d1 - d2 c1, d2 a1 - c2 b1]], A = trace^2 and
+  // B = diff^2 + 4 upper lower = trace^2 - 4 det M. B is formed from the small entries directly
+  // and not as a difference of two large products, which would leave only the square root of
+  // the rounding error for a small DGD.
   localparam mac_step_t PROGRAM[STEPS] = '{
-      '{4'(REG_A1), 4'(REG_D1), OP_LOAD, DEST_NONE},
-      '{4'(REG_B1), 4'(REG_C1), OP_SUB, DEST_DET1},
-      '{4'(REG_A2), 4'(REG_D2), OP_LOAD, DEST_NONE},
-      '{4'(REG_B2), 4'(REG_C2), OP_SUB, DEST_DET2},
+      '{4'(REG_A2), 4'(REG_D1), OP_LOAD, DEST_NONE},
+      '{4'(REG_B2), 4'(REG_C1), OP_SUB, DEST_NONE},
+      '{4'(REG_C2), 4'(REG_B1), OP_ADD, DEST_NONE},
+      '{4'(REG_D2), 4'(REG_A1), OP_SUB, DEST_DIFF},
       '{4'(REG_A2), 4'(REG_D1), OP_LOAD, DEST_NONE},
       '{4'(REG_B2), 4'(REG_C1), OP_SUB, DEST_NONE},
       '{4'(REG_C2), 4'(REG_B1), OP_SUB, DEST_NONE},
       '{4'(REG_D2), 4'(REG_A1), OP_ADD, DEST_TRACE},
+      '{4'(REG_B2), 4'(REG_A1), OP_LOAD, DEST_NONE},
+      '{4'(REG_A2), 4'(REG_B1), OP_SUB, DEST_UPPER},
+      '{4'(REG_C2), 4'(REG_D1), OP_LOAD, DEST_NONE},
+      '{4'(REG_D2), 4'(REG_C1), OP_SUB, DEST_LOWER},
       '{4'(REG_TRACE), 4'(REG_TRACE), OP_LOAD, DEST_A},
-      '{4'(REG_DET1), 4'(REG_DET2), OP_SUB4, DEST_B}
+      '{4'(REG_DIFF), 4'(REG_DIFF), OP_LOAD, DEST_NONE},
+      '{4'(REG_UPPER), 4'(REG_LOWER), OP_ADD4, DEST_B}
   };
 
   // TWIDDLES
-  // cos(k pi / 8) for k = 0 to 4 in Q1.14
-  localparam logic signed [TWIDDLE_W-1:0] COS_LEVEL[5] = '{
-      16'sd16384, 16'sd15137, 16'sd11585, 16'sd6270, 16'sd0
+  // cos(k pi / 20) for k = 0 to 10 in Q1.14
+  localparam logic signed [TWIDDLE_W-1:0] COS_LEVEL[11] = '{
+      16'sd16384,
+      16'sd16182,
+      16'sd15582,
+      16'sd14598,
+      16'sd13255,
+      16'sd11585,
+      16'sd9630,
+      16'sd7438,
+      16'sd5063,
+      16'sd2563,
+      16'sd0
   };
 
-  function automatic logic signed [TWIDDLE_W-1:0] twiddle_cos(input logic [3:0] index);
-    logic [2:0] level;
-    if (index <= 4'd4) begin
-      level = 3'(index);
-    end else if (index <= 4'd8) begin
-      level = 3'(4'd8 - index);
-    end else if (index <= 4'd12) begin
-      level = 3'(index - 4'd8);
+  function automatic logic signed [TWIDDLE_W-1:0] twiddle_cos(
+      input logic [TWIDDLE_INDEX_W-1:0] index);
+    logic [LEVEL_W-1:0] level;
+    if (index <= TWIDDLE_INDEX_W'(10)) begin
+      level = LEVEL_W'(index);
+    end else if (index <= TWIDDLE_INDEX_W'(20)) begin
+      level = LEVEL_W'(TWIDDLE_INDEX_W'(20) - index);
+    end else if (index <= TWIDDLE_INDEX_W'(30)) begin
+      level = LEVEL_W'(index - TWIDDLE_INDEX_W'(20));
     end else begin
-      level = 3'(4'd0 - index);
+      level = LEVEL_W'(TWIDDLE_INDEX_W'(CIRCLE) - index);
     end
-    return (index > 4'd4 && index < 4'd12) ? -COS_LEVEL[level] : COS_LEVEL[level];
+    return (index > TWIDDLE_INDEX_W'(10) && index < TWIDDLE_INDEX_W'(30)) ? -COS_LEVEL[level]
+        : COS_LEVEL[level];
+  endfunction
+
+  function automatic logic [TWIDDLE_INDEX_W-1:0] phase_add(input logic [TWIDDLE_INDEX_W-1:0] phase,
+                                                   input logic [TWIDDLE_INDEX_W-1:0] step);
+    logic [TWIDDLE_INDEX_W:0] sum;
+    sum = {1'b0, phase} + {1'b0, step};
+    return (sum >= (TWIDDLE_INDEX_W + 1)'(CIRCLE)) ? TWIDDLE_INDEX_W'(sum - (TWIDDLE_INDEX_W + 1)'(CIRCLE)) : TWIDDLE_INDEX_W'(sum);
   endfunction
 
   // NORMALIZATION
@@ -170,24 +214,29 @@ module kd_dgd
 
   // SEQUENCER
   // A run starts when the engine is idle and a load pulse arrives or arrived while it was busy.
-  state_e                state_q;
-  logic   [ COUNT_W-1:0] count_q;
-  logic                  pending_q;
-  logic                  start;
+  state_e                  state_q;
+  logic   [   COUNT_W-1:0] count_q;
+  logic   [ SEGMENT_W-1:0] segment_q;
+  logic                    pending_q;
+  logic                    start;
+  logic                    last_segment;
 
-  assign start = state_q == IDLE && (adapt_dgd_taps_load || pending_q);
+  assign start        = state_q == IDLE && (adapt_dgd_taps_load || pending_q);
+  assign last_segment = segment_q == SEGMENT_W'(SEGMENTS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= IDLE;
       count_q   <= '0;
+      segment_q <= '0;
       pending_q <= 1'b0;
     end else begin
       pending_q <= !start && (pending_q || adapt_dgd_taps_load);
       count_q   <= count_q + 1'b1;
       case (state_q)
         IDLE: begin
-          count_q <= '0;
+          count_q   <= '0;
+          segment_q <= '0;
           if (start) state_q <= DFT;
         end
         DFT: begin
@@ -198,12 +247,12 @@ module kd_dgd
         end
         NORM_W: begin
           if (count_q == COUNT_W'(1)) begin
-            state_q <= MAC_DET;
+            state_q <= MAC_M;
             count_q <= '0;
           end
         end
-        MAC_DET: begin
-          if (count_q == COUNT_W'(MAC_DET_LEN - 1)) begin
+        MAC_M: begin
+          if (count_q == COUNT_W'(MAC_M_LEN - 1)) begin
             state_q <= NORM_P;
             count_q <= '0;
           end
@@ -240,8 +289,17 @@ module kd_dgd
         end
         ANGLE: begin
           if (count_q == COUNT_W'(CORDIC_LEN - 1)) begin
-            state_q <= SCALE;
+            state_q <= ACCUMULATE;
             count_q <= '0;
+          end
+        end
+        ACCUMULATE: begin
+          count_q <= '0;
+          if (last_segment) begin
+            state_q <= SCALE;
+          end else begin
+            state_q   <= MAC_M;
+            segment_q <= segment_q + 1'b1;
           end
         end
         SCALE: begin
@@ -268,27 +326,37 @@ module kd_dgd
     end
   end
 
-  // DFT AT TWO FREQUENCIES
-  // W1 = sum w(t) exp(+j pi t / 8) and W2 = sum w(t) exp(-j pi t / 8), one tap per clock.
+  // DFT AT SEVEN FREQUENCIES
+  // Pass k gives W(-f) = sum w(t) exp(+j pi 0.15 k t) and W(+f) = sum w(t) exp(-j pi 0.15 k t)
+  // at f = 0.15 k / T, one tap per clock. Pass 0 gives W(0) alone.
+  logic [     PASS_W-1:0] dft_pass_q;
   logic [    ENTRY_W-1:0] dft_entry_q;
   logic [TAP_INDEX_W-1:0] dft_tap_q;
+  logic [    TWIDDLE_INDEX_W-1:0] dft_phase_q;
   logic                   dft_issue;
 
-  assign dft_issue = state_q == DFT && count_q < COUNT_W'(ENTRIES * NTAP);
+  assign dft_issue = state_q == DFT && count_q < COUNT_W'(PASSES * ENTRIES * NTAP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dft_pass_q  <= '0;
       dft_entry_q <= '0;
       dft_tap_q   <= '0;
+      dft_phase_q <= '0;
     end else if (start) begin
+      dft_pass_q  <= '0;
       dft_entry_q <= '0;
       dft_tap_q   <= '0;
+      dft_phase_q <= '0;
     end else if (dft_issue) begin
       if (dft_tap_q == TAP_INDEX_W'(NTAP - 1)) begin
         dft_tap_q   <= '0;
+        dft_phase_q <= '0;
         dft_entry_q <= dft_entry_q + 1'b1;
+        if (dft_entry_q == ENTRY_W'(ENTRIES - 1)) dft_pass_q <= dft_pass_q + 1'b1;
       end else begin
-        dft_tap_q <= dft_tap_q + 1'b1;
+        dft_tap_q   <= dft_tap_q + 1'b1;
+        dft_phase_q <= phase_add(dft_phase_q, TWIDDLE_INDEX_W'(PASS_STEP * dft_pass_q));
       end
     end
   end
@@ -296,6 +364,7 @@ module kd_dgd
   logic valid_d1, valid_d2, valid_d3;
   logic first_d1, first_d2, first_d3;
   logic [ENTRY_W-1:0] entry_d1, entry_d2, entry_d3;
+  logic [PASS_W-1:0] pass_d1, pass_d2, pass_d3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,14 +385,17 @@ module kd_dgd
 
   always_ff @(posedge clk) begin
     tap_d1   <= snapshot_q[dft_entry_q][dft_tap_q];
-    cos_d1   <= twiddle_cos(4'(dft_tap_q));
-    sin_d1   <= twiddle_cos(4'(dft_tap_q) - 4'd4);
+    cos_d1   <= twiddle_cos(dft_phase_q);
+    sin_d1   <= twiddle_cos(phase_add(dft_phase_q, TWIDDLE_INDEX_W'(CIRCLE * 3 / 4)));
     first_d1 <= dft_tap_q == '0;
     entry_d1 <= dft_entry_q;
+    pass_d1  <= dft_pass_q;
     first_d2 <= first_d1;
     entry_d2 <= entry_d1;
+    pass_d2  <= pass_d1;
     first_d3 <= first_d2;
     entry_d3 <= entry_d2;
+    pass_d3  <= pass_d2;
   end
 
   // four products, alone in their stage
@@ -347,85 +419,94 @@ module kd_dgd
     term2_d3.im <= DFT_W'(im_cos_d2) - DFT_W'(re_sin_d2);
   end
 
-  // accumulation
-  dft_t [ENTRIES-1:0] sum1_q;
-  dft_t [ENTRIES-1:0] sum2_q;
+  // accumulation, frequency index FREQ_CENTRE -/+ pass
+  dft_t [FREQS-1:0][ENTRIES-1:0] sum_q;
+  logic [ FREQ_W-1:0]            freq_low_d3;
+  logic [ FREQ_W-1:0]            freq_high_d3;
+
+  assign freq_low_d3  = FREQ_W'(FREQ_CENTRE) - FREQ_W'(pass_d3);
+  assign freq_high_d3 = FREQ_W'(FREQ_CENTRE) + FREQ_W'(pass_d3);
 
   always_ff @(posedge clk) begin
     if (valid_d3) begin
       if (first_d3) begin
-        sum1_q[entry_d3] <= term1_d3;
-        sum2_q[entry_d3] <= term2_d3;
+        sum_q[freq_low_d3][entry_d3] <= term1_d3;
       end else begin
-        sum1_q[entry_d3].re <= sum1_q[entry_d3].re + term1_d3.re;
-        sum1_q[entry_d3].im <= sum1_q[entry_d3].im + term1_d3.im;
-        sum2_q[entry_d3].re <= sum2_q[entry_d3].re + term2_d3.re;
-        sum2_q[entry_d3].im <= sum2_q[entry_d3].im + term2_d3.im;
+        sum_q[freq_low_d3][entry_d3].re <= sum_q[freq_low_d3][entry_d3].re + term1_d3.re;
+        sum_q[freq_low_d3][entry_d3].im <= sum_q[freq_low_d3][entry_d3].im + term1_d3.im;
+      end
+      if (pass_d3 != '0) begin
+        if (first_d3) begin
+          sum_q[freq_high_d3][entry_d3] <= term2_d3;
+        end else begin
+          sum_q[freq_high_d3][entry_d3].re <= sum_q[freq_high_d3][entry_d3].re + term2_d3.re;
+          sum_q[freq_high_d3][entry_d3].im <= sum_q[freq_high_d3][entry_d3].im + term2_d3.im;
+        end
       end
     end
   end
 
   // BLOCK NORMALIZATION
-  // Each group shares one shift, which leaves the estimate unchanged because it is a ratio.
-  wide_t [ENTRIES-1:0] sum1_wide;
-  wide_t [ENTRIES-1:0] sum2_wide;
-  logic  [  MAC_W-1:0] w_magnitude;
-  logic  [  MAC_W-1:0] p_magnitude;
-  logic  [  MAC_W-1:0] ab_magnitude;
-  wide_t               det1_q;
-  wide_t               det2_q;
-  wide_t               trace_q;
-  wide_t               a_q;
-  wide_t               b_q;
+  // Each group shares one shift, which leaves the estimate unchanged because it is a ratio. The
+  // DFT sums are shifted as they are fetched, so they need no second copy.
+  logic  [FREQS-1:0][MAC_W-1:0] freq_magnitude;
+  logic  [  MAC_W-1:0]          w_magnitude;
+  logic  [  MAC_W-1:0]          p_magnitude;
+  logic  [  MAC_W-1:0]          ab_magnitude;
+  logic  [FREQS-1:0][MAC_W-1:0] freq_magnitude_q;
+  wide_t                        trace_q;
+  wide_t                        diff_q;
+  wide_t                        upper_q;
+  wide_t                        lower_q;
+  wide_t                        a_q;
+  wide_t                        b_q;
 
   always_comb begin
     w_magnitude = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      sum1_wide[entry].re = MAC_W'(sum1_q[entry].re);
-      sum1_wide[entry].im = MAC_W'(sum1_q[entry].im);
-      sum2_wide[entry].re = MAC_W'(sum2_q[entry].re);
-      sum2_wide[entry].im = MAC_W'(sum2_q[entry].im);
-      w_magnitude = w_magnitude | magnitude_bits(sum1_wide[entry].re)
-          | magnitude_bits(sum1_wide[entry].im) | magnitude_bits(sum2_wide[entry].re)
-          | magnitude_bits(sum2_wide[entry].im);
+    for (int freq = 0; freq < FREQS; freq++) begin
+      freq_magnitude[freq] = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        freq_magnitude[freq] = freq_magnitude[freq]
+            | magnitude_bits(MAC_W'(sum_q[freq][entry].re))
+            | magnitude_bits(MAC_W'(sum_q[freq][entry].im));
+      end
+      w_magnitude = w_magnitude | freq_magnitude_q[freq];
     end
-    p_magnitude = magnitude_bits(det1_q.re) | magnitude_bits(det1_q.im)
-        | magnitude_bits(det2_q.re) | magnitude_bits(det2_q.im)
-        | magnitude_bits(trace_q.re) | magnitude_bits(trace_q.im);
+    p_magnitude = magnitude_bits(trace_q.re) | magnitude_bits(trace_q.im)
+        | magnitude_bits(diff_q.re) | magnitude_bits(diff_q.im)
+        | magnitude_bits(upper_q.re) | magnitude_bits(upper_q.im)
+        | magnitude_bits(lower_q.re) | magnitude_bits(lower_q.im);
     ab_magnitude = magnitude_bits(a_q.re) | magnitude_bits(a_q.im)
         | magnitude_bits(b_q.re) | magnitude_bits(b_q.im);
   end
 
+  logic [SHIFT_W-1:0] shift_w_q;
   logic [SHIFT_W-1:0] shift_q;
 
   always_ff @(posedge clk) begin
-    case (state_q)
-      NORM_W:  shift_q <= norm_shift(w_magnitude, MANT_W);
-      NORM_P:  shift_q <= norm_shift(p_magnitude, MANT_W);
-      default: shift_q <= norm_shift(ab_magnitude, CORDIC_IN_W);
-    endcase
+    if (state_q == NORM_W && count_q == '0) freq_magnitude_q <= freq_magnitude;
+    if (state_q == NORM_W && count_q == COUNT_W'(1)) shift_w_q <= norm_shift(w_magnitude, MANT_W);
+    if (state_q == NORM_AB) begin
+      shift_q <= norm_shift(ab_magnitude, CORDIC_IN_W);
+    end else begin
+      shift_q <= norm_shift(p_magnitude, MANT_W);
+    end
   end
 
-  mant_t [REGS-1:0] operand_q;
+  mant_t [PRODUCT_REGS-1:0] operand_q;  // trace, diff, upper, lower
   logic signed [CORDIC_IN_W-1:0] a_re_q, a_im_q, b_re_q, b_im_q;
 
   always_ff @(posedge clk) begin
     if (count_q == COUNT_W'(1)) begin
-      if (state_q == NORM_W) begin
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          operand_q[REG_A1+entry].re <= MANT_W'(sum1_wide[entry].re >>> shift_q);
-          operand_q[REG_A1+entry].im <= MANT_W'(sum1_wide[entry].im >>> shift_q);
-          operand_q[REG_A2+entry].re <= MANT_W'(sum2_wide[entry].re >>> shift_q);
-          operand_q[REG_A2+entry].im <= MANT_W'(sum2_wide[entry].im >>> shift_q);
-        end
-      end
       if (state_q == NORM_P) begin
-        operand_q[REG_TRACE].re <= MANT_W'(trace_q.re >>> shift_q);
-        operand_q[REG_TRACE].im <= MANT_W'(trace_q.im >>> shift_q);
-        operand_q[REG_DET1].re  <= MANT_W'(det1_q.re >>> shift_q);
-        operand_q[REG_DET1].im  <= MANT_W'(det1_q.im >>> shift_q);
-        operand_q[REG_DET2].re  <= MANT_W'(det2_q.re >>> shift_q);
-        operand_q[REG_DET2].im  <= MANT_W'(det2_q.im >>> shift_q);
+        operand_q[REG_TRACE-REG_TRACE].re <= MANT_W'(trace_q.re >>> shift_q);
+        operand_q[REG_TRACE-REG_TRACE].im <= MANT_W'(trace_q.im >>> shift_q);
+        operand_q[REG_DIFF-REG_TRACE].re  <= MANT_W'(diff_q.re >>> shift_q);
+        operand_q[REG_DIFF-REG_TRACE].im  <= MANT_W'(diff_q.im >>> shift_q);
+        operand_q[REG_UPPER-REG_TRACE].re <= MANT_W'(upper_q.re >>> shift_q);
+        operand_q[REG_UPPER-REG_TRACE].im <= MANT_W'(upper_q.im >>> shift_q);
+        operand_q[REG_LOWER-REG_TRACE].re <= MANT_W'(lower_q.re >>> shift_q);
+        operand_q[REG_LOWER-REG_TRACE].im <= MANT_W'(lower_q.im >>> shift_q);
       end
       if (state_q == NORM_AB) begin
         a_re_q <= CORDIC_IN_W'(a_q.re >>> shift_q);
@@ -441,9 +522,9 @@ module kd_dgd
   logic [3:0]        mac_index;
   mac_step_t         step;
 
-  assign mac_issue = (state_q == MAC_DET && count_q < COUNT_W'(STEPS_DET))
-      || (state_q == MAC_AB && count_q < COUNT_W'(STEPS - STEPS_DET));
-  assign mac_index = (state_q == MAC_AB) ? 4'(STEPS_DET) + 4'(count_q) : 4'(count_q);
+  assign mac_issue = (state_q == MAC_M && count_q < COUNT_W'(STEPS_M))
+      || (state_q == MAC_AB && count_q < COUNT_W'(STEPS - STEPS_M));
+  assign mac_index = (state_q == MAC_AB) ? 4'(STEPS_M) + 4'(count_q) : 4'(count_q);
   assign step = PROGRAM[mac_index];
 
   logic valid_m1, valid_m2, valid_m3;
@@ -460,22 +541,46 @@ module kd_dgd
     end
   end
 
-  // operands, the first one negated for a subtraction
+  // operands, DFT sums of the segment's two frequencies shifted as they are fetched
+  localparam int PORTS = 2;  // x and y
+
+  logic  [3:0] port_index[PORTS];
+  mant_t       port_operand[PORTS];
+
+  assign port_index[0] = step.x;
+  assign port_index[1] = step.y;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      logic [FREQ_W-1:0] freq;
+      dft_t              sum;
+      freq = (port_index[port] < 4'(REG_A2)) ? FREQ_W'(segment_q) : FREQ_W'(segment_q) + 1'b1;
+      sum  = sum_q[freq][port_index[port][ENTRY_W-1:0]];
+      if (port_index[port] < 4'(REG_TRACE)) begin
+        port_operand[port].re = MANT_W'(sum.re >>> shift_w_q);
+        port_operand[port].im = MANT_W'(sum.im >>> shift_w_q);
+      end else begin
+        port_operand[port] = operand_q[2'(port_index[port] - 4'(REG_TRACE))];
+      end
+    end
+  end
+
+  // the first operand negated for a subtraction
   logic signed [OPERAND_W-1:0] x_re_m1, x_im_m1;
   logic signed [   MANT_W-1:0] y_re_m1, y_im_m1;
   mac_op_e op_m1, op_m2, op_m3;
   mac_dest_e dest_m1, dest_m2, dest_m3;
 
   always_ff @(posedge clk) begin
-    if (step.op == OP_SUB || step.op == OP_SUB4) begin
-      x_re_m1 <= -OPERAND_W'(operand_q[step.x].re);
-      x_im_m1 <= -OPERAND_W'(operand_q[step.x].im);
+    if (step.op == OP_SUB) begin
+      x_re_m1 <= -OPERAND_W'(port_operand[0].re);
+      x_im_m1 <= -OPERAND_W'(port_operand[0].im);
     end else begin
-      x_re_m1 <= OPERAND_W'(operand_q[step.x].re);
-      x_im_m1 <= OPERAND_W'(operand_q[step.x].im);
+      x_re_m1 <= OPERAND_W'(port_operand[0].re);
+      x_im_m1 <= OPERAND_W'(port_operand[0].im);
     end
-    y_re_m1 <= operand_q[step.y].re;
-    y_im_m1 <= operand_q[step.y].im;
+    y_re_m1 <= port_operand[1].re;
+    y_im_m1 <= port_operand[1].im;
     op_m1   <= step.op;
     dest_m1 <= step.dest;
     op_m2   <= op_m1;
@@ -494,12 +599,12 @@ module kd_dgd
     ir_m2 <= x_im_m1 * y_re_m1;
   end
 
-  // complex product, times four for B
+  // complex product, times four for the off-diagonal term of B
   wide_t term_m3;
 
   always_ff @(posedge clk) begin
-    term_m3.re <= (MAC_W'(rr_m2) - MAC_W'(ii_m2)) <<< ((op_m2 == OP_SUB4) ? 2 : 0);
-    term_m3.im <= (MAC_W'(ri_m2) + MAC_W'(ir_m2)) <<< ((op_m2 == OP_SUB4) ? 2 : 0);
+    term_m3.re <= (MAC_W'(rr_m2) - MAC_W'(ii_m2)) <<< ((op_m2 == OP_ADD4) ? 2 : 0);
+    term_m3.im <= (MAC_W'(ri_m2) + MAC_W'(ir_m2)) <<< ((op_m2 == OP_ADD4) ? 2 : 0);
   end
 
   // accumulator and results
@@ -519,9 +624,10 @@ module kd_dgd
     if (valid_m3) begin
       acc_q <= acc_next;
       case (dest_m3)
-        DEST_DET1:  det1_q <= acc_next;
-        DEST_DET2:  det2_q <= acc_next;
         DEST_TRACE: trace_q <= acc_next;
+        DEST_DIFF:  diff_q <= acc_next;
+        DEST_UPPER: upper_q <= acc_next;
+        DEST_LOWER: lower_q <= acc_next;
         DEST_A:     a_q <= acc_next;
         DEST_B:     b_q <= acc_next;
         default:    ;
@@ -608,19 +714,36 @@ module kd_dgd
       .sqrt_dgd_root    (root_b)
   );
 
-  // SCALE TO 0.1 PS
+  // SEGMENT SUM
   // The angle of (sqrt|A|, sqrt|B|) lies in the first quadrant. A value just below zero from the
-  // last CORDIC step reads as zero, and so does a tap set with A and B both zero.
-  logic [ANGLE_W-1:0] angle;
-  logic               degenerate;
-  logic [ANGLE_W+DGD_SCALE_W-1:0] scaled_q;
+  // last CORDIC step counts as zero, and so does a segment with A and B both zero.
+  logic [    ANGLE_W-1:0] angle;
+  logic                   degenerate;
+  logic [   WEIGHT_W-1:0] weight;
+  logic [ANGLE_SUM_W-1:0] weighted;
+  logic [ANGLE_SUM_W-1:0] angle_sum_q;
 
   assign angle = cordic_a_angle[NCO_W-1] ? '0 : cordic_a_angle[NCO_W-1-:ANGLE_W];
   assign degenerate = root_a == '0 && root_b == '0;
+  assign weight = (segment_q < SEGMENT_W'(SEGMENTS / 2)) ? WEIGHT_W'(segment_q) + 1'b1
+      : WEIGHT_W'(SEGMENT_W'(SEGMENTS) - segment_q);
+  assign weighted = (weight[0] ? ANGLE_SUM_W'(angle) : '0)
+      + (weight[1] ? ANGLE_SUM_W'({angle, 1'b0}) : '0);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      angle_sum_q <= '0;
+    end else if (state_q == ACCUMULATE && !degenerate) begin
+      angle_sum_q <= angle_sum_q + weighted;
+    end
+  end
+
+  // SCALE TO 0.1 PS
+  logic [ANGLE_SUM_W+DGD_SCALE_W-1:0] scaled_q;
 
   always_ff @(posedge clk) begin
     if (state_q == SCALE && count_q == '0) begin
-      scaled_q <= degenerate ? '0 : angle * DGD_SCALE_W'(DGD_SCALE);
+      scaled_q <= angle_sum_q * DGD_SCALE_W'(DGD_SCALE);
     end
   end
 
@@ -628,7 +751,8 @@ module kd_dgd
     if (!rst_n) begin
       dgd_ctrl_value <= '0;
     end else if (state_q == SCALE && count_q == COUNT_W'(1)) begin
-      dgd_ctrl_value <= DGD_W'((scaled_q + (ANGLE_W + DGD_SCALE_W)'(1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT);
+      dgd_ctrl_value <= DGD_W'((scaled_q + (ANGLE_SUM_W + DGD_SCALE_W)'(1 << (SCALE_SHIFT - 1)))
+          >> SCALE_SHIFT);
     end
   end
 

@@ -12,8 +12,19 @@ module tb_kd_dgd;
   localparam real TOL_TRUE_T = 0.025;
   localparam real TOL_MODEL_T = 0.01;
   localparam real RANGE_T = 30.0 / (1.0e6 / (384.0 * 128));  // 30 ps at the full rate
-  localparam int RUN_CLOCKS = 139;  // load pulse to new value
+  localparam int RUN_CLOCKS = 710;  // load pulse to new value
   localparam int CASES = 300;
+  // Segments of the estimate: edges at k x 0.15 / T for k = -3 to 3, weights 1, 2, 3, 3, 2, 1.
+  localparam int SEGMENTS = 6;
+  localparam real SEGMENT_WIDTH = 0.15;
+  localparam real SEGMENT_WEIGHT[SEGMENTS] = '{1.0, 2.0, 3.0, 3.0, 2.0, 1.0};
+  // A tap matrix whose Y row copies the X row one symbol later reads 1 / (4 x 0.15) symbols.
+  localparam real SINGULAR_T = 1.0 / (4.0 * SEGMENT_WIDTH);
+  localparam real TOL_SINGULAR_T = 0.4;
+  localparam real SINGULAR_MIN_DGD_T = 0.25;  // below it only the floor applies
+  localparam real SINGULAR_FLOOR_T = 1.0;
+  localparam int SINGULAR_SHIFT = 2;  // T/2 taps
+  localparam int SINGULAR_CASES = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -31,6 +42,7 @@ module tb_kd_dgd;
   int checked = 0;
   real worst_true_t = 0.0;
   real worst_model_t = 0.0;
+  real worst_singular_t = 0.0;
 
   task automatic report(input string text);
     errors++;
@@ -163,27 +175,26 @@ module tb_kd_dgd;
   endfunction
 
   // REFERENCE ESTIMATE
-  // The phase difference of the eigenvalues of W(f2) W(f1)^-1 at f = -/+ 1/(8T), taken as
-  // W(f2) adj W(f1), whose eigenvalues are (t +/- sqrt(t^2 - 4 det)) / 2. Result in symbols.
-  function automatic real model_dgd(input taps_t taps);
-    cplx_t w1[2][2];
-    cplx_t w2[2][2];
-    cplx_t m[2][2];
-    cplx_t trace, det, root, first, second;
-    real difference;
+  // The weighted mean over six segments of the eigenvalue phase difference of W(fb) W(fa)^-1,
+  // taken as W(fb) adj W(fa), whose eigenvalues are (t +/- sqrt(t^2 - 4 det)) / 2. Result in
+  // symbols.
+  function automatic void response(input taps_t taps, input real frequency, output matrix_t w);
     for (int out_pol = 0; out_pol < 2; out_pol++) begin
       for (int in_pol = 0; in_pol < 2; in_pol++) begin
-        w1[out_pol][in_pol] = '{0.0, 0.0};
-        w2[out_pol][in_pol] = '{0.0, 0.0};
+        w[out_pol][in_pol] = '{0.0, 0.0};
         for (int tap = 0; tap < NTAP; tap++) begin
-          w1[out_pol][in_pol] = cadd(w1[out_pol][in_pol],
-                                     cmul(taps[out_pol][in_pol][tap], cexpj(PI * tap / 8.0)));
-          w2[out_pol][in_pol] = cadd(w2[out_pol][in_pol],
-                                     cmul(taps[out_pol][in_pol][tap], cexpj(-PI * tap / 8.0)));
+          w[out_pol][in_pol] = cadd(w[out_pol][in_pol],
+                                    cmul(taps[out_pol][in_pol][tap],
+                                         cexpj(-PI * frequency * tap)));
         end
       end
     end
-    // W2 times the adjugate of W1
+  endfunction
+
+  function automatic real phase_difference(input matrix_t w1, input matrix_t w2);
+    cplx_t m[2][2];
+    cplx_t trace, det, root, first, second;
+    real difference;
     m[0][0] = csub(cmul(w2[0][0], w1[1][1]), cmul(w2[0][1], w1[1][0]));
     m[0][1] = csub(cmul(w2[0][1], w1[0][0]), cmul(w2[0][0], w1[0][1]));
     m[1][0] = csub(cmul(w2[1][0], w1[1][1]), cmul(w2[1][1], w1[1][0]));
@@ -196,9 +207,23 @@ module tb_kd_dgd;
     difference = $atan2(first.im, first.re) - $atan2(second.im, second.re);
     while (difference > PI) difference -= 2.0 * PI;
     while (difference < -PI) difference += 2.0 * PI;
-    if (difference < 0.0) difference = -difference;
-    // The eigenvalue phases differ by 2 pi (f2 - f1) tau with f2 - f1 = 1/(4T).
-    return difference * 4.0 / (2.0 * PI);
+    return (difference < 0.0) ? -difference : difference;
+  endfunction
+
+  function automatic real model_dgd(input taps_t taps);
+    matrix_t lower;
+    matrix_t upper;
+    real weighted = 0.0;
+    real weights = 0.0;
+    response(taps, -SEGMENT_WIDTH * (SEGMENTS / 2), lower);
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      response(taps, SEGMENT_WIDTH * (segment + 1 - SEGMENTS / 2), upper);
+      weighted += SEGMENT_WEIGHT[segment] * phase_difference(lower, upper);
+      weights += SEGMENT_WEIGHT[segment];
+      lower = upper;
+    end
+    // The eigenvalue phases differ by 2 pi (fb - fa) tau in each segment.
+    return weighted / (weights * 2.0 * PI * SEGMENT_WIDTH);
   endfunction
 
   function automatic real reading_t();
@@ -270,6 +295,74 @@ module tb_kd_dgd;
       drive_taps(ideal, quantized);
       measure(tau, quantized, $sformatf("case %0d", index));
     end
+
+    // Static taps of the top-level monitors test, made by the channel model
+    begin
+      int file;
+      int sets = 0;
+      string line;
+      string path = "dv/tests/cases/kd_dgd_monitor_taps.txt";
+      void'($value$plusargs("monitor_taps=%s", path));
+      file = $fopen(path, "r");
+      if (file == 0) report($sformatf("cannot open %s", path));
+      while (file != 0 && $fgets(line, file) > 0) begin
+        int root;
+        real expected;
+        if (line.len() == 0 || line.getc(0) == "#") continue;
+        if ($sscanf(line, "set %d %f", root, expected) != 2) begin
+          report($sformatf("%s: unexpected line '%s'", path, line));
+          break;
+        end
+        for (int index = 0; index < NPOL * NPOL * NTAP; index++) begin
+          int out_pol, in_pol, tap, re, im;
+          if ($fgets(line, file) <= 0 || $sscanf(line, "%d %d %d %d %d", out_pol, in_pol, tap, re,
+                                                  im) != 5) begin
+            report($sformatf("%s: set %0d ends at tap %0d", path, root, index));
+            break;
+          end
+          ideal[out_pol][in_pol][tap].re = re / TAP_ONE;
+          ideal[out_pol][in_pol][tap].im = im / TAP_ONE;
+        end
+        drive_taps(ideal, quantized);
+        measure(expected, quantized, $sformatf("monitors test taps, root %0d", root));
+        $display("RESULT kd_dgd: monitors test taps, root %0d: read %0.4f T, model %0.4f T, built for %0.1f T",
+                 root, reading_t(), model_dgd(quantized), expected);
+        sets++;
+      end
+      if (file != 0) $fclose(file);
+      if (sets != 2) report($sformatf("%0d tap sets read from %s, expected 2", sets, path));
+    end
+
+    // Near-singular matrices, the Y row a copy of the X row one symbol later, at several DGDs
+    for (int index = 0; index < SINGULAR_CASES; index++) begin
+      real value;
+      cplx_t row_gain = cexpj(uniform(-PI, PI));
+      tau = uniform(0.0, RANGE_T);
+      build_taps(tau, 7.0 + uniform(-0.5, 0.5), 1.0, uniform(0.0, 2.0), ideal);
+      for (int in_pol = 0; in_pol < 2; in_pol++) begin
+        for (int tap = 0; tap < NTAP; tap++) begin
+          ideal[1][in_pol][tap] = (tap < SINGULAR_SHIFT) ? '{0.0, 0.0}
+              : cmul(ideal[0][in_pol][tap-SINGULAR_SHIFT], row_gain);
+        end
+      end
+      drive_taps(ideal, quantized);
+      load_pulse();
+      repeat (RUN_CLOCKS + 4) @(posedge clk);
+      value = reading_t();
+      checked++;
+      if (value < SINGULAR_FLOOR_T)
+        report($sformatf("near-singular set %0d at DGD %0.4f T: read %0.4f T, below %0.1f T",
+                         index, tau, value, SINGULAR_FLOOR_T));
+      if (tau >= SINGULAR_MIN_DGD_T) begin
+        if (value < SINGULAR_T - TOL_SINGULAR_T || value > SINGULAR_T + TOL_SINGULAR_T)
+          report($sformatf("near-singular set %0d at DGD %0.4f T: read %0.4f T, expected %0.4f T",
+                           index, tau, value, SINGULAR_T));
+        if (value - SINGULAR_T > worst_singular_t) worst_singular_t = value - SINGULAR_T;
+        if (SINGULAR_T - value > worst_singular_t) worst_singular_t = SINGULAR_T - value;
+      end
+    end
+    $display("RESULT kd_dgd: %0d near-singular sets, worst distance %0.4f T from %0.4f T at a DGD of %0.2f T or more",
+             SINGULAR_CASES, worst_singular_t, SINGULAR_T, SINGULAR_MIN_DGD_T);
 
     // A load on every clock while the engine is busy, then the last set must be read.
     for (int index = 0; index < 3 * RUN_CLOCKS; index++) begin
