@@ -57,7 +57,7 @@ export TOP_JOBS
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory accuracy unit top16 top128 coverage formal mutants synth pnr clean
+.PHONY: all lint elab test theory accuracy dgd_cases unit top16 top128 coverage formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -82,6 +82,15 @@ theory: $(BUILD)/theory/theory_check
 $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
+
+# DGD UNIT TEST CASES FROM THE CHANNEL MODEL
+# The static taps of the top-level monitors test, read by the kd_dgd unit testbench.
+dgd_cases: $(BUILD)/dgd_cases/dgd_tap_case
+	$(BUILD)/dgd_cases/dgd_tap_case > dv/tests/cases/kd_dgd_monitor_taps.txt
+
+$(BUILD)/dgd_cases/dgd_tap_case: dv/model/dgd_tap_case.c $(MODEL_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/dgd_tap_case.c $(MODEL_SRC) -lm
 
 # ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
 # The first run gives the figure the accuracy tests use (static MMSE taps, as they run today).
