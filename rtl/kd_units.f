@@ -47,6 +47,7 @@ rtl/kd_demap_symbol.sv
 rtl/kd_demap.sv
 rtl/kd_dgd.sv
 rtl/kd_dgd_cordic.sv
+rtl/kd_dgd_dft.sv
 rtl/kd_dgd_sqrt.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
