@@ -3,30 +3,22 @@ module kd_dgd
   import kd_pkg::*;
   import kd_foe_table_pkg::FOE_CORDIC_STEPS;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  kd_tap_t [    NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps,
-    input  logic                                       adapt_dgd_taps_load,
-    output logic    [   DGD_W-1:0]                     dgd_ctrl_value
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  kd_tap_t [ NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps,
+    input  logic                                    adapt_dgd_taps_load,
+    output logic    [DGD_W-1:0]                     dgd_ctrl_value
 );
 
   localparam int ENTRIES = NPOL * NPOL;  // XX, XY, YX, YY
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int TAP_INDEX_W = $clog2(NTAP);
   localparam int PASSES = 4;  // 0 and +/-0.15, +/-0.30, +/-0.45 of the symbol rate
-  localparam int PASS_W = $clog2(PASSES);
   localparam int FREQS = 2 * PASSES - 1;
   localparam int FREQ_W = $clog2(FREQS);
-  localparam int FREQ_CENTRE = PASSES - 1;
   localparam int SEGMENTS = FREQS - 1;
   localparam int SEGMENT_W = $clog2(SEGMENTS);
-  localparam int CIRCLE = 40;  // twiddle phase steps per turn
-  localparam int TWIDDLE_INDEX_W = $clog2(CIRCLE);
-  localparam int LEVEL_W = $clog2(CIRCLE / 4 + 1);
-  localparam int PASS_STEP = 3;  // 0.15/T is 3 phase steps per T/2 tap
-  localparam int TWIDDLE_W = 16;  // 1.0 = 2^14
-  localparam int TWIDDLE_PROD_W = TAP_W + TWIDDLE_W;
-  localparam int DFT_W = TWIDDLE_PROD_W + 3;  // 15 terms of at most 2^25.5
+  localparam int PASS_STEP = 3;  // 0.15/T is 3 of 40 twiddle steps per T/2 tap
+  localparam int DFT_W = TAP_W + 16 + 3;  // 15 products with Q1.14 twiddles
   localparam int MANT_W = 18;
   localparam int OPERAND_W = MANT_W + 1;  // holds the negated operand
   localparam int PROD_W = OPERAND_W + MANT_W;
@@ -83,7 +75,8 @@ module kd_dgd
     NORM_P,
     MAC_AB,
     NORM_AB,
-    MAGNITUDE,
+    MAGNITUDE_A,
+    MAGNITUDE_B,
     ROOT,
     ANGLE,
     ACCUMULATE,
@@ -154,50 +147,11 @@ module kd_dgd
       '{4'(REG_UPPER), 4'(REG_LOWER), OP_ADD4, DEST_B}
   };
 
-  // TWIDDLES
-  // cos(k pi / 20) for k = 0 to 10 in Q1.14
-  localparam logic signed [TWIDDLE_W-1:0] COS_LEVEL[11] = '{
-      16'sd16384,
-      16'sd16182,
-      16'sd15582,
-      16'sd14598,
-      16'sd13255,
-      16'sd11585,
-      16'sd9630,
-      16'sd7438,
-      16'sd5063,
-      16'sd2563,
-      16'sd0
-  };
-
-  function automatic logic signed [TWIDDLE_W-1:0] twiddle_cos(
-      input logic [TWIDDLE_INDEX_W-1:0] index);
-    logic [LEVEL_W-1:0] level;
-    if (index <= TWIDDLE_INDEX_W'(10)) begin
-      level = LEVEL_W'(index);
-    end else if (index <= TWIDDLE_INDEX_W'(20)) begin
-      level = LEVEL_W'(TWIDDLE_INDEX_W'(20) - index);
-    end else if (index <= TWIDDLE_INDEX_W'(30)) begin
-      level = LEVEL_W'(index - TWIDDLE_INDEX_W'(20));
-    end else begin
-      level = LEVEL_W'(TWIDDLE_INDEX_W'(CIRCLE) - index);
-    end
-    return (index > TWIDDLE_INDEX_W'(10) && index < TWIDDLE_INDEX_W'(30)) ? -COS_LEVEL[level]
-        : COS_LEVEL[level];
-  endfunction
-
-  function automatic logic [TWIDDLE_INDEX_W-1:0] phase_add(input logic [TWIDDLE_INDEX_W-1:0] phase,
-                                                   input logic [TWIDDLE_INDEX_W-1:0] step);
-    logic [TWIDDLE_INDEX_W:0] sum;
-    sum = {1'b0, phase} + {1'b0, step};
-    return (sum >= (TWIDDLE_INDEX_W + 1)'(CIRCLE)) ? TWIDDLE_INDEX_W'(sum - (TWIDDLE_INDEX_W + 1)'(CIRCLE)) : TWIDDLE_INDEX_W'(sum);
-  endfunction
-
   // NORMALIZATION
   // Returns the right shift that brings values whose OR of one's-complement magnitudes is
   // given into a signed word of width target. Small values are left as they are.
   function automatic logic [SHIFT_W-1:0] norm_shift(input logic [MAC_W-1:0] magnitude,
-                                                     input int target);
+                                                    input int target);
     logic [SHIFT_W-1:0] shift;
     shift = '0;
     for (int bit_index = 0; bit_index < MAC_W; bit_index++) begin
@@ -214,12 +168,12 @@ module kd_dgd
 
   // SEQUENCER
   // A run starts when the engine is idle and a load pulse arrives or arrived while it was busy.
-  state_e                  state_q;
-  logic   [   COUNT_W-1:0] count_q;
-  logic   [ SEGMENT_W-1:0] segment_q;
-  logic                    pending_q;
-  logic                    start;
-  logic                    last_segment;
+  state_e                 state_q;
+  logic   [  COUNT_W-1:0] count_q;
+  logic   [SEGMENT_W-1:0] segment_q;
+  logic                   pending_q;
+  logic                   start;
+  logic                   last_segment;
 
   assign start        = state_q == IDLE && (adapt_dgd_taps_load || pending_q);
   assign last_segment = segment_q == SEGMENT_W'(SEGMENTS - 1);
@@ -271,11 +225,17 @@ module kd_dgd
         end
         NORM_AB: begin
           if (count_q == COUNT_W'(1)) begin
-            state_q <= MAGNITUDE;
+            state_q <= MAGNITUDE_A;
             count_q <= '0;
           end
         end
-        MAGNITUDE: begin
+        MAGNITUDE_A: begin
+          if (count_q == COUNT_W'(CORDIC_LEN - 1)) begin
+            state_q <= MAGNITUDE_B;
+            count_q <= '0;
+          end
+        end
+        MAGNITUDE_B: begin
           if (count_q == COUNT_W'(CORDIC_LEN - 1)) begin
             state_q <= ROOT;
             count_q <= '0;
@@ -313,146 +273,32 @@ module kd_dgd
     end
   end
 
-  // SNAPSHOT
-  kd_tap_t [ENTRIES-1:0][NTAP-1:0] snapshot_q;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-        for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
-          snapshot_q[out_pol*NPOL+in_pol] <= adapt_dgd_taps[out_pol][in_pol];
-        end
-      end
-    end
-  end
-
   // DFT AT SEVEN FREQUENCIES
-  // Pass k gives W(-f) = sum w(t) exp(+j pi 0.15 k t) and W(+f) = sum w(t) exp(-j pi 0.15 k t)
-  // at f = 0.15 k / T, one tap per clock. Pass 0 gives W(0) alone.
-  logic [     PASS_W-1:0] dft_pass_q;
-  logic [    ENTRY_W-1:0] dft_entry_q;
-  logic [TAP_INDEX_W-1:0] dft_tap_q;
-  logic [    TWIDDLE_INDEX_W-1:0] dft_phase_q;
-  logic                   dft_issue;
+  logic dft_issue;
+  dft_t [FREQS-1:0][ENTRIES-1:0] sum_q;
 
   assign dft_issue = state_q == DFT && count_q < COUNT_W'(PASSES * ENTRIES * NTAP);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dft_pass_q  <= '0;
-      dft_entry_q <= '0;
-      dft_tap_q   <= '0;
-      dft_phase_q <= '0;
-    end else if (start) begin
-      dft_pass_q  <= '0;
-      dft_entry_q <= '0;
-      dft_tap_q   <= '0;
-      dft_phase_q <= '0;
-    end else if (dft_issue) begin
-      if (dft_tap_q == TAP_INDEX_W'(NTAP - 1)) begin
-        dft_tap_q   <= '0;
-        dft_phase_q <= '0;
-        dft_entry_q <= dft_entry_q + 1'b1;
-        if (dft_entry_q == ENTRY_W'(ENTRIES - 1)) dft_pass_q <= dft_pass_q + 1'b1;
-      end else begin
-        dft_tap_q   <= dft_tap_q + 1'b1;
-        dft_phase_q <= phase_add(dft_phase_q, TWIDDLE_INDEX_W'(PASS_STEP * dft_pass_q));
-      end
-    end
-  end
-
-  logic valid_d1, valid_d2, valid_d3;
-  logic first_d1, first_d2, first_d3;
-  logic [ENTRY_W-1:0] entry_d1, entry_d2, entry_d3;
-  logic [PASS_W-1:0] pass_d1, pass_d2, pass_d3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d1 <= 1'b0;
-      valid_d2 <= 1'b0;
-      valid_d3 <= 1'b0;
-    end else begin
-      valid_d1 <= dft_issue;
-      valid_d2 <= valid_d1;
-      valid_d3 <= valid_d2;
-    end
-  end
-
-  // tap and twiddles
-  kd_tap_t tap_d1;
-  logic signed [TWIDDLE_W-1:0] cos_d1;
-  logic signed [TWIDDLE_W-1:0] sin_d1;
-
-  always_ff @(posedge clk) begin
-    tap_d1   <= snapshot_q[dft_entry_q][dft_tap_q];
-    cos_d1   <= twiddle_cos(dft_phase_q);
-    sin_d1   <= twiddle_cos(phase_add(dft_phase_q, TWIDDLE_INDEX_W'(CIRCLE * 3 / 4)));
-    first_d1 <= dft_tap_q == '0;
-    entry_d1 <= dft_entry_q;
-    pass_d1  <= dft_pass_q;
-    first_d2 <= first_d1;
-    entry_d2 <= entry_d1;
-    pass_d2  <= pass_d1;
-    first_d3 <= first_d2;
-    entry_d3 <= entry_d2;
-    pass_d3  <= pass_d2;
-  end
-
-  // four products, alone in their stage
-  logic signed [TWIDDLE_PROD_W-1:0] re_cos_d2, im_cos_d2, re_sin_d2, im_sin_d2;
-
-  always_ff @(posedge clk) begin
-    re_cos_d2 <= tap_d1.re * cos_d1;
-    im_cos_d2 <= tap_d1.im * cos_d1;
-    re_sin_d2 <= tap_d1.re * sin_d1;
-    im_sin_d2 <= tap_d1.im * sin_d1;
-  end
-
-  // terms of both frequencies
-  dft_t term1_d3;
-  dft_t term2_d3;
-
-  always_ff @(posedge clk) begin
-    term1_d3.re <= DFT_W'(re_cos_d2) - DFT_W'(im_sin_d2);
-    term1_d3.im <= DFT_W'(im_cos_d2) + DFT_W'(re_sin_d2);
-    term2_d3.re <= DFT_W'(re_cos_d2) + DFT_W'(im_sin_d2);
-    term2_d3.im <= DFT_W'(im_cos_d2) - DFT_W'(re_sin_d2);
-  end
-
-  // accumulation, frequency index FREQ_CENTRE -/+ pass
-  dft_t [FREQS-1:0][ENTRIES-1:0] sum_q;
-  logic [ FREQ_W-1:0]            freq_low_d3;
-  logic [ FREQ_W-1:0]            freq_high_d3;
-
-  assign freq_low_d3  = FREQ_W'(FREQ_CENTRE) - FREQ_W'(pass_d3);
-  assign freq_high_d3 = FREQ_W'(FREQ_CENTRE) + FREQ_W'(pass_d3);
-
-  always_ff @(posedge clk) begin
-    if (valid_d3) begin
-      if (first_d3) begin
-        sum_q[freq_low_d3][entry_d3] <= term1_d3;
-      end else begin
-        sum_q[freq_low_d3][entry_d3].re <= sum_q[freq_low_d3][entry_d3].re + term1_d3.re;
-        sum_q[freq_low_d3][entry_d3].im <= sum_q[freq_low_d3][entry_d3].im + term1_d3.im;
-      end
-      if (pass_d3 != '0) begin
-        if (first_d3) begin
-          sum_q[freq_high_d3][entry_d3] <= term2_d3;
-        end else begin
-          sum_q[freq_high_d3][entry_d3].re <= sum_q[freq_high_d3][entry_d3].re + term2_d3.re;
-          sum_q[freq_high_d3][entry_d3].im <= sum_q[freq_high_d3][entry_d3].im + term2_d3.im;
-        end
-      end
-    end
-  end
+  kd_dgd_dft #(
+      .PASSES   (PASSES),
+      .PASS_STEP(PASS_STEP),
+      .DFT_W    (DFT_W)
+  ) u_dft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dgd_dft_start(start),
+      .dgd_dft_taps (adapt_dgd_taps),
+      .dgd_dft_issue(dft_issue),
+      .dft_dgd_sums (sum_q)
+  );
 
   // BLOCK NORMALIZATION
   // Each group shares one shift, which leaves the estimate unchanged because it is a ratio. The
   // DFT sums are shifted as they are fetched, so they need no second copy.
   logic  [FREQS-1:0][MAC_W-1:0] freq_magnitude;
-  logic  [  MAC_W-1:0]          w_magnitude;
-  logic  [  MAC_W-1:0]          p_magnitude;
-  logic  [  MAC_W-1:0]          ab_magnitude;
+  logic  [MAC_W-1:0]            w_magnitude;
+  logic  [MAC_W-1:0]            p_magnitude;
+  logic  [MAC_W-1:0]            ab_magnitude;
   logic  [FREQS-1:0][MAC_W-1:0] freq_magnitude_q;
   wide_t                        trace_q;
   wide_t                        diff_q;
@@ -466,18 +312,16 @@ module kd_dgd
     for (int freq = 0; freq < FREQS; freq++) begin
       freq_magnitude[freq] = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        freq_magnitude[freq] = freq_magnitude[freq]
-            | magnitude_bits(MAC_W'(sum_q[freq][entry].re))
-            | magnitude_bits(MAC_W'(sum_q[freq][entry].im));
+        freq_magnitude[freq] = freq_magnitude[freq] | magnitude_bits(
+            MAC_W'(sum_q[freq][entry].re)) | magnitude_bits(MAC_W'(sum_q[freq][entry].im));
       end
       w_magnitude = w_magnitude | freq_magnitude_q[freq];
     end
-    p_magnitude = magnitude_bits(trace_q.re) | magnitude_bits(trace_q.im)
-        | magnitude_bits(diff_q.re) | magnitude_bits(diff_q.im)
-        | magnitude_bits(upper_q.re) | magnitude_bits(upper_q.im)
-        | magnitude_bits(lower_q.re) | magnitude_bits(lower_q.im);
-    ab_magnitude = magnitude_bits(a_q.re) | magnitude_bits(a_q.im)
-        | magnitude_bits(b_q.re) | magnitude_bits(b_q.im);
+    p_magnitude = magnitude_bits(trace_q.re) | magnitude_bits(trace_q.im) |
+        magnitude_bits(diff_q.re) | magnitude_bits(diff_q.im) | magnitude_bits(upper_q.re) |
+        magnitude_bits(upper_q.im) | magnitude_bits(lower_q.re) | magnitude_bits(lower_q.im);
+    ab_magnitude = magnitude_bits(a_q.re) | magnitude_bits(a_q.im) | magnitude_bits(b_q.re) |
+        magnitude_bits(b_q.im);
   end
 
   logic [SHIFT_W-1:0] shift_w_q;
@@ -518,9 +362,9 @@ module kd_dgd
   end
 
   // COMPLEX MULTIPLY-ACCUMULATE
-  logic              mac_issue;
-  logic [3:0]        mac_index;
-  mac_step_t         step;
+  logic            mac_issue;
+  logic      [3:0] mac_index;
+  mac_step_t       step;
 
   assign mac_issue = (state_q == MAC_M && count_q < COUNT_W'(STEPS_M))
       || (state_q == MAC_AB && count_q < COUNT_W'(STEPS - STEPS_M));
@@ -544,7 +388,7 @@ module kd_dgd
   // operands, DFT sums of the segment's two frequencies shifted as they are fetched
   localparam int PORTS = 2;  // x and y
 
-  logic  [3:0] port_index[PORTS];
+  logic  [3:0] port_index  [PORTS];
   mant_t       port_operand[PORTS];
 
   assign port_index[0] = step.x;
@@ -560,14 +404,14 @@ module kd_dgd
         port_operand[port].re = MANT_W'(sum.re >>> shift_w_q);
         port_operand[port].im = MANT_W'(sum.im >>> shift_w_q);
       end else begin
-        port_operand[port] = operand_q[2'(port_index[port] - 4'(REG_TRACE))];
+        port_operand[port] = operand_q[2'(port_index[port]-4'(REG_TRACE))];
       end
     end
   end
 
   // the first operand negated for a subtraction
   logic signed [OPERAND_W-1:0] x_re_m1, x_im_m1;
-  logic signed [   MANT_W-1:0] y_re_m1, y_im_m1;
+  logic signed [MANT_W-1:0] y_re_m1, y_im_m1;
   mac_op_e op_m1, op_m2, op_m3;
   mac_dest_e dest_m1, dest_m2, dest_m3;
 
@@ -635,84 +479,81 @@ module kd_dgd
     end
   end
 
-  // MAGNITUDES OF A AND B
-  // Both go through the same CORDIC gain and the same square root, so the gain cancels in the
-  // final angle.
-  logic                          cordic_load;
-  logic                          cordic_iterate;
-  logic [     CORDIC_STEP_W-1:0] cordic_step;
-  logic signed [CORDIC_IN_W-1:0] cordic_a_x;
-  logic signed [CORDIC_IN_W-1:0] cordic_a_y;
-  logic [           COORD_W-1:0] cordic_a_magnitude;
-  logic [           COORD_W-1:0] cordic_b_magnitude;
-  logic [             NCO_W-1:0] cordic_a_angle;
-  // The angle of B is not used, only its magnitude.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [             NCO_W-1:0] cordic_b_angle;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [            ROOT_W-1:0] root_a;
-  logic [            ROOT_W-1:0] root_b;
+  // MAGNITUDES, ROOTS AND ANGLE
+  // One CORDIC and one square root serve both magnitudes in turn. The root of K|A| runs while
+  // the CORDIC works on B, and it is held while the root of K|B| runs. The CORDIC gain and the
+  // shared root scaling cancel in the final angle.
 
-  assign cordic_load    = (state_q == MAGNITUDE || state_q == ANGLE) && count_q == '0;
-  assign cordic_iterate = (state_q == MAGNITUDE || state_q == ANGLE) && count_q != '0;
-  assign cordic_step    = CORDIC_STEP_W'(count_q - 1'b1);
-  assign cordic_a_x = (state_q == ANGLE) ? CORDIC_IN_W'({root_a, ANGLE_IN_SHIFT'(0)}) : a_re_q;
-  assign cordic_a_y = (state_q == ANGLE) ? CORDIC_IN_W'({root_b, ANGLE_IN_SHIFT'(0)}) : a_im_q;
+  logic                            magnitude_phase;
+  logic                            cordic_load;
+  logic                            cordic_iterate;
+  logic        [CORDIC_STEP_W-1:0] cordic_step;
+  logic signed [  CORDIC_IN_W-1:0] cordic_x;
+  logic signed [  CORDIC_IN_W-1:0] cordic_y;
+  logic        [      COORD_W-1:0] cordic_magnitude;
+  logic        [        NCO_W-1:0] cordic_angle;
+  logic        [       ROOT_W-1:0] root;
+  logic        [       ROOT_W-1:0] root_a_q;
+  logic                            sqrt_load;
+  logic                            sqrt_iterate;
+
+  assign magnitude_phase = state_q == MAGNITUDE_A || state_q == MAGNITUDE_B;
+  assign cordic_load     = (magnitude_phase || state_q == ANGLE) && count_q == '0;
+  assign cordic_iterate  = (magnitude_phase || state_q == ANGLE) && count_q != '0;
+  assign cordic_step     = CORDIC_STEP_W'(count_q - 1'b1);
+
+  always_comb begin
+    case (state_q)
+      MAGNITUDE_A: begin
+        cordic_x = a_re_q;
+        cordic_y = a_im_q;
+      end
+      MAGNITUDE_B: begin
+        cordic_x = b_re_q;
+        cordic_y = b_im_q;
+      end
+      default: begin
+        cordic_x = CORDIC_IN_W'({root_a_q, ANGLE_IN_SHIFT'(0)});
+        cordic_y = CORDIC_IN_W'({root, ANGLE_IN_SHIFT'(0)});
+      end
+    endcase
+  end
 
   kd_dgd_cordic #(
       .IN_W(CORDIC_IN_W)
-  ) u_cordic_a (
+  ) u_cordic (
       .clk                 (clk),
       .dgd_cordic_load     (cordic_load),
       .dgd_cordic_iterate  (cordic_iterate),
       .dgd_cordic_step     (cordic_step),
-      .dgd_cordic_x        (cordic_a_x),
-      .dgd_cordic_y        (cordic_a_y),
-      .cordic_dgd_magnitude(cordic_a_magnitude),
-      .cordic_dgd_angle    (cordic_a_angle)
+      .dgd_cordic_x        (cordic_x),
+      .dgd_cordic_y        (cordic_y),
+      .cordic_dgd_magnitude(cordic_magnitude),
+      .cordic_dgd_angle    (cordic_angle)
   );
 
-  kd_dgd_cordic #(
-      .IN_W(CORDIC_IN_W)
-  ) u_cordic_b (
-      .clk                 (clk),
-      .dgd_cordic_load     (cordic_load && state_q == MAGNITUDE),
-      .dgd_cordic_iterate  (cordic_iterate && state_q == MAGNITUDE),
-      .dgd_cordic_step     (cordic_step),
-      .dgd_cordic_x        (b_re_q),
-      .dgd_cordic_y        (b_im_q),
-      .cordic_dgd_magnitude(cordic_b_magnitude),
-      .cordic_dgd_angle    (cordic_b_angle)
-  );
+  // sqrt(K|A|) starts as the CORDIC takes B, sqrt(K|B|) once B is done. The root of A must end
+  // with the CORDIC pass on B.
+  if (ROOT_LEN != CORDIC_LEN) begin : g_root_length
+    $error("kd_dgd: the square root and the CORDIC need the same number of clocks");
+  end
 
-  // SQUARE ROOTS
-  // sqrt|A| and sqrt|B| are |cos| and |sin| of half the eigenvalue phase difference, times a
-  // common factor.
-  logic sqrt_load;
-  logic sqrt_iterate;
-
-  assign sqrt_load    = state_q == ROOT && count_q == '0;
-  assign sqrt_iterate = state_q == ROOT && count_q != '0;
+  assign sqrt_load    = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q == '0;
+  assign sqrt_iterate = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q != '0;
 
   kd_dgd_sqrt #(
       .RADICAND_W(RADICAND_W)
-  ) u_sqrt_a (
+  ) u_sqrt (
       .clk              (clk),
       .dgd_sqrt_load    (sqrt_load),
       .dgd_sqrt_iterate (sqrt_iterate),
-      .dgd_sqrt_radicand({cordic_a_magnitude, (RADICAND_W - COORD_W)'(0)}),
-      .sqrt_dgd_root    (root_a)
+      .dgd_sqrt_radicand({cordic_magnitude, (RADICAND_W - COORD_W)'(0)}),
+      .sqrt_dgd_root    (root)
   );
 
-  kd_dgd_sqrt #(
-      .RADICAND_W(RADICAND_W)
-  ) u_sqrt_b (
-      .clk              (clk),
-      .dgd_sqrt_load    (sqrt_load),
-      .dgd_sqrt_iterate (sqrt_iterate),
-      .dgd_sqrt_radicand({cordic_b_magnitude, (RADICAND_W - COORD_W)'(0)}),
-      .sqrt_dgd_root    (root_b)
-  );
+  always_ff @(posedge clk) begin
+    if (state_q == ROOT && count_q == '0) root_a_q <= root;
+  end
 
   // SEGMENT SUM
   // The angle of (sqrt|A|, sqrt|B|) lies in the first quadrant. A value just below zero from the
@@ -723,8 +564,8 @@ module kd_dgd
   logic [ANGLE_SUM_W-1:0] weighted;
   logic [ANGLE_SUM_W-1:0] angle_sum_q;
 
-  assign angle = cordic_a_angle[NCO_W-1] ? '0 : cordic_a_angle[NCO_W-1-:ANGLE_W];
-  assign degenerate = root_a == '0 && root_b == '0;
+  assign angle = cordic_angle[NCO_W-1] ? '0 : cordic_angle[NCO_W-1-:ANGLE_W];
+  assign degenerate = root_a_q == '0 && root == '0;
   assign weight = (segment_q < SEGMENT_W'(SEGMENTS / 2)) ? WEIGHT_W'(segment_q) + 1'b1
       : WEIGHT_W'(SEGMENT_W'(SEGMENTS) - segment_q);
   assign weighted = (weight[0] ? ANGLE_SUM_W'(angle) : '0)
