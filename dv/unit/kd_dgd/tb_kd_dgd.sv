@@ -296,6 +296,9 @@ module tb_kd_dgd;
       measure(tau, quantized, $sformatf("case %0d", index));
     end
 
+    $display("RESULT kd_dgd: %0d random sets, worst error %0.4f T against the DGD, %0.4f T against the model",
+             CASES, worst_true_t, worst_model_t);
+
     // Static taps of the top-level monitors test, made by the channel model
     begin
       int file;
