@@ -4,46 +4,68 @@ kd_dgd DGD monitor
 kd_dgd estimates the differential group delay of the link from the equalizer taps in use and
 holds the result for the DGD register. It sits beside the data path, reads ``adapt_mimo_taps``
 and ``adapt_mimo_taps_load`` only, and adds no clock to the path. The engine is sequential: one
-estimate takes 139 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, two
-iterative CORDICs and two bit-serial square roots.
+estimate takes 812 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, one
+iterative CORDIC and one bit-serial square root. The tap transform sits in ``kd_dgd_dft``.
 
 Estimate
 --------
 
 The equalizer approximates the inverse of the channel's Jones matrix. With ``W(f)`` the 2 x 2
-response of the taps, the matrix ``W(f2) W(f1)^-1`` is similar to the channel's
-``H(f1)^-1 H(f2)``. For a first-order DGD element between any two SOP rotations its eigenvalues
-differ in phase by ``2 pi (f2 - f1) tau``. A common gain, a common delay, a flat PDL, residual CD
+response of the taps, the matrix ``W(fb) W(fa)^-1`` is similar to the channel's
+``H(fa)^-1 H(fb)``. For a first-order DGD element between any two SOP rotations its eigenvalues
+differ in phase by ``2 pi (fb - fa) tau``. A common gain, a common delay, a flat PDL, residual CD
 and the frequency offset all cancel, because they are the same on both eigenvalues or sit
 outside the similarity.
 
-We take ``f1 = -1/(8T)`` and ``f2 = +1/(8T)``, which are 1/16 of the T/2 sample rate (6.144 GHz
-at P = 128) and lie well inside the passband. For tap ``t`` (0 to 14) of entry ``w[r][c]``:
+The taps of a real equalizer are not a pure delay per principal state. Fifteen T/2 taps cut the
+tails of the pulse, and the cut differs between the two states when they sit at different taps,
+so the differential delay of the tap set ripples across the band. The matched-filter taps of the
+top-level monitors test for a DGD of one symbol, for example, have a differential delay of
+1.16 T at DC, 0.81 T at 0.15/T and 1.22 T at 0.3/T. One pair of frequencies samples that
+ripple. At +/-1/(8T) those taps read 1.037 T, which is the 168.7 ps that the monitors test saw
+against 162.8 ps.
+
+We therefore average over the band. Seven frequencies ``fk = 0.15 k / T`` (k = -3 to 3) cut
++/-0.45/T, the flat part of the 0.1 roll-off spectrum, into six segments of 0.15/T. Each segment
+gives its eigenvalue phase difference ``phi_s`` as below, and the estimate is the weighted mean
 
 .. code-block:: text
 
-   W1[r][c] = sum w[r][c][t] exp(+j pi t / 8)
-   W2[r][c] = sum w[r][c][t] exp(-j pi t / 8)
+   DGD = sum(v_s phi_s) / (2 pi x 0.15/T x sum(v_s)),   v = 1, 2, 3, 3, 2, 1
 
-No inverse is formed. With ``a, b, c, d`` the entries XX, XY, YX and YY:
+The weights are the sum of three nested symmetric spans (+/-0.15, +/-0.3 and +/-0.45), which
+tapers the average and suppresses the ripple better than a flat mean. On the monitors test taps
+the estimate is 0.998 T and 1.006 T at the two timing roots.
 
-.. code-block:: text
-
-   det1 = a1 d1 - b1 c1,  det2 = a2 d2 - b2 c2
-   tr   = a2 d1 - b2 c1 - c2 b1 + d2 a1          (trace of W2 adj W1)
-   A    = tr^2,  B = tr^2 - 4 det1 det2
-
-The eigenvalues of ``W2 adj W1`` are ``(tr +/- sqrt(B)) / 2``. For a unitary response (up to a
-gain) ``sqrt|A|`` and ``sqrt|B|`` are proportional to ``|cos(phi/2)|`` and ``|sin(phi/2)|``, where
-``phi`` is the eigenvalue phase difference, so
+For tap ``t`` (0 to 14) of entry ``w[r][c]`` the response is
 
 .. code-block:: text
 
-   phi / 2 = atan2(sqrt|B|, sqrt|A|)          in 0 .. pi/2
-   DGD     = phi / (2 pi (f2 - f1)) = (phi / 2) x 8T / (2 pi)
+   W(fk)[r][c] = sum w[r][c][t] exp(-j pi 0.15 k t)
 
-The reading covers 0 to 2T (40.7 ps at P = 128, 325.5 ps at P = 16). A DGD between 2T and 4T
-folds back and reads as ``4T - DGD``.
+No inverse is formed. With ``a, b, c, d`` the entries XX, XY, YX and YY, index 1 at ``fa`` and
+2 at ``fb``, the segment uses ``M = W2 adj W1``:
+
+.. code-block:: text
+
+   trace = a2 d1 - b2 c1 + d2 a1 - c2 b1
+   diff  = a2 d1 - b2 c1 - d2 a1 + c2 b1        (M00 - M11)
+   upper = b2 a1 - a2 b1,  lower = c2 d1 - d2 c1
+   A     = trace^2,  B = diff^2 + 4 upper lower  (= trace^2 - 4 det M)
+
+The eigenvalues of ``M`` are ``(trace +/- sqrt(B)) / 2``. For a unitary response (up to a gain)
+``sqrt|A|`` and ``sqrt|B|`` are proportional to ``|cos(phi/2)|`` and ``|sin(phi/2)|``, so
+
+.. code-block:: text
+
+   phi_s / 2 = atan2(sqrt|B|, sqrt|A|)          in 0 .. pi/2
+
+``B`` is formed from the small entries of ``M`` and not as ``A - 4 det1 det2``. The difference of
+two large rounded products would leave only the square root of the rounding error for a small
+phase, which made the centre spike read 0.012 T.
+
+Each segment folds at a differential delay of ``1 / (2 x 0.15/T)``, so the reading covers 0 to
+3.33 T (67.8 ps at P = 128, 542.5 ps at P = 16).
 
 Run schedule
 ------------
@@ -51,13 +73,13 @@ Run schedule
 The engine is idle after reset. A run starts in a cycle ``c`` in which the engine is idle and
 ``adapt_mimo_taps_load`` is high, or was high in any cycle while the last run was busy. The run
 copies ``adapt_mimo_taps`` at the end of ``c``, which is the set kd_mimo takes in the same clock.
-The result is on ``dgd_ctrl_value`` from cycle ``c + 139``, and the engine is idle again in that
-cycle, so a load in ``c + 139`` starts the next run at once. Loads during a run are merged into
+The result is on ``dgd_ctrl_value`` from cycle ``c + 812``, and the engine is idle again in that
+cycle, so a load in ``c + 812`` starts the next run at once. Loads during a run are merged into
 one pending start, and the next run copies the taps in use when it starts.
 
 During adaptation the taps load nearly every clock, so the register follows the taps with a new
-value every 139 clocks. With static taps the register changes only after a tap load over APB. The
-reset set is the centre spike, which reads 0.
+value every 812 clocks (2.1 us). With static taps the register changes only after a tap load
+over APB. The reset set is the centre spike, which reads 0.
 
 Arithmetic
 ----------
@@ -67,39 +89,51 @@ Arithmetic
 
    * - clocks
      - work
-   * - 1 to 63
-     - one tap per clock over XX, XY, YX, YY: products with Q1.14 twiddles (``cos(k pi/8)`` as
-       16384, 15137, 11585, 6270, 0), then both frequencies accumulated exactly in 31 bits
-   * - 64, 65
-     - block normalization of the 16 components to 18 bits with one common right shift
-   * - 66 to 76
-     - complex multiply-accumulate, eight steps for ``det1``, ``det2`` and ``tr`` (40 bits)
-   * - 77, 78
-     - normalization of ``tr``, ``det1`` and ``det2`` to 18 bits with one common shift
-   * - 79 to 83
+   * - 1 to 243
+     - four passes over XX, XY, YX, YY, one tap per clock: products with Q1.14 twiddles
+       (``cos(k pi/20)`` as 16384, 16182, 15582, 14598, 13255, 11585, 9630, 7438, 5063, 2563, 0),
+       pass k accumulating ``W(-fk)`` and ``W(+fk)`` exactly in 31 bits (pass 0 gives ``W(0)``)
+   * - 244, 245
+     - one common right shift that brings the 28 complex sums to 18 bits, applied as each sum is
+       fetched
+   * - 246 + 94 s, 15 clocks
+     - segment ``s`` (0 to 5): complex multiply-accumulate, twelve steps for ``trace``, ``diff``,
+       ``upper`` and ``lower`` (40 bits)
+   * - 2 clocks
+     - normalization of the four to 18 bits with one common shift
+   * - 6 clocks
      - ``A`` and ``B`` (40 bits)
-   * - 84, 85
+   * - 2 clocks
      - normalization of ``A`` and ``B`` to 24 bits with one common shift
-   * - 86 to 102
-     - two vectoring CORDICs give ``K |A|`` and ``K |B|`` (16 steps, ``K`` = 1.647)
-   * - 103 to 119
-     - bit-serial square roots of both magnitudes, shifted up to 32 bits, giving 16-bit roots
-   * - 120 to 136
+   * - 17 clocks
+     - vectoring CORDIC gives ``K |A|`` (16 steps, ``K`` = 1.647)
+   * - 17 clocks
+     - the CORDIC gives ``K |B|`` while the square root of ``K |A|``, shifted up to 32 bits,
+       gives a 16-bit root
+   * - 17 clocks
+     - square root of ``K |B|``
+   * - 17 clocks
      - vectoring CORDIC on ``(sqrt(K|A|), sqrt(K|B|))`` for the angle, in 2^-24 turns
-   * - 137, 138
-     - angle in 2^-16 turns times the scale, rounded into the register
+   * - 1 clock
+     - angle in 2^-16 turns times ``v_s`` added to the sum
+   * - 810, 811
+     - sum times the scale, rounded into the register
 
-The same synthesis flow as ``make synth`` (``P=16 UNITS=kd_dgd`` in ``syn/``) gives 40,027 cells
-and a worst setup slack of +1,290 ps at the slow corner before placement.
+The same synthesis flow as ``make synth`` (``P=16 UNITS=kd_dgd`` in ``syn/``) gives 46,475 cells
+and a worst setup slack of +308 ps (in ``kd_dgd_cordic``) at the slow corner before placement.
+One CORDIC and one square root serve both magnitudes in turn, which costs 17 clocks per segment
+and saves 681 cells against a copy of each (47,156 cells). The flow also lists -164 ps on the path
+from the square root's output through the CORDIC input select, which runs between two module
+cuts and is held to what their budgets leave, so it is not taken as the unit's slack.
 
 Every shared shift and the CORDIC gain cancel in the ratio, so the normalizations only set the
 precision. A normalization shifts right only, so small values stay exact. A multiplier with an
 operand over 12 bits has a stage of its own, and no stage holds more than one wide add.
 
-The register value is ``round(angle x S / 2^24)`` with ``angle`` in 2^-16 turns and
-``S = round(160,000,000 / (3P))``, which is ``80 T / 2^16`` times 2^24 in units of 0.1 ps
-(416,667 at P = 128 and 3,333,333 at P = 16). An angle just below zero from the last CORDIC step
-reads 0, and so does a set with ``A`` and ``B`` both zero.
+The register value is ``round(sum x S / 2^24)`` with ``sum`` the weighted sum of the segment
+angles in 2^-16 turns and ``S = round(200,000,000 / (27P))``, which is ``T / (0.9 x 2^16)`` times
+2^24 in units of 0.1 ps (57,870 at P = 128 and 462,963 at P = 16). A segment angle just below
+zero from the last CORDIC step counts as 0, and so does a segment with ``A`` and ``B`` both zero.
 
 Accuracy
 --------
@@ -108,56 +142,73 @@ The unit testbench builds tap sets from a known DGD. Each principal state gets a
 Hann-windowed sinc fractional delay (window half-width 8 T/2 samples) centred at tap 7 plus a
 random offset of up to half a T/2 sample, the two delays being one DGD apart. The pair sits
 between two random SOP rotations, followed by PDL of 0 to 2 dB on the input side, a random gain
-of 0.5 to 1.2 and a random common phase. The taps are rounded to Q1.10. The testbench checks
-every reading against the DGD the set was built for and against a double-precision computation
-of the eigenvalue phase difference of the same rounded taps, written separately from the
-engine's formula.
+of 0.5 to 1.2 and a random common phase. The taps are rounded to Q1.10. The testbench also reads
+the static tap sets of the top-level monitors test at both timing roots
+(``dv/tests/cases/kd_dgd_monitor_taps.txt``, written by ``make dgd_cases`` from the channel model
+with that test's settings). It checks every reading against the DGD the set was built for and
+against a double-precision computation of the weighted mean of the eigenvalue phase differences
+of the same rounded taps, written separately from the engine's formula.
 
 The limits are 0.025 T against the built DGD (0.51 ps at P = 128) and 0.01 T against the
 double-precision estimate (0.2 ps at P = 128), over 0 to 1.475 T (0 to 30 ps at P = 128).
 
-Results of ``make unit`` (``kd_dgd:default``) at P = 16, and of the same testbench built with
-the P = 128 file list, 302 estimates per run:
+Results of the unit test (``kd_dgd:default`` as ``make unit`` runs it, with ``+seed=`` 1 to 3) at
+P = 16, and of the same testbench built with the P = 128 file list:
 
 .. list-table::
    :header-rows: 1
 
    * - P
      - seed
-     - worst error against the DGD
-     - worst error against the double estimate
+     - 300 random sets, worst error against the DGD and against the double estimate
+     - monitors test taps, reading at the two roots
+     - near-singular sets from 0.25 T, worst distance from 5/3 T
    * - 16
      - 1
-     - 0.0109 T (0.22 ps at P = 128)
-     - 0.0031 T (0.06 ps)
+     - 0.0043 T and 0.0029 T
+     - 0.9984 T and 1.0064 T
+     - 0.051 T
    * - 16
      - 2
-     - 0.0091 T (0.19 ps)
-     - 0.0049 T (0.10 ps)
+     - 0.0033 T and 0.0029 T
+     - 0.9984 T and 1.0064 T
+     - 0.175 T
    * - 16
      - 3
-     - 0.0081 T (0.17 ps)
-     - 0.0025 T (0.05 ps)
+     - 0.0020 T and 0.0012 T
+     - 0.9984 T and 1.0064 T
+     - 0.003 T
    * - 128
      - 1
-     - 0.0100 T (0.20 ps)
-     - 0.0049 T (0.10 ps)
+     - 0.0049 T and 0.0037 T
+     - 0.9978 T and 1.0076 T
+     - 0.054 T
 
-Most of the error against the built DGD is the fractional-delay design and the Q1.10 rounding of
-the taps, not the engine. The engine has not been measured on taps from a converged adaptation
-at the top level, because the adaptive top-level tests do not reach a clean link yet.
+One register step is 0.0049 T at P = 128, so the rounding alone can reach 0.0025 T there.
+
+The monitors test taps at the second timing root read 1.0064 T at P = 16. The double-precision
+eigenvalue estimate of those taps is 1.0003 T, and the engine's formula evaluated in double
+precision gives 1.0066 T. The 0.006 T between the two is the
+formula's assumption of eigenvalues of equal magnitude. At that root the two truncated matched
+filters change in amplitude differently across each segment, and the eigenvalue magnitudes of a
+segment differ by 5 to 18 percent. The fixed-point loss on that set is 0.0002 T.
 
 Limits
 ------
 
-- The estimate assumes that the taps invert the channel around ``+/-1/(8T)``. Before CMA has
+- The estimate assumes that the taps invert the channel over +/-0.45/T. Before CMA has
   converged, and with the taps at the wrong T/2 position, the reading has no meaning.
-- A near-singular tap matrix (both outputs on one polarization) gives ``B`` close to ``A`` and
-  reads about T (20.3 ps at P = 128), whatever the DGD.
-- Higher-order PMD is averaged over the 12.3 GHz between the two frequencies at P = 128.
+- A near-singular tap matrix (both outputs on one polarization) reads far above its DGD. With
+  the Y row a copy of the X row one symbol later and a DGD of 0.25 T or more, every segment has
+  ``det M`` close to zero, so ``B`` is close to ``A``, and the register reads 5/3 T (33.9 ps at
+  P = 128) within 0.4 T. Below 0.25 T the trace vanishes as well and the reading lies anywhere
+  above T. The unit testbench checks both on 40 such sets per run.
+- Higher-order PMD is averaged over the 0.9/T between the outer frequencies, with the weights
+  above.
 - PDL that sits between DGD sections makes the response non-unitary, and the reading then
   departs from the first-order DGD. The channel model puts its PDL after the DGD, where it
-  cancels.
+  cancels. Taps whose two principal states differ in amplitude across a segment have the same
+  effect on a smaller scale, as the monitors test taps show above.
 
 Ports
 -----
@@ -188,10 +239,11 @@ reset, and a reset during a run drops the run.
 Verification
 ------------
 
-The unit testbench (``dv/unit/kd_dgd``) runs, besides the 300 random sets above, a centre
-spike, a load on every clock for three run times followed by a last set that must be read within
-two run times, a reset in the middle of a run (the value must clear and the run must not finish),
-and a load in the first clock after reset. It checks that the value never changes before the run
-time of 139 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
+The unit testbench (``dv/unit/kd_dgd``) runs, besides the 300 random sets, the two monitors
+test sets and the 40 near-singular sets above, a centre spike, a load on every clock for three
+run times followed by a last set that must be read within two run times, a reset in the middle
+of a run (the value must clear and the run must not finish), and a load in the first clock after
+reset. It checks that the value never changes before the run
+time of 812 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
 schedule from the ports and asserts that the value moves only at the end of a run, that a load in
 idle starts a run and that the value is never unknown.
