@@ -20,10 +20,10 @@ outside the similarity.
 The taps of a real equalizer are not a pure delay per principal state. Fifteen T/2 taps cut the
 tails of the pulse, and the cut differs between the two states when they sit at different taps,
 so the differential delay of the tap set ripples across the band. The matched-filter taps of the
-top-level monitors test for a DGD of one symbol, for example, have a differential delay of
-1.16 T at DC, 0.81 T at 0.15/T and 1.22 T at 0.3/T. One pair of frequencies samples that
-ripple. At +/-1/(8T) those taps read 1.037 T, which is the 168.7 ps that the monitors test saw
-against 162.8 ps.
+top-level monitors test for a DGD of one symbol, for example, have at the first timing root a
+differential delay of 1.16 T at DC, 0.81 T at 0.15/T and 1.22 T at 0.3/T. A single pair of
+frequencies samples that ripple, and at +/-1/(8T) the same taps give 1.037 T (168.7 ps against
+162.8 ps at P = 16).
 
 We therefore average over the band. Seven frequencies ``fk = 0.15 k / T`` (k = -3 to 3) cut
 +/-0.45/T, the flat part of the 0.1 roll-off spectrum, into six segments of 0.15/T. Each segment
@@ -62,7 +62,7 @@ The eigenvalues of ``M`` are ``(trace +/- sqrt(B)) / 2``. For a unitary response
 
 ``B`` is formed from the small entries of ``M`` and not as ``A - 4 det1 det2``. The difference of
 two large rounded products would leave only the square root of the rounding error for a small
-phase, which made the centre spike read 0.012 T.
+phase, about 0.012 T on the centre spike.
 
 Each segment folds at a differential delay of ``1 / (2 x 0.15/T)``, so the reading covers 0 to
 3.33 T (67.8 ps at P = 128, 542.5 ps at P = 16).
