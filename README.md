@@ -61,8 +61,8 @@ Built and tested at the top level at P = 16, with the P = 128 status given in th
 - Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
   its bounds, reacquisition on timeout, loss of lock or LOS, and the time of every state in
   registers.
-- DGD monitor from the taps in use, through the eigenvalues of the 2x2 response at two
-  frequencies, in 0.1 ps.
+- DGD monitor from the taps in use, a weighted mean of the differential phase of the 2x2
+  response over six segments across +/-0.45/T, in 0.1 ps.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
   are not clean.
 - APB4 registers with staging, an atomic COMMIT aligned to the superframe, counters, monitors,
@@ -140,7 +140,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP | DD mode with lock in 3,499 and 1,643 clocks in two of four superframe phases; the other two miss (known issues) | 4,096 | `make test` (top128 acq_time) |
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 2,681 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
-| DGD engine against tap sets built from a known DGD, 0 to 30 ps | worst error 0.22 ps at P = 128 | | `make test` (unit kd_dgd) |
+| DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
+| DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
@@ -203,11 +204,6 @@ Failing tests, kept in the suite:
   16QAM from 14 to 20 dB, but 16QAM reads 4.66 and 5.90 dB at 11 dB and -0.07 and -1.16 dB at
   8 dB. The cause is inferred, not measured: phase-search slips in 16QAM at low SNR put pilots
   taken before their correction into the noise sum.
-- `top16:monitors` reads every monitor but fails on DGD: 168.7 ps against 162.8 ps for the
-  static taps of a one-symbol DGD, 0.036 T against the kd_dgd note's 0.025 T. CD_IN_USE, SLIPS
-  and the saturation counters are exact and SNR is inside its tolerance. FOE_INC_MON and
-  CD_SCAN_RESULT are printed but not checked, because the specification gives them no
-  tolerance.
 - `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.12 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
@@ -238,8 +234,8 @@ Weaknesses and gaps:
   one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
 - The kd_frame pilot check (64-pilot groups, more than 16 changes) has no unit test that drives a
   wrong link into it, and its thresholds come from reasoning about error rates.
-- The DGD engine is shown accurate on synthetic tap sets only; a near-singular tap matrix reads
-  about T.
+- The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
+  not on a set the adaptive equalizer converged to.
 - kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
   pathological acquisition state.
 - acq_time runs four superframe phases a quarter superframe apart, so the worst phase is only
