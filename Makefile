@@ -84,10 +84,14 @@ $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
 
 # ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
-# The first run gives the figure the accuracy tests use (static MMSE taps, as they run today).
-# The second adapts from the centre spike with the settings below, because CMA does not converge
-# at the reset values of ADAPT and the COG steer does not settle.
-ACCURACY_ADAPT := --mu 4,5,5,4 --leak-shift 15 --cog-shift 99 --cma-hold 2048
+# The first run gives the figure of the static accuracy tests (manual mode, static MMSE taps).
+# The second gives the figure of the adaptive ones: the sequencer and the reset values of ADAPT,
+# with CMA held for ACCURACY_CMA_HOLD clocks. Without the hold the receiver leaves CMA on the
+# first training detection, about 90 clocks in, misses the first confirmation and reacquires
+# from the centre spike without end, so the hold is the one departure from the design and it
+# acts on the acquisition only.
+ACCURACY_CMA_HOLD := 2048
+ACCURACY_ADAPT := --cma-hold $(ACCURACY_CMA_HOLD)
 
 accuracy: $(BUILD)/accuracy/accuracy_check
 	$(BUILD)/accuracy/accuracy_check --static

@@ -10,9 +10,10 @@ static void usage(void) {
   fprintf(stderr,
           "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk]\n"
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
-          "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--trace]\n"
+          "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
-          "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n");
+          "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
+          "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n");
 }
 
 static int run(const kd_rx_config *config, kd_rx_result *result) {
@@ -59,6 +60,7 @@ int main(int argc, char **argv) {
       arg++;
     }
     else if (value && !strcmp(key, "--settle")) { config.settle_words = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--profile")) { config.profile_words = atoi(value); arg++; }
     else {
       usage();
       return 2;

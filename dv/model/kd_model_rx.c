@@ -42,12 +42,13 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 /* REGISTER DEFAULTS */
 #define RX_TIMING_KP 6
 #define RX_TIMING_KI 8
-#define RX_MU_CMA 10
-#define RX_MU_RDE 11
-#define RX_MU_PILOT 10
-#define RX_MU_DD 11
-#define RX_LEAK_SHIFT 14
+#define RX_MU_CMA 4
+#define RX_MU_RDE 4
+#define RX_MU_PILOT 2
+#define RX_MU_DD 3
+#define RX_LEAK_SHIFT 15
 #define RX_COG_SHIFT 8
+#define RX_COG_LIMIT 8388608.0
 #define RX_FOE_KP 14
 #define RX_FOE_KI 12
 
@@ -181,6 +182,7 @@ typedef struct {
   double pending[RX_PENDING][2][2][KD_NTAP][2];
   int pending_valid[RX_PENDING];
   double cog;
+  int row_centre[2];          /* COG centre of each output row, in taps from tap 7 */
   int adapt_enable;
 
   /* foe */
@@ -225,6 +227,8 @@ typedef struct {
   long long count_words;
   long long count_bits;
   long long count_errors;
+  long long pol_errors[2];    /* by transmitted polarization */
+  long long window_errors[2];
 
   /* training and pilot tables from the model */
   int train_bits[2][KD_TRAIN_HALF];
@@ -897,14 +901,23 @@ static void adapt_apply(rx_t *rx, long long w) {
         tap[1] += rx->pending[slot][r][c][t][1] * step - tap[1] * leak;
       }
 
-  /* centre of gravity of the updated set, steering the timing loop */
-  for (t = 0; t < KD_NTAP; t++)
-    for (r = 0; r < 2; r++)
-      for (c = 0; c < 2; c++)
-        moment += (t - KD_TAP_CENTRE) * (rx->taps[r][c][t][0] * rx->taps[r][c][t][0] + rx->taps[r][c][t][1] * rx->taps[r][c][t][1]);
+  /* centre of gravity of the updated set, each row against its own integer centre */
+  for (r = 0; r < 2; r++) {
+    double energy = 0.0;
+    double offset = 0.0;
+    for (t = 0; t < KD_NTAP; t++)
+      for (c = 0; c < 2; c++) {
+        double e = rx->taps[r][c][t][0] * rx->taps[r][c][t][0] + rx->taps[r][c][t][1] * rx->taps[r][c][t][1];
+        energy += e;
+        offset += (t - KD_TAP_CENTRE - rx->row_centre[r]) * e;
+      }
+    moment += offset;
+    if (2.0 * offset > energy && rx->row_centre[r] < KD_TAP_CENTRE) rx->row_centre[r]++;
+    else if (2.0 * offset < -energy && rx->row_centre[r] > -KD_TAP_CENTRE) rx->row_centre[r]--;
+  }
   if (rx->cfg.cog_shift <= 31) rx->cog += moment / ldexp(1.0, rx->cfg.cog_shift);
-  if (rx->cog > 16777216.0) rx->cog = 16777216.0;
-  if (rx->cog < -16777216.0) rx->cog = -16777216.0;
+  if (rx->cog > RX_COG_LIMIT) rx->cog = RX_COG_LIMIT;
+  if (rx->cog < -RX_COG_LIMIT) rx->cog = -RX_COG_LIMIT;
 }
 
 /* FRAME */
@@ -1279,7 +1292,9 @@ static int count_word(rx_t *rx, long long w) {
       decided = (z.re < 0.0) | ((z.im < 0.0) << 1);
       if (rx->cfg.mode_16qam) decided |= ((fabs(z.re) > 512.0) << 2) | ((fabs(z.im) > 512.0) << 3);
       diff = (decided ^ sent) & ((1 << bits_per_symbol) - 1);
-      rx->count_errors += (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
+      diff = (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
+      rx->count_errors += diff;
+      rx->pol_errors[tx_pol] += diff;
       rx->count_bits += bits_per_symbol;
     }
   }
@@ -1388,6 +1403,13 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
       printf("count: %lld words, %lld errors in %lld bits, BER %.4e, FOE %.0f steps, cog %.0f\n", rx->count_words,
              rx->count_errors, rx->count_bits, rx->count_bits ? (double)rx->count_errors / rx->count_bits : 0.0, rx->freq,
              rx->cog / 512.0);
+    if (config->profile_words > 0 && rx->count_words % config->profile_words == 0) {
+      printf("profile %lld: transmitted from %lld, errors X %lld Y %lld\n", rx->count_words / config->profile_words - 1,
+             (long long)rx->p * (w - config->profile_words) + rx->count_offset, rx->pol_errors[0] - rx->window_errors[0],
+             rx->pol_errors[1] - rx->window_errors[1]);
+      rx->window_errors[0] = rx->pol_errors[0];
+      rx->window_errors[1] = rx->pol_errors[1];
+    }
     if (rx->count_words == count_end) {
       finished = 1;
       result->drift_symbols = m->t_last - time_start - (double)(rx->count_words - 1) * rx->p;

@@ -21,6 +21,7 @@ typedef struct {
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
+  int profile_words;    /* words per window of the printed error profile, 0 for none */
   int trace;
 } kd_rx_config;
 
