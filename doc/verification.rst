@@ -346,7 +346,17 @@ Tests
        the channel noise. Over 2^20 symbols per polarization after lock it prints
        ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
        counted as half an error, and fails above the target, on a loss of lock or on a flag
-       error. Saturation counters are printed at lock and at the end.
+       error. Saturation counters are printed at lock and at the end. The error profile below
+       is printed with the result.
+   * - accuracy_adapt (P = 128)
+     - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
+       same-algorithm receiver with adaptation (14.54 dB, below). The sequencer runs from reset
+       as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
+       CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
+       clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
+       superframes after it, ADAPT must still read its reset value, and REACQS must not move
+       during the count. It prints ``RESULT accuracy_adapt ...`` as above, the acquisition
+       time, the taps at the start and end of the count and the error profile.
    * - sat_invariant (P = 128)
      - 16QAM at 20 dB with 1,600 ps/nm, 30 ps DGD and a random SOP, the sequencer started from
        reset, at an input RMS of 15 and of 32 LSB per lane (32 is where a dispersed signal reaches

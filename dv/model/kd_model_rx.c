@@ -1404,9 +1404,10 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
              rx->count_errors, rx->count_bits, rx->count_bits ? (double)rx->count_errors / rx->count_bits : 0.0, rx->freq,
              rx->cog / 512.0);
     if (config->profile_words > 0 && rx->count_words % config->profile_words == 0) {
-      printf("profile %lld: transmitted from %lld, errors X %lld Y %lld\n", rx->count_words / config->profile_words - 1,
-             (long long)rx->p * (w - config->profile_words) + rx->count_offset, rx->pol_errors[0] - rx->window_errors[0],
-             rx->pol_errors[1] - rx->window_errors[1]);
+      printf("profile %lld: transmitted from %lld, errors X %lld Y %lld, increment %.5f rad per symbol\n",
+             rx->count_words / config->profile_words - 1, (long long)rx->p * (w - config->profile_words) + rx->count_offset,
+             rx->pol_errors[0] - rx->window_errors[0], rx->pol_errors[1] - rx->window_errors[1],
+             RX_TWO_PI * (rx->freq + rx->foe_prop) / RX_NCO_TURN - RX_TWO_PI * m->fo_hz / m->symbol_rate);
       rx->window_errors[0] = rx->pol_errors[0];
       rx->window_errors[1] = rx->pol_errors[1];
     }

@@ -324,6 +324,7 @@ task automatic test_accuracy();
   if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 0.0;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  accuracy_foe_loop();
   kd_model_set("fo_hz", offset_hz(full_ghz));
   llr_scale_word = llr_scale_16qam(esn0_db);
   check_erasures = 1'b0;
@@ -333,13 +334,234 @@ task automatic test_accuracy();
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
   show_saturation("at lock");
-  measure(symbols / P);
+  accuracy_measure(symbols / P);
   increment_error(error, in_use);
   show_saturation("at the end");
 
   ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
   $display(
       "RESULT accuracy fo_ghz=%0.2f esn0=%0.3f ber=%0.4e target=1.1e-2 (%0d errors, %0d erasures counted as half, %0d bits, FOE error %0.5f rad/symbol)",
+      full_ghz, esn0_db, ber, bit_errors, erasures, data_bits, error);
+  if (data_bits < symbols * 2 * 4 * 9 / 10)
+    tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (ber > 1.1e-2) tb_error($sformatf("BER %0.4e above the 1.1e-2 target", ber));
+  test_checked = data_bits > 0;
+endtask
+
+// Es/N0 at which the double-precision receiver gives 1.0e-2 when it acquires with the
+// sequencer and adapts with the reset values of ADAPT, counted from two superframes after the
+// acquisition (make accuracy, second figure)
+localparam real ACCURACY_ADAPT_ESN0_DB = 14.54;
+localparam int ACCURACY_WINDOW_BEATS = 64;
+
+// +foe_ki=N sets FOE_LOOP.KI_SHIFT for diagnosis, the reset value otherwise
+task automatic accuracy_foe_loop();
+  int ki_shift;
+  if (!$value$plusargs("foe_ki=%d", ki_shift)) return;
+  foe_loop_word = {24'h0, 4'(ki_shift), FOE_KP_SHIFT_RESET};
+  $display("FOE_LOOP 0x%08h", foe_loop_word);
+endtask
+
+// ERROR PROFILE
+// Bit errors of each polarization and known-symbol errors per window of the measurement, to
+// tell bursts, slips and early errors from a raised floor
+longint profile_errors[NPOL][$];
+longint profile_known[$];
+longint profile_increment[$];  // FOE_INC_MON against the channel at the window end, 1e-4 rad
+bit profile_busy;
+
+task automatic accuracy_profile();
+  longint last[NPOL];
+  longint last_known;
+  longint next;
+  foreach (profile_errors[pol]) profile_errors[pol].delete();
+  profile_known.delete();
+  profile_increment.delete();
+  wait (sb_enable);
+  last = '{0, 0};
+  last_known = 0;
+  next = ACCURACY_WINDOW_BEATS;
+  do begin
+    @(negedge clk);
+    if (beats_checked >= next || (!sb_enable && beats_checked > next - ACCURACY_WINDOW_BEATS)) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        profile_errors[pol].push_back(pol_errors[pol] - last[pol]);
+        last[pol] = pol_errors[pol];
+      end
+      profile_known.push_back(known_errors - last_known);
+      last_known = known_errors;
+      begin
+        real error;
+        real in_use;
+        increment_error(error, in_use);
+        profile_increment.push_back(longint'(error * 1.0e4));
+      end
+      next += ACCURACY_WINDOW_BEATS;
+    end
+  end while (sb_enable);
+  profile_busy = 1'b0;
+endtask
+
+function automatic string profile_line(input longint counts[$], input int first, input int last);
+  string line;
+  line = "";
+  for (int index = first; index < last && index < counts.size(); index++)
+    line = {line, $sformatf(" %0d", counts[index])};
+  return line;
+endfunction
+
+task automatic show_profile();
+  int windows;
+  real mean[NPOL];
+  longint worst[NPOL];
+  int worst_at[NPOL];
+  longint early[NPOL];
+  int quarter;
+  windows = profile_errors[0].size();
+  if (windows == 0) return;
+  quarter = (windows + 3) / 4;
+  $display("error profile, %0d symbols per polarization per window: bit errors of X (X), of Y (Y), known-symbol errors (K) and the increment error at the window end in 1e-4 rad per symbol (F)",
+           ACCURACY_WINDOW_BEATS * P);
+  for (int first = 0; first < windows; first += 16) begin
+    $display("  X %4d:%s", first, profile_line(profile_errors[0], first, first + 16));
+    $display("  Y %4d:%s", first, profile_line(profile_errors[1], first, first + 16));
+    $display("  K %4d:%s", first, profile_line(profile_known, first, first + 16));
+    $display("  F %4d:%s", first, profile_line(profile_increment, first, first + 16));
+  end
+  for (int pol = 0; pol < NPOL; pol++) begin
+    longint total;
+    total = 0;
+    worst[pol] = 0;
+    worst_at[pol] = 0;
+    early[pol] = 0;
+    for (int index = 0; index < windows; index++) begin
+      total += profile_errors[pol][index];
+      if (index < quarter) early[pol] += profile_errors[pol][index];
+      if (profile_errors[pol][index] > worst[pol]) begin
+        worst[pol] = profile_errors[pol][index];
+        worst_at[pol] = index;
+      end
+    end
+    mean[pol] = real'(total) / real'(windows);
+  end
+  $display(
+      "RESULT accuracy_profile windows=%0d mean_x=%0.1f mean_y=%0.1f worst_x=%0d@%0d worst_y=%0d@%0d first_quarter_x=%0.1f first_quarter_y=%0.1f per window",
+      windows, mean[0], mean[1], worst[0], worst_at[0], worst[1], worst_at[1],
+      real'(early[0]) / real'(quarter), real'(early[1]) / real'(quarter));
+endtask
+
+// The measurement of the accuracy tests, with the error profile and the slips over it
+task automatic accuracy_measure(input longint beats);
+  longint slips_before;
+  longint slips_after;
+  read_counter(ADDR_SLIPS, slips_before);
+  profile_busy = 1'b1;
+  fork
+    accuracy_profile();
+  join_none
+  measure(beats);
+  wait (!profile_busy);
+  read_counter(ADDR_SLIPS, slips_after);
+  $display("[%0t] SLIPS %0d over the measurement (%0d before it)", $time,
+           slips_after - slips_before, slips_before);
+  show_profile();
+endtask
+
+// The acquisition tests' bring-up at the accuracy SNR: the sequencer from reset with adaptation,
+// frequency tracking and the reset values of ADAPT, the CD register at the channel CD and the
+// scan off, as the double-precision receiver runs it. The count starts two superframes after
+// the acquisition completes, and lock must hold through it. For diagnosis only, +acq_esn0
+// acquires at another Es/N0 and drops to the measured one after the acquisition, and
+// +cma_hold=N runs CMA in manual mode for N clocks and until lock, then forces RDE, PILOT and
+// DD through ADAPT.FORCE for a superframe each, in place of the sequencer.
+task automatic accuracy_manual_bring_up(input int cma_hold, output bit done);
+  logic [31:0] mode;
+  mode = acq_mode(1'b0, 1'b0, 1'b1, 1'b1);
+  acq_commit(mode, acq_adapt(1'b0, ADAPT_CMA));
+  acq_start = cycle;
+  repeat (cma_hold) @(posedge clk);
+  wait_lock(lock_wait, done);
+  $display("[%0t] manual CMA: %s at clock %0d", $time, done ? "locked" : "no lock",
+           cycle - acq_start);
+  if (!done) return;
+  acq_commit(mode, acq_adapt(1'b1, ADAPT_RDE));
+  acq_commit(mode, acq_adapt(1'b1, ADAPT_PILOT));
+  acq_commit(mode, acq_adapt(1'b1, ADAPT_DD));
+  repeat (ACQ_DD_CLOCKS) @(posedge clk);
+  done = out_locked;
+  acq_done = cycle;
+endtask
+
+task automatic test_accuracy_adapt();
+  bit done;
+  real full_ghz;
+  real acq_esn0;
+  real ber;
+  real error;
+  real in_use;
+  longint symbols;
+  longint reacqs;
+  int cma_hold;
+  logic [31:0] adapt_word;
+  acq_taps_t taps;
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ADAPT_ESN0_DB;
+  if (!$value$plusargs("cma_hold=%d", cma_hold)) cma_hold = -1;
+  if (!$value$plusargs("acq_esn0=%f", acq_esn0)) acq_esn0 = esn0_db;
+  if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 0.0;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  kd_model_set("fo_hz", offset_hz(full_ghz));
+  llr_scale_word = llr_scale_16qam(esn0_db);
+  check_erasures = 1'b0;
+  $display("Es/N0 %0.3f dB (acquisition at %0.3f dB), offset %0.2f GHz, %0d symbols per polarization, LLR scale 0x%04h, ADAPT 0x%08h",
+           esn0_db, acq_esn0, full_ghz, symbols, llr_scale_word, ADAPT_RESET);
+
+  begin
+    real measured_esn0;
+    measured_esn0 = esn0_db;
+    esn0_db = acq_esn0;
+    configure_model();
+    esn0_db = measured_esn0;
+  end
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'h0);
+  reg_write(ADDR_LLR, llr_scale_word);
+  accuracy_foe_loop();
+  reg_write(ADDR_FOE_LOOP, foe_loop_word);
+  if (cma_hold >= 0) begin
+    accuracy_manual_bring_up(cma_hold, done);
+    adapt_word = acq_adapt(1'b1, ADAPT_DD);
+  end else begin
+    seq_launch(acq_mode(1'b1, 1'b0, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+    seq_poll(4 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+    show_seq_log();
+    adapt_word = ADAPT_RESET;
+  end
+  read_counter(ADDR_REACQS, reacqs);
+  $display("RESULT accuracy_adapt_acq_clocks=%0d reacqs=%0d", done ? acq_done - acq_start : -1,
+           reacqs);
+  if (!done) begin
+    tb_error("no DD with lock from the sequencer at the accuracy Es/N0");
+    return;
+  end
+  reg_expect(ADDR_ADAPT, adapt_word, 32'hFFFF_FFFF, "ADAPT");
+  if (acq_esn0 != esn0_db) kd_model_set("esn0_db", esn0_db);
+  repeat (2 * SF_WORDS) @(posedge clk);
+  read_tap_set(taps);
+  show_taps("at the start of the count", taps);
+  show_saturation("at the start of the count");
+  accuracy_measure(symbols / P);
+  increment_error(error, in_use);
+  read_tap_set(taps);
+  show_taps("at the end", taps);
+  show_saturation("at the end");
+  expect_counter(ADDR_REACQS, reacqs, "REACQS over the count");
+
+  ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
+  $display(
+      "RESULT accuracy_adapt fo_ghz=%0.2f esn0=%0.3f ber=%0.4e target=1.1e-2 (%0d errors, %0d erasures counted as half, %0d bits, FOE error %0.5f rad/symbol)",
       full_ghz, esn0_db, ber, bit_errors, erasures, data_bits, error);
   if (data_bits < symbols * 2 * 4 * 9 / 10)
     tb_error($sformatf("only %0d data bits checked", data_bits));
@@ -1106,6 +1328,7 @@ initial begin
     "zero_input": test_zero_input();
     "timing_lock_time": test_timing_lock_time();
     "accuracy": test_accuracy();
+    "accuracy_adapt": test_accuracy_adapt();
     default: begin
       bit found;
       run_carrier_test(test_name, found);
