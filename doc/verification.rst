@@ -588,6 +588,7 @@ It departs from the design where the accuracy run does not need the feature:
 - Timeouts and a loss of lock restart at TIMING with the centre spike, or with the static taps
   moved by one T/2 sample in manual mode, as the static bring-up does.
 - ``--cma-hold`` keeps the sequencer in CMA, with the frame search off, for that many clocks.
+  The adaptive figure below needs it (see the limits at the end of this section).
 
 ``make accuracy`` builds ``accuracy_check`` and searches for the Es/N0 at which the receiver
 gives DP-16QAM a BER of 1.0e-2 at 0 Hz. It runs 2^20 symbols per polarization on seed 1 at
@@ -603,18 +604,24 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
    * - Manual mode, static MMSE taps, adaptation off (the configuration of the accuracy tests)
      - 14.12 dB
      - +0.22 dB
-   * - Sequencer, adaptation from the centre spike with MU 4, 5, 5, 4, LEAK_SHIFT 15, no COG
-       steer and CMA held for 2,048 clocks
-     - 14.43 dB
-     - +0.52 dB
+   * - Sequencer, adaptation from the centre spike at the reset value of ADAPT (MU 4, 4, 2, 3,
+       LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the configuration of
+       accuracy_adapt)
+     - 14.54 dB
+     - +0.64 dB
 
-The figure is from seed 1. Over seeds 1 to 10 at 14.12 dB the static receiver reads between
+Both figures are from seed 1. The search for the adaptive one ended at 14.544 dB with a BER of
+1.003e-2, and seed 1 is the worst of the three we ran there: seeds 2 and 3 read 0.932e-2 and
+0.894e-2 at 14.544 dB, and +2.5 GHz reads 0.940e-2 (seed 1) and 0.879e-2 (seed 2). The hold
+is the one departure from the design in that run, and it acts on the acquisition only.
+Without it the receiver does not acquire at all (below).
+
+Over seeds 1 to 10 at 14.12 dB the static receiver reads between
 0.994e-2 and 1.137e-2, 1.029e-2 on average, and seed 8 is above 1.1e-2 with 8 pilot
 corrections. The spread comes from the wander of the fine frequency loop (below). A figure
-averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure,
-because the design runs them on the static taps today and the target is meant to measure the
-fixed-point loss. Once the adaptive equalizer converges at the top level, the tests should move
-to the sequencer and the adaptive figure.
+averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure
+and the accuracy_adapt tests the adaptive one, so each compares the design with the double
+model in the same configuration.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
@@ -680,20 +687,22 @@ These limits of the algorithms show in the double model, so they are not fixed-p
 The design shows the wander and the +2.5 GHz loss in the runs above, and the bit-exact
 kd_adapt model shows the leakage:
 
-- At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
-  gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
-  MU_DD 11 the DD loop loses the same way. In a run at 14.2 dB the output power fell by 0.8 dB
-  over the first 1,500 clocks of DD and was still falling. The adaptive line above therefore
-  uses other step sizes.
-- kd_frame's fine search can confirm and lock on a link whose equalizer has not converged (an
-  SINR near 1 dB), with a wrong coarse offset and quadrant. With the sequencer leaving CMA on
-  the first detection, CMA has about 200 clocks to converge. In our runs it needed about 1,700
-  clocks at MU_CMA 4 when the timing loop settled at the root that puts the symbol instant on
-  an odd T/2 sample.
-- With the COG steer on, the tap energy centre keeps drifting towards the newer taps and the
-  steer integrates without settling, until the link slips a symbol (about 5,000 clocks into the
-  count at 14.0 dB). With the steer off, the centre still drifts by about 0.3 tap over 2^20
-  symbols, but the BER stays steady.
+- The sequencer leaves CMA on kd_frame's first detection, about 90 clocks after CMA starts, and
+  CMA keeps running through FOE until the first confirmation one superframe later. On seed 1
+  the timing loop settles at the root that puts the symbol instant on an odd T/2 sample, so the
+  centre spike sees the half-symbol point (an SINR near -1 dB), and CMA at MU_CMA 4 needs about
+  1,700 clocks to move the response there. The first confirmation then finds a normalized
+  differential correlation of about 0.37 against the 1/2 it needs, FOE times out, and the
+  reacquisition reloads the centre spike. At the reset value of ADAPT the receiver went round
+  this until the run gave up, without acquiring, on seeds 1, 2 and 3 at 14.43 dB (20
+  reacquisitions) and at 30 dB (9 in a shorter run). With CMA held for 2,048 clocks it
+  acquires at clock 2,947 with no reacquisition.
+- After that start the DD loop keeps moving the response towards the symbol instant, so the
+  tap energy centre drifts from -0.18 to -0.46 tap over the count, and the COG steer integrates
+  to its clamp (a quarter T/2 sample) without settling. With the steer off the centre drifts
+  further (-0.64 tap) and the BER moves by less than its seed-to-seed spread (0.913e-2,
+  0.943e-2 and 0.932e-2 on seeds 1 to 3 at 14.544 dB, against 1.003e-2, 0.932e-2 and
+  0.894e-2 with it).
 - The fine frequency loop random-walks in 16QAM at this Es/N0. The fourth-power estimate over 32
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
   symbol and differs from seed to seed. On seed 1 at 0 Hz the double model reads 0.996e-2 at
@@ -707,8 +716,8 @@ kd_adapt model shows the leakage:
   from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
   follow a spectrum shifted towards the resampler's transition band. We have not separated the
   two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
-  1.38e-2 on seed 2). The adaptive receiver does not show the loss: at 14.43 dB and +2.5 GHz it
-  reads 1.036e-2, against 0.996e-2 at 0 Hz.
+  1.38e-2 on seed 2). The adaptive receiver does not show the loss (0.940e-2 at +2.5 GHz against
+  1.003e-2 at 0 Hz on seed 1, 14.544 dB).
 
 Results
 -------
