@@ -41,7 +41,7 @@ TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracki
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
-TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5
+TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam top128:cd_qpsk:cd=1600 top128:cd_qpsk:cd=-1600 top16:snr_estimate \

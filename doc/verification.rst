@@ -625,7 +625,8 @@ model in the same configuration.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
-seed 1). The increment error is FOE_INC_MON against the channel at the end of the run.
+seed 1). The increment error is FOE_INC_MON against the channel at the end of the run. Figures
+in brackets are from a later build, with the timing-loop turn rule and the kd_frame pilot check.
 
 .. list-table:: Accuracy tests at 14.12 dB
    :header-rows: 1
@@ -638,13 +639,13 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
      - Result
    * - accuracy, 0 Hz
      - 1
-     - 1.025e-2, +1.1e-3 rad
+     - 1.025e-2, +1.1e-3 rad (1.041e-2, +1.3e-3 rad)
      - 0.997e-2, +2.8e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, 0 Hz
      - 2
-     - 1.226e-2, +8.1e-3 rad
+     - 1.226e-2, +8.1e-3 rad (1.314e-2, +10.5e-3 rad)
      - 1.032e-2, +0.9e-3 rad
      - 1.1e-2
      - fail
@@ -682,6 +683,23 @@ per symbol off. At +2.5 GHz the double model fails as well, so that failure is n
 loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 19 in CPR at
 0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
 about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
+
+To tell where errors sit, both accuracy tests print an error profile: the bit errors of each
+polarization, the known-symbol errors and the increment error at the end of every window of
+8,192 symbols per polarization, and SLIPS over the count. ``accuracy_check --profile 64``
+prints the same windows for the double model, by transmitted symbol, and on the same seed the
+model sends the same bits with the same noise draws.
+
+Seed 2 at 0 Hz has no bursts and no weak polarization (X 51,307 and Y 51,829 errors). Its error
+rate climbs through the count, from 4,863 errors per 65,536 symbols per polarization at the
+start, which is where seed 1 stays throughout, to 7,751 at the end, and the known-symbol errors
+climb with it, while the increment drifts to 1.05e-2 rad per symbol off. The double model on
+the same seed shows the same mechanism on a smaller scale: its increment walks up to 0.97e-2
+rad per symbol and back, its error rate rises by 10 to 25 % while the increment is above
+6e-3, and its three slip corrections fall at the peak. So the extra errors come from the walk
+of the fine frequency loop (see the limits below), which the design shows with a larger
+excursion on this seed. In the double model FOE_LOOP.KI_SHIFT 13 or 14 holds the walk within
+about 2.5e-3 rad per symbol and gives 0.994e-2 to 1.007e-2 on seeds 1 and 2.
 
 These limits of the algorithms show in the double model, so they are not fixed-point effects.
 The design shows the wander and the +2.5 GHz loss in the runs above, and the bit-exact
