@@ -684,6 +684,45 @@ loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 
 0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
 about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
+The accuracy_adapt tests ran with the command of the top-level list
+(``build/top128/Vtb +test=accuracy_adapt +seed=1 +fo_ghz=<value>``) on seed 1. The model column
+is ``accuracy_check --esn0 14.544 --cma-hold 2048 [--fo-ghz 2.5]``.
+
+.. list-table:: Adaptive accuracy tests at 14.54 dB
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Design BER, increment error
+     - Model BER, increment error
+     - Target
+     - Result
+   * - accuracy_adapt, 0 Hz
+     - 1
+     - 1.080e-2, -5.1e-3 rad
+     - 1.003e-2, -7.9e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy_adapt, +2.5 GHz
+     - 1
+     - 0.916e-2, +3.7e-3 rad
+     - 0.940e-2, -4.6e-3 rad
+     - 1.1e-2
+     - pass
+
+The design acquired where the model needs its hold, but only by retrying. At 0 Hz the CMA
+state lasted 18 and then 51 clocks, FOE reached its bound both times, each timeout forced the
+CD scan, and the third try (CMA 129 clocks) gave DD with lock 4,046 clocks after the launch.
+At +2.5 GHz one timeout came first and DD with lock came at 2,381 clocks. The counts therefore
+ran on the scan's CD, not on the channel CD that the model uses, and the tests do not print
+CD_IN_USE. Both rows were centred on tap 7 at the start and end of the count, every SAT counter
+read 0, and SLIPS rose by 4 (0 Hz) and 1 (+2.5 GHz) during the count. At 0 Hz the design
+reads 0.032 decade above the model, about 0.12 dB at the slope of 0.26 decade per dB. Its
+errors are highest (380 to 456 per window against 250 to 330 elsewhere) in windows 28 to 38,
+where the increment was 0.9e-2 to 1.14e-2 rad per symbol off, which is the walk of the fine
+frequency loop described below. At +2.5 GHz the increment stayed within 6.1e-3 rad per symbol
+and the design reads below the model.
+
 To tell where errors sit, both accuracy tests print an error profile: the bit errors of each
 polarization, the known-symbol errors and the increment error at the end of every window of
 8,192 symbols per polarization, and SLIPS over the count. ``accuracy_check --profile 64``
