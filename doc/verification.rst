@@ -356,7 +356,10 @@ Tests
        clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
        superframes after it, ADAPT must still read its reset value, and REACQS must not move
        during the count. It prints ``RESULT accuracy_adapt ...`` as above, the acquisition
-       time, the taps at the start and end of the count and the error profile.
+       time, the taps at the start and end of the count and the error profile. For diagnosis
+       only, both accuracy tests take ``+foe_ki=`` (FOE_LOOP.KI_SHIFT), and accuracy_adapt takes
+       ``+cma_hold=`` (manual CMA for that many clocks and until lock, then RDE, PILOT and DD
+       forced through ADAPT.FORCE) and ``+acq_esn0=`` (acquisition at another Es/N0).
    * - sat_invariant (P = 128)
      - 16QAM at 20 dB with 1,600 ps/nm, 30 ps DGD and a random SOP, the sequencer started from
        reset, at an input RMS of 15 and of 32 LSB per lane (32 is where a dispersed signal reaches

@@ -305,9 +305,9 @@ task automatic test_ber_16qam();
 endtask
 
 // ACCURACY
-// The adaptive equalizer does not yet converge at the top level, so the link runs in manual mode
-// on the static MMSE taps with adaptation off, and the model figure above is taken the same way.
-// Frequency tracking is on at every offset, as it is in the model.
+// Manual mode on the static MMSE taps with adaptation off, the configuration of the model's
+// static figure (ACCURACY_ESN0_DB). Frequency tracking is on at every offset, as it is in the
+// model. accuracy_adapt below runs the sequencer with adaptation.
 task automatic test_accuracy();
   bit locked;
   real full_ghz;
