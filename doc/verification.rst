@@ -732,15 +732,18 @@ polarization, the known-symbol errors and the increment error at the end of ever
 prints the same windows for the double model, by transmitted symbol, and on the same seed the
 model sends the same bits with the same noise draws.
 
-Seed 2 at 0 Hz has no bursts and no weak polarization (X 51,307 and Y 51,829 errors). Its error
-rate climbs through the count, from 4,863 errors per 65,536 symbols per polarization at the
-start, which is where seed 1 stays throughout, to 7,751 at the end, and the known-symbol errors
-climb with it, while the increment drifts to 1.05e-2 rad per symbol off. The double model on
-the same seed shows the same mechanism on a smaller scale: its increment walks up to 0.97e-2
-rad per symbol and back, its error rate rises by 10 to 25 % while the increment is above
-6e-3, and its three slip corrections fall at the peak. So the extra errors come from the walk
-of the fine frequency loop (see the limits below), which the design shows with a larger
-excursion on this seed. In the double model FOE_LOOP.KI_SHIFT 13 or 14 holds the walk within
+Seed 2 at 0 Hz has no weak polarization (X 51,307 and Y 51,829 errors) and no early excess.
+Its increment error climbs from +0.8e-3 to +1.0e-2 rad per symbol over the first 19 windows
+and then stays between +0.82e-2 and +1.33e-2 to the end of the count. The errors follow it,
+about 300 per window and polarization while it is below 4e-3 and about 400 once it sits at
+1e-2, and the known-symbol errors rise with them. On top of that come 13 slip corrections,
+each a single window of 550 to 693 errors, against none in the first 19 windows. The double
+model on the same seed shows the same mechanism on a smaller scale: its increment walks up
+to 0.97e-2 rad per symbol and comes back below 3e-3 within 20 windows, its error rate rises by
+10 to 25 % while the increment is above 6e-3, and its three slip corrections fall at the peak.
+So the extra errors come from the fine frequency loop (see the limits below). That the design
+stays near 1e-2 rad per symbol for the rest of the count, where the model returns, is handed
+to the kd_foe designer. In the double model FOE_LOOP.KI_SHIFT 13 or 14 holds the walk within
 about 2.5e-3 rad per symbol and gives 0.994e-2 to 1.007e-2 on seeds 1 and 2.
 
 These limits of the algorithms show in the double model, so they are not fixed-point effects.
