@@ -41,7 +41,7 @@ TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracki
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
-TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5
+TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam top128:cd_qpsk:cd=1600 top128:cd_qpsk:cd=-1600 top16:snr_estimate \
@@ -93,10 +93,14 @@ $(BUILD)/dgd_cases/dgd_tap_case: dv/model/dgd_tap_case.c $(MODEL_SRC) $(wildcard
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/dgd_tap_case.c $(MODEL_SRC) -lm
 
 # ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
-# The first run gives the figure the accuracy tests use (static MMSE taps, as they run today).
-# The second adapts from the centre spike with the settings below, because CMA does not converge
-# at the reset values of ADAPT and the COG steer does not settle.
-ACCURACY_ADAPT := --mu 4,5,5,4 --leak-shift 15 --cog-shift 99 --cma-hold 2048
+# The first run gives the figure of the static accuracy tests (manual mode, static MMSE taps).
+# The second gives the figure of the adaptive ones: the sequencer and the reset values of ADAPT,
+# with CMA held for ACCURACY_CMA_HOLD clocks. Without the hold the receiver leaves CMA on the
+# first training detection, about 90 clocks in, misses the first confirmation and reacquires
+# from the centre spike without end, so the hold is the one departure from the design and it
+# acts on the acquisition only.
+ACCURACY_CMA_HOLD := 2048
+ACCURACY_ADAPT := --cma-hold $(ACCURACY_CMA_HOLD)
 
 accuracy: $(BUILD)/accuracy/accuracy_check
 	$(BUILD)/accuracy/accuracy_check --static

@@ -346,7 +346,20 @@ Tests
        the channel noise. Over 2^20 symbols per polarization after lock it prints
        ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
        counted as half an error, and fails above the target, on a loss of lock or on a flag
-       error. Saturation counters are printed at lock and at the end.
+       error. Saturation counters are printed at lock and at the end. The error profile below
+       is printed with the result.
+   * - accuracy_adapt (P = 128)
+     - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
+       same-algorithm receiver with adaptation (14.54 dB, below). The sequencer runs from reset
+       as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
+       CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
+       clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
+       superframes after it, ADAPT must still read its reset value, and REACQS must not move
+       during the count. It prints ``RESULT accuracy_adapt ...`` as above, the acquisition
+       time, the taps at the start and end of the count and the error profile. For diagnosis
+       only, both accuracy tests take ``+foe_ki=`` (FOE_LOOP.KI_SHIFT), and accuracy_adapt takes
+       ``+cma_hold=`` (manual CMA for that many clocks and until lock, then RDE, PILOT and DD
+       forced through ADAPT.FORCE) and ``+acq_esn0=`` (acquisition at another Es/N0).
    * - sat_invariant (P = 128)
      - 16QAM at 20 dB with 1,600 ps/nm, 30 ps DGD and a random SOP, the sequencer started from
        reset, at an input RMS of 15 and of 32 LSB per lane (32 is where a dispersed signal reaches
@@ -578,6 +591,7 @@ It departs from the design where the accuracy run does not need the feature:
 - Timeouts and a loss of lock restart at TIMING with the centre spike, or with the static taps
   moved by one T/2 sample in manual mode, as the static bring-up does.
 - ``--cma-hold`` keeps the sequencer in CMA, with the frame search off, for that many clocks.
+  The adaptive figure below needs it (see the limits at the end of this section).
 
 ``make accuracy`` builds ``accuracy_check`` and searches for the Es/N0 at which the receiver
 gives DP-16QAM a BER of 1.0e-2 at 0 Hz. It runs 2^20 symbols per polarization on seed 1 at
@@ -593,22 +607,29 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
    * - Manual mode, static MMSE taps, adaptation off (the configuration of the accuracy tests)
      - 14.12 dB
      - +0.22 dB
-   * - Sequencer, adaptation from the centre spike with MU 4, 5, 5, 4, LEAK_SHIFT 15, no COG
-       steer and CMA held for 2,048 clocks
-     - 14.43 dB
-     - +0.52 dB
+   * - Sequencer, adaptation from the centre spike at the reset value of ADAPT (MU 4, 4, 2, 3,
+       LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the configuration of
+       accuracy_adapt)
+     - 14.54 dB
+     - +0.64 dB
 
-The figure is from seed 1. Over seeds 1 to 10 at 14.12 dB the static receiver reads between
+Both figures are from seed 1. The search for the adaptive one ended at 14.544 dB with a BER of
+1.003e-2, and seed 1 is the worst of the three we ran there: seeds 2 and 3 read 0.932e-2 and
+0.894e-2 at 14.544 dB, and +2.5 GHz reads 0.940e-2 (seed 1) and 0.879e-2 (seed 2). The hold
+is the one departure from the design in that run, and it acts on the acquisition only.
+Without it the receiver does not acquire at all (below).
+
+Over seeds 1 to 10 at 14.12 dB the static receiver reads between
 0.994e-2 and 1.137e-2, 1.029e-2 on average, and seed 8 is above 1.1e-2 with 8 pilot
 corrections. The spread comes from the wander of the fine frequency loop (below). A figure
-averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure,
-because the design runs them on the static taps today and the target is meant to measure the
-fixed-point loss. Once the adaptive equalizer converges at the top level, the tests should move
-to the sequencer and the adaptive figure.
+averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure
+and the accuracy_adapt tests the adaptive one, so each compares the design with the double
+model in the same configuration.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with
-seed 1). The increment error is FOE_INC_MON against the channel at the end of the run.
+seed 1). The increment error is FOE_INC_MON against the channel at the end of the run. Figures
+in brackets are from a later build, with the timing-loop turn rule and the kd_frame pilot check.
 
 .. list-table:: Accuracy tests at 14.12 dB
    :header-rows: 1
@@ -621,13 +642,13 @@ seed 1). The increment error is FOE_INC_MON against the channel at the end of th
      - Result
    * - accuracy, 0 Hz
      - 1
-     - 1.025e-2, +1.1e-3 rad
+     - 1.025e-2, +1.1e-3 rad (1.041e-2, +1.3e-3 rad)
      - 0.997e-2, +2.8e-3 rad
      - 1.1e-2
      - pass
    * - accuracy, 0 Hz
      - 2
-     - 1.226e-2, +8.1e-3 rad
+     - 1.226e-2, +8.1e-3 rad (1.314e-2, +10.5e-3 rad)
      - 1.032e-2, +0.9e-3 rad
      - 1.1e-2
      - fail
@@ -666,24 +687,85 @@ loss. Every run counted saturation events before lock (9 to 23 in FOE and 16 to 
 0 Hz, MIMO 7, FOE 5 and CPR 5 at +2.5 GHz) and none during the measurement. A P = 128 run takes
 about 12,600 clocks, which was 11 to 21 minutes on the shared machine.
 
+The accuracy_adapt tests ran with the command of the top-level list
+(``build/top128/Vtb +test=accuracy_adapt +seed=1 +fo_ghz=<value>``) on seed 1. The model column
+is ``accuracy_check --esn0 14.544 --cma-hold 2048 [--fo-ghz 2.5]``.
+
+.. list-table:: Adaptive accuracy tests at 14.54 dB
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Design BER, increment error
+     - Model BER, increment error
+     - Target
+     - Result
+   * - accuracy_adapt, 0 Hz
+     - 1
+     - 1.080e-2, -5.1e-3 rad
+     - 1.003e-2, -7.9e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy_adapt, +2.5 GHz
+     - 1
+     - 0.916e-2, +3.7e-3 rad
+     - 0.940e-2, -4.6e-3 rad
+     - 1.1e-2
+     - pass
+
+The design acquired where the model needs its hold, but only by retrying. At 0 Hz the CMA
+state lasted 18 and then 51 clocks, FOE reached its bound both times, each timeout forced the
+CD scan, and the third try (CMA 129 clocks) gave DD with lock 4,046 clocks after the launch.
+At +2.5 GHz one timeout came first and DD with lock came at 2,381 clocks. The counts therefore
+ran on the scan's CD, not on the channel CD that the model uses, and the tests do not print
+CD_IN_USE. Both rows were centred on tap 7 at the start and end of the count, every SAT counter
+read 0, and SLIPS rose by 4 (0 Hz) and 1 (+2.5 GHz) during the count. At 0 Hz the design
+reads 0.032 decade above the model, about 0.12 dB at the slope of 0.26 decade per dB. Its
+errors are highest (380 to 456 per window against 250 to 330 elsewhere) in windows 28 to 38,
+where the increment was 0.9e-2 to 1.14e-2 rad per symbol off, which is the walk of the fine
+frequency loop described below. At +2.5 GHz the increment stayed within 6.1e-3 rad per symbol
+and the design reads below the model.
+
+To tell where errors sit, both accuracy tests print an error profile: the bit errors of each
+polarization, the known-symbol errors and the increment error at the end of every window of
+8,192 symbols per polarization, and SLIPS over the count. ``accuracy_check --profile 64``
+prints the same windows for the double model, by transmitted symbol, and on the same seed the
+model sends the same bits with the same noise draws.
+
+Seed 2 at 0 Hz has no weak polarization (X 51,307 and Y 51,829 errors) and no early excess.
+Its increment error climbs from +0.8e-3 to +1.0e-2 rad per symbol over the first 19 windows
+and then stays between +0.82e-2 and +1.33e-2 to the end of the count. The errors follow it,
+about 300 per window and polarization while it is below 4e-3 and about 400 once it sits at
+1e-2, and the known-symbol errors rise with them. On top of that come 13 slip corrections,
+each a single window of 550 to 693 errors, against none in the first 19 windows. The double
+model on the same seed shows the same mechanism on a smaller scale: its increment walks up
+to 0.97e-2 rad per symbol and comes back below 3e-3 within 20 windows, its error rate rises by
+10 to 25 % while the increment is above 6e-3, and its three slip corrections fall at the peak.
+So the extra errors come from the fine frequency loop (see the limits below). That the design
+stays near 1e-2 rad per symbol for the rest of the count, where the model returns, is handed
+to the kd_foe designer. In the double model FOE_LOOP.KI_SHIFT 13 or 14 holds the walk within
+about 2.5e-3 rad per symbol and gives 0.994e-2 to 1.007e-2 on seeds 1 and 2.
+
 These limits of the algorithms show in the double model, so they are not fixed-point effects.
 The design shows the wander and the +2.5 GHz loss in the runs above, and the bit-exact
 kd_adapt model shows the leakage:
 
-- At the reset values of ADAPT (MU_CMA 10, LEAK_SHIFT 14) the leakage outweighs the CMA
-  gradient of one 16-symbol block per clock, and the taps decay from the centre spike. At
-  MU_DD 11 the DD loop loses the same way. In a run at 14.2 dB the output power fell by 0.8 dB
-  over the first 1,500 clocks of DD and was still falling. The adaptive line above therefore
-  uses other step sizes.
-- kd_frame's fine search can confirm and lock on a link whose equalizer has not converged (an
-  SINR near 1 dB), with a wrong coarse offset and quadrant. With the sequencer leaving CMA on
-  the first detection, CMA has about 200 clocks to converge. In our runs it needed about 1,700
-  clocks at MU_CMA 4 when the timing loop settled at the root that puts the symbol instant on
-  an odd T/2 sample.
-- With the COG steer on, the tap energy centre keeps drifting towards the newer taps and the
-  steer integrates without settling, until the link slips a symbol (about 5,000 clocks into the
-  count at 14.0 dB). With the steer off, the centre still drifts by about 0.3 tap over 2^20
-  symbols, but the BER stays steady.
+- The sequencer leaves CMA on kd_frame's first detection, about 90 clocks after CMA starts, and
+  CMA keeps running through FOE until the first confirmation one superframe later. On seed 1
+  the timing loop settles at the root that puts the symbol instant on an odd T/2 sample, so the
+  centre spike sees the half-symbol point (an SINR near -1 dB), and CMA at MU_CMA 4 needs about
+  1,700 clocks to move the response there. The first confirmation then finds a normalized
+  differential correlation of about 0.37 against the 1/2 it needs, FOE times out, and the
+  reacquisition reloads the centre spike. At the reset value of ADAPT the receiver went round
+  this until the run gave up, without acquiring, on seeds 1, 2 and 3 at 14.43 dB (20
+  reacquisitions) and at 30 dB (9 in a shorter run). With CMA held for 2,048 clocks it
+  acquires at clock 2,947 with no reacquisition.
+- After that start the DD loop keeps moving the response towards the symbol instant, so the
+  tap energy centre drifts from -0.18 to -0.46 tap over the count, and the COG steer integrates
+  to its clamp (a quarter T/2 sample) without settling. With the steer off the centre drifts
+  further (-0.64 tap) and the BER moves by less than its seed-to-seed spread (0.913e-2,
+  0.943e-2 and 0.932e-2 on seeds 1 to 3 at 14.544 dB, against 1.003e-2, 0.932e-2 and
+  0.894e-2 with it).
 - The fine frequency loop random-walks in 16QAM at this Es/N0. The fourth-power estimate over 32
   symbols is close to noise, and at KI_SHIFT 12 the increment wanders by 2e-3 to 8e-3 rad per
   symbol and differs from seed to seed. On seed 1 at 0 Hz the double model reads 0.996e-2 at
@@ -697,8 +779,8 @@ kd_adapt model shows the leakage:
   from the front end and the static MMSE taps, which are real and designed at 0 Hz and do not
   follow a spectrum shifted towards the resampler's transition band. We have not separated the
   two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
-  1.38e-2 on seed 2). The adaptive receiver does not show the loss: at 14.43 dB and +2.5 GHz it
-  reads 1.036e-2, against 0.996e-2 at 0 Hz.
+  1.38e-2 on seed 2). The adaptive receiver does not show the loss (0.940e-2 at +2.5 GHz against
+  1.003e-2 at 0 Hz on seed 1, 14.544 dB).
 
 Results
 -------
