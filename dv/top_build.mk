@@ -10,3 +10,6 @@ OPT_GLOBAL := -O1
 LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +4M))
 $(LARGE_OBJECTS): private OPT_FAST := -O0
 $(LARGE_OBJECTS): private VK_PCH_I_FAST :=
+
+# The C model steps beside the design in every clock, so it is optimized at every P.
+$(VK_USER_OBJS): private OPT_FAST := -O2
