@@ -57,7 +57,7 @@ export TOP_JOBS
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory accuracy unit top16 top128 coverage formal mutants synth pnr clean
+.PHONY: all lint elab test theory tolerance accuracy unit top16 top128 coverage formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -82,6 +82,14 @@ theory: $(BUILD)/theory/theory_check
 $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
+
+# MONITOR TOLERANCES OF THE INTERFACE SPECIFICATION
+tolerance: $(BUILD)/tolerance/monitor_tolerance
+	$(BUILD)/tolerance/monitor_tolerance
+
+$(BUILD)/tolerance/monitor_tolerance: dv/model/monitor_tolerance.c
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -o $@ $< -lm
 
 # ACCURACY BASELINE OF THE DOUBLE-PRECISION RECEIVER
 # The first run gives the figure the accuracy tests use (static MMSE taps, as they run today).

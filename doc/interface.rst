@@ -295,6 +295,83 @@ the pulse over one eighth of the samples, so reduced-build tests use larger valu
 
 .. include:: units/kd_ctrl_regmap.rst
 
+Monitor accuracy
+~~~~~~~~~~~~~~~~
+
+CD_IN_USE, CLKCTL, SF_POS and the counters are exact. SNR_X and SNR_Y have the tolerance of the
+kd_frame note and DGD that of the kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT are estimates of
+the link, and they are held to the tolerances below against its true value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Monitor
+     - Tolerance
+     - Condition
+   * - FOE_INC_MON
+     - ``3.7 x 2^(-KI_SHIFT/2) x sigma_e + 3e-4`` rad per symbol, with ``sigma_e`` from the
+       table below
+     - Constant offset, frequency tracking on, at least ``16 x 2^KI_SHIFT`` clean words after
+       the last coarse load, reacquire or start of tracking
+   * - CD_SCAN_RESULT
+     - 200 ps/nm at P = 128
+     - After a completed scan. None at P = 16.
+
+FOE_INC_MON is derived from the kd_foe note as follows:
+
+- The loop integrates the frequency error, so a constant offset leaves no standing error. One NCO
+  step (3.7e-7 rad per symbol) is far below the tolerance.
+- Run with the loop rules of the note and an estimate delay of 25 clocks, a white estimate error
+  of RMS ``sigma_e`` leaves an increment error of RMS ``g x 2^(-KI_SHIFT/2) x sigma_e``, where g
+  is 0.92 at KI_SHIFT 8, 0.88 at 10 and 0.87 at 12. The tolerance is four times the largest.
+- After ``16 x 2^KI_SHIFT`` updates the step response of the same loop stays below 4e-4 of its
+  initial error. That is at most 3e-4 rad per symbol for any error inside the estimator's range
+  of pi/4.
+- ``sigma_e`` is the RMS scatter of one estimate of the note's estimator (16 symbols per
+  polarization and the one before, both polarizations), evaluated in double precision on
+  AWGN over 200,000 estimates. Equalizer ISI counts as noise, so static matched-filter taps
+  (EVM -24.7 dB) turn 15 dB into 14.5 dB.
+
+``make tolerance`` prints the loop gains, the step residual and the table below.
+
+.. list-table:: Scatter of one frequency estimate
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - 8
+     - 11
+     - 14
+     - 14.5
+     - 15
+     - 20
+   * - QPSK ``sigma_e`` (rad per symbol)
+     - 0.193
+     - 0.063
+     - 0.026
+     - 0.023
+     - 0.020
+     - 0.0069
+   * - 16QAM ``sigma_e`` (rad per symbol)
+     - 0.40
+     - 0.37
+     - 0.34
+     - 0.33
+     - 0.33
+     - 0.31
+
+The 16QAM figures agree with the kd_foe note's expectation of about 0.3 rad per symbol. They are
+dominated by the fourth-power pattern noise of 16QAM, so in 16QAM the tolerance is loose (0.020
+rad per symbol at KI_SHIFT 12).
+
+CD_SCAN_RESULT at P = 128 comes from the kd_cdcomp note's estimate of the scan error: an RMS of
+76 ps/nm and a largest error of 187 ps/nm at 15 dB, and 67 and 147 ps/nm at 30 dB, over 30 runs
+with the fine step included. The tolerance is that largest error rounded up. It is the largest
+of 30 runs, not a bound, so it leaves only 13 ps/nm over what the estimate saw. At P = 16 the
+scan metric changes by a few per cent across the whole range, the note gives an RMS error of
+1,534 ps/nm, and the result says nothing about the fibre. There we only require that CD_IN_USE
+equals CD_SCAN_RESULT while the scan is in use.
+
 Errors
 ------
 
