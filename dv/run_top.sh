@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs a list of top-level tests on one binary through run_test.sh, TOP_JOBS at a time.
 # usage: run_top.sh LABEL DIR TIMEOUT SEED "KNOWN_FAIL" "TESTS" [PLUSARG ...]
-# An entry of TESTS is a test name, or name:plusarg=value for a variant. With COVERAGE_DIR set,
+# An entry of TESTS is a test name, or name:plusarg[:plusarg] for a variant, each part after a
+# colon becoming one plusarg (case=1 gives +case=1, chain gives +chain). With COVERAGE_DIR set,
 # each run writes its coverage data there. Results are printed in list order at the end, and a
 # run that leaves no exit status counts as failed.
 set -u
@@ -12,7 +13,10 @@ logs=()
 for entry in $tests; do
   name=${entry%%:*}
   args=()
-  [ "$entry" != "$name" ] && args+=("+${entry#*:}")
+  if [ "$entry" != "$name" ]; then
+    IFS=: read -ra extra <<< "${entry#*:}"
+    for arg in "${extra[@]}"; do args+=("+$arg"); done
+  fi
   [ "$name" = random_init ] && args+=(+verilator+rand+reset+2 +verilator+seed+7)
   log=${entry//[:=]/_}
   [ -n "${COVERAGE_DIR:-}" ] && args+=("+verilator+coverage+file+$COVERAGE_DIR/${label}_$log.dat")
