@@ -36,11 +36,11 @@ UNIT_TESTS := \
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
 	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time \
 	foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 foe_sweep phase_slip snr_estimate llr_auto \
-	qpsk_low_snr monitors
-TOP_TESTS_P128 := smoke_qpsk smoke_16qam cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
+	qpsk_low_snr monitors frame_wrong_link
+TOP_TESTS_P128 := smoke_qpsk:chain smoke_16qam:chain cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss
-TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 acq_wrong_cd
+TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
@@ -139,7 +139,8 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
 	done; exit $$fail
 
-# The bit-exact chain check runs at P = 16. It has not been run at P = 128.
+# The bit-exact chain check runs in every P = 16 test. At P = 128 it runs on the list entries
+# that carry it, the smoke tests and one passing acquisition with the sequencer and the scan.
 TOP_ARGS_16 := +chain
 TOP_ARGS_128 :=
 

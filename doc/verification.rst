@@ -73,8 +73,9 @@ A loss of ``locked`` after alignment is counted and ends the alignment.
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
-``kd_tb_chain`` is bound into ``kd_top`` and runs with ``+chain``, which the P = 16 top-level
-runs of the Makefile set. In every clock it steps the bit-exact C models of the seven path units
+``kd_tb_chain`` is bound into ``kd_top`` and runs with ``+chain``, which every P = 16 top-level
+run of the Makefile sets, and at P = 128 the entries ``smoke_qpsk:chain``, ``smoke_16qam:chain``
+and ``acq_time:case=1:chain``. In every clock it steps the bit-exact C models of the seven path units
 (``dv/model/kd_bitexact_*.c``, each written from its unit note and checked against its unit in
 ``dv/bitexact``) with the ADC word at the ports. The control units have no bit-exact model, so
 their outputs into the path are taken from the design in the clock they appear: the pending
@@ -100,6 +101,41 @@ every boundary wherever the unit notes define it, and every LLR and TUSER bit of
 TVALID high. A mismatch is reported at the first unit that differs, as clock, unit, lane,
 expected and seen, and fails the test through ``tb_error``. The run also fails when no beat was
 compared. The end of a passing run prints ``RESULT chain beats=<n> llrs=<n> mismatches=0``.
+
+At P = 128 the check added 12 % to the processor time of smoke_qpsk (seed 1, 320 s against
+286 s for 6,027 clocks) while the C model was compiled at -O0, as the generated code of that
+build is. The C model alone takes about 0.7 ms per clock at -O2 and 2.6 ms at -O0, against
+about 47 ms per clock for the design, so the top-level build now compiles it at -O2 at every P.
+These runs matched the design in every clock:
+
+.. list-table:: Chain check at P = 128, seed 1
+   :header-rows: 1
+
+   * - Run
+     - Clocks
+     - Beats compared
+     - Mismatches
+   * - smoke_qpsk
+     - 6,027
+     - 5,904
+     - 0
+   * - smoke_16qam
+     - 4,619
+     - 4,496
+     - 0
+   * - cd_qpsk, 1,600 ps/nm (no lock, the test fails as listed in the known issues)
+     - 7,177
+     - every valid beat up to the end
+     - 0
+   * - acq_time case 1 (sequencer, two CD scans, CMA, frequency tracking, -1,600 ps/nm,
+       -2.5 GHz, 30 ps DGD)
+     - 4,590
+     - 4,467
+     - 0
+
+The seven path units therefore follow their notes bit for bit with CD compensation at the full
+size, and the missing lock of cd_qpsk at P = 128 comes from kd_frame or from the algorithms of
+the notes, not from an implementation difference in the path.
 
 APB driver
 ~~~~~~~~~~
@@ -288,8 +324,19 @@ Tests
        SNR_Y must lie within the kd_frame tolerance, SLIPS must read 0 and then exactly 2 after
        a quarter-turn burst, every SAT counter must read 0, and after a blind scan CD_IN_USE
        must equal CD_SCAN_RESULT. DGD must lie within 0.025 T of one symbol, the limit of the
-       kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT are printed against the channel without a
-       tolerance, because none is specified.
+       kd_dgd note. FOE_LOOP.KI_SHIFT is 10, and 16 x 2^10 clocks after lock FOE_INC_MON must lie
+       within the tolerance of the monitor accuracy table of the interface specification
+       (2.9e-3 rad per symbol at 14.5 dB effective). CD_SCAN_RESULT is printed against the
+       channel and not checked, because the scan metric is flat at P = 16. It is checked
+       within 200 ps/nm at P = 128 by acq_time and acq_wrong_cd.
+   * - frame_wrong_link
+     - QPSK at 30 dB, static bring-up. After lock the channel swaps the polarizations
+       (``sop_jump_deg`` 180), which the trainings alone would take four misses to notice. The
+       locked link must deliver wrong bits, and ``locked`` must fall within LATENCY plus three
+       groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the swap, the
+       bound of the kd_frame pilot check. The unit must then lock again within four
+       superframes in manual mode, LOCK_LOSSES must count one, REACQS none, IRQ_STATUS must hold
+       LOCK_LOST and LOCK_GAINED, and the link must be clean with the swap resolved.
    * - adapt_blind
      - 16QAM with 30 ps DGD, 2 dB PDL and a random SOP from the centre spike. CMA must reach
        lock, then RDE and DD are forced through ADAPT.FORCE, and the link must be clean with no
@@ -329,8 +376,9 @@ Tests
        STATUS.ACQUIRED with lock. DD adaptation starts at DD state time 128 and lock must hold
        through DD, so the DD-mode time is ACQ_TOTAL less 128, and it must be at most 4,096
        clocks. The ACQ_* registers must agree with the polled state log, CD_SCAN_RESULT and
-       CD_IN_USE must lie within 200 ps/nm of the channel, and the link must be clean over four
-       superframes.
+       CD_IN_USE must lie within 200 ps/nm of the channel (the tolerance of the monitor accuracy
+       table of the interface specification), with ``+chain`` CD_SCAN_RESULT must equal the
+       result of the chain's scan model, and the link must be clean over four superframes.
    * - acq_wrong_cd (P = 128)
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
@@ -719,8 +767,9 @@ The testbench builds with Verilator:
    build/p16/Vtb_top +test=smoke_qpsk +seed=1
    build/p16/Vtb_top +test=random_init +verilator+rand+reset+2 +verilator+seed+7
 
-Only ``kd_model*.c`` goes into the simulation, because ``theory_check.c``, ``model_check.c``
-and ``accuracy_check.c`` have their own ``main``. ``CFLAGS`` sets the optimization of the model
+Only ``kd_model*.c`` goes into the simulation, because ``theory_check.c``, ``model_check.c``,
+``accuracy_check.c`` and ``monitor_tolerance.c`` have their own ``main``. ``make tolerance``
+builds and runs the last, which gives the figures behind the FOE_INC_MON tolerance. ``CFLAGS`` sets the optimization of the model
 alone, because ``-CFLAGS`` would also apply to the generated C++. The three programs build with
 ``cc -O2 -std=c99 dv/model/theory_check.c dv/model/kd_model*.c -lm`` (and the same for the
 other two). ``model_check.c`` takes ``rtl/kd_seq_pkg.sv`` as its argument, and
@@ -729,7 +778,8 @@ other two). ``model_check.c`` takes ``rtl/kd_seq_pkg.sv`` as its argument, and
 Not yet checked
 ---------------
 
-- The bit-exact chain check at P = 128. It runs at P = 16 in every top-level test.
+- The bit-exact chain check at P = 128 beyond the runs listed under "Bit-exact chain", which
+  leave out DD adaptation, the automatic LLR scale, invalid words and resets in mid-traffic.
 - The paths the bit-exact chain leaves out: the automatic LLR scale. kd_frame, kd_adapt and
   kd_ctrl outputs are taken from the design.
 - The same-algorithm receiver has no bit-exact counterpart, so a difference between it and the

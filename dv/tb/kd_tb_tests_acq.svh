@@ -626,6 +626,10 @@ task automatic acq_setup(input acq_case_t setting);
            setting.sf_phase, setting.seed);
 endtask
 
+// Scan result against the channel at P = 128, from the monitor accuracy table of the interface
+// specification
+localparam real CD_SCAN_TOLERANCE = 200.0;
+
 task automatic expect_cd_near(input logic [15:0] addr, input real expected, input real tolerance,
                               input string name);
   logic [31:0] data;
@@ -695,8 +699,9 @@ task automatic test_acq_time();
       tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
                          ACQ_TARGET_CLOCKS));
   end
-  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, 200.0, "CD_SCAN_RESULT");
-  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE");
+  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, CD_SCAN_TOLERANCE, "CD_SCAN_RESULT");
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, CD_SCAN_TOLERANCE, "CD_IN_USE");
+  expect_chain_scan();
   measure(4 * SF_WORDS);
   expect_clean_link(4 * SF_WORDS * P);
   show_foe(setting.fo);
@@ -732,8 +737,8 @@ task automatic test_acq_wrong_cd();
   if (reacqs == 0) tb_error("locked without a reacquisition on a CD register of the wrong sign");
   reg_expect(ADDR_STATUS, 32'h1 << STATUS_SCAN_FORCED, 32'h1 << STATUS_SCAN_FORCED,
              "STATUS.SCAN_FORCED");
-  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, 200.0, "CD_SCAN_RESULT");
-  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE");
+  expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, CD_SCAN_TOLERANCE, "CD_SCAN_RESULT");
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, CD_SCAN_TOLERANCE, "CD_IN_USE");
   measure(2 * SF_WORDS);
   expect_clean_link(2 * SF_WORDS * P);
 
@@ -750,7 +755,7 @@ task automatic test_acq_wrong_cd();
     end
   end while (status[STATUS_COMMIT_PENDING] && cycle - start < commit_wait);
   repeat (2 * LATENCY) @(posedge clk);
-  expect_cd_near(ADDR_CD_IN_USE, setting.cd, 200.0, "CD_IN_USE after the commit");
+  expect_cd_near(ADDR_CD_IN_USE, setting.cd, CD_SCAN_TOLERANCE, "CD_IN_USE after the commit");
   measure(2 * SF_WORDS);
   expect_clean_link(2 * SF_WORDS * P);
   expect_counter(ADDR_LOCK_LOSSES, losses, "LOCK_LOSSES after the commit");

@@ -4,6 +4,8 @@
 localparam logic [31:0] MODE_FOE_TRACK = 32'h0000_0020;
 localparam logic [31:0] MODE_LLR_AUTO = 32'h0000_0080;
 localparam logic [31:0] MODE_CD_SCAN = 32'h0000_0004;
+localparam int IRQ_LOCK_LOST_BIT = 1;
+localparam int IRQ_LOCK_GAINED_BIT = 2;
 localparam int IRQ_SLIP_BIT = 5;
 localparam real NCO_TURN = 16777216.0;
 localparam real TWO_PI = 6.28318530717958647692;
@@ -753,13 +755,24 @@ endtask
 // MONITORS
 // Every monitor of the register map against the channel that the model built. CD_IN_USE,
 // SLIPS and the saturation counters are exact, SNR_X and SNR_Y have the tolerance of the
-// kd_frame note and DGD that of the kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT have no
-// tolerance in the specification, so they are printed against the channel and fail only when
-// they cannot be an estimate at all.
+// kd_frame note, DGD that of the kd_dgd note and FOE_INC_MON that of the monitor accuracy
+// table of the interface specification. CD_SCAN_RESULT has no tolerance at P = 16, where the
+// scan metric is flat, so it is printed and must only be the CD in use.
 localparam real MONITOR_ESN0_DB = 15.0;
 localparam real DGD_TOLERANCE_T = 0.025;
 localparam real MONITOR_CD_PS_NM = 400.0;
 localparam real MONITOR_FO_GHZ = 1.0;
+
+// FOE_INC_MON tolerance, 3.7 x 2^(-KI_SHIFT/2) x the estimate scatter plus 3e-4 rad per symbol,
+// read 16 x 2^KI_SHIFT clean words after the coarse load. The static taps' ISI (EVM -24.7 dB)
+// turns 15 dB into 14.5 dB, where one QPSK estimate scatters by 0.0228 rad per symbol. KI_SHIFT
+// 10 keeps the settling time at 16,384 clocks.
+localparam logic [3:0] MONITOR_FOE_KI_SHIFT = 4'd10;
+localparam real MONITOR_FOE_SCATTER = 0.0228;
+
+function automatic real monitor_foe_tolerance();
+  return 3.7 * (2.0 ** (-real'(MONITOR_FOE_KI_SHIFT) / 2.0)) * MONITOR_FOE_SCATTER + 3.0e-4;
+endfunction
 
 // The model sets its symbol rate only when it starts, so the rate is taken from the clock.
 function automatic real dgd_one_symbol_ps();
@@ -789,6 +802,7 @@ task automatic monitor_bring_up(output bit locked);
   kd_model_set("fo_hz", offset_hz(MONITOR_FO_GHZ));
   kd_model_set("dgd_ps", dgd_one_symbol_ps());
   acq_random_sop(seed + 300);
+  foe_loop_word = {24'h0, MONITOR_FOE_KI_SHIFT, FOE_KP_SHIFT_RESET};
   configure_model();
   reset_dut(16);
   carrier_program(MODE_FOE_TRACK);
@@ -821,23 +835,17 @@ task automatic test_monitors();
   real channel;
   longint slips;
   longint start;
+  longint lock_clock;
 
   monitor_bring_up(locked);
   if (!locked) return;
+  lock_clock = cycle;
   measure(SF_WORDS / 2);
   expect_clean_link(SF_WORDS / 2 * P);
 
   // CD in use from the register, no scan yet
   expect_monitor_exact(ADDR_CD_IN_USE, CD_W, longint'(MONITOR_CD_PS_NM), "CD_IN_USE");
   expect_monitor_exact(ADDR_CD_SCAN_RESULT, CD_W, 0, "CD_SCAN_RESULT before a scan");
-
-  // frequency offset
-  reg_read(ADDR_FOE_INC_MON, data);
-  value = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
-  channel = kd_model_get("fo_rad");
-  $display("RESULT monitor FOE_INC_MON=%0.5f rad/symbol channel=%0.5f error=%0.5f (no tolerance in the specification, not checked)",
-           value, channel, value - channel);
-  if (value * channel <= 0.0) tb_error("FOE_INC_MON does not follow the sign of the offset");
 
   // SNR per polarization, a full estimate after lock takes effect four superframes on
   repeat (4 * SF_WORDS) @(posedge clk);
@@ -870,6 +878,17 @@ task automatic test_monitors();
   repeat (LATENCY + SF_WORDS) @(posedge clk);
   expect_monitor_exact(ADDR_SLIPS, CNT_W, NPOL, "SLIPS after one quarter-turn burst");
 
+  // frequency offset, once the loop has settled from the coarse load before lock
+  while (cycle - lock_clock < 16 * (longint'(1) << MONITOR_FOE_KI_SHIFT)) @(posedge clk);
+  reg_read(ADDR_FOE_INC_MON, data);
+  value = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
+  channel = kd_model_get("fo_rad");
+  $display("RESULT monitor FOE_INC_MON=%0.5f rad/symbol channel=%0.5f error=%0.5f tolerance=%0.5f",
+           value, channel, value - channel, monitor_foe_tolerance());
+  if (value - channel > monitor_foe_tolerance() || channel - value > monitor_foe_tolerance())
+    tb_error($sformatf("FOE_INC_MON %0.5f rad/symbol against %0.5f, allowed %0.5f", value, channel,
+                       monitor_foe_tolerance()));
+
   // saturation counters of every unit
   for (int index = 0; index < 8; index++)
     expect_monitor_exact(ADDR_SAT_INGEST + 16'(4 * index), CNT_W, 0, $sformatf("SAT counter %0d",
@@ -886,7 +905,7 @@ task automatic test_monitors();
   while (status[STATUS_SCAN_BUSY] && cycle - start < 4 * SF_WORDS) reg_read(ADDR_STATUS, status);
   if (status[STATUS_SCAN_BUSY]) tb_error("the CD scan did not end");
   reg_read(ADDR_CD_SCAN_RESULT, data);
-  $display("RESULT monitor CD_SCAN_RESULT=%0d ps/nm channel=%0.0f ps/nm (no tolerance in the specification at P = %0d, not checked)",
+  $display("RESULT monitor CD_SCAN_RESULT=%0d ps/nm channel=%0.0f ps/nm (no tolerance at P = %0d, not checked)",
            longint'(signed_field(data, CD_W)), MONITOR_CD_PS_NM, P);
   expect_monitor_exact(ADDR_CD_IN_USE, CD_W, longint'(signed_field(data, CD_W)),
                        "CD_IN_USE after the scan");
@@ -967,6 +986,81 @@ task automatic test_sat_invariant();
   test_checked = 1'b1;
 endtask
 
+// WRONG LINK UNDER LOCK
+// A polarization swap in the channel after lock leaves a link whose trainings still correlate
+// but whose bits are wrong. The trainings alone would take four misses, three superframes or
+// more, so only the pilot check of the kd_frame note can drop lock within its bound of three
+// groups of 64 pilots (12,288 symbols). One group may also hold a training, and the filters and
+// kd_frame's own pipeline, which the note does not give, get 32 clocks.
+localparam int PILOT_GROUP_SYMBOLS = 64 * PILOT_SPACING;
+localparam int WRONG_LINK_MARGIN = 32;
+
+function automatic longint wrong_link_bound();
+  return longint'(LATENCY) + (3 * PILOT_GROUP_SYMBOLS + TRAIN_LEN + P - 1) / P +
+      WRONG_LINK_MARGIN;
+endfunction
+
+task automatic test_frame_wrong_link();
+  bit locked;
+  longint losses;
+  longint reacqs;
+  longint jump_clock;
+  longint lost_after;
+  longint wrong_bits;
+  longint lost_at;
+  logic [31:0] irq_status;
+
+  carrier_bring_up(32'h0, locked);
+  if (!locked) return;
+  measure(SF_WORDS / 4);
+  expect_clean_link(SF_WORDS / 4 * P);
+  read_counter(ADDR_LOCK_LOSSES, losses);
+  read_counter(ADDR_REACQS, reacqs);
+  reg_write(ADDR_IRQ_STATUS, 32'hFF);
+
+  // swap with the scoreboard running, so the wrong bits of the locked link are counted
+  scoreboard_reset();
+  aligned = 1'b0;
+  sb_enable = 1'b1;
+  while (!aligned) @(posedge clk);
+  @(posedge clk);
+  kd_model_set("sop_jump_deg", 180.0);
+  jump_clock = cycle;
+  while (out_locked && cycle - jump_clock < 8 * SF_WORDS + LATENCY) @(posedge clk);
+  lost_at = cycle;
+  lost_after = lost_at - 1 - jump_clock;
+  wrong_bits = bit_errors + known_errors;
+  sb_enable = 1'b0;
+  aligned = 1'b0;
+  $display("RESULT frame_wrong_link lost_after=%0d clocks bound=%0d wrong_bits=%0d in %0d checked",
+           lost_after, wrong_link_bound(), wrong_bits, data_bits + known_bits);
+  if (out_locked) begin
+    tb_error($sformatf("lock held %0d clocks after a polarization swap", cycle - jump_clock));
+    return;
+  end
+  if (wrong_bits == 0) tb_error("the swap left no wrong bit on the locked link");
+  if (lost_after > wrong_link_bound())
+    tb_error($sformatf("lock lost %0d clocks after the swap, the pilot check allows %0d",
+                       lost_after, wrong_link_bound()));
+
+  // reacquisition in manual mode: search, first confirmation and lock on three trainings
+  wait_lock(4 * SF_WORDS + LATENCY, locked);
+  $display("RESULT frame_wrong_link relock_after=%0d clocks", locked ? cycle - lost_at : -1);
+  if (!locked) begin
+    tb_error("no lock again after the loss on the wrong link");
+    return;
+  end
+  expect_counter(ADDR_LOCK_LOSSES, losses + 1, "LOCK_LOSSES after the wrong link");
+  expect_counter(ADDR_REACQS, reacqs, "REACQS in manual mode");
+  reg_read(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_LOCK_LOST_BIT] || !irq_status[IRQ_LOCK_GAINED_BIT])
+    tb_error($sformatf("IRQ_STATUS 0x%02h, LOCK_LOST and LOCK_GAINED expected", irq_status[7:0]));
+  measure(2 * SF_WORDS);
+  expect_clean_link(2 * SF_WORDS * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
+
 // DISPATCH
 task automatic run_carrier_test(input string name, output bit found);
   found = 1'b1;
@@ -979,6 +1073,7 @@ task automatic run_carrier_test(input string name, output bit found);
     "qpsk_low_snr": test_qpsk_low_snr();
     "tracking": test_tracking();
     "monitors": test_monitors();
+    "frame_wrong_link": test_frame_wrong_link();
     "sat_invariant": test_sat_invariant();
     default: found = 1'b0;
   endcase
