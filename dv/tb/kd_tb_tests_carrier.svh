@@ -755,11 +755,11 @@ endtask
 // MONITORS
 // Every monitor of the register map against the channel that the model built. CD_IN_USE,
 // SLIPS and the saturation counters are exact, SNR_X and SNR_Y have the tolerance of the
-// kd_frame note, DGD that of the kd_dgd note and FOE_INC_MON that of the monitor accuracy
-// table of the interface specification. CD_SCAN_RESULT has no tolerance at P = 16, where the
-// scan metric is flat, so it is printed and must only be the CD in use.
+// kd_frame note, DGD that of the kd_dgd note against the taps in use and FOE_INC_MON that of
+// the monitor accuracy table of the interface specification. CD_SCAN_RESULT has no tolerance
+// at P = 16, where the scan metric is flat, so it is printed and must only be the CD in use.
 localparam real MONITOR_ESN0_DB = 15.0;
-localparam real DGD_TOLERANCE_T = 0.025;
+localparam real DGD_TOLERANCE_T = 0.01;
 localparam real MONITOR_CD_PS_NM = 400.0;
 localparam real MONITOR_FO_GHZ = 1.0;
 
@@ -817,6 +817,73 @@ task automatic monitor_bring_up(output bit locked);
   if (!locked) tb_error("no superframe lock with the DGD taps at either root");
 endtask
 
+// DGD of the tap set in use by the kd_dgd note's formula in double precision, in ps: the
+// eigenvalue phase difference of W2 adj W1 at +/-1/(8T)
+task automatic taps_dgd_ps(output real dgd);
+  real re1[NPOL][NPOL];
+  real im1[NPOL][NPOL];
+  real re2[NPOL][NPOL];
+  real im2[NPOL][NPOL];
+  real tr_re, tr_im, det_re, det_im, d1_re, d1_im, d2_re, d2_im;
+  real a_abs, b_re, b_im;
+  logic [31:0] word;
+  for (int out_pol = 0; out_pol < NPOL; out_pol++)
+    for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
+      re1[out_pol][in_pol] = 0.0;
+      im1[out_pol][in_pol] = 0.0;
+      re2[out_pol][in_pol] = 0.0;
+      im2[out_pol][in_pol] = 0.0;
+      for (int tap = 0; tap < NTAP; tap++) begin
+        real tap_re, tap_im, angle;
+        reg_read(ADDR_TAP_BASE + 16'(4 * ((out_pol * NPOL + in_pol) * NTAP + tap)), word);
+        tap_re = signed_field(word, 12);
+        tap_im = signed_field(word >> 16, 12);
+        angle = TWO_PI * real'(tap) / 16.0;
+        re1[out_pol][in_pol] += tap_re * $cos(angle) - tap_im * $sin(angle);
+        im1[out_pol][in_pol] += tap_re * $sin(angle) + tap_im * $cos(angle);
+        re2[out_pol][in_pol] += tap_re * $cos(angle) + tap_im * $sin(angle);
+        im2[out_pol][in_pol] += tap_im * $cos(angle) - tap_re * $sin(angle);
+      end
+    end
+
+  // tr = a2 d1 - b2 c1 - c2 b1 + d2 a1, with a, b, c, d the entries XX, XY, YX, YY
+  tr_re = cmul_re(re2[0][0], im2[0][0], re1[1][1], im1[1][1]) -
+      cmul_re(re2[0][1], im2[0][1], re1[1][0], im1[1][0]) -
+      cmul_re(re2[1][0], im2[1][0], re1[0][1], im1[0][1]) +
+      cmul_re(re2[1][1], im2[1][1], re1[0][0], im1[0][0]);
+  tr_im = cmul_im(re2[0][0], im2[0][0], re1[1][1], im1[1][1]) -
+      cmul_im(re2[0][1], im2[0][1], re1[1][0], im1[1][0]) -
+      cmul_im(re2[1][0], im2[1][0], re1[0][1], im1[0][1]) +
+      cmul_im(re2[1][1], im2[1][1], re1[0][0], im1[0][0]);
+  d1_re = cmul_re(re1[0][0], im1[0][0], re1[1][1], im1[1][1]) -
+      cmul_re(re1[0][1], im1[0][1], re1[1][0], im1[1][0]);
+  d1_im = cmul_im(re1[0][0], im1[0][0], re1[1][1], im1[1][1]) -
+      cmul_im(re1[0][1], im1[0][1], re1[1][0], im1[1][0]);
+  d2_re = cmul_re(re2[0][0], im2[0][0], re2[1][1], im2[1][1]) -
+      cmul_re(re2[0][1], im2[0][1], re2[1][0], im2[1][0]);
+  d2_im = cmul_im(re2[0][0], im2[0][0], re2[1][1], im2[1][1]) -
+      cmul_im(re2[0][1], im2[0][1], re2[1][0], im2[1][0]);
+  det_re = cmul_re(d1_re, d1_im, d2_re, d2_im);
+  det_im = cmul_im(d1_re, d1_im, d2_re, d2_im);
+
+  // A = tr^2, B = tr^2 - 4 det1 det2
+  a_abs = tr_re * tr_re + tr_im * tr_im;
+  b_re = tr_re * tr_re - tr_im * tr_im - 4.0 * det_re;
+  b_im = 2.0 * tr_re * tr_im - 4.0 * det_im;
+  dgd = $atan2($sqrt($sqrt(b_re * b_re + b_im * b_im)), $sqrt(a_abs)) * 8.0 *
+      dgd_one_symbol_ps() / TWO_PI;
+endtask
+
+function automatic real cmul_re(input real a_re, input real a_im, input real b_re,
+                                input real b_im);
+  return a_re * b_re - a_im * b_im;
+endfunction
+
+function automatic real cmul_im(input real a_re, input real a_im, input real b_re,
+                                input real b_im);
+  return a_re * b_im + a_im * b_re;
+endfunction
+
 task automatic expect_monitor_exact(input logic [15:0] addr, input int width, input longint expected,
                                     input string name);
   logic [31:0] data;
@@ -836,6 +903,7 @@ task automatic test_monitors();
   longint slips;
   longint start;
   longint lock_clock;
+  real expected_dgd;
 
   monitor_bring_up(locked);
   if (!locked) return;
@@ -860,16 +928,21 @@ task automatic test_monitors();
                          pol == 0 ? "X" : "Y", db, MONITOR_ESN0_DB, SNR_LOW_DB, SNR_HIGH_DB));
   end
 
-  // DGD from the taps in use, in 0.1 ps, within the kd_dgd note's 0.025 T of the DGD the taps
-  // were built for
+  // DGD from the taps in use, in 0.1 ps, within the kd_dgd note's 0.01 T of the double-precision
+  // estimate of the same taps. The note's 0.025 T against the built DGD holds for its windowed
+  // sinc sets, not for these truncated matched filters moved off the centre tap, whose own DGD
+  // differs from the channel's by more than that.
   reg_read(ADDR_DGD, data);
   value = real'(data[15:0]) / 10.0;
   channel = dgd_one_symbol_ps();
-  $display("RESULT monitor DGD=%0.1f ps channel=%0.1f ps error=%0.3f T", value, channel,
+  taps_dgd_ps(expected_dgd);
+  $display("RESULT monitor DGD=%0.1f ps taps=%0.2f ps error=%0.4f T channel=%0.1f ps (%0.3f T off)",
+           value, expected_dgd, (value - expected_dgd) / channel, channel,
            (value - channel) / channel);
-  if (value < channel * (1.0 - DGD_TOLERANCE_T) || value > channel * (1.0 + DGD_TOLERANCE_T))
-    tb_error($sformatf("DGD reads %0.1f ps against %0.1f ps, allowed %0.3f T", value, channel,
-                       DGD_TOLERANCE_T));
+  if (value < expected_dgd - DGD_TOLERANCE_T * channel ||
+      value > expected_dgd + DGD_TOLERANCE_T * channel)
+    tb_error($sformatf("DGD reads %0.1f ps against %0.2f ps from the taps, allowed %0.3f T", value,
+                       expected_dgd, DGD_TOLERANCE_T));
 
   // cycle slips, none so far and exactly one per polarization after a quarter turn
   expect_monitor_exact(ADDR_SLIPS, CNT_W, 0, "SLIPS before the burst");
