@@ -46,6 +46,16 @@ module tb_kd_frame;
 
 
   // SCENARIO
+  // A wrong link delivers symbols that pass the training checks on the MIMO side but are not the
+  // ones the phase-search output should carry: conjugated, one symbol late, or half of each
+  // neighbour as after a T/2 timing error under static taps.
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_CONJ,
+    FAULT_SHIFT,
+    FAULT_HALF
+  } fault_e;
+
   int mode_16qam;
   real esn0_db;
   real omega;  // rad per symbol
@@ -62,6 +72,8 @@ module tb_kd_frame;
   bit same_source;  // both outputs carry polarization X
   real cpr_gain;  // phase-search output amplitude against the grid
   real cpr_esn0_db;  // Es/N0 at the phase-search output, 200 for none
+  fault_e cpr_fault;  // wrong link at the phase-search output
+  longint fault_cycle;  // first word built with the fault
 
   // TRANSMITTER
   logic [3:0] data_bits[NPOL][];
@@ -393,22 +405,44 @@ module tb_kd_frame;
           begin
             real turned_re;
             real turned_im;
+            real out_re;
+            real out_im;
+            out_re = re;
+            out_im = im;
+            if (cycle >= fault_cycle) begin
+              real prev_re;
+              real prev_im;
+              tx_symbol(source, index - 1, prev_re, prev_im);
+              if (conj) prev_im = -prev_im;
+              case (cpr_fault)
+                FAULT_CONJ: out_im = -im;
+                FAULT_SHIFT: begin
+                  out_re = prev_re;
+                  out_im = prev_im;
+                end
+                FAULT_HALF: begin
+                  out_re = 0.5 * (re + prev_re);
+                  out_im = 0.5 * (im + prev_im);
+                end
+                default: ;
+              endcase
+            end
             case (cpr_turn[out_pol])
               0: begin
-                turned_re = re;
-                turned_im = im;
+                turned_re = out_re;
+                turned_im = out_im;
               end
               1: begin
-                turned_re = -im;
-                turned_im = re;
+                turned_re = -out_im;
+                turned_im = out_re;
               end
               2: begin
-                turned_re = -re;
-                turned_im = -im;
+                turned_re = -out_re;
+                turned_im = -out_im;
               end
               default: begin
-                turned_re = im;
-                turned_im = -re;
+                turned_re = out_im;
+                turned_im = -out_re;
               end
             endcase
             cpr_word[out_pol][lane].re = quantize(cpr_gain * turned_re + cpr_sigma * gauss());
@@ -720,6 +754,65 @@ module tb_kd_frame;
           "%s: relock after %0d trainings, expected 3", name, train_ends - ends));
   endtask
 
+  // WRONG LINK
+  // The MIMO side stays right, so every training confirms and only the pilot check can refuse
+  // the link. Before lock it must fail every confirmation.
+  task automatic run_wrong_before_lock(input string name, input fault_e fault);
+    int  confirmations;
+    bit  was_valid;
+    longint confirmed_at;
+    cpr_fault   = fault;
+    fault_cycle = 0;
+    start_scenario(name);
+    confirmations = 0;
+    was_valid = 1'b0;
+    confirmed_at = 0;
+    repeat (8 * SF_WORDS) begin
+      @(negedge clk);
+      check(!frame_demap_locked && !frame_ctrl_lock_gained, "lock gained on a wrong link");
+      if (frame_mimo_pos_valid && !was_valid) begin
+        confirmations++;
+        confirmed_at = cycle;
+      end
+      if (!frame_mimo_pos_valid && was_valid) begin
+        check(cycle - confirmed_at < SF_WORDS, $sformatf(
+              "confirmation held for %0d clocks on a wrong link", cycle - confirmed_at));
+      end
+      was_valid = frame_mimo_pos_valid;
+    end
+    check(confirmations >= 2, $sformatf("%0d first confirmations in eight superframes",
+                                        confirmations));
+    $display("RESULT %s: %0d first confirmations, each refused, no lock", name, confirmations);
+    cpr_fault = FAULT_NONE;
+  endtask
+
+  // A link that goes wrong in lock must be lost within three pilot groups of the first wrong
+  // pilot, plus the training gap, the 65-pilot groups of P = 128 and the pipeline.
+  task automatic run_wrong_in_lock(input string name, input fault_e fault);
+    longint lock_cycle;
+    longint onset;
+    longint bound;
+    longint lost;
+    acquire(name, lock_cycle);
+    repeat (SF_WORDS) @(negedge clk);
+    check(frame_demap_locked, "right link not locked before the fault");
+    cpr_fault   = fault;
+    fault_cycle = cycle;
+    onset = cycle + CPR_DELAY;
+    bound = (3 * 65 * PILOT_SPACING + TRAIN_LEN + P - 1) / P + CPR_DELAY + 8;
+    lost = -1;
+    while (lost < 0 && cycle < onset + 2 * bound) begin
+      @(negedge clk);
+      if (frame_ctrl_lock_lost) lost = cycle;
+    end
+    check(lost >= 0 && lost - fault_cycle <= bound, $sformatf(
+          "lock lost %0d clocks after the fault, bound %0d", lost - fault_cycle, bound));
+    $display("RESULT %s: lock lost %0d clocks after the fault (bound %0d)", name,
+             lost - fault_cycle, bound);
+    cpr_fault   = FAULT_NONE;
+    fault_cycle = WATCHDOG;
+  endtask
+
   task automatic clear_flags();
     for (int sf = 0; sf < MAX_SF; sf++) begin
       corrupt_sf[sf]  = 1'b0;
@@ -734,6 +827,8 @@ module tb_kd_frame;
     same_source = 1'b0;
     cpr_gain = 1.0;
     cpr_esn0_db = 200.0;
+    cpr_fault = FAULT_NONE;
+    fault_cycle = WATCHDOG;
     make_data();
     clear_flags();
 
@@ -836,6 +931,23 @@ module tb_kd_frame;
     base = 64'd9000 + 3;
     acquire("two_early", lock_cycle);
     check(early_seen >= 1, "the coarse start was never two symbols early");
+
+    // Wrong links with QPSK at 9.18 dB at the phase-search output
+    early = 0;
+    early_expected = 0;
+    swap = 0;
+    conj = 1;
+    skew_y = 1;
+    omega = 0.1;
+    esn0_db = 12.0;
+    cpr_gain = 0.9;
+    cpr_esn0_db = 9.18;
+    base = 64'd4321;
+    run_wrong_before_lock("wrong_conj", FAULT_CONJ);
+    run_wrong_before_lock("wrong_shift", FAULT_SHIFT);
+    run_wrong_before_lock("wrong_half", FAULT_HALF);
+    run_wrong_in_lock("wrong_half_in_lock", FAULT_HALF);
+    run_wrong_in_lock("wrong_shift_in_lock", FAULT_SHIFT);
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
