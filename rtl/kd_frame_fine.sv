@@ -202,6 +202,8 @@ module kd_frame_fine
     control_s3.energy_lane = energy_lane_s3;
   end
 
+  // A cancel also clears the words of the window that are still in the pipeline, because their
+  // result would otherwise reach the next window armed a few clocks later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_rotate <= '0;
@@ -209,6 +211,11 @@ module kd_frame_fine
       control_rotate[0] <= control_s3;
       for (int stage = 1; stage < ROTATE_STAGES; stage++) begin
         control_rotate[stage] <= control_rotate[stage-1];
+      end
+      if (frame_fine_cancel) begin
+        for (int stage = 0; stage < ROTATE_STAGES; stage++) begin
+          control_rotate[stage].active <= 1'b0;
+        end
       end
     end
   end
@@ -305,6 +312,8 @@ module kd_frame_fine
       first_tree  <= '0;
       last_tree   <= '0;
       clean_tree  <= '0;
+    end else if (frame_fine_cancel) begin
+      active_tree <= '0;
     end else begin
       active_tree <= {active_tree[TREE_STAGES-2:0], control_a0.active};
       first_tree  <= {first_tree[TREE_STAGES-2:0], control_a0.first};
@@ -339,7 +348,7 @@ module kd_frame_fine
       sum_clean <= 1'b0;
       sum_done  <= 1'b0;
     end else begin
-      sum_done <= active_tree[TREE_STAGES-1] && last_tree[TREE_STAGES-1];
+      sum_done <= active_tree[TREE_STAGES-1] && last_tree[TREE_STAGES-1] && !frame_fine_cancel;
       if (active_tree[TREE_STAGES-1]) begin
         sum_clean <= clean_tree[TREE_STAGES-1] && (first_tree[TREE_STAGES-1] || sum_clean);
       end
@@ -407,7 +416,7 @@ module kd_frame_fine
       done_pipe  <= '0;
       clean_hold <= 1'b0;
     end else begin
-      done_pipe <= {done_pipe[DONE_STAGES-2:0], sum_done};
+      done_pipe <= frame_fine_cancel ? '0 : {done_pipe[DONE_STAGES-2:0], sum_done};
       if (sum_done) begin
         clean_hold <= sum_clean;
       end
