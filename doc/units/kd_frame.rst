@@ -201,9 +201,22 @@ A right link changes turn on a pilot about twice as often as a pilot symbol is w
 under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
 noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a
 wrong symbol position on about 75 %. A wrong link is therefore refused before lock, and a link
-that goes wrong in LOCKED is lost within three groups (12,288 symbols). A failed confirmation or
-a loss of lock by the pilot check also drops the fine window in progress, and a fine result that
-reaches the unit in SEARCH is ignored.
+that goes wrong in LOCKED is lost within three groups (12,288 symbols).
+
+The check needs a constant turn, so a frequency residual that kd_cpr follows costs nothing. The
+phase search takes one phase per block of 16 symbols, and a residual of w rad/symbol leaves at
+most 8 w inside a block (0.04 rad at 0.005 rad/symbol, the largest error of the coarse offset).
+A residual that nothing follows would be another matter, because the constellation then turns
+through the quadrant edges, where noise flips the turn of pilot after pilot.
+
+A failed confirmation or a loss of lock by the pilot check also drops the fine window in
+progress, together with its words still in the adder trees and the decision pipeline, and a fine
+result that reaches the unit in SEARCH is ignored. Both matter at P = 128, where a superframe is
+128 clocks and the one group a confirmation can count closes about 20 clocks before the next
+training reaches the MIMO output. The coarse detector pairs on that training and arms the fine
+search again a few clocks after the failure. A result of the cancelled window still in flight
+would then be taken for the new one, with its offset read against the new coarse start. The starts, the aligner and the position would come out a symbol or two off, and the
+next confirmation would fail again.
 
 A pulse on ``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock,
 clears the lock, the position and the aligner, and drops any window in progress. It does not
@@ -407,7 +420,15 @@ channel that the testbench built, not from the design:
 - with X on both outputs the unit must report the same polarization at least twice in six
   superframes and never confirm, and with both polarizations present it must never report it,
 - ``frame_ctrl_detected`` must rise before the first confirmation, be high whenever the
-  position is valid, and be low after a loss of lock or a reacquire.
+  position is valid, and be low after a loss of lock or a reacquire,
+- with QPSK at 9.18 dB at the phase-search output and a wrong link there (the symbols
+  conjugated, one symbol late, or half of each neighbour as after a T/2 timing error), while the
+  MIMO side stays right, the unit must confirm at least twice in eight superframes, drop every
+  confirmation within a superframe and never lock,
+- the same wrong links switched on in lock must lose it within three 65-pilot groups plus the
+  training gap and the CPR delay (836 clocks at P = 16, 140 at P = 128),
+- a right link with a residual of +/-0.005 rad/symbol, which kd_cpr leaves as a sawtooth of
+  +/-0.04 rad over each block of 16 symbols, must lock and hold lock for six superframes.
 
 The bound checker ``kd_frame_checker`` asserts that the position advances by P, the aligner
 setting stays in range and steady while the position is valid, the pulses last one clock,
@@ -415,7 +436,8 @@ lock rises one superframe or more after the first confirmation and falls only on
 reacquire (a loss no sooner than three superframes after lock), the scale and SNR change only
 while locked on the clock before a superframe start reaches the CPR output, the same-polarization
 report is a pulse, the detected flag is high with a valid position and low after a loss or a
-reacquire, and no output is unknown.
+reacquire, every fine result comes at least ``FINE_WORDS + 8`` clocks after its window was armed
+and after the last cancel, and no output is unknown.
 
 .. list-table:: Unit test results
    :header-rows: 1

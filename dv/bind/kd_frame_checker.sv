@@ -30,7 +30,10 @@ module kd_frame_checker
     input logic                                    frame_ctrl_lock_gained,
     input logic                                    frame_ctrl_detected,
     input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr,
-    input logic                                    agree_loss
+    input logic                                    agree_loss,
+    input logic        [    NPOL-1:0]              fine_arm,
+    input logic                                    fine_cancel,
+    input logic        [    NPOL-1:0]              fine_done
 );
 
   // The history below resets with the unit and also disables the assertions.
@@ -218,6 +221,38 @@ module kd_frame_checker
       }
   ))
   else $error("kd_frame: unknown value on an output");
+
+  // FINE RESULTS
+  // A result belongs to a window armed after the last cancel, and the window cannot report before
+  // its words have passed, so a result a few clocks after an arm is one left from a cancel.
+  localparam int FINE_MIN_CLOCKS = kd_frame_pkg::FINE_WORDS + 8;
+  localparam int SINCE_W = $clog2(FINE_MIN_CLOCKS + 1);
+
+  logic [NPOL-1:0]              fine_armed;
+  logic [NPOL-1:0][SINCE_W-1:0] fine_since;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_armed <= '0;
+      fine_since <= '0;
+    end else begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        if (fine_arm[pol]) begin
+          fine_armed[pol] <= 1'b1;
+          fine_since[pol] <= '0;
+        end else begin
+          if (fine_cancel || fine_done[pol]) fine_armed[pol] <= 1'b0;
+          if (fine_since[pol] != SINCE_W'(FINE_MIN_CLOCKS)) fine_since[pol] <= fine_since[pol] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_fine
+    a_fine_result_armed :
+    assert property (fine_done[pol] |-> fine_armed[pol] && fine_since[pol] == SINCE_W'(FINE_MIN_CLOCKS))
+    else $error("kd_frame: fine result %0d without a window armed since the last cancel", pol);
+  end
 
 endmodule
 

@@ -74,6 +74,7 @@ module tb_kd_frame;
   real cpr_esn0_db;  // Es/N0 at the phase-search output, 200 for none
   fault_e cpr_fault;  // wrong link at the phase-search output
   longint fault_cycle;  // first word built with the fault
+  real cpr_omega;  // frequency residual that kd_cpr follows block by block, rad per symbol
 
   // TRANSMITTER
   logic [3:0] data_bits[NPOL][];
@@ -445,6 +446,14 @@ module tb_kd_frame;
                 turned_im = -out_re;
               end
             endcase
+            if (cpr_omega != 0.0) begin
+              real residual;
+              real spun_re;
+              residual = cpr_omega * (real'(stream_index % 16) - 7.5);
+              spun_re = turned_re * $cos(residual) - turned_im * $sin(residual);
+              turned_im = turned_re * $sin(residual) + turned_im * $cos(residual);
+              turned_re = spun_re;
+            end
             cpr_word[out_pol][lane].re = quantize(cpr_gain * turned_re + cpr_sigma * gauss());
             cpr_word[out_pol][lane].im = quantize(cpr_gain * turned_im + cpr_sigma * gauss());
             noise_account(out_pol, index, cpr_word[out_pol][lane]);
@@ -813,6 +822,22 @@ module tb_kd_frame;
     fault_cycle = WATCHDOG;
   endtask
 
+  // A right link with the frequency residual of a settling loop must lock and hold lock. The
+  // phase search takes one phase per block of 16 symbols, so the residual leaves a sawtooth.
+  task automatic run_residual_test(input string name, input real residual);
+    longint lock_cycle;
+    cpr_omega = residual;
+    acquire(name, lock_cycle);
+    repeat (6 * SF_WORDS) begin
+      @(negedge clk);
+      check(!frame_ctrl_lock_lost && frame_demap_locked, $sformatf(
+            "lock lost with %0.4f rad/symbol left at the phase-search output", residual));
+    end
+    $display("RESULT %s: locked at cycle %0d and held six superframes with %0.4f rad/symbol",
+             name, lock_cycle, residual);
+    cpr_omega = 0.0;
+  endtask
+
   task automatic clear_flags();
     for (int sf = 0; sf < MAX_SF; sf++) begin
       corrupt_sf[sf]  = 1'b0;
@@ -829,6 +854,7 @@ module tb_kd_frame;
     cpr_esn0_db = 200.0;
     cpr_fault = FAULT_NONE;
     fault_cycle = WATCHDOG;
+    cpr_omega = 0.0;
     make_data();
     clear_flags();
 
@@ -948,6 +974,8 @@ module tb_kd_frame;
     run_wrong_before_lock("wrong_half", FAULT_HALF);
     run_wrong_in_lock("wrong_half_in_lock", FAULT_HALF);
     run_wrong_in_lock("wrong_shift_in_lock", FAULT_SHIFT);
+    run_residual_test("residual_plus", 0.005);
+    run_residual_test("residual_minus", -0.005);
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
