@@ -158,7 +158,7 @@ package kd_regs_pkg;
   };
   /* verilator lint_on UNUSEDPARAM */
   localparam logic [3:0] FOE_KP_SHIFT_RESET = 4'd14;
-  localparam logic [3:0] FOE_KI_SHIFT_RESET = 4'd12;
+  localparam logic [3:0] FOE_KI_SHIFT_RESET = 4'd14;
   localparam logic [15:0] LLR_SCALE_RESET = 16'h0100;
 
   localparam kd_cfg_t CFG_RESET = '{

@@ -489,7 +489,7 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
    * - ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD, LEAK_SHIFT
      - 4, 4, 2, 3, 15
    * - FOE_LOOP.KP_SHIFT, FOE_LOOP.KI_SHIFT
-     - 6, 12
+     - 14, 14
    * - LLR.SCALE
      - 0x0100 (1.0)
 

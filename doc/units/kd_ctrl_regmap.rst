@@ -401,7 +401,7 @@ Other staging registers
      - KP_SHIFT, KI_SHIFT
      - 3:0, 7:4
      - RWS
-     - 14, 12
+     - 14, 14
      - frequency loop gains as shifts
    * - LLR (0x0128)
      - SCALE
@@ -411,7 +411,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008F3244, FOE_LOOP 0x000000CE, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008F3244, FOE_LOOP 0x000000EE, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors
