@@ -50,7 +50,7 @@ increment, all three aligned with ``foe_cpr_data``. ``foe_ctrl_inc`` is the incr
 signed, in NCO steps (Hz per LSB as above).
 
 The unit keeps active copies of FOE.INC, MODE.FOE_TRACK_ENABLE, FOE_LOOP.KP_SHIFT and
-FOE_LOOP.KI_SHIFT (reset 0, 0, 14, 12). They are loaded from the pending set in the clock when
+FOE_LOOP.KI_SHIFT (reset 0, 0, 14, 14). They are loaded from the pending set in the clock when
 ``mimo_foe_sb.commit`` is high at the input. Below, a value "next" is the value the active copy
 takes in that clock, that is the pending value on a commit word and the held value otherwise.
 
@@ -133,9 +133,99 @@ and turns into phase noise at the output, because at P = 128 a word moves ``phi0
 128 increments. The fourth power over only 32 terms is noisy in 16QAM, and we expect single
 estimates to scatter by roughly 0.3 rad per symbol. At KP_SHIFT = 6 that would put a random
 phase step of the order of 0.5 rad on every word at P = 128, so KP_SHIFT resets to 14 and the
-integral paths do the work. With KI_SHIFT = 12 the loop time constant is about 4,096 updates
-divided by the slope of the estimator, which falls below 1 at large offsets because the noise
-wraps around +/-pi/4.
+integral paths do the work. The error decays at ``K1 * s / 2`` per update, where ``s`` is the
+slope of the estimator, so the loop time constant is ``2^(KI_SHIFT+1) / s`` updates. The slope
+falls below 1 in noise and at large offsets, because the noise wraps around +/-pi/4.
+
+Loop gain in 16QAM
+------------------
+
+KI_SHIFT resets to 14. The estimate of one word is close to noise in 16QAM at the Es/N0 of the
+accuracy target, and the integral path turns that noise into a random walk of the increment.
+A walk of 1e-2 rad per symbol turns the 33-symbol window of kd_cpr by 0.33 rad end to end, which
+16QAM at that Es/N0 does not survive without loss. At the former reset value of 12 the
+top128:accuracy:fo_ghz=0 test on seed 2 ended 1.05e-2 rad per symbol off with a BER of
+1.31e-2 against the 1.1e-2 it allows.
+
+We measured the walk on the unit with 16QAM at 14.12 dB, no offset and no coarse load. This is
+the walk part of the unit test, seed 1, two runs of 60,000 words at P = 16, which updates once
+per clock as at P = 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - KI_SHIFT
+     - rms walk (rad/symbol)
+     - peak walk (rad/symbol)
+   * - 12
+     - 6.4e-3
+     - 2.2e-2
+   * - 13
+     - 4.5e-3
+     - 1.3e-2
+   * - 14
+     - 2.5e-3
+     - 6.6e-3
+   * - 15
+     - 1.1e-3
+     - 3.0e-3
+
+The rms walk follows ``2^(-KI_SHIFT/2)``, as a walk driven by white estimator noise should, up
+to KI_SHIFT 14. At 15 the time constant is longer than the run. Seeds 2 and 3 at KI_SHIFT 14
+gave an rms of 3.1e-3 and 3.4e-3 and peaks of 6.9e-3 and 7.7e-3.
+
+We compared three ways to a quieter loop in the same-algorithm double receiver at 14.12 dB with
+static taps over seeds 1 to 10. That receiver has no sweep integrator and otherwise follows the
+rules of this note.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Mean BER
+     - Worst BER
+   * - KI_SHIFT 12, 16 lanes per polarization (former reset)
+     - 1.029e-2
+     - 1.137e-2
+   * - KI_SHIFT 13
+     - 0.998e-2
+     - 1.020e-2
+   * - KI_SHIFT 14
+     - 0.989e-2
+     - 0.996e-2
+   * - KI_SHIFT 12, all 128 lanes
+     - 0.986e-2
+     - 0.990e-2
+   * - KI_SHIFT 12, 64 lanes
+     - 0.990e-2
+     - 0.993e-2
+   * - ``H`` summed over 8 words, one update per 8 words at KI_SHIFT 9
+     - 1.005e-2
+     - 1.039e-2
+
+All 128 lanes give the best figure, but the estimator costs eight multiplies per term, so it
+would grow from 256 to 2,048 multiplies at P = 128, nearly three times the derotation itself.
+Summing ``H`` over several words costs no multiplies, but at the same loop bandwidth it gained
+less than KI_SHIFT 14 in the double receiver, and it changes the meaning of KI_SHIFT, the
+blanking after a load and the bit-exact model. A gain that depends on the modulation would
+hide a second loop behaviour behind MODE. The slower reset value gives nearly all of the gain
+of the full estimator with no hardware, so we chose it. Software that runs QPSK or needs a
+faster loop can commit a smaller KI_SHIFT.
+
+The slower loop was checked against what it must still do:
+
+- Acquisition does not wait for the loop. The sequencer leaves FOE on the coarse pulse, tracking
+  is off until FRAME, and the coarse estimate loads ``freq`` directly.
+- The coarse estimate lies within 0.005 rad per symbol of the offset (the kd_frame limit, 7e-4
+  measured). That is 13,350 NCO steps, far inside the +/-pi/4 range of the estimator, so the
+  loop pulls it in at every KI_SHIFT. At KI_SHIFT 14 the time constant is 32,768 updates
+  (85 us) divided by the slope, so such a residual is held through a run of 2^20 symbols at
+  P = 128. The double receiver loses little below 6e-3 rad per symbol.
+- A linear sweep leaves no standing lag at any KI_SHIFT, because of the sweep integrator. Only
+  the transient after the start of a sweep grows with ``2^KI_SHIFT``, so top16:foe_sweep
+  commits KI_SHIFT 8.
+- top16:foe_offset at +/-2.5 GHz starts from the coarse load and must stay within 3e-3 rad per
+  symbol, which the slower loop makes easier.
 
 Estimator
 ---------
@@ -285,16 +375,27 @@ words and known control outputs.
    * - P = 128
      - pass, worst ramp error 4.54 LSB, 176 saturated words, build 11 s, run under 1 s
 
-These results predate the frequency loop. The loop has no unit test yet. It needs one that drives
-the coarse pulse, offsets of +/-2.5 GHz and a slow sweep with noise, and that compares ``freq``
-through ``foe_ctrl_inc`` with a bit-exact model of the rules above.
+These results predate the frequency loop, which the unit testbench checks in two more parts,
+both at P = 16 with tracking on and against the channel rather than a model:
+
+* QPSK at 14 dB and 0.3 rad per symbol (2.3 GHz at the full rate) at KI_SHIFT 12: pull-in from
+  0, a coarse pulse 20,000 steps low that must appear exactly on ``foe_ctrl_inc`` for the 25
+  words it is held, pull-in from it, a sweep down to -0.3 rad per symbol over 60,000 words, and a
+  reacquire that must return the increment to FOE.INC. The increment must lie within 4e-3 rad
+  per symbol of the channel over the last 2,000 words of each step.
+* 16QAM at 14.12 dB with no offset at the reset gains, two runs of 60,000 words, where the
+  increment must stay within 1e-2 rad per symbol of the channel (the walk above).
+
+The bit-exact test (``dv/bitexact/tb_bx_foe.sv``) compares every output word and the increment,
+and so ``freq``, ``rate`` and ``prop`` through it, with the C model of the rules above, including
+the sweep integrator. Its stimulus is random symbols with random coarse pulses, reacquires,
+freezes and loop gains. A loop unit test with offsets of +/-2.5 GHz and a noisy sweep checked
+against that model is not written yet.
 
 At the top level (``make test``, top16:foe_sweep, seed 1) the loop with the sweep integrator
 followed a sweep from -2.5 to +2.5 GHz over twelve superframes at KI_SHIFT 8 with a worst
 increment error of 0.0130 rad per symbol against the test's limit of 0.0163, no bit error and no
-loss of lock. The loop without it lagged by 0.0175 rad per symbol in the same test. The chained
-bit-exact check of that run parts in kd_foe, because its model does not have the sweep
-integrator yet.
+loss of lock. The loop without it lagged by 0.0175 rad per symbol in the same test.
 
 For the first 6 clocks after reset the sideband is the reset value, and the data,
 ``foe_adapt_phase`` and the increment outputs are undefined.

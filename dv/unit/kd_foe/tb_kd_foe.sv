@@ -1,9 +1,11 @@
 module tb_kd_foe;
   import kd_pkg::*;
+  import kd_regs_pkg::*;
 
   localparam int WORDS = 3600;
   localparam int LOOP_WORDS = 150000;
-  localparam int WATCHDOG = WORDS + LOOP_WORDS + 1000;
+  localparam int WALK_WORDS = 2 * 60000;
+  localparam int WATCHDOG = WORDS + LOOP_WORDS + WALK_WORDS + 1000;
   localparam int RESET_AT = 2400;
   localparam real PI = 3.14159265358979323846;
   localparam real NCO_TURN = 16777216.0;
@@ -264,6 +266,7 @@ module tb_kd_foe;
   real loop_omega;
   real loop_rate;
   real loop_sigma;
+  bit  loop_16qam;
   int  loop_errors;
 
   function automatic real gauss();
@@ -291,8 +294,13 @@ module tb_kd_foe;
       for (int pol = 0; pol < NPOL; pol++) begin
         real level_re;
         real level_im;
-        level_re = $urandom_range(1) ? 512.0 : -512.0;
-        level_im = $urandom_range(1) ? 512.0 : -512.0;
+        if (loop_16qam) begin
+          level_re = real'(int'($urandom_range(3)) * 2 - 3) * 256.0;
+          level_im = real'(int'($urandom_range(3)) * 2 - 3) * 256.0;
+        end else begin
+          level_re = $urandom_range(1) ? 512.0 : -512.0;
+          level_im = $urandom_range(1) ? 512.0 : -512.0;
+        end
         mimo_foe_data[pol][lane].re = SYM_W'(clip_symbol(
             level_re * $cos(loop_phase) - level_im * $sin(loop_phase) + loop_sigma * gauss()));
         mimo_foe_data[pol][lane].im = SYM_W'(clip_symbol(
@@ -340,6 +348,7 @@ module tb_kd_foe;
     loop_omega = 0.3;  // 2.3 GHz at the full rate
     loop_rate = 0.0;
     loop_sigma = 512.0 / $sqrt(2.0 * 10.0 ** (14.0 / 10.0));  // 14 dB Es/N0
+    loop_16qam = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
     frame_foe_coarse_valid = 1'b0;
@@ -410,7 +419,61 @@ module tb_kd_foe;
         loop_errors++;
       end
     end
+    run_walk();
     if (loop_errors != 0) $fatal(1, "frequency loop: %0d errors", loop_errors);
+  endtask
+
+  // WANDER IN 16QAM
+  // 16QAM at the Es/N0 of the accuracy target with no offset, the loop at the reset gains and
+  // started on the channel, over two runs of 60,000 words, several accuracy runs at P = 128.
+  // A walk of 1e-2 rad per symbol turns the 33-symbol window of kd_cpr by 0.33 rad, which cost
+  // the accuracy test its margin, so that is the limit. +walk_ki=N tries another KI_SHIFT.
+  localparam real WALK_ESN0_DB = 14.12;
+  localparam real WALK_LIMIT = 1.0e-2;
+
+  task automatic run_walk();
+    int  ki_shift;
+    real sum_square;
+    real worst;
+    real error;
+    if (!$value$plusargs("walk_ki=%d", ki_shift)) ki_shift = int'(FOE_KI_SHIFT_RESET);
+    loop_phase = 0.0;
+    loop_omega = 0.0;
+    loop_rate = 0.0;
+    loop_16qam = 1'b1;
+    loop_sigma = $sqrt(655360.0 / (2.0 * 10.0 ** (WALK_ESN0_DB / 10.0)));
+    sum_square = 0.0;
+    worst = 0.0;
+    for (int run = 0; run < 2; run++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      frame_foe_coarse_valid = 1'b0;
+      ctrl_all_seq = '0;
+      ctrl_all_seq.foe_track = 1'b1;
+      ctrl_all_cfg = '0;
+      ctrl_all_cfg.foe_track_enable = 1'b1;
+      ctrl_all_cfg.foe_kp_shift = FOE_KP_SHIFT_RESET;
+      ctrl_all_cfg.foe_ki_shift = 4'(ki_shift);
+      mimo_foe_sb = SB_IDLE;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      loop_word(1'b1);
+      for (int word = 0; word < WALK_WORDS / 2; word++) begin
+        @(negedge clk);
+        loop_word(1'b0);
+        error = inc_error();
+        sum_square += error * error;
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    $display("RESULT kd_foe walk ki_shift=%0d rms=%0.6f peak=%0.6f rad/symbol over %0d words",
+             ki_shift, $sqrt(sum_square / real'(WALK_WORDS)), worst, WALK_WORDS);
+    if (worst > WALK_LIMIT) begin
+      $error("16QAM at %0.2f dB: the increment wandered %0.6f rad/symbol, limit %0.6f",
+             WALK_ESN0_DB, worst, WALK_LIMIT);
+      loop_errors++;
+    end
   endtask
 
   initial begin
