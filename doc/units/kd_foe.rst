@@ -175,8 +175,7 @@ to KI_SHIFT 14. At 15 the time constant is longer than the run. Seeds 2 and 3 at
 gave an rms of 3.1e-3 and 3.4e-3 and peaks of 6.9e-3 and 7.7e-3.
 
 We compared three ways to a quieter loop in the same-algorithm double receiver at 14.12 dB with
-static taps over seeds 1 to 10. That receiver has no sweep integrator and otherwise follows the
-rules of this note.
+static taps over seeds 1 to 10. That receiver has no sweep integrator.
 
 .. list-table::
    :header-rows: 1
@@ -216,11 +215,13 @@ The slower loop was checked against what it must still do:
 
 - Acquisition does not wait for the loop. The sequencer leaves FOE on the coarse pulse, tracking
   is off until FRAME, and the coarse estimate loads ``freq`` directly.
-- The coarse estimate lies within 0.005 rad per symbol of the offset (the kd_frame limit, 7e-4
-  measured). That is 13,350 NCO steps, far inside the +/-pi/4 range of the estimator, so the
-  loop pulls it in at every KI_SHIFT. At KI_SHIFT 14 the time constant is 32,768 updates
-  (85 us) divided by the slope, so such a residual is held through a run of 2^20 symbols at
-  P = 128. The double receiver loses little below 6e-3 rad per symbol.
+- The coarse estimate must lie within 0.005 rad per symbol of the offset (the kd_frame limit),
+  and the kd_frame unit test measured it within 7e-4 of a double-precision reference. 0.005 rad
+  per symbol is 13,350 NCO steps, far inside the +/-pi/4 range of the estimator, so the loop
+  pulls it in at every KI_SHIFT. At KI_SHIFT 14 the time constant is 32,768 clocks (85 us)
+  divided by the slope, so a residual of that size stays for the whole of a run of 2^20
+  symbols at P = 128 (8,192 clocks). In the double receiver on seed 2 the error rate rose by
+  10 to 25 % only while the increment was more than 6e-3 rad per symbol off.
 - A linear sweep leaves no standing lag at any KI_SHIFT, because of the sweep integrator. Only
   the transient after the start of a sweep grows with ``2^KI_SHIFT``, so top16:foe_sweep
   commits KI_SHIFT 8.

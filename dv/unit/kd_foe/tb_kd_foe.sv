@@ -340,6 +340,23 @@ module tb_kd_foe;
     end
   endtask
 
+  // Reset, then tracking on with the given gains from the first word, which carries the commit.
+  task automatic loop_restart(input logic [3:0] kp_shift, input logic [3:0] ki_shift);
+    @(negedge clk);
+    rst_n = 1'b0;
+    frame_foe_coarse_valid = 1'b0;
+    ctrl_all_seq = '0;
+    ctrl_all_seq.foe_track = 1'b1;
+    ctrl_all_cfg = '0;
+    ctrl_all_cfg.foe_track_enable = 1'b1;
+    ctrl_all_cfg.foe_kp_shift = kp_shift;
+    ctrl_all_cfg.foe_ki_shift = ki_shift;
+    mimo_foe_sb = SB_IDLE;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    loop_word(1'b1);
+  endtask
+
   task automatic run_loop();
     int coarse;
     int words_held;
@@ -349,19 +366,7 @@ module tb_kd_foe;
     loop_rate = 0.0;
     loop_sigma = 512.0 / $sqrt(2.0 * 10.0 ** (14.0 / 10.0));  // 14 dB Es/N0
     loop_16qam = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b0;
-    frame_foe_coarse_valid = 1'b0;
-    ctrl_all_seq = '0;
-    ctrl_all_seq.foe_track = 1'b1;
-    ctrl_all_cfg = '0;
-    ctrl_all_cfg.foe_track_enable = 1'b1;
-    ctrl_all_cfg.foe_kp_shift = 4'd14;
-    ctrl_all_cfg.foe_ki_shift = 4'd12;
-    mimo_foe_sb = SB_IDLE;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    loop_word(1'b1);
+    loop_restart(4'd14, 4'd12);
 
     // pull-in from zero, no coarse estimate
     // The floor steps of the estimator leave the loop about 4,500 steps (1.7e-3 rad/symbol) low
@@ -445,19 +450,7 @@ module tb_kd_foe;
     sum_square = 0.0;
     worst = 0.0;
     for (int run = 0; run < 2; run++) begin
-      @(negedge clk);
-      rst_n = 1'b0;
-      frame_foe_coarse_valid = 1'b0;
-      ctrl_all_seq = '0;
-      ctrl_all_seq.foe_track = 1'b1;
-      ctrl_all_cfg = '0;
-      ctrl_all_cfg.foe_track_enable = 1'b1;
-      ctrl_all_cfg.foe_kp_shift = FOE_KP_SHIFT_RESET;
-      ctrl_all_cfg.foe_ki_shift = 4'(ki_shift);
-      mimo_foe_sb = SB_IDLE;
-      repeat (3) @(negedge clk);
-      rst_n = 1'b1;
-      loop_word(1'b1);
+      loop_restart(FOE_KP_SHIFT_RESET, 4'(ki_shift));
       for (int word = 0; word < WALK_WORDS / 2; word++) begin
         @(negedge clk);
         loop_word(1'b0);
