@@ -211,6 +211,30 @@ hide a second loop behaviour behind MODE. The slower reset value gives nearly al
 of the full estimator with no hardware, so we chose it. Software that runs QPSK or needs a
 faster loop can commit a smaller KI_SHIFT.
 
+On the design, top128:accuracy:fo_ghz=0 (``build/top128/Vtb +test=accuracy +fo_ghz=0
++seed=<n>``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - KI_SHIFT 12
+     - KI_SHIFT 14
+   * - 1
+     - 1.041e-2, increment 1.3e-3 off
+     - 1.002e-2, 1.2e-3 off
+   * - 2
+     - 1.314e-2, 1.05e-2 off
+     - 1.027e-2, 4.3e-3 off
+   * - 3
+     - 1.046e-2, 8.2e-3 off (earlier build)
+     - not run to the end
+
+The increment error is FOE_INC_MON against the channel at the end of the run. On seed 2 the
+increment still drifts upwards through the run, to 4.8e-3 rad per symbol at the most, but the
+bit errors of both polarizations per 8,192 symbols stay near 624 on average (615 in the first
+quarter). At KI_SHIFT 12 they climbed from 608 to 969 over the run.
+
 The slower loop was checked against what it must still do:
 
 - Acquisition does not wait for the loop. The sequencer leaves FOE on the coarse pulse, tracking
