@@ -43,7 +43,7 @@ module kd_ctrl
     input logic timing_ctrl_sat,
     input kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data,
     // verilator lint_off UNUSEDSIGNAL
-    input kd_sb_t mimo_ctrl_sb,  // valid, clean and tag unused
+    input kd_sb_t mimo_ctrl_sb,  // tag unused
     // verilator lint_on UNUSEDSIGNAL
     input logic mimo_ctrl_sat,
     input logic signed [NCO_W-1:0] foe_ctrl_inc,
@@ -264,6 +264,18 @@ module kd_ctrl
   );
 
   // SEQUENCER
+  logic converge_seq_done;
+
+  kd_ctrl_converge u_converge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_mode_16qam   (ctrl_all_cfg.mode_16qam),
+      .seq_converge_run (ctrl_all_seq.state == SEQ_CMA),
+      .mimo_ctrl_data   (mimo_ctrl_data),
+      .mimo_ctrl_clean  (mimo_ctrl_sb.valid && mimo_ctrl_sb.clean),
+      .converge_seq_done(converge_seq_done)
+  );
+
   kd_ctrl_seq u_seq (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -276,6 +288,7 @@ module kd_ctrl
       .cdcomp_ctrl_scan_done (cdcomp_ctrl_scan_done),
       .timing_ctrl_locked    (timing_ctrl_locked),
       .frame_ctrl_detected   (frame_ctrl_detected),
+      .converge_seq_done     (converge_seq_done),
       .frame_foe_coarse_valid(frame_foe_coarse_valid),
       .frame_ctrl_locked     (frame_ctrl_locked),
       .ctrl_all_seq          (ctrl_all_seq),

@@ -5,6 +5,7 @@ module kd_ctrl_seq
     parameter int CD_SCAN_BOUND = 1024,
     parameter int TIMING_BOUND  = 512,
     parameter int CMA_BOUND     = 896 + SF_WORDS,
+    parameter int CMA_HOLD      = CMA_BOUND - SF_WORDS - 64,  // opens detection without the test
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
@@ -28,6 +29,7 @@ module kd_ctrl_seq
     input logic cdcomp_ctrl_scan_done,
     input logic timing_ctrl_locked,
     input logic frame_ctrl_detected,
+    input logic converge_seq_done,
     input logic frame_foe_coarse_valid,
     input logic frame_ctrl_locked,
 
@@ -120,7 +122,7 @@ module kd_ctrl_seq
         last_clock = TIMER_W'(TIMING_BOUND - 1);
       end
       SEQ_CMA: begin
-        exit       = settled && frame_ctrl_detected;
+        exit       = settled && seq_q.frame_search && frame_ctrl_detected;
         loss       = settled && !timing_ctrl_locked;
         last_clock = TIMER_W'(CMA_BOUND - 1);
       end
@@ -223,7 +225,13 @@ module kd_ctrl_seq
         seq_next.foe_track    = 1'b0;
         seq_next.frame_search = 1'b0;
       end
-      SEQ_CMA, SEQ_FOE: begin
+      // Training detection opens once CMA has separated the outputs, so the coarse offset is
+      // taken from outputs that carry one polarization each.
+      SEQ_CMA: begin
+        seq_next.foe_track    = 1'b0;
+        seq_next.frame_search = converge_seq_done || timer_next >= TIMER_W'(CMA_HOLD);
+      end
+      SEQ_FOE: begin
         seq_next.foe_track = 1'b0;
       end
       SEQ_DD: begin

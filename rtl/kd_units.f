@@ -39,6 +39,7 @@ rtl/kd_ctrl_acq_times.sv
 rtl/kd_ctrl_apb.sv
 rtl/kd_ctrl_capture.sv
 rtl/kd_ctrl_commit.sv
+rtl/kd_ctrl_converge.sv
 rtl/kd_ctrl_counter.sv
 rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_regs.sv

@@ -27,6 +27,8 @@ The unit is split into files by function:
      - capture control and the ``kd_ram_sp`` buffer
    * - ``kd_ctrl_seq.sv``
      - acquisition sequencer, state times
+   * - ``kd_ctrl_converge.sv``
+     - CMA convergence test on the MIMO output
    * - ``kd_regs_pkg.sv``
      - addresses, field positions, reset values (``CFG_RESET``)
 
@@ -229,7 +231,7 @@ that many clocks.
    * - CMA
      - 896 + SF_WORDS
      - 1024 / 1920
-     - ``frame_ctrl_detected`` is high
+     - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
      - 64 + SF_WORDS
      - 192 / 1088
@@ -327,7 +329,13 @@ Outputs by state
      - CMA
      - 0
      - 0
-   * - CMA, FOE
+   * - CMA
+     - 1
+     - 1
+     - CMA
+     - 0
+     - see below
+   * - FOE
      - 1
      - 1
      - CMA
@@ -346,6 +354,14 @@ Outputs by state
      - 1
      - 1
 
+In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
+reaches CMA_HOLD = 896 - 64 = 832 clocks, whichever comes first, and stays 1 from then on. The
+detection that ends CMA is therefore taken on outputs that CMA has already separated, and the
+coarse offset comes from the training after it (the FOE state). CMA_HOLD leaves one superframe
+and 64 clocks of the CMA bound for that detection. Both the test and the hold are seen in the
+registered outputs one clock later, so a detection ends CMA at the earliest in the clock after
+``frame_search`` is shown as 1.
+
 The remaining fields are the same in both modes:
 
 * ``freeze`` is ``ingest_ctrl_los`` delayed by one clock;
@@ -354,6 +370,30 @@ The remaining fields are the same in both modes:
   REACQUIRE command;
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
 * ``scan_forced`` is described under reacquisition.
+
+CMA convergence test
+~~~~~~~~~~~~~~~~~~~~
+
+``kd_ctrl_converge`` watches the spread of the symbol modulus at the MIMO output while the
+sequencer is in CMA. A mix of the two polarizations, or intersymbol interference that the taps
+have not yet removed, widens the spread of ``|z|^2`` around its mean, whatever the SOP or the
+frequency offset.
+
+* It takes lanes 0, P/8, 2P/8 to 7P/8 of each polarization from every word with the valid and
+  clean bits set, and forms ``p = (re^2 + im^2) >> 8`` from the magnitudes of the two parts.
+* The words are counted in windows of 64. The first window of a CMA visit only sets the mean
+  ``m`` (the sum of its 512 values per polarization shifted right by 9). Every later window
+  sums ``|p - m|`` and ``p`` over its first 63 words, sets a new mean from all 64, and passes
+  for a polarization when 32 times the spread sum is below LIMIT times the power sum.
+* LIMIT is 16 in 16QAM (a spread of 0.5 of the mean) and 9 in QPSK (0.28). Ideal 16QAM gives
+  0.40 and QPSK 0, rising to 0.45 and 0.11 at 20 dB Es/N0. With a tenth of the other
+  polarization's power mixed in they read 0.54 and 0.42, and with equal power 0.66 and 0.70.
+* The test passes when both polarizations pass in one window, and the verdict holds until
+  the sequencer leaves CMA, which clears the test.
+
+The earliest pass is at the end of the second window, about 2 x 64 + 8 clocks into CMA. A link
+that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD, which is the old rule
+with a dwell in front of it.
 
 Start and stop
 ~~~~~~~~~~~~~~
@@ -527,6 +567,11 @@ by the sequencer tests:
 * ``scan_start`` in manual mode on a commit that turns the scan on and on REACQUIRE, and
   SEQ_ENABLE turned off in the middle of an acquisition;
 * a reset in CMA with a STATUS read in the first clock after it.
+
+The convergence test is driven with its own symbols (ideal 16QAM, 16QAM with the two
+polarizations mixed at equal power, ideal QPSK and zeros). Ideal symbols of the mode must end
+CMA within 2 x 64 + 16 clocks with detection already reported, and the others must wait for
+CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
 
 .. list-table::
    :header-rows: 1

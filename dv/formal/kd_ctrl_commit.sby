@@ -6,9 +6,10 @@ depth 24
 abc pdr
 
 [script]
-read_slang -DKD_P=16 --top kd_ctrl kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl_acq_times.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
+read_slang -DKD_P=16 --top kd_ctrl kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_converge.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl_acq_times.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
 hierarchy -top kd_ctrl
 blackbox kd_ram_sp
+blackbox kd_ctrl_converge
 prep -top kd_ctrl
 setundef -undriven -anyseq
 
@@ -19,6 +20,7 @@ rtl/kd_ram_sp.sv
 rtl/kd_ctrl_apb.sv
 rtl/kd_ctrl_regs.sv
 rtl/kd_ctrl_commit.sv
+rtl/kd_ctrl_converge.sv
 rtl/kd_ctrl_counter.sv
 rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_capture.sv

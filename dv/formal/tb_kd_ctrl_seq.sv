@@ -14,6 +14,7 @@ module tb_kd_ctrl_seq;
   logic    scan_done;
   logic    timing_locked;
   logic    detected;
+  logic    converged;
   logic    coarse_valid;
   logic    frame_locked;
   kd_seq_t seq;
@@ -36,6 +37,7 @@ module tb_kd_ctrl_seq;
       .CD_SCAN_BOUND(40),
       .TIMING_BOUND (30),
       .CMA_BOUND    (50),
+      .CMA_HOLD     (25),
       .FOE_BOUND    (20),
       .FRAME_BOUND  (20),
       .DD_BOUND     (32)
@@ -51,6 +53,7 @@ module tb_kd_ctrl_seq;
       .cdcomp_ctrl_scan_done (scan_done),
       .timing_ctrl_locked    (timing_locked),
       .frame_ctrl_detected   (detected),
+      .converge_seq_done     (converged),
       .frame_foe_coarse_valid(coarse_valid),
       .frame_ctrl_locked     (frame_locked),
       .ctrl_all_seq          (seq),
@@ -71,7 +74,7 @@ module tb_kd_ctrl_seq;
     void'($urandom(SEED));
     rst_n = 1'b0;
     {seq_enable, scan_enable, mode_16qam, reacquire, los} = '0;
-    {scan_done, timing_locked, detected, coarse_valid, frame_locked} = '0;
+    {scan_done, timing_locked, detected, converged, coarse_valid, frame_locked} = '0;
     phase_clocks = 0;
     lock_odds = 2;
     repeat (3) @(posedge clk);
@@ -92,6 +95,7 @@ module tb_kd_ctrl_seq;
       scan_done <= $urandom_range(lock_odds) == 0;
       timing_locked <= timing_locked ? $urandom_range(400) != 0 : $urandom_range(lock_odds) == 0;
       detected <= detected ? $urandom_range(400) != 0 : $urandom_range(lock_odds) == 0;
+      converged <= seq.state == SEQ_CMA && (converged || $urandom_range(2 * lock_odds) == 0);
       coarse_valid <= $urandom_range(lock_odds) == 0;
       frame_locked <= frame_locked ? $urandom_range(400) != 0 : $urandom_range(lock_odds) == 0;
       if (cycle == CYCLES / 2) begin

@@ -73,6 +73,9 @@ module tb_kd_ctrl;
   localparam int SEQ_BOUND[7] = '{0, 1024, 512, 896 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
+  localparam int CMA_HOLD = 896 - 64;
+  localparam int CONVERGE_LANES = 8;
+  localparam int CONVERGE_WINDOW = 64;
 
   localparam logic [15:0] COUNTER_ADDR[13] = '{
       16'h0300,
@@ -193,6 +196,31 @@ module tb_kd_ctrl;
   logic pos_valid_drive = 1'b0;
   int sf_offset = 5;
   bit random_data = 1'b1;
+  // Symbols at the MIMO output for the convergence test: 0 random bits, 1 clean 16QAM, 2 16QAM
+  // with the other polarization mixed in at equal power, 3 clean QPSK
+  int mimo_shape = 0;
+
+  function automatic kd_sym_t shaped_symbol(input int shape);
+    int level[4] = '{-768, -256, 256, 768};
+    kd_sym_t symbol;
+    int re;
+    int im;
+    re = level[$urandom_range(3)];
+    im = level[$urandom_range(3)];
+    if (shape == 2) begin
+      // the second 16QAM symbol at a quarter turn, both scaled by 1/sqrt(2)
+      int re2 = level[$urandom_range(3)];
+      int im2 = level[$urandom_range(3)];
+      re = (re - im2) * 181 / 256;
+      im = (im + re2) * 181 / 256;
+    end else if (shape == 3) begin
+      re = re < 0 ? -512 : 512;
+      im = im < 0 ? -512 : 512;
+    end
+    symbol.re = SYM_W'(re);
+    symbol.im = SYM_W'(im);
+    return symbol;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +243,8 @@ module tb_kd_ctrl;
     cpr_ctrl_sb            = '0;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < P; lane++) begin
-        mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
+        if (mimo_shape != 0) mimo_ctrl_data[pol][lane] = shaped_symbol(mimo_shape);
+        else mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
         cpr_ctrl_data[pol][lane]  = random_data ? 24'($urandom) : '0;
       end
     end
@@ -321,6 +350,7 @@ module tb_kd_ctrl;
   bit m_los_prev;
   kd_seq_t m_seq;
   int m_seq_time;
+  bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
   bit m_acquired;
   bit m_acquiring;
   bit m_scan_enable_prev;
@@ -479,7 +509,7 @@ module tb_kd_ctrl;
     case (state)
       SEQ_CD_SCAN: exit = cdcomp_ctrl_scan_done;
       SEQ_TIMING:  exit = settled && timing_ctrl_locked;
-      SEQ_CMA:     exit = settled && frame_ctrl_detected;
+      SEQ_CMA:     exit = settled && m_seq.frame_search && frame_ctrl_detected;
       SEQ_FOE:     exit = frame_foe_coarse_valid;
       SEQ_FRAME:   exit = settled && frame_ctrl_locked;
       default:     exit = 1'b0;
@@ -542,7 +572,8 @@ module tb_kd_ctrl;
     out.timing_track  = next != SEQ_CD_SCAN;
     out.adapt_run     = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
-    out.frame_search  = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    out.frame_search  = next inside {SEQ_IDLE, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    if (next == SEQ_CMA) out.frame_search = m_converged || time_next >= CMA_HOLD;
     if (next == SEQ_DD) begin
       if (time_next >= PILOT_UNTIL) out.adapt_mode = ADAPT_DD;
       else if (cfg.mode_16qam && time_next < RDE_CLOCKS) out.adapt_mode = ADAPT_RDE;
@@ -744,6 +775,7 @@ module tb_kd_ctrl;
       if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
 
       // UPDATE: SEQUENCER AND MISCELLANEOUS
+      m_converged = u_dut.converge_seq_done;
       model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
       m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
@@ -1633,12 +1665,12 @@ module tb_kd_ctrl;
     // FOE times out
     pulse_scan_done();
     set_reports(1'b1, 1'b1, 1'b0);
-    wait_state(SEQ_FOE, 8);
+    wait_state(SEQ_FOE, CMA_HOLD + 8);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FOE] + 4);
 
     // FRAME times out
     pulse_scan_done();
-    wait_state(SEQ_FOE, 8);
+    wait_state(SEQ_FOE, CMA_HOLD + 8);
     pulse_coarse();
     wait_state(SEQ_FRAME, 4);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FRAME] + 4);
@@ -1791,7 +1823,56 @@ module tb_kd_ctrl;
     set_reports(1'b0, 1'b0, 1'b0);
   endtask
 
+  // Clocks from the first CMA clock to the first FOE clock with detection already reported
+  task automatic cma_clocks(input int shape, output int clocks);
+    mimo_shape = shape;
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_TIMING, 4);
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING]);
+    clocks = 0;
+    while (ctrl_all_seq.state == SEQ_CMA && clocks <= SEQ_BOUND[SEQ_CMA]) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
+  endtask
+
+  // The spread test must open the search after two windows on clean symbols of the mode, and
+  // leave it to the hold on mixed symbols or symbols of the other mode.
+  task automatic test_seq_converge();
+    int clocks;
+    int earliest;
+    int latest;
+    $display("test: CMA convergence test");
+    earliest = 2 * CONVERGE_WINDOW;
+    latest = 2 * CONVERGE_WINDOW + 16;
+    set_reports(1'b1, 1'b1, 1'b0);
+    commit_mode(MODE_SEQ | MODE_16QAM);
+    cma_clocks(1, clocks);
+    $display("  16QAM, clean 16QAM: %0d clocks in CMA", clocks);
+    if (clocks < earliest || clocks > latest) fail("clean 16QAM did not pass the spread test");
+    cma_clocks(2, clocks);
+    $display("  16QAM, mixed 16QAM: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("mixed 16QAM passed the spread test");
+    random_data = 1'b0;
+    cma_clocks(0, clocks);
+    random_data = 1'b1;
+    $display("  16QAM, zeros: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("zero symbols passed the spread test");
+    commit_mode(MODE_SEQ);
+    cma_clocks(3, clocks);
+    $display("  QPSK, clean QPSK: %0d clocks in CMA", clocks);
+    if (clocks < earliest || clocks > latest) fail("clean QPSK did not pass the spread test");
+    cma_clocks(1, clocks);
+    $display("  QPSK, clean 16QAM: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("16QAM passed the QPSK spread test");
+    mimo_shape = 0;
+    set_reports(1'b0, 1'b0, 1'b0);
+    commit_mode(MODE_MANUAL);
+  endtask
+
   task automatic test_sequencer();
+    test_seq_converge();
     test_seq_exits();
     test_seq_losses();
     test_seq_timeouts();

@@ -1,0 +1,217 @@
+// Modulus-spread test that tells the sequencer when CMA has separated the two outputs.
+module kd_ctrl_converge
+  import kd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      cfg_mode_16qam,
+    input logic                      seq_converge_run,  // high in CMA, low clears the test
+    input kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data,
+    input logic                      mimo_ctrl_clean,
+
+    output logic converge_seq_done  // both outputs passed, held until the run ends
+);
+
+  localparam int LANES = 8;  // symbols per polarization per clock
+  localparam int WINDOW = 64;  // clean words per window
+  localparam int WINDOW_W = $clog2(WINDOW);
+  localparam int MAG_W = SYM_W - 1;
+  localparam int SQUARE_W = 2 * MAG_W;
+  localparam int POWER_SHIFT = 8;
+  localparam int POWER_W = SQUARE_W + 1 - POWER_SHIFT;
+  localparam int LANE_SUM_W = POWER_W + $clog2(LANES);
+  localparam int ACC_W = LANE_SUM_W + WINDOW_W;
+  localparam int MEAN_SHIFT = $clog2(LANES * WINDOW);
+  localparam int RATIO_SHIFT = 5;
+
+  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0 (0.45 and
+  // 0.11 at 20 dB) against 0.54 and 0.42 with a tenth of the other polarization mixed in.
+  localparam int LIMIT_16QAM = 16;
+  localparam int LIMIT_QPSK = 9;
+
+  typedef logic [MAG_W-1:0] mag_t;
+  typedef logic [POWER_W-1:0] power_t;
+
+  function automatic mag_t magnitude(input logic signed [SYM_W-1:0] value);
+    logic [SYM_W-1:0] folded;
+    folded = value[SYM_W-1] ? SYM_W'(-value) : SYM_W'(value);
+    return folded[SYM_W-1] ? '1 : folded[MAG_W-1:0];
+  endfunction
+
+  // STAGE 1: LANE PICK AND MAGNITUDES
+  mag_t [NPOL-1:0][LANES-1:0] re_s1;
+  mag_t [NPOL-1:0][LANES-1:0] im_s1;
+  logic [     5:1]            clean_q;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        re_s1[pol][lane] <= magnitude(mimo_ctrl_data[pol][lane*(P/LANES)].re);
+        im_s1[pol][lane] <= magnitude(mimo_ctrl_data[pol][lane*(P/LANES)].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_q <= '0;
+    end else if (!seq_converge_run) begin
+      clean_q <= '0;
+    end else begin
+      clean_q <= {clean_q[4:1], mimo_ctrl_clean};
+    end
+  end
+
+  // STAGE 2: SQUARES
+  logic [NPOL-1:0][LANES-1:0][SQUARE_W-1:0] re_square_s2;
+  logic [NPOL-1:0][LANES-1:0][SQUARE_W-1:0] im_square_s2;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        re_square_s2[pol][lane] <= re_s1[pol][lane] * re_s1[pol][lane];
+        im_square_s2[pol][lane] <= im_s1[pol][lane] * im_s1[pol][lane];
+      end
+    end
+  end
+
+  // STAGE 3: MODULUS
+  power_t [NPOL-1:0][LANES-1:0] power_s3;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        power_s3[pol][lane] <= power_t'(((SQUARE_W + 1)'(re_square_s2[pol][lane])
+                                        + (SQUARE_W + 1)'(im_square_s2[pol][lane])) >> POWER_SHIFT);
+      end
+    end
+  end
+
+  // STAGE 4: DISTANCE FROM THE LAST WINDOW'S MEAN
+  power_t [NPOL-1:0]                       mean_q;
+  logic   [NPOL-1:0][LANES-1:0][POWER_W:0] distance_s4;
+  power_t [NPOL-1:0][LANES-1:0]            power_s4;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        distance_s4[pol][lane] <= {1'b0, power_s3[pol][lane]} - {1'b0, mean_q[pol]};
+        power_s4[pol][lane]    <= power_s3[pol][lane];
+      end
+    end
+  end
+
+  // STAGE 5: SPREAD
+  power_t [NPOL-1:0][LANES-1:0] spread_s5;
+  power_t [NPOL-1:0][LANES-1:0] power_s5;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        spread_s5[pol][lane] <= distance_s4[pol][lane][POWER_W]
+                              ? power_t'(-distance_s4[pol][lane]) : power_t'(distance_s4[pol][lane]);
+        power_s5[pol][lane] <= power_s4[pol][lane];
+      end
+    end
+  end
+
+  // STAGE 6: LANE SUMS
+  logic [NPOL-1:0][LANE_SUM_W-1:0] spread_sum_s6;
+  logic [NPOL-1:0][LANE_SUM_W-1:0] power_sum_s6;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      logic [LANE_SUM_W-1:0] spread_sum;
+      logic [LANE_SUM_W-1:0] power_sum;
+      spread_sum = '0;
+      power_sum  = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        spread_sum += LANE_SUM_W'(spread_s5[pol][lane]);
+        power_sum += LANE_SUM_W'(power_s5[pol][lane]);
+      end
+      spread_sum_s6[pol] <= spread_sum;
+      power_sum_s6[pol]  <= power_sum;
+    end
+  end
+
+  // WINDOW SUMS
+  // The first window of a run only sets the mean, so its spread is not judged.
+  logic [    NPOL-1:0][ACC_W-1:0] spread_acc_q;
+  logic [    NPOL-1:0][ACC_W-1:0] power_acc_q;
+  logic [WINDOW_W-1:0]            count_q;
+  logic                           mean_valid_q;
+  logic                           judge_q;
+  logic [    NPOL-1:0]            pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spread_acc_q <= '0;
+      power_acc_q  <= '0;
+      count_q      <= '0;
+      mean_valid_q <= 1'b0;
+      judge_q      <= 1'b0;
+      mean_q       <= '0;
+    end else if (!seq_converge_run) begin
+      spread_acc_q <= '0;
+      power_acc_q  <= '0;
+      count_q      <= '0;
+      mean_valid_q <= 1'b0;
+      judge_q      <= 1'b0;
+      mean_q       <= '0;
+    end else begin
+      judge_q <= 1'b0;
+      if (clean_q[5]) begin
+        count_q <= count_q + 1'b1;
+        if (count_q == WINDOW_W'(WINDOW - 1)) begin
+          spread_acc_q <= '0;
+          power_acc_q  <= '0;
+          mean_valid_q <= 1'b1;
+          judge_q      <= mean_valid_q;
+          for (int pol = 0; pol < NPOL; pol++) begin
+            mean_q[pol] <= power_t'((power_acc_q[pol] + ACC_W'(power_sum_s6[pol])) >> MEAN_SHIFT);
+          end
+        end else begin
+          for (int pol = 0; pol < NPOL; pol++) begin
+            spread_acc_q[pol] <= spread_acc_q[pol] + ACC_W'(spread_sum_s6[pol]);
+            power_acc_q[pol]  <= power_acc_q[pol] + ACC_W'(power_sum_s6[pol]);
+          end
+        end
+      end
+    end
+  end
+
+  // JUDGEMENT
+  // The closing word of a window sets the mean but is left out of both window sums, so the
+  // test compares sums over the same words.
+  logic [NPOL-1:0][ACC_W+RATIO_SHIFT-1:0] spread_last_q;
+  logic [NPOL-1:0][ACC_W+RATIO_SHIFT-1:0] limit_q;
+
+  always_ff @(posedge clk) begin
+    if (clean_q[5] && count_q == WINDOW_W'(WINDOW - 1)) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        spread_last_q[pol] <= (ACC_W + RATIO_SHIFT)'(spread_acc_q[pol]) << RATIO_SHIFT;
+        limit_q[pol] <= cfg_mode_16qam
+                      ? (ACC_W + RATIO_SHIFT)'(power_acc_q[pol]) * (ACC_W + RATIO_SHIFT)'(LIMIT_16QAM)
+                      : (ACC_W + RATIO_SHIFT)'(power_acc_q[pol]) * (ACC_W + RATIO_SHIFT)'(LIMIT_QPSK);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      pass[pol] = spread_last_q[pol] < limit_q[pol];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      converge_seq_done <= 1'b0;
+    end else if (!seq_converge_run) begin
+      converge_seq_done <= 1'b0;
+    end else if (judge_q && (&pass)) begin
+      converge_seq_done <= 1'b1;
+    end
+  end
+
+endmodule
