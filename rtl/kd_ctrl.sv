@@ -80,19 +80,24 @@ module kd_ctrl
   logic                                 apb_regs_write;
   logic [                         15:0] apb_regs_addr;
   logic [                         31:0] apb_regs_wdata;
+  logic                                 apb_regs_read_load;
   logic [                         31:0] regs_apb_rdata;
   logic                                 apb_capture_read;
   logic [$clog2(2*CAPTURE_SYMBOLS)-1:0] apb_capture_index;
   logic [                         31:0] capture_apb_rdata;
   logic                                 capture_apb_rdata_valid;
-  logic                                 commit_pending;
   logic                                 staging_locked;
   logic                                 commit_done;
   logic                                 commit_apb_tap_write_blocked;
   logic                                 capture_busy;
+  logic                                 capture_finished;
+  // The register read takes the next values below, so only the bound checker and the formal
+  // properties read these.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 commit_pending;
   logic                                 capture_done;
   logic                                 capture_armed;
-  logic                                 capture_finished;
+  // verilator lint_on UNUSEDSIGNAL
 
   kd_ctrl_apb u_apb (
       .clk                         (clk),
@@ -112,6 +117,7 @@ module kd_ctrl
       .apb_regs_write              (apb_regs_write),
       .apb_regs_addr               (apb_regs_addr),
       .apb_regs_wdata              (apb_regs_wdata),
+      .apb_regs_read_load          (apb_regs_read_load),
       .regs_apb_rdata              (regs_apb_rdata),
       .ctrl_adapt_tap_write        (ctrl_adapt_tap_write),
       .ctrl_adapt_tap_addr         (ctrl_adapt_tap_addr),
@@ -127,20 +133,32 @@ module kd_ctrl
   kd_cfg_t                                      regs_staging;
   kd_cmd_t                                      regs_cmd;
   kd_irq_t                                      irq_set;
-  // Only the bound checker reads these two.
+  // The register read takes the next values, so these present values are left to the bound
+  // checker and to waveforms.
   // verilator lint_off UNUSEDSIGNAL
   kd_irq_t                                      irq_status;
   kd_irq_t                                      irq_mask;
+  logic                                         seq_acquired;
+  logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
+  logic    [         CNT_W-1:0]                 acq_total;
+  logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
   // verilator lint_on UNUSEDSIGNAL
   logic                                         seq_reacquire;
-  logic                                         seq_acquired;
   logic                                         seq_times_clear;
   logic                                         seq_total_clear;
   logic                                         seq_acquiring;
-  logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
-  logic    [         CNT_W-1:0]                 acq_total;
   logic                                         los_q;
-  logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
+  logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters_next;
+  logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next;
+  logic    [         CNT_W-1:0]                 acq_total_next;
+  logic                                         commit_pending_next;
+  logic                                         staging_locked_next;
+  logic                                         capture_busy_next;
+  logic                                         capture_done_next;
+  logic                                         capture_armed_next;
+  kd_seq_state_e                                seq_state_next;
+  logic                                         seq_scan_forced_next;
+  logic                                         seq_acquired_next;
 
   kd_ctrl_regs u_regs (
       .clk                    (clk),
@@ -148,21 +166,23 @@ module kd_ctrl
       .apb_regs_write         (apb_regs_write),
       .apb_regs_addr          (apb_regs_addr),
       .apb_regs_wdata         (apb_regs_wdata),
+      .apb_regs_read_load     (apb_regs_read_load),
+      .apb_regs_read_addr     (apb_regs_addr),
       .regs_apb_rdata         (regs_apb_rdata),
       .regs_staging           (regs_staging),
       .regs_cmd               (regs_cmd),
-      .commit_pending         (commit_pending),
-      .staging_locked         (staging_locked),
+      .commit_pending_next    (commit_pending_next),
+      .staging_locked_next    (staging_locked_next),
       .ingest_ctrl_los        (ingest_ctrl_los),
       .frame_ctrl_locked      (frame_ctrl_locked),
       .timing_ctrl_locked     (timing_ctrl_locked),
-      .capture_busy           (capture_busy),
-      .capture_done           (capture_done),
-      .capture_armed          (capture_armed),
+      .capture_busy_next      (capture_busy_next),
+      .capture_done_next      (capture_done_next),
+      .capture_armed_next     (capture_armed_next),
       .cdcomp_ctrl_scan_busy  (cdcomp_ctrl_scan_busy),
-      .seq_state              (ctrl_all_seq.state),
-      .seq_scan_forced        (ctrl_all_seq.scan_forced),
-      .seq_acquired           (seq_acquired),
+      .seq_state_next         (seq_state_next),
+      .seq_scan_forced_next   (seq_scan_forced_next),
+      .seq_acquired_next      (seq_acquired_next),
       .cdcomp_ctrl_cd_in_use  (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
       .foe_ctrl_inc           (foe_ctrl_inc),
@@ -171,9 +191,9 @@ module kd_ctrl
       .timing_ctrl_clkctl     (timing_ctrl_clkctl),
       .sf_pos_valid           (mimo_ctrl_sb.pos_valid),
       .sf_pos                 (mimo_ctrl_sb.pos),
-      .counters               (counters),
-      .acq_state_times        (acq_state_times),
-      .acq_total              (acq_total),
+      .counters_next          (counters_next),
+      .acq_state_times_next   (acq_state_times_next),
+      .acq_total_next         (acq_total_next),
       .irq_set                (irq_set),
       .irq_status             (irq_status),
       .irq_mask               (irq_mask),
@@ -218,7 +238,9 @@ module kd_ctrl
       .commit_pending              (commit_pending),
       .staging_locked              (staging_locked),
       .commit_done                 (commit_done),
-      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked)
+      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
+      .commit_pending_next         (commit_pending_next),
+      .staging_locked_next         (staging_locked_next)
   );
 
   // COUNTERS
@@ -239,7 +261,8 @@ module kd_ctrl
       .foe_ctrl_sat        (foe_ctrl_sat),
       .cpr_ctrl_sat        (cpr_ctrl_sat),
       .demap_ctrl_sat      (demap_ctrl_sat),
-      .counters            (counters)
+      .counters            (counters),
+      .counters_next       (counters_next)
   );
 
   // CAPTURE
@@ -260,7 +283,10 @@ module kd_ctrl
       .capture_busy           (capture_busy),
       .capture_done           (capture_done),
       .capture_armed          (capture_armed),
-      .capture_finished       (capture_finished)
+      .capture_finished       (capture_finished),
+      .capture_busy_next      (capture_busy_next),
+      .capture_done_next      (capture_done_next),
+      .capture_armed_next     (capture_armed_next)
   );
 
   // SEQUENCER
@@ -296,7 +322,10 @@ module kd_ctrl
       .seq_acquired          (seq_acquired),
       .seq_times_clear       (seq_times_clear),
       .seq_total_clear       (seq_total_clear),
-      .seq_acquiring         (seq_acquiring)
+      .seq_acquiring         (seq_acquiring),
+      .seq_state_next        (seq_state_next),
+      .seq_scan_forced_next  (seq_scan_forced_next),
+      .seq_acquired_next     (seq_acquired_next)
   );
 
   kd_ctrl_acq_times u_acq_times (
@@ -306,8 +335,10 @@ module kd_ctrl
       .seq_times_clear(seq_times_clear),
       .seq_total_clear(seq_total_clear),
       .seq_acquiring  (seq_acquiring),
-      .acq_state_times(acq_state_times),
-      .acq_total      (acq_total)
+      .acq_state_times     (acq_state_times),
+      .acq_total           (acq_total),
+      .acq_state_times_next(acq_state_times_next),
+      .acq_total_next      (acq_total_next)
   );
 
 endmodule

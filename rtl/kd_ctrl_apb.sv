@@ -28,6 +28,7 @@ module kd_ctrl_apb
     output logic        apb_regs_write,
     output logic [15:0] apb_regs_addr,
     output logic [31:0] apb_regs_wdata,
+    output logic        apb_regs_read_load,
     input  logic [31:0] regs_apb_rdata,
 
     // Tap window
@@ -54,7 +55,8 @@ module kd_ctrl_apb
     KIND_CAPTURE
   } kd_reg_kind_e;
 
-  kd_reg_kind_e        kind;
+  kd_reg_kind_e        kind;  // decoded from PADDR, used in the setup phase
+  kd_reg_kind_e        kind_q;  // the same, registered for the access phase
   logic         [15:0] word_addr;
   logic                setup;
   logic                access;
@@ -96,18 +98,27 @@ module kd_ctrl_apb
     end
   end
 
+  // APB4 keeps PADDR stable from the setup phase to the end of the access, so the decode is
+  // taken in every clock with PSEL and used in the access phase. It is not reset, so that a
+  // setup phase in the last reset clock is decoded for an access in the first clock after it.
+  always_ff @(posedge clk) begin
+    if (psel) begin
+      kind_q <= kind;
+    end
+  end
+
   // PHASES AND ERRORS
   assign setup = psel && !penable;
   assign access = psel && penable && rst_n;
 
-  assign read_error = (kind == KIND_NONE) || (kind == KIND_CAPTURE && capture_apb_busy);
+  assign read_error = (kind_q == KIND_NONE) || (kind_q == KIND_CAPTURE && capture_apb_busy);
 
   assign write_error = (pstrb != 4'hF)
-                    || (kind == KIND_NONE)
-                    || (kind == KIND_RO)
-                    || (kind == KIND_CAPTURE)
-                    || (kind == KIND_STAGED && commit_apb_staging_locked)
-                    || (kind == KIND_TAP && commit_apb_tap_write_blocked);
+                    || (kind_q == KIND_NONE)
+                    || (kind_q == KIND_RO)
+                    || (kind_q == KIND_CAPTURE)
+                    || (kind_q == KIND_STAGED && commit_apb_staging_locked)
+                    || (kind_q == KIND_TAP && commit_apb_tap_write_blocked);
 
   assign error = pwrite ? write_error : read_error;
 
@@ -125,9 +136,9 @@ module kd_ctrl_apb
   always_comb begin
     ready = 1'b1;
     if (!pwrite && !error) begin
-      if (kind == KIND_TAP) begin
+      if (kind_q == KIND_TAP) begin
         ready = tap_rdata_valid_q;
-      end else if (kind == KIND_CAPTURE) begin
+      end else if (kind_q == KIND_CAPTURE) begin
         ready = capture_apb_rdata_valid;
       end
     end
@@ -137,10 +148,12 @@ module kd_ctrl_apb
   assign pslverr = access && ready && error;
 
   // READ RETURN
+  // Every source is a flop: the register word from the setup phase, the tap store and the
+  // capture RAM from their read ports.
   always_comb begin
     prdata = '0;
     if (access && ready && !pwrite && !error) begin
-      case (kind)
+      case (kind_q)
         KIND_TAP: begin
           prdata[11:0]  = adapt_ctrl_tap_rdata.re;
           prdata[27:16] = adapt_ctrl_tap_rdata.im;
@@ -153,13 +166,14 @@ module kd_ctrl_apb
 
   // REGISTER FILE
   assign apb_regs_write = access && pwrite && !write_error
-                       && (kind == KIND_WO || kind == KIND_RW || kind == KIND_RW1C
-                           || kind == KIND_STAGED);
+                       && (kind_q == KIND_WO || kind_q == KIND_RW || kind_q == KIND_RW1C
+                           || kind_q == KIND_STAGED);
   assign apb_regs_addr = word_addr;
   assign apb_regs_wdata = pwdata;
+  assign apb_regs_read_load = psel;
 
   // TAP WINDOW
-  assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind == KIND_TAP;
+  assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind_q == KIND_TAP;
   assign ctrl_adapt_tap_addr = psel ? paddr[7:2] : '0;
   assign ctrl_adapt_tap_wdata.re = pwdata[11:0];
   assign ctrl_adapt_tap_wdata.im = pwdata[27:16];

@@ -27,7 +27,12 @@ module kd_ctrl_capture
     output logic capture_busy,
     output logic capture_done,
     output logic capture_armed,
-    output logic capture_finished  // one-clock pulse at completion
+    output logic capture_finished,  // one-clock pulse at completion
+
+    // Status in the next clock, for the register read
+    output logic capture_busy_next,
+    output logic capture_done_next,
+    output logic capture_armed_next
 );
 
   localparam int WORD_W = NPOL * P * $bits(kd_sym_t);
@@ -37,8 +42,11 @@ module kd_ctrl_capture
   logic                        at_cpr_q;  // active CAPTURE_AT_CPR
   logic                        source_cpr_q;  // tap point of the running capture
   logic                        busy_q;
+  logic                        busy_next;
   logic                        done_q;
+  logic                        done_next;
   logic                        armed_q;
+  logic                        armed_next;
   logic    [ADDR_W-1:0]        write_addr_q;
   logic                        read_valid_q;
   logic                        auto_start;
@@ -71,6 +79,26 @@ module kd_ctrl_capture
   assign start      = regs_capture_start || auto_start;
   assign last_write = busy_q && write_addr_q == ADDR_W'(CAPTURE_WORDS - 1);
 
+  always_comb begin
+    busy_next = busy_q;
+    done_next = done_q;
+    if (start) begin
+      busy_next = 1'b1;
+      done_next = 1'b0;
+    end else if (last_write) begin
+      busy_next = 1'b0;
+      done_next = 1'b1;
+    end
+
+    if (regs_capture_rearm) begin
+      armed_next = 1'b1;
+    end else if (auto_start || (last_write && !start)) begin
+      armed_next = 1'b0;
+    end else begin
+      armed_next = armed_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q       <= 1'b0;
@@ -79,22 +107,14 @@ module kd_ctrl_capture
       write_addr_q <= '0;
       source_cpr_q <= 1'b0;
     end else begin
+      busy_q  <= busy_next;
+      done_q  <= done_next;
+      armed_q <= armed_next;
       if (start) begin
-        busy_q       <= 1'b1;
-        done_q       <= 1'b0;
         write_addr_q <= '0;
         source_cpr_q <= at_cpr_q;
-      end else if (last_write) begin
-        busy_q <= 1'b0;
-        done_q <= 1'b1;
-      end else if (busy_q) begin
+      end else if (busy_q && !last_write) begin
         write_addr_q <= write_addr_q + 1'b1;
-      end
-
-      if (regs_capture_rearm) begin
-        armed_q <= 1'b1;
-      end else if (auto_start || (last_write && !start)) begin
-        armed_q <= 1'b0;
       end
     end
   end
@@ -103,6 +123,10 @@ module kd_ctrl_capture
   assign capture_done     = done_q;
   assign capture_armed    = armed_q;
   assign capture_finished = last_write && !start;
+
+  assign capture_busy_next  = busy_next;
+  assign capture_done_next  = done_next;
+  assign capture_armed_next = armed_next;
 
   // BUFFER
   // The single port belongs to the capture while it runs, and to APB reads otherwise.

@@ -17,7 +17,11 @@ module kd_ctrl_commit
     output logic    commit_pending,
     output logic    staging_locked,
     output logic    commit_done,                  // pulse as COMMIT_PENDING falls
-    output logic    commit_apb_tap_write_blocked
+    output logic    commit_apb_tap_write_blocked,
+
+    // COMMIT_PENDING and STAGING_LOCKED in the next clock, for the register read
+    output logic commit_pending_next,
+    output logic staging_locked_next
 );
 
   localparam int SF_TIMER_W = $clog2(SF_WORDS);
@@ -32,7 +36,9 @@ module kd_ctrl_commit
   } kd_commit_state_e;
 
   kd_commit_state_e                  state_q;
+  kd_commit_state_e                  state_next;
   logic                              held_q;
+  logic                              held_next;
   logic             [SF_TIMER_W-1:0] sf_timer_q;
   logic             [  SF_POS_W-1:0] launch_pos;
   logic                              boundary_next;
@@ -61,38 +67,48 @@ module kd_ctrl_commit
   assign launch = state_q == COMMIT_WAIT && boundary_next;
   assign finish = state_q == COMMIT_FLIGHT && demap_ctrl_commit_done;
 
+  always_comb begin
+    state_next = state_q;
+    held_next  = held_q;
+    case (state_q)
+      COMMIT_IDLE: begin
+        if (regs_commit) begin
+          state_next = COMMIT_WAIT;
+        end
+      end
+      COMMIT_WAIT: begin
+        if (launch) begin
+          state_next = COMMIT_FLIGHT;
+        end
+      end
+      COMMIT_FLIGHT: begin
+        if (finish) begin
+          state_next = (held_q || regs_commit) ? COMMIT_WAIT : COMMIT_IDLE;
+          held_next  = 1'b0;
+        end else if (regs_commit) begin
+          held_next = 1'b1;
+        end
+      end
+      default: state_next = COMMIT_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COMMIT_IDLE;
       held_q  <= 1'b0;
     end else begin
-      case (state_q)
-        COMMIT_IDLE: begin
-          if (regs_commit) begin
-            state_q <= COMMIT_WAIT;
-          end
-        end
-        COMMIT_WAIT: begin
-          if (launch) begin
-            state_q <= COMMIT_FLIGHT;
-          end
-        end
-        COMMIT_FLIGHT: begin
-          if (finish) begin
-            state_q <= (held_q || regs_commit) ? COMMIT_WAIT : COMMIT_IDLE;
-            held_q  <= 1'b0;
-          end else if (regs_commit) begin
-            held_q <= 1'b1;
-          end
-        end
-        default: state_q <= COMMIT_IDLE;
-      endcase
+      state_q <= state_next;
+      held_q  <= held_next;
     end
   end
 
   assign commit_pending = state_q != COMMIT_IDLE;
   assign staging_locked = state_q == COMMIT_WAIT || held_q;
   assign commit_done    = finish && !held_q && !regs_commit;
+
+  assign commit_pending_next = state_next != COMMIT_IDLE;
+  assign staging_locked_next = state_next == COMMIT_WAIT || held_next;
 
   // PENDING SET AND MARKER
   always_ff @(posedge clk or negedge rst_n) begin

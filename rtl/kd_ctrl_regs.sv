@@ -1,4 +1,4 @@
-// Staging registers, commands, interrupt registers and the register read mux.
+// Staging registers, commands, interrupt registers and the registered read mux.
 module kd_ctrl_regs
   import kd_pkg::*;
   import kd_regs_pkg::*;
@@ -10,25 +10,27 @@ module kd_ctrl_regs
     input  logic        apb_regs_write,
     input  logic [15:0] apb_regs_addr,
     input  logic [31:0] apb_regs_wdata,
+    input  logic        apb_regs_read_load,  // PSEL, the read word is taken in every such clock
+    input  logic [15:0] apb_regs_read_addr,
     output logic [31:0] regs_apb_rdata,
 
     // Staging and commands
     output kd_cfg_t regs_staging,
     output kd_cmd_t regs_cmd,
 
-    // Status sources
-    input logic          commit_pending,
-    input logic          staging_locked,
+    // Status sources, those of kd_ctrl as they will be in the next clock
+    input logic          commit_pending_next,
+    input logic          staging_locked_next,
     input logic          ingest_ctrl_los,
     input logic          frame_ctrl_locked,
     input logic          timing_ctrl_locked,
-    input logic          capture_busy,
-    input logic          capture_done,
-    input logic          capture_armed,
+    input logic          capture_busy_next,
+    input logic          capture_done_next,
+    input logic          capture_armed_next,
     input logic          cdcomp_ctrl_scan_busy,
-    input kd_seq_state_e seq_state,
-    input logic          seq_scan_forced,
-    input logic          seq_acquired,
+    input kd_seq_state_e seq_state_next,
+    input logic          seq_scan_forced_next,
+    input logic          seq_acquired_next,
 
     // Monitors
     input logic signed [          CD_W-1:0]                 cdcomp_ctrl_cd_in_use,
@@ -39,9 +41,9 @@ module kd_ctrl_regs
     input logic signed [      CLKCTL_W-1:0]                 timing_ctrl_clkctl,
     input logic                                             sf_pos_valid,
     input logic        [      SF_POS_W-1:0]                 sf_pos,
-    input logic        [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters,
-    input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,
-    input logic        [         CNT_W-1:0]                 acq_total,
+    input logic        [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters_next,
+    input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next,
+    input logic        [         CNT_W-1:0]                 acq_total_next,
 
     // Interrupts
     input  kd_irq_t irq_set,
@@ -52,8 +54,11 @@ module kd_ctrl_regs
 
   kd_cfg_t staging_q;
   kd_irq_t irq_status_q;
+  kd_irq_t irq_status_next;
   kd_irq_t irq_mask_q;
-  logic [31:0] status;
+  logic [31:0] status_next;
+  logic [31:0] read_word;
+  logic [31:0] rdata_q;
 
   // STAGING REGISTERS
   // Writes while the staging set is locked are refused by the front end.
@@ -127,17 +132,20 @@ module kd_ctrl_regs
 
   // INTERRUPTS
   // A hardware set in the cycle of a write-one-to-clear survives.
+  always_comb begin
+    if (apb_regs_write && apb_regs_addr == ADDR_IRQ_STATUS) begin
+      irq_status_next = (irq_status_q & ~apb_regs_wdata[IRQ_W-1:0]) | irq_set;
+    end else begin
+      irq_status_next = irq_status_q | irq_set;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_mask_q   <= '0;
     end else begin
-      if (apb_regs_write && apb_regs_addr == ADDR_IRQ_STATUS) begin
-        irq_status_q <= (irq_status_q & ~apb_regs_wdata[IRQ_W-1:0]) | irq_set;
-      end else begin
-        irq_status_q <= irq_status_q | irq_set;
-      end
-
+      irq_status_q <= irq_status_next;
       if (apb_regs_write && apb_regs_addr == ADDR_IRQ_MASK) begin
         irq_mask_q <= apb_regs_wdata[IRQ_W-1:0];
       end
@@ -150,32 +158,37 @@ module kd_ctrl_regs
 
   // STATUS
   always_comb begin
-    status = '0;
-    status[STATUS_COMMIT_PENDING] = commit_pending;
-    status[STATUS_STAGING_LOCKED] = staging_locked;
-    status[STATUS_LOS] = ingest_ctrl_los;
-    status[STATUS_LOCKED] = frame_ctrl_locked;
-    status[STATUS_TIMING_LOCKED] = timing_ctrl_locked;
-    status[STATUS_CAPTURE_BUSY] = capture_busy;
-    status[STATUS_CAPTURE_DONE] = capture_done;
-    status[STATUS_CAPTURE_ARMED] = capture_armed;
-    status[STATUS_SCAN_BUSY] = cdcomp_ctrl_scan_busy;
-    status[STATUS_SCAN_FORCED] = seq_scan_forced;
-    status[STATUS_ACQUIRED] = seq_acquired;
-    status[STATUS_SEQ_STATE_LSB+:3] = seq_state;
+    status_next = '0;
+    status_next[STATUS_COMMIT_PENDING] = commit_pending_next;
+    status_next[STATUS_STAGING_LOCKED] = staging_locked_next;
+    status_next[STATUS_LOS] = ingest_ctrl_los;
+    status_next[STATUS_LOCKED] = frame_ctrl_locked;
+    status_next[STATUS_TIMING_LOCKED] = timing_ctrl_locked;
+    status_next[STATUS_CAPTURE_BUSY] = capture_busy_next;
+    status_next[STATUS_CAPTURE_DONE] = capture_done_next;
+    status_next[STATUS_CAPTURE_ARMED] = capture_armed_next;
+    status_next[STATUS_SCAN_BUSY] = cdcomp_ctrl_scan_busy;
+    status_next[STATUS_SCAN_FORCED] = seq_scan_forced_next;
+    status_next[STATUS_ACQUIRED] = seq_acquired_next;
+    status_next[STATUS_SEQ_STATE_LSB+:3] = seq_state_next;
   end
 
   // READ MUX
+  // The word is selected in the setup phase and registered, so the access phase returns it from
+  // a flop. Registers of kd_ctrl enter with their value of the next clock, which is the access
+  // clock. No write can share a clock with a setup phase, so the staging registers and
+  // IRQ_MASK enter as they are. Monitors and status bits from the units enter as they are, so
+  // they are one clock older than the access.
   always_comb begin
-    regs_apb_rdata = '0;
-    case (apb_regs_addr)
-      ADDR_ID: regs_apb_rdata = ID_VALUE;
-      ADDR_PARAM: regs_apb_rdata = {8'd0, 8'(LATENCY), 8'(NTAP), 8'(P)};
-      ADDR_STATUS: regs_apb_rdata = status;
-      ADDR_IRQ_STATUS: regs_apb_rdata[IRQ_W-1:0] = irq_status_q;
-      ADDR_IRQ_MASK: regs_apb_rdata[IRQ_W-1:0] = irq_mask_q;
+    read_word = '0;
+    case (apb_regs_read_addr)
+      ADDR_ID: read_word = ID_VALUE;
+      ADDR_PARAM: read_word = {8'd0, 8'(LATENCY), 8'(NTAP), 8'(P)};
+      ADDR_STATUS: read_word = status_next;
+      ADDR_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_next;
+      ADDR_IRQ_MASK: read_word[IRQ_W-1:0] = irq_mask_q;
       ADDR_MODE: begin
-        regs_apb_rdata[11:0] = {
+        read_word[11:0] = {
           staging_q.iq_enable,
           staging_q.agc_enable,
           staging_q.dc_enable,
@@ -190,22 +203,22 @@ module kd_ctrl_regs
           staging_q.mode_16qam
         };
       end
-      ADDR_CD: regs_apb_rdata[15:0] = staging_q.cd_value;
+      ADDR_CD: read_word[15:0] = staging_q.cd_value;
       ADDR_DESKEW: begin
         for (int lane = 0; lane < NLANE; lane++) begin
-          regs_apb_rdata[8*lane+:5] = staging_q.deskew[lane];
+          read_word[8*lane+:5] = staging_q.deskew[lane];
         end
       end
       ADDR_IQSKEW: begin
         for (int lane = 0; lane < NLANE; lane++) begin
-          regs_apb_rdata[8*lane+:7] = staging_q.iq_skew[lane];
+          read_word[8*lane+:7] = staging_q.iq_skew[lane];
         end
       end
-      ADDR_AGC: regs_apb_rdata[19:0] = {staging_q.agc_shift, staging_q.agc_target};
-      ADDR_LOS: regs_apb_rdata = {staging_q.los_count, staging_q.los_threshold};
-      ADDR_TIMING: regs_apb_rdata[7:0] = {staging_q.timing_ki_shift, staging_q.timing_kp_shift};
+      ADDR_AGC: read_word[19:0] = {staging_q.agc_shift, staging_q.agc_target};
+      ADDR_LOS: read_word = {staging_q.los_count, staging_q.los_threshold};
+      ADDR_TIMING: read_word[7:0] = {staging_q.timing_ki_shift, staging_q.timing_kp_shift};
       ADDR_ADAPT: begin
-        regs_apb_rdata[26:0] = {
+        read_word[26:0] = {
           staging_q.adapt_force,
           staging_q.adapt_force_mode,
           staging_q.adapt_cog_shift,
@@ -216,39 +229,49 @@ module kd_ctrl_regs
           staging_q.adapt_mu_cma
         };
       end
-      ADDR_FOE: regs_apb_rdata[23:0] = staging_q.foe_inc;
-      ADDR_FOE_LOOP: regs_apb_rdata[7:0] = {staging_q.foe_ki_shift, staging_q.foe_kp_shift};
-      ADDR_LLR: regs_apb_rdata[15:0] = staging_q.llr_scale;
-      ADDR_CD_IN_USE: regs_apb_rdata[15:0] = cdcomp_ctrl_cd_in_use;
-      ADDR_CD_SCAN_RESULT: regs_apb_rdata[15:0] = cdcomp_ctrl_scan_result;
-      ADDR_FOE_INC_MON: regs_apb_rdata[23:0] = foe_ctrl_inc;
-      ADDR_SNR_X: regs_apb_rdata[15:0] = frame_ctrl_snr[0];
-      ADDR_SNR_Y: regs_apb_rdata[15:0] = frame_ctrl_snr[1];
-      ADDR_DGD: regs_apb_rdata[DGD_W-1:0] = dgd_ctrl_value;
-      ADDR_CLKCTL: regs_apb_rdata[15:0] = timing_ctrl_clkctl;
-      ADDR_SF_POS: regs_apb_rdata[16:0] = {sf_pos_valid, 2'b00, sf_pos};
-      ADDR_ACQ_CD_SCAN: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[0];
-      ADDR_ACQ_TIMING: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[1];
-      ADDR_ACQ_CMA: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[2];
-      ADDR_ACQ_FOE: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[3];
-      ADDR_ACQ_FRAME: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[4];
-      ADDR_ACQ_DD: regs_apb_rdata[ACQ_TIME_W-1:0] = acq_state_times[5];
-      ADDR_ACQ_TOTAL: regs_apb_rdata = acq_total;
-      ADDR_SLIPS: regs_apb_rdata = counters[CNT_SLIPS];
-      ADDR_REINITS: regs_apb_rdata = counters[CNT_REINITS];
-      ADDR_REACQS: regs_apb_rdata = counters[CNT_REACQS];
-      ADDR_CLIPS: regs_apb_rdata = counters[CNT_CLIPS];
-      ADDR_LOCK_LOSSES: regs_apb_rdata = counters[CNT_LOCK_LOSSES];
-      ADDR_SAT_INGEST: regs_apb_rdata = counters[CNT_SAT_INGEST];
-      ADDR_SAT_CDCOMP: regs_apb_rdata = counters[CNT_SAT_CDCOMP];
-      ADDR_SAT_TIMING: regs_apb_rdata = counters[CNT_SAT_TIMING];
-      ADDR_SAT_MIMO: regs_apb_rdata = counters[CNT_SAT_MIMO];
-      ADDR_SAT_ADAPT: regs_apb_rdata = counters[CNT_SAT_ADAPT];
-      ADDR_SAT_FOE: regs_apb_rdata = counters[CNT_SAT_FOE];
-      ADDR_SAT_CPR: regs_apb_rdata = counters[CNT_SAT_CPR];
-      ADDR_SAT_DEMAP: regs_apb_rdata = counters[CNT_SAT_DEMAP];
+      ADDR_FOE: read_word[23:0] = staging_q.foe_inc;
+      ADDR_FOE_LOOP: read_word[7:0] = {staging_q.foe_ki_shift, staging_q.foe_kp_shift};
+      ADDR_LLR: read_word[15:0] = staging_q.llr_scale;
+      ADDR_CD_IN_USE: read_word[15:0] = cdcomp_ctrl_cd_in_use;
+      ADDR_CD_SCAN_RESULT: read_word[15:0] = cdcomp_ctrl_scan_result;
+      ADDR_FOE_INC_MON: read_word[23:0] = foe_ctrl_inc;
+      ADDR_SNR_X: read_word[15:0] = frame_ctrl_snr[0];
+      ADDR_SNR_Y: read_word[15:0] = frame_ctrl_snr[1];
+      ADDR_DGD: read_word[DGD_W-1:0] = dgd_ctrl_value;
+      ADDR_CLKCTL: read_word[15:0] = timing_ctrl_clkctl;
+      ADDR_SF_POS: read_word[16:0] = {sf_pos_valid, 2'b00, sf_pos};
+      ADDR_ACQ_CD_SCAN: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[0];
+      ADDR_ACQ_TIMING: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[1];
+      ADDR_ACQ_CMA: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[2];
+      ADDR_ACQ_FOE: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[3];
+      ADDR_ACQ_FRAME: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[4];
+      ADDR_ACQ_DD: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[5];
+      ADDR_ACQ_TOTAL: read_word = acq_total_next;
+      ADDR_SLIPS: read_word = counters_next[CNT_SLIPS];
+      ADDR_REINITS: read_word = counters_next[CNT_REINITS];
+      ADDR_REACQS: read_word = counters_next[CNT_REACQS];
+      ADDR_CLIPS: read_word = counters_next[CNT_CLIPS];
+      ADDR_LOCK_LOSSES: read_word = counters_next[CNT_LOCK_LOSSES];
+      ADDR_SAT_INGEST: read_word = counters_next[CNT_SAT_INGEST];
+      ADDR_SAT_CDCOMP: read_word = counters_next[CNT_SAT_CDCOMP];
+      ADDR_SAT_TIMING: read_word = counters_next[CNT_SAT_TIMING];
+      ADDR_SAT_MIMO: read_word = counters_next[CNT_SAT_MIMO];
+      ADDR_SAT_ADAPT: read_word = counters_next[CNT_SAT_ADAPT];
+      ADDR_SAT_FOE: read_word = counters_next[CNT_SAT_FOE];
+      ADDR_SAT_CPR: read_word = counters_next[CNT_SAT_CPR];
+      ADDR_SAT_DEMAP: read_word = counters_next[CNT_SAT_DEMAP];
       default: ;
     endcase
   end
+
+  // Not reset, so that a setup phase in the last reset clock still gives the word of an access
+  // in the first clock after it.
+  always_ff @(posedge clk) begin
+    if (apb_regs_read_load) begin
+      rdata_q <= read_word;
+    end
+  end
+
+  assign regs_apb_rdata = rdata_q;
 
 endmodule

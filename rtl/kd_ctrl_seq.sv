@@ -40,7 +40,12 @@ module kd_ctrl_seq
     // Acquisition times, taken at the clock edge that starts the next clock
     output logic seq_times_clear,
     output logic seq_total_clear,
-    output logic seq_acquiring     // this clock belongs to an acquisition
+    output logic seq_acquiring,    // this clock belongs to an acquisition
+
+    // STATUS fields in the next clock, for the register read
+    output kd_seq_state_e seq_state_next,
+    output logic          seq_scan_forced_next,
+    output logic          seq_acquired_next
 );
 
   localparam int BOUNDS[6] = '{
@@ -82,6 +87,7 @@ module kd_ctrl_seq
   logic          [TIMER_W-1:0] timer_q;
   logic          [TIMER_W-1:0] timer_next;
   logic                        acquired_q;
+  logic                        acquired_next;
   logic                        acquiring_q;
   logic                        scan_enable_q;
 
@@ -247,6 +253,8 @@ module kd_ctrl_seq
     endcase
   end
 
+  assign acquired_next = state_next == SEQ_DD && (acquired_q || complete);
+
   // ACQUISITION SPAN
   assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
   assign seq_times_clear = attempt;
@@ -262,7 +270,7 @@ module kd_ctrl_seq
     end else begin
       seq_q         <= seq_next;
       timer_q       <= timer_next;
-      acquired_q    <= state_next == SEQ_DD && (acquired_q || complete);
+      acquired_q    <= acquired_next;
       acquiring_q   <= state_next != SEQ_IDLE && (attempt || (acquiring_q && !complete));
       scan_enable_q <= cfg_cd_scan_enable;
     end
@@ -272,5 +280,9 @@ module kd_ctrl_seq
   assign seq_reacquire = seq_q.reacquire;
   assign seq_acquired  = acquired_q;
   assign seq_acquiring = acquiring_q;
+
+  assign seq_state_next       = state_next;
+  assign seq_scan_forced_next = forced_next;
+  assign seq_acquired_next    = acquired_next;
 
 endmodule

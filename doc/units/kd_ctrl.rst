@@ -18,7 +18,7 @@ The unit is split into files by function:
    * - ``kd_ctrl_apb.sv``
      - address decode, error response, wait states, read return, tap window
    * - ``kd_ctrl_regs.sv``
-     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, register read mux
+     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, registered read mux
    * - ``kd_ctrl_commit.sv``
      - boundary prediction, commit state, pending set, marker
    * - ``kd_ctrl_counter.sv``, ``kd_ctrl_counters.sv``
@@ -39,6 +39,18 @@ Every transfer completes with zero wait states: PREADY is high in the access pha
 in every other cycle. While ``rst_n`` is low PREADY stays low, so a master holding an access
 phase across a reset waits for it. PADDR[1:0] and PPROT are ignored. PRDATA is zero except
 in the access phase of a read that completes without an error.
+
+PRDATA comes from flops. In every clock with PSEL high, the address is decoded into an access
+type that is registered for the access phase, and the register word at PADDR is selected and
+registered as well. APB4 keeps PADDR and PWRITE stable from the setup phase to the end of the
+transfer, so in the access phase both flops hold the decode and the word of the current
+transfer. The word is built from the values that the registers of kd_ctrl will have in the next
+clock (the counters after their increment or clear, IRQ_STATUS after its sets, the commit,
+capture and sequencer state after their updates), so a read returns them as they are in the
+access clock. The unit ports (monitors and four STATUS bits) enter as they are, one clock
+before the access. The two flops are not reset, so that a setup phase in the last reset clock
+still serves an access in the first clock after it. A transfer without a setup phase breaks
+APB4 and is not served correctly.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
 both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
@@ -199,7 +211,8 @@ Monitors
 --------
 
 CD_IN_USE, CD_SCAN_RESULT, FOE_INC_MON, SNR_X, SNR_Y and CLKCTL return the unit ports as they
-are in the access clock, zero-extended, so software sign-extends the signed ones. SF_POS returns
+were in the clock before the access clock, zero-extended, so software sign-extends the signed
+ones. SF_POS returns
 ``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD reads 0, because the DGD engine that estimates it
 from the taps is not built yet.
 

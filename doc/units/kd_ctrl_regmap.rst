@@ -14,6 +14,12 @@ Access types used below:
 * RW1C: writing 1 clears a bit, writing 0 leaves it;
 * RWS: read and write staging register, applied to the data path by CMD.COMMIT.
 
+A read returns every register of the map as it is in the access clock, so a hardware update
+in that clock is not seen and one in the setup clock is. The exceptions are the monitors below
+and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY, which come from other units and
+are shown as they were in the clock before the access clock (the setup clock, or the last wait
+clock of a transfer held over a reset).
+
 Bits not listed read 0 and ignore writes. A write must have PSTRB = 4'hF. Any other PSTRB
 gets PSLVERR and has no effect. An address not listed gets PSLVERR on read and on write.
 A transfer that gets PSLVERR has no effect and reads 0.
@@ -460,7 +466,8 @@ Monitors
      - RO
      - superframe position of lane 0 at the MIMO output, and its valid bit
 
-Monitors show their source in the access clock. Signed fields are not sign-extended.
+Monitors show their source as it was in the clock before the access clock. Signed fields are
+not sign-extended.
 
 Acquisition times
 ~~~~~~~~~~~~~~~~~

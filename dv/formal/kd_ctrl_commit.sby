@@ -6,10 +6,9 @@ depth 24
 abc pdr
 
 [script]
-read_slang -DKD_P=16 --top kd_ctrl kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_converge.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl_acq_times.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
+read_slang -DKD_P=16 --top kd_ctrl --blackboxed-module kd_ctrl_converge --blackboxed-module kd_ram_sp kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_converge.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl_acq_times.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
 hierarchy -top kd_ctrl
-blackbox kd_ram_sp
-blackbox kd_ctrl_converge
+cutpoint -blackbox
 prep -top kd_ctrl
 setundef -undriven -anyseq
 

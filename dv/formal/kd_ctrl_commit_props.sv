@@ -60,6 +60,17 @@ module kd_ctrl_commit_props
     end
   end
 
+  // Not reset, because a setup phase may fall in the last reset clock.
+  logic        select_q;
+  logic [15:0] select_addr_q;
+  logic        select_write_q;
+
+  always_ff @(posedge clk) begin
+    select_q       <= psel;
+    select_addr_q  <= paddr;
+    select_write_q <= pwrite;
+  end
+
   always_ff @(posedge clk) begin
     addr_q    <= paddr;
     write_q   <= pwrite;
@@ -94,6 +105,10 @@ module kd_ctrl_commit_props
   access_follows_setup :
   assume property (@(posedge clk)
     !rst_n || !(setup_q || wait_q) || (access && paddr == addr_q && pwrite == write_q));
+
+  setup_before_access :
+  assume property (@(posedge clk)
+    !access || (select_q && paddr == select_addr_q && pwrite == select_write_q));
 
   // COMMIT ATOMICITY
   cfg_changes_at_launch :

@@ -414,11 +414,47 @@ module tb_kd_ctrl;
     return word;
   endfunction
 
+  // Unit ports that a register read shows, as they were in the clock before the access
+  typedef struct {
+    logic los;
+    logic frame_locked;
+    logic timing_locked;
+    logic scan_busy;
+    logic [15:0] cd_in_use;
+    logic [15:0] scan_result;
+    logic [23:0] foe_inc;
+    logic [15:0] snr[2];
+    logic [15:0] clkctl;
+    logic pos_valid;
+    logic [SF_POS_W-1:0] pos;
+  } unit_view_t;
+
+  unit_view_t m_units_prev;
+
+  function automatic unit_view_t unit_view();
+    unit_view_t view;
+    view.los           = ingest_ctrl_los;
+    view.frame_locked  = frame_ctrl_locked;
+    view.timing_locked = timing_ctrl_locked;
+    view.scan_busy     = cdcomp_ctrl_scan_busy;
+    view.cd_in_use     = cdcomp_ctrl_cd_in_use;
+    view.scan_result   = cdcomp_ctrl_scan_result;
+    view.foe_inc       = foe_ctrl_inc;
+    view.snr[0]        = frame_ctrl_snr[0];
+    view.snr[1]        = frame_ctrl_snr[1];
+    view.clkctl        = timing_ctrl_clkctl;
+    view.pos_valid     = mimo_ctrl_sb.pos_valid;
+    view.pos           = mimo_ctrl_sb.pos;
+    return view;
+  endfunction
+
   function automatic logic [31:0] model_read(input logic [15:0] address);
+    unit_view_t units;
     logic [15:0] word;
     int index;
     int symbol;
     word = {address[15:2], 2'b00};
+    units = m_units_prev;
     case (kind_of(
         address
     ))
@@ -442,26 +478,26 @@ module tb_kd_ctrl;
         1'b0,
         m_acquired,
         m_seq.scan_forced,
-        cdcomp_ctrl_scan_busy,
+        units.scan_busy,
         m_cap_armed,
         m_cap_done,
         m_cap_busy,
-        timing_ctrl_locked,
-        frame_ctrl_locked,
-        ingest_ctrl_los,
+        units.timing_locked,
+        units.frame_locked,
+        units.los,
         (m_commit == C_WAIT) || m_held,
         m_commit != C_IDLE
       };
       A_IRQ_STATUS: return {24'd0, m_irq_status};
       A_IRQ_MASK: return {24'd0, m_irq_mask};
-      16'h0200: return {16'd0, cdcomp_ctrl_cd_in_use};
-      16'h0204: return {16'd0, cdcomp_ctrl_scan_result};
-      16'h0208: return {8'd0, foe_ctrl_inc};
-      16'h020C: return {16'd0, frame_ctrl_snr[0]};
-      16'h0210: return {16'd0, frame_ctrl_snr[1]};
+      16'h0200: return {16'd0, units.cd_in_use};
+      16'h0204: return {16'd0, units.scan_result};
+      16'h0208: return {8'd0, units.foe_inc};
+      16'h020C: return {16'd0, units.snr[0]};
+      16'h0210: return {16'd0, units.snr[1]};
       16'h0214: return '0;
-      16'h0218: return {16'd0, timing_ctrl_clkctl};
-      16'h021C: return {15'd0, mimo_ctrl_sb.pos_valid, 2'd0, mimo_ctrl_sb.pos};
+      16'h0218: return {16'd0, units.clkctl};
+      16'h021C: return {15'd0, units.pos_valid, 2'd0, units.pos};
       A_ACQ_TOTAL: return m_acq_total;
       default: ;
     endcase
@@ -780,6 +816,7 @@ module tb_kd_ctrl;
       m_los_prev             = ingest_ctrl_los;
       m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
     end
+    m_units_prev = unit_view();
   end
 
   // MARKER ALIGNMENT
