@@ -592,20 +592,19 @@ CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
    * - run
      - result
    * - unit test, P = 16, seeds 1 to 5 (``make unit``)
-     - pass, about 38,000 checked transfers, under 5 s each
+     - pass, about 39,000 checked transfers, under 5 s each
    * - unit test, P = 128, seed 1
      - not run since the sequencer was added (it passed before)
-   * - bound checker ``kd_ctrl_checker`` in both runs
+   * - bound checker ``kd_ctrl_checker`` in the P = 16 runs
      - no failure
-   * - SymbiYosys ``kd_ctrl_commit.sby``, task bmc (smtbmc, bitwuzla), P = 16
-     - pass to depth 24, about 100 s
-   * - SymbiYosys ``kd_ctrl_commit.sby``, task prove (abc pdr), P = 16
-     - proved, about 3.5 minutes
+   * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
+     - proved, 43 s
 
 The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
-the master keeps the APB4 phase order. The capture RAM is replaced by a black box whose read
-data is free, which keeps the model small and covers every value the RAM could return. With the
-sequencer and the acquisition-time counters in the model, the proof took 1,009 s on a loaded
-machine, close to the 1,200 s limit of the formal run.
+the master keeps the APB4 phase order, with a setup phase before every access phase. The
+capture RAM and the convergence test are black boxes with free outputs, which keeps the model
+small and covers every value they could return. The property that PRDATA is zero outside a
+completed read fails within two steps when the read gating drops PWRITE, so the proof does
+reach the read path.
