@@ -40,9 +40,9 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - abc pdr
      - unbounded
      - pass
-     - 234 s, 1,009 s with the sequencer (run alone, load 20 to 45)
+     - 43 s, with the capture RAM and the CMA convergence test black-boxed
    * - ``kd_ctrl_seq_prove``
-     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8
+     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, CMA hold 3
      - abc pdr
      - unbounded
      - pass
@@ -111,7 +111,9 @@ The commit proof belongs to kd_ctrl and is described in the Verification section
 note. It shows that ``ctrl_all_cfg`` changes only in the clock the marker is launched, holds
 while the marker is in flight, and carries the staging value of the last COMMIT. It assumes that
 ``demap_ctrl_commit_done`` follows a launch and that the APB4 master keeps the phase order. The
-capture RAM is a black box with free read data. The concurrent form of the same rules is in ``kd_ctrl_checker``.
+capture RAM and the CMA convergence test are black boxes with free outputs, and the master
+is assumed to precede every access phase with its setup phase. The concurrent form of the same
+rules is in ``kd_ctrl_checker``.
 
 Sequencer progress
 ------------------
@@ -120,8 +122,8 @@ An attempt starts in the first clock shown outside IDLE and LOS_WAIT after IDLE,
 ``reacquire`` pulse or a REACQUIRE command. The proof asserts that every attempt ends within
 the sum of the six state bounds, counting its first clock as 0, in a completion
 (``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ``kd_ctrl_seq`` is read alone with
-bounds of 5, 4, 6, 3, 3 and 8 clocks (sum 29). Every unit report, the pending MODE bits, LOS
-and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
+bounds of 5, 4, 6, 3, 3 and 8 clocks (sum 29) and a CMA hold of 3. Every unit report, the
+CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
 clocks, which the APB phase order guarantees. Four smaller rules are proved alongside: the
 ``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
 ``freeze`` is LOS delayed by one clock, and ``seq_acquired`` is high only in DD.
