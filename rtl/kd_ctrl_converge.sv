@@ -14,14 +14,14 @@ module kd_ctrl_converge
 );
 
   localparam int LANES = 8;  // symbols per polarization per clock
+  localparam int GROUP = LANES / 2;  // lanes per partial sum
   localparam int WINDOW = 64;  // clean words per window
   localparam int WINDOW_W = $clog2(WINDOW);
-  localparam int MAG_W = SYM_W - 1;
-  localparam int SQUARE_W = 2 * MAG_W;
-  localparam int POWER_SHIFT = 8;
-  localparam int POWER_W = SQUARE_W + 1 - POWER_SHIFT;
-  localparam int LANE_SUM_W = POWER_W + $clog2(LANES);
-  localparam int ACC_W = LANE_SUM_W + WINDOW_W;
+  localparam int MAG_DROP = 4;  // LSBs dropped before squaring
+  localparam int MAG_W = 8;
+  localparam int POWER_W = 2 * MAG_W + 1;
+  localparam int GROUP_SUM_W = POWER_W + $clog2(GROUP);
+  localparam int ACC_W = GROUP_SUM_W + 1 + WINDOW_W;
   localparam int MEAN_SHIFT = $clog2(LANES * WINDOW);
   localparam int RATIO_SHIFT = 5;
 
@@ -32,17 +32,22 @@ module kd_ctrl_converge
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [POWER_W-1:0] power_t;
+  typedef logic [GROUP_SUM_W-1:0] group_sum_t;
 
+  // The MIMO output is clamped at SYM_CLAMP, which needs MAG_W bits after the drop. Only the
+  // most negative code goes past it.
   function automatic mag_t magnitude(input logic signed [SYM_W-1:0] value);
     logic [SYM_W-1:0] folded;
-    folded = value[SYM_W-1] ? SYM_W'(-value) : SYM_W'(value);
-    return folded[SYM_W-1] ? '1 : folded[MAG_W-1:0];
+    logic [SYM_W-MAG_DROP-1:0] dropped;
+    folded  = value[SYM_W-1] ? SYM_W'(-value) : SYM_W'(value);
+    dropped = (SYM_W - MAG_DROP)'(folded >> MAG_DROP);
+    return dropped > (SYM_W - MAG_DROP)'(2 ** MAG_W - 1) ? '1 : dropped[MAG_W-1:0];
   endfunction
 
   // STAGE 1: LANE PICK AND MAGNITUDES
   mag_t [NPOL-1:0][LANES-1:0] re_s1;
   mag_t [NPOL-1:0][LANES-1:0] im_s1;
-  logic [     5:1]            clean_q;
+  logic [              4:1] clean_q;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
@@ -59,79 +64,56 @@ module kd_ctrl_converge
     end else if (!seq_converge_run) begin
       clean_q <= '0;
     end else begin
-      clean_q <= {clean_q[4:1], mimo_ctrl_clean};
+      clean_q <= {clean_q[3:1], mimo_ctrl_clean};
     end
   end
 
-  // STAGE 2: SQUARES
-  logic [NPOL-1:0][LANES-1:0][SQUARE_W-1:0] re_square_s2;
-  logic [NPOL-1:0][LANES-1:0][SQUARE_W-1:0] im_square_s2;
+  // STAGE 2: MODULUS
+  power_t [NPOL-1:0][LANES-1:0] power_s2;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        re_square_s2[pol][lane] <= re_s1[pol][lane] * re_s1[pol][lane];
-        im_square_s2[pol][lane] <= im_s1[pol][lane] * im_s1[pol][lane];
+        power_s2[pol][lane] <= POWER_W'(re_s1[pol][lane] * re_s1[pol][lane])
+                             + POWER_W'(im_s1[pol][lane] * im_s1[pol][lane]);
       end
     end
   end
 
-  // STAGE 3: MODULUS
+  // STAGE 3: SPREAD ABOUT THE LAST WINDOW'S MEAN
+  power_t [NPOL-1:0]            mean_q;
+  power_t [NPOL-1:0][LANES-1:0] spread_s3;
   power_t [NPOL-1:0][LANES-1:0] power_s3;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        power_s3[pol][lane] <= power_t'(((SQUARE_W + 1)'(re_square_s2[pol][lane])
-                                        + (SQUARE_W + 1)'(im_square_s2[pol][lane])) >> POWER_SHIFT);
+        spread_s3[pol][lane] <= power_s2[pol][lane] > mean_q[pol]
+                              ? power_s2[pol][lane] - mean_q[pol]
+                              : mean_q[pol] - power_s2[pol][lane];
+        power_s3[pol][lane]  <= power_s2[pol][lane];
       end
     end
   end
 
-  // STAGE 4: DISTANCE FROM THE LAST WINDOW'S MEAN
-  power_t [NPOL-1:0]                       mean_q;
-  logic   [NPOL-1:0][LANES-1:0][POWER_W:0] distance_s4;
-  power_t [NPOL-1:0][LANES-1:0]            power_s4;
+  // STAGE 4: PARTIAL SUMS OF FOUR LANES
+  group_sum_t [NPOL-1:0][1:0] spread_sum_s4;
+  group_sum_t [NPOL-1:0][1:0] power_sum_s4;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        distance_s4[pol][lane] <= {1'b0, power_s3[pol][lane]} - {1'b0, mean_q[pol]};
-        power_s4[pol][lane]    <= power_s3[pol][lane];
+      for (int half = 0; half < 2; half++) begin
+        group_sum_t spread_sum;
+        group_sum_t power_sum;
+        spread_sum = '0;
+        power_sum  = '0;
+        for (int lane = 0; lane < GROUP; lane++) begin
+          spread_sum += GROUP_SUM_W'(spread_s3[pol][half*GROUP+lane]);
+          power_sum  += GROUP_SUM_W'(power_s3[pol][half*GROUP+lane]);
+        end
+        spread_sum_s4[pol][half] <= spread_sum;
+        power_sum_s4[pol][half]  <= power_sum;
       end
-    end
-  end
-
-  // STAGE 5: SPREAD
-  power_t [NPOL-1:0][LANES-1:0] spread_s5;
-  power_t [NPOL-1:0][LANES-1:0] power_s5;
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        spread_s5[pol][lane] <= distance_s4[pol][lane][POWER_W]
-                              ? power_t'(-distance_s4[pol][lane]) : power_t'(distance_s4[pol][lane]);
-        power_s5[pol][lane] <= power_s4[pol][lane];
-      end
-    end
-  end
-
-  // STAGE 6: LANE SUMS
-  logic [NPOL-1:0][LANE_SUM_W-1:0] spread_sum_s6;
-  logic [NPOL-1:0][LANE_SUM_W-1:0] power_sum_s6;
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      logic [LANE_SUM_W-1:0] spread_sum;
-      logic [LANE_SUM_W-1:0] power_sum;
-      spread_sum = '0;
-      power_sum  = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        spread_sum += LANE_SUM_W'(spread_s5[pol][lane]);
-        power_sum += LANE_SUM_W'(power_s5[pol][lane]);
-      end
-      spread_sum_s6[pol] <= spread_sum;
-      power_sum_s6[pol]  <= power_sum;
     end
   end
 
@@ -161,7 +143,7 @@ module kd_ctrl_converge
       mean_q       <= '0;
     end else begin
       judge_q <= 1'b0;
-      if (clean_q[5]) begin
+      if (clean_q[4]) begin
         count_q <= count_q + 1'b1;
         if (count_q == WINDOW_W'(WINDOW - 1)) begin
           spread_acc_q <= '0;
@@ -169,12 +151,15 @@ module kd_ctrl_converge
           mean_valid_q <= 1'b1;
           judge_q      <= mean_valid_q;
           for (int pol = 0; pol < NPOL; pol++) begin
-            mean_q[pol] <= power_t'((power_acc_q[pol] + ACC_W'(power_sum_s6[pol])) >> MEAN_SHIFT);
+            mean_q[pol] <= power_t'((power_acc_q[pol] + ACC_W'(power_sum_s4[pol][0])
+                                     + ACC_W'(power_sum_s4[pol][1])) >> MEAN_SHIFT);
           end
         end else begin
           for (int pol = 0; pol < NPOL; pol++) begin
-            spread_acc_q[pol] <= spread_acc_q[pol] + ACC_W'(spread_sum_s6[pol]);
-            power_acc_q[pol]  <= power_acc_q[pol] + ACC_W'(power_sum_s6[pol]);
+            spread_acc_q[pol] <= spread_acc_q[pol] + ACC_W'(spread_sum_s4[pol][0])
+                               + ACC_W'(spread_sum_s4[pol][1]);
+            power_acc_q[pol] <= power_acc_q[pol] + ACC_W'(power_sum_s4[pol][0])
+                              + ACC_W'(power_sum_s4[pol][1]);
           end
         end
       end
@@ -188,7 +173,7 @@ module kd_ctrl_converge
   logic [NPOL-1:0][ACC_W+RATIO_SHIFT-1:0] limit_q;
 
   always_ff @(posedge clk) begin
-    if (clean_q[5] && count_q == WINDOW_W'(WINDOW - 1)) begin
+    if (clean_q[4] && count_q == WINDOW_W'(WINDOW - 1)) begin
       for (int pol = 0; pol < NPOL; pol++) begin
         spread_last_q[pol] <= (ACC_W + RATIO_SHIFT)'(spread_acc_q[pol]) << RATIO_SHIFT;
         limit_q[pol] <= cfg_mode_16qam

@@ -393,7 +393,8 @@ have not yet removed, widens the spread of ``|z|^2`` around its mean, whatever t
 frequency offset.
 
 * It takes lanes 0, P/8, 2P/8 to 7P/8 of each polarization from every word with the valid and
-  clean bits set, and forms ``p = (re^2 + im^2) >> 8`` from the magnitudes of the two parts.
+  clean bits set, drops the four LSBs of the magnitudes of the two parts (clamped at 255) and
+  forms ``p = re^2 + im^2``.
 * The words are counted in windows of 64. The first window of a CMA visit only sets the mean
   ``m`` (the sum of its 512 values per polarization shifted right by 9). Every later window
   sums ``|p - m|`` and ``p`` over its first 63 words, sets a new mean from all 64, and passes
@@ -404,7 +405,7 @@ frequency offset.
 * The test passes when both polarizations pass in one window, and the verdict holds until
   the sequencer leaves CMA, which clears the test.
 
-The earliest pass is at the end of the second window, about 2 x 64 + 8 clocks into CMA. A link
+The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
 that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD, which is the old rule
 with a dwell in front of it.
 
