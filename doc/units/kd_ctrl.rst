@@ -594,9 +594,9 @@ CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
      - result
    * - unit test, P = 16, seeds 1 to 5 (``make unit``)
      - pass, about 39,000 checked transfers, under 5 s each
-   * - unit test, P = 128, seed 1
-     - not run since the sequencer was added (it passed before)
-   * - bound checker ``kd_ctrl_checker`` in the P = 16 runs
+   * - unit test, P = 128, seed 1 (the same testbench built on ``rtl/kd_p128.f``)
+     - pass, 34,766 checked transfers
+   * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
      - proved, 43 s
