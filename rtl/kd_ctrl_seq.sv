@@ -5,6 +5,7 @@ module kd_ctrl_seq
     parameter int CD_SCAN_BOUND = 1024,
     parameter int TIMING_BOUND  = 512,
     parameter int CMA_BOUND     = 896 + SF_WORDS,
+    parameter int CMA_HOLD      = CMA_BOUND - SF_WORDS - 64,  // opens detection without the test
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
@@ -28,6 +29,7 @@ module kd_ctrl_seq
     input logic cdcomp_ctrl_scan_done,
     input logic timing_ctrl_locked,
     input logic frame_ctrl_detected,
+    input logic converge_seq_done,
     input logic frame_foe_coarse_valid,
     input logic frame_ctrl_locked,
 
@@ -38,7 +40,12 @@ module kd_ctrl_seq
     // Acquisition times, taken at the clock edge that starts the next clock
     output logic seq_times_clear,
     output logic seq_total_clear,
-    output logic seq_acquiring     // this clock belongs to an acquisition
+    output logic seq_acquiring,    // this clock belongs to an acquisition
+
+    // STATUS fields in the next clock, for the register read
+    output kd_seq_state_e seq_state_next,
+    output logic          seq_scan_forced_next,
+    output logic          seq_acquired_next
 );
 
   localparam int BOUNDS[6] = '{
@@ -80,6 +87,7 @@ module kd_ctrl_seq
   logic          [TIMER_W-1:0] timer_q;
   logic          [TIMER_W-1:0] timer_next;
   logic                        acquired_q;
+  logic                        acquired_next;
   logic                        acquiring_q;
   logic                        scan_enable_q;
 
@@ -120,7 +128,7 @@ module kd_ctrl_seq
         last_clock = TIMER_W'(TIMING_BOUND - 1);
       end
       SEQ_CMA: begin
-        exit       = settled && frame_ctrl_detected;
+        exit       = settled && seq_q.frame_search && frame_ctrl_detected;
         loss       = settled && !timing_ctrl_locked;
         last_clock = TIMER_W'(CMA_BOUND - 1);
       end
@@ -223,7 +231,13 @@ module kd_ctrl_seq
         seq_next.foe_track    = 1'b0;
         seq_next.frame_search = 1'b0;
       end
-      SEQ_CMA, SEQ_FOE: begin
+      // Training detection opens once CMA has separated the outputs, so the coarse offset is
+      // taken from outputs that carry one polarization each.
+      SEQ_CMA: begin
+        seq_next.foe_track    = 1'b0;
+        seq_next.frame_search = converge_seq_done || timer_next >= TIMER_W'(CMA_HOLD);
+      end
+      SEQ_FOE: begin
         seq_next.foe_track = 1'b0;
       end
       SEQ_DD: begin
@@ -238,6 +252,8 @@ module kd_ctrl_seq
       default: ;
     endcase
   end
+
+  assign acquired_next = state_next == SEQ_DD && (acquired_q || complete);
 
   // ACQUISITION SPAN
   assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
@@ -254,7 +270,7 @@ module kd_ctrl_seq
     end else begin
       seq_q         <= seq_next;
       timer_q       <= timer_next;
-      acquired_q    <= state_next == SEQ_DD && (acquired_q || complete);
+      acquired_q    <= acquired_next;
       acquiring_q   <= state_next != SEQ_IDLE && (attempt || (acquiring_q && !complete));
       scan_enable_q <= cfg_cd_scan_enable;
     end
@@ -264,5 +280,9 @@ module kd_ctrl_seq
   assign seq_reacquire = seq_q.reacquire;
   assign seq_acquired  = acquired_q;
   assign seq_acquiring = acquiring_q;
+
+  assign seq_state_next       = state_next;
+  assign seq_scan_forced_next = forced_next;
+  assign seq_acquired_next    = acquired_next;
 
 endmodule

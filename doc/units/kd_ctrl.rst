@@ -18,7 +18,7 @@ The unit is split into files by function:
    * - ``kd_ctrl_apb.sv``
      - address decode, error response, wait states, read return, tap window
    * - ``kd_ctrl_regs.sv``
-     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, register read mux
+     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, registered read mux
    * - ``kd_ctrl_commit.sv``
      - boundary prediction, commit state, pending set, marker
    * - ``kd_ctrl_counter.sv``, ``kd_ctrl_counters.sv``
@@ -27,6 +27,8 @@ The unit is split into files by function:
      - capture control and the ``kd_ram_sp`` buffer
    * - ``kd_ctrl_seq.sv``
      - acquisition sequencer, state times
+   * - ``kd_ctrl_converge.sv``
+     - CMA convergence test on the MIMO output
    * - ``kd_regs_pkg.sv``
      - addresses, field positions, reset values (``CFG_RESET``)
 
@@ -37,6 +39,18 @@ Every transfer completes with zero wait states: PREADY is high in the access pha
 in every other cycle. While ``rst_n`` is low PREADY stays low, so a master holding an access
 phase across a reset waits for it. PADDR[1:0] and PPROT are ignored. PRDATA is zero except
 in the access phase of a read that completes without an error.
+
+PRDATA comes from flops. In every clock with PSEL high, the address is decoded into an access
+type that is registered for the access phase, and the register word at PADDR is selected and
+registered as well. APB4 keeps PADDR and PWRITE stable from the setup phase to the end of the
+transfer, so in the access phase both flops hold the decode and the word of the current
+transfer. The word is built from the values that the registers of kd_ctrl will have in the next
+clock (the counters after their increment or clear, IRQ_STATUS after its sets, the commit,
+capture and sequencer state after their updates), so a read returns them as they are in the
+access clock. The unit ports (monitors and four STATUS bits) enter as they are, one clock
+before the access. The two flops are not reset, so that a setup phase in the last reset clock
+still serves an access in the first clock after it. A transfer without a setup phase breaks
+APB4 and is not served correctly.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
 both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
@@ -197,7 +211,8 @@ Monitors
 --------
 
 CD_IN_USE, CD_SCAN_RESULT, FOE_INC_MON, SNR_X, SNR_Y and CLKCTL return the unit ports as they
-are in the access clock, zero-extended, so software sign-extends the signed ones. SF_POS returns
+were in the clock before the access clock, zero-extended, so software sign-extends the signed
+ones. SF_POS returns
 ``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD reads 0, because the DGD engine that estimates it
 from the taps is not built yet.
 
@@ -229,7 +244,7 @@ that many clocks.
    * - CMA
      - 896 + SF_WORDS
      - 1024 / 1920
-     - ``frame_ctrl_detected`` is high
+     - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
      - 64 + SF_WORDS
      - 192 / 1088
@@ -327,7 +342,13 @@ Outputs by state
      - CMA
      - 0
      - 0
-   * - CMA, FOE
+   * - CMA
+     - 1
+     - 1
+     - CMA
+     - 0
+     - see below
+   * - FOE
      - 1
      - 1
      - CMA
@@ -346,6 +367,14 @@ Outputs by state
      - 1
      - 1
 
+In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
+reaches CMA_HOLD = 896 - 64 = 832 clocks, whichever comes first, and stays 1 from then on. The
+detection that ends CMA is therefore taken on outputs that CMA has already separated, and the
+coarse offset comes from the training after it (the FOE state). CMA_HOLD leaves one superframe
+and 64 clocks of the CMA bound for that detection. Both the test and the hold are seen in the
+registered outputs one clock later, so a detection ends CMA at the earliest in the clock after
+``frame_search`` is shown as 1.
+
 The remaining fields are the same in both modes:
 
 * ``freeze`` is ``ingest_ctrl_los`` delayed by one clock;
@@ -354,6 +383,31 @@ The remaining fields are the same in both modes:
   REACQUIRE command;
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
 * ``scan_forced`` is described under reacquisition.
+
+CMA convergence test
+~~~~~~~~~~~~~~~~~~~~
+
+``kd_ctrl_converge`` watches the spread of the symbol modulus at the MIMO output while the
+sequencer is in CMA. A mix of the two polarizations, or intersymbol interference that the taps
+have not yet removed, widens the spread of ``|z|^2`` around its mean, whatever the SOP or the
+frequency offset.
+
+* It takes lanes 0, P/8, 2P/8 to 7P/8 of each polarization from every word with the valid and
+  clean bits set, drops the four LSBs of the magnitudes of the two parts (clamped at 255) and
+  forms ``p = re^2 + im^2``.
+* The words are counted in windows of 64. The first window of a CMA visit only sets the mean
+  ``m`` (the sum of its 512 values per polarization shifted right by 9). Every later window
+  sums ``|p - m|`` and ``p`` over its first 63 words, sets a new mean from all 64, and passes
+  for a polarization when 32 times the spread sum is below LIMIT times the power sum.
+* LIMIT is 16 in 16QAM (a spread of 0.5 of the mean) and 9 in QPSK (0.28). Ideal 16QAM gives
+  0.40 and QPSK 0, rising to 0.45 and 0.11 at 20 dB Es/N0. With a tenth of the other
+  polarization's power mixed in they read 0.54 and 0.42, and with equal power 0.66 and 0.70.
+* The test passes when both polarizations pass in one window, and the verdict holds until
+  the sequencer leaves CMA, which clears the test.
+
+The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
+that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD, which is the old rule
+with a dwell in front of it.
 
 Start and stop
 ~~~~~~~~~~~~~~
@@ -528,26 +582,30 @@ by the sequencer tests:
   SEQ_ENABLE turned off in the middle of an acquisition;
 * a reset in CMA with a STATUS read in the first clock after it.
 
+The convergence test is driven with its own symbols (ideal 16QAM, 16QAM with the two
+polarizations mixed at equal power, ideal QPSK and zeros). Ideal symbols of the mode must end
+CMA within 2 x 64 + 16 clocks with detection already reported, and the others must wait for
+CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
+
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
    * - unit test, P = 16, seeds 1 to 5 (``make unit``)
-     - pass, about 38,000 checked transfers, under 5 s each
-   * - unit test, P = 128, seed 1
-     - not run since the sequencer was added (it passed before)
+     - pass, about 39,000 checked transfers, under 5 s each
+   * - unit test, P = 128, seed 1 (the same testbench built on ``rtl/kd_p128.f``)
+     - pass, 34,766 checked transfers
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
-   * - SymbiYosys ``kd_ctrl_commit.sby``, task bmc (smtbmc, bitwuzla), P = 16
-     - pass to depth 24, about 100 s
-   * - SymbiYosys ``kd_ctrl_commit.sby``, task prove (abc pdr), P = 16
-     - proved, about 3.5 minutes
+   * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
+     - proved, 43 s
 
 The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
-the master keeps the APB4 phase order. The capture RAM is replaced by a black box whose read
-data is free, which keeps the model small and covers every value the RAM could return. With the
-sequencer and the acquisition-time counters in the model, the proof took 1,009 s on a loaded
-machine, close to the 1,200 s limit of the formal run.
+the master keeps the APB4 phase order, with a setup phase before every access phase. The
+capture RAM and the convergence test are black boxes with free outputs, which keeps the model
+small and covers every value they could return. The property that PRDATA is zero outside a
+completed read fails within two steps when the read gating drops PWRITE, so the proof does
+reach the read path.

@@ -73,6 +73,9 @@ module tb_kd_ctrl;
   localparam int SEQ_BOUND[7] = '{0, 1024, 512, 896 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
+  localparam int CMA_HOLD = 896 - 64;
+  localparam int CONVERGE_LANES = 8;
+  localparam int CONVERGE_WINDOW = 64;
 
   localparam logic [15:0] COUNTER_ADDR[13] = '{
       16'h0300,
@@ -193,6 +196,31 @@ module tb_kd_ctrl;
   logic pos_valid_drive = 1'b0;
   int sf_offset = 5;
   bit random_data = 1'b1;
+  // Symbols at the MIMO output for the convergence test: 0 random bits, 1 clean 16QAM, 2 16QAM
+  // with the other polarization mixed in at equal power, 3 clean QPSK
+  int mimo_shape = 0;
+
+  function automatic kd_sym_t shaped_symbol(input int shape);
+    int level[4] = '{-768, -256, 256, 768};
+    kd_sym_t symbol;
+    int re;
+    int im;
+    re = level[$urandom_range(3)];
+    im = level[$urandom_range(3)];
+    if (shape == 2) begin
+      // the second 16QAM symbol at a quarter turn, both scaled by 1/sqrt(2)
+      int re2 = level[$urandom_range(3)];
+      int im2 = level[$urandom_range(3)];
+      re = (re - im2) * 181 / 256;
+      im = (im + re2) * 181 / 256;
+    end else if (shape == 3) begin
+      re = re < 0 ? -512 : 512;
+      im = im < 0 ? -512 : 512;
+    end
+    symbol.re = SYM_W'(re);
+    symbol.im = SYM_W'(im);
+    return symbol;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +243,8 @@ module tb_kd_ctrl;
     cpr_ctrl_sb            = '0;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < P; lane++) begin
-        mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
+        if (mimo_shape != 0) mimo_ctrl_data[pol][lane] = shaped_symbol(mimo_shape);
+        else mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
         cpr_ctrl_data[pol][lane]  = random_data ? 24'($urandom) : '0;
       end
     end
@@ -321,6 +350,7 @@ module tb_kd_ctrl;
   bit m_los_prev;
   kd_seq_t m_seq;
   int m_seq_time;
+  bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
   bit m_acquired;
   bit m_acquiring;
   bit m_scan_enable_prev;
@@ -384,11 +414,47 @@ module tb_kd_ctrl;
     return word;
   endfunction
 
+  // Unit ports that a register read shows, as they were in the clock before the access
+  typedef struct {
+    logic los;
+    logic frame_locked;
+    logic timing_locked;
+    logic scan_busy;
+    logic [15:0] cd_in_use;
+    logic [15:0] scan_result;
+    logic [23:0] foe_inc;
+    logic [15:0] snr[2];
+    logic [15:0] clkctl;
+    logic pos_valid;
+    logic [SF_POS_W-1:0] pos;
+  } unit_view_t;
+
+  unit_view_t m_units_prev;
+
+  function automatic unit_view_t unit_view();
+    unit_view_t view;
+    view.los           = ingest_ctrl_los;
+    view.frame_locked  = frame_ctrl_locked;
+    view.timing_locked = timing_ctrl_locked;
+    view.scan_busy     = cdcomp_ctrl_scan_busy;
+    view.cd_in_use     = cdcomp_ctrl_cd_in_use;
+    view.scan_result   = cdcomp_ctrl_scan_result;
+    view.foe_inc       = foe_ctrl_inc;
+    view.snr[0]        = frame_ctrl_snr[0];
+    view.snr[1]        = frame_ctrl_snr[1];
+    view.clkctl        = timing_ctrl_clkctl;
+    view.pos_valid     = mimo_ctrl_sb.pos_valid;
+    view.pos           = mimo_ctrl_sb.pos;
+    return view;
+  endfunction
+
   function automatic logic [31:0] model_read(input logic [15:0] address);
+    unit_view_t units;
     logic [15:0] word;
     int index;
     int symbol;
     word = {address[15:2], 2'b00};
+    units = m_units_prev;
     case (kind_of(
         address
     ))
@@ -412,26 +478,26 @@ module tb_kd_ctrl;
         1'b0,
         m_acquired,
         m_seq.scan_forced,
-        cdcomp_ctrl_scan_busy,
+        units.scan_busy,
         m_cap_armed,
         m_cap_done,
         m_cap_busy,
-        timing_ctrl_locked,
-        frame_ctrl_locked,
-        ingest_ctrl_los,
+        units.timing_locked,
+        units.frame_locked,
+        units.los,
         (m_commit == C_WAIT) || m_held,
         m_commit != C_IDLE
       };
       A_IRQ_STATUS: return {24'd0, m_irq_status};
       A_IRQ_MASK: return {24'd0, m_irq_mask};
-      16'h0200: return {16'd0, cdcomp_ctrl_cd_in_use};
-      16'h0204: return {16'd0, cdcomp_ctrl_scan_result};
-      16'h0208: return {8'd0, foe_ctrl_inc};
-      16'h020C: return {16'd0, frame_ctrl_snr[0]};
-      16'h0210: return {16'd0, frame_ctrl_snr[1]};
+      16'h0200: return {16'd0, units.cd_in_use};
+      16'h0204: return {16'd0, units.scan_result};
+      16'h0208: return {8'd0, units.foe_inc};
+      16'h020C: return {16'd0, units.snr[0]};
+      16'h0210: return {16'd0, units.snr[1]};
       16'h0214: return '0;
-      16'h0218: return {16'd0, timing_ctrl_clkctl};
-      16'h021C: return {15'd0, mimo_ctrl_sb.pos_valid, 2'd0, mimo_ctrl_sb.pos};
+      16'h0218: return {16'd0, units.clkctl};
+      16'h021C: return {15'd0, units.pos_valid, 2'd0, units.pos};
       A_ACQ_TOTAL: return m_acq_total;
       default: ;
     endcase
@@ -479,7 +545,7 @@ module tb_kd_ctrl;
     case (state)
       SEQ_CD_SCAN: exit = cdcomp_ctrl_scan_done;
       SEQ_TIMING:  exit = settled && timing_ctrl_locked;
-      SEQ_CMA:     exit = settled && frame_ctrl_detected;
+      SEQ_CMA:     exit = settled && m_seq.frame_search && frame_ctrl_detected;
       SEQ_FOE:     exit = frame_foe_coarse_valid;
       SEQ_FRAME:   exit = settled && frame_ctrl_locked;
       default:     exit = 1'b0;
@@ -542,7 +608,8 @@ module tb_kd_ctrl;
     out.timing_track  = next != SEQ_CD_SCAN;
     out.adapt_run     = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
-    out.frame_search  = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    out.frame_search  = next inside {SEQ_IDLE, SEQ_FOE, SEQ_FRAME, SEQ_DD};
+    if (next == SEQ_CMA) out.frame_search = m_converged || time_next >= CMA_HOLD;
     if (next == SEQ_DD) begin
       if (time_next >= PILOT_UNTIL) out.adapt_mode = ADAPT_DD;
       else if (cfg.mode_16qam && time_next < RDE_CLOCKS) out.adapt_mode = ADAPT_RDE;
@@ -744,10 +811,12 @@ module tb_kd_ctrl;
       if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
 
       // UPDATE: SEQUENCER AND MISCELLANEOUS
+      m_converged = u_dut.converge_seq_done;
       model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
       m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
     end
+    m_units_prev = unit_view();
   end
 
   // MARKER ALIGNMENT
@@ -1633,12 +1702,12 @@ module tb_kd_ctrl;
     // FOE times out
     pulse_scan_done();
     set_reports(1'b1, 1'b1, 1'b0);
-    wait_state(SEQ_FOE, 8);
+    wait_state(SEQ_FOE, CMA_HOLD + 8);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FOE] + 4);
 
     // FRAME times out
     pulse_scan_done();
-    wait_state(SEQ_FOE, 8);
+    wait_state(SEQ_FOE, CMA_HOLD + 8);
     pulse_coarse();
     wait_state(SEQ_FRAME, 4);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FRAME] + 4);
@@ -1791,7 +1860,56 @@ module tb_kd_ctrl;
     set_reports(1'b0, 1'b0, 1'b0);
   endtask
 
+  // Clocks from the first CMA clock to the first FOE clock with detection already reported
+  task automatic cma_clocks(input int shape, output int clocks);
+    mimo_shape = shape;
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_TIMING, 4);
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING]);
+    clocks = 0;
+    while (ctrl_all_seq.state == SEQ_CMA && clocks <= SEQ_BOUND[SEQ_CMA]) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
+  endtask
+
+  // The spread test must open the search after two windows on clean symbols of the mode, and
+  // leave it to the hold on mixed symbols or symbols of the other mode.
+  task automatic test_seq_converge();
+    int clocks;
+    int earliest;
+    int latest;
+    $display("test: CMA convergence test");
+    earliest = 2 * CONVERGE_WINDOW;
+    latest = 2 * CONVERGE_WINDOW + 16;
+    set_reports(1'b1, 1'b1, 1'b0);
+    commit_mode(MODE_SEQ | MODE_16QAM);
+    cma_clocks(1, clocks);
+    $display("  16QAM, clean 16QAM: %0d clocks in CMA", clocks);
+    if (clocks < earliest || clocks > latest) fail("clean 16QAM did not pass the spread test");
+    cma_clocks(2, clocks);
+    $display("  16QAM, mixed 16QAM: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("mixed 16QAM passed the spread test");
+    random_data = 1'b0;
+    cma_clocks(0, clocks);
+    random_data = 1'b1;
+    $display("  16QAM, zeros: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("zero symbols passed the spread test");
+    commit_mode(MODE_SEQ);
+    cma_clocks(3, clocks);
+    $display("  QPSK, clean QPSK: %0d clocks in CMA", clocks);
+    if (clocks < earliest || clocks > latest) fail("clean QPSK did not pass the spread test");
+    cma_clocks(1, clocks);
+    $display("  QPSK, clean 16QAM: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("16QAM passed the QPSK spread test");
+    mimo_shape = 0;
+    set_reports(1'b0, 1'b0, 1'b0);
+    commit_mode(MODE_MANUAL);
+  endtask
+
   task automatic test_sequencer();
+    test_seq_converge();
     test_seq_exits();
     test_seq_losses();
     test_seq_timeouts();
