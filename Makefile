@@ -98,9 +98,13 @@ $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c) -lm
 
 # SIMULATION BUILDS
+# Unit testbenches carry coverage, so the unit runs also give the unit coverage data. The mutant
+# runs build them without it.
+UNIT_COV_FLAGS ?= $(COV_FLAGS)
+
 $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
+	$(VERILATOR) $(SIM_FLAGS) $(UNIT_COV_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
@@ -127,8 +131,10 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	@fail=0; for t in $(UNIT_TESTS); do \
 	  u=$${t%%:*}; n=$${t##*:}; \
 	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
+	  rm -f $(BUILD)/unit/$$u/$$n.dat; \
 	  dv/run_test.sh $$u:$$n $(BUILD)/unit/$$u/$$n.log $$k $(TEST_TIMEOUT) \
-	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
+	    $(BUILD)/unit/$$u/Vtb +test=$$n +seed=$(SEED) +verilator+coverage+file+$(BUILD)/unit/$$u/$$n.dat \
+	    || fail=1; \
 	done; exit $$fail
 
 # The bit-exact chain check runs at P = 16. It has not been run at P = 128.
@@ -136,7 +142,7 @@ TOP_ARGS_16 := +chain
 TOP_ARGS_128 :=
 
 top16 top128: top%: $(BUILD)/top%/Vtb
-	@rm -rf $(BUILD)/top$*/cov && mkdir -p $(BUILD)/top$*/cov
+	@$(if $(TOP_COV_DIR_$*),rm -rf $(BUILD)/top$*/cov && mkdir -p $(BUILD)/top$*/cov)
 	@$(TOP_COV_DIR_$*) dv/run_top.sh top$* $(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" \
 		$(TOP_ARGS_$*)
 
@@ -146,24 +152,13 @@ test: theory unit bitexact top16 top128
 # Set to 1 only while a coverage miss is listed in the README known issues.
 COVERAGE_KNOWN_MISS := 0
 COV_FLAGS := --coverage-line --coverage-user
-COV_UNITS := $(sort $(foreach t,$(UNIT_TESTS),$(word 1,$(subst :, ,$(t)))))
+COV_DATA = $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(subst :,/,$(t)).dat) $(BUILD)/top16/cov/*.dat
 
-$(BUILD)/cov/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
-		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
-		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
-
-coverage: $(foreach u,$(COV_UNITS),$(BUILD)/cov/unit/$(u)/Vtb) top16
-	@rm -f $(BUILD)/cov/*.dat
-	@fail=0; for t in $(UNIT_TESTS); do u=$${t%%:*}; n=$${t##*:}; \
-	  k=0; [[ " $(KNOWN_FAIL) " == *" $$u:$$n "* ]] && k=1; \
-	  dv/run_test.sh cov:$$u $(BUILD)/cov/unit/$$u/run.log $$k $(TEST_TIMEOUT) $(BUILD)/cov/unit/$$u/Vtb \
-	    +test=$$n +seed=$(SEED) +verilator+coverage+file+$(BUILD)/cov/unit_$$u.dat || fail=1; done; \
-	exit $$fail
-	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat $(BUILD)/top16/cov/*.dat
-	python3 dv/coverage.py $(BUILD)/cov/merged.info dv/coverage_exclusions.txt \
-		$(COVERAGE_KNOWN_MISS) $(BUILD)/cov/*.dat $(BUILD)/top16/cov/*.dat
+coverage: unit top16
+	@mkdir -p $(BUILD)/cov
+	verilator_coverage --write-info $(BUILD)/cov/merged.info $(COV_DATA)
+	python3 dv/coverage.py $(BUILD)/cov/merged.info dv/coverage_exclusions.txt $(COVERAGE_KNOWN_MISS) \
+		$(COV_DATA)
 
 # FORMAL
 formal:
@@ -171,7 +166,7 @@ formal:
 
 # MUTANTS
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh
+	BUILD=$(BUILD) UNIT_COV_FLAGS= dv/mutants/run.sh
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

@@ -2,14 +2,25 @@
 # Runs a list of top-level tests on one binary through run_test.sh, TOP_JOBS at a time.
 # usage: run_top.sh LABEL DIR TIMEOUT SEED "KNOWN_FAIL" "TESTS" [PLUSARG ...]
 # An entry of TESTS is a test name, or name:plusarg=value for a variant. With COVERAGE_DIR set,
-# each run writes its coverage data there. Results are printed in list order at the end, and a
-# run that leaves no exit status counts as failed.
+# each run writes its coverage data there. Entries named in TOP_FIRST start first, in that order,
+# and the rest follow in list order. Results are printed in list order at the end, and a run that
+# leaves no exit status counts as failed.
 set -u
 label=$1 dir=$2 limit=$3 seed=$4 known_fail=$5 tests=$6
 shift 6
 parallel=${TOP_JOBS:-1}
-logs=()
+
+# START ORDER
+order=()
+for entry in ${TOP_FIRST:-}; do
+  [[ " $tests " == *" $entry "* ]] && order+=("$entry")
+done
 for entry in $tests; do
+  [[ " ${order[*]} " == *" $entry "* ]] || order+=("$entry")
+done
+
+# RUNS
+for entry in "${order[@]}"; do
   name=${entry%%:*}
   args=()
   [ "$entry" != "$name" ] && args+=("+${entry#*:}")
@@ -24,12 +35,14 @@ for entry in $tests; do
       +seed="$seed" "$@" "${args[@]}" > "$dir/$log.verdict" 2>&1
     echo $? > "$dir/$log.status"
   ) &
-  logs+=("$log")
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
 done
 wait
+
+# RESULTS
 fail=0
-for log in "${logs[@]}"; do
+for entry in $tests; do
+  log=${entry//[:=]/_}
   cat "$dir/$log.verdict"
   [ "$(cat "$dir/$log.status" 2>/dev/null)" = 0 ] || fail=1
 done
