@@ -1,6 +1,8 @@
 SHELL := /bin/bash
 BUILD ?= build
+# JOBS is the number of cores a run may use. A testbench build compiles on at most three of them.
 JOBS ?= $(shell nproc)
+BUILD_JOBS := $(shell echo $$(( $(JOBS) < 3 ? $(JOBS) : 3 )))
 VERILATOR ?= verilator
 SEED ?= 1
 
@@ -13,8 +15,11 @@ MODEL_SRC := $(sort $(wildcard dv/model/kd_model*.c dv/model/kd_bitexact*.c))
 TB_SRC := $(sort $(wildcard dv/tb/*.sv))
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh)
 
+# Generated code is compiled at -Og, which takes about a third of the compile time of -Os and runs
+# the unit tests about as fast.
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -MAKEFLAGS CFLAGS=-O2 -Idv/tb -Idv/model -Irtl
+	-Wno-fatal -Wno-lint -Wno-style -j $(BUILD_JOBS) -MAKEFLAGS CFLAGS=-O2 -MAKEFLAGS OPT_FAST=-Og \
+	-Idv/tb -Idv/model -Irtl
 
 # UNIT TESTS
 # Each entry is unit:test; the unit testbench is dv/unit/<unit>/tb_<unit>.sv.
@@ -49,9 +54,19 @@ KNOWN_FAIL := top16:ber_16qam top128:cd_qpsk:cd=1600 top128:cd_qpsk:cd=-1600 top
 	top16:monitors top128:accuracy:fo_ghz=2.5
 
 TEST_TIMEOUT ?= 2400
-# Top-level tests of one list run this many at a time.
-TOP_JOBS ?= 4
-export TOP_JOBS
+
+# SCHEDULING
+# The top-level builds and runs, the bit-exact checks and formal are chains that must not wait, so
+# they run at normal priority and the P = 128 ones may use every core. Lint, elaboration, the unit
+# builds and the mutants fill the cores that are left at a lower priority. Each top-level list
+# starts its longest tests first (times from the CI runs) and runs TOP_JOBS_<P> of them at a time.
+TOP_BUILD_JOBS ?= $(JOBS)
+TOP_JOBS_128 ?= $(JOBS)
+TOP_JOBS_16 ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+BACKGROUND := nice -n 10
+TOP_FIRST_128 := acq_wrong_cd sat_invariant tracking accuracy:fo_ghz=0 cd_qpsk:cd=1600 \
+	cd_qpsk:cd=-1600 acq_time:case=0 smoke_qpsk smoke_16qam accuracy:fo_ghz=2.5 acq_time:case=2
+TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adapt_cog
 
 .SECONDEXPANSION:
 
@@ -64,15 +79,15 @@ all: lint elab test
 # LINT
 lint:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
-	$(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
+	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
+	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
 	slang -q -f rtl/kd_p128.f --top kd_top
 	slang -q -f rtl/kd_p16.f --top kd_top
 
 # ELABORATION
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/p16.log -s syn/elab.ys
+	$(BACKGROUND) yosys -q -l $(BUILD)/elab/p16.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # THEORY CHECK OF THE DOUBLE-PRECISION MODEL
@@ -104,17 +119,15 @@ UNIT_COV_FLAGS ?= $(COV_FLAGS)
 
 $(BUILD)/unit/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) $(UNIT_COV_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
+	$(BACKGROUND) $(VERILATOR) $(SIM_FLAGS) $(UNIT_COV_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-# The test sequence of the top-level testbench becomes one coroutine of about 200,000 lines,
-# which gcc takes more than 15 minutes to optimize. dv/top_build.mk compiles generated files
-# over 4 MB at -O0 and the rest at TOP_CXX_OPT_<P>. At P = 128 the grouped files take over
-# 15 minutes each at -O1, so that model stays at -O0.
+# Verilator writes the top-level model without output groups, so dv/top_build.mk compiles each
+# generated file on its own, over TOP_BUILD_JOBS processes, at TOP_CXX_OPT_<P>.
 TOP_CXX_OPT_16 ?= -O1
-TOP_CXX_OPT_128 ?= -O0
-TOP_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --main --exe --timescale 1ps/1ps
+TOP_CXX_OPT_128 ?= -Og
+TOP_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --main --exe --timescale 1ps/1ps --output-groups 0
 # The P = 16 model carries coverage, so its test runs also give the top-level coverage data.
 TOP_COV_FLAGS_16 = $(COV_FLAGS)
 TOP_COV_DIR_16 = COVERAGE_DIR=$(BUILD)/top16/cov
@@ -124,7 +137,8 @@ $(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC) dv/top_build.
 	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
-	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(JOBS) CFLAGS=-O2 TOP_OPT_LEVEL=$(TOP_CXX_OPT_$*) \
+	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(TOP_BUILD_JOBS) CFLAGS=-O2 \
+		TOP_OPT_LEVEL=$(TOP_CXX_OPT_$*) \
 		>> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
@@ -143,10 +157,10 @@ TOP_ARGS_128 :=
 
 top16 top128: top%: $(BUILD)/top%/Vtb
 	@$(if $(TOP_COV_DIR_$*),rm -rf $(BUILD)/top$*/cov && mkdir -p $(BUILD)/top$*/cov)
-	@$(TOP_COV_DIR_$*) dv/run_top.sh top$* $(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" \
-		$(TOP_ARGS_$*)
+	@$(TOP_COV_DIR_$*) TOP_JOBS=$(TOP_JOBS_$*) TOP_FIRST="$(TOP_FIRST_$*)" dv/run_top.sh top$* \
+		$(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" $(TOP_ARGS_$*)
 
-test: theory unit bitexact top16 top128
+test: top128 top16 theory unit bitexact
 
 # COVERAGE
 # Set to 1 only while a coverage miss is listed in the README known issues.
@@ -166,7 +180,7 @@ formal:
 
 # MUTANTS
 mutants:
-	BUILD=$(BUILD) UNIT_COV_FLAGS= dv/mutants/run.sh
+	BUILD=$(BUILD) UNIT_COV_FLAGS= $(BACKGROUND) dv/mutants/run.sh
 
 # SYNTHESIS AND LAYOUT, OUTSIDE CI
 synth:

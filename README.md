@@ -90,9 +90,11 @@ times it before placement; it has given figures for one unit so far.
 
 ## Running
 
-The test command is `make -j4 JOBS=3 lint elab test coverage formal mutants`, which `.ci/run`
-calls after checking that the tools are on PATH. The flow needs Verilator 5.052, slang, Yosys
-with `read_slang`, SymbiYosys with bitwuzla and gcc.
+The test command is `make -j$(nproc) formal mutants lint elab test coverage`, which `.ci/run`
+calls after checking that the tools are on PATH. The flow needs Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with bitwuzla and gcc. Formal and the mutants come first in the command so
+that they start at once. Lint, elaboration, the unit builds and the mutants run at a lower priority,
+and the top-level builds and runs take the cores they need.
 
 | Target | What it runs |
 |---|---|
