@@ -213,8 +213,8 @@ Monitors
 CD_IN_USE, CD_SCAN_RESULT, FOE_INC_MON, SNR_X, SNR_Y and CLKCTL return the unit ports as they
 were in the clock before the access clock, zero-extended, so software sign-extends the signed
 ones. SF_POS returns
-``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD reads 0, because the DGD engine that estimates it
-from the taps is not built yet.
+``mimo_ctrl_sb.pos`` and ``pos_valid``. DGD returns the last result of the DGD engine, which
+estimates it from the taps in use (kd_dgd note).
 
 Acquisition sequencer
 ---------------------
