@@ -49,9 +49,7 @@ TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top16:ber_16qam top128:cd_qpsk:cd=1600 top128:cd_qpsk:cd=-1600 top16:snr_estimate \
-	top128:acq_time:case=0 top128:acq_time:case=2 top128:acq_wrong_cd \
-	top128:accuracy:fo_ghz=2.5
+KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5
 
 TEST_TIMEOUT ?= 2400
 

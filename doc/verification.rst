@@ -226,7 +226,7 @@ Tests
      - As smoke_qpsk with CD in the channel and the same value in the CD register. CD_IN_USE
        must read the committed value.
    * - ber_16qam
-     - 16QAM at the Es/N0 of the accuracy target (14.12 dB), MMSE static taps, and the LLR scale
+     - 16QAM at the Es/N0 of the accuracy target (14.11 dB), MMSE static taps, and the LLR scale
        set for 4 steps per nat from the channel noise (``4 x 2^23 / sigma^2``), as the noise
        estimate would set it. Prints ``RESULT ber=<value> target=1.1e-2`` with erasures counted
        as half an error and fails above the target.
@@ -390,7 +390,7 @@ Tests
        uncorrected slip).
    * - accuracy (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the same-algorithm receiver
-       (14.12 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
+       (14.11 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
        the channel noise. Over 2^20 symbols per polarization after lock it prints
        ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
        counted as half an error, and fails above the target, on a loss of lock or on a flag
@@ -398,7 +398,7 @@ Tests
        is printed with the result.
    * - accuracy_adapt (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
-       same-algorithm receiver with adaptation (14.54 dB, below). The sequencer runs from reset
+       same-algorithm receiver with adaptation (14.39 dB, below). The sequencer runs from reset
        as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
        CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
        clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
@@ -653,16 +653,19 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
      - Es/N0 for 1.0e-2
      - Against theory (13.90 dB)
    * - Manual mode, static MMSE taps, adaptation off (the configuration of the accuracy tests)
-     - 14.12 dB
-     - +0.22 dB
+     - 14.11 dB
+     - +0.21 dB
    * - Sequencer, adaptation from the centre spike at the reset value of ADAPT (MU 4, 4, 2, 3,
        LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the configuration of
        accuracy_adapt)
-     - 14.54 dB
-     - +0.64 dB
+     - 14.39 dB
+     - +0.49 dB
 
-Both figures are from seed 1. The search for the adaptive one ended at 14.544 dB with a BER of
-1.003e-2, and seed 1 is the worst of the three we ran there: seeds 2 and 3 read 0.932e-2 and
+Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
+static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.390 dB with
+9.99e-3. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
+reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
+14.544 dB. At 14.544 dB and KI_SHIFT 12, seed 1 was the worst of the three we ran: seeds 2 and 3 read 0.932e-2 and
 0.894e-2 at 14.544 dB, and +2.5 GHz reads 0.940e-2 (seed 1) and 0.879e-2 (seed 2). The hold
 is the one departure from the design in that run, and it acts on the acquisition only.
 Without it the receiver does not acquire at all (below).
@@ -673,6 +676,36 @@ corrections. The spread comes from the wander of the fine frequency loop (below)
 averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure
 and the accuracy_adapt tests the adaptive one, so each compares the design with the double
 model in the same configuration.
+
+With KI_SHIFT 14 in the design and the model, seed 1 read (``build/top128/Vtb +test=<name>
++seed=1 +fo_ghz=<value> +esn0=<value>``, the P = 128 model of ``make test``):
+
+.. list-table:: Accuracy tests at the reset FOE_LOOP, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Es/N0
+     - Design BER, increment error
+     - Target
+     - Result
+   * - accuracy, 0 Hz
+     - 14.11 dB
+     - 1.006e-2, +0.1e-3 rad
+     - 1.1e-2
+     - pass
+   * - accuracy_adapt, 0 Hz
+     - 14.39 dB
+     - 1.030e-2, +2.3e-3 rad, acquired in 4,046 clocks after one reacquisition
+     - 1.1e-2
+     - pass
+   * - accuracy_adapt, +2.5 GHz
+     - 14.39 dB
+     - 1.001e-2, -0.8e-3 rad, acquired in 4,175 clocks after one reacquisition
+     - 1.1e-2
+     - pass
+
+The static test at +2.5 GHz is run in the suite at 14.11 dB and is not in this table; at
+14.12 dB with KI_SHIFT 14 it read 1.446e-2. The runs below are with KI_SHIFT 12.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
 (``build/top128/Vtb +test=accuracy +seed=<n> +fo_ghz=<value>``, part of ``make test`` with

@@ -50,7 +50,7 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 #define RX_COG_SHIFT 8
 #define RX_COG_LIMIT 8388608.0
 #define RX_FOE_KP 14
-#define RX_FOE_KI 12
+#define RX_FOE_KI 14
 
 typedef struct {
   double re;

@@ -449,7 +449,7 @@ module tb_top;
   // Es/N0 at which the same-algorithm double-precision receiver with static MMSE taps gives
   // DP-16QAM a BER of 1.0e-2 over 2^20 symbols per polarization at 0 Hz (make accuracy). The
   // accuracy, tracking and ber_16qam tests run at it.
-  localparam real ACCURACY_ESN0_DB = 14.12;
+  localparam real ACCURACY_ESN0_DB = 14.11;
 
   `include "kd_tb_tests_carrier.svh"
   `include "kd_tb_tests_acq.svh"

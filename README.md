@@ -24,7 +24,7 @@ polarization per clock on one 384 MHz clock, with a fixed latency of 105 clocks.
 
 ## Features
 
-Built and tested at the top level at P = 16, with the P = 128 status given in the known issues:
+Built and tested at the top level at P = 16, and at P = 128 in the tests that the results name:
 
 - Lane deskew of +/-8 samples, DC removal, per-lane AGC, Gram-Schmidt IQ correction,
   fractional I/Q skew, clip counting and loss-of-signal detection.
@@ -59,8 +59,8 @@ Built and tested at the top level at P = 16, with the P = 128 status given in th
 - Noise variance and SNR per polarization from the pilots, and the LLR scale from the noise
   variance by a Newton reciprocal when LLR_SCALE_AUTO is set.
 - Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
-  its bounds, reacquisition on timeout, loss of lock or LOS, and the time of every state in
-  registers.
+  its bounds, a convergence test on the equalizer output before training detection opens in
+  CMA, reacquisition on timeout, loss of lock or LOS, and the time of every state in registers.
 - DGD monitor from the taps in use, a weighted mean of the differential phase of the 2x2
   response over six segments across +/-0.45/T, in 0.1 ps.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
@@ -70,7 +70,7 @@ Built and tested at the top level at P = 16, with the P = 128 status given in th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has given figures for one unit so far.
+times it before placement; it has given figures for two units so far.
 
 ## Layout
 
@@ -106,6 +106,8 @@ and the top-level builds and runs take the cores they need.
 | `make mutants` | the mutant table, each row on its own copy of the tree |
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
+| `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
+| `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test, written from the channel model |
 | `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
@@ -121,9 +123,10 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
-| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.12 dB with static MMSE taps (theory 13.90 dB), 14.43 dB adaptive | | `make accuracy` |
-| RTL BER at P = 128 at that Es/N0, 2^20 symbols per polarization, static MMSE taps | 1.04e-2 at 0 Hz; no lock at +2.5 GHz | 1.1e-2 | `make test` (top128 accuracy) |
-| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.12 dB, 2^20 symbols per polarization | BER 1.20e-2, 2 slips corrected, 0 uncorrected | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
+| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.39 dB adapting from the centre spike with the sequencer | | `make accuracy` |
+| RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.006e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
+| RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 1.030e-2 at 0 Hz, 1.001e-2 at +2.5 GHz | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | QPSK and 16QAM at 30 dB, static taps | 0 bit errors, saturation counters 0, at P = 16 and P = 128 | | `make test` (smoke_qpsk, smoke_16qam) |
 | Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty -0.03 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
@@ -133,23 +136,27 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | DD tracking of 500 krad/s SOP rotation | clean link, 3.33 rad turned | | `make test` (adapt_sop_track) |
 | COG steer under DGD and PDL | tap centre 6.997 (spread 0.008), steer -747 (spread 58), Farrow phase peak 74 of 512 | settles, no clamp | `make test` (adapt_cog) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
-| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00091 rad per symbol of the channel at lock | | `make test` (foe_offset) |
+| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock | | `make test` (foe_offset) |
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns | corrected at the second pilot, two counted per burst | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.6e-3 to 3.1e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
 | SNR estimate, QPSK at 8 to 20 dB | 7.69 to 18.15 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP | DD mode with lock in 3,499 and 1,643 clocks in two of four superframe phases; the other two miss (known issues) | 4,096 | `make test` (top128 acq_time) |
-| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 2,681 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
+| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,704 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
+| FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
+| Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 97.9 % of 4,470 lines and 97.2 % of 4,950 branches, 12 of 12 cover points | 90 % | `make coverage` |
+| Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
+| Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
-| CI command on a clean clone, 8 cores | 65 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 22 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
 ## Synthesis and timing at P = 128
 
@@ -162,80 +169,72 @@ gets only what its two budgets leave, so it is listed apart and is neither a pas
 
 | Unit | Cells | Worst register path slack | Worst port-to-port path slack | Make target |
 |---|---|---|---|---|
-| kd_ctrl | 30,556 | +611 ps (kd_ctrl_seq) | -596 ps (kd_ctrl_regs read mux) | `make synth` |
-| kd_demap, kd_foe, kd_ingest | failed (stopped) | | | `make synth` |
-| kd_cdcomp, kd_timing, kd_mimo, kd_adapt, kd_cpr, kd_frame, kd_dgd | not run | | | `make synth` |
+| kd_demap | 1,144,282 | +162 ps (kd_demap_symbol) | none | `make synth` |
+| kd_ctrl | 54,762 | +651 ps (kd_ctrl_seq) | -562 ps (kd_ctrl_counter, increment to next value) | `make synth` UNITS=kd_ctrl |
+| kd_ingest, kd_foe, kd_timing, kd_frame | failed (stopped) | | | `make synth` |
+| kd_cdcomp, kd_mimo, kd_adapt, kd_cpr, kd_dgd | not run | | | `make synth` |
 
-The runs were made one unit at a time at the lowest priority on a shared machine. kd_ctrl was
-mapped before identical copies were merged, so its 13 event counters were mapped 13 times.
-kd_demap was stopped while the flow still flattened it, kd_foe after 29 minutes in resource
-sharing (which the flow now leaves out), and kd_ingest after 38 minutes, before cell mapping. The
-other units did not get a turn. A kd_mimo symbol slice alone gave 83,902 cells and +886 ps, and
-kd_dgd at P = 16 gave 40,027 cells and +1,290 ps, from runs of the same flow outside
-`make synth` that the kd_mimo and kd_dgd notes record. The figures have no wires or placement,
-and a chain of logic through two modules shows as two port-to-port paths and is not proven
-either way.
+The runs were made on a shared machine while other builds ran. kd_ingest and kd_foe were killed
+when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
+after 101 minutes at 16 GB. kd_ctrl's read word is registered in the APB setup phase, so its
+PADDR to PRDATA path is gone, and the counters now send their next values to the read register.
+The -562 ps path is the first half of that path (the second half ends in the read register), and
+the two halves have not been timed as one. A kd_mimo symbol slice alone gave 83,902 cells and
++886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
+the square root through the CORDIC input select, from runs of the same flow outside `make synth`
+that the kd_mimo and kd_dgd notes record. The figures have no wires or placement, and a chain of
+logic through two modules shows as two port-to-port paths and is not proven either way.
 
 ## Known issues
 
 Failing tests, kept in the suite:
 
-- `top128:cd_qpsk:cd=1600` and `top128:cd_qpsk:cd=-1600` no longer reach superframe lock at
-  either tap position (STATUS shows timing lock and no frame lock). They locked and were error
-  free on builds without the new kd_frame pilot check and the new timing-loop turn rule. A build
-  with the turn rule reverted fails the same way, and a build with the pilot check's two verdicts
-  held off passes `cd_qpsk:cd=1600` with every saturation counter at 0 and locks
-  `accuracy:fo_ghz=2.5` (BER 1.50e-2). The pilot check is therefore the cause: it fails every
-  confirmation of these static-tap bring-ups, probably while the fine frequency loop is still
-  settling. `acq_wrong_cd` and `accuracy:fo_ghz=2.5` below show the same regression.
-- `top128:acq_time:case=0` reaches no DD mode with lock within 8,192 clocks (five
-  reacquisitions), and `case=2` reaches it in 5,003 clocks against 4,096 after two. Cases 1 and
-  3 pass in 3,499 and 1,643 clocks. In the failing 16QAM cases the sequencer leaves CMA after
-  45 to 110 clocks, on the first training detection, so the coarse frequency estimate is taken
-  on outputs that are still mixed. A minimum CMA dwell or a convergence test in the sequencer is
-  the likely fix.
-- `top128:acq_wrong_cd` reaches no DD mode with lock after 16 reacquisitions. Before the same
-  regression as `cd_qpsk` the forced scan recovered the CD (1,592 ps/nm), the link was error
-  free and the unrelated commit kept it, and the test failed only on saturation counts during
-  acquisition.
-- `top128:accuracy:fo_ghz=2.5` reaches no superframe lock at either tap position, like
-  `cd_qpsk` above; before that regression it read 1.46e-2. The same-algorithm receiver with the
-  same static taps also misses at +2.5 GHz (1.38e-2 to 1.64e-2 over seeds), and reaches 1.04e-2
-  when it adapts, so the test waits on adaptive bring-up at P = 128.
+- `top128:accuracy:fo_ghz=2.5` reads a BER of 1.45e-2 against 1.1e-2 with static MMSE taps.
+  The same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to
+  1.64e-2 over seeds), because the static taps do not take up the image of the roll-off edge.
+  With adaptation, `top128:accuracy_adapt:fo_ghz=2.5` passes.
 - `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
   16QAM from 14 to 20 dB, but 16QAM reads 4.66 and 5.90 dB at 11 dB and -0.07 and -1.16 dB at
-  8 dB. The cause is inferred, not measured: phase-search slips in 16QAM at low SNR put pilots
-  taken before their correction into the noise sum.
-- `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.12 dB, at P = 16 with static
+  8 dB. A probe run counted 2.3 to 3.0 % of the pilots in a quadrant other than their reference
+  in 16QAM at 11 dB (none at 14 and 17 dB), which are pilots turned by phase-search slips and
+  counted as noise. Measuring each pilot in its own quadrant brought a unit-level reproduction
+  of the failure inside the tolerance at 11 dB. That change is not in the design, and the 8 dB
+  point was not measured.
+- `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
 
 Targets not measured or not met:
 
-- Accuracy: `top128:accuracy:fo_ghz=0` passes on the suite's seed (1.04e-2) but has little margin.
-  Over seeds 2 to 5 the RTL read 1.23e-2, 1.05e-2, 1.01e-2 and 1.01e-2 against 1.0e-2 to 1.09e-2
-  for the model, so seed 2 misses. Both accuracy tests run with static MMSE taps in manual mode,
-  not with the adaptive bring-up.
-- Acquisition within 4,096 clocks: two of four superframe phases miss (above).
-- The CI command takes 65 minutes against the 30-minute aim. `make -j4` starts formal and the
-  mutants before the top-level tests, which then wait for a slot, and `acq_wrong_cd` alone runs
-  17 minutes at P = 128 (the P = 128 model is compiled at -O0).
-- Synthesis and timing of every unit at P = 128: figures for kd_ctrl only (see the table above).
-  Its worst port-to-port path, the APB read mux from PADDR to PRDATA, is -596 ps, and the
-  register read data is not registered yet.
+- Accuracy: the static and adaptive tests pass at 0 Hz on the suite's seed, and the adaptive test
+  passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
+  seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
+  of 14 that seed reads 1.03e-2. Other seeds have not been run at 14.
+- The adaptive accuracy tests acquire in 4,046 and 4,175 clocks after one reacquisition each, at
+  14.39 dB with the CD register at 0 and the scan off. The acquisition target is met in acq_time
+  (above), which runs at a higher SNR.
+- Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
+  table above).
 
 Weaknesses and gaps:
 
-- The bit-exact chain check compares every LLR at P = 16 only. It takes the outputs of kd_frame,
-  kd_adapt and kd_ctrl from the design. The CD scan is modelled in the chain from the kd_cdcomp
+- The bit-exact chain check compares every LLR in the P = 16 tests and in three P = 128 tests.
+  It takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is modelled in the chain from the kd_cdcomp
   note and has been checked against the design in three scans.
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
 - At P = 128 the timing loop still loses lock near clock 9,000 to 10,000 at 9 dB and wanders by
   one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
-- The kd_frame pilot check (64-pilot groups, more than 16 changes) has no unit test that drives a
-  wrong link into it, and its thresholds come from reasoning about error rates.
+- The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
+  confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
+  reads an output scale 0.01 LSB above the note's formula, which the note says it never exceeds.
+- The sequencer leaves CMA on a convergence test (the spread of the output power) or after an
+  832-clock hold. Its limits come from ideal-symbol statistics, and in 16QAM at 14 dB the
+  statistic sits close to its limit, so the hold decides there. The same-algorithm receiver
+  needs a 2,048-clock CMA hold to acquire at all, which the design does not have.
+- The register read returns monitors and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY
+  from the clock before the access (register map).
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
   not on a set the adaptive equalizer converged to.
 - kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
