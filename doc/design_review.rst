@@ -28,8 +28,8 @@ Plan review
        SOP, swap and conjugation. FOE takes the coarse estimate at the next training and counts
        it as the first confirmation. The bounds are FOE 192 and FRAME 192, 3,200 in all.
      - Sequencer progress proof (``make formal``) and kd_ctrl unit test. Top-level test
-       acq_time at four superframe phases at P = 128, which reaches DD mode with lock inside the
-       bound but does not pass yet (README known issues).
+       acq_time at four superframe phases at P = 128, where DD mode with lock comes in 2,285 to
+       2,606 clocks against 4,096.
    * - 2
      - The two equalizer outputs converge one symbol apart (T/2 ambiguity of the determinant
        TED, per-row CMA, 30 ps DGD). With one frame position Y's training correlates to about
@@ -49,8 +49,8 @@ Plan review
        block estimate. The budget is 43 clocks in every mode.
      - The delay is 44 clocks in every mode. The kd_adapt bound checker asserts it, and the
        kd_adapt unit test measures it in all four modes. Top-level test adapt_sop_track (DD at
-       500 krad/s, P = 16). The tracking run at P = 128 with SOP rotation fails (README known
-       issues).
+       500 krad/s, P = 16) and the tracking run at P = 128 with 500 krad/s SOP rotation and
+       500 kHz linewidth.
    * - 4
      - A COMMIT is in flight (marker past the MIMO, not yet at the demapper) when software
        writes staging again, so units load different values.
@@ -66,9 +66,8 @@ Plan review
      - The CD in use is the scan result whenever the scan is enabled or forced, and the result
        is held in a read-only register. A committed CD waits until the scan ends.
      - kd_cdcomp unit test (enabled and forced scan against the C reference). Top-level test
-       acq_wrong_cd at P = 128, in which the forced scan recovers the CD and the later commit
-       keeps it, but the test fails on saturation counts during acquisition (README known
-       issues).
+       acq_wrong_cd at P = 128, in which the forced scan recovers the CD, the later commit
+       keeps it and every saturation counter reads 0.
    * - 6
      - With TREADY low the block drops a beat, TDATA changes under TVALID and a tag is lost.
      - high
@@ -116,8 +115,9 @@ Plan review
        synchronization.
      - The theory check (``make theory``) keeps ideal synchronization. The same-algorithm
        receiver gives the Es/N0 of the accuracy tests (``make accuracy``), and top-level tests
-       accuracy at 0 and +2.5 GHz at P = 128 measure the RTL against it. The +2.5 GHz case fails
-       (README known issues).
+       accuracy and accuracy_adapt at 0 and +2.5 GHz at P = 128 measure the RTL against it. The
+       static +2.5 GHz case fails, as the same receiver with static taps does (README known
+       issues).
    * - 12
      - A flat full-size synthesis is 25 to 30 million cells, beyond a 24 GB machine.
      - medium
@@ -139,7 +139,8 @@ Plan review
      - medium
      - The passband is flat to 24.6 GHz with 40 dB rejection from 36.8 GHz. The equalizer takes
        the image of the roll-off edge.
-     - kd_timing unit test of the resampler response against the mask
+     - kd_timing unit test of the resampler response against the mask, and top-level test
+       accuracy_adapt at +2.5 GHz at P = 128 (1.001e-2 against 1.1e-2)
 
 Second review
 -------------
