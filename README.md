@@ -209,18 +209,19 @@ Targets not measured or not met:
 - Accuracy: the static and adaptive tests pass at 0 Hz on the suite's seed, and the adaptive test
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
-  of 14 that seed reads 1.03e-2. Other seeds have not been run at 14.
+  of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
 - The adaptive accuracy tests acquire in 4,046 and 4,175 clocks after one reacquisition each, at
-  14.39 dB with the CD register at 0 and the scan off. The acquisition target is met in acq_time
-  (above), which runs at a higher SNR.
+  14.39 dB with the CD register at 0 and the scan off, so acquisition at the accuracy SNR can
+  exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
 
 Weaknesses and gaps:
 
 - The bit-exact chain check compares every LLR in the P = 16 tests and in three P = 128 tests.
-  It takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is modelled in the chain from the kd_cdcomp
-  note and has been checked against the design in three scans.
+  It takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is
+  modelled in the chain from the kd_cdcomp note and is checked against the design in acq_time
+  case 1 at P = 128.
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
@@ -231,8 +232,9 @@ Weaknesses and gaps:
   reads an output scale 0.01 LSB above the note's formula, which the note says it never exceeds.
 - The sequencer leaves CMA on a convergence test (the spread of the output power) or after an
   832-clock hold. Its limits come from ideal-symbol statistics, and in 16QAM at 14 dB the
-  statistic sits close to its limit, so the hold decides there. The same-algorithm receiver
-  needs a 2,048-clock CMA hold to acquire at all, which the design does not have.
+  statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
+  no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
+  hold, so its acquisition differs from the design's.
 - The register read returns monitors and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY
   from the clock before the access (register map).
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
