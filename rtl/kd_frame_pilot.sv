@@ -80,7 +80,9 @@ module kd_frame_pilot
   end
 
   // TERMS
-  // The difference of the quadrants is the quarter turn of the pilot against its reference.
+  // The difference of the quadrants is the quarter turn of the pilot against its reference. The
+  // noise term takes each pilot on the corner of its own quadrant, so a pilot that a slip turned
+  // before its correction is not counted as noise.
 
   logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
   logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];
@@ -106,7 +108,7 @@ module kd_frame_pilot
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       if (slot_pilot_s1[slot]) begin
-        slot_re_s2[slot]     <= known_term(slot_data_s1[slot], slot_bits_s1[slot], frame_pilot_conj);
+        slot_re_s2[slot]     <= corner_term(slot_data_s1[slot]);
         slot_energy_s2[slot] <= ENERGY_TERM_W'(symbol_energy(slot_data_s1[slot]));
       end else begin
         slot_re_s2[slot]     <= '0;

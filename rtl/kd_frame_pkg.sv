@@ -95,6 +95,15 @@ package kd_frame_pkg;
     return re * re + im * im;
   endfunction
 
+  // |Re(c)| + |Im(c)|, the projection on the corner of the quadrant that c is in
+  function automatic logic signed [NOISE_TERM_W-1:0] corner_term(input kd_sym_t value);
+    logic signed [NOISE_TERM_W-1:0] re;
+    logic signed [NOISE_TERM_W-1:0] im;
+    re = NOISE_TERM_W'(value.re);
+    im = NOISE_TERM_W'(value.im);
+    return (re < 0 ? -re : re) + (im < 0 ? -im : im);
+  endfunction
+
   // Re(c conj(u)) for u = (1 - 2 c0) + j (1 - 2 c1), or its conjugate
   function automatic logic signed [NOISE_TERM_W-1:0] known_term(input kd_sym_t value,
                                                                  input logic [1:0] bits,

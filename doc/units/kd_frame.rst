@@ -255,19 +255,24 @@ Noise and SNR estimate
 ----------------------
 
 Once per superframe the unit measures the noise on each phase-search output ``q`` against the
-252 pilots, after phase recovery, so K = 252. The reference of pilot ``k`` (symbol
-``s = 256 + 64 k``) is ``u(s) = (1 - 2 c0) + j (1 - 2 c1)`` from the pilot table of polarization
-``q xor swap``, with the imaginary part negated when ``conj`` is set. With ``c`` the kd_cpr
-output symbol we sum
+252 pilots, after phase recovery, so K = 252. Every pilot is a corner point, and each is taken
+on the corner of the quadrant it lies in. With ``c`` the kd_cpr output symbol we sum
 
-- ``R = sum Re(c conj(u))`` (22 bits, signed),
+- ``R = sum (|Re(c)| + |Im(c)|)`` (22 bits),
 - ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits, unsigned).
+
+A pilot turned by a phase-search slip before its correction therefore counts at its full
+amplitude and not as noise. Against the pilot's own reference instead, 2 to 3 % of the pilots in
+16QAM at 11 dB were turned, and the estimate read 5 to 6 dB low there. Noise folds a pilot over an
+axis only when it exceeds the corner's distance to it, which happens about 4e-4 of the time per
+axis in 16QAM at 8 dB and 6e-3 in QPSK at 8 dB. By our reckoning that raises the reading by a few
+hundredths of a dB at most.
 
 Both sums are exact. With ``R+ = max(R, 0)`` the unit forms the exact integer
 
 ``W = 504 E - R+^2``,
 
-which is never negative. For known symbols ``a u + n`` with noise variance ``sigma^2`` per real
+which is never negative, because ``(|x| + |y|)^2 <= 2 (x^2 + y^2)`` for every pilot. For known symbols ``a u + n`` with noise variance ``sigma^2`` per real
 dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
 
 - the noise variance is ``sigma^2 = W / 504^2`` in LSB squared of the kd_cpr output,
@@ -347,19 +352,16 @@ the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimat
      - 13.31, 13.58
      - 13.59, 13.78
    * - 11
-     - 10.62, 10.54
-     - 4.66, 5.90
+     - 10.62, 10.68
+     - 10.13, 9.25
    * - 8
-     - 7.69, 7.76
-     - -0.07, -1.16
+     - 7.76, 7.85
+     - 6.02, 5.72
 
-QPSK holds the tolerance over the whole range, and 16QAM from 14 to 20 dB. In 16QAM at 11 and
-8 dB the readings fail. The likely cause, inferred from the readings and not yet measured, is
-that the phase search on 16QAM data slips often there, so every pilot taken between a slip and its
-pilot correction counts as a large error. About 7 % of the pilots in a wrong quadrant would
-account for the reading at 11 dB. Measuring each pilot after turning it into
-the quadrant of its reference would remove that, at the cost of a small upward bias in QPSK at
-8 dB, and has not been done.
+QPSK holds the tolerance over the whole range, and 16QAM from 11 to 20 dB. In 16QAM at 8 dB
+SNR_Y reads 2.28 dB low, outside the tolerance. There the phase search itself is far below its
+working point, and we expect its phase error on the pilots, which the estimate counts as noise,
+to cause most of that, but we have not measured it.
 
 Same-polarization report
 ------------------------

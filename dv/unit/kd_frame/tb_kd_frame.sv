@@ -211,23 +211,20 @@ module tb_kd_frame;
   real snr_db_min;
   real snr_db_max;
 
+  // Each pilot is taken on the corner of its own quadrant, as the note states.
   function automatic void noise_account(input int out_pol, input longint index,
                                         input kd_sym_t value);
     int  sf;
     int  sym;
-    int  source;
     real re;
     real im;
-    real level;
     sf  = int'(index / SF_SYMBOLS);
     sym = int'(index % SF_SYMBOLS);
     if (sym < TRAIN_LEN || sym % PILOT_SPACING != 0) return;
-    source = same_source ? 0 : out_pol ^ swap;
-    tx_symbol(source, index, re, im);
-    if (conj) im = -im;
-    level = mode_16qam ? 768.0 : 512.0;
-    noise_re[sf][out_pol] += (real'(value.re) * re + real'(value.im) * im) / level;
-    noise_energy[sf][out_pol] += real'(value.re) ** 2 + real'(value.im) ** 2;
+    re = real'(value.re);
+    im = real'(value.im);
+    noise_re[sf][out_pol] += (re < 0.0 ? -re : re) + (im < 0.0 ? -im : im);
+    noise_energy[sf][out_pol] += re * re + im * im;
     noise_count[sf][out_pol]++;
   endfunction
 

@@ -140,7 +140,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns | corrected at the second pilot, two counted per burst | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.6e-3 to 3.1e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
-| SNR estimate, QPSK at 8 to 20 dB | 7.69 to 18.15 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
+| SNR estimate, QPSK at 8 to 20 dB and 16QAM at 11 to 20 dB | QPSK 7.76 to 18.15 dB, 16QAM 9.25 to 18.44 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
@@ -194,12 +194,10 @@ Failing tests, kept in the suite:
   1.64e-2 over seeds), because the static taps do not take up the image of the roll-off edge.
   With adaptation, `top128:accuracy_adapt:fo_ghz=2.5` passes.
 - `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
-  16QAM from 14 to 20 dB, but 16QAM reads 4.66 and 5.90 dB at 11 dB and -0.07 and -1.16 dB at
-  8 dB. A probe run counted 2.3 to 3.0 % of the pilots in a quadrant other than their reference
-  in 16QAM at 11 dB (none at 14 and 17 dB), which are pilots turned by phase-search slips and
-  counted as noise. Measuring each pilot in its own quadrant brought a unit-level reproduction
-  of the failure inside the tolerance at 11 dB. That change is not in the design, and the 8 dB
-  point was not measured.
+  16QAM from 11 to 20 dB, but in 16QAM at 8 dB SNR_Y reads 5.72 dB (2.28 dB low, SNR_X 6.02 dB).
+  The estimate takes each pilot on the corner of its own quadrant, so pilots turned by a
+  phase-search slip no longer count as noise (16QAM read 4.66 and 5.90 dB at 11 dB before). The
+  remaining error at 8 dB is thought to be the phase search's own error, not measured.
 - `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
