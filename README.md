@@ -156,7 +156,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
-| CI command on a clean clone, 8 cores | 24 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
 ## Synthesis and timing at P = 128
 
