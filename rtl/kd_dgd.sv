@@ -42,6 +42,7 @@ module kd_dgd
   localparam int MAC_AB_LEN = STEPS - STEPS_M + 3;
   localparam int CORDIC_LEN = FOE_CORDIC_STEPS + 1;  // load, then one step per clock
   localparam int ROOT_LEN = ROOT_W + 1;
+  localparam int ROOT_HOLD_LEN = ROOT_LEN + 1;  // and the root register ahead of the CORDIC
   localparam int CORDIC_STEP_W = $clog2(FOE_CORDIC_STEPS);
 
   // The estimate is the weighted sum over six segments of 0.15/T of half the eigenvalue phase
@@ -242,7 +243,7 @@ module kd_dgd
           end
         end
         ROOT: begin
-          if (count_q == COUNT_W'(ROOT_LEN - 1)) begin
+          if (count_q == COUNT_W'(ROOT_HOLD_LEN - 1)) begin
             state_q <= ANGLE;
             count_q <= '0;
           end
@@ -493,6 +494,7 @@ module kd_dgd
   logic        [      COORD_W-1:0] cordic_magnitude;
   logic        [        NCO_W-1:0] cordic_angle;
   logic        [       ROOT_W-1:0] root;
+  logic        [       ROOT_W-1:0] root_q;
   logic        [       ROOT_W-1:0] root_a_q;
   logic                            sqrt_load;
   logic                            sqrt_iterate;
@@ -514,7 +516,7 @@ module kd_dgd
       end
       default: begin
         cordic_x = CORDIC_IN_W'({root_a_q, ANGLE_IN_SHIFT'(0)});
-        cordic_y = CORDIC_IN_W'({root, ANGLE_IN_SHIFT'(0)});
+        cordic_y = CORDIC_IN_W'({root_q, ANGLE_IN_SHIFT'(0)});
       end
     endcase
   end
@@ -538,8 +540,9 @@ module kd_dgd
     $error("kd_dgd: the square root and the CORDIC need the same number of clocks");
   end
 
-  assign sqrt_load    = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q == '0;
-  assign sqrt_iterate = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q != '0;
+  assign sqrt_load = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q == '0;
+  assign sqrt_iterate = (state_q == MAGNITUDE_B || state_q == ROOT) && count_q != '0
+      && count_q < COUNT_W'(ROOT_LEN);
 
   kd_dgd_sqrt #(
       .RADICAND_W(RADICAND_W)
@@ -551,8 +554,11 @@ module kd_dgd
       .sqrt_dgd_root    (root)
   );
 
+  // The root of B passes a register of its own before the CORDIC input select, so the select
+  // starts from a flop on both inputs. ROOT lasts one clock longer for it.
   always_ff @(posedge clk) begin
     if (state_q == ROOT && count_q == '0) root_a_q <= root;
+    root_q <= root;
   end
 
   // SEGMENT SUM
@@ -565,7 +571,7 @@ module kd_dgd
   logic [ANGLE_SUM_W-1:0] angle_sum_q;
 
   assign angle = cordic_angle[NCO_W-1] ? '0 : cordic_angle[NCO_W-1-:ANGLE_W];
-  assign degenerate = root_a_q == '0 && root == '0;
+  assign degenerate = root_a_q == '0 && root_q == '0;
   assign weight = (segment_q < SEGMENT_W'(SEGMENTS / 2)) ? WEIGHT_W'(segment_q) + 1'b1
       : WEIGHT_W'(SEGMENT_W'(SEGMENTS) - segment_q);
   assign weighted = (weight[0] ? ANGLE_SUM_W'(angle) : '0)

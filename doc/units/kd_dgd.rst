@@ -4,7 +4,7 @@ kd_dgd DGD monitor
 kd_dgd estimates the differential group delay of the link from the equalizer taps in use and
 holds the result for the DGD register. It sits beside the data path, reads ``adapt_mimo_taps``
 and ``adapt_mimo_taps_load`` only, and adds no clock to the path. The engine is sequential: one
-estimate takes 812 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, one
+estimate takes 818 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, one
 iterative CORDIC and one bit-serial square root. The tap transform sits in ``kd_dgd_dft``.
 
 Estimate
@@ -73,12 +73,12 @@ Run schedule
 The engine is idle after reset. A run starts in a cycle ``c`` in which the engine is idle and
 ``adapt_mimo_taps_load`` is high, or was high in any cycle while the last run was busy. The run
 copies ``adapt_mimo_taps`` at the end of ``c``, which is the set kd_mimo takes in the same clock.
-The result is on ``dgd_ctrl_value`` from cycle ``c + 812``, and the engine is idle again in that
-cycle, so a load in ``c + 812`` starts the next run at once. Loads during a run are merged into
+The result is on ``dgd_ctrl_value`` from cycle ``c + 818``, and the engine is idle again in that
+cycle, so a load in ``c + 818`` starts the next run at once. Loads during a run are merged into
 one pending start, and the next run copies the taps in use when it starts.
 
 During adaptation the taps load nearly every clock, so the register follows the taps with a new
-value every 812 clocks (2.1 us). With static taps the register changes only after a tap load
+value every 818 clocks (2.1 us). With static taps the register changes only after a tap load
 over APB. The reset set is the centre spike, which reads 0.
 
 Arithmetic
@@ -96,7 +96,7 @@ Arithmetic
    * - 244, 245
      - one common right shift that brings the 28 complex sums to 18 bits, applied as each sum is
        fetched
-   * - 246 + 94 s, 15 clocks
+   * - 246 + 95 s, 15 clocks
      - segment ``s`` (0 to 5): complex multiply-accumulate, twelve steps for ``trace``, ``diff``,
        ``upper`` and ``lower`` (40 bits)
    * - 2 clocks
@@ -110,21 +110,24 @@ Arithmetic
    * - 17 clocks
      - the CORDIC gives ``K |B|`` while the square root of ``K |A|``, shifted up to 32 bits,
        gives a 16-bit root
-   * - 17 clocks
-     - square root of ``K |B|``
+   * - 18 clocks
+     - square root of ``K |B|``, then the root register ahead of the CORDIC input select
    * - 17 clocks
      - vectoring CORDIC on ``(sqrt(K|A|), sqrt(K|B|))`` for the angle, in 2^-24 turns
    * - 1 clock
      - angle in 2^-16 turns times ``v_s`` added to the sum
-   * - 810, 811
+   * - 816, 817
      - sum times the scale, rounded into the register
 
 The same synthesis flow as ``make synth`` (``P=16 UNITS=kd_dgd`` in ``syn/``) gives 46,475 cells
 and a worst setup slack of +308 ps (in ``kd_dgd_cordic``) at the slow corner before placement.
 One CORDIC and one square root serve both magnitudes in turn, which costs 17 clocks per segment
 and saves 681 cells against a copy of each (47,156 cells). The flow also lists -164 ps on the path
-from the square root's output through the CORDIC input select, which runs between two module
-cuts and is held to what their budgets leave, so it is not taken as the unit's slack.
+from the square root's output through the CORDIC input select, which ran between two module
+cuts. The root of ``K |B|`` now passes a register in ``kd_dgd`` before the select, so the select
+starts from a flop on both of its root inputs and the path ends at the CORDIC's own registers.
+This costs one clock per segment (812 to 818 clocks per estimate). The cell count and slack above
+are from before that change and have not been measured again.
 
 Every shared shift and the CORDIC gain cancel in the ratio, so the normalizations only set the
 precision. A normalization shifts right only, so small values stay exact. A multiplier with an
@@ -244,6 +247,6 @@ test sets and the 40 near-singular sets above, a centre spike, a load on every c
 run times followed by a last set that must be read within two run times, a reset in the middle
 of a run (the value must clear and the run must not finish), and a load in the first clock after
 reset. It checks that the value never changes before the run
-time of 812 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
+time of 818 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
 schedule from the ports and asserts that the value moves only at the end of a run, that a load in
 idle starts a run and that the value is never unknown.

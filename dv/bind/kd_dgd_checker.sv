@@ -20,7 +20,7 @@ module kd_dgd_checker
 
   default disable iff (!rst_n);
 
-  localparam int RUN = 812;  // start to new value, from the kd_dgd note
+  localparam int RUN = 818;  // start to new value, from the kd_dgd note
 
   // RUN SCHEDULE
   // Rebuilt from the ports: a run starts when no run is in flight and a load arrives now or

@@ -12,7 +12,7 @@ module tb_kd_dgd;
   localparam real TOL_TRUE_T = 0.025;
   localparam real TOL_MODEL_T = 0.01;
   localparam real RANGE_T = 30.0 / (1.0e6 / (384.0 * 128));  // 30 ps at the full rate
-  localparam int RUN_CLOCKS = 812;  // load pulse to new value
+  localparam int RUN_CLOCKS = 818;  // load pulse to new value
   localparam int CASES = 300;
   // Segments of the estimate: edges at k x 0.15 / T for k = -3 to 3, weights 1, 2, 3, 3, 2, 1.
   localparam int SEGMENTS = 6;
