@@ -26,15 +26,7 @@ module kd_cdcomp
     output logic                              cdcomp_ctrl_sat
 );
 
-  localparam int PRESUM_W = DATA_W + 1;
-  localparam int COEF_SUM_W = COEF_W + 1;
-  localparam int PRODUCT_W = DATA_W + COEF_W + 1;
-  localparam int RESULT_W = PRODUCT_W + 1;
-  localparam int BINS_SHIFT = COEF_FRAC + FRAC_W - 1;  // exported bins count half input LSBs
-  localparam int ROUNDED_W = RESULT_W - BINS_SHIFT;
-  localparam int OUT_ROUNDED_W = DATA_W - FRAC_W + 1;
-
-  if (WORD_PAD < 1 || OUT_STAGES < 1 || COEF_FILLS + 3 > COEF_READ_STAGE) begin : g_depth_check
+  if (WORD_PAD < 1 || OUT_STAGES < 2 || COEF_FILLS + 4 > COEF_READ_STAGE) begin : g_depth_check
     $error("kd_cdcomp pipeline does not fit CDCOMP_DEPTH at this P");
   end
 
@@ -167,117 +159,28 @@ module kd_cdcomp
   assign cdcomp_timing_bins_new = new_set_q[BINS_DEPTH-COEF_READ_STAGE];
 
   // BIN MULTIPLY
-  // Three multiplies: re = c(a+b) - b(c+d), im = c(a+b) + a(d-c).
-  // Elements of packed arrays are only signed through a signed named type.
-  typedef logic signed [DATA_W-1:0] data_word_t;
-  typedef logic signed [PRESUM_W-1:0] presum_word_t;
-  typedef logic signed [COEF_W-1:0] coef_word_t;
-  typedef logic signed [COEF_SUM_W-1:0] coef_sum_word_t;
-  typedef logic signed [PRODUCT_W-1:0] product_word_t;
-  typedef logic signed [RESULT_W-1:0] result_word_t;
-
-  data_word_t      [NPOL-1:0][N-1:0] mult_re_s1;
-  data_word_t      [NPOL-1:0][N-1:0] mult_im_s1;
-  presum_word_t    [NPOL-1:0][N-1:0] mult_presum_s1;
-  coef_word_t      [   N-1:0]        coef_re_s1;
-  coef_sum_word_t  [   N-1:0]        coef_diff_s1;
-  coef_sum_word_t  [   N-1:0]        coef_sum_s1;
-  product_word_t   [NPOL-1:0][N-1:0] mult_common_s2;
-  product_word_t   [NPOL-1:0][N-1:0] mult_re_s2;
-  product_word_t   [NPOL-1:0][N-1:0] mult_im_s2;
-  result_word_t    [NPOL-1:0][N-1:0] mult_result_re;
-  result_word_t    [NPOL-1:0][N-1:0] mult_result_im;
   kd_cdcomp_data_t [NPOL-1:0][N-1:0] mult_ifft_bins;
-  logic            [NPOL-1:0][N-1:0] bins_clip;
-  logic                              bins_sat_q;
+  logic            [   N-1:0]        bins_clip_q;
 
-  always_ff @(posedge clk) begin
-    for (int bin = 0; bin < N; bin++) begin
-      coef_re_s1[bin] <= coef_mult_data[bin].re;
-      coef_diff_s1[bin] <= COEF_SUM_W'(coef_mult_data[bin].im) - COEF_SUM_W'(coef_mult_data[bin].re);
-      coef_sum_s1[bin] <= COEF_SUM_W'(coef_mult_data[bin].im) + COEF_SUM_W'(coef_mult_data[bin].re);
-      for (int pol = 0; pol < NPOL; pol++) begin
-        mult_re_s1[pol][bin] <= fft_mult_bins[pol][bin].re;
-        mult_im_s1[pol][bin] <= fft_mult_bins[pol][bin].im;
-        mult_presum_s1[pol][bin] <= PRESUM_W'(fft_mult_bins[pol][bin].re)
-                                    + PRESUM_W'(fft_mult_bins[pol][bin].im);
-      end
+  for (genvar bin = 0; bin < N; bin++) begin : g_bin
+    kd_cdcomp_data_t [NPOL-1:0] fft_bin;
+    kd_cdcomp_data_t [NPOL-1:0] ifft_bin;
+    kd_bin_t         [NPOL-1:0] timing_bin;
+
+    for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+      assign fft_bin[pol] = fft_mult_bins[pol][bin];
+      assign mult_ifft_bins[pol][bin] = ifft_bin[pol];
+      assign cdcomp_timing_bins[pol][bin] = timing_bin[pol];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int bin = 0; bin < N; bin++) begin
-        mult_common_s2[pol][bin] <= PRODUCT_W'(coef_re_s1[bin]) * PRODUCT_W'(mult_presum_s1[pol][bin]);
-        mult_re_s2[pol][bin] <= PRODUCT_W'(coef_sum_s1[bin]) * PRODUCT_W'(mult_im_s1[pol][bin]);
-        mult_im_s2[pol][bin] <= PRODUCT_W'(coef_diff_s1[bin]) * PRODUCT_W'(mult_re_s1[pol][bin]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int bin = 0; bin < N; bin++) begin
-        mult_result_re[pol][bin] = RESULT_W'(mult_common_s2[pol][bin]) - RESULT_W'(mult_re_s2[pol][bin]);
-        mult_result_im[pol][bin] = RESULT_W'(mult_common_s2[pol][bin]) + RESULT_W'(mult_im_s2[pol][bin]);
-      end
-    end
-  end
-
-  // Internal bins keep FRAC_W fraction bits, exported bins are rounded to half an input LSB and
-  // saturated to BIN_W. The internal bins drop their top bits without a check because the range
-  // bound of the unit note keeps them inside DATA_W.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic signed [DATA_W-1:0] round_bin(input logic signed [RESULT_W-1:0] value);
-    logic signed [RESULT_W-1:0] rounded;
-    rounded = (value + (RESULT_W'(1) <<< (COEF_FRAC - 1))) >>> COEF_FRAC;
-    return rounded[DATA_W-1:0];
-  endfunction
-
-  function automatic logic signed [ROUNDED_W-1:0] round_export(
-      input logic signed [RESULT_W-1:0] value);
-    logic signed [RESULT_W-1:0] rounded;
-    rounded = (value + (RESULT_W'(1) <<< (BINS_SHIFT - 1))) >>> BINS_SHIFT;
-    return rounded[ROUNDED_W-1:0];
-  endfunction
-
-  // verilator lint_on UNUSEDSIGNAL
-
-  localparam logic signed [ROUNDED_W-1:0] BIN_MAX = ROUNDED_W'((1 << (BIN_W - 1)) - 1);
-  localparam logic signed [ROUNDED_W-1:0] BIN_MIN = -ROUNDED_W'(1 << (BIN_W - 1));
-
-  function automatic logic bin_outside(input logic signed [ROUNDED_W-1:0] value);
-    return (value > BIN_MAX) || (value < BIN_MIN);
-  endfunction
-
-  function automatic logic signed [BIN_W-1:0] clip_bin(input logic signed [ROUNDED_W-1:0] value);
-    if (value > BIN_MAX) begin
-      return BIN_MAX[BIN_W-1:0];
-    end else if (value < BIN_MIN) begin
-      return BIN_MIN[BIN_W-1:0];
-    end
-    return value[BIN_W-1:0];
-  endfunction
-
-  always_comb begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int bin = 0; bin < N; bin++) begin
-        bins_clip[pol][bin] = bin_outside(round_export(mult_result_re[pol][bin])) ||
-            bin_outside(round_export(mult_result_im[pol][bin]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bins_sat_q <= |bins_clip;
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int bin = 0; bin < N; bin++) begin
-        mult_ifft_bins[pol][bin].re     <= round_bin(mult_result_re[pol][bin]);
-        mult_ifft_bins[pol][bin].im     <= round_bin(mult_result_im[pol][bin]);
-        cdcomp_timing_bins[pol][bin].re <= clip_bin(round_export(mult_result_re[pol][bin]));
-        cdcomp_timing_bins[pol][bin].im <= clip_bin(round_export(mult_result_im[pol][bin]));
-      end
-    end
+    kd_cdcomp_bin u_bin (
+        .clk            (clk),
+        .bank_bin_coef  (coef_mult_data[bin]),
+        .fft_bin_data   (fft_bin),
+        .bin_ifft_data  (ifft_bin),
+        .bin_timing_data(timing_bin),
+        .bin_timing_clip(bins_clip_q[bin])
+    );
   end
 
   // INVERSE TRANSFORM
@@ -294,57 +197,34 @@ module kd_cdcomp
   end
 
   // OUTPUT
-  // Keep the middle S samples, round to the input LSB and saturate to SMP_W.
-  localparam logic signed [OUT_ROUNDED_W-1:0] SAMPLE_MAX = OUT_ROUNDED_W'((1 << (SMP_W - 1)) - 1);
-  localparam logic signed [OUT_ROUNDED_W-1:0] SAMPLE_MIN = -OUT_ROUNDED_W'(1 << (SMP_W - 1));
+  // Keep the middle S samples, round to the input LSB and saturate to SMP_W. The keep slices hold
+  // the first output register, and the saturation flag is reduced one register later.
+  kd_smp_t [    NPOL-1:0][   S-1:0]        out_sample_q;
+  logic    [       S-1:0]                  out_clip_q;
+  kd_smp_t [OUT_STAGES:2][NPOL-1:0][S-1:0] out_q;
+  logic    [OUT_STAGES:2]                  out_sat_q;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The sign copies left by the shift are dropped.
-  function automatic logic signed [OUT_ROUNDED_W-1:0] round_sample(
-      input logic signed [DATA_W-1:0] value);
-    logic signed [DATA_W:0] rounded;
-    rounded = ((DATA_W + 1)'(value) + (DATA_W + 1)'(1 << (FRAC_W - 1))) >>> FRAC_W;
-    return rounded[OUT_ROUNDED_W-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  for (genvar sample = 0; sample < S; sample++) begin : g_keep
+    kd_cdcomp_data_t [NPOL-1:0] ifft_sample;
+    kd_smp_t         [NPOL-1:0] kept_sample;
 
-  function automatic logic sample_outside(input logic signed [OUT_ROUNDED_W-1:0] value);
-    return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
-  endfunction
-
-  function automatic logic signed [SMP_W-1:0] clip_sample(
-      input logic signed [OUT_ROUNDED_W-1:0] value);
-    if (value > SAMPLE_MAX) begin
-      return SAMPLE_MAX[SMP_W-1:0];
-    end else if (value < SAMPLE_MIN) begin
-      return SAMPLE_MIN[SMP_W-1:0];
+    for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+      assign ifft_sample[pol] = ifft_out_block[pol][KEEP_FIRST+sample];
+      assign out_sample_q[pol][sample] = kept_sample[pol];
     end
-    return value[SMP_W-1:0];
-  endfunction
 
-  kd_smp_t [    NPOL-1:0][   S-1:0]        out_sample;
-  logic    [    NPOL-1:0][   S-1:0]        out_clip;
-  kd_smp_t [OUT_STAGES:1][NPOL-1:0][S-1:0] out_q;
-  logic    [OUT_STAGES:1]                  out_sat_q;
-
-  always_comb begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int sample = 0; sample < S; sample ++) begin
-        out_sample[pol][sample].re =
-            clip_sample(round_sample(ifft_out_block[pol][KEEP_FIRST+sample].re));
-        out_sample[pol][sample].im =
-            clip_sample(round_sample(ifft_out_block[pol][KEEP_FIRST+sample].im));
-        out_clip[pol][sample] =
-            sample_outside(round_sample(ifft_out_block[pol][KEEP_FIRST+sample].re)) ||
-            sample_outside(round_sample(ifft_out_block[pol][KEEP_FIRST+sample].im));
-      end
-    end
+    kd_cdcomp_keep u_keep (
+        .clk            (clk),
+        .ifft_keep_data (ifft_sample),
+        .keep_out_sample(kept_sample),
+        .keep_out_clip  (out_clip_q[sample])
+    );
   end
 
   always_ff @(posedge clk) begin
-    out_q[1]     <= out_sample;
-    out_sat_q[1] <= |out_clip;
-    for (int stage = 2; stage <= OUT_STAGES; stage++) begin
+    out_q[2]     <= out_sample_q;
+    out_sat_q[2] <= |out_clip_q;
+    for (int stage = 3; stage <= OUT_STAGES; stage++) begin
       out_q[stage]     <= out_q[stage-1];
       out_sat_q[stage] <= out_sat_q[stage-1];
     end
@@ -354,7 +234,9 @@ module kd_cdcomp
 
   // SATURATION EVENT
   // Counted on clean words only, because unclean words may carry unknown history after reset.
+  // The bin flags are registers in the bin slices, so their reduction reaches the port without a
+  // register of its own to keep the event in the clock of its bins.
   assign cdcomp_ctrl_sat = (out_sat_q[OUT_STAGES] & cdcomp_timing_sb.clean)
-                           | (bins_sat_q & cdcomp_timing_bins_sb.clean);
+                           | (|bins_clip_q & cdcomp_timing_bins_sb.clean);
 
 endmodule

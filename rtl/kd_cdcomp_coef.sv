@@ -15,8 +15,6 @@ module kd_cdcomp_coef
     output logic                       coef_write_bank
 );
 
-  localparam kd_cdcomp_coef_t COEF_ONE = '{re: COEF_W'(1 << COEF_FRAC), im: '0};
-
   // Lane l of fill c makes signed bin k = l - N/2 + 32c, whose phase is
   // cd * PHASE_PER_CD_BIN2 * k^2 mod 2**TURN_W.
   localparam longint HALF_N = longint'(N) / 2;
@@ -30,11 +28,13 @@ module kd_cdcomp_coef
 
   // CONTROL
   // The CD is registered before the phase multiplies, which then start from a local flop. The
-  // lookup writes the banks without a register of its own, so a set still takes the same clocks.
+  // lookup has a register of its own, so the writes trail the fill count by one clock.
   logic                     load_q;
   logic signed [  CD_W-1:0] cd_q;
   logic                     fill_active_q;
   logic        [FILL_W-1:0] fill_count_q;
+  logic                     lane_valid_q;
+  logic        [FILL_W-1:0] lane_fill_q;
   logic                     read_bank_q;
   logic                     read_bank;
 
@@ -65,6 +65,16 @@ module kd_cdcomp_coef
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+      lane_fill_q  <= '0;
+    end else begin
+      lane_valid_q <= fill_active_q;
+      lane_fill_q  <= fill_count_q;
+    end
+  end
+
   // PHASE ACCUMULATORS
   logic signed [TURN_W-1:0] bias_q;
   logic signed [TURN_W-1:0] bias_step_q;
@@ -85,14 +95,8 @@ module kd_cdcomp_coef
     localparam logic signed [TURN_W-1:0] PHASE_FIRST = TURN_W'(PHASE_PER_CD_BIN2 * BIN * BIN);
     localparam logic signed [TURN_W-1:0] PHASE_STEP = TURN_W'(PHASE_PER_CD_BIN2 * 64 * BIN);
 
-    logic signed     [      TURN_W-1:0] phase_q;
-    logic signed     [      TURN_W-1:0] step_q;
-    logic            [  SINE_INDEX_W:0] phase_top;
-    logic            [SINE_INDEX_W-1:0] sine_index;
-    logic            [             8:0] sine_cell;
-    logic            [      COEF_W-1:0] sine_near;
-    logic            [      COEF_W-1:0] sine_far;
-    kd_cdcomp_coef_t                    coef;
+    logic signed [TURN_W-1:0] phase_q;
+    logic signed [TURN_W-1:0] step_q;
 
     // phase(c+1) = phase(c) + cd*C*64*k0 + cd*C*1024*(2c+1), all modulo one turn
     always_ff @(posedge clk) begin
@@ -104,42 +108,16 @@ module kd_cdcomp_coef
       end
     end
 
-    // Quarter-wave lookup of the phase rounded to 1/1024 turn, H = cos - j sin
-    assign phase_top  = phase_q[TURN_W-1-:SINE_INDEX_W+1];
-    assign sine_index = SINE_INDEX_W'((phase_top + 1'b1) >> 1);
-    assign sine_cell  = {1'b0, sine_index[7:0]};
-    assign sine_near  = COEF_W'(sine_quarter(sine_cell));
-    assign sine_far   = COEF_W'(sine_quarter(9'd256 - sine_cell));
-
-    always_comb begin
-      case (sine_index[9:8])
-        2'd0: begin
-          coef.re = sine_far;
-          coef.im = -sine_near;
-        end
-        2'd1: begin
-          coef.re = -sine_near;
-          coef.im = -sine_far;
-        end
-        2'd2: begin
-          coef.re = -sine_far;
-          coef.im = sine_near;
-        end
-        default: begin
-          coef.re = sine_near;
-          coef.im = sine_far;
-        end
-      endcase
-    end
-
-    assign lane_coef[lane] = coef;
+    kd_cdcomp_coef_lookup u_lookup (
+        .clk              (clk),
+        .coef_lookup_phase(phase_q[TURN_W-1-:SINE_INDEX_W+1]),
+        .lookup_coef_value(lane_coef[lane])
+    );
   end
 
   // BANKS
-  // Every entry is read in every clock, so the banks are registers and not a RAM. Bank 0 resets to
-  // the CD = 0 set, which matches the reset value of the CD register, and bank 1 is always
-  // written before its first use.
-  assign coef_write = fill_active_q;
+  // Every entry is read in every clock, so the banks are registers and not a RAM.
+  assign coef_write = lane_valid_q;
   assign coef_write_bank = ~read_bank_q;
 
   for (genvar bin = 0; bin < N; bin++) begin : g_bin
@@ -147,27 +125,15 @@ module kd_cdcomp_coef
     localparam int LANE = FILL_POSITION % COEF_LANES;
     localparam int FILL = FILL_POSITION / COEF_LANES;
 
-    logic            write_here;
-    kd_cdcomp_coef_t bank0_q;
-    kd_cdcomp_coef_t bank1_q;
-
-    assign write_here = fill_active_q && (32'(fill_count_q) == FILL);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank0_q <= COEF_ONE;
-      end else if (write_here && !coef_write_bank) begin
-        bank0_q <= lane_coef[LANE];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (write_here && coef_write_bank) begin
-        bank1_q <= lane_coef[LANE];
-      end
-    end
-
-    assign coef_data[bin] = read_bank ? bank1_q : bank0_q;
+    kd_cdcomp_bank u_bank (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .coef_bank_write     (lane_valid_q && (32'(lane_fill_q) == FILL)),
+        .coef_bank_write_bank(coef_write_bank),
+        .coef_bank_read_bank (read_bank),
+        .coef_bank_value     (lane_coef[LANE]),
+        .bank_mult_coef      (coef_data[bin])
+    );
   end
 
   // BANK SELECT

@@ -24,8 +24,8 @@ package kd_cdcomp_pkg;
   localparam int FILL_W = (COEF_FILLS > 1) ? $clog2(COEF_FILLS) : 1;
 
   // PIPELINE
-  // The generator needs COEF_FILLS + 3 clocks after the marker, so the bin multiply reads the
-  // bank at a fixed stage that covers P = 128.
+  // The generator needs COEF_FILLS + 4 clocks after the marker, so the bin multiply reads the
+  // bank at a fixed stage that covers P = 128 with no clock to spare.
   localparam int COEF_READ_STAGE = 12;
   localparam int WORD_PAD = COEF_READ_STAGE - FFT_DEPTH;
   localparam int BINS_DEPTH = COEF_READ_STAGE + 3;

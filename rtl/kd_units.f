@@ -21,10 +21,14 @@ rtl/kd_adapt_singular.sv
 rtl/kd_adapt_tap_store.sv
 rtl/kd_adapt_window.sv
 rtl/kd_cdcomp.sv
+rtl/kd_cdcomp_bank.sv
 rtl/kd_cdcomp_bfly2.sv
 rtl/kd_cdcomp_bfly4.sv
+rtl/kd_cdcomp_bin.sv
 rtl/kd_cdcomp_coef.sv
+rtl/kd_cdcomp_coef_lookup.sv
 rtl/kd_cdcomp_fft.sv
+rtl/kd_cdcomp_keep.sv
 rtl/kd_cdcomp_scan.sv
 rtl/kd_cdcomp_twiddle.sv
 rtl/kd_cpr.sv

@@ -195,6 +195,10 @@ For bin ``X = a + j b`` and coefficient ``H = c + j d`` we form, with three mult
 * to the inverse transform: ``(z + 512) >> 10``, kept in ``DATA_W`` bits,
 * to ``cdcomp_timing_bins``: ``(z + 1024) >> 11`` saturated to ``[-2048, 2047]``.
 
+Each rounded result is written as one three-operand sum of the two products and the rounding
+constant, so the stage after the products holds one carry-save level, one add and the range
+test.
+
 An exported bin therefore counts half input LSBs and is about
 ``2 DFT(block)(k) H(k) / 2^floor(log2(N) / 2)``. A white input with an RMS of 64 LSB per component
 gives exported bins with an RMS of 128 LSB (``P`` = 32, 128) or 181 LSB (``P`` = 16, 64), which
@@ -258,15 +262,20 @@ quadrant ``q = i >> 8`` and offset ``c = i mod 256``. The quarter table holds
 
 This is ``H = cos(phi) - j sin(phi)``, so ``D = 0`` gives exactly ``1024 + 0j`` on every bin.
 
+The lookup register holds ``q`` and the two table entries. The index arithmetic and the table
+read lie before it, and the signs of the quadrant and the bank write after it.
+
 Fill, banks and swap
 ~~~~~~~~~~~~~~~~~~~~
 
 * A decision in cycle ``d`` sets the CD of the new set, which ``cdcomp_ctrl_cd_in_use`` shows
-  from cycle ``d + 1``. The generator loads its lanes in cycle ``d + 1`` and writes 32 bins per
-  clock into the inactive bank at the ends of cycles ``d + 3`` to ``d + 2 + N/32``.
+  from cycle ``d + 1``. The generator registers the CD in cycle ``d + 1``, loads its lanes at the
+  end of cycle ``d + 2`` and writes 32 bins per clock into the inactive bank at the ends of
+  cycles ``d + 4`` to ``d + 3 + N/32``, each one clock after its lane's lookup register.
 * The bank select flips in cycle ``d + 12``, so the block at the bin multiply in that cycle and
-  every later block use the new set. At ``P = 128`` this leaves one spare clock between the last
-  write and the read.
+  every later block use the new set. At ``P = 128`` the last write lands at the end of cycle
+  ``d + 11``, so the fill has no clock to spare there. The generator checks at elaboration that
+  ``N/32 + 4`` does not exceed 12.
 * ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
   block of the new set, so that kd_timing can restart its acquisition on it.
 * A decision cancels the flip of any earlier decision that has not flipped yet, so only the
@@ -421,6 +430,46 @@ loop needed 505 of its 512 clocks to lock.
 * The banks are registers, not a RAM, because all ``N`` entries are read in every clock. Bank 0
   resets to ``1024 + 0j``, which is the set of the reset CD value 0, and the select resets to
   bank 0. Bank 1 is always written before its first use.
+
+Slices
+------
+
+Every datapath that repeats per bin, lane or output sample is a slice module with one body for
+all its instances, so ``make synth`` maps it once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - content
+   * - ``kd_cdcomp_bin``
+     - ``N``
+     - pre-adds, the three products and the rounded results of one bin of both polarizations,
+       and the saturation flag of its exported bins (registers 13 to 15)
+   * - ``kd_cdcomp_keep``
+     - ``S``
+     - rounding and saturation of one kept sample of both polarizations and its flag (the first
+       output register)
+   * - ``kd_cdcomp_bank``
+     - ``N``
+     - both coefficient banks of one bin and the read select
+   * - ``kd_cdcomp_coef_lookup``
+     - 32
+     - the quarter-wave lookup of one generator lane, with the lookup register
+
+The phase accumulators of the 32 lanes stay in ``kd_cdcomp_coef``. Each lane multiplies the
+registered CD by two constants of its own, which synthesis folds into shift-add multipliers. A
+slice would have to take them as ports and become a full 16 x 40 multiplier per constant, or
+hold 32 different bodies. The lanes also share the CD and bias registers, and a slice boundary
+would cut the multiply and the three-operand phase add away from them. ``kd_cdcomp_scan`` is
+control and holds no repeated datapath.
+
+The saturation flags of the output samples are reduced in the register after the keep slices
+(``OUT_STAGES`` is at least 5 at every ``P``). The flags of the bins are registers in the bin
+slices at register 15, and their reduction drives ``cdcomp_ctrl_sat`` without a further
+register, so the event stays in the clock of its bins. This is an OR of ``N`` flags, an AND and
+an OR between the slice registers and the unit port.
 
 Saturation event
 ----------------
