@@ -62,34 +62,20 @@ module kd_frame
   end
 
   // QUANTIZED INPUT
-  // Rounded, not truncated, because a floor bias skews the differential angle of a rotated
-  // constellation. Invalid words enter as zeros, and LOS counts as not clean.
+  // LOS counts as not clean.
   kd_frame_zq_t [NPOL-1:0][P-1:0] zq_s1;
   logic                           live_s1;
   logic                           clean_s1;
   pos_t                           stream_s1;
 
-  function automatic logic signed [ZQ_W-1:0] quantize(input logic signed [SYM_W-1:0] value);
-    logic signed [SYM_W:0] rounded;
-    rounded = ((SYM_W + 1)'(value) + (SYM_W + 1)'(2 ** (ZQ_SHIFT - 1))) >>> ZQ_SHIFT;
-    if (rounded > (SYM_W + 1)'(2 ** (ZQ_W - 1) - 1)) begin
-      return ZQ_W'(2 ** (ZQ_W - 1) - 1);
-    end else if (rounded < -(SYM_W + 1)'(2 ** (ZQ_W - 1))) begin
-      return ZQ_W'(-(2 ** (ZQ_W - 1)));
-    end
-    return ZQ_W'(rounded);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        if (mimo_frame_sb.valid) begin
-          zq_s1[pol][lane].re <= quantize(mimo_frame_data[pol][lane].re);
-          zq_s1[pol][lane].im <= quantize(mimo_frame_data[pol][lane].im);
-        end else begin
-          zq_s1[pol][lane] <= '0;
-        end
-      end
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_quantize
+    for (genvar lane = 0; lane < P; lane++) begin : g_lane
+      kd_frame_quantize u_quantize (
+          .clk                 (clk),
+          .mimo_quantize_valid (mimo_frame_sb.valid),
+          .mimo_quantize_symbol(mimo_frame_data[pol][lane]),
+          .quantize_frame_zq_s1(zq_s1[pol][lane])
+      );
     end
   end
 
@@ -214,33 +200,48 @@ module kd_frame
   logic                   result_ready;
   logic                   result_clean;
   logic                   result_over;
-  pos_t        [NPOL-1:0] found_start;
-  signed_pos_t            found_skew;
+  pos_t                   found_start_q;  // output X
+  signed_pos_t            found_skew_q;
+  logic                   skew_close_q;
+  pos_t                   position_base_q;
   logic                   first_good;
   logic                   confirm_good;
   logic signed [     2:0] align_y_next;
   logic signed [     2:0] align_x_next;
   pos_t                   origin_next;
+  pos_t                   position_next;
 
   assign result_ready = &result_seen;
   assign result_clean = &fine_clean;
   assign result_over  = &fine_over;
 
+  // The starts and their skew are registered a clock ahead of the decision. A fine result holds
+  // from its done pulse and result_ready rises a clock after the later one, so the registers hold
+  // final values when the decision reads them. The position base is taken a clock early, so it
+  // carries one more P.
+  always_ff @(posedge clk) begin
+    pos_t        start_x;
+    signed_pos_t skew;
+    start_x = fine_centre[0] + pos_t'(signed_pos_t'(fine_offset[0]));
+    skew = signed_pos_t'(fine_centre[0] - fine_centre[1])
+        + (signed_pos_t'(fine_offset[0]) - signed_pos_t'(fine_offset[1]));
+    found_start_q   <= start_x;
+    found_skew_q    <= skew;
+    skew_close_q    <= skew <= signed_pos_t'(MAX_SKEW) && skew >= -signed_pos_t'(MAX_SKEW);
+    position_base_q <= stream_s0 + pos_t'(3 * P) - start_x;
+  end
+
   always_comb begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      found_start[pol] = fine_centre[pol] + pos_t'(signed_pos_t'(fine_offset[pol]));
-    end
-    found_skew = signed_pos_t'(found_start[0] - found_start[1]);
     first_good = result_over && fine_ref[0][0] != fine_ref[1][0]
-        && fine_ref[0][1] == fine_ref[1][1]
-        && found_skew <= signed_pos_t'(MAX_SKEW) && found_skew >= -signed_pos_t'(MAX_SKEW);
+        && fine_ref[0][1] == fine_ref[1][1] && skew_close_q;
     confirm_good = result_over && fine_offset[0] == '0 && fine_offset[1] == '0
         && fine_ref[0] == {frame_demap_conj, frame_demap_swap}
         && fine_ref[1] == {frame_demap_conj, !frame_demap_swap};
     // Y is delayed by ceil(skew / 2) and X takes the rest, so both starts land on one origin.
-    align_y_next = 3'((found_skew + signed_pos_t'(1)) >>> 1);
-    align_x_next = align_y_next - 3'(found_skew);
-    origin_next = found_start[0] + pos_t'(signed_pos_t'(align_x_next));
+    align_y_next = 3'((found_skew_q + signed_pos_t'(1)) >>> 1);
+    align_x_next = align_y_next - 3'(found_skew_q);
+    origin_next = found_start_q + pos_t'(signed_pos_t'(align_x_next));
+    position_next = position_base_q - pos_t'(signed_pos_t'(align_x_next));
   end
 
   // LOCK STATE
@@ -357,7 +358,7 @@ module kd_frame
                 fine_arm             <= '1;
                 fine_centre          <= {origin_next, origin_next};
                 cordic_start         <= 1'b1;
-                frame_mimo_pos       <= stream_s0 + pos_t'(2 * P) - origin_next;
+                frame_mimo_pos       <= position_next;
                 frame_mimo_pos_valid <= 1'b1;
                 frame_mimo_align[0]  <= align_x_next;
                 frame_mimo_align[1]  <= align_y_next;

@@ -81,17 +81,10 @@ module kd_frame_detect
 
   // WORD PIPELINE
   kd_frame_zq_t [P-1:0] zq_s2;
-  kd_frame_zq_t [P-1:0] zq_half_s2;
-  kd_frame_zq_t [P-1:0] zq_full_s2;
 
   always_ff @(posedge clk) begin
     zq_s2 <= frame_detect_zq_s1;
   end
-
-  // Words from before the first write read as zero on both sides of the running sums, which
-  // keeps the sums consistent and keeps unwritten RAM out of them.
-  assign zq_half_s2 = mask_half_s2 ? '0 : history_half_s2;
-  assign zq_full_s2 = mask_full_s2 ? '0 : history_full_s2;
 
   // CLEAN RUN
   // A window of 256 symbols ending in this word reaches back at most 2*HALF_WORDS words.
@@ -121,55 +114,28 @@ module kd_frame_detect
     end
   end
 
-  // PRODUCTS
-  // a * conj(b) with three multiplies: k1 = br(ar + ai), k2 = ar(-bi - br), k3 = ai(br - bi).
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef struct packed {
-    product_t k1;
-    product_t k2;
-    product_t k3;
-  } gauss_t;
+  // LANE UPDATES
+  kd_frame_zq_t [P-1:0] zq_half_s2;
+  kd_frame_zq_t [P-1:0] zq_full_s2;
+  window_t      [P-1:0] step_re_s4;
+  window_t      [P-1:0] step_im_s4;
+  window_t      [P-1:0] step_energy_s4;
 
-  function automatic gauss_t conj_product(input kd_frame_zq_t a, input kd_frame_zq_t b);
-    gauss_t result;
-    result.k1 = PRODUCT_W'(b.re * (PRODUCT_W'(a.re) + PRODUCT_W'(a.im)));
-    result.k2 = PRODUCT_W'(a.re * (-PRODUCT_W'(b.im) - PRODUCT_W'(b.re)));
-    result.k3 = PRODUCT_W'(a.im * (PRODUCT_W'(b.re) - PRODUCT_W'(b.im)));
-    return result;
-  endfunction
+  assign zq_half_s2 = history_half_s2;
+  assign zq_full_s2 = history_full_s2;
 
-  gauss_t [P-1:0]                   lag_new_s3;  // z(n) conj(z(n-128))
-  gauss_t [P-1:0]                   lag_old_s3;  // z(n-128) conj(z(n-256))
-  logic   [P-1:0][1:0][POWER_W-1:0] power_new_s3;
-  logic   [P-1:0][1:0][POWER_W-1:0] power_old_s3;
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      lag_new_s3[lane]      <= conj_product(zq_s2[lane], zq_half_s2[lane]);
-      lag_old_s3[lane]      <= conj_product(zq_half_s2[lane], zq_full_s2[lane]);
-      power_new_s3[lane][0] <= POWER_W'(zq_s2[lane].re * zq_s2[lane].re);
-      power_new_s3[lane][1] <= POWER_W'(zq_s2[lane].im * zq_s2[lane].im);
-      power_old_s3[lane][0] <= POWER_W'(zq_full_s2[lane].re * zq_full_s2[lane].re);
-      power_old_s3[lane][1] <= POWER_W'(zq_full_s2[lane].im * zq_full_s2[lane].im);
-    end
-  end
-
-  // WINDOW UPDATES
-  // Per symbol the correlation window gains d(n) and loses d(n-128), and the energy window
-  // (256 symbols) gains |z(n)|^2 and loses |z(n-256)|^2.
-  window_t [P-1:0] step_re_s4;
-  window_t [P-1:0] step_im_s4;
-  window_t [P-1:0] step_energy_s4;
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      step_re_s4[lane] <= WINDOW_W'(lag_new_s3[lane].k1 - lag_new_s3[lane].k3)
-          - WINDOW_W'(lag_old_s3[lane].k1 - lag_old_s3[lane].k3);
-      step_im_s4[lane] <= WINDOW_W'(lag_new_s3[lane].k1 + lag_new_s3[lane].k2)
-          - WINDOW_W'(lag_old_s3[lane].k1 + lag_old_s3[lane].k2);
-      step_energy_s4[lane] <= WINDOW_W'(power_new_s3[lane][0]) + WINDOW_W'(power_new_s3[lane][1])
-          - WINDOW_W'(power_old_s3[lane][0]) - WINDOW_W'(power_old_s3[lane][1]);
-    end
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    kd_frame_detect_lane u_lane (
+        .clk                       (clk),
+        .detect_lane_zq_s2         (zq_s2[lane]),
+        .detect_lane_half_s2       (zq_half_s2[lane]),
+        .detect_lane_full_s2       (zq_full_s2[lane]),
+        .detect_lane_mask_half_s2  (mask_half_s2),
+        .detect_lane_mask_full_s2  (mask_full_s2),
+        .lane_detect_step_re_s4    (step_re_s4[lane]),
+        .lane_detect_step_im_s4    (step_im_s4[lane]),
+        .lane_detect_step_energy_s4(step_energy_s4[lane])
+    );
   end
 
   // PREFIX SUMS
@@ -227,11 +193,11 @@ module kd_frame_detect
   window_t                carry_re;
   window_t                carry_im;
   window_t                carry_energy;
-  window_t [       P-1:0] window_re_w0;
-  window_t [       P-1:0] window_im_w0;
-  window_t [       P-1:0] window_energy_w0;
   logic                   clean_w0;
+  logic                   clean_w1;
   logic    [SF_POS_W-1:0] stream_w0;
+  logic    [SF_POS_W-1:0] stream_w1;
+  logic    [SF_POS_W-1:0] stream_w2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,10 +205,16 @@ module kd_frame_detect
       carry_im     <= '0;
       carry_energy <= '0;
       clean_w0     <= 1'b0;
+      clean_w1     <= 1'b0;
       stream_w0    <= '0;
+      stream_w1    <= '0;
+      stream_w2    <= '0;
     end else begin
       clean_w0  <= clean_track[TRACK_STAGES-1];
+      clean_w1  <= clean_w0;
       stream_w0 <= stream_track[TRACK_STAGES-1];
+      stream_w1 <= stream_w0;
+      stream_w2 <= stream_w1;
       if (live_track[TRACK_STAGES-1]) begin
         carry_re     <= carry_re + prefix_re[P-1];
         carry_im     <= carry_im + prefix_im[P-1];
@@ -251,72 +223,24 @@ module kd_frame_detect
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      window_re_w0[lane]     <= carry_re + prefix_re[lane];
-      window_im_w0[lane]     <= carry_im + prefix_im[lane];
-      window_energy_w0[lane] <= carry_energy + prefix_energy[lane];
-    end
-  end
+  // POSITION TESTS
+  logic [P-1:0]                  over_w2;
+  logic [P-1:0][MAGNITUDE_W-1:0] magnitude_w2;
 
-  // SQUARES
-  typedef logic signed [SQUARE_IN_W-1:0] square_in_t;
-  typedef logic [SQUARE_IN_W-1:0] energy_in_t;
-  typedef logic [2*SQUARE_IN_W-1:0] square_t;
-
-  square_t [       P-1:0] square_re_w1;
-  square_t [       P-1:0] square_im_w1;
-  square_t [       P-1:0] square_energy_w1;
-  logic                   clean_w1;
-  logic    [SF_POS_W-1:0] stream_w1;
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      square_in_t re;
-      square_in_t im;
-      energy_in_t energy;
-      re     = square_in_t'(window_re_w0[lane] >>> SQUARE_SHIFT);
-      im     = square_in_t'(window_im_w0[lane] >>> SQUARE_SHIFT);
-      energy = window_energy_w0[lane][SQUARE_SHIFT+:SQUARE_IN_W];
-      square_re_w1[lane]     <= square_t'(re * re);
-      square_im_w1[lane]     <= square_t'(im * im);
-      square_energy_w1[lane] <= square_t'(energy * energy);
-    end
-  end
-
-  // THRESHOLD
-  // A position counts when 16 |C|^2 >= E^2, where E sums |z|^2 over both halves.
-  logic [P-1:0][MAGNITUDE_W-1:0] magnitude_w1;
-
-  always_comb begin
-    for (int lane = 0; lane < P; lane++) begin
-      magnitude_w1[lane] = MAGNITUDE_W'(square_re_w1[lane]) + MAGNITUDE_W'(square_im_w1[lane]);
-    end
-  end
-
-  logic [       P-1:0]                  over_w2;
-  logic [       P-1:0][MAGNITUDE_W-1:0] magnitude_w2;
-  logic [SF_POS_W-1:0]                  stream_w2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clean_w1  <= 1'b0;
-      stream_w1 <= '0;
-      over_w2   <= '0;
-      stream_w2 <= '0;
-    end else begin
-      clean_w1  <= clean_w0;
-      stream_w1 <= stream_w0;
-      stream_w2 <= stream_w1;
-      for (int lane = 0; lane < P; lane++) begin
-        over_w2[lane] <= clean_w1 && ((MAGNITUDE_W + DETECT_SHIFT)'(magnitude_w1[lane])
-            << DETECT_SHIFT) >= (MAGNITUDE_W + DETECT_SHIFT)'(square_energy_w1[lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    magnitude_w2 <= magnitude_w1;
+  for (genvar lane = 0; lane < P; lane++) begin : g_test
+    kd_frame_detect_test u_test (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .detect_test_carry_re     (carry_re),
+        .detect_test_carry_im     (carry_im),
+        .detect_test_carry_energy (carry_energy),
+        .detect_test_prefix_re    (prefix_re[lane]),
+        .detect_test_prefix_im    (prefix_im[lane]),
+        .detect_test_prefix_energy(prefix_energy[lane]),
+        .detect_test_clean_w1     (clean_w1),
+        .test_detect_over_w2      (over_w2[lane]),
+        .test_detect_magnitude_w2 (magnitude_w2[lane])
+    );
   end
 
   // BEST LANE OF THE WORD

@@ -28,54 +28,26 @@ module kd_frame_fine
   localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
   localparam int ARGMAX_STAGES = ($clog2(NMETRIC) + 1) / 2;
   localparam int COLUMNS = P + 2 * SPAN;  // lane minus candidate, shifted to 0..
-  localparam int TERM_W = DIFF_W;
-  localparam int TREE_W = TERM_W + LANE_W;
-  localparam int ENERGY_IN_W = POWER_W + 1;
-  localparam int ENERGY_TREE_W = ENERGY_IN_W + LANE_W;
-  localparam int LANE_DATA_W = 2 * DIFF_W + POWER_W;
-
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  localparam int ENERGY_TREE_W = FINE_ENERGY_IN_W + LANE_W;
 
   // DIFFERENTIAL PRODUCTS
-  // u(n) = z(n) conj(z(n-1)) with three multiplies, as in the detector.
-  kd_frame_zq_t                           last_s1;  // lane P-1 of the previous word
-  product_t     [P-1:0]                   k1_s2;
-  product_t     [P-1:0]                   k2_s2;
-  product_t     [P-1:0]                   k3_s2;
-  logic         [P-1:0][1:0][POWER_W-1:0] power_s2;
+  // Lane 0 takes lane P-1 of the previous word as its neighbour.
+  kd_frame_zq_t                          last_s1;
+  logic         [P-1:0][FINE_LANE_W-1:0] lane_s3;  // u.re, u.im, |z|^2
+  logic         [P-1:0][FINE_LANE_W-1:0] lane_prev_s3;
 
   always_ff @(posedge clk) begin
     last_s1 <= frame_fine_zq_s1[P-1];
-    for (int lane = 0; lane < P; lane++) begin
-      kd_frame_zq_t a;
-      kd_frame_zq_t b;
-      a = frame_fine_zq_s1[lane];
-      b = (lane == 0) ? last_s1 : frame_fine_zq_s1[(lane+P-1)%P];
-      k1_s2[lane] <= PRODUCT_W'(b.re * (PRODUCT_W'(a.re) + PRODUCT_W'(a.im)));
-      k2_s2[lane] <= PRODUCT_W'(a.re * (-PRODUCT_W'(b.im) - PRODUCT_W'(b.re)));
-      k3_s2[lane] <= PRODUCT_W'(a.im * (PRODUCT_W'(b.re) - PRODUCT_W'(b.im)));
-      power_s2[lane][0] <= POWER_W'(a.re * a.re);
-      power_s2[lane][1] <= POWER_W'(a.im * a.im);
-    end
   end
 
-  logic [P-1:0][LANE_DATA_W-1:0] lane_s3;  // u.re, u.im, |z|^2
-  logic [P-1:0][LANE_DATA_W-1:0] lane_prev_s3;
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      product_t re;
-      product_t im;
-      re = k1_s2[lane] - k3_s2[lane];
-      im = k1_s2[lane] + k2_s2[lane];
-      lane_s3[lane] <= {
-        diff_t'(re >>> DIFF_SHIFT),
-        diff_t'(im >>> DIFF_SHIFT),
-        power_s2[lane][0] + power_s2[lane][1]
-      };
-    end
-    lane_prev_s3 <= lane_s3;
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    kd_frame_fine_lane u_lane (
+        .clk                (clk),
+        .fine_lane_zq_s1    (frame_fine_zq_s1[lane]),
+        .fine_lane_before_s1((lane == 0) ? last_s1 : frame_fine_zq_s1[(lane+P-1)%P]),
+        .lane_fine_data_s3  (lane_s3[lane]),
+        .lane_fine_prev_s3  (lane_prev_s3[lane])
+    );
   end
 
   logic                live_s2;
@@ -168,11 +140,11 @@ module kd_frame_fine
   end
 
   // ALIGNMENT
-  logic [P-1:0][LANE_DATA_W-1:0] aligned_a0;
+  logic [P-1:0][FINE_LANE_W-1:0] aligned_a0;
 
   kd_frame_rotate #(
       .LANES(P),
-      .WIDTH(LANE_DATA_W)
+      .WIDTH(FINE_LANE_W)
   ) u_rotate (
       .clk         (clk),
       .rotate_in   ({lane_s3, lane_prev_s3}),
@@ -223,59 +195,44 @@ module kd_frame_fine
   assign control_a0 = control_rotate[ROTATE_STAGES-1];
 
   // TERMS
-  // Reference step j^m removes as a multiply by j^-m. The conjugate reference has step -m.
-  function automatic logic [2*TERM_W-1:0] rotate_term(input diff_t re, input diff_t im,
-                                                      input logic [1:0] step);
-    case (step)
-      2'd0:    return {re, im};
-      2'd1:    return {im, -re};
-      2'd2:    return {-re, -im};
-      default: return {-im, re};
-    endcase
-  endfunction
+  logic signed [          DIFF_W-1:0] term_re    [NMETRIC] [P];
+  logic signed [          DIFF_W-1:0] term_im    [NMETRIC] [P];
+  logic signed [FINE_ENERGY_IN_W-1:0] term_energy[      P];
 
-  logic signed [     TERM_W-1:0] term_re    [NMETRIC][P];
-  logic signed [     TERM_W-1:0] term_im    [NMETRIC][P];
-  logic signed [ENERGY_IN_W-1:0] term_energy[P];
+  for (genvar lane = 0; lane < P; lane++) begin : g_term
+    code_t [        1:0][ NCAND-1:0] codes;
+    logic  [NMETRIC-1:0][DIFF_W-1:0] lane_re;
+    logic  [NMETRIC-1:0][DIFF_W-1:0] lane_im;
 
-  always_comb begin
-    for (int candidate = 0; candidate < NCAND; candidate++) begin
-      for (int reference = 0; reference < NREF; reference++) begin
-        for (int lane = 0; lane < P; lane++) begin
-          code_t code;
-          diff_t re;
-          diff_t im;
-          logic [1:0] step;
-          logic [METRIC_INDEX_W-1:0] metric;
-          metric = METRIC_INDEX_W'(candidate * NREF + reference);
-          code = control_a0.column[reference%2][lane-candidate+2*SPAN];
-          step = (reference >= 2) ? 2'(-code[1:0]) : code[1:0];
-          re = aligned_a0[lane][LANE_DATA_W-1-:DIFF_W];
-          im = aligned_a0[lane][POWER_W+:DIFF_W];
-          if (code[2]) begin
-            {term_re[metric][lane], term_im[metric][lane]} = rotate_term(re, im, step);
-          end else begin
-            term_re[metric][lane] = '0;
-            term_im[metric][lane] = '0;
-          end
-        end
-      end
+    for (genvar column = 0; column < NCAND; column++) begin : g_column
+      assign codes[0][column] = control_a0.column[0][lane+column];
+      assign codes[1][column] = control_a0.column[1][lane+column];
     end
-    for (int lane = 0; lane < P; lane++) begin
-      term_energy[lane] = control_a0.energy_lane[lane]
-          ? ENERGY_IN_W'(aligned_a0[lane][POWER_W-1:0]) : '0;
+
+    kd_frame_fine_term u_term (
+        .fine_term_data     (aligned_a0[lane]),
+        .fine_term_codes    (codes),
+        .fine_term_energy_on(control_a0.energy_lane[lane]),
+        .term_fine_re       (lane_re),
+        .term_fine_im       (lane_im),
+        .term_fine_energy   (term_energy[lane])
+    );
+
+    for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
+      assign term_re[metric][lane] = lane_re[metric];
+      assign term_im[metric][lane] = lane_im[metric];
     end
   end
 
   // LANE SUMS
-  logic signed [TREE_W-1:0] word_re[NMETRIC];
-  logic signed [TREE_W-1:0] word_im[NMETRIC];
-  logic signed [ENERGY_TREE_W-1:0]             word_energy;
+  logic signed [  FINE_TREE_W-1:0] word_re     [NMETRIC];
+  logic signed [  FINE_TREE_W-1:0] word_im     [NMETRIC];
+  logic signed [ENERGY_TREE_W-1:0] word_energy;
 
   for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
     kd_frame_tree #(
         .COUNT(P),
-        .IN_W (TERM_W)
+        .IN_W (DIFF_W)
     ) u_tree_re (
         .clk     (clk),
         .tree_in (term_re[metric]),
@@ -284,7 +241,7 @@ module kd_frame_fine
 
     kd_frame_tree #(
         .COUNT(P),
-        .IN_W (TERM_W)
+        .IN_W (DIFF_W)
     ) u_tree_im (
         .clk     (clk),
         .tree_in (term_im[metric]),
@@ -294,7 +251,7 @@ module kd_frame_fine
 
   kd_frame_tree #(
       .COUNT(P),
-      .IN_W (ENERGY_IN_W)
+      .IN_W (FINE_ENERGY_IN_W)
   ) u_tree_energy (
       .clk     (clk),
       .tree_in (term_energy),
@@ -325,20 +282,28 @@ module kd_frame_fine
   // ACCUMULATION
   typedef logic signed [FINE_SUM_W-1:0] sum_t;
 
-  sum_t [      NMETRIC-1:0] sum_re;
-  sum_t [      NMETRIC-1:0] sum_im;
-  logic [FINE_ENERGY_W-1:0] sum_energy;
-  logic                     sum_clean;
-  logic                     sum_done;
+  sum_t [      NMETRIC-1:0]                 sum_re;
+  sum_t [      NMETRIC-1:0]                 sum_im;
+  logic [      NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
+  logic [FINE_ENERGY_W-1:0]                 sum_energy;
+  logic                                     sum_clean;
+  logic                                     sum_done;
+
+  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_accumulate
+    kd_frame_fine_metric u_metric (
+        .clk                     (clk),
+        .fine_metric_word_re     (word_re[metric]),
+        .fine_metric_word_im     (word_im[metric]),
+        .fine_metric_add         (active_tree[TREE_STAGES-1]),
+        .fine_metric_restart     (first_tree[TREE_STAGES-1]),
+        .metric_fine_sum_re      (sum_re[metric]),
+        .metric_fine_sum_im      (sum_im[metric]),
+        .metric_fine_magnitude_m2(magnitude_m2[metric])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (active_tree[TREE_STAGES-1]) begin
-      for (int metric = 0; metric < NMETRIC; metric++) begin
-        sum_re[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_re[metric]) +
-            FINE_SUM_W'(word_re[metric]);
-        sum_im[metric] <= (first_tree[TREE_STAGES-1] ? '0 : sum_im[metric]) +
-            FINE_SUM_W'(word_im[metric]);
-      end
       sum_energy <= (first_tree[TREE_STAGES-1] ? '0 : sum_energy) + FINE_ENERGY_W'(word_energy);
     end
   end
@@ -351,28 +316,6 @@ module kd_frame_fine
       sum_done <= active_tree[TREE_STAGES-1] && last_tree[TREE_STAGES-1] && !frame_fine_cancel;
       if (active_tree[TREE_STAGES-1]) begin
         sum_clean <= clean_tree[TREE_STAGES-1] && (first_tree[TREE_STAGES-1] || sum_clean);
-      end
-    end
-  end
-
-  // MAGNITUDES
-  // max(|re|, |im|) + min(|re|, |im|) / 2 ranks the candidates, within 12 percent.
-  typedef logic [FINE_SUM_W-1:0] abs_t;
-
-  abs_t [NMETRIC-1:0]                 abs_re_m1;
-  abs_t [NMETRIC-1:0]                 abs_im_m1;
-  logic [NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
-
-  always_ff @(posedge clk) begin
-    for (int metric = 0; metric < NMETRIC; metric++) begin
-      abs_re_m1[metric] <= sum_re[metric][FINE_SUM_W-1] ? abs_t'(-sum_re[metric])
-          : abs_t'(sum_re[metric]);
-      abs_im_m1[metric] <= sum_im[metric][FINE_SUM_W-1] ? abs_t'(-sum_im[metric])
-          : abs_t'(sum_im[metric]);
-      if (abs_re_m1[metric] >= abs_im_m1[metric]) begin
-        magnitude_m2[metric] <= FINE_MAG_W'(abs_re_m1[metric]) + FINE_MAG_W'(abs_im_m1[metric] >> 1);
-      end else begin
-        magnitude_m2[metric] <= FINE_MAG_W'(abs_im_m1[metric]) + FINE_MAG_W'(abs_re_m1[metric] >> 1);
       end
     end
   end

@@ -44,6 +44,9 @@ package kd_frame_pkg;
   localparam int ENERGY_FIRST = SPAN + 1;  // aligned index of k = 1 at offset 0
   localparam int ENERGY_LAST = SPAN + TRAIN_LEN - 1;
   localparam int CODE_LEN = FINE_WORDS * P + 2 * SPAN;
+  localparam int FINE_LANE_W = 2 * DIFF_W + POWER_W;  // u.re, u.im, |z|^2
+  localparam int FINE_TREE_W = DIFF_W + LANE_W;  // one metric summed over a word
+  localparam int FINE_ENERGY_IN_W = POWER_W + 1;
 
   // QUADRANT
   localparam int QUAD_SUM_W = 24;

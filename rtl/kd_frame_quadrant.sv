@@ -52,29 +52,19 @@ module kd_frame_quadrant
   end
 
   // TERMS
-  // c conj(t) for t = (1 - 2 c0) + j (1 - 2 c1), with the Q sign flipped for the conjugate.
   logic signed [TERM_W-1:0] term_re_q1[P];
   logic signed [TERM_W-1:0] term_im_q1[P];
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      logic signed [TERM_W-1:0] re;
-      logic signed [TERM_W-1:0] im;
-      logic negative_i;
-      logic negative_q;
-      re = TERM_W'(cpr_quadrant_data[lane].re);
-      im = TERM_W'(cpr_quadrant_data[lane].im);
-      negative_i = reference_bits[2*lane];
-      negative_q = reference_bits[2*lane+1] ^ frame_quadrant_conj;
-      if (!in_training[lane]) begin
-        term_re_q1[lane] <= '0;
-        term_im_q1[lane] <= '0;
-      end else begin
-        term_re_q1[lane] <= known_term(cpr_quadrant_data[lane], reference_bits[2*lane+:2],
-                                       frame_quadrant_conj);
-        term_im_q1[lane] <= (negative_i ? -im : im) - (negative_q ? -re : re);
-      end
-    end
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    kd_frame_quadrant_lane u_lane (
+        .clk                   (clk),
+        .cpr_lane_symbol       (cpr_quadrant_data[lane]),
+        .quadrant_lane_bits    (reference_bits[2*lane+:2]),
+        .quadrant_lane_training(in_training[lane]),
+        .quadrant_lane_conj    (frame_quadrant_conj),
+        .lane_quadrant_re_q1   (term_re_q1[lane]),
+        .lane_quadrant_im_q1   (term_im_q1[lane])
+    );
   end
 
   logic signed [TREE_W-1:0] word_re;

@@ -62,12 +62,19 @@ rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
 rtl/kd_frame_cordic_stage.sv
 rtl/kd_frame_detect.sv
+rtl/kd_frame_detect_lane.sv
+rtl/kd_frame_detect_test.sv
 rtl/kd_frame_fine.sv
+rtl/kd_frame_fine_lane.sv
+rtl/kd_frame_fine_metric.sv
+rtl/kd_frame_fine_term.sv
 rtl/kd_frame_noise.sv
 rtl/kd_frame_normalize.sv
 rtl/kd_frame_pilot.sv
 rtl/kd_frame_prefix.sv
 rtl/kd_frame_quadrant.sv
+rtl/kd_frame_quadrant_lane.sv
+rtl/kd_frame_quantize.sv
 rtl/kd_frame_rotate.sv
 rtl/kd_frame_tree.sv
 rtl/kd_frame_window.sv

@@ -391,6 +391,57 @@ arithmetic pipeline that runs once per superframe. Its multiplies are 11 x 11, 1
 18 x 18 and 19 x 16 bits, each in a stage of its own. The result is ready about 22 clocks
 after the word holding the last pilot.
 
+Slices and timing
+-----------------
+
+Everything that repeats per lane, position or metric sits in a slice module with one body for
+all its instances, and the cross-lane reductions (prefix sums, adder trees, argmax and the
+rotation) keep their own modules, registered after every two levels. ``make synth`` therefore
+maps each of these once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances per output
+     - content
+   * - ``kd_frame_quantize``
+     - P
+     - rounded 6-bit copy of one symbol (the unit has one per output and lane)
+   * - ``kd_frame_detect_lane``
+     - P
+     - delay-line masks, the two lag products and the energies, then the window updates
+   * - ``kd_frame_detect_test``
+     - P
+     - window sums from the carry and the prefix, squares, threshold test
+   * - ``kd_frame_fine_lane``
+     - P
+     - differential product and energy of one lane, and the same lane one word earlier
+   * - ``kd_frame_fine_term``
+     - P
+     - the 68 reference terms of one aligned lane (no register)
+   * - ``kd_frame_fine_metric``
+     - 68
+     - accumulation and ranking magnitude of one metric
+   * - ``kd_frame_quadrant_lane``
+     - P
+     - training correlation term of one lane at the phase-search output
+
+Each window update of the detector is two levels of two-input adds, with the sum of the two new
+terms and the sum of the two old terms formed side by side before their difference. No stage
+holds a four-input add in a chain.
+
+The lock decision does not add the fine offsets and skews in the clock in which it uses them.
+The exact start of output X, the skew of the two starts, the skew range test and the position
+base (the stream count plus 3P minus the start of X) are registered every clock from the fine
+results. Both results are held from their done pulses, and ``result_ready`` rises at least one
+clock after the later one, so the registers always hold the final values when the decision reads
+them. The decision itself adds only the 3-bit aligner values to the start and to the position
+base. Every output keeps its clock.
+
+The pilot slots of the noise estimate stay inside ``kd_frame_pilot``, because there are at most
+two per word.
+
 Unit testbench
 --------------
 

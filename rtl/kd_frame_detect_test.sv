@@ -1,0 +1,74 @@
+// Window sums and normalized correlation test of one detector position.
+module kd_frame_detect_test
+  import kd_frame_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic signed [   WINDOW_W-1:0] detect_test_carry_re,       // windows at lane P-1 before
+    input  logic signed [   WINDOW_W-1:0] detect_test_carry_im,
+    input  logic signed [   WINDOW_W-1:0] detect_test_carry_energy,
+    input  logic signed [   WINDOW_W-1:0] detect_test_prefix_re,
+    input  logic signed [   WINDOW_W-1:0] detect_test_prefix_im,
+    input  logic signed [   WINDOW_W-1:0] detect_test_prefix_energy,
+    input  logic                          detect_test_clean_w1,
+    output logic                          test_detect_over_w2,
+    output logic        [MAGNITUDE_W-1:0] test_detect_magnitude_w2
+);
+
+  typedef logic signed [WINDOW_W-1:0] window_t;
+  typedef logic signed [SQUARE_IN_W-1:0] square_in_t;
+  typedef logic [SQUARE_IN_W-1:0] energy_in_t;
+  typedef logic [2*SQUARE_IN_W-1:0] square_t;
+
+  // RUNNING SUMS
+  window_t window_re_w0;
+  window_t window_im_w0;
+  // The square reads the energy bits between the shift and the top, which the window never
+  // reaches.
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_t window_energy_w0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    window_re_w0     <= detect_test_carry_re + detect_test_prefix_re;
+    window_im_w0     <= detect_test_carry_im + detect_test_prefix_im;
+    window_energy_w0 <= detect_test_carry_energy + detect_test_prefix_energy;
+  end
+
+  // SQUARES
+  square_t square_re_w1;
+  square_t square_im_w1;
+  square_t square_energy_w1;
+
+  always_ff @(posedge clk) begin
+    square_in_t re;
+    square_in_t im;
+    energy_in_t energy;
+    re     = square_in_t'(window_re_w0 >>> SQUARE_SHIFT);
+    im     = square_in_t'(window_im_w0 >>> SQUARE_SHIFT);
+    energy = window_energy_w0[SQUARE_SHIFT+:SQUARE_IN_W];
+    square_re_w1     <= square_t'(re * re);
+    square_im_w1     <= square_t'(im * im);
+    square_energy_w1 <= square_t'(energy * energy);
+  end
+
+  // THRESHOLD
+  // A position counts when 16 |C|^2 >= E^2, where E sums |z|^2 over both halves.
+  logic [MAGNITUDE_W-1:0] magnitude_w1;
+
+  assign magnitude_w1 = MAGNITUDE_W'(square_re_w1) + MAGNITUDE_W'(square_im_w1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_detect_over_w2 <= 1'b0;
+    end else begin
+      test_detect_over_w2 <= detect_test_clean_w1 && ((MAGNITUDE_W + DETECT_SHIFT)'(magnitude_w1)
+          << DETECT_SHIFT) >= (MAGNITUDE_W + DETECT_SHIFT)'(square_energy_w1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    test_detect_magnitude_w2 <= magnitude_w1;
+  end
+
+endmodule

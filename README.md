@@ -183,7 +183,8 @@ The -562 ps path is the first half of that path (the second half ends in the rea
 the two halves have not been timed as one. A kd_mimo symbol slice alone gave 83,902 cells and
 +886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
 the square root through the CORDIC input select, from runs of the same flow outside `make synth`
-that the kd_mimo and kd_dgd notes record. The figures have no wires or placement, and a chain of
+that the kd_mimo and kd_dgd notes record. That root now passes a register before the select, and
+the kd_dgd figures have not been measured again. The figures have no wires or placement, and a chain of
 logic through two modules shows as two port-to-port paths and is not proven either way.
 
 ## Known issues
@@ -246,5 +247,8 @@ Weaknesses and gaps:
 - The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
   generator is gone, and rows 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
   the table).
+- Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
+  kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
+  `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
 - The netlist test from X in Icarus has not been run.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
