@@ -21,10 +21,14 @@ rtl/kd_adapt_singular.sv
 rtl/kd_adapt_tap_store.sv
 rtl/kd_adapt_window.sv
 rtl/kd_cdcomp.sv
+rtl/kd_cdcomp_bank.sv
 rtl/kd_cdcomp_bfly2.sv
 rtl/kd_cdcomp_bfly4.sv
+rtl/kd_cdcomp_bin.sv
 rtl/kd_cdcomp_coef.sv
+rtl/kd_cdcomp_coef_lookup.sv
 rtl/kd_cdcomp_fft.sv
+rtl/kd_cdcomp_keep.sv
 rtl/kd_cdcomp_scan.sv
 rtl/kd_cdcomp_twiddle.sv
 rtl/kd_cpr.sv
@@ -58,12 +62,19 @@ rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
 rtl/kd_frame_cordic_stage.sv
 rtl/kd_frame_detect.sv
+rtl/kd_frame_detect_lane.sv
+rtl/kd_frame_detect_test.sv
 rtl/kd_frame_fine.sv
+rtl/kd_frame_fine_lane.sv
+rtl/kd_frame_fine_metric.sv
+rtl/kd_frame_fine_term.sv
 rtl/kd_frame_noise.sv
 rtl/kd_frame_normalize.sv
 rtl/kd_frame_pilot.sv
 rtl/kd_frame_prefix.sv
 rtl/kd_frame_quadrant.sv
+rtl/kd_frame_quadrant_lane.sv
+rtl/kd_frame_quantize.sv
 rtl/kd_frame_rotate.sv
 rtl/kd_frame_tree.sv
 rtl/kd_frame_window.sv
