@@ -178,8 +178,8 @@ module kd_timing
 
   // RESAMPLER AND FINE PHASE
   kd_smp_t [NPOL-1:0][T2-1:0] timing_resamp_data_s4;
-  logic    [NPOL-1:0]         timing_resamp_sat_s4;
-  logic    [NPOL-1:0]         timing_farrow_sat_s2;
+  logic    [NPOL-1:0][T2-1:0] timing_resamp_sat_s4;
+  logic    [NPOL-1:0][T2-1:0] timing_farrow_sat_s2;
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_timing_resamp u_resamp (
@@ -202,7 +202,8 @@ module kd_timing
   end
 
   // SATURATION EVENTS
-  // Data flags carry no reset, so they only count on a valid word.
+  // Data flags carry no reset, so they only count on a valid word. Every slice registers its own
+  // flag, so the OR across the lanes is the only logic ahead of this register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_ctrl_sat <= 1'b0;

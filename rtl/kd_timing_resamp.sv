@@ -6,54 +6,30 @@ module kd_timing_resamp
     input  logic             clk,
     input  kd_smp_t [ S-1:0] resamp_in_data,
     output kd_smp_t [T2-1:0] resamp_out_data_s4,
-    output logic             resamp_out_sat_s4
+    output logic    [T2-1:0] resamp_out_sat_s4
 );
 
   localparam int HIST = RESAMP_TAPS - 1;  // samples kept from the previous word
-  localparam int PROD_W = SMP_W + RESAMP_COEF_W;
-  localparam int SUM4_W = PROD_W + 2;
-  localparam int SUM16_W = PROD_W + 4;
-  localparam int FRAC = 10;  // coefficient 1.0 = 1024
 
-  typedef struct packed {
-    logic signed [PROD_W-1:0] re;
-    logic signed [PROD_W-1:0] im;
-  } prod_t;
-
-  typedef struct packed {
-    logic signed [SUM4_W-1:0] re;
-    logic signed [SUM4_W-1:0] im;
-  } sum4_t;
-
-  typedef struct packed {
-    logic signed [SUM16_W-1:0] re;
-    logic signed [SUM16_W-1:0] im;
-  } sum16_t;
-
-  function automatic int phase_of(int index);
-    return (RESAMP_DOWN * index) % RESAMP_UP;
-  endfunction
-
-  // Position of input sample floor(5m/8) in the history-extended window.
-  function automatic int base_of(int index);
-    return (RESAMP_DOWN * index) / RESAMP_UP + HIST;
-  endfunction
-
-  function automatic logic signed [SMP_W-1:0] round_sat(input logic signed [SUM16_W-1:0] value,
-                                                        output logic sat);
-    logic signed [SUM16_W-1:0] rounded;
-    rounded = (value + SUM16_W'(1 << (FRAC - 1))) >>> FRAC;
-    sat = 1'b0;
-    if (rounded > SUM16_W'((1 << (SMP_W - 1)) - 1)) begin
-      sat = 1'b1;
-      return SMP_W'((1 << (SMP_W - 1)) - 1);
+  // PHASE SYMMETRY
+  // The prototype filter is symmetric, so phase 7 - p holds the taps of phase p in reverse order.
+  // Outputs of phases 4 to 7 therefore use the slice of the mirrored phase with their samples
+  // reversed, which halves the number of distinct slices. Elaboration stops if the table loses
+  // the symmetry.
+  function automatic bit coef_mirrored();
+    for (int phase = 0; phase < RESAMP_UP; phase++) begin
+      for (int tap = 0; tap < RESAMP_TAPS; tap++) begin
+        if (RESAMP_COEF[phase][tap] != RESAMP_COEF[RESAMP_UP-1-phase][RESAMP_TAPS-1-tap]) begin
+          return 1'b0;
+        end
+      end
     end
-    if (rounded < -SUM16_W'((1 << (SMP_W - 1)) - 1)) begin
-      sat = 1'b1;
-      return -SMP_W'((1 << (SMP_W - 1)) - 1);
-    end
-    return rounded[SMP_W-1:0];
+    return 1'b1;
   endfunction
+
+  if (!coef_mirrored()) begin : g_coef_check
+    $error("RESAMP_COEF phases p and 7 - p are not mirror images");
+  end
 
   // HISTORY
   kd_smp_t [  HIST-1:0] resamp_hist_data_s0;
@@ -65,66 +41,29 @@ module kd_timing_resamp
 
   assign resamp_window_data = {resamp_in_data, resamp_hist_data_s0};
 
-  // PRODUCTS
-  prod_t [T2-1:0][RESAMP_TAPS-1:0] resamp_prod_s1;
+  // OUTPUT SLICES
+  // Output m takes phase 5m mod 8 and input samples floor(5m/8) - j of the extended window.
+  for (genvar out = 0; out < T2; out++) begin : g_out
+    localparam int PHASE = (RESAMP_DOWN * out) % RESAMP_UP;
+    localparam int BASE = (RESAMP_DOWN * out) / RESAMP_UP + HIST;
+    localparam bit MIRROR = PHASE >= RESAMP_UP / 2;
+    localparam int SLICE_PHASE = MIRROR ? RESAMP_UP - 1 - PHASE : PHASE;
 
-  always_ff @(posedge clk) begin
-    for (int out = 0; out < T2; out++) begin
-      for (int tap = 0; tap < RESAMP_TAPS; tap++) begin
-        resamp_prod_s1[out][tap].re <= PROD_W'(resamp_window_data[base_of(
-            out
-        )-tap].re) * PROD_W'(RESAMP_COEF[phase_of(
-            out
-        )][tap]);
-        resamp_prod_s1[out][tap].im <= PROD_W'(resamp_window_data[base_of(
-            out
-        )-tap].im) * PROD_W'(RESAMP_COEF[phase_of(
-            out
-        )][tap]);
-      end
+    kd_smp_t [RESAMP_TAPS-1:0] data;
+
+    for (genvar tap = 0; tap < RESAMP_TAPS; tap++) begin : g_tap
+      localparam int SOURCE = MIRROR ? RESAMP_TAPS - 1 - tap : tap;
+      assign data[tap] = resamp_window_data[BASE-SOURCE];
     end
-  end
 
-  // ADDER TREE
-  sum4_t  [T2-1:0][3:0] resamp_sum_s2;
-  sum16_t [T2-1:0]      resamp_sum_s3;
-
-  always_ff @(posedge clk) begin
-    for (int out = 0; out < T2; out++) begin
-      for (int group = 0; group < 4; group++) begin
-        resamp_sum_s2[out][group].re <= SUM4_W'(resamp_prod_s1[out][4*group].re)
-            + SUM4_W'(resamp_prod_s1[out][4*group+1].re) + SUM4_W'(resamp_prod_s1[out][4*group+2].re)
-            + SUM4_W'(resamp_prod_s1[out][4*group+3].re);
-        resamp_sum_s2[out][group].im <= SUM4_W'(resamp_prod_s1[out][4*group].im)
-            + SUM4_W'(resamp_prod_s1[out][4*group+1].im) + SUM4_W'(resamp_prod_s1[out][4*group+2].im)
-            + SUM4_W'(resamp_prod_s1[out][4*group+3].im);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int out = 0; out < T2; out++) begin
-      resamp_sum_s3[out].re <= SUM16_W'(resamp_sum_s2[out][0].re) + SUM16_W'(resamp_sum_s2[out][1].re)
-          + SUM16_W'(resamp_sum_s2[out][2].re) + SUM16_W'(resamp_sum_s2[out][3].re);
-      resamp_sum_s3[out].im <= SUM16_W'(resamp_sum_s2[out][0].im) + SUM16_W'(resamp_sum_s2[out][1].im)
-          + SUM16_W'(resamp_sum_s2[out][2].im) + SUM16_W'(resamp_sum_s2[out][3].im);
-    end
-  end
-
-  // ROUND AND SATURATE
-  logic [T2-1:0][1:0] resamp_sat;
-  kd_smp_t [T2-1:0] resamp_round;
-
-  always_comb begin
-    for (int out = 0; out < T2; out++) begin
-      resamp_round[out].re = round_sat(resamp_sum_s3[out].re, resamp_sat[out][0]);
-      resamp_round[out].im = round_sat(resamp_sum_s3[out].im, resamp_sat[out][1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    resamp_out_data_s4 <= resamp_round;
-    resamp_out_sat_s4  <= |resamp_sat;
+    kd_timing_resamp_sample #(
+        .PHASE(SLICE_PHASE)
+    ) u_sample (
+        .clk               (clk),
+        .sample_in_data    (data),
+        .sample_out_data_s4(resamp_out_data_s4[out]),
+        .sample_out_sat_s4 (resamp_out_sat_s4[out])
+    );
   end
 
 endmodule

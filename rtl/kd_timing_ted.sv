@@ -2,6 +2,7 @@
 module kd_timing_ted
   import kd_pkg::*;
   import kd_timing_pkg::*;
+  import kd_timing_ted_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -16,21 +17,10 @@ module kd_timing_ted
 );
 
   // SIZES
-  localparam int P_INDEX = $clog2(P / 16);
-  localparam int LAG = TED_LAG[P_INDEX];
-  localparam int FIRST = TED_FIRST[P_INDEX];
-  localparam int NPAIR = TED_LAST[P_INDEX] - FIRST + 1;
-  localparam int TREE = 64;  // pairs the four-stage tree can take
-  localparam int NPROD = 4;  // XX*, XY*, YX*, YY*
-  localparam logic [ANGLE_W-1:0] BIAS = ANGLE_W'(TED_BIAS[P_INDEX]);
-
-  localparam int PRE_W = BIN_W + 2;
-  localparam int MUL_W = BIN_W + PRE_W;
-  localparam int PROD_W = MUL_W + 1;
-  localparam int CORR_W = PROD_W + 6;
+  localparam logic [ANGLE_W-1:0] BIAS = ANGLE_W'(TED_BIAS[TED_P_INDEX]);
   localparam int WINDOW = 256 / P;  // blocks summed
   localparam int WINDOW_LOG = $clog2(WINDOW);
-  localparam int WIDE_W = CORR_W + 4;
+  localparam int WIDE_W = TED_CORR_W + 4;
   localparam int NORM_W = 16;  // correlation after the first normalization
   localparam int DMUL_W = 2 * NORM_W + 1;
   localparam int DET_W = DMUL_W + 2;
@@ -41,31 +31,6 @@ module kd_timing_ted
   localparam int MAG_W = CORDIC_W + 16;
   localparam int CSTAGES = CORDIC_ITER / 2;
   localparam int DEPTH = 21;  // bins to error
-
-  typedef logic signed [BIN_W-1:0] bin_comp_t;
-
-  typedef struct packed {
-    logic signed [BIN_W-1:0] a;
-    logic signed [BIN_W-1:0] b;
-    logic signed [PRE_W-1:0] a_plus_b;
-  } first_t;
-
-  typedef struct packed {
-    logic signed [BIN_W-1:0] c;
-    logic signed [PRE_W-1:0] minus_d_minus_c;
-    logic signed [PRE_W-1:0] c_minus_d;
-  } second_t;
-
-  typedef struct packed {
-    logic signed [MUL_W-1:0] k1;
-    logic signed [MUL_W-1:0] k2;
-    logic signed [MUL_W-1:0] k3;
-  } mul_t;
-
-  typedef struct packed {
-    logic signed [CORR_W-1:0] re;
-    logic signed [CORR_W-1:0] im;
-  } corr_t;
 
   typedef struct packed {
     logic signed [WIDE_W-1:0] re;
@@ -100,114 +65,51 @@ module kd_timing_ted
     end
   end
 
-  // B1 PRE-ADD
+  // B1 B2 PAIR PRODUCTS
   // Bin k pairs with bin k - LAG, which wraps to the negative half of the block.
-  first_t  [NPOL-1:0][NPAIR-1:0] ted_first_b1;
-  second_t [NPOL-1:0][NPAIR-1:0] ted_second_b1;
+  kd_ted_mul_t [TED_NPROD-1:0][TED_NPAIR-1:0] ted_mul_b2;
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int pair = 0; pair < NPAIR; pair++) begin
-        ted_first_b1[pol][pair].a <= ted_in_bins[pol][FIRST+pair].re;
-        ted_first_b1[pol][pair].b <= ted_in_bins[pol][FIRST+pair].im;
-        ted_first_b1[pol][pair].a_plus_b <= PRE_W'(ted_in_bins[pol][FIRST+pair].re)
-            + PRE_W'(ted_in_bins[pol][FIRST+pair].im);
-        ted_second_b1[pol][pair].c <= ted_in_bins[pol][FIRST+pair-LAG+N].re;
-        ted_second_b1[pol][pair].minus_d_minus_c <= -PRE_W'(ted_in_bins[pol][FIRST+pair-LAG+N].im)
-            - PRE_W'(ted_in_bins[pol][FIRST+pair-LAG+N].re);
-        ted_second_b1[pol][pair].c_minus_d <= PRE_W'(ted_in_bins[pol][FIRST+pair-LAG+N].re)
-            - PRE_W'(ted_in_bins[pol][FIRST+pair-LAG+N].im);
-      end
+  for (genvar pair = 0; pair < TED_NPAIR; pair++) begin : g_pair
+    kd_bin_t     [     NPOL-1:0] bin;
+    kd_bin_t     [     NPOL-1:0] lag_bin;
+    kd_ted_mul_t [TED_NPROD-1:0] mul_b2;
+
+    for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+      assign bin[pol]     = ted_in_bins[pol][TED_PAIR_FIRST+pair];
+      assign lag_bin[pol] = ted_in_bins[pol][TED_PAIR_FIRST+pair-TED_PAIR_LAG+N];
+    end
+
+    kd_timing_ted_pair u_pair (
+        .clk            (clk),
+        .pair_in_bin    (bin),
+        .pair_in_lag_bin(lag_bin),
+        .pair_out_mul_b2(mul_b2)
+    );
+
+    for (genvar prod = 0; prod < TED_NPROD; prod++) begin : g_prod
+      assign ted_mul_b2[prod][pair] = mul_b2[prod];
     end
   end
 
-  // B2 MULTIPLY
-  // Product index 2*f + g is the first polarization f times the conjugate of g.
-  mul_t [NPROD-1:0][NPAIR-1:0] ted_mul_b2;
+  // B3 TO B6 SUM OVER THE PAIRS
+  kd_ted_corr_t [TED_NPROD-1:0] ted_corr_b6;
 
-  always_ff @(posedge clk) begin
-    for (int prod = 0; prod < NPROD; prod++) begin
-      for (int pair = 0; pair < NPAIR; pair++) begin
-        ted_mul_b2[prod][pair].k1 <= MUL_W'(ted_second_b1[prod%2][pair].c)
-            * MUL_W'(ted_first_b1[prod/2][pair].a_plus_b);
-        ted_mul_b2[prod][pair].k2 <= MUL_W'(ted_first_b1[prod/2][pair].a)
-            * MUL_W'(ted_second_b1[prod%2][pair].minus_d_minus_c);
-        ted_mul_b2[prod][pair].k3 <= MUL_W'(ted_first_b1[prod/2][pair].b)
-            * MUL_W'(ted_second_b1[prod%2][pair].c_minus_d);
-      end
-    end
-  end
-
-  // B3 POST-ADD AND FIRST TREE LEVEL
-  corr_t [NPAIR-1:0][ NPROD-1:0] ted_prod;
-  corr_t [NPROD-1:0][TREE/2-1:0] ted_sum_b3;
-
-  always_comb begin
-    for (int prod = 0; prod < NPROD; prod++) begin
-      for (int pair = 0; pair < NPAIR; pair++) begin
-        ted_prod[pair][prod].re = CORR_W'(ted_mul_b2[prod][pair].k1) - CORR_W'(ted_mul_b2[prod][pair].k3);
-        ted_prod[pair][prod].im = CORR_W'(ted_mul_b2[prod][pair].k1) + CORR_W'(ted_mul_b2[prod][pair].k2);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int prod = 0; prod < NPROD; prod++) begin
-      for (int group = 0; group < TREE / 2; group++) begin
-        ted_sum_b3[prod][group] <= '0;
-        if (2 * group < NPAIR) begin
-          ted_sum_b3[prod][group] <= ted_prod[2*group][prod];
-        end
-        if (2 * group + 1 < NPAIR) begin
-          ted_sum_b3[prod][group].re <= ted_prod[2*group][prod].re + ted_prod[2*group+1][prod].re;
-          ted_sum_b3[prod][group].im <= ted_prod[2*group][prod].im + ted_prod[2*group+1][prod].im;
-        end
-      end
-    end
-  end
-
-  // B4 B5 TREE, TWO LEVELS PER STAGE
-  corr_t [NPROD-1:0][ TREE/8-1:0] ted_sum_b4;
-  corr_t [NPROD-1:0][TREE/32-1:0] ted_sum_b5;
-
-  always_ff @(posedge clk) begin
-    for (int prod = 0; prod < NPROD; prod++) begin
-      for (int group = 0; group < TREE / 8; group++) begin
-        ted_sum_b4[prod][group].re <= ted_sum_b3[prod][4*group].re + ted_sum_b3[prod][4*group+1].re
-            + ted_sum_b3[prod][4*group+2].re + ted_sum_b3[prod][4*group+3].re;
-        ted_sum_b4[prod][group].im <= ted_sum_b3[prod][4*group].im + ted_sum_b3[prod][4*group+1].im
-            + ted_sum_b3[prod][4*group+2].im + ted_sum_b3[prod][4*group+3].im;
-      end
-      for (int group = 0; group < TREE / 32; group++) begin
-        ted_sum_b5[prod][group].re <= ted_sum_b4[prod][4*group].re + ted_sum_b4[prod][4*group+1].re
-            + ted_sum_b4[prod][4*group+2].re + ted_sum_b4[prod][4*group+3].re;
-        ted_sum_b5[prod][group].im <= ted_sum_b4[prod][4*group].im + ted_sum_b4[prod][4*group+1].im
-            + ted_sum_b4[prod][4*group+2].im + ted_sum_b4[prod][4*group+3].im;
-      end
-    end
-  end
-
-  // B6 LAST TREE LEVEL
-  // A block that is not clean enters the window as zero.
-  corr_t [NPROD-1:0] ted_corr_b6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ted_corr_b6 <= '0;
-    end else begin
-      for (int prod = 0; prod < NPROD; prod++) begin
-        ted_corr_b6[prod].re <= ted_valid[4] ? ted_sum_b5[prod][0].re + ted_sum_b5[prod][1].re : '0;
-        ted_corr_b6[prod].im <= ted_valid[4] ? ted_sum_b5[prod][0].im + ted_sum_b5[prod][1].im : '0;
-      end
-    end
+  for (genvar prod = 0; prod < TED_NPROD; prod++) begin : g_tree
+    kd_timing_ted_tree u_tree (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .tree_in_mul_b2  (ted_mul_b2[prod]),
+        .tree_in_clean_b5(ted_valid[4]),
+        .tree_out_corr_b6(ted_corr_b6[prod])
+    );
   end
 
   // B7 B8 SLIDING SUM OVER WINDOW BLOCKS
   // The running sum is exact, so a block leaves it exactly WINDOW clocks after it entered.
-  corr_t [WINDOW-1:0][NPROD-1:0] ted_corr_hist;
-  corr_t [NPROD-1:0] ted_diff_b7;
-  wide_t [NPROD-1:0] ted_sum;
-  wide_t [NPROD-1:0] ted_corr_b8;
+  kd_ted_corr_t [WINDOW-1:0][TED_NPROD-1:0] ted_corr_hist;
+  kd_ted_corr_t [TED_NPROD-1:0] ted_diff_b7;
+  wide_t [TED_NPROD-1:0] ted_sum;
+  wide_t [TED_NPROD-1:0] ted_corr_b8;
   logic [WIDE_W-2:0] ted_corr_bits;
   logic [WIDE_W-2:0] ted_corr_bits_b8;
 
@@ -220,7 +122,7 @@ module kd_timing_ted
       for (int block = 1; block < WINDOW; block++) begin
         ted_corr_hist[block] <= ted_corr_hist[block-1];
       end
-      for (int prod = 0; prod < NPROD; prod++) begin
+      for (int prod = 0; prod < TED_NPROD; prod++) begin
         ted_diff_b7[prod].re <= ted_corr_b6[prod].re - ted_corr_hist[WINDOW-1][prod].re;
         ted_diff_b7[prod].im <= ted_corr_b6[prod].im - ted_corr_hist[WINDOW-1][prod].im;
       end
@@ -229,7 +131,7 @@ module kd_timing_ted
 
   always_comb begin
     ted_corr_bits = '0;
-    for (int prod = 0; prod < NPROD; prod++) begin
+    for (int prod = 0; prod < TED_NPROD; prod++) begin
       ted_sum[prod].re = ted_corr_b8[prod].re + WIDE_W'(ted_diff_b7[prod].re);
       ted_sum[prod].im = ted_corr_b8[prod].im + WIDE_W'(ted_diff_b7[prod].im);
       ted_corr_bits = ted_corr_bits | fold_wide(ted_sum[prod].re) | fold_wide(ted_sum[prod].im);
@@ -248,9 +150,9 @@ module kd_timing_ted
 
   // B9 FIRST NORMALIZATION
   // Right shift only, so the largest component fits NORM_W bits.
-  logic  [SHIFT1_W-1:0] ted_shift1;
-  logic  [SHIFT1_W-1:0] ted_shift1_b9;
-  norm_t [   NPROD-1:0] ted_norm_b9;
+  logic  [ SHIFT1_W-1:0] ted_shift1;
+  logic  [ SHIFT1_W-1:0] ted_shift1_b9;
+  norm_t [TED_NPROD-1:0] ted_norm_b9;
 
   always_comb begin
     ted_shift1 = '0;
@@ -263,7 +165,7 @@ module kd_timing_ted
 
   always_ff @(posedge clk) begin
     ted_shift1_b9 <= ted_shift1;
-    for (int prod = 0; prod < NPROD; prod++) begin
+    for (int prod = 0; prod < TED_NPROD; prod++) begin
       ted_norm_b9[prod].re <= NORM_W'(ted_corr_b8[prod].re >>> ted_shift1);
       ted_norm_b9[prod].im <= NORM_W'(ted_corr_b8[prod].im >>> ted_shift1);
     end

@@ -11,6 +11,7 @@ rtl/kd_frame_pkg.sv
 rtl/kd_ingest_pkg.sv
 rtl/kd_ingest_skew_pkg.sv
 rtl/kd_timing_pkg.sv
+rtl/kd_timing_ted_pkg.sv
 rtl/kd_adapt.sv
 rtl/kd_adapt_cog.sv
 rtl/kd_adapt_error.sv
@@ -80,8 +81,12 @@ rtl/kd_reset_sync.sv
 rtl/kd_sb_pipe.sv
 rtl/kd_timing.sv
 rtl/kd_timing_farrow.sv
+rtl/kd_timing_farrow_sample.sv
 rtl/kd_timing_loop.sv
 rtl/kd_timing_resamp.sv
+rtl/kd_timing_resamp_sample.sv
 rtl/kd_timing_ted.sv
+rtl/kd_timing_ted_pair.sv
+rtl/kd_timing_ted_tree.sv
 rtl/kd_timing_weights.sv
 rtl/kd_top.sv

@@ -11,8 +11,9 @@ latency is longer, but it is one constant per build.
 
 The RTL is split into ``kd_timing`` (configuration copy, sideband, padding),
 ``kd_timing_resamp`` and ``kd_timing_farrow`` (one polarization each), ``kd_timing_ted``,
-``kd_timing_loop`` and ``kd_timing_weights``. The constant tables live in ``kd_timing_pkg``,
-which ``rtl/gen/gen_kd_timing.py`` writes.
+``kd_timing_loop`` and ``kd_timing_weights``, with the slices listed below. The constant tables
+live in ``kd_timing_pkg``, which ``rtl/gen/gen_kd_timing.py`` writes. The detector pairing,
+widths and types shared by its slices are in ``kd_timing_ted_pkg``.
 
 Pipeline
 --------
@@ -44,6 +45,66 @@ output sideband is the input sideband delayed by 16 clocks, except that ``clean`
 the clean bits of the word and of the word before it, because both the resampler (15 samples of
 history) and the interpolator (4 samples of history, all from the same previous input word) reach
 back exactly one word.
+
+Slices
+------
+
+Every datapath that repeats per output or per bin pair is a slice module in a generate loop, so
+the hierarchical synthesis maps each distinct slice once, whatever P is. Every slice registers
+its outputs and takes its inputs from registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - one instance per
+     - stages
+     - instances at P = 16
+     - instances at P = 128
+   * - ``kd_timing_resamp_sample``
+     - resampler output
+     - resampler 1 to 4
+     - 64
+     - 512
+   * - ``kd_timing_farrow_sample``
+     - interpolator output
+     - interpolator 1 and 2
+     - 64
+     - 512
+   * - ``kd_timing_ted_pair``
+     - bin pair
+     - B1, B2
+     - 6
+     - 44
+   * - ``kd_timing_ted_tree``
+     - cross product (XX*, XY*, YX*, YY*)
+     - B3 to B6
+     - 4
+     - 4
+
+The resampler slice takes its filter phase as a parameter, so its coefficients are constants
+inside the slice. The prototype filter is symmetric, and phase ``7 - p`` holds the taps of phase
+``p`` in reverse order. Outputs of phases 4 to 7 therefore use the slice of phase ``7 - p`` with
+their sixteen samples in reverse order. The sums are exact, so no output bit changes. This leaves four distinct resampler
+slices (phases 0 to 3) with 128 instances each at P = 128. ``kd_timing_resamp`` stops
+elaboration if the coefficient table ever loses the symmetry.
+
+The interpolator slice has one body for all its instances. The weights and the stencil select
+are ports shared by every instance, and the slice picks its five stencil samples itself.
+
+The pair slice forms the pre-adds and the twelve multiplies of one bin pair, for both
+polarizations. Each tree sums one cross product over all pairs, with the three multiplier
+outputs summed separately. It adds one level in B3, two levels in each of B4 and B5, and the last
+level in B6, where the post-add follows and a block that is not clean is replaced by zero. B3
+thus holds a single adder level behind the slice boundary. Every sum wraps at the same width, so
+the result equals that of a post-add per pair. The tree is sized for up to 64 pairs, so its depth
+is the same at every P.
+
+The window sum, the normalizations, the determinant, the CORDIC and the metric work on four
+correlations at every P and stay in ``kd_timing_ted``.
+
+Each slice registers its own saturation flag. The OR of the 4P flags of each kind is the only
+logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``.
 
 Configuration
 -------------
@@ -176,9 +237,9 @@ bins of the two polarizations and ``k' = (k - LAG) mod N``:
 
    C_fg = sum over k of F[k] * conj(G[k'])     for (f, g) = XX, XY, YX, YY
 
-Each product is a three-multiply complex product (B1 pre-add, B2 multiply, B3 post-add), so the
-result is exact. A block that is not clean (``valid & clean`` of ``cdcomp_timing_bins_sb``) enters
-as zero. The four sums are then summed again over the last ``WINDOW`` blocks with an exact
+Each product is a three-multiply complex product (B1 pre-add, B2 multiply), and the post-add is
+applied once to the sums over the pairs (B6), so the result is exact. A block that is not clean
+(``valid & clean`` of ``cdcomp_timing_bins_sb``) enters as zero. The four sums are then summed again over the last ``WINDOW`` blocks with an exact
 running sum (B7, B8), so the window holds about 100 bin pairs at P = 16 and the estimate is not
 dominated by single blocks.
 

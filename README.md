@@ -236,6 +236,9 @@ Weaknesses and gaps:
   hold, so its acquisition differs from the design's.
 - The register read returns monitors and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY
   from the clock before the access (register map).
+- kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
+  and interpolator multiplies and the detector's window subtract (B7) each start at a module
+  boundary, where the synthesis budget leaves half the period.
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
   not on a set the adaptive equalizer converged to.
 - kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
