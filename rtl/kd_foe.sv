@@ -2,7 +2,6 @@
 module kd_foe
   import kd_pkg::*;
   import kd_regs_pkg::*;
-  import kd_foe_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,11 +26,7 @@ module kd_foe
 
   localparam int INDEX_W = 10;  // table phase, 2*pi = 1024
   localparam int QUADRANT_W = 2;
-  localparam int OFFSET_W = INDEX_W - QUADRANT_W;
-  localparam int PAIR_W = SYM_W + 1;  // re + im
   localparam int TABLE_W = 12;
-  localparam int PRODUCT_W = 27;
-  localparam int FRACTION = 11;  // table 1.0 = 2**11
   localparam int STAGES = FOE_DEPTH;
   localparam int FRACTION_W = 16;  // loop integrator fraction
   localparam int FREQ_W = NCO_W + FRACTION_W;
@@ -42,9 +37,6 @@ module kd_foe
   localparam int BLANK = 24;  // clocks from a load to the first estimate that contains it
   localparam int BLANK_W = $clog2(BLANK + 1);
 
-  typedef logic signed [SYM_W-1:0] sample_t;
-  typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic [NCO_W-1:0] phase_t;
   typedef logic signed [TABLE_W:0] difference_t;
   typedef logic signed [FREQ_W-1:0] freq_t;
@@ -64,18 +56,6 @@ module kd_foe
       kp_shift: FOE_KP_SHIFT_RESET,
       ki_shift: FOE_KI_SHIFT_RESET
   };
-
-  typedef struct packed {
-    sample_t re;
-    sample_t im;
-    pair_t   both;  // re + im
-  } operand_t;
-
-  typedef struct packed {
-    product_t cos_sum;  // cos * (re + im)
-    product_t re_sum;   // re * (cos + sin)
-    product_t im_diff;  // im * (cos - sin)
-  } partial_t;
 
   // SIDEBAND, PHASE AND INCREMENT
   kd_sb_t   [STAGES-1:0] foe_sb_q;
@@ -220,14 +200,7 @@ module kd_foe
   assign foe_adapt_inc   = foe_inc_q[STAGES-2];
   assign foe_ctrl_inc    = foe_inc_q[STAGES-2];
 
-  // STAGE 1: INPUT
-  kd_sym_t [NPOL-1:0][P-1:0] foe_sym_s1;
-
-  always_ff @(posedge clk) begin
-    foe_sym_s1 <= mimo_foe_data;
-  end
-
-  // STAGE 2: LANE OFFSETS AND PRE-ADD
+  // LANE OFFSETS
   // The lane number is a constant, so this folds to at most four shifted terms.
   function automatic phase_t lane_offset(input phase_t increment, input int lane);
     phase_t total = '0;
@@ -245,144 +218,54 @@ module kd_foe
     return total;
   endfunction
 
-  phase_t   [   P-1:0]        foe_offset_s2;
-  phase_t                     foe_base_s2;
-  operand_t [NPOL-1:0][P-1:0] foe_operand_s2;
+  // STAGE 2: WORD PHASE
+  phase_t foe_base_s2;
 
   always_ff @(posedge clk) begin
     foe_base_s2 <= nco_phase + phase_t'(1 << (NCO_W - INDEX_W - 1));
-    for (int lane = 0; lane < P; lane++) begin
-      foe_offset_s2[lane] <= lane_offset(nco_inc, lane);
-      for (int pol = 0; pol < NPOL; pol++) begin
-        foe_operand_s2[pol][lane].re <= foe_sym_s1[pol][lane].re;
-        foe_operand_s2[pol][lane].im <= foe_sym_s1[pol][lane].im;
-        foe_operand_s2[pol][lane].both <= PAIR_W'(foe_sym_s1[pol][lane].re)
-                                       + PAIR_W'(foe_sym_s1[pol][lane].im);
-      end
-    end
   end
 
-  // STAGE 3: TABLE INDEX
-  logic [P-1:0][INDEX_W-1:0] foe_index_s3;
-  operand_t [NPOL-1:0][P-1:0] foe_operand_s3;
+  // LANE AND SYMBOL SLICES
+  logic [NPOL-1:0][P-1:0] foe_sat_s5;
 
-  always_ff @(posedge clk) begin
-    foe_operand_s3 <= foe_operand_s2;
-    for (int lane = 0; lane < P; lane++) begin
-      foe_index_s3[lane] <= INDEX_W'((foe_base_s2 + foe_offset_s2[lane]) >> (NCO_W - INDEX_W));
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    phase_t                       offset_s1;
+    logic        [   TABLE_W-1:0] cos_s4;
+    logic        [   TABLE_W-1:0] cos_sin_s4;
+    difference_t                  cos_less_sin_s4;
+    logic        [QUADRANT_W-1:0] quadrant_s5;
+
+    assign offset_s1 = lane_offset(nco_inc, lane);
+
+    kd_foe_phase u_phase (
+        .clk                  (clk),
+        .phase_base_s2        (foe_base_s2),
+        .phase_offset_s1      (offset_s1),
+        .phase_cos_s4         (cos_s4),
+        .phase_cos_sin_s4     (cos_sin_s4),
+        .phase_cos_less_sin_s4(cos_less_sin_s4),
+        .phase_quadrant_s5    (quadrant_s5)
+    );
+
+    for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+      kd_foe_rotate u_rotate (
+          .clk                   (clk),
+          .rotate_symbol_s0      (mimo_foe_data[pol][lane]),
+          .rotate_cos_s4         (cos_s4),
+          .rotate_cos_sin_s4     (cos_sin_s4),
+          .rotate_cos_less_sin_s4(cos_less_sin_s4),
+          .rotate_quadrant_s5    (quadrant_s5),
+          .rotate_symbol_s6      (foe_cpr_data[pol][lane]),
+          .rotate_sat_s5         (foe_sat_s5[pol][lane])
+      );
     end
-  end
-
-  // STAGE 4: TABLE LOOKUP
-  logic        [   P-1:0][   TABLE_W-1:0] foe_cos_s4;
-  logic        [   P-1:0][   TABLE_W-1:0] foe_cos_sin_s4;
-  difference_t [   P-1:0]                 foe_cos_less_sin_s4;
-  logic        [   P-1:0][QUADRANT_W-1:0] foe_quadrant_s4;
-  operand_t    [NPOL-1:0][         P-1:0] foe_operand_s4;
-
-  always_ff @(posedge clk) begin
-    foe_operand_s4 <= foe_operand_s3;
-    for (int lane = 0; lane < P; lane++) begin
-      automatic logic [OFFSET_W-1:0] entry = foe_index_s3[lane][OFFSET_W-1:0];
-      foe_cos_s4[lane]          <= FOE_COS[entry];
-      foe_cos_sin_s4[lane]      <= FOE_SUM[entry];
-      foe_cos_less_sin_s4[lane] <= FOE_DIFF[entry];
-      foe_quadrant_s4[lane]     <= foe_index_s3[lane][INDEX_W-1-:QUADRANT_W];
-    end
-  end
-
-  // STAGE 5: THREE MULTIPLIES
-  partial_t [NPOL-1:0][P-1:0] foe_partial_s5;
-  logic [P-1:0][QUADRANT_W-1:0] foe_quadrant_s5;
-
-  always_ff @(posedge clk) begin
-    foe_quadrant_s5 <= foe_quadrant_s4;
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        automatic operand_t operand = foe_operand_s4[pol][lane];
-        foe_partial_s5[pol][lane].cos_sum <= product_t'(operand.both)
-                                           * product_t'({1'b0, foe_cos_s4[lane]});
-        foe_partial_s5[pol][lane].re_sum <= product_t'(operand.re)
-                                          * product_t'({1'b0, foe_cos_sin_s4[lane]});
-        foe_partial_s5[pol][lane].im_diff <= product_t'(operand.im)
-                                           * product_t'(foe_cos_less_sin_s4[lane]);
-      end
-    end
-  end
-
-  // STAGE 6: QUADRANT, ROUND, SATURATE
-  // The quarter turn is taken on the exact sums, so rounding is the same in every quadrant.
-  function automatic sample_t round_saturate(input product_t plus, input product_t minus,
-                                             output logic saturated);
-    product_t total;
-    total = (plus - minus + product_t'(1 << (FRACTION - 1))) >>> FRACTION;
-    saturated = (total > product_t'(2 ** (SYM_W - 1) - 1)) || (total < -product_t'(2 ** (SYM_W - 1)));
-    if (total > product_t'(2 ** (SYM_W - 1) - 1)) begin
-      return sample_t'(2 ** (SYM_W - 1) - 1);
-    end else if (total < -product_t'(2 ** (SYM_W - 1))) begin
-      return sample_t'(-(2 ** (SYM_W - 1)));
-    end
-    return sample_t'(total);
-  endfunction
-
-  kd_sym_t [NPOL-1:0][P-1:0] foe_rotated_s5;
-  logic                      foe_sat_s5;
-
-  always_comb begin
-    foe_sat_s5 = 1'b0;
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        automatic partial_t part = foe_partial_s5[pol][lane];
-        automatic product_t re_plus;
-        automatic product_t re_minus;
-        automatic product_t im_plus;
-        automatic product_t im_minus;
-        automatic logic     re_saturated;
-        automatic logic     im_saturated;
-
-        // re = re*cos + im*sin = cos_sum - im_diff, im = im*cos - re*sin = cos_sum - re_sum
-        case (foe_quadrant_s5[lane])
-          2'd0: begin
-            re_plus  = part.cos_sum;
-            re_minus = part.im_diff;
-            im_plus  = part.cos_sum;
-            im_minus = part.re_sum;
-          end
-          2'd1: begin
-            re_plus  = part.cos_sum;
-            re_minus = part.re_sum;
-            im_plus  = part.im_diff;
-            im_minus = part.cos_sum;
-          end
-          2'd2: begin
-            re_plus  = part.im_diff;
-            re_minus = part.cos_sum;
-            im_plus  = part.re_sum;
-            im_minus = part.cos_sum;
-          end
-          default: begin
-            re_plus  = part.re_sum;
-            re_minus = part.cos_sum;
-            im_plus  = part.cos_sum;
-            im_minus = part.im_diff;
-          end
-        endcase
-        foe_rotated_s5[pol][lane].re = round_saturate(re_plus, re_minus, re_saturated);
-        foe_rotated_s5[pol][lane].im = round_saturate(im_plus, im_minus, im_saturated);
-        foe_sat_s5 = foe_sat_s5 | re_saturated | im_saturated;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    foe_cpr_data <= foe_rotated_s5;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foe_ctrl_sat <= 1'b0;
     end else begin
-      foe_ctrl_sat <= foe_sb_q[STAGES-2].valid && foe_sat_s5;
+      foe_ctrl_sat <= foe_sb_q[STAGES-2].valid && (|foe_sat_s5);
     end
   end
 

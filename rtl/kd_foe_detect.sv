@@ -13,73 +13,15 @@ module kd_foe_detect
 
   localparam int ERROR_W = NCO_W - 2;
   localparam int NTERM = NPOL * BLOCK;
-  localparam int NGROUP = NTERM / 4;
-  localparam int DIFF_W = 2 * SYM_W + 1;  // exact z(k) conj(z(k-1))
-  localparam int CLIP_W = 12;  // x and y clip, independent of the symbol word
-  localparam int PAIR_W = CLIP_W + 1;
-  localparam int SQUARE_W = 2 * PAIR_W;
-  localparam int WIDE_W = (DIFF_W > SQUARE_W) ? DIFF_W : SQUARE_W;  // input of a clip
   localparam int TERM_W = 17;
-  localparam int GROUP_W = TERM_W + 2;
-  localparam int HALF_W = TERM_W + 4;
-  localparam int SUM_W = TERM_W + 5;
+  localparam int SUM_W = TERM_W + $clog2(NTERM);
   localparam int COORD_W = 25;
   localparam int CORDIC_STAGES = FOE_CORDIC_STEPS / 2;
   localparam int LAST = 17;  // estimator stages
 
-  typedef logic signed [CLIP_W-1:0] clip_t;
-  typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic signed [TERM_W-1:0] term_t;
-  typedef logic signed [GROUP_W-1:0] group_t;
-  typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [COORD_W-1:0] coord_t;
   typedef logic [NCO_W-1:0] angle_t;
-
-  typedef struct packed {
-    logic signed [DIFF_W-1:0] re;
-    logic signed [DIFF_W-1:0] im;
-  } diff_t;
-
-  typedef struct packed {
-    clip_t re;
-    clip_t im;
-    pair_t sum;  // re + im
-    pair_t difference;  // re - im
-  } operand_t;
-
-  typedef struct packed {
-    square_t re;  // re^2 - im^2
-    square_t im;  // re * im, half the imaginary part
-  } power_t;
-
-  // Floor division by a power of two, then clip to 12 bits.
-  function automatic clip_t scale_clip(input logic signed [WIDE_W-1:0] value, input int shift);
-    logic signed [WIDE_W-1:0] shifted;
-    shifted = value >>> shift;
-    if (shifted > WIDE_W'(2 ** (CLIP_W - 1) - 1)) begin
-      return clip_t'(2 ** (CLIP_W - 1) - 1);
-    end else if (shifted < -WIDE_W'(2 ** (CLIP_W - 1))) begin
-      return clip_t'(-(2 ** (CLIP_W - 1)));
-    end
-    return clip_t'(shifted);
-  endfunction
-
-  function automatic operand_t pre_add(input clip_t re, input clip_t im);
-    operand_t result;
-    result.re = re;
-    result.im = im;
-    result.sum = PAIR_W'(re) + PAIR_W'(im);
-    result.difference = PAIR_W'(re) - PAIR_W'(im);
-    return result;
-  endfunction
-
-  function automatic power_t square(input operand_t x);
-    power_t result;
-    result.re = square_t'(x.sum) * square_t'(x.difference);
-    result.im = square_t'(x.re) * square_t'(x.im);
-    return result;
-  endfunction
 
   // ELIGIBLE WORDS
   // Lane 0 is differenced against the last lane of the word before, so both must be clean.
@@ -97,104 +39,55 @@ module kd_foe_detect
     end
   end
 
-  // STAGE 1: DIFFERENTIAL PRODUCTS
-  diff_t [NTERM-1:0] diff_e1;
-
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
       symbol_previous[pol] <= detect_symbol_e0[pol][P-1];
-      for (int lane = 0; lane < BLOCK; lane++) begin
-        automatic kd_sym_t current = detect_symbol_e0[pol][lane];
-        automatic kd_sym_t earlier;
-        earlier = (lane == 0) ? symbol_previous[pol] : detect_symbol_e0[pol][(lane+P-1)%P];
-        diff_e1[BLOCK*pol+lane].re <= DIFF_W'(current.re) * DIFF_W'(earlier.re) +
-            DIFF_W'(current.im) * DIFF_W'(earlier.im);
-        diff_e1[BLOCK*pol+lane].im <= DIFF_W'(current.im) * DIFF_W'(earlier.re) -
-            DIFF_W'(current.re) * DIFF_W'(earlier.im);
+    end
+  end
+
+  // STAGES 1 TO 5: TERM SLICES
+  term_t [NTERM-1:0] term_re_e5;
+  term_t [NTERM-1:0] term_im_e5;
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar lane = 0; lane < BLOCK; lane++) begin : g_lane
+      kd_sym_t earlier_e0;
+
+      if (lane == 0) begin : g_first
+        assign earlier_e0 = symbol_previous[pol];
+      end else begin : g_next
+        assign earlier_e0 = detect_symbol_e0[pol][lane-1];
       end
-    end
-  end
 
-  // STAGE 2: SCALE AND PRE-ADD
-  operand_t [NTERM-1:0] first_e2;
-
-  always_ff @(posedge clk) begin
-    for (int term = 0; term < NTERM; term++) begin
-      first_e2[term] <= pre_add(scale_clip(WIDE_W'(diff_e1[term].re), 10),
-                                scale_clip(WIDE_W'(diff_e1[term].im), 10));
-    end
-  end
-
-  // STAGE 3: SQUARE
-  power_t [NTERM-1:0] square_e3;
-
-  always_ff @(posedge clk) begin
-    for (int term = 0; term < NTERM; term++) begin
-      square_e3[term] <= square(first_e2[term]);
-    end
-  end
-
-  // STAGE 4: SCALE AND PRE-ADD
-  // The imaginary part is twice the product, so it is scaled by one bit less.
-  operand_t [NTERM-1:0] second_e4;
-
-  always_ff @(posedge clk) begin
-    for (int term = 0; term < NTERM; term++) begin
-      second_e4[term] <=
-          pre_add(scale_clip(WIDE_W'(square_e3[term].re), 11),
-                  scale_clip(WIDE_W'(square_e3[term].im), 10));
-    end
-  end
-
-  // STAGE 5: SQUARE AGAIN
-  power_t [NTERM-1:0] fourth_e5;
-
-  always_ff @(posedge clk) begin
-    for (int term = 0; term < NTERM; term++) begin
-      fourth_e5[term] <= square(second_e4[term]);
+      kd_foe_detect_term u_term (
+          .clk            (clk),
+          .term_current_e0(detect_symbol_e0[pol][lane]),
+          .term_earlier_e0(earlier_e0),
+          .term_re_e5     (term_re_e5[BLOCK*pol+lane]),
+          .term_im_e5     (term_im_e5[BLOCK*pol+lane])
+      );
     end
   end
 
   // STAGES 6 TO 8: SUM OF ALL TERMS
-  term_t [NTERM-1:0] term_re;
-  term_t [NTERM-1:0] term_im;
-  group_t [NGROUP-1:0] group_re_e6;
-  group_t [NGROUP-1:0] group_im_e6;
-  half_t [1:0] half_re_e7;
-  half_t [1:0] half_im_e7;
   logic signed [SUM_W-1:0] sum_re_e8;
   logic signed [SUM_W-1:0] sum_im_e8;
 
-  // Rounded, because a floor here leaves a bias of about -2e-3 rad per symbol on the estimate.
-  always_comb begin
-    for (int term = 0; term < NTERM; term++) begin
-      term_re[term] = TERM_W'(fourth_e5[term].re >>> 8) + TERM_W'(fourth_e5[term].re[7]);
-      term_im[term] = TERM_W'(fourth_e5[term].im >>> 7) + TERM_W'(fourth_e5[term].im[6]);
-    end
-  end
+  kd_foe_detect_sum #(
+      .TERM_W(TERM_W)
+  ) u_sum_re (
+      .clk         (clk),
+      .sum_terms_e5(term_re_e5),
+      .sum_total_e8(sum_re_e8)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int group = 0; group < NGROUP; group++) begin
-      group_re_e6[group] <= (GROUP_W'(term_re[4*group]) + GROUP_W'(term_re[4*group+1])) +
-          (GROUP_W'(term_re[4*group+2]) + GROUP_W'(term_re[4*group+3]));
-      group_im_e6[group] <= (GROUP_W'(term_im[4*group]) + GROUP_W'(term_im[4*group+1])) +
-          (GROUP_W'(term_im[4*group+2]) + GROUP_W'(term_im[4*group+3]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int half = 0; half < 2; half++) begin
-      half_re_e7[half] <= (HALF_W'(group_re_e6[4*half]) + HALF_W'(group_re_e6[4*half+1])) +
-          (HALF_W'(group_re_e6[4*half+2]) + HALF_W'(group_re_e6[4*half+3]));
-      half_im_e7[half] <= (HALF_W'(group_im_e6[4*half]) + HALF_W'(group_im_e6[4*half+1])) +
-          (HALF_W'(group_im_e6[4*half+2]) + HALF_W'(group_im_e6[4*half+3]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_re_e8 <= SUM_W'(half_re_e7[0]) + SUM_W'(half_re_e7[1]);
-    sum_im_e8 <= SUM_W'(half_im_e7[0]) + SUM_W'(half_im_e7[1]);
-  end
+  kd_foe_detect_sum #(
+      .TERM_W(TERM_W)
+  ) u_sum_im (
+      .clk         (clk),
+      .sum_terms_e5(term_im_e5),
+      .sum_total_e8(sum_im_e8)
+  );
 
   // STAGE 9: HALF-PLANE TURN
   // The final coordinates are left over, only the angle is used.

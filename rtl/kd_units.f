@@ -52,6 +52,10 @@ rtl/kd_dgd_dft.sv
 rtl/kd_dgd_sqrt.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
+rtl/kd_foe_detect_sum.sv
+rtl/kd_foe_detect_term.sv
+rtl/kd_foe_phase.sv
+rtl/kd_foe_rotate.sv
 rtl/kd_frame.sv
 rtl/kd_frame_agree.sv
 rtl/kd_frame_argmax.sv

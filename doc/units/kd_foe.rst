@@ -26,15 +26,50 @@ Pipeline
    * - 1
      - input register, the NCO holds ``phi0`` and ``inc`` of this word
    * - 2
-     - lane offsets ``k * inc``, pre-add ``re + im``
+     - lane offsets ``k * inc``
    * - 3
      - lane phase and table index
    * - 4
-     - table lookup
+     - table lookup, pre-add ``re + im``
    * - 5
      - three multiplies, alone in their stage (operands up to 14 bits)
    * - 6
      - quarter turn, rounding and saturation
+
+Structure
+---------
+
+The unit is built from slice modules, so that hierarchical synthesis maps each datapath once
+however large P is. The per-lane and per-symbol work sits in two slices, and the top level keeps
+the NCO, the loop, the lane offsets and the sideband. Every slice takes its lane constant
+through a port (the lane offset ``k * inc`` is formed at the top level as a fold of at most four
+shifted increments), so all instances of a slice share one body.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+     - Instances at P = 128
+   * - ``kd_foe_phase``
+     - lane phase, table index and lookup, stages 2 to 5
+     - 128
+   * - ``kd_foe_rotate``
+     - input register, pre-add, three multiplies, quarter turn, rounding and saturation of one
+       symbol, stages 1 to 6
+     - 256
+   * - ``kd_foe_detect_term``
+     - one estimator term, estimator stages 1 to 5
+     - 32
+   * - ``kd_foe_detect_sum``
+     - sum of the 32 terms of one component, estimator stages 6 to 8
+     - 2
+   * - ``kd_frame_cordic_stage``
+     - two CORDIC steps
+     - 8
+
+The estimator has 32 terms at every P. The saturation flags of all symbols are ORed at the top
+level into ``foe_ctrl_sat``.
 
 NCO
 ---
@@ -294,9 +329,9 @@ clock ``x + 23``.
    * - Estimator stage
      - Work
    * - 1
-     - ``D``, four 12x12 multiplies and one add
+     - four multiplies alone (13-bit operands)
    * - 2
-     - scale and clip, pre-add for the square
+     - the two sums of ``D``, scale and clip, pre-add for the square
    * - 3
      - two multiplies alone (13-bit operands)
    * - 4
