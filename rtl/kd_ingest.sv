@@ -134,11 +134,13 @@ module kd_ingest
 
   // STAGE 1: INPUT
   // Invalid words enter as zeros.
-  kd_adc_t [NLANE-1:0][S-1:0] ingest_word_s1;
-  kd_adc_t [NLANE-1:0][S-1:0] ingest_prev_s1;
+  kd_adc_t [NLANE-1:0][      S-1:0] ingest_word_s1;
+  kd_adc_t [NLANE-1:0][HISTORY-1:0] ingest_prev_s1;
 
   always_ff @(posedge clk) begin
-    ingest_prev_s1 <= ingest_word_s1;
+    for (int lane = 0; lane < NLANE; lane++) begin
+      ingest_prev_s1[lane] <= ingest_word_s1[lane][S-1-:HISTORY];
+    end
     if (adc_ingest_sb.valid) begin
       ingest_word_s1 <= {adc_ingest_yq, adc_ingest_yi, adc_ingest_xq, adc_ingest_xi};
     end else begin

@@ -6,8 +6,8 @@ module kd_ingest_lane
     input logic clk,
     input logic rst_n,
 
-    input kd_adc_t [S-1:0] ingest_word_s1,
-    input kd_adc_t [S-1:0] ingest_prev_s1,
+    input kd_adc_t [      S-1:0] ingest_word_s1,
+    input kd_adc_t [HISTORY-1:0] ingest_prev_s1,  // end of the word before
 
     input logic  [          4:0] cfg_deskew,      // word in stage 1
     input coef_t [2*SKEW_SIDE:0] cfg_coef,        // word in stage 2
@@ -24,11 +24,8 @@ module kd_ingest_lane
 );
 
   localparam int TAPS = 2 * SKEW_SIDE + 1;
-  localparam int PRODUCT_W = ADC_W + $bits(coef_t);
-  localparam int PARTIAL_W = PRODUCT_W + 1;
-  localparam int PARTIALS = 3;
-  localparam int FIR_SHIFT = 6;  // coefficient 1.0 = 256, output 1/4 LSB
-  localparam int AGC_PRODUCT_W = LEVEL_W + GAIN_W + 1;
+  localparam int CHOICES = 2 * DESKEW_MAX + 1;
+  localparam int SELECT_W = $clog2(CHOICES);
   localparam int DC_SUM_W = LEVEL_W + $clog2(S);
   localparam int DC_ACC_W = DC_SHIFT + 11;
   localparam int POWER_W = 2 * AGC_W + $clog2(S);
@@ -36,113 +33,82 @@ module kd_ingest_lane
   localparam int ERROR_W = POWER_W + 2;
   localparam int STEP_W = ERROR_W + AGC_PRESHIFT;
 
-  typedef logic signed [PARTIAL_W-1:0] partial_t;
-  typedef logic signed [AGC_PRODUCT_W-1:0] agc_product_t;
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
   typedef logic signed [GAIN_ACC_W-1:0] gain_acc_t;
   typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic signed [STEP_W-1:0] step_t;
 
+  localparam logic signed [4:0] DESKEW_LOW = -5'(DESKEW_MAX);
+  localparam logic signed [4:0] DESKEW_HIGH = 5'(DESKEW_MAX);
+
   // STAGE 2: DESKEW WINDOW
-  // Sample n of the output is stream sample n - BULK_DELAY - deskew, with two extra samples
-  // either side for the interpolator.
-  logic        [   2*S-1:0][ADC_W-1:0] ingest_stream_s1;
-  kd_adc_t     [WINDOW-1:0]            ingest_window_s2;
-  logic signed [       4:0]            deskew;
+  // Sample n of the output is input sample n - BULK_DELAY - deskew, with two extra samples
+  // either side for the interpolator. The deskew is clamped to +/-DESKEW_MAX.
+  logic        [S+HISTORY-1:0][ADC_W-1:0] ingest_stream_s1;
+  kd_adc_t     [   WINDOW-1:0]            ingest_window_s2;
+  logic signed [          4:0]            deskew;
+  logic        [ SELECT_W-1:0]            deskew_select_s1;
 
   assign ingest_stream_s1 = {ingest_word_s1, ingest_prev_s1};
   assign deskew = signed'(cfg_deskew);
 
-  always_ff @(posedge clk) begin
-    for (int shift = -DESKEW_MAX; shift <= DESKEW_MAX; shift++) begin
-      if (deskew == 5'(shift)
-          || (shift == -DESKEW_MAX && deskew < -5'sd8)
-          || (shift == DESKEW_MAX && deskew > 5'sd8)) begin
-        ingest_window_s2 <= ingest_stream_s1[S-BULK_DELAY-SKEW_SIDE-shift+:WINDOW];
-      end
+  always_comb begin
+    if (deskew < DESKEW_LOW) begin
+      deskew_select_s1 = SELECT_W'(2 * DESKEW_MAX);
+    end else if (deskew > DESKEW_HIGH) begin
+      deskew_select_s1 = '0;
+    end else begin
+      deskew_select_s1 = SELECT_W'(DESKEW_HIGH - deskew);
     end
   end
 
-  // STAGE 3: INTERPOLATOR PRODUCTS
-  partial_t [S-1:0][PARTIALS-1:0] ingest_partial_s3;
-
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < S; n++) begin
-      automatic partial_t product[TAPS];
-      for (int tap = 0; tap < TAPS; tap++) begin
-        product[tap] = PARTIAL_W'(ingest_window_s2[n+2*SKEW_SIDE-tap]) * PARTIAL_W'(cfg_coef[tap]);
-      end
-      ingest_partial_s3[n][0] <= product[0] + product[1];
-      ingest_partial_s3[n][1] <= product[2] + product[3];
-      ingest_partial_s3[n][2] <= product[4];
-    end
+  for (genvar index = 0; index < WINDOW; index++) begin : g_window
+    kd_ingest_deskew u_deskew (
+        .clk                 (clk),
+        .deskew_candidates_s1(ingest_stream_s1[index+:CHOICES]),
+        .deskew_select_s1    (deskew_select_s1),
+        .deskew_sample_s2    (ingest_window_s2[index])
+    );
   end
 
-  // STAGE 4: INTERPOLATOR SUM
-  // The generator bounds the tap magnitudes so that the sum fits FIR_W without saturation.
-  fir_t [S-1:0] ingest_fir_s4;
+  // STAGES 3 TO 8: SAMPLE SLICES
+  dc_acc_t                               dc_acc;
+  gain_acc_t                             gain_acc;
+  logic signed [       8:0]              dc_level;
+  level_t                                ingest_dc_s4;
+  logic        [GAIN_W-1:0]              ingest_gain;
+  logic        [GAIN_W-1:0]              gain_used;
+  level_t      [     S-1:0]              ingest_level_s5;
+  logic        [     S-1:0]              ingest_sample_sat_s6;
+  logic        [     S-1:0][2*AGC_W-1:0] ingest_square_s8;
 
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < S; n++) begin
-      automatic
-      partial_t
-      total = ingest_partial_s3[n][0] + ingest_partial_s3[n][1]
-                                + ingest_partial_s3[n][2] + PARTIAL_W'(1 << (FIR_SHIFT - 1));
-      ingest_fir_s4[n] <= FIR_W'(total >>> FIR_SHIFT);
-    end
+  assign dc_level     = 9'(dc_acc >>> DC_SHIFT);
+  assign ingest_dc_s4 = cfg_dc_enable ? LEVEL_W'(dc_level) : '0;
+  assign ingest_gain  = GAIN_W'(gain_acc >>> GAIN_FRAC);
+  assign gain_used    = cfg_agc_enable ? ingest_gain : GAIN_ONE;
+
+  for (genvar n = 0; n < S; n++) begin : g_sample
+    kd_ingest_sample u_sample (
+        .clk             (clk),
+        .sample_window_s2(ingest_window_s2[n+:TAPS]),
+        .sample_coef_s2  (cfg_coef),
+        .sample_dc_s4    (ingest_dc_s4),
+        .sample_gain_s5  (gain_used),
+        .sample_level_s5 (ingest_level_s5[n]),
+        .sample_level_s7 (ingest_level_s7[n]),
+        .sample_sat_s6   (ingest_sample_sat_s6[n]),
+        .sample_square_s8(ingest_square_s8[n])
+    );
   end
 
-  // STAGE 5: DC REMOVAL
-  dc_acc_t             dc_acc;
-  logic signed [  8:0] dc_level;
-  level_t      [S-1:0] ingest_level_s5;
-  logic                ingest_dc_enable_s5;
-
-  assign dc_level = 9'(dc_acc >>> DC_SHIFT);
+  // ENABLE DELAYS
+  logic ingest_dc_enable_s5;
+  logic ingest_agc_enable_s6;
 
   always_ff @(posedge clk) begin
-    ingest_dc_enable_s5 <= cfg_dc_enable;
-    for (int n = 0; n < S; n++) begin
-      ingest_level_s5[n] <= LEVEL_W'(ingest_fir_s4[n]) - (cfg_dc_enable ? LEVEL_W'(dc_level) : '0);
-    end
-  end
-
-  // STAGE 6: GAIN PRODUCT
-  gain_acc_t                 gain_acc;
-  agc_product_t [     S-1:0] ingest_product_s6;
-  logic                      ingest_agc_enable_s6;
-  logic         [GAIN_W-1:0] ingest_gain;
-  logic         [GAIN_W-1:0] gain_used;
-
-  assign ingest_gain = GAIN_W'(gain_acc >>> GAIN_FRAC);
-  assign gain_used   = cfg_agc_enable ? ingest_gain : GAIN_ONE;
-
-  always_ff @(posedge clk) begin
+    ingest_dc_enable_s5  <= cfg_dc_enable;
     ingest_agc_enable_s6 <= cfg_agc_enable;
-    for (int n = 0; n < S; n++) begin
-      ingest_product_s6[n] <= AGC_PRODUCT_W'(ingest_level_s5[n])
-                            * AGC_PRODUCT_W'({1'b0, gain_used});
-    end
-  end
-
-  // STAGE 7: ROUND AND SATURATE
-  always_ff @(posedge clk) begin
-    automatic logic saturated = 1'b0;
-    for (int n = 0; n < S; n++) begin
-      automatic
-      agc_product_t
-      rounded = (ingest_product_s6[n] + AGC_PRODUCT_W'(1 << (GAIN_POINT - 1))) >>> GAIN_POINT;
-      if (rounded > AGC_PRODUCT_W'(2 ** (AGC_W - 1) - 1)) begin
-        ingest_level_s7[n] <= agc_t'(2 ** (AGC_W - 1) - 1);
-        saturated = 1'b1;
-      end else if (rounded < -AGC_PRODUCT_W'(2 ** (AGC_W - 1))) begin
-        ingest_level_s7[n] <= agc_t'(-(2 ** (AGC_W - 1)));
-        saturated = 1'b1;
-      end else begin
-        ingest_level_s7[n] <= agc_t'(rounded);
-      end
-    end
-    ingest_sat_s7 <= saturated;
+    ingest_sat_s7        <= |ingest_sample_sat_s6;
   end
 
   // DC ESTIMATE
@@ -182,16 +148,8 @@ module kd_ingest_lane
   end
 
   // GAIN ESTIMATE
-  logic        [      S-1:0][2*AGC_W-1:0] ingest_square_s8;
-  logic signed [POWER_W-1:0]              ingest_power_s13;
-  logic        [       13:7]              ingest_agc_enable_q;
-
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < S; n++) begin
-      ingest_square_s8[n] <= (2 * AGC_W)'((2 * AGC_W)'(ingest_level_s7[n])
-                                           * (2 * AGC_W)'(ingest_level_s7[n]));
-    end
-  end
+  logic signed [POWER_W-1:0] ingest_power_s13;
+  logic        [       13:7] ingest_agc_enable_q;
 
   kd_ingest_sum #(
       .COUNT (S),

@@ -8,6 +8,7 @@ package kd_ingest_pkg;
   localparam int BULK_DELAY = 10;  // samples, keeps the widest window inside two words at P = 16
   localparam int SKEW_SIDE = 2;  // taps either side of the centre
   localparam int WINDOW = S + 2 * SKEW_SIDE;
+  localparam int HISTORY = BULK_DELAY + SKEW_SIDE + DESKEW_MAX;  // samples kept of the last word
 
   // DATA WIDTHS
   localparam int FIR_W = 11;  // 1/4 ADC LSB

@@ -72,9 +72,12 @@ rtl/kd_frame_rotate.sv
 rtl/kd_frame_tree.sv
 rtl/kd_frame_window.sv
 rtl/kd_ingest.sv
+rtl/kd_ingest_deskew.sv
 rtl/kd_ingest_iq.sv
+rtl/kd_ingest_iq_sample.sv
 rtl/kd_ingest_lane.sv
 rtl/kd_ingest_monitor.sv
+rtl/kd_ingest_sample.sv
 rtl/kd_ingest_sum.sv
 rtl/kd_mimo.sv
 rtl/kd_mimo_symbol.sv

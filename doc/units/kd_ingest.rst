@@ -44,6 +44,46 @@ Every output word depends on its own input word and on the one before it, becaus
 window and the interpolator reach back into the previous word. The output clean bit is therefore
 ``clean(n) AND clean(n-1)``, and the first word after reset is never clean.
 
+Structure
+---------
+
+The unit is built from slice modules, so that hierarchical synthesis maps each datapath once
+however large P is. A slice has one body for all its instances. The lane and polarization
+modules keep the estimator loops and hand the slices the values in use (window samples, taps,
+DC level, gains and ``rho``) through ports. Each word sum is an adder tree in ``kd_ingest_sum``
+with a register after every second level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+     - Instances at P = 128
+   * - ``kd_ingest_lane``
+     - one ADC lane, the DC and gain loops
+     - 4
+   * - ``kd_ingest_deskew``
+     - deskew multiplexer of one window sample, stage 2
+     - 656 (164 per lane)
+   * - ``kd_ingest_sample``
+     - interpolator, DC subtraction, gain, rounding and the square for the gain estimate of one
+       sample, stages 3 to 8
+     - 640 (160 per lane)
+   * - ``kd_ingest_iq``
+     - one polarization, the ``rho`` and Q gain loops
+     - 2
+   * - ``kd_ingest_iq_sample``
+     - I/Q correction of one sample pair and the terms of both estimators, stages 8 to 12
+     - 320 (160 per polarization)
+   * - ``kd_ingest_sum``
+     - word sums, six distinct sizes
+     - 16
+   * - ``kd_ingest_monitor``
+     - input power, clips and LOS
+     - 1
+
+The monitor forms its 640 input squares (8 x 8 bits) in one block, without slices.
+
 Deskew
 ------
 
@@ -56,7 +96,8 @@ the interpolator is
 Output sample ``n`` is centred on ``u[n+2]``, which is input sample ``n - 10 - d`` counted from
 sample 0 of the current word. Every lane thus carries a fixed bulk delay of 10 samples, and a
 positive DESKEW delays its lane by ``d`` more. The bulk delay of 10 is the only value for which the
-whole range of ``d`` and the interpolator fit in two words at P = 16 (S = 20).
+whole range of ``d`` and the interpolator fit in two words at P = 16 (S = 20). The window reaches
+back at most 20 samples into the previous word, so stage 1 keeps only those 20 samples of it.
 
 Fractional I/Q skew
 -------------------

@@ -177,7 +177,8 @@ gets only what its two budgets leave, so it is listed apart and is neither a pas
 The runs were made on a shared machine while other builds ran. kd_ingest and kd_foe were killed
 when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
 after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, was stopped after
-53 minutes, still before cell mapping. kd_ctrl's read word is registered in the APB setup phase, so its
+53 minutes, still before cell mapping. kd_ingest and kd_foe have since been split into slice
+modules (their unit notes list them) and have not been synthesized again. kd_ctrl's read word is registered in the APB setup phase, so its
 PADDR to PRDATA path is gone, and the counters now send their next values to the read register.
 The -562 ps path is the first half of that path (the second half ends in the read register), and
 the two halves have not been timed as one. A kd_mimo symbol slice alone gave 83,902 cells and
