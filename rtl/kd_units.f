@@ -57,6 +57,10 @@ rtl/kd_dgd_dft.sv
 rtl/kd_dgd_sqrt.sv
 rtl/kd_foe.sv
 rtl/kd_foe_detect.sv
+rtl/kd_foe_detect_sum.sv
+rtl/kd_foe_detect_term.sv
+rtl/kd_foe_phase.sv
+rtl/kd_foe_rotate.sv
 rtl/kd_frame.sv
 rtl/kd_frame_agree.sv
 rtl/kd_frame_argmax.sv
@@ -80,9 +84,12 @@ rtl/kd_frame_rotate.sv
 rtl/kd_frame_tree.sv
 rtl/kd_frame_window.sv
 rtl/kd_ingest.sv
+rtl/kd_ingest_deskew.sv
 rtl/kd_ingest_iq.sv
+rtl/kd_ingest_iq_sample.sv
 rtl/kd_ingest_lane.sv
 rtl/kd_ingest_monitor.sv
+rtl/kd_ingest_sample.sv
 rtl/kd_ingest_sum.sv
 rtl/kd_mimo.sv
 rtl/kd_mimo_symbol.sv
