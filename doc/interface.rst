@@ -386,7 +386,8 @@ Errors
    * - ADC sample at full scale
      - ``CLIPS`` counts it, no other effect
    * - Internal overflow
-     - The value saturates and the unit's saturation counter counts the word
+     - The value saturates and the unit's saturation counter (SAT_INGEST to SAT_CPR) counts the
+       word. kd_demap cannot overflow, and its LLR clip to 31 is not counted.
    * - Loss of signal
      - ``STATUS.LOS``, IRQ bit LOS, loops frozen. In sequencer mode the sequencer waits in
        LOS_WAIT and reacquires when the signal returns.

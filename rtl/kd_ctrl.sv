@@ -61,7 +61,6 @@ module kd_ctrl
     input logic frame_ctrl_lock_gained,
     input logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
     input logic demap_ctrl_commit_done,
-    input logic demap_ctrl_sat,
 
     // Tap store
     output logic          ctrl_adapt_tap_write,
@@ -217,8 +216,7 @@ module kd_ctrl
     irq_set.capture_done = capture_finished;
     irq_set.slip = cpr_ctrl_slips != '0;
     irq_set.sat          = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat
-                        || mimo_ctrl_sat || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat
-                        || demap_ctrl_sat;
+                        || mimo_ctrl_sat || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat;
     irq_set.commit_done = commit_done;
   end
 
@@ -260,7 +258,6 @@ module kd_ctrl
       .adapt_ctrl_sat      (adapt_ctrl_sat),
       .foe_ctrl_sat        (foe_ctrl_sat),
       .cpr_ctrl_sat        (cpr_ctrl_sat),
-      .demap_ctrl_sat      (demap_ctrl_sat),
       .counters            (counters),
       .counters_next       (counters_next)
   );

@@ -19,7 +19,6 @@ module kd_ctrl_counters
     input logic        adapt_ctrl_sat,
     input logic        foe_ctrl_sat,
     input logic        cpr_ctrl_sat,
-    input logic        demap_ctrl_sat,
 
     output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters,
     output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters_next
@@ -45,7 +44,6 @@ module kd_ctrl_counters
     increments[CNT_SAT_ADAPT]   = INC_W'(adapt_ctrl_sat);
     increments[CNT_SAT_FOE]     = INC_W'(foe_ctrl_sat);
     increments[CNT_SAT_CPR]     = INC_W'(cpr_ctrl_sat);
-    increments[CNT_SAT_DEMAP]   = INC_W'(demap_ctrl_sat);
   end
 
   // COUNTERS

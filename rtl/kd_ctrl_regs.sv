@@ -259,7 +259,6 @@ module kd_ctrl_regs
       ADDR_SAT_ADAPT: read_word = counters_next[CNT_SAT_ADAPT];
       ADDR_SAT_FOE: read_word = counters_next[CNT_SAT_FOE];
       ADDR_SAT_CPR: read_word = counters_next[CNT_SAT_CPR];
-      ADDR_SAT_DEMAP: read_word = counters_next[CNT_SAT_DEMAP];
       default: ;
     endcase
   end

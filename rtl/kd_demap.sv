@@ -20,23 +20,19 @@ module kd_demap
     output logic                                demap_out_tvalid,
     output logic [NPOL*P*LLR_PER_SYM*LLR_W-1:0] demap_out_tdata,
     output logic [                     2*P+1:0] demap_out_tuser,
-    output logic                                demap_ctrl_commit_done,
-    output logic                                demap_ctrl_sat
+    output logic                                demap_ctrl_commit_done
 );
 
-  localparam int DIM_W = SYM_W + 1;  // conjugation can negate -2048
-  localparam int DIST_W = SYM_W + 1;  // magnitude of a distance metric, up to 4096
+  localparam int DIM_W = SYM_W + 1;  // conjugation can negate -4096
+  localparam int MAG_W = SYM_W;  // magnitude of one coordinate, up to 4096
   localparam int NDIM = 2;  // I and Q
-  localparam logic signed [DIM_W-1:0] INNER_EDGE = DIM_W'(512);
+  localparam int ROUND_SHIFT = 14;
+  localparam int EDGE_PRODUCT_W = SCALE_W + MAG_W;
+  localparam int SUM_W = MAG_W + SCALE_W + 1;
+  localparam logic [MAG_W-1:0] INNER_EDGE = MAG_W'(512);
 
   typedef logic signed [DIM_W-1:0] dim_t;
-  typedef logic [DIST_W-1:0] metric_t;
-
-  // sign and magnitude of one metric
-  typedef struct packed {
-    logic    negative;
-    metric_t magnitude;
-  } metric_sm_t;
+  typedef logic [MAG_W-1:0] magnitude_t;
 
   // ACTIVE CONFIGURATION
   logic               cfg_mode_16qam;
@@ -105,36 +101,46 @@ module kd_demap
     end
   end
 
-  // STAGE 2: DISTANCE METRICS
-  // Slots are c0 I sign, c1 Q sign, c2 I magnitude and c3 Q magnitude.
-  metric_sm_t [NPOL-1:0][      P-1:0][LLR_PER_SYM-1:0] demap_metric_s2;
-  logic       [NPOL-1:0][SCALE_W-1:0]                  demap_scale_s2;
+  // STAGE 2: MAGNITUDES
+  // Only the magnitude goes on to the multipliers. The sign and the side of the inner edge
+  // select how the scaled magnitude forms each LLR.
+  magnitude_t [NPOL-1:0][      P-1:0][NDIM-1:0] demap_magnitude_s2;
+  logic       [NPOL-1:0][      P-1:0][NDIM-1:0] demap_negative_s2;
+  logic       [NPOL-1:0][      P-1:0][NDIM-1:0] demap_outer_s2;
+  logic       [NPOL-1:0][SCALE_W-1:0]           demap_scale_s2;
+  logic                                         demap_mode_16qam_s2;
 
   always_ff @(posedge clk) begin
+    demap_mode_16qam_s2 <= cfg_mode_16qam;
     for (int pol = 0; pol < NPOL; pol++) begin
       demap_scale_s2[pol] <= cfg_scale_auto ? demap_frame_scale_s1[pol] : cfg_scale;
       for (int lane = 0; lane < P; lane++) begin
         for (int dim = 0; dim < NDIM; dim++) begin
-          automatic dim_t    value = demap_dim_s1[pol][lane][dim];
-          automatic metric_t size = value[DIM_W-1] ? DIST_W'(-value) : DIST_W'(value);
-          automatic metric_sm_t sign_metric;
-          automatic metric_sm_t level_metric;
-
-          sign_metric.negative = value[DIM_W-1];
-          level_metric         = '0;
-          if (!cfg_mode_16qam) begin
-            sign_metric.magnitude = size << 1;
-          end else begin
-            sign_metric.magnitude = (size <= DIST_W'(INNER_EDGE)) ? size
-                                  : (size << 1) - DIST_W'(INNER_EDGE);
-            level_metric.negative = size > DIST_W'(INNER_EDGE);
-            level_metric.magnitude = level_metric.negative ? size - DIST_W'(INNER_EDGE)
-                                   : DIST_W'(INNER_EDGE) - size;
-          end
-          demap_metric_s2[pol][lane][dim]      <= sign_metric;
-          demap_metric_s2[pol][lane][NDIM+dim] <= level_metric;
+          automatic dim_t value = demap_dim_s1[pol][lane][dim];
+          automatic magnitude_t size = value[DIM_W-1] ? MAG_W'(-value) : MAG_W'(value);
+          demap_magnitude_s2[pol][lane][dim] <= size;
+          demap_negative_s2[pol][lane][dim]  <= value[DIM_W-1];
+          demap_outer_s2[pol][lane][dim]     <= cfg_mode_16qam && size > INNER_EDGE;
         end
       end
+    end
+  end
+
+  // STAGE 3: EDGE OFFSETS
+  // The scaled inner edge is shared by every lane of a polarization. The offsets carry the
+  // rounding constant, and the inner one also the +1 that turns ~a into -a.
+  logic [NPOL-1:0][SUM_W-1:0] demap_outer_offset_s3;
+  logic [NPOL-1:0][SUM_W-1:0] demap_inner_offset_s3;
+  logic                       demap_mode_16qam_s3;
+
+  always_ff @(posedge clk) begin
+    demap_mode_16qam_s3 <= demap_mode_16qam_s2;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      automatic
+      logic [EDGE_PRODUCT_W-1:0]
+      edge_product = EDGE_PRODUCT_W'(demap_scale_s2[pol]) * EDGE_PRODUCT_W'(INNER_EDGE);
+      demap_outer_offset_s3[pol] <= SUM_W'(1 << (ROUND_SHIFT - 1)) - SUM_W'(edge_product);
+      demap_inner_offset_s3[pol] <= SUM_W'(1 << (ROUND_SHIFT - 1)) + SUM_W'(edge_product) + 1'b1;
     end
   end
 
@@ -143,20 +149,16 @@ module kd_demap
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     for (genvar lane = 0; lane < P; lane++) begin : g_lane
-      logic [LLR_PER_SYM-1:0]             negative_s2;
-      logic [LLR_PER_SYM-1:0][DIST_W-1:0] magnitude_s2;
-
-      for (genvar slot = 0; slot < LLR_PER_SYM; slot++) begin : g_slot
-        assign negative_s2[slot]  = demap_metric_s2[pol][lane][slot].negative;
-        assign magnitude_s2[slot] = demap_metric_s2[pol][lane][slot].magnitude;
-      end
-
       kd_demap_symbol u_symbol (
-          .clk               (clk),
-          .demap_negative_s2 (negative_s2),
-          .demap_magnitude_s2(magnitude_s2),
-          .demap_scale_s2    (demap_scale_s2[pol]),
-          .demap_llr_s4      (demap_llr_s4[pol][lane])
+          .clk                  (clk),
+          .demap_magnitude_s2   (demap_magnitude_s2[pol][lane]),
+          .demap_negative_s2    (demap_negative_s2[pol][lane]),
+          .demap_outer_s2       (demap_outer_s2[pol][lane]),
+          .demap_scale_s2       (demap_scale_s2[pol]),
+          .demap_mode_16qam_s3  (demap_mode_16qam_s3),
+          .demap_outer_offset_s3(demap_outer_offset_s3[pol]),
+          .demap_inner_offset_s3(demap_inner_offset_s3[pol]),
+          .demap_llr_s4         (demap_llr_s4[pol][lane])
       );
     end
   end
@@ -191,8 +193,5 @@ module kd_demap
   always_ff @(posedge clk) begin
     demap_out_tdata <= demap_sb_s4.clean ? demap_llr_s4 : '0;
   end
-
-  // LLR saturation is expected and every other value is sized to its range.
-  assign demap_ctrl_sat = 1'b0;
 
 endmodule

@@ -61,6 +61,8 @@ package kd_regs_pkg;
   localparam logic [15:0] ADDR_SAT_ADAPT = 16'h0330;
   localparam logic [15:0] ADDR_SAT_FOE = 16'h0334;
   localparam logic [15:0] ADDR_SAT_CPR = 16'h0338;
+  // The demapper has no saturation to count, so this address is reserved. It is still decoded
+  // as read-only and reads zero.
   localparam logic [15:0] ADDR_SAT_DEMAP = 16'h033C;
 
   // WINDOWS
@@ -83,11 +85,10 @@ package kd_regs_pkg;
     CNT_SAT_MIMO = 4'd8,
     CNT_SAT_ADAPT = 4'd9,
     CNT_SAT_FOE = 4'd10,
-    CNT_SAT_CPR = 4'd11,
-    CNT_SAT_DEMAP = 4'd12
+    CNT_SAT_CPR = 4'd11
   } kd_counter_e;
 
-  localparam int NUM_COUNTERS = 13;
+  localparam int NUM_COUNTERS = 12;
 
   // CMD BITS
   typedef struct packed {

@@ -275,7 +275,6 @@ module kd_top
   logic [NPOL*P*LLR_PER_SYM*LLR_W-1:0]        demap_out_tdata;
   logic [2*P+1:0]                             demap_out_tuser;
   logic                                       demap_ctrl_commit_done;
-  logic                                       demap_ctrl_sat;
 
   kd_demap u_demap (
     .clk                    (clk),
@@ -290,8 +289,7 @@ module kd_top
     .demap_out_tvalid       (demap_out_tvalid),
     .demap_out_tdata        (demap_out_tdata),
     .demap_out_tuser        (demap_out_tuser),
-    .demap_ctrl_commit_done (demap_ctrl_commit_done),
-    .demap_ctrl_sat         (demap_ctrl_sat)
+    .demap_ctrl_commit_done (demap_ctrl_commit_done)
   );
 
   // ADAPTATION AND TAP STORE
@@ -388,7 +386,6 @@ module kd_top
     .frame_ctrl_lock_gained     (frame_ctrl_lock_gained),
     .frame_ctrl_snr             (frame_ctrl_snr),
     .demap_ctrl_commit_done     (demap_ctrl_commit_done),
-    .demap_ctrl_sat             (demap_ctrl_sat),
     .ctrl_adapt_tap_write       (ctrl_adapt_tap_write),
     .ctrl_adapt_tap_addr        (ctrl_adapt_tap_addr),
     .ctrl_adapt_tap_wdata       (ctrl_adapt_tap_wdata),

@@ -59,7 +59,7 @@
 #define KD_SAT_ADAPT            0x0330u
 #define KD_SAT_FOE              0x0334u
 #define KD_SAT_CPR              0x0338u
-#define KD_SAT_DEMAP            0x033Cu
+/* 0x033C is reserved and reads 0 */
 
 /* TAP WINDOW, i = (out_pol * 2 + in_pol) * 15 + tap */
 #define KD_TAP_BASE             0x1000u

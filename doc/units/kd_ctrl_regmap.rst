@@ -544,9 +544,13 @@ All counters are RO, 32 bits, reset 0, saturate at 0xFFFFFFFF and clear on CMD.C
      - ADC samples at full scale (the per-clock count is added)
    * - LOCK_LOSSES (0x0310)
      - superframe lock losses
-   * - SAT_INGEST to SAT_DEMAP (0x0320 to 0x033C)
+   * - SAT_INGEST to SAT_CPR (0x0320 to 0x0338)
      - words with a saturation event in kd_ingest, kd_cdcomp, kd_timing, kd_mimo, kd_adapt,
-       kd_foe, kd_cpr and kd_demap, in that address order
+       kd_foe and kd_cpr, in that address order
+
+Address 0x033C is reserved. It is decoded as a read-only register, so a read returns 0 without
+an error and a write gets PSLVERR. kd_demap has no saturation counter, because its only clip
+(the LLR clip to 31) is normal operation and every other value is sized to its range.
 
 Windows
 ~~~~~~~

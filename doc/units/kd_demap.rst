@@ -18,11 +18,11 @@ Pipeline
    * - 1
      - swap and conjugation mux, frame inputs registered with the word
    * - 2
-     - scale select, distance metrics per slot
+     - scale select, magnitude, sign and side of the inner edge per component
    * - 3
-     - metric magnitude times scale
+     - magnitude times scale (two per symbol), scaled inner edge per polarization
    * - 4
-     - rounding and saturation to 31
+     - LLRs formed from the products, rounding and saturation to 31
    * - 5
      - erasure, TDATA, TUSER, TVALID and the commit flag
 
@@ -105,9 +105,52 @@ At scale 1.0 an LLR step is 64 metric units. Points on the grid then give these 
      - 16
      - -4
 
-Widths are sized to the range. The magnitude of a metric is at most 8192 (14 bits), the product
-with the scale fits 30 bits, and nothing but the final clip to 31 can saturate. That clip is
-normal operation and is not a saturation event, so ``demap_ctrl_sat`` is tied low.
+Widths are sized to the range, and nothing but the final clip to 31 can saturate. That clip is
+normal operation and is not a saturation event, so the unit has no saturation output and the
+register map has no demapper saturation counter.
+
+Datapath
+--------
+
+The metrics are piecewise linear in ``a``, so the datapath scales ``a`` and not the metric. Stage
+3 forms ``m = a * scale`` for I and Q (a 13 x 16 multiply each, in a stage of its own) and, once
+per polarization, ``e = 512 * scale``, which every lane shares. Stage 4 forms each slot by a shift
+and one add:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode and side
+     - Sign slot
+     - Magnitude slot
+   * - QPSK
+     - ``2m``
+     - 0
+   * - 16QAM, ``a <= 512``
+     - ``m``
+     - ``e - m``
+   * - 16QAM, ``a > 512``
+     - ``2m - e``
+     - ``m - e``
+
+These are exactly ``|D| * scale``, so the LLRs are the same as those of the formula above. The
+rounding constant 8192 is folded into the per-polarization offsets ``8192 - e`` and
+``8192 + e + 1`` (the +1 turns ``~m`` into ``-m``). The add is 30 bits wide, and its largest
+value, ``2 * 4096 * 65535 + 8192``, needs all 30. The sign of the LLR is the sign of ``y`` in
+the sign slots and ``a > 512`` in the magnitude slots.
+
+We checked this datapath against the former one, which multiplied each of the four metrics by
+the scale, in a standalone simulation outside the suite at P = 16. Both designs took the same
+1,234,944 words, which drive every input value from -4096 to 4095 on I and Q of both
+polarizations, in both modes, at 1,206 frame scales (among them every 61st value from 0 and the
+lowest and highest 64), with random swap and conjugation. Every output bit matched.
+
+``make synth UNITS=kd_demap_symbol`` (P = 128) gives 3,298 cells for the symbol slice, against
+3,920 for the former slice with four multiplies, and a worst slack of +681 ps before placement at
+the slow corner. The script reports a module without submodules as not parsed, so these
+figures are read from its cell and timing reports. The slice holds 86 flops, where it held 144,
+and stage 2 holds 30 flops per symbol, where it held 60. The unit at P = 128 has not been
+synthesized again.
 
 Output beat
 -----------

@@ -47,7 +47,6 @@ module kd_ctrl_checker
     input logic frame_ctrl_lock_gained,
     input logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
     input logic demap_ctrl_commit_done,
-    input logic demap_ctrl_sat,
 
     input logic ctrl_adapt_tap_write,
     input logic [5:0] ctrl_adapt_tap_addr,

@@ -16,8 +16,7 @@ module kd_demap_checker
     input logic                                                demap_out_tvalid,
     input logic    [NPOL*P*LLR_PER_SYM*LLR_W-1:0]              demap_out_tdata,
     input logic    [                     2*P+1:0]              demap_out_tuser,
-    input logic                                                demap_ctrl_commit_done,
-    input logic                                                demap_ctrl_sat
+    input logic                                                demap_ctrl_commit_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -73,11 +72,7 @@ module kd_demap_checker
 
   // CONTROL OUTPUTS
   a_known :
-  assert property (!$isunknown(
-      {demap_out_tvalid, demap_out_tuser, demap_ctrl_commit_done, demap_ctrl_sat}
-  ));
-  a_no_sat :
-  assert property (demap_ctrl_sat == 1'b0);
+  assert property (!$isunknown({demap_out_tvalid, demap_out_tuser, demap_ctrl_commit_done}));
 
 endmodule
 

@@ -25,7 +25,6 @@ module tb_bx_demap;
   logic    [TDATA_W-1:0]              demap_out_tdata;
   logic    [    2*P+1:0]              demap_out_tuser;
   logic                               demap_ctrl_commit_done;
-  logic                               demap_ctrl_sat;
 
   kd_demap u_demap (
       .clk                   (clk),
@@ -40,8 +39,7 @@ module tb_bx_demap;
       .demap_out_tvalid      (demap_out_tvalid),
       .demap_out_tdata       (demap_out_tdata),
       .demap_out_tuser       (demap_out_tuser),
-      .demap_ctrl_commit_done(demap_ctrl_commit_done),
-      .demap_ctrl_sat        (demap_ctrl_sat)
+      .demap_ctrl_commit_done(demap_ctrl_commit_done)
   );
 
   // STIMULUS STATE
@@ -233,12 +231,6 @@ module tb_bx_demap;
                   ),
                   demap_ctrl_commit_done
                   ));
-      word_ok = 1'b0;
-    end
-    if (demap_ctrl_sat !== 1'(kd_bx_demap_sat(handle))) begin
-      bx_mismatch(
-          $sformatf(
-          "clock %0d sat expected %0d seen %b", index, kd_bx_demap_sat(handle), demap_ctrl_sat));
       word_ok = 1'b0;
     end
 

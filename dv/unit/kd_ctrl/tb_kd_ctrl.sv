@@ -77,6 +77,7 @@ module tb_kd_ctrl;
   localparam int CONVERGE_LANES = 8;
   localparam int CONVERGE_WINDOW = 64;
 
+  // 0x033C is reserved. It is decoded as read-only and its model counter never counts.
   localparam logic [15:0] COUNTER_ADDR[13] = '{
       16'h0300,
       16'h0304,
@@ -155,7 +156,6 @@ module tb_kd_ctrl;
   logic frame_ctrl_lock_gained = 1'b0;
   logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr = '0;
   logic demap_ctrl_commit_done;
-  logic demap_ctrl_sat = 1'b0;
   logic ctrl_adapt_tap_write;
   logic [5:0] ctrl_adapt_tap_addr;
   kd_tap_t ctrl_adapt_tap_wdata;
@@ -740,7 +740,7 @@ module tb_kd_ctrl;
       irq_set[4] = capture_last && !capture_start;
       irq_set[5] = cpr_ctrl_slips != 0;
       irq_set[6] = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat || mimo_ctrl_sat
-                || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat || demap_ctrl_sat;
+                || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat;
       irq_set[7] = commit_done;
       irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata : '0;
 
@@ -765,7 +765,7 @@ module tb_kd_ctrl;
           int'(adapt_ctrl_sat),
           int'(foe_ctrl_sat),
           int'(cpr_ctrl_sat),
-          int'(demap_ctrl_sat)
+          0
       };
       for (int counter = 0; counter < 13; counter++) begin
         m_counter[counter] = cmd[3] ? '0 : saturate_add(m_counter[counter], increment[counter]);
@@ -1100,7 +1100,6 @@ module tb_kd_ctrl;
       adapt_ctrl_sat       = 1'($urandom);
       foe_ctrl_sat         = 1'($urandom);
       cpr_ctrl_sat         = 1'($urandom);
-      demap_ctrl_sat       = 1'($urandom);
     end
     for (int index = 0; index < 13; index++) read_reg(COUNTER_ADDR[index], data);
 
@@ -1116,7 +1115,7 @@ module tb_kd_ctrl;
     #1;
     {cpr_ctrl_slips, adapt_ctrl_reinit, frame_ctrl_lock_lost} = '0;
     {ingest_ctrl_sat, cdcomp_ctrl_sat, timing_ctrl_sat, mimo_ctrl_sat} = '0;
-    {adapt_ctrl_sat, foe_ctrl_sat, cpr_ctrl_sat, demap_ctrl_sat} = '0;
+    {adapt_ctrl_sat, foe_ctrl_sat, cpr_ctrl_sat} = '0;
     ingest_ctrl_clips = '0;
     write_reg(A_CMD, 32'h0000_0008);
     expect_reg(A_SLIPS, '0);

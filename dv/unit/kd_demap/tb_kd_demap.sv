@@ -23,7 +23,6 @@ module tb_kd_demap;
   logic    [TDATA_W-1:0]              demap_out_tdata;
   logic    [    2*P+1:0]              demap_out_tuser;
   logic                               demap_ctrl_commit_done;
-  logic                               demap_ctrl_sat;
 
   kd_demap dut (.*);
 
@@ -216,10 +215,6 @@ module tb_kd_demap;
     end
     if (demap_ctrl_commit_done !== expected[index].commit) begin
       $error("word %0d: commit_done %b", index, demap_ctrl_commit_done);
-      errors++;
-    end
-    if (demap_ctrl_sat !== 1'b0) begin
-      $error("word %0d: demap_ctrl_sat set", index);
       errors++;
     end
     for (int slot = 0; slot < TDATA_W / LLR_W; slot++) begin
