@@ -132,24 +132,21 @@ module kd_ctrl
   kd_cfg_t                                      regs_staging;
   kd_cmd_t                                      regs_cmd;
   kd_irq_t                                      irq_set;
-  // The register read takes the next values, so these present values are left to the bound
-  // checker and to waveforms.
+  // The register read takes the next values of these, so their present values are left to the
+  // bound checker and to waveforms.
   // verilator lint_off UNUSEDSIGNAL
   kd_irq_t                                      irq_status;
   kd_irq_t                                      irq_mask;
   logic                                         seq_acquired;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
   logic    [         CNT_W-1:0]                 acq_total;
   logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                         seq_reacquire;
   logic                                         seq_times_clear;
   logic                                         seq_total_clear;
   logic                                         seq_acquiring;
   logic                                         los_q;
-  logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters_next;
-  logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next;
-  logic    [         CNT_W-1:0]                 acq_total_next;
   logic                                         commit_pending_next;
   logic                                         staging_locked_next;
   logic                                         capture_busy_next;
@@ -190,9 +187,9 @@ module kd_ctrl
       .timing_ctrl_clkctl     (timing_ctrl_clkctl),
       .sf_pos_valid           (mimo_ctrl_sb.pos_valid),
       .sf_pos                 (mimo_ctrl_sb.pos),
-      .counters_next          (counters_next),
-      .acq_state_times_next   (acq_state_times_next),
-      .acq_total_next         (acq_total_next),
+      .counters               (counters),
+      .acq_state_times        (acq_state_times),
+      .acq_total              (acq_total),
       .irq_set                (irq_set),
       .irq_status             (irq_status),
       .irq_mask               (irq_mask),
@@ -258,8 +255,7 @@ module kd_ctrl
       .adapt_ctrl_sat      (adapt_ctrl_sat),
       .foe_ctrl_sat        (foe_ctrl_sat),
       .cpr_ctrl_sat        (cpr_ctrl_sat),
-      .counters            (counters),
-      .counters_next       (counters_next)
+      .counters            (counters)
   );
 
   // CAPTURE
@@ -332,10 +328,8 @@ module kd_ctrl
       .seq_times_clear(seq_times_clear),
       .seq_total_clear(seq_total_clear),
       .seq_acquiring  (seq_acquiring),
-      .acq_state_times     (acq_state_times),
-      .acq_total           (acq_total),
-      .acq_state_times_next(acq_state_times_next),
-      .acq_total_next      (acq_total_next)
+      .acq_state_times(acq_state_times),
+      .acq_total      (acq_total)
   );
 
 endmodule

@@ -10,11 +10,11 @@ module kd_ctrl_acq_times
     input logic          seq_total_clear,
     input logic          seq_acquiring,
 
-    output logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,      // CD_SCAN first
-    output logic [         CNT_W-1:0]                 acq_total,
-    output logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next,
-    output logic [         CNT_W-1:0]                 acq_total_next
+    output logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,  // CD_SCAN first
+    output logic [         CNT_W-1:0]                 acq_total
 );
+
+  logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next;
 
   // STATE TIMES
   // No saturation is needed, because the bounds keep every state below 2**ACQ_TIME_W clocks.
@@ -48,8 +48,7 @@ module kd_ctrl_acq_times
       .rst_n        (rst_n),
       .counter_clear(seq_total_clear),
       .counter_inc  (seq_acquiring),
-      .counter_value(acq_total),
-      .counter_next (acq_total_next)
+      .counter_value(acq_total)
   );
 
 endmodule

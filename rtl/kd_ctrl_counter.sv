@@ -8,11 +8,11 @@ module kd_ctrl_counter
     input  logic             rst_n,
     input  logic             counter_clear,
     input  logic [INC_W-1:0] counter_inc,
-    output logic [CNT_W-1:0] counter_value,
-    output logic [CNT_W-1:0] counter_next    // value in the next clock, for the register read
+    output logic [CNT_W-1:0] counter_value
 );
 
-  logic [CNT_W:0] sum;
+  logic [  CNT_W:0] sum;
+  logic [CNT_W-1:0] counter_next;
 
   assign sum = {1'b0, counter_value} + (CNT_W + 1)'(counter_inc);
 

@@ -20,8 +20,7 @@ module kd_ctrl_counters
     input logic        foe_ctrl_sat,
     input logic        cpr_ctrl_sat,
 
-    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters,
-    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters_next
+    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters
 );
 
   localparam int INC_W = 16;
@@ -55,8 +54,7 @@ module kd_ctrl_counters
         .rst_n        (rst_n),
         .counter_clear(counter_clear),
         .counter_inc  (increments[index]),
-        .counter_value(counters[index]),
-        .counter_next (counters_next[index])
+        .counter_value(counters[index])
     );
   end
 

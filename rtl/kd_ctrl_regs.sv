@@ -41,9 +41,9 @@ module kd_ctrl_regs
     input logic signed [      CLKCTL_W-1:0]                 timing_ctrl_clkctl,
     input logic                                             sf_pos_valid,
     input logic        [      SF_POS_W-1:0]                 sf_pos,
-    input logic        [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters_next,
-    input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times_next,
-    input logic        [         CNT_W-1:0]                 acq_total_next,
+    input logic        [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters,
+    input logic        [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,
+    input logic        [         CNT_W-1:0]                 acq_total,
 
     // Interrupts
     input  kd_irq_t irq_set,
@@ -175,10 +175,12 @@ module kd_ctrl_regs
 
   // READ MUX
   // The word is selected in the setup phase and registered, so the access phase returns it from
-  // a flop. Registers of kd_ctrl enter with their value of the next clock, which is the access
-  // clock. No write can share a clock with a setup phase, so the staging registers and
-  // IRQ_MASK enter as they are. Monitors and status bits from the units enter as they are, so
-  // they are one clock older than the access.
+  // a flop. The status bits of kd_ctrl and IRQ_STATUS enter with their value of the next clock,
+  // which is the access clock. No write can share a clock with a setup phase, so the staging
+  // registers and IRQ_MASK enter as they are. Counters, acquisition times, monitors and status
+  // bits from the units enter as they are, so they are one clock older than the access. The
+  // counters are read from their flops because their increment and the read mux do not fit in
+  // one clock together.
   always_comb begin
     read_word = '0;
     case (apb_regs_read_addr)
@@ -240,25 +242,25 @@ module kd_ctrl_regs
       ADDR_DGD: read_word[DGD_W-1:0] = dgd_ctrl_value;
       ADDR_CLKCTL: read_word[15:0] = timing_ctrl_clkctl;
       ADDR_SF_POS: read_word[16:0] = {sf_pos_valid, 2'b00, sf_pos};
-      ADDR_ACQ_CD_SCAN: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[0];
-      ADDR_ACQ_TIMING: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[1];
-      ADDR_ACQ_CMA: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[2];
-      ADDR_ACQ_FOE: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[3];
-      ADDR_ACQ_FRAME: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[4];
-      ADDR_ACQ_DD: read_word[ACQ_TIME_W-1:0] = acq_state_times_next[5];
-      ADDR_ACQ_TOTAL: read_word = acq_total_next;
-      ADDR_SLIPS: read_word = counters_next[CNT_SLIPS];
-      ADDR_REINITS: read_word = counters_next[CNT_REINITS];
-      ADDR_REACQS: read_word = counters_next[CNT_REACQS];
-      ADDR_CLIPS: read_word = counters_next[CNT_CLIPS];
-      ADDR_LOCK_LOSSES: read_word = counters_next[CNT_LOCK_LOSSES];
-      ADDR_SAT_INGEST: read_word = counters_next[CNT_SAT_INGEST];
-      ADDR_SAT_CDCOMP: read_word = counters_next[CNT_SAT_CDCOMP];
-      ADDR_SAT_TIMING: read_word = counters_next[CNT_SAT_TIMING];
-      ADDR_SAT_MIMO: read_word = counters_next[CNT_SAT_MIMO];
-      ADDR_SAT_ADAPT: read_word = counters_next[CNT_SAT_ADAPT];
-      ADDR_SAT_FOE: read_word = counters_next[CNT_SAT_FOE];
-      ADDR_SAT_CPR: read_word = counters_next[CNT_SAT_CPR];
+      ADDR_ACQ_CD_SCAN: read_word[ACQ_TIME_W-1:0] = acq_state_times[0];
+      ADDR_ACQ_TIMING: read_word[ACQ_TIME_W-1:0] = acq_state_times[1];
+      ADDR_ACQ_CMA: read_word[ACQ_TIME_W-1:0] = acq_state_times[2];
+      ADDR_ACQ_FOE: read_word[ACQ_TIME_W-1:0] = acq_state_times[3];
+      ADDR_ACQ_FRAME: read_word[ACQ_TIME_W-1:0] = acq_state_times[4];
+      ADDR_ACQ_DD: read_word[ACQ_TIME_W-1:0] = acq_state_times[5];
+      ADDR_ACQ_TOTAL: read_word = acq_total;
+      ADDR_SLIPS: read_word = counters[CNT_SLIPS];
+      ADDR_REINITS: read_word = counters[CNT_REINITS];
+      ADDR_REACQS: read_word = counters[CNT_REACQS];
+      ADDR_CLIPS: read_word = counters[CNT_CLIPS];
+      ADDR_LOCK_LOSSES: read_word = counters[CNT_LOCK_LOSSES];
+      ADDR_SAT_INGEST: read_word = counters[CNT_SAT_INGEST];
+      ADDR_SAT_CDCOMP: read_word = counters[CNT_SAT_CDCOMP];
+      ADDR_SAT_TIMING: read_word = counters[CNT_SAT_TIMING];
+      ADDR_SAT_MIMO: read_word = counters[CNT_SAT_MIMO];
+      ADDR_SAT_ADAPT: read_word = counters[CNT_SAT_ADAPT];
+      ADDR_SAT_FOE: read_word = counters[CNT_SAT_FOE];
+      ADDR_SAT_CPR: read_word = counters[CNT_SAT_CPR];
       default: ;
     endcase
   end

@@ -44,11 +44,12 @@ PRDATA comes from flops. In every clock with PSEL high, the address is decoded i
 type that is registered for the access phase, and the register word at PADDR is selected and
 registered as well. APB4 keeps PADDR and PWRITE stable from the setup phase to the end of the
 transfer, so in the access phase both flops hold the decode and the word of the current
-transfer. The word is built from the values that the registers of kd_ctrl will have in the next
-clock (the counters after their increment or clear, IRQ_STATUS after its sets, the commit,
-capture and sequencer state after their updates), so a read returns them as they are in the
-access clock. The unit ports (monitors and four STATUS bits) enter as they are, one clock
-before the access. The two flops are not reset, so that a setup phase in the last reset clock
+transfer. The word is built from the values that the status registers of kd_ctrl will have in
+the next clock (IRQ_STATUS after its sets, the commit, capture and sequencer state after their
+updates), so a read returns them as they are in the access clock. The counters and the
+acquisition times enter from their flops, and the unit ports (monitors and four STATUS bits)
+as they are, so these are one clock older than the access. The counters are read from their
+flops because the 32-bit saturating increment and the read select do not fit in one clock. The two flops are not reset, so that a setup phase in the last reset clock
 still serves an access in the first clock after it. A transfer without a setup phase breaks
 APB4 and is not served correctly.
 
@@ -496,8 +497,8 @@ which state X is shown adds one to ACQ_X, and every clock from the first clock o
 acquisition to its last adds one to ACQ_TOTAL, LOS_WAIT and retries included. After a
 completion the registers hold the successful attempt, so ACQ_DD reads 256 and, without a
 retry or LOS, ACQ_TOTAL is the sum of the six state times. The clearing takes effect in the
-first clock of the attempt, so a read in that clock returns 0 (ACQ_TOTAL returns 0 only when
-the acquisition starts there).
+first clock of the attempt, and a read returns it from the second clock on (ACQ_TOTAL returns
+0 only when the acquisition starts there).
 
 Manual mode
 ~~~~~~~~~~~

@@ -15,10 +15,10 @@ Access types used below:
 * RWS: read and write staging register, applied to the data path by CMD.COMMIT.
 
 A read returns every register of the map as it is in the access clock, so a hardware update
-in that clock is not seen and one in the setup clock is. The exceptions are the monitors below
-and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY, which come from other units and
-are shown as they were in the clock before the access clock (the setup clock, or the last wait
-clock of a transfer held over a reset).
+in that clock is not seen and one in the setup clock is. The exceptions are the monitors, the
+acquisition times, the counters and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY.
+These are shown as they were in the clock before the access clock (the setup clock, or the last
+wait clock of a transfer held over a reset), so an update in the setup clock is not seen.
 
 Bits not listed read 0 and ignore writes. A write must have PSTRB = 4'hF. Any other PSTRB
 gets PSLVERR and has no effect. An address not listed gets PSLVERR on read and on write.
@@ -520,7 +520,8 @@ Acquisition times
 Every attempt (leaving IDLE, or a ``reacquire`` pulse in sequencer mode) clears the six state
 times, which then count the clocks their state is shown in STATUS.SEQ_STATE. ACQ_TOTAL clears
 when an acquisition starts (leaving IDLE, or the first ``reacquire`` pulse in sequencer mode
-after a completion). A read in the first clock of an attempt returns the cleared value. All
+after a completion). A read in the second clock of an attempt is the first to return the
+cleared value. All
 seven hold their values in manual mode and after completion. The acquisition sequencer
 section of the kd_ctrl note gives the bounds, exits and restart rules.
 

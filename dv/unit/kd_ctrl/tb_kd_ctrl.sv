@@ -332,6 +332,10 @@ module tb_kd_ctrl;
   logic [7:0] m_irq_status;
   logic [7:0] m_irq_mask;
   logic [31:0] m_counter[13];
+  // Counters and acquisition times are read as they were in the clock before the access.
+  logic [31:0] m_counter_read[13];
+  int m_acq_time_read[6];
+  logic [31:0] m_acq_total_read;
   commit_state_e m_commit;
   bit m_held;
   kd_cfg_t m_pending;
@@ -404,6 +408,9 @@ module tb_kd_ctrl;
     for (int index = 0; index < 6; index++) begin
       m_acq_time[index] = 0;
     end
+    m_counter_read   = m_counter;
+    m_acq_time_read  = m_acq_time;
+    m_acq_total_read = m_acq_total;
   endfunction
 
   function automatic logic [31:0] symbol_word(input kd_sym_t symbol);
@@ -498,14 +505,14 @@ module tb_kd_ctrl;
       16'h0214: return '0;
       16'h0218: return {16'd0, units.clkctl};
       16'h021C: return {15'd0, units.pos_valid, 2'd0, units.pos};
-      A_ACQ_TOTAL: return m_acq_total;
+      A_ACQ_TOTAL: return m_acq_total_read;
       default: ;
     endcase
     if (word >= A_ACQ_CD_SCAN && word < A_ACQ_TOTAL) begin
-      return 32'(m_acq_time[(word-A_ACQ_CD_SCAN)/4]);
+      return 32'(m_acq_time_read[(word-A_ACQ_CD_SCAN)/4]);
     end
     for (int counter = 0; counter < 13; counter++) begin
-      if (word == COUNTER_ADDR[counter]) return m_counter[counter];
+      if (word == COUNTER_ADDR[counter]) return m_counter_read[counter];
     end
     return '0;
   endfunction
@@ -745,6 +752,9 @@ module tb_kd_ctrl;
       irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata : '0;
 
       // UPDATE: REGISTERS
+      m_counter_read   = m_counter;
+      m_acq_time_read  = m_acq_time;
+      m_acq_total_read = m_acq_total;
       if (write_done && kind == K_STAGED) begin
         m_staged[(paddr[15:2]-A_MODE[15:2])] = pwdata & STAGED_MASK[paddr[15:2]-A_MODE[15:2]];
       end

@@ -178,10 +178,13 @@ The runs were made on a shared machine while other builds ran. kd_ingest and kd_
 when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
 after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, was stopped after
 53 minutes, still before cell mapping. kd_ctrl's read word is registered in the APB setup phase, so its
-PADDR to PRDATA path is gone, and the counters now send their next values to the read register.
-The -562 ps path is the first half of that path (the second half ends in the read register), and
-the two halves have not been timed as one. A kd_mimo symbol slice alone gave 83,902 cells and
-+886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
+PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
+which then went on to the read register. The read register now takes the counters and the
+acquisition times from their flops, so that path is gone too, and kd_ctrl has not been
+synthesized again since. The kd_demap figure is from before each symbol lost two of its four
+multiplies. Its symbol slice alone now gives 3,298 cells and +681 ps, against 3,920 cells
+before, from runs of the same flow that the kd_demap note records. A kd_mimo symbol slice alone
+gave 83,902 cells and +886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
 the square root through the CORDIC input select, from runs of the same flow outside `make synth`
 that the kd_mimo and kd_dgd notes record. The figures have no wires or placement, and a chain of
 logic through two modules shows as two port-to-port paths and is not proven either way.
@@ -234,8 +237,11 @@ Weaknesses and gaps:
   statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
   no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
   hold, so its acquisition differs from the design's.
-- The register read returns monitors and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY
-  from the clock before the access (register map).
+- The register read returns monitors, counters, acquisition times and the STATUS bits LOS,
+  LOCKED, TIMING_LOCKED and SCAN_BUSY from the clock before the access (register map).
+- The other STATUS bits still reach the read register from the next-state logic of
+  kd_ctrl_commit, kd_ctrl_capture and kd_ctrl_seq. Each is a path through two modules that
+  `make synth` does not time whole.
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
   not on a set the adaptive equalizer converged to.
 - kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
