@@ -13,11 +13,7 @@ module kd_cpr_rotate
 );
 
   localparam int COEF_W = 12;
-  localparam int SUM_W = SYM_W + 1;
-  localparam int MULT_W = COEF_W + SUM_W;
   localparam int ONE = 1024;
-  localparam logic signed [MULT_W:0] SYM_MAX = (MULT_W + 1)'((1 << (SYM_W - 1)) - 1);
-  localparam logic signed [MULT_W:0] SYM_MIN = (MULT_W + 1)'(-(1 << (SYM_W - 1)));
 
   typedef struct packed {
     logic signed [COEF_W-1:0] cosine;  // c
@@ -84,78 +80,25 @@ module kd_cpr_rotate
     end
   end
 
-  // PRE-ADD
-  kd_sym_t [P-1:0] symbol_s24;
-  logic [P-1:0][SUM_W-1:0] pre_sum_s24;
-
   always_ff @(posedge clk) begin
-    coef_s24   <= coef;
-    symbol_s24 <= rotate_symbol_s23;
-    for (int lane = 0; lane < P; lane++) begin
-      pre_sum_s24[lane] <= SUM_W'(rotate_symbol_s23[lane].re) + SUM_W'(rotate_symbol_s23[lane].im);
-    end
+    coef_s24 <= coef;
   end
 
-  // PRODUCTS
-  // Rotation by minus the phase, (a + jb)(c + jd) with d = -sin, in three multiplies.
-  logic [P-1:0][MULT_W-1:0] k1_s25;
-  logic [P-1:0][MULT_W-1:0] k2_s25;
-  logic [P-1:0][MULT_W-1:0] k3_s25;
+  // LANES
+  logic [P-1:0] lane_sat_s26;
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      k1_s25[lane] <= $signed(
-          MULT_W'(coef_s24[lane/BLOCK].cosine)
-      ) * $signed(
-          MULT_W'($signed(pre_sum_s24[lane]))
-      );
-      k2_s25[lane] <= $signed(
-          MULT_W'(coef_s24[lane/BLOCK].difference)
-      ) * $signed(
-          MULT_W'(symbol_s24[lane].re)
-      );
-      k3_s25[lane] <= $signed(
-          MULT_W'(coef_s24[lane/BLOCK].sum)
-      ) * $signed(
-          MULT_W'(symbol_s24[lane].im)
-      );
-    end
+  for (genvar lane = 0; lane < P; lane++) begin : g_lane
+    kd_cpr_rotate_lane u_lane (
+        .clk                (clk),
+        .lane_symbol_s23    (rotate_symbol_s23[lane]),
+        .lane_cosine_s24    (coef_s24[lane/BLOCK].cosine),
+        .lane_difference_s24(coef_s24[lane/BLOCK].difference),
+        .lane_sum_s24       (coef_s24[lane/BLOCK].sum),
+        .lane_symbol_s26    (rotate_symbol_s26[lane]),
+        .lane_sat_s26       (lane_sat_s26[lane])
+    );
   end
 
-  // ROUND AND SATURATE
-  function automatic logic [SYM_W:0] round_saturate(input logic signed [MULT_W:0] value);
-    logic signed [MULT_W:0] shifted;
-    logic over;
-    shifted = (value + (MULT_W + 1)'(ONE / 2)) >>> 10;
-    over = (shifted > SYM_MAX) || (shifted < SYM_MIN);
-    if (shifted > SYM_MAX) begin
-      shifted = SYM_MAX;
-    end else if (shifted < SYM_MIN) begin
-      shifted = SYM_MIN;
-    end
-    return {over, shifted[SYM_W-1:0]};
-  endfunction
-
-  logic [P-1:0][SYM_W:0] out_re;
-  logic [P-1:0][SYM_W:0] out_im;
-  logic [P-1:0] lane_sat;
-
-  always_comb begin
-    for (int lane = 0; lane < P; lane++) begin
-      out_re[lane] = round_saturate((MULT_W + 1)'($signed(k1_s25[lane])) -
-                                    (MULT_W + 1)'($signed(k3_s25[lane])));
-      out_im[lane] = round_saturate((MULT_W + 1)'($signed(k1_s25[lane])) +
-                                    (MULT_W + 1)'($signed(k2_s25[lane])));
-      lane_sat[lane] = out_re[lane][SYM_W] | out_im[lane][SYM_W];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < P; lane++) begin
-      rotate_symbol_s26[lane].re <= out_re[lane][SYM_W-1:0];
-      rotate_symbol_s26[lane].im <= out_im[lane][SYM_W-1:0];
-    end
-    rotate_sat_s26 <= |lane_sat;
-  end
+  assign rotate_sat_s26 = |lane_sat_s26;
 
 endmodule

@@ -2,7 +2,6 @@
 module kd_cpr_slip
   import kd_pkg::*;
   import kd_cpr_pkg::*;
-  import kd_cpr_table_pkg::*;
 #(
     parameter int POL = 0
 ) (
@@ -18,103 +17,32 @@ module kd_cpr_slip
     output logic                       slip_applied_s19
 );
 
-  localparam int COEF_W = 12;
-  localparam int TURN_W = SYM_W + COEF_W + 1;
-
   typedef logic [QUADRANT_W-1:0] quadrant_t;
-
-  typedef struct packed {
-    logic signed [COEF_W-1:0] cosine;
-    logic signed [COEF_W-1:0] sine;
-  } coef_t;
-
-  // Quadrant of a sign pair, counted counter-clockwise from the first quadrant.
-  function automatic quadrant_t sign_quadrant(input logic negative_re, input logic negative_im);
-    logic [1:0] signs;
-    signs = {negative_re, negative_im};
-    case (signs)
-      2'b00:   return 2'd0;
-      2'b10:   return 2'd1;
-      2'b11:   return 2'd2;
-      default: return 2'd3;
-    endcase
-  endfunction
 
   // An entry that is not present may carry a position one past the last block.
   function automatic int block_of(input logic [BLOCK_INDEX_W-1:0] position);
     return int'(position) % NBLOCK;
   endfunction
 
-  // STAGE 16: COEFFICIENTS OF THE PILOT'S BLOCK
-  kd_cpr_entry_t [NENTRY-1:0] entry_s16;
-  kd_sym_t [NENTRY-1:0] symbol_s16;
-  coef_t [NENTRY-1:0] coef_s16;
+  // PILOTS
+  logic      [NENTRY-1:0]                    present_s18;
+  logic      [NENTRY-1:0][BLOCK_INDEX_W-1:0] position_s18;
+  quadrant_t [NENTRY-1:0]                    offset_s18;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_s16 <= '0;
-    end else begin
-      entry_s16 <= slip_entry_s15;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    symbol_s16 <= slip_symbol_s15;
-    for (int entry = 0; entry < NENTRY; entry++) begin
-      automatic int block = block_of(slip_entry_s15[entry].position);
-      automatic logic [RAW_W-3:0] row = slip_raw_s15[block][RAW_W-1:2];
-      coef_s16[entry].cosine <= OUT_COS[row];
-      coef_s16[entry].sine   <= OUT_SIN[row];
-    end
-  end
-
-  // STAGE 17: PILOT TURNED BY THE RAW ESTIMATE
-  kd_cpr_entry_t [NENTRY-1:0] entry_s17;
-  quadrant_t [NENTRY-1:0] turned_s17;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_s17 <= '0;
-    end else begin
-      entry_s17 <= entry_s16;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < NENTRY; entry++) begin
-      automatic logic signed [TURN_W-1:0] re;
-      automatic logic signed [TURN_W-1:0] im;
-      re = TURN_W'(symbol_s16[entry].re) * TURN_W'(coef_s16[entry].cosine) +
-          TURN_W'(symbol_s16[entry].im) * TURN_W'(coef_s16[entry].sine);
-      im = TURN_W'(symbol_s16[entry].im) * TURN_W'(coef_s16[entry].cosine) -
-          TURN_W'(symbol_s16[entry].re) * TURN_W'(coef_s16[entry].sine);
-      turned_s17[entry] <= sign_quadrant(re[TURN_W-1], im[TURN_W-1]);
-    end
-  end
-
-  // STAGE 18: AGAINST THE REFERENCE
-  // Output X carries the Y sequence when swapped, and conjugation flips the second bit.
-  logic [NENTRY-1:0] present_s18;
-  logic [NENTRY-1:0][BLOCK_INDEX_W-1:0] position_s18;
-  quadrant_t [NENTRY-1:0] offset_s18;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      present_s18 <= '0;
-    end else begin
-      for (int entry = 0; entry < NENTRY; entry++) begin
-        present_s18[entry] <= entry_s17[entry].present;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < NENTRY; entry++) begin
-      automatic logic swapped = slip_ref_map[1] ^ (POL != 0);
-      automatic logic [1:0] bits = swapped ? entry_s17[entry].ref_y : entry_s17[entry].ref_x;
-      position_s18[entry] <= entry_s17[entry].position;
-      offset_s18[entry]   <= turned_s17[entry] - sign_quadrant(bits[0], bits[1] ^ slip_ref_map[0]);
-    end
+  for (genvar entry = 0; entry < NENTRY; entry++) begin : g_pilot
+    kd_cpr_slip_pilot #(
+        .POL(POL)
+    ) u_pilot (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .pilot_entry_s15   (slip_entry_s15[entry]),
+        .pilot_symbol_s15  (slip_symbol_s15[entry]),
+        .pilot_raw_s15     (slip_raw_s15),
+        .pilot_ref_map     (slip_ref_map),
+        .pilot_present_s18 (present_s18[entry]),
+        .pilot_position_s18(position_s18[entry]),
+        .pilot_offset_s18  (offset_s18[entry])
+    );
   end
 
   // AGREEMENT OF TWO PILOTS

@@ -30,9 +30,16 @@ rtl/kd_cdcomp_twiddle.sv
 rtl/kd_cpr.sv
 rtl/kd_cpr_argmin.sv
 rtl/kd_cpr_coarse.sv
+rtl/kd_cpr_coarse_rotations.sv
+rtl/kd_cpr_coarse_window.sv
 rtl/kd_cpr_fine.sv
+rtl/kd_cpr_fine_block.sv
+rtl/kd_cpr_fine_window.sv
 rtl/kd_cpr_rotate.sv
+rtl/kd_cpr_rotate_lane.sv
+rtl/kd_cpr_search_symbol.sv
 rtl/kd_cpr_slip.sv
+rtl/kd_cpr_slip_pilot.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
 rtl/kd_ctrl_acq_times.sv

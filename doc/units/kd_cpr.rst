@@ -209,6 +209,64 @@ The symbols wait in two register-file delays behind ``kd_ram_1r1w``: 8 words dee
 symbols before the word in registers. The pilot symbols are picked at stage 1 and wait in
 registers.
 
+Structure
+---------
+
+Every datapath that repeats per symbol or per block is a slice module, placed in a generate
+loop, and every sum across lanes or window symbols is a module of its own. kd_cpr instantiates
+one coarse search, one fine search, one unwrap, one slip check and one output rotation per
+polarization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances per polarization
+     - Work
+   * - ``kd_cpr_coarse``
+     - 1
+     - coarse search of the word
+   * - ``kd_cpr_search_symbol``
+     - P coarse, 33 P/16 fine
+     - eight rotations of one symbol and their distances, with the coarse angles (stages 1 and
+       2) or the fine offsets (stages 9 and 10)
+   * - ``kd_cpr_coarse_window``
+     - 1
+     - sums of four, octets, pairs and window metrics across the lanes (stages 3 to 5)
+   * - ``kd_cpr_argmin``
+     - 2 P/16
+     - smallest of eight metrics, in both searches
+   * - ``kd_cpr_fine``
+     - 1
+     - fine search of the batch
+   * - ``kd_cpr_coarse_rotations``
+     - P + 17
+     - eight coarse rotations of one symbol of the extended word, without a register
+   * - ``kd_cpr_fine_block``
+     - P/16
+     - winner select, coarse angle delay and argmin of one block (stages 8 to 15)
+   * - ``kd_cpr_fine_window``
+     - 1 per block
+     - 33-term window metrics of one block (stages 11 to 13)
+   * - ``kd_cpr_unwrap``
+     - 1
+     - quadrant prefix sum over the blocks of a batch
+   * - ``kd_cpr_slip``
+     - 1
+     - agreement of the pilots of a batch and the corrected block phases
+   * - ``kd_cpr_slip_pilot``
+     - max(1, P/64) + 1
+     - coefficient, turn and quarter turn against the reference of one pilot (stages 16 to 18)
+   * - ``kd_cpr_rotate``
+     - 1
+     - block coefficients of the word
+   * - ``kd_cpr_rotate_lane``
+     - P
+     - pre-add, three multiplies, rounding and saturation of one lane (stages 24 to 26)
+
+The split into slices changed no register and no stage, so the outputs are bit for bit those of
+the flat form, which the unit tests and the bit-exact checks below confirm.
+
 Configuration, sideband and clean
 ---------------------------------
 

@@ -1,0 +1,31 @@
+// Rotations of one symbol by the eight test angles of a search stage, and their distances.
+module kd_cpr_search_symbol
+  import kd_pkg::*;
+  import kd_cpr_pkg::*;
+#(
+    parameter bit FINE = 1'b0  // fine offsets, or else the coarse angles
+) (
+    input  logic                      clk,
+    input  kd_cpr_rot_t               search_symbol_s0,
+    input  logic                      search_mode_16qam_s1,
+    output kd_cpr_dist_t [NANGLE-1:0] search_dist_s2
+);
+
+  // ROTATION
+  kd_cpr_rot_t [NANGLE-1:0] rotated_s1;
+
+  always_ff @(posedge clk) begin
+    for (int angle = 0; angle < NANGLE; angle++) begin
+      rotated_s1[angle] <= FINE ? rotate_fine(search_symbol_s0, angle) :
+          rotate_coarse(search_symbol_s0, angle);
+    end
+  end
+
+  // DISTANCE
+  always_ff @(posedge clk) begin
+    for (int angle = 0; angle < NANGLE; angle++) begin
+      search_dist_s2[angle] <= distance(rotated_s1[angle], search_mode_16qam_s1);
+    end
+  end
+
+endmodule
