@@ -19,10 +19,8 @@ module kd_ctrl_counters
     input logic        adapt_ctrl_sat,
     input logic        foe_ctrl_sat,
     input logic        cpr_ctrl_sat,
-    input logic        demap_ctrl_sat,
 
-    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters,
-    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters_next
+    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] counters
 );
 
   localparam int INC_W = 16;
@@ -45,7 +43,6 @@ module kd_ctrl_counters
     increments[CNT_SAT_ADAPT]   = INC_W'(adapt_ctrl_sat);
     increments[CNT_SAT_FOE]     = INC_W'(foe_ctrl_sat);
     increments[CNT_SAT_CPR]     = INC_W'(cpr_ctrl_sat);
-    increments[CNT_SAT_DEMAP]   = INC_W'(demap_ctrl_sat);
   end
 
   // COUNTERS
@@ -57,8 +54,7 @@ module kd_ctrl_counters
         .rst_n        (rst_n),
         .counter_clear(counter_clear),
         .counter_inc  (increments[index]),
-        .counter_value(counters[index]),
-        .counter_next (counters_next[index])
+        .counter_value(counters[index])
     );
   end
 

@@ -15,10 +15,10 @@ Access types used below:
 * RWS: read and write staging register, applied to the data path by CMD.COMMIT.
 
 A read returns every register of the map as it is in the access clock, so a hardware update
-in that clock is not seen and one in the setup clock is. The exceptions are the monitors below
-and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY, which come from other units and
-are shown as they were in the clock before the access clock (the setup clock, or the last wait
-clock of a transfer held over a reset).
+in that clock is not seen and one in the setup clock is. The exceptions are the monitors, the
+acquisition times, the counters and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY.
+These are shown as they were in the clock before the access clock (the setup clock, or the last
+wait clock of a transfer held over a reset), so an update in the setup clock is not seen.
 
 Bits not listed read 0 and ignore writes. A write must have PSTRB = 4'hF. Any other PSTRB
 gets PSLVERR and has no effect. An address not listed gets PSLVERR on read and on write.
@@ -520,7 +520,8 @@ Acquisition times
 Every attempt (leaving IDLE, or a ``reacquire`` pulse in sequencer mode) clears the six state
 times, which then count the clocks their state is shown in STATUS.SEQ_STATE. ACQ_TOTAL clears
 when an acquisition starts (leaving IDLE, or the first ``reacquire`` pulse in sequencer mode
-after a completion). A read in the first clock of an attempt returns the cleared value. All
+after a completion). A read in the second clock of an attempt is the first to return the
+cleared value. All
 seven hold their values in manual mode and after completion. The acquisition sequencer
 section of the kd_ctrl note gives the bounds, exits and restart rules.
 
@@ -544,9 +545,13 @@ All counters are RO, 32 bits, reset 0, saturate at 0xFFFFFFFF and clear on CMD.C
      - ADC samples at full scale (the per-clock count is added)
    * - LOCK_LOSSES (0x0310)
      - superframe lock losses
-   * - SAT_INGEST to SAT_DEMAP (0x0320 to 0x033C)
+   * - SAT_INGEST to SAT_CPR (0x0320 to 0x0338)
      - words with a saturation event in kd_ingest, kd_cdcomp, kd_timing, kd_mimo, kd_adapt,
-       kd_foe, kd_cpr and kd_demap, in that address order
+       kd_foe and kd_cpr, in that address order
+
+Address 0x033C is reserved. It is decoded as a read-only register, so a read returns 0 without
+an error and a write gets PSLVERR. kd_demap has no saturation counter, because its only clip
+(the LLR clip to 31) is normal operation and every other value is sized to its range.
 
 Windows
 ~~~~~~~
