@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Draws the mutant lines once and appends their rows to mutants.tsv.
-# usage: draw.sh COUNT_CONTROL COUNT_DATA   (run from the repository root)
+# usage: draw.sh COUNT_CONTROL COUNT_DATA [FILES]   (run from the repository root)
+# FILES is an extended regular expression on the RTL path, so one unit can be drawn alone.
 set -euo pipefail
-control=$1 data=$2
+control=$1 data=$2 files=${3:-.}
 table=dv/mutants/mutants.tsv
 seed_file=dv/mutants/random_source
 
@@ -12,6 +13,7 @@ candidates() {
     | grep -vE 'rtl/kd_(pkg|seq_pkg|regs_pkg|top|ram_sp|ram_1r1w|reset_sync|sb_pipe)\.sv' \
     | grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|logic|typedef|import|\.)' \
     | grep -vE 'for \(|genvar|\$clog2|assert|\[.*-1:0\]\s*[a-z_]+;' \
+    | grep -E "^rtl/[^:]*($files)" \
     | python3 dv/mutants/operator.py --filter
 }
 
@@ -26,7 +28,8 @@ pick() {
 }
 
 [ -f "$table" ] || printf '# Deliberate test bugs. run.sh applies each row to a copy of the tree, never to the product.\nid\tfile\tline\tclass\told\tnew\ttest\tenabled\treason\n' > "$table"
-next=$(( $(grep -vc '^#' "$table") ))
+# Ids are never reused, because rows that left the table keep theirs
+next=$(( $(awk -F'\t' '$1 ~ /^[0-9]+$/ && $1 > max { max = $1 } END { print max + 0 }' "$table") + 1 ))
 { pick "$work/control.txt" "$control" | sed 's/^/control\t/'
   pick "$work/data.txt" "$data" | sed 's/^/data\t/'; } |
 while IFS=$'\t' read -r class rest; do
