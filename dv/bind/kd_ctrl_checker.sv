@@ -190,6 +190,14 @@ module kd_ctrl_checker
   seq_reacquire_one_clock :
   assert property (ctrl_all_seq.reacquire |=> !ctrl_all_seq.reacquire);
 
+  // STAGING COVER
+  c_staging_write_refused :
+  cover property (access && pwrite && staging_addr && staging_locked && pslverr);
+  c_staging_write_in_flight :
+  cover property (access && pwrite && staging_addr && commit_pending && !staging_locked && !pslverr);
+  c_commit_while_pending :
+  cover property (regs_cmd.commit && commit_pending);
+
 endmodule
 
 bind kd_ctrl kd_ctrl_checker u_kd_ctrl_checker (.*);

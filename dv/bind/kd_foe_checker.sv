@@ -97,6 +97,15 @@ module kd_foe_checker
       {foe_cpr_sb, foe_adapt_phase, foe_adapt_inc, foe_ctrl_inc, foe_ctrl_sat}
   ));
 
+  // RANGE ENDS
+  // 800,000 NCO steps is 0.30 rad per symbol, which is 2.34 GHz at the full rate.
+  localparam int RANGE_END = 800_000;
+
+  c_loop_at_positive_end :
+  cover property (loop_update && int'($signed(nco_inc)) >= RANGE_END);
+  c_loop_at_negative_end :
+  cover property (loop_update && int'($signed(nco_inc)) <= -RANGE_END);
+
 endmodule
 
 bind kd_foe kd_foe_checker u_kd_foe_checker (
