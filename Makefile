@@ -76,10 +76,17 @@ include dv/bitexact/bitexact.mk
 all: lint elab test
 
 # LINT
+# The testbench lint elaborates every testbench top in one run, with the waivers and their
+# reasons in dv/tb_lint.vlt.
+TB_LINT_SRC = dv/tb_lint.vlt $(BIND_SRC) $(TB_SRC) $(sort $(wildcard dv/unit/*/tb_*.sv)) \
+	$(sort $(wildcard dv/bitexact/tb_bx_*.sv dv/formal/*.sv))
+
 lint:
 	@mkdir -p $(BUILD)/lint
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
+	$(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
+		-f rtl/kd_p16.f $(TB_LINT_SRC)
 	slang -q -f rtl/kd_p128.f --top kd_top
 	slang -q -f rtl/kd_p16.f --top kd_top
 

@@ -51,6 +51,7 @@ module tb_bx_cdcomp;
       .cdcomp_timing_data        (cdcomp_timing_data),
       .cdcomp_timing_sb          (cdcomp_timing_sb),
       .cdcomp_timing_bins        (cdcomp_timing_bins),
+      .cdcomp_timing_bins_new    (),
       .cdcomp_timing_bins_sb     (cdcomp_timing_bins_sb),
       .cdcomp_ctrl_cd_in_use     (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result   (cdcomp_ctrl_scan_result),

@@ -61,7 +61,10 @@ module tb_kd_ctrl_seq;
       .seq_acquired          (acquired),
       .seq_times_clear       (times_clear),
       .seq_total_clear       (total_clear),
-      .seq_acquiring         (acquiring)
+      .seq_acquiring         (acquiring),
+      .seq_state_next        (),
+      .seq_scan_forced_next  (),
+      .seq_acquired_next     ()
   );
 
   // STIMULUS

@@ -513,13 +513,13 @@ task automatic test_adapt_cog();
 
   lock_word = kd_model_get("clkctl_lock");
   for (int period = 0; period < periods; period++) begin
-    real clkctl_sum;
+    real period_clkctl_sum;
     real cog_sum;
     int fine_low;
     int fine_high;
     int cog_low;
     int cog_high;
-    clkctl_sum = 0.0;
+    period_clkctl_sum = 0.0;
     cog_sum = 0.0;
     fine_low = FINE_PHASE_CLAMP;
     fine_high = -FINE_PHASE_CLAMP;
@@ -531,7 +531,7 @@ task automatic test_adapt_cog();
       @(posedge clk);
       fine = kd_bx_chain_fine_phase();
       cog = int'(dut.adapt_timing_cog);
-      clkctl_sum += real'(clkctl_word);
+      period_clkctl_sum += real'(clkctl_word);
       cog_sum += real'(cog);
       if (fine < fine_low) fine_low = fine;
       if (fine > fine_high) fine_high = fine;
@@ -546,7 +546,7 @@ task automatic test_adapt_cog();
     cog_peak.push_back(cog_high > -cog_low ? cog_high : -cog_low);
     $display("[%0t] superframe %0d: COG %0.0f (%0d to %0d), fine phase %0d to %0d, tap centre X %0.3f Y %0.3f, mean clkctl %0.1f (%0.1f cancels f0), SAT_TIMING %0d, locked %0b",
              $time, period, cog_mean[$], cog_low, cog_high, fine_low, fine_high,
-             row_centroid(taps, 0), row_centroid(taps, 1), clkctl_sum / real'(SF_WORDS),
+             row_centroid(taps, 0), row_centroid(taps, 1), period_clkctl_sum / real'(SF_WORDS),
              lock_word, sat_timing, out_locked);
   end
 

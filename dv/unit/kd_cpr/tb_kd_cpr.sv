@@ -54,7 +54,6 @@ module tb_kd_cpr;
   localparam int RING = 64;
   localparam int WATCHDOG = 400000;
   localparam int TRAINING = 256;
-  localparam int PILOT_SPACING = 64;
   localparam int WINDOW = 33;
   localparam real FINE_STEP = 2.0 * PI * 4.0 / 1024.0;
 

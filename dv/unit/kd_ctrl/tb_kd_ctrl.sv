@@ -18,9 +18,6 @@ module tb_kd_ctrl;
   localparam logic [15:0] A_IRQ_MASK = 16'h0014;
   localparam logic [15:0] A_MODE = 16'h0100;
   localparam logic [15:0] A_CD = 16'h0104;
-  localparam logic [15:0] A_DESKEW = 16'h0108;
-  localparam logic [15:0] A_AGC = 16'h0110;
-  localparam logic [15:0] A_LOS = 16'h0114;
   localparam logic [15:0] A_LLR = 16'h0128;
   localparam logic [15:0] A_CLIPS = 16'h030C;
   localparam logic [15:0] A_SLIPS = 16'h0300;
@@ -74,7 +71,6 @@ module tb_kd_ctrl;
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
   localparam int CMA_HOLD = 896 - 64;
-  localparam int CONVERGE_LANES = 8;
   localparam int CONVERGE_WINDOW = 64;
 
   localparam logic [15:0] COUNTER_ADDR[13] = '{

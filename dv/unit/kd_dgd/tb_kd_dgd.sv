@@ -269,7 +269,7 @@ module tb_kd_dgd;
   initial begin
     taps_t ideal;
     taps_t quantized;
-    int seed = 1;
+    automatic int seed = 1;
     real tau;
     adapt_dgd_taps = '0;
     adapt_dgd_taps_load = 1'b0;
@@ -302,9 +302,9 @@ module tb_kd_dgd;
     // Static taps of the top-level monitors test, made by the channel model
     begin
       int file;
-      int sets = 0;
+      automatic int sets = 0;
       string line;
-      string path = "dv/tests/cases/kd_dgd_monitor_taps.txt";
+      automatic string path = "dv/tests/cases/kd_dgd_monitor_taps.txt";
       void'($value$plusargs("monitor_taps=%s", path));
       file = $fopen(path, "r");
       if (file == 0) report($sformatf("cannot open %s", path));
@@ -339,7 +339,7 @@ module tb_kd_dgd;
     // Near-singular matrices, the Y row a copy of the X row one symbol later, at several DGDs
     for (int index = 0; index < SINGULAR_CASES; index++) begin
       real value;
-      cplx_t row_gain = cexpj(uniform(-PI, PI));
+      automatic cplx_t row_gain = cexpj(uniform(-PI, PI));
       tau = uniform(0.0, RANGE_T);
       build_taps(tau, 7.0 + uniform(-0.5, 0.5), 1.0, uniform(0.0, 2.0), ideal);
       for (int in_pol = 0; in_pol < 2; in_pol++) begin
@@ -379,7 +379,7 @@ module tb_kd_dgd;
     load_pulse();
     repeat (2 * RUN_CLOCKS + 4) @(posedge clk);
     begin
-      real error = reading_t() - tau;
+      automatic real error = reading_t() - tau;
       if (error < -TOL_TRUE_T || error > TOL_TRUE_T)
         report($sformatf("after back-to-back loads: DGD %0.4f T, read %0.4f T", tau, reading_t()));
     end

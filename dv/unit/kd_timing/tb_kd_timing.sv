@@ -96,7 +96,6 @@ module tb_kd_timing;
 
   // Closed loop
   localparam int LOCK_BOUND = 512;
-  localparam real CLKCTL_EXPECT = PPM * 16777216.0;
 
   // Control-word clamp, a slip of 0.1 T/2 per clock with the synthesizer held
   localparam real CLAMP_PPM = 3000.0e-6 * 16 / P;
