@@ -9,6 +9,20 @@ parallel=${MUTANT_JOBS:-3}
 root=$(pwd)
 ids=" $* "
 
+# An equivalence row keeps the unit and its mutant side by side: the mutated file becomes module
+# <unit>_mutant, the original goes back in place, and the proof's miter compares the two.
+prove_one() {
+  local id=$1 file=$2 proof=$3 tree=$build/$1/tree base
+  base=$(basename "$file" .sv)
+  sed -E "s/^module $base\$/module ${base}_mutant/" "$tree/$file" > "$tree/${file%.sv}_mutant.sv"
+  cp "$root/$file" "$tree/$file"
+  if (cd "$tree" && sby -f -d "$build/$id/proof" "$proof") > "$build/$id/run.log" 2>&1; then
+    echo "EQUIVAL  mutant $id, proved by $proof"
+  else
+    echo "NOPROOF  mutant $id ($file) against $proof, not equivalent or undecided"
+  fi
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local tree=$build/$id/tree kind rest unit name bin verdict
@@ -36,6 +50,7 @@ PY
   case $kind in
     unit) unit=${rest%%:*}; name=${rest#*:}; bin=$build/$id/build/unit/$unit/Vtb ;;
     top16|top128) name=$rest; bin=$build/$id/build/$kind/Vtb ;;
+    sby) prove_one "$id" "$file" "$rest"; return ;;
     *) echo "BADTEST  mutant $id: $test"; return ;;
   esac
   if ! make -s -C "$tree" BUILD="$build/$id/build" "$bin" > "$build/$id/build.log" 2>&1; then
@@ -70,6 +85,6 @@ wait
 status=0
 for id in $(ls "$build" | sed -n 's/^result\.//p' | sort -n); do
   cat "$build/result.$id"
-  grep -q '^KILLED' "$build/result.$id" || status=1
+  grep -qE '^(KILLED|EQUIVAL)' "$build/result.$id" || status=1
 done
 exit $status

@@ -907,6 +907,32 @@ module tb_kd_adapt;
     same_pol_next = 1'b0;
     run(300);
 
+    // Singular windows measured with adaptation stopped, then a reacquire as it restarts. The
+    // next request must wait for a whole new window.
+    env_channel(0, 250, 20000, 0, 10, 0, 0, 1);
+    spike_load();
+    seq_next.adapt_run = 1'b0;
+    run(600);
+    seq_next.adapt_run = 1'b1;
+    reacquire_next = 1'b1;
+    run(300);
+
+    // A frame reinit with the X row energy exactly five taps after the centre, which is the
+    // boundary between mirror offsets 4 and 6. Invalid words keep the taps still.
+    env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    invalid_percent = 100;
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, '0);
+    write_tap(CENTRE + 5, '{re: 12'sd600, im: 12'sd0});
+    load_taps();
+    run(20);
+    same_pol_next = 1'b1;
+    run(1);
+    same_pol_next = 1'b0;
+    run(20);
+    invalid_percent = 0;
+    spike_load();
+    run(100);
+
     // Software loads meeting updates, back to back and with writes in the load cycle
     phase("software loads during adaptation");
     isolate();

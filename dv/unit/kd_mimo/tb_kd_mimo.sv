@@ -15,6 +15,11 @@ module tb_kd_mimo;
   localparam int AMP_NOISE = 1;  // sum of four uniforms, RMS about 74
   localparam int AMP_FULL = 2;  // uniform over the whole 10-bit range
   localparam int AMP_CORNER = 3;  // only -512 and +511
+  localparam int AMP_EDGE = 4;  // every sample 448 + 448j
+  // A single tap of 823 on samples of 448 gives a product sum of 368,704, which is exactly the
+  // clamp threshold (2,881 x 128 - 64).
+  localparam int EDGE_SAMPLE = 448;
+  localparam int EDGE_TAP = 823;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -63,6 +68,8 @@ module tb_kd_mimo;
       .cpr_adapt_phase      (cpr_adapt_phase),
       .cpr_adapt_phase_valid(cpr_adapt_phase_valid),
       .frame_adapt_same_pol (frame_adapt_same_pol),
+      .frame_adapt_align    ('0),
+      .frame_adapt_ref_map  ('0),
       .ctrl_all_cfg         (ctrl_all_cfg),
       .ctrl_all_seq         (ctrl_all_seq),
       .ctrl_adapt_tap_write (ctrl_adapt_tap_write),
@@ -185,6 +192,7 @@ module tb_kd_mimo;
             random_range(-64, 64);
       end
       AMP_FULL:  value = random_range(-512, 511);
+      AMP_EDGE:  value = EDGE_SAMPLE;
       default:   value = ($urandom_range(0, 1) == 1) ? 511 : -512;
     endcase
     return value;
@@ -590,7 +598,7 @@ module tb_kd_mimo;
   initial begin
     kd_tap_t new_set  [TAP_COUNT];
     kd_tap_t spike_set[TAP_COUNT];
-    int      seed = 1;
+    automatic int seed = 1;
 
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int align = -2; align <= 2; align++) align_seen[pol][align] = 0;
@@ -680,6 +688,21 @@ module tb_kd_mimo;
     load_taps();
     amplitude = AMP_NOISE;
     run(40);
+
+    // Product sums exactly on the clamp threshold
+    $display("clamp threshold");
+    begin
+      kd_tap_t edge_tap;
+      edge_tap.re = 12'(EDGE_TAP);
+      edge_tap.im = '0;
+      for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, '0);
+      write_tap(NTAP / 2, edge_tap);
+      write_tap(3 * NTAP + NTAP / 2, edge_tap);
+      load_taps();
+      amplitude = AMP_EDGE;
+      run(20);
+      amplitude = AMP_NOISE;
+    end
 
     // Reset in mid-traffic, with a tap write in the first cycle after it ends
     $display("reset in mid-traffic");
