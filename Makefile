@@ -33,6 +33,7 @@ UNIT_TESTS := \
 	kd_cpr:default \
 	kd_cpr:search \
 	kd_frame:default \
+	kd_frame_noise:default \
 	kd_demap:default \
 	kd_dgd:default \
 	kd_ctrl:default

@@ -76,11 +76,13 @@ module kd_frame_noise
   end
 
   // W
+  // W is clamped at 0 rather than wrapped. Sums of one superframe never make it negative, but a
+  // window that runs past its superframe can wrap the 32-bit energy while R+ sits at its clamp.
   logic [NOISE_W-1:0] noise_s3;
   logic [NOISE_W-1:0] square_s3;
 
   always_ff @(posedge clk) begin
-    noise_s3  <= energy_s2 - square_s2;
+    noise_s3  <= energy_s2 > square_s2 ? energy_s2 - square_s2 : '0;
     square_s3 <= square_s2;
   end
 
@@ -157,11 +159,17 @@ module kd_frame_noise
   logic [  RECIP_W-1:0] recip_s11;
   logic [  RECIP_W-1:0] recip_s12;
 
-  function automatic logic [RECIP_W-1:0] newton_step(input logic [WIDE_W-1:0] check);
+  // The mantissa is truncated, so its reciprocal can lie up to 2^-15 above that of W (relative).
+  // The second step takes 2^-14 off its factor, so both results stay below their formulas at a
+  // cost of 6e-5.
+  localparam logic [WIDE_W:0] NEWTON_MARGIN = (WIDE_W + 1)'(1) << (WIDE_W - 16);
+
+  function automatic logic [RECIP_W-1:0] newton_step(input logic [WIDE_W-1:0] check,
+                                                    input logic [WIDE_W:0] margin);
     /* verilator lint_off UNUSEDSIGNAL */
     logic [WIDE_W:0] step;  // the low bits are truncated away
     /* verilator lint_on UNUSEDSIGNAL */
-    step = ((WIDE_W + 1)'(1) << (WIDE_W - 1)) - (WIDE_W + 1)'(check);
+    step = ((WIDE_W + 1)'(1) << (WIDE_W - 1)) - margin - (WIDE_W + 1)'(check);
     return step[WIDE_W-2-:RECIP_W];
   endfunction
 
@@ -175,12 +183,12 @@ module kd_frame_noise
   always_ff @(posedge clk) begin
     check_s7  <= WIDE_W'(operands_pipe[0].noise_mantissa) * WIDE_W'(recip_s6);
     recip_s7  <= recip_s6;
-    step_s8   <= newton_step(check_s7);
+    step_s8   <= newton_step(check_s7, '0);
     recip_s8  <= recip_s7;
     recip_s9  <= newton_product(recip_s8, step_s8);
     check_s10 <= WIDE_W'(operands_pipe[3].noise_mantissa) * WIDE_W'(recip_s9);
     recip_s10 <= recip_s9;
-    step_s11  <= newton_step(check_s10);
+    step_s11  <= newton_step(check_s10, NEWTON_MARGIN);
     recip_s11 <= recip_s10;
     recip_s12 <= newton_product(recip_s11, step_s11);
   end

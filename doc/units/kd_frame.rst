@@ -268,12 +268,17 @@ axis only when it exceeds the corner's distance to it, which happens about 4e-4 
 axis in 16QAM at 8 dB and 6e-3 in QPSK at 8 dB. By our reckoning that raises the reading by a few
 hundredths of a dB at most.
 
-Both sums are exact. With ``R+ = max(R, 0)`` the unit forms the exact integer
+Both sums are exact. With ``R+`` the value of ``R`` clamped to [0, 2^21 - 1] the unit forms the
+integer
 
-``W = 504 E - R+^2``,
+``W = max(504 E - R+^2, 0)``.
 
-which is never negative, because ``(|x| + |y|)^2 <= 2 (x^2 + y^2)`` for every pilot. For known symbols ``a u + n`` with noise variance ``sigma^2`` per real
-dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
+Over the pilots of one superframe ``W`` is exact and the clamps never act, because
+``(|x| + |y|)^2 <= 2 (x^2 + y^2)`` for every pilot and the clamp of the MIMO output keeps ``E``
+below 2^32. A window that runs on past its superframe in a pathological acquisition state can
+take ``R`` past 2^21 and wrap ``E``. The clamps then give ``W = 0``, so the scale and the SNR
+read 0xFFFF instead of a value from a wrapped sum. For known symbols ``a u + n`` with noise
+variance ``sigma^2`` per real dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
 
 - the noise variance is ``sigma^2 = W / 504^2`` in LSB squared of the kd_cpr output,
 - the SNR of the known symbols is ``rho = R+^2 / W``, which does not depend on the gain of the
@@ -320,8 +325,9 @@ LLR.SCALE applies otherwise.
 
 No divide is used. ``W`` is normalized to a 16-bit mantissa ``m`` in [1, 2) and an exponent,
 and ``1 / m`` comes from a 16-entry seed table and two Newton steps
-``y <= y (2 - m y)``. Both the scale and the SNR are truncated, and each lies within 0.1 % plus
-one LSB below the formula.
+``y <= y (2 - m y)``. The truncated mantissa can put ``1 / m`` up to 2^-15 (relative) above the
+reciprocal of ``W``, so the second step uses ``2 - 2^-14 - m y``. Both the scale and the SNR are
+truncated, and each lies within 0.1 % plus one LSB below the formula.
 
 Both values measured over superframe ``n`` take effect together on the word at the kd_demap
 input that holds symbol 0 of superframe ``n + 2``, and ``frame_ctrl_snr`` changes in the same
@@ -431,6 +437,13 @@ channel that the testbench built, not from the design:
   training gap and the CPR delay (836 clocks at P = 16, 140 at P = 128),
 - a right link with a residual of +/-0.005 rad/symbol, which kd_cpr leaves as a sawtooth of
   +/-0.04 rad over each block of 16 symbols, must lock and hold lock for six superframes.
+
+``dv/unit/kd_frame_noise/tb_kd_frame_noise.sv`` drives the arithmetic pipeline on its own with
+the sums of 200 superframes of pilots at 0 to 30 dB, 400 random pairs of sums over the full input
+ranges and 16 pairs at the limits (``W`` at and around 0, ``R`` at and past 2^21 with ``E`` at
+its largest or wrapped, ``R`` at or below 0 and empty sums), each in QPSK and 16QAM. Every result
+must lie within 0.1 % plus one LSB below the formulas above with both clamps, evaluated in double
+precision.
 
 The bound checker ``kd_frame_checker`` asserts that the position advances by P, the aligner
 setting stays in range and steady while the position is valid, the pulses last one clock,

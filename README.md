@@ -151,6 +151,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
+| Noise estimate arithmetic, 200 superframes of pilots, 400 random and 32 limit cases (R past 2^21, W at and below 0) | every scale and SNR within 0.1 % plus one LSB below the formula, clamped at 0xFFFF | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
@@ -228,7 +229,10 @@ Weaknesses and gaps:
   one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
 - The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
-  reads an output scale 0.01 LSB above the note's formula, which the note says it never exceeds.
+  read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
+  estimate is truncated. The second Newton step now takes a margin for it (kd_frame note), and the
+  kd_frame_noise unit test checks the bound, but the P = 128 kd_frame unit test has not been run
+  again.
 - The sequencer leaves CMA on a convergence test (the spread of the output power) or after an
   832-clock hold. Its limits come from ideal-symbol statistics, and in 16QAM at 14 dB the
   statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
@@ -238,8 +242,9 @@ Weaknesses and gaps:
   from the clock before the access (register map).
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
   not on a set the adaptive equalizer converged to.
-- kd_frame_noise assumes a pilot energy sum under 2^21, which 13-bit symbols could exceed in a
-  pathological acquisition state.
+- The pilot sums of the noise estimate can wrap when a window runs past its
+  superframe. kd_frame_noise then clamps its noise term at 0 and reads 0xFFFF, but the wrapped
+  sums are not detected where they are formed.
 - acq_time runs four superframe phases a quarter superframe apart, so the worst phase is only
   approached to within 32 clocks. adapt_cog uses a DGD and PDL channel as a stand-in for a
   static detector bias, which gives a weak steer. Most top-level results are from one seed.
