@@ -366,8 +366,35 @@ the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimat
 
 QPSK holds the tolerance over the whole range, and 16QAM from 11 to 20 dB. In 16QAM at 8 dB
 SNR_Y reads 2.28 dB low, outside the tolerance. There the phase search itself is far below its
-working point, and we expect its phase error on the pilots, which the estimate counts as noise,
-to cause most of that, but we have not measured it.
+working point, and its phase error on the pilots counts as noise. A pilot turned by an angle
+``d`` adds ``a^2 d^2 / 2`` per real dimension, because ``E`` does not change and ``R`` falls by
+the square of the angle. We measured the effect in a double-precision model of the two-stage
+search alone, with AWGN, ideal timing and 2^20 symbols, outside ``make test``:
+
+.. list-table:: 16QAM, estimate on the pilots with the searched and with the true phase
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - phase error RMS (degrees)
+     - searched phase (dB)
+     - true phase (dB)
+   * - 8
+     - 13.0
+     - 6.66
+     - 7.98
+   * - 11
+     - 5.7
+     - 10.53
+     - 10.98
+   * - 14
+     - 1.9
+     - 14.03
+     - 13.99
+
+The search therefore accounts for about 1.3 dB of the 1.98 and 2.28 dB that SNR_X and SNR_Y
+lose at 8 dB. The rest has not been traced in the design. The spread of the pilot magnitude would not
+see the phase error (8.24 dB in the same model at 8 dB), but it needs a magnitude per pilot where
+the sums are formed, which the unit does not have.
 
 Same-polarization report
 ------------------------

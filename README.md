@@ -198,8 +198,12 @@ Failing tests, kept in the suite:
 - `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
   16QAM from 11 to 20 dB, but in 16QAM at 8 dB SNR_Y reads 5.72 dB (2.28 dB low, SNR_X 6.02 dB).
   The estimate takes each pilot on the corner of its own quadrant, so pilots turned by a
-  phase-search slip no longer count as noise (16QAM read 4.66 and 5.90 dB at 11 dB before). The
-  remaining error at 8 dB is thought to be the phase search's own error, not measured.
+  phase-search slip no longer count as noise (16QAM read 4.66 and 5.90 dB at 11 dB before). In a
+  double-precision model of the two-stage phase search on AWGN alone (a probe run outside the
+  suite, 2^20 symbols), the search leaves 13 degrees RMS of phase error on the pilots at 8 dB, and
+  the estimate then reads 6.66 dB against 7.98 dB with the true phase, so the search accounts for
+  about 1.3 dB of the error. A radial estimate (the spread of the pilot magnitude) read 8.24 dB
+  there, but it needs a per-pilot magnitude in kd_frame_pilot and has not been built.
 - `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
