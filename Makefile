@@ -47,6 +47,8 @@ TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
+TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip acq_zero_input \
+	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5
@@ -62,16 +64,17 @@ TOP_BUILD_JOBS ?= $(JOBS)
 TOP_JOBS_128 ?= $(JOBS)
 TOP_JOBS_16 ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 BACKGROUND := nice -n 10
-TOP_FIRST_128 := acq_wrong_cd sat_invariant accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 \
-	tracking accuracy:fo_ghz=0 cd_qpsk:cd=1600 cd_qpsk:cd=-1600 acq_time:case=0 smoke_qpsk:chain \
-	smoke_16qam:chain accuracy:fo_ghz=2.5 acq_time:case=2
+TOP_FIRST_128 := acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam acq_wrong_cd sat_invariant \
+	accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 tracking accuracy:fo_ghz=0 cd_qpsk:cd=1600 \
+	cd_qpsk:cd=-1600 acq_time:case=0 smoke_qpsk:chain smoke_16qam:chain accuracy:fo_ghz=2.5 acq_time:case=2
 TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adapt_cog
 
 .SECONDEXPANSION:
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy dgd_cases unit top16 top128 coverage formal mutants synth pnr clean
+.PHONY: all lint elab test theory tolerance accuracy dgd_cases unit top16 top128 seeds coverage formal mutants \
+	synth pnr clean
 
 all: lint elab test
 
@@ -182,6 +185,23 @@ top16 top128: top%: $(BUILD)/top%/Vtb
 		$(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" $(TOP_ARGS_$*)
 
 test: top128 top16 theory unit bitexact
+
+# SEEDS, OUTSIDE CI
+# The P = 128 acquisition, accuracy, tracking and corner tests over SEEDS, TOP_JOBS_SEEDS runs at
+# a time, longest first. Each run prints a line with its figures, and a summary gives the worst
+# figure of every entry. A seed that fails stays in the summary and fails the target.
+SEEDS ?= 1 2 3 4 5
+TOP_JOBS_SEEDS ?= 4
+SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:fo_ghz=-2.5 tracking \
+	acq_zero_input acq_wrong_cd acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 \
+	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5
+SEED_FIGURES := acq_time=acq_dd_lock_clocks,reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \
+	tracking=ber,uncorrected_slips acq_zero_input=zero_input_relock_clocks \
+	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error
+
+seeds: $(BUILD)/top128/Vtb
+	TOP_JOBS=$(TOP_JOBS_SEEDS) dv/run_seeds.sh $(BUILD)/top128 $(TEST_TIMEOUT) "$(SEEDS)" \
+		"$(SEED_TESTS)" "$(SEED_FIGURES)"
 
 # COVERAGE
 # Set to 1 only while a coverage miss is listed in the README known issues.

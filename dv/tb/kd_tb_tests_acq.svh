@@ -664,11 +664,12 @@ task automatic test_acq_time();
   longint reacqs;
 
   if (!$value$plusargs("case=%d", index)) index = 0;
-  setting = acq_cases[index];
+  setting = acq_case(index);
   void'($value$plusargs("cd=%f", setting.cd));
   void'($value$plusargs("fo=%f", setting.fo));
   void'($value$plusargs("sf_phase=%d", setting.sf_phase));
   void'($value$plusargs("esn0=%f", setting.esn0));
+  if ($test$plusargs("worst_phase")) acq_find_worst_phase(setting);
   acq_setup(setting);
   configure_model();
   reset_dut(16);
@@ -784,7 +785,7 @@ task automatic seq_bring_up(output bit done);
   acq_case_t setting;
   int index;
   if (!$value$plusargs("case=%d", index)) index = 0;
-  setting = acq_cases[index];
+  setting = acq_case(index);
   if (P < 128) begin
     setting.cd = 0.0;
     setting.fo = setting.fo / 8.0;
@@ -914,6 +915,8 @@ task automatic run_acq_test(input string name, output bit found);
     "acq_wrong_cd": test_acq_wrong_cd();
     "acq_zero_input": test_acq_zero_input();
     "acq_lock_loss": test_acq_lock_loss();
+    "timing_low_snr": test_timing_low_snr();
+    "adapt_dgd": test_adapt_dgd();
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,287 @@
+// SEED AND CORNER TESTS
+// Worst superframe phase of acquisition, timing at low SNR and the DGD monitor on adapted taps.
+
+// CASE SEEDS
+// Suite seed 1 keeps the seeds of the case table, and any other suite seed moves all of them.
+function automatic acq_case_t acq_case(input int index);
+  acq_case_t setting;
+  int suite_seed;
+  setting = acq_cases[index];
+  if ($value$plusargs("seed=%d", suite_seed)) setting.seed += 100 * (suite_seed - 1);
+  return setting;
+endfunction
+
+// WORST SUPERFRAME PHASE
+// The longest acquisition has its training pass just before detection opens in CMA, so that
+// the next training comes a whole superframe later. A probe acquires from reset at one phase
+// and stops when the sequencer leaves CMA. The exit clock, counted from the launch, is the sum
+// of the CD_SCAN, TIMING and CMA state times.
+task automatic acq_phase_probe(input acq_case_t setting, output longint cma_exit,
+                               output bit clean);
+  logic [31:0] status;
+  int state;
+  bit acquired;
+  longint start;
+  longint scan;
+  longint timing;
+  longint cma;
+  longint reacqs;
+
+  acq_setup(setting);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'h0);
+  reg_write(ADDR_LLR, llr_scale_word);
+  seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  start = cycle;
+  do read_seq_state(state, acquired, status);
+  while ((state == int'(SEQ_CD_SCAN) || state == int'(SEQ_TIMING) || state == int'(SEQ_CMA)) &&
+         cycle - start < ACQ_TARGET_CLOCKS);
+
+  read_counter(ADDR_ACQ_CD_SCAN, scan);
+  read_counter(ADDR_ACQ_TIMING, timing);
+  read_counter(ADDR_ACQ_CMA, cma);
+  read_counter(ADDR_REACQS, reacqs);
+  cma_exit = scan + timing + cma;
+  clean = reacqs == 0 && state == int'(SEQ_FOE);
+  $display("RESULT worst_phase_probe sf_phase=%0d cd_scan=%0d timing=%0d cma=%0d cma_exit=%0d state=%s reacqs=%0d",
+           setting.sf_phase, scan, timing, cma, cma_exit, acq_state_names[state], reacqs);
+endtask
+
+// Bisection over the phase offset from the case's own phase. A larger offset brings the
+// training earlier by offset / P clocks, so the CMA exit moves earlier by as much while the same
+// training is detected, and jumps a superframe later once it is missed. Offset 0 is the first
+// kind and a whole superframe is the second, and the search ends on the first missed offset.
+task automatic acq_find_worst_phase(inout acq_case_t setting);
+  int first_phase;
+  int low;
+  int high;
+  longint reference;
+  longint low_exit;
+  longint high_exit;
+  bit clean;
+
+  first_phase = setting.sf_phase;
+  acq_phase_probe(setting, reference, clean);
+  if (!clean) begin
+    tb_error("the first phase probe did not leave CMA for FOE without a reacquisition");
+    return;
+  end
+  low = 0;
+  high = SF_SYMBOLS;
+  low_exit = reference;
+  high_exit = reference;
+
+  while (high - low > 1) begin
+    int middle;
+    longint cma_exit;
+    real same_training;
+    middle = (low + high) / 2;
+    setting.sf_phase = (first_phase + middle) % SF_SYMBOLS;
+    acq_phase_probe(setting, cma_exit, clean);
+    same_training = real'(reference) - real'(middle) / real'(P);
+    if (!clean || real'(cma_exit) > same_training + real'(SF_WORDS) / 2.0) begin
+      high = middle;
+      high_exit = cma_exit;
+    end else begin
+      low = middle;
+      low_exit = cma_exit;
+    end
+  end
+
+  setting.sf_phase = (first_phase + high) % SF_SYMBOLS;
+  $display("RESULT worst_phase sf_phase=%0d cma_exit=%0d, one symbol later %0d (sf_phase %0d), first phase %0d exit %0d",
+           setting.sf_phase, high_exit, low_exit, (first_phase + low) % SF_SYMBOLS, first_phase,
+           reference);
+  if (high == SF_SYMBOLS) tb_error("no phase found at which the training is missed");
+  else if (high_exit - low_exit < SF_WORDS / 2)
+    tb_error($sformatf("CMA exit %0d at the worst phase against %0d one symbol later", high_exit,
+                       low_exit));
+endtask
+
+// TIMING AT LOW SNR
+// QPSK at the Es/N0 of a 1.0e-2 BER, or 16QAM at the accuracy Es/N0 with +qam, on static taps
+// over 2^20 symbols per polarization. STATUS.TIMING_LOCKED and the sampling phase are polled
+// every TIMING_POLL_CLOCKS, and the phase is held to the half symbol of expect_clean_link.
+localparam int TIMING_POLL_CLOCKS = 64;
+
+bit timing_watch;
+longint timing_polls;
+longint timing_unlocked;
+longint timing_first_unlock;
+real timing_drift_low;
+real timing_drift_high;
+
+task automatic watch_timing();
+  logic [31:0] status;
+  real time_start;
+  longint clock_start;
+  timing_polls = 0;
+  timing_unlocked = 0;
+  timing_first_unlock = -1;
+  timing_drift_low = 0.0;
+  timing_drift_high = 0.0;
+  while (!aligned && timing_watch) @(posedge clk);
+  time_start  = kd_model_get("t");
+  clock_start = cycle;
+
+  while (timing_watch) begin
+    real drift;
+    repeat (TIMING_POLL_CLOCKS) @(posedge clk);
+    if (!timing_watch) break;
+    reg_read(ADDR_STATUS, status);
+    drift = kd_model_get("t") - time_start - real'((cycle - clock_start) * P);
+    timing_polls++;
+    if (drift < timing_drift_low) timing_drift_low = drift;
+    if (drift > timing_drift_high) timing_drift_high = drift;
+    if (!status[STATUS_TIMING_LOCKED]) begin
+      timing_unlocked++;
+      if (timing_first_unlock < 0) timing_first_unlock = cycle;
+    end
+    if (trace || !status[STATUS_TIMING_LOCKED])
+      $display("[%0t] clock %0d: TIMING_LOCKED %0b, sampling drift %0.3f symbols, locked %0b",
+               $time, cycle, status[STATUS_TIMING_LOCKED], drift, out_locked);
+  end
+endtask
+
+task automatic test_timing_low_snr();
+  bit locked;
+  longint symbols;
+  real theory;
+  real limit;
+  real ber;
+
+  mode_16qam = $test$plusargs("qam");
+  if (mode_16qam) begin
+    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+    tap_design = 1;
+    llr_scale_word = llr_scale_16qam(esn0_db);
+  end else if (!$value$plusargs("esn0=%f", esn0_db)) begin
+    esn0_db = kd_model_esn0_for_ber(0, 1.0e-2);
+  end
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
+  theory = kd_model_theory_ber(int'(mode_16qam), esn0_db);
+  limit = mode_16qam ? 1.1e-2 : 2.0 * theory;
+  check_erasures = 1'b0;
+  $display("%s at %0.3f dB, theory BER %0.3e, %0d symbols per polarization",
+           mode_16qam ? "16QAM" : "QPSK", esn0_db, theory, symbols);
+
+  carrier_bring_up(MODE_FOE_TRACK, locked);
+  if (!locked) return;
+
+  timing_watch = 1'b1;
+  fork
+    watch_timing();
+    begin
+      measure(symbols / P);
+      timing_watch = 1'b0;
+    end
+  join
+
+  ber = observed_ber();
+  $display(
+      "RESULT timing_low_snr %s esn0=%0.3f ber=%0.4e limit=%0.2e timing_unlocked_polls=%0d of %0d first_unlock=%0d lock_losses=%0d drift=%0.3f to %0.3f symbols",
+      mode_16qam ? "16QAM" : "QPSK", esn0_db, ber, limit, timing_unlocked, timing_polls,
+      timing_first_unlock, lock_losses, timing_drift_low, timing_drift_high);
+  if (timing_polls == 0) tb_error("STATUS never polled");
+  if (timing_unlocked != 0)
+    tb_error($sformatf("TIMING_LOCKED low in %0d of %0d polls, first at clock %0d",
+                       timing_unlocked, timing_polls, timing_first_unlock));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of superframe lock", lock_losses));
+  if (timing_drift_low <= -0.5 || timing_drift_high >= 0.5)
+    tb_error($sformatf("sampling phase wandered from %0.3f to %0.3f symbols", timing_drift_low,
+                       timing_drift_high));
+  if (data_bits < symbols * 2 * (mode_16qam ? 4 : 2) * 9 / 10)
+    tb_error($sformatf("only %0d data bits checked", data_bits));
+  if (ber > limit) tb_error($sformatf("BER %0.4e above %0.2e", ber, limit));
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  test_checked = data_bits > 0;
+endtask
+
+// DGD MONITOR ON ADAPTED TAPS
+// Blind CMA from the centre spike with a known DGD and a random SOP, then DD forced. Once the
+// tap set has settled, each reading of DGD is one estimate on the taps in use, and every one
+// must lie within the kd_dgd note's 0.025 T of the channel.
+localparam int DGD_RUN_CLOCKS = 812;
+localparam int DGD_READS = 4;
+localparam int TAP_SETTLE_CLOCKS = 1024;
+localparam int TAP_SETTLE_TRIES = 16;
+localparam real TAP_SETTLED = 0.02;  // relative change of the set over TAP_SETTLE_CLOCKS
+
+task automatic wait_taps_settled(input string when);
+  acq_taps_t old_taps;
+  acq_taps_t new_taps;
+  real change;
+  read_tap_set(old_taps);
+  for (int index = 0; index < TAP_SETTLE_TRIES; index++) begin
+    repeat (TAP_SETTLE_CLOCKS) @(posedge clk);
+    read_tap_set(new_taps);
+    change = tap_change(old_taps, new_taps);
+    $display("[%0t] taps %s: change %0.4f over %0d clocks", $time, when, change,
+             TAP_SETTLE_CLOCKS);
+    if (change < TAP_SETTLED) begin
+      show_taps(when, new_taps);
+      return;
+    end
+    old_taps = new_taps;
+  end
+  tb_error($sformatf("taps %s still changing by %0.4f after %0d clocks", when, change,
+                     TAP_SETTLE_TRIES * TAP_SETTLE_CLOCKS));
+endtask
+
+task automatic dgd_readings(input string when, input real channel);
+  logic [31:0] data;
+  real worst;
+  worst = 0.0;
+  for (int index = 0; index < DGD_READS; index++) begin
+    real value;
+    real error;
+    repeat (DGD_RUN_CLOCKS) @(posedge clk);
+    reg_read(ADDR_DGD, data);
+    value = real'(data[15:0]) / 10.0;
+    error = (value - channel) / dgd_one_symbol_ps();
+    $display("[%0t] DGD %s: %0.1f ps against %0.2f ps, error %0.4f T", $time, when, value,
+             channel, error);
+    if (abs_real(error) > abs_real(worst)) worst = error;
+  end
+  $display("RESULT adapt_dgd %s dgd_error=%0.4f T tolerance=%0.3f T", when, worst,
+           DGD_TOLERANCE_T);
+  if (abs_real(worst) > DGD_TOLERANCE_T)
+    tb_error($sformatf("DGD %0.4f T off the channel %s, allowed %0.3f T", worst, when,
+                       DGD_TOLERANCE_T));
+endtask
+
+task automatic test_adapt_dgd();
+  bit locked;
+  real dgd;
+  acq_taps_t taps;
+
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("dgd_ps=%f", dgd)) dgd = P >= 128 ? 30.0 : 0.5 * dgd_one_symbol_ps();
+  kd_model_set("dgd_ps", dgd);
+  acq_random_sop(seed + 400);
+  $display("DGD %0.2f ps (%0.3f T) in the channel", dgd, dgd / dgd_one_symbol_ps());
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_LLR, llr_scale_word);
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b0, ADAPT_CMA));
+
+  wait_lock(lock_wait, locked);
+  if (!locked) begin
+    tb_error($sformatf("no superframe lock %0d clocks into CMA", lock_wait));
+    return;
+  end
+  read_tap_set(taps);
+  if (is_reset_spike(taps)) tb_error("taps still at the reset spike under CMA");
+  wait_taps_settled("under CMA");
+  dgd_readings("under CMA", dgd);
+
+  acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
+  wait_taps_settled("under DD");
+  dgd_readings("under DD", dgd);
+
+  measure(measure_beats);
+  expect_clean_link(measure_beats * P);
+  expect_no_saturation();
+  test_checked = 1'b1;
+endtask
