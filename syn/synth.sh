@@ -18,6 +18,11 @@ export ROOT=$root P=$p PERIOD=2604 TMPDIR=/tmp
 LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ' | sed 's/ $//')
 export LIBS
 
+# Peak resident memory of the tools run so far for a unit, in MB
+peak_of() {
+  cat "$1"/*.mem 2>/dev/null | awk '$1 ~ /^[0-9]+$/ && $1 > m {m = $1} END {print int(m / 1024)}'
+}
+
 # UNITS
 # A unit that fails or runs out of time is reported as failed and never as a figure.
 units=("$@")
@@ -28,26 +33,28 @@ for unit in "${units[@]}"; do
   mkdir -p "$dir"
   start=$(date +%s)
   revision=$(git describe --always --dirty 2>/dev/null || echo unknown)
-  UNIT=$unit OUT=$dir timeout "$limit" yosys -q -l "$dir/synth.log" -c syn/synth_unit.tcl \
+  UNIT=$unit OUT=$dir /usr/bin/time -f %M -o "$dir/synth.mem" timeout "$limit" yosys -q -l "$dir/synth.log" -c syn/synth_unit.tcl \
     > "$dir/synth.out" 2>&1
   rc=$?
   if [ $rc -ne 0 ]; then
     reason="synthesis failed"
     [ $rc -eq 124 ] && reason="synthesis not finished in $limit s"
-    echo "$unit failed ($reason) source $revision" > "$dir/summary.txt"
+    echo "$unit failed ($reason) time $(($(date +%s) - start)) s peak $(peak_of "$dir") MB" \
+      "source $revision" > "$dir/summary.txt"
     status=1
     continue
   fi
 
   left=$((limit - ($(date +%s) - start)))
   [ $left -lt 60 ] && left=60
-  UNIT=$unit OUT=$dir timeout "$left" openroad -no_init -no_splash -exit syn/timing_unit.tcl \
+  UNIT=$unit OUT=$dir /usr/bin/time -f %M -o "$dir/timing.mem" timeout "$left" openroad -no_init -no_splash -exit syn/timing_unit.tcl \
     > "$dir/timing.log" 2>&1
   rc=$?
   if [ $rc -ne 0 ] || grep -q '^\[ERROR' "$dir/timing.log" || [ ! -s "$dir/timing.txt" ]; then
     reason="timing failed"
     [ $rc -eq 124 ] && reason="timing not finished"
-    echo "$unit failed ($reason) source $revision" > "$dir/summary.txt"
+    echo "$unit failed ($reason) time $(($(date +%s) - start)) s peak $(peak_of "$dir") MB" \
+      "source $revision" > "$dir/summary.txt"
     status=1
     continue
   fi
@@ -66,11 +73,12 @@ for unit in "${units[@]}"; do
     status=1
     continue
   fi
+  peak=$(peak_of "$dir")
   read -r _ worst_module worst_slack _ <<< "$worst"
   read -r _ through_module through_slack _ <<< "${through:-none none none}"
   echo "$unit cells $cells worst $worst_slack module $worst_module failing $failing of $modules" \
     "through $through_slack module $through_module" \
-    "time $(($(date +%s) - start)) s source $revision" > "$dir/summary.txt"
+    "time $(($(date +%s) - start)) s peak $peak MB source $revision" > "$dir/summary.txt"
   [ "$failing" -gt 0 ] && status=1
 done
 for unit in "${units[@]}"; do
