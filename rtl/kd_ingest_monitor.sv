@@ -33,13 +33,14 @@ module kd_ingest_monitor
   logic [TERMS-1:0][SQUARE_W-1:0] ingest_square_s2;
   logic [TERMS-1:0][  CLIP_W-1:0] ingest_clip_s2;
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NLANE; lane++) begin
-      for (int n = 0; n < S; n++) begin
-        automatic kd_adc_t sample = ingest_word_s1[lane][n];
-        ingest_square_s2[lane*S+n] <= SQUARE_W'(SQUARE_W'(sample) * SQUARE_W'(sample));
-        ingest_clip_s2[lane*S+n]   <= CLIP_W'(sample == 8'sh7f || sample == -8'sh80);
-      end
+  for (genvar lane = 0; lane < NLANE; lane++) begin : g_lane
+    for (genvar n = 0; n < S; n++) begin : g_sample
+      kd_ingest_monitor_sample u_sample (
+          .clk              (clk),
+          .monitor_sample_s1(ingest_word_s1[lane][n]),
+          .monitor_square_s2(ingest_square_s2[lane*S+n]),
+          .monitor_clip_s2  (ingest_clip_s2[lane*S+n])
+      );
     end
   end
 

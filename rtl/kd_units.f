@@ -77,6 +77,7 @@ rtl/kd_ingest_iq.sv
 rtl/kd_ingest_iq_sample.sv
 rtl/kd_ingest_lane.sv
 rtl/kd_ingest_monitor.sv
+rtl/kd_ingest_monitor_sample.sv
 rtl/kd_ingest_sample.sv
 rtl/kd_ingest_sum.sv
 rtl/kd_mimo.sv

@@ -81,8 +81,9 @@ with a register after every second level.
    * - ``kd_ingest_monitor``
      - input power, clips and LOS
      - 1
-
-The monitor forms its 640 input squares (8 x 8 bits) in one block, without slices.
+   * - ``kd_ingest_monitor_sample``
+     - square and clip flag of one input sample, stage 2
+     - 640
 
 Deskew
 ------
