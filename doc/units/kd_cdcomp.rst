@@ -465,6 +465,24 @@ hold 32 different bodies. The lanes also share the CD and bias registers, and a 
 would cut the multiply and the three-operand phase add away from them. ``kd_cdcomp_scan`` is
 control and holds no repeated datapath.
 
+Two of the slices were run alone through the synthesis and timing script of ``make synth``
+(``syn/synth.sh 128 DIR MODULE``) at ``P = 128``, before placement at the slow corner. The
+script prints no summary for a module without submodules, so the figures are read from its
+``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slice
+     - cells
+     - worst slack
+   * - ``kd_cdcomp_bin``
+     - 7,817
+     - +981 ps (from the FFT bin input)
+   * - ``kd_cdcomp_coef_lookup``
+     - 779
+     - +1,164 ps
+
 The saturation flags of the output samples are reduced in the register after the keep slices
 (``OUT_STAGES`` is at least 5 at every ``P``). The flags of the bins are registers in the bin
 slices at register 15, and their reduction drives ``cdcomp_ctrl_sat`` without a further

@@ -407,7 +407,7 @@ maps each of these once.
      - content
    * - ``kd_frame_quantize``
      - P
-     - rounded 6-bit copy of one symbol (the unit has one per output and lane)
+     - rounded 6-bit copy of one symbol
    * - ``kd_frame_detect_lane``
      - P
      - delay-line masks, the two lag products and the energies, then the window updates
@@ -441,6 +441,24 @@ base. Every output keeps its clock.
 
 The pilot slots of the noise estimate stay inside ``kd_frame_pilot``, because there are at most
 two per word.
+
+Two of the slices were run alone through the synthesis and timing script of ``make synth``
+(``syn/synth.sh 128 DIR MODULE``) at P = 128, before placement at the slow corner. The script
+prints no summary for a module without submodules, so the figures are read from its
+``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slice
+     - cells
+     - worst slack
+   * - ``kd_frame_detect_lane``
+     - 2,498
+     - +640 ps (from the delay-line mask input)
+   * - ``kd_frame_fine_metric``
+     - 1,044
+     - +1,285 ps
 
 Unit testbench
 --------------
