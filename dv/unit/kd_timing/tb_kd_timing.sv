@@ -41,6 +41,7 @@ module tb_kd_timing;
     input int which
   );
   import "DPI-C" function real tbt_phase();
+  import "DPI-C" function real tbt_drift();
   import "DPI-C" function void tbt_resamp_coef(
     input int phase,
     input int tap,
@@ -74,7 +75,7 @@ module tb_kd_timing;
   localparam int LAST = TED_LAST[P_INDEX];
   localparam real PPM = 20.0e-6;
   localparam real DGD_SYMBOLS = 30.0e-12 * 49.152e9;
-  localparam int WATCHDOG = 40000;
+  localparam int WATCHDOG = 80000;
 
   // Mask, the P = 128 frequencies over the input sample rate of 61.44 GS/s
   localparam real PASS_EDGE = 24.6 / 61.44;
@@ -96,6 +97,10 @@ module tb_kd_timing;
 
   // Closed loop
   localparam int LOCK_BOUND = 512;
+  localparam real LOW_SNR_DB = 9.0;
+  localparam int LOW_SNR_SYMBOLS = 2 ** 20;  // per polarization after the lock bound
+  localparam int LOW_SNR_CLOCKS = LOCK_BOUND + LOW_SNR_SYMBOLS / P > 12000
+      ? LOCK_BOUND + LOW_SNR_SYMBOLS / P : 12000;
 
   // Control-word clamp, a slip of 0.1 T/2 per clock with the synthesizer held
   localparam real CLAMP_PPM = 3000.0e-6 * 16 / P;
@@ -517,6 +522,70 @@ module tb_kd_timing;
     end
   endtask
 
+  // LOW SNR
+  // QPSK at 9 dB Es/N0 from +20 ppm. After the first lock the loop must hold lock and stay on its
+  // lock point, so the sampling phase may not move by half a T/2 sample or more.
+  task automatic run_low_snr(input int seed, input real esn0_db, input int clocks);
+    int  lock_clock = -1;
+    int  losses = 0;
+    int  worst_clock = 0;
+    bit  was_locked = 1'b0;
+    real noise;
+    real drift_at_lock = 0.0;
+    real worst = 0.0;
+
+    // Es/N0 = 64^2 / (2 noise^2 x 0.8) for unit-energy pulses at 5/4 samples per symbol
+    noise = $sqrt(64.0 * 64.0 / (1.6 * $pow(10.0, esn0_db / 10.0)));
+    reset_dut();
+    set_config(1'b1);
+    tbt_setup(P, seed, PPM, 0.3, 0.0, 0.0, noise);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    word_made = 0;
+    for (int clock = 0; clock < clocks; clock++) begin
+      make_word();
+      drive_word(clock == 0);
+      if (timing_ctrl_locked && lock_clock < 0) begin
+        lock_clock    = clock;
+        drift_at_lock = tbt_drift();
+      end
+      if (was_locked && !timing_ctrl_locked) losses++;
+      was_locked = timing_ctrl_locked;
+      if (lock_clock >= 0 && absr(tbt_drift() - drift_at_lock) > worst) begin
+        worst       = absr(tbt_drift() - drift_at_lock);
+        worst_clock = clock;
+      end
+      if (trace && clock % 256 == 0) begin
+        $display("clock %0d drift %0.3f clkctl %0d err %0d level %0d locked %0d", clock,
+                 tbt_drift(), timing_synth_clkctl, u_dut.u_loop.loop_error_l1,
+                 u_dut.u_loop.loop_lock_level, timing_ctrl_locked);
+      end
+      @(negedge clk);
+    end
+    $display(
+        "low SNR %0.2f dB seed %0d: lock at clock %0d, %0d losses, phase moved by up to %0.3f T/2 (clock %0d)",
+        esn0_db, seed, lock_clock, losses, worst, worst_clock);
+    if (lock_clock < 0 || lock_clock > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks at %0.2f dB", LOCK_BOUND, esn0_db);
+      errors++;
+    end
+    if (losses != 0) begin
+      $display("ERROR: lock lost %0d times at %0.2f dB", losses, esn0_db);
+      errors++;
+    end
+    if (worst >= 0.5) begin
+      $display("ERROR: the loop left its lock point at %0.2f dB", esn0_db);
+      errors++;
+    end
+  endtask
+
+  task automatic test_low_snr();
+    int seed;
+    int clocks;
+    if (!$value$plusargs("snr_seed=%d", seed)) seed = 21;
+    if (!$value$plusargs("snr_clocks=%d", clocks)) clocks = LOW_SNR_CLOCKS;
+    run_low_snr(seed, LOW_SNR_DB, clocks);
+  endtask
+
   // STATIC TED BIAS
   // The equalizer model wants the outputs 0.2 T/2 later than the TED lock point; the COG term
   // must absorb the offset while the fine phase returns to the middle of its range.
@@ -812,7 +881,9 @@ module tb_kd_timing;
     if (which == "all" || which == "clamp") test_clamp();
     if (which == "all" || which == "farrow") test_farrow();
     if (which == "all" || which == "restart") test_restart();
-    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart"})) begin
+    if (which == "low_snr") test_low_snr();
+    if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart",
+                        "low_snr"})) begin
       $fatal(1, "unknown test %s", which);
     end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);

@@ -50,8 +50,10 @@ static struct {
   double bin_gain;     /* bins = DFT / sqrt(N) * bin_gain */
   double noise;        /* AWGN standard deviation per real component, LSB */
   uint64_t rng;
+  uint64_t sym_rng;    /* symbols past the first SYMBOLS */
   cpx sym[2][SYMBOLS];
   long long sym_base;  /* symbol index of sym[.][0] */
+  long long sym_made;  /* symbols drawn, the last SYMBOLS of them kept */
   long long word;      /* next ADC word */
   double time_next;    /* sampling time of the next ADC sample, symbols */
   int clkctl_queue[2];
@@ -64,11 +66,19 @@ static struct {
 } tb;
 
 /* RANDOM NUMBERS */
-static double uniform(void) {
-  tb.rng ^= tb.rng << 13;
-  tb.rng ^= tb.rng >> 7;
-  tb.rng ^= tb.rng << 17;
-  return ((tb.rng >> 11) + 0.5) / 9007199254740992.0;
+static double uniform_from(uint64_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 7;
+  *state ^= *state << 17;
+  return ((*state >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double uniform(void) { return uniform_from(&tb.rng); }
+
+static cpx qpsk(uint64_t *state) {
+  double re = uniform_from(state) < 0.5 ? -HALF_SQRT2 : HALF_SQRT2;
+  double im = uniform_from(state) < 0.5 ? -HALF_SQRT2 : HALF_SQRT2;
+  return cx(re, im);
 }
 
 static double gaussian(void) {
@@ -94,11 +104,19 @@ static double rrc(double t) {
   return rrc_table[i] * (1.0 - f) + rrc_table[i + 1] * f;
 }
 
-/* TRANSMITTED FIELD */
+/* TRANSMITTED FIELD
+ * Symbols past the first SYMBOLS come from their own generator into a ring, so long runs at
+ * large P never run out of signal. */
 static cpx symbol(int pol, long long index) {
   long long offset = index - tb.sym_base;
-  if (offset < 0 || offset >= SYMBOLS) return cx(0.0, 0.0);
-  return tb.sym[pol][offset];
+  if (offset < 0) return cx(0.0, 0.0);
+  while (tb.sym_made <= offset) {
+    int slot = (int)(tb.sym_made % SYMBOLS);
+    tb.sym[0][slot] = qpsk(&tb.sym_rng);
+    tb.sym[1][slot] = qpsk(&tb.sym_rng);
+    tb.sym_made++;
+  }
+  return tb.sym[pol][offset % SYMBOLS];
 }
 
 static cpx tx_field(int pol, double t) {
@@ -146,13 +164,11 @@ EXPORT void tbt_setup(int p, int seed, double ppm, double phase, double dgd, dou
   tb.noise = noise;
   tb.rng = 0x9E3779B97F4A7C15ull ^ (uint64_t)seed * 0x2545F4914F6CDD1Dull;
   tb.sym_base = -2 * RRC_SPAN;
+  tb.sym_rng = tb.rng ^ 0xD1B54A32D192ED03ull;
   for (int pol = 0; pol < 2; pol++) {
-    for (int k = 0; k < SYMBOLS; k++) {
-      double re = uniform() < 0.5 ? -HALF_SQRT2 : HALF_SQRT2;
-      double im = uniform() < 0.5 ? -HALF_SQRT2 : HALF_SQRT2;
-      tb.sym[pol][k] = cx(re, im);
-    }
+    for (int k = 0; k < SYMBOLS; k++) tb.sym[pol][k] = qpsk(&tb.rng);
   }
+  tb.sym_made = SYMBOLS;
   /* ADC sample 0 is taken phase samples after symbol 0 */
   tb.time_next = phase * 0.8;
 }
@@ -223,6 +239,14 @@ EXPORT double tbt_phase(void) {
   double t = tb.adc_time[g % HISTORY];
   double phase = (t - (g + (tb.n - tb.s) / 2.0) * 0.8 - 0.35) / 0.5;
   return phase - floor(phase + 0.5);
+}
+
+/* The same phase without the wrap, so a slip of the loop to another lock point shows as a step
+ * of one. */
+EXPORT double tbt_drift(void) {
+  long long g = tb.word * tb.s - 1;
+  double t = tb.adc_time[g % HISTORY];
+  return (t - (g + (tb.n - tb.s) / 2.0) * 0.8 - 0.35) / 0.5;
 }
 
 /* CYCLIC CORRELATION REFERENCE
