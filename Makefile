@@ -27,6 +27,7 @@ UNIT_TESTS := \
 	kd_ingest:default \
 	kd_cdcomp:default \
 	kd_timing:all \
+	kd_timing:low_snr \
 	kd_mimo:default \
 	kd_adapt:default \
 	kd_foe:default \
@@ -37,6 +38,9 @@ UNIT_TESTS := \
 	kd_demap:default \
 	kd_dgd:default \
 	kd_ctrl:default
+
+# Unit tests of the shipped build. The testbench of each is built from rtl/kd_p128.f.
+UNIT_TESTS_P128 := kd_timing:low_snr
 
 # TOP-LEVEL TESTS
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
@@ -52,7 +56,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5
+KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5 kd_timing:low_snr
 
 TEST_TIMEOUT ?= 2400
 
@@ -74,7 +78,7 @@ TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adap
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy dgd_cases unit top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr clean
 
 all: lint elab test
@@ -182,6 +186,21 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 	    || fail=1; \
 	done; exit $$fail
 
+# The P = 128 unit builds carry no coverage, and their names in KNOWN_FAIL start with unit128:.
+$(BUILD)/unit128/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
+	@mkdir -p $(@D)
+	$(BACKGROUND) $(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p128.f \
+		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
+		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+unit128: $(foreach t,$(UNIT_TESTS_P128),$(BUILD)/unit128/$(word 1,$(subst :, ,$(t)))/Vtb)
+	@fail=0; for t in $(UNIT_TESTS_P128); do \
+	  u=$${t%%:*}; n=$${t##*:}; \
+	  k=0; [[ " $(KNOWN_FAIL) " == *" unit128:$$u:$$n "* ]] && k=1; \
+	  dv/run_test.sh unit128:$$u:$$n $(BUILD)/unit128/$$u/$$n.log $$k $(TEST_TIMEOUT) \
+	    $(BUILD)/unit128/$$u/Vtb +test=$$n +seed=$(SEED) || fail=1; \
+	done; exit $$fail
+
 # The bit-exact chain check runs in every P = 16 test. At P = 128 it runs on the list entries
 # that carry it, the smoke tests and one passing acquisition with the sequencer and the scan.
 TOP_ARGS_16 := +chain
@@ -192,7 +211,7 @@ top16 top128: top%: $(BUILD)/top%/Vtb
 	@$(TOP_COV_DIR_$*) TOP_JOBS=$(TOP_JOBS_$*) TOP_FIRST="$(TOP_FIRST_$*)" dv/run_top.sh top$* \
 		$(BUILD)/top$* $(TEST_TIMEOUT) $(SEED) "$(KNOWN_FAIL)" "$(TOP_TESTS_P$*)" $(TOP_ARGS_$*)
 
-test: top128 top16 theory unit bitexact
+test: top128 top16 theory unit unit128 bitexact
 
 # SEEDS, OUTSIDE CI
 # The P = 128 acquisition, accuracy, tracking and corner tests over SEEDS, TOP_JOBS_SEEDS runs at

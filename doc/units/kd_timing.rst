@@ -9,12 +9,6 @@ four-tap cubic interpolator applies a fine phase derived from the same loop erro
 is 16 clocks deep at every P. The detector is a loop and not part of the data path, so its own
 latency is longer, but it is one constant per build.
 
-The RTL is split into ``kd_timing`` (configuration copy, sideband, padding),
-``kd_timing_resamp`` and ``kd_timing_farrow`` (one polarization each), ``kd_timing_ted``,
-``kd_timing_loop`` and ``kd_timing_weights``, with the slices listed below. The constant tables
-live in ``kd_timing_pkg``, which ``rtl/gen/gen_kd_timing.py`` writes. The detector pairing,
-widths and types shared by its slices are in ``kd_timing_ted_pkg``.
-
 Pipeline
 --------
 
@@ -46,8 +40,8 @@ the clean bits of the word and of the word before it, because both the resampler
 history) and the interpolator (4 samples of history, all from the same previous input word) reach
 back exactly one word.
 
-Slices
-------
+Modules
+-------
 
 Every datapath that repeats per output or per bin pair is a slice module in a generate loop, so
 the hierarchical synthesis maps each distinct slice once, whatever P is. Every slice registers
@@ -57,40 +51,74 @@ its outputs and takes its inputs from registers.
    :header-rows: 1
 
    * - module
-     - one instance per
+     - contents
      - stages
      - instances at P = 16
      - instances at P = 128
+   * - ``kd_timing``
+     - active configuration, new-set restart delay, sideband, padding, saturation register
+     - pad
+     - 1
+     - 1
+   * - ``kd_timing_resamp``
+     - resampler of one polarization, 15 samples of history and the output slices
+     - resampler 1 to 4
+     - 2
+     - 2
    * - ``kd_timing_resamp_sample``
-     - resampler output
+     - one resampler output (slice)
      - resampler 1 to 4
      - 64
      - 512
+   * - ``kd_timing_farrow``
+     - interpolator of one polarization, 4 samples of history and the output slices
+     - interpolator 1 and 2
+     - 2
+     - 2
    * - ``kd_timing_farrow_sample``
-     - interpolator output
+     - one interpolator output (slice)
      - interpolator 1 and 2
      - 64
      - 512
+   * - ``kd_timing_ted``
+     - detector from the pair slices to the error word, the metric and the confidence test
+     - B1 to B22
+     - 1
+     - 1
    * - ``kd_timing_ted_pair``
-     - bin pair
+     - pre-adds and the twelve multiplies of one bin pair (slice)
      - B1, B2
      - 6
      - 44
    * - ``kd_timing_ted_tree``
-     - cross product (XX*, XY*, YX*, YY*)
+     - sum of one cross product (XX*, XY*, YX*, YY*) over the pairs (slice)
      - B3 to B6
      - 4
      - 4
+   * - ``kd_timing_loop``
+     - unwrap, PI filter, control word, lock indicator and fine phase
+     - L1 to L3
+     - 1
+     - 1
+   * - ``kd_timing_weights``
+     - cubic weights of the fine phase
+     - W1 to W7
+     - 1
+     - 1
+
+Two packages go with them. ``kd_timing_pkg`` holds the constant tables and is written by
+``rtl/gen/gen_kd_timing.py``. ``kd_timing_ted_pkg`` holds the detector pairing, widths and types
+that the detector slices share.
 
 The resampler slice takes its filter phase as a parameter, so its coefficients are constants
 inside the slice. The prototype filter is symmetric, and phase ``7 - p`` holds the taps of phase
 ``p`` in reverse order. Outputs of phases 4 to 7 therefore use the slice of phase ``7 - p`` with
-their sixteen samples in reverse order. The sums are exact, so no output bit changes. This leaves four distinct resampler
-slices (phases 0 to 3) with 128 instances each at P = 128. ``kd_timing_resamp`` stops
-elaboration if the coefficient table ever loses the symmetry.
+their sixteen samples in reverse order. The sums are exact, so no output bit changes. This
+leaves four distinct resampler slices (phases 0 to 3) with 128 instances each at P = 128.
+``kd_timing_resamp`` stops elaboration if the coefficient table ever loses the symmetry.
 
-The interpolator slice has one body for all its instances. The weights and the stencil select
-are ports shared by every instance, and the slice picks its five stencil samples itself.
+The interpolator slice has one body for all its instances. It takes samples ``i - 4`` to ``i``,
+and the stencil select, which every instance shares with the four weights, picks four of them.
 
 The pair slice forms the pre-adds and the twelve multiplies of one bin pair, for both
 polarizations. Each tree sums one cross product over all pairs, with the three multiplier
@@ -239,9 +267,9 @@ bins of the two polarizations and ``k' = (k - LAG) mod N``:
 
 Each product is a three-multiply complex product (B1 pre-add, B2 multiply), and the post-add is
 applied once to the sums over the pairs (B6), so the result is exact. A block that is not clean
-(``valid & clean`` of ``cdcomp_timing_bins_sb``) enters as zero. The four sums are then summed again over the last ``WINDOW`` blocks with an exact
-running sum (B7, B8), so the window holds about 100 bin pairs at P = 16 and the estimate is not
-dominated by single blocks.
+(``valid & clean`` of ``cdcomp_timing_bins_sb``) enters as zero. The four sums are then summed
+again over the last ``WINDOW`` blocks with an exact running sum (B7, B8), so the window holds
+about 100 bin pairs at P = 16 and the estimate is not dominated by single blocks.
 
 Normalization and determinant:
 
@@ -493,7 +521,7 @@ run.
    * - closed loop, +20 ppm and 0.3 sample, and -20 ppm and -0.3 sample
      - lock within 512 clocks, integrator within 20 % of the ppm value, outputs within 0.05 T/2
        of the grid
-     - 310 and 276 clocks, 0.03 T/2
+     - 309 and 275 clocks, 0.03 T/2
      - 354 and 364 clocks, 0.004 T/2
    * - static bias of 0.2 T/2 through a COG integrator
      - output reaches the COG target, COG settles, fine phase near zero
@@ -503,7 +531,7 @@ run.
        (3000 ppm scaled by 16/P) in both directions
      - ``timing_synth_clkctl`` is exactly +32767 or -32768 with a saturation event on each of
        the last 500 of 1000 clocks, and it never steps by more than 32767 between clocks
-     - held from clock 270 and 295
+     - held from clock 252 and 333
      - held from clock 193 and 193
    * - restart, closed loop from +20 ppm: a new CD set flagged at clock 150 while unlocked, another
        at clock 1200 while locked, a reacquire pulse at clock 1500
@@ -519,6 +547,12 @@ run.
        magnitude in the stencil
      - 0.57 LSB
      - 0.58 LSB
+   * - low SNR (``+test=low_snr``), QPSK at 9 dB Es/N0 from +20 ppm and 0.3 sample, for
+       2\ :sup:`20` symbols per polarization plus 512 clocks and at least 12,000 clocks, seed 21
+     - lock within 512 clocks, the lock indicator never low after the first lock, sampling phase
+       always less than 0.5 T/2 from its value at the first lock
+     - lock at 516, one loss, 0.341 T/2 (fails)
+     - lock at 378, no loss, 0.151 T/2
 
 The clamp case commits KP_SHIFT 3 + pn and KI_SHIFT 5 + pn, which give the same ramp of the word
 in LSB at every P. It cannot use the closed synthesizer, because at large P any frequency beyond
@@ -531,8 +565,16 @@ and the division by six leave at most 0.84, 1.02 and 0.67 LSB of error on ``w0``
 ``w3``, and ``w1`` carries their sum, so the weight errors add up to at most 5.1 LSB of
 2\ :sup:`-10`. The output rounding adds 0.5 LSB.
 
-The P = 16 build compiles in about 15 seconds and runs in about 6 seconds. The P = 128 build
-compiles in about 45 seconds and runs in about 95 seconds.
+The low SNR case is a test of its own, outside ``all``. ``make unit`` runs it at P = 16 and
+``make unit128`` at P = 128. Its noise is set per real component to
+``sqrt(64**2 / (1.6 * 10**(EsN0/10)))`` LSB, for unit-energy pulses at a scale of 64 LSB and 5/4
+samples per symbol. The testbench transmitter draws symbols without end, so a closed-loop run
+can outlast 2\ :sup:`20` symbols at any P.
+
+The P = 16 build compiles in about 15 seconds and runs ``all`` in about 6 seconds. The P = 128
+build compiles in about 45 seconds and runs ``all`` in about 95 seconds. On a shared, loaded
+machine the low SNR case took 34 seconds at P = 16 and 164 seconds of processor time at
+P = 128.
 
 We do not judge the Godard case at P = 16. With six pairs the window leakage between bins six
 apart dominates both sums, and the plain Godard sum keeps about half its magnitude there while
@@ -550,8 +592,15 @@ Known limits
 - At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
   noise until the CD commit arrives. Its integrator drifts in that time (the turn count sits near
   its limit), and the restart on the new CD set clears it.
-- At P = 128 the detector window holds two blocks, and near 9 dB the loop can still lose lock in
-  tracking and drift onto a neighbouring lock point. The lock indicator is low while it does, so
-  the sequencer reacquires, but in manual mode the link stays on the wrong point. We have seen
-  this in closed-loop runs of the unit testbench with added noise, which are not part of
-  ``make test``. A narrower loop in tracking would reduce it.
+- At P = 16 the detector is much noisier at one of its two lock points than at the other. At
+  9 dB the mean of ``|err|`` in tracking is about 0.11 T/2 at that point against 0.05 T/2 at the
+  other, so the lock filter sits at the 0.1 T/2 threshold and the lock indicator drops and
+  returns in tracking, while the sampling phase stays on its lock point. In acquisition the noise
+  wraps are counted as turns and can move the loop between lock points, so the first lock came
+  between clock 349 and clock 1,443 in nine seeds. The low SNR case therefore fails at P = 16.
+  At P = 128 the mean was 0.050 to 0.051 T/2 at 9 dB in every seed we ran.
+- At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks in
+  each of three seeds, but one of them first locked after 642 clocks.
+- The seed figures of the two items above come from closed loops around the bit-exact model with
+  the testbench channel, outside ``make test``. In the seeds compared, the model gave the lock
+  clock and the worst phase of the RTL run.
