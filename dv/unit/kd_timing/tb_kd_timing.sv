@@ -581,9 +581,11 @@ module tb_kd_timing;
   task automatic test_low_snr();
     int seed;
     int clocks;
+    real esn0_db;
     if (!$value$plusargs("snr_seed=%d", seed)) seed = 21;
     if (!$value$plusargs("snr_clocks=%d", clocks)) clocks = LOW_SNR_CLOCKS;
-    run_low_snr(seed, LOW_SNR_DB, clocks);
+    if (!$value$plusargs("snr_db=%f", esn0_db)) esn0_db = LOW_SNR_DB;
+    run_low_snr(seed, esn0_db, clocks);
   endtask
 
   // STATIC TED BIAS

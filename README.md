@@ -100,7 +100,8 @@ and the top-level builds and runs take the cores they need.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds |
 | `make elab` | Yosys `read_slang` of the P = 16 build, no latch, loop, undriven or multiply driven net |
-| `make test` | theory check, unit testbenches, bit-exact unit comparisons, top-level tests at P = 16 and P = 128 |
+| `make test` | theory check, unit testbenches at P = 16 and P = 128, bit-exact unit comparisons, top-level tests at P = 16 and P = 128 |
+| `make unit128` | the unit tests of `UNIT_TESTS_P128`, on testbenches built from the P = 128 file list |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the unit tests and the P = 16 top-level list |
 | `make formal` | SymbiYosys proofs and their simulation counterparts |
 | `make mutants` | the mutant table, each row on its own copy of the tree |
@@ -153,6 +154,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Noise estimate arithmetic, 200 superframes of pilots, 400 random and 32 limit cases (R past 2^21, W at and below 0) | every scale and SNR within 0.1 % plus one LSB below the formula, clamped at 0xFFFF | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
+| Timing loop at P = 128, QPSK at 9 dB from +20 ppm, 12,000 clocks, kd_timing unit bench | lock at clock 378, no loss of lock, sampling phase within 0.151 T/2 | | `make unit128` (kd_timing low_snr) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
@@ -209,6 +211,11 @@ Failing tests, kept in the suite:
   the estimate then reads 6.66 dB against 7.98 dB with the true phase, so the search accounts for
   about 1.3 dB of the error. A radial estimate (the spread of the pilot magnitude) read 8.24 dB
   there, but it needs a per-pilot magnitude in kd_frame_pilot and has not been built.
+- `kd_timing:low_snr`, QPSK at 9 dB from +20 ppm over 2^20 symbols per polarization at P = 16,
+  first locks at clock 516 against 512 and drops the lock indicator once, while the sampling
+  phase stays within 0.341 T/2 of its lock point. The six-pair detector of the reduced build is
+  much noisier at one of its two lock points, where the lock filter sits at its threshold at
+  9 dB (kd_timing note). The same test passes at P = 128 (`unit128:kd_timing:low_snr`).
 - `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
@@ -234,8 +241,13 @@ Weaknesses and gaps:
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
-- At P = 128 the timing loop still loses lock near clock 9,000 to 10,000 at 9 dB and wanders by
-  one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
+- Timing lock at low SNR at P = 128 is measured in the kd_timing unit bench at 9 dB, where seeds
+  21 (the one `make unit128` runs) and 1 held lock over 12,000 clocks. The top-level check at the
+  Es/N0 of a 1.0e-2 BER over 2^20 symbols, `top128:timing_low_snr`, has no recorded result. The
+  same test on the P = 16 top-level build, outside the lists, passed at 7.33 dB with TIMING_LOCKED
+  set in all 978 polls and a drift of -0.066 to +0.021 symbols. At 7.33 dB and P = 128, closed
+  loops around the bit-exact model held lock but first locked after 642 clocks in one of three
+  seeds (kd_timing note).
 - The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
