@@ -566,7 +566,8 @@ and the division by six leave at most 0.84, 1.02 and 0.67 LSB of error on ``w0``
 2\ :sup:`-10`. The output rounding adds 0.5 LSB.
 
 The low SNR case is a test of its own, outside ``all``. ``make unit`` runs it at P = 16 and
-``make unit128`` at P = 128. Its noise is set per real component to
+``make unit128`` at P = 128, and ``+snr_db``, ``+snr_seed`` and ``+snr_clocks`` change its Es/N0,
+seed and length. Its noise is set per real component to
 ``sqrt(64**2 / (1.6 * 10**(EsN0/10)))`` LSB, for unit-energy pulses at a scale of 64 LSB and 5/4
 samples per symbol. The testbench transmitter draws symbols without end, so a closed-loop run
 can outlast 2\ :sup:`20` symbols at any P.
