@@ -600,8 +600,12 @@ Known limits
   wraps are counted as turns and can move the loop between lock points, so the first lock came
   between clock 349 and clock 1,443 in nine seeds. The low SNR case therefore fails at P = 16.
   At P = 128 the mean was 0.050 to 0.051 T/2 at 9 dB in every seed we ran.
-- At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks in
-  each of three seeds, but one of them first locked after 642 clocks.
-- The seed figures of the two items above come from closed loops around the bit-exact model with
-  the testbench channel, outside ``make test``. In the seeds compared, the model gave the lock
-  clock and the worst phase of the RTL run.
+- At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks with
+  the testbench channel in each of three seeds, but one of them first locked after 642 clocks.
+  With the top-level channel model ahead of the bit-exact kd_ingest and kd_cdcomp models, six
+  seeds held lock over 12,000 to 14,000 clocks with the phase within 0.21 T/2, and two of them
+  first locked after 628 and 731 clocks. At this Es/N0 the first lock can therefore miss the
+  sequencer's TIMING bound of 512 clocks.
+- The seed figures of the two items above come from closed loops around the bit-exact models,
+  outside ``make test``. In the seeds compared, the kd_timing model gave the lock clock and the
+  worst phase of the RTL run.

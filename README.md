@@ -246,8 +246,8 @@ Weaknesses and gaps:
   Es/N0 of a 1.0e-2 BER over 2^20 symbols, `top128:timing_low_snr`, has no recorded result. The
   same test on the P = 16 top-level build, outside the lists, passed at 7.33 dB with TIMING_LOCKED
   set in all 978 polls and a drift of -0.066 to +0.021 symbols. At 7.33 dB and P = 128, closed
-  loops around the bit-exact model held lock but first locked after 642 clocks in one of three
-  seeds (kd_timing note).
+  loops around the bit-exact models held lock in every run, but the first lock came after the
+  512-clock TIMING bound in three of nine runs (kd_timing note).
 - The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
