@@ -86,17 +86,13 @@ module kd_ctrl
   logic [                         31:0] capture_apb_rdata;
   logic                                 capture_apb_rdata_valid;
   logic                                 staging_locked;
+  logic                                 commit_pending;
   logic                                 commit_done;
   logic                                 commit_apb_tap_write_blocked;
   logic                                 capture_busy;
-  logic                                 capture_finished;
-  // The register read takes the next values below, so only the bound checker and the formal
-  // properties read these.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                 commit_pending;
   logic                                 capture_done;
   logic                                 capture_armed;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                 capture_finished;
 
   kd_ctrl_apb u_apb (
       .clk                         (clk),
@@ -132,29 +128,17 @@ module kd_ctrl
   kd_cfg_t                                      regs_staging;
   kd_cmd_t                                      regs_cmd;
   kd_irq_t                                      irq_set;
-  // The register read takes the next values of these, so their present values are left to the
-  // bound checker and to waveforms.
+  // Left to the bound checker and to waveforms
   // verilator lint_off UNUSEDSIGNAL
   kd_irq_t                                      irq_status;
   kd_irq_t                                      irq_mask;
-  logic                                         seq_acquired;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                         seq_acquired;
   logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
   logic    [         CNT_W-1:0]                 acq_total;
   logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
   logic                                         seq_reacquire;
-  logic                                         seq_times_clear;
-  logic                                         seq_total_clear;
-  logic                                         seq_acquiring;
   logic                                         los_q;
-  logic                                         commit_pending_next;
-  logic                                         staging_locked_next;
-  logic                                         capture_busy_next;
-  logic                                         capture_done_next;
-  logic                                         capture_armed_next;
-  kd_seq_state_e                                seq_state_next;
-  logic                                         seq_scan_forced_next;
-  logic                                         seq_acquired_next;
 
   kd_ctrl_regs u_regs (
       .clk                    (clk),
@@ -167,18 +151,18 @@ module kd_ctrl
       .regs_apb_rdata         (regs_apb_rdata),
       .regs_staging           (regs_staging),
       .regs_cmd               (regs_cmd),
-      .commit_pending_next    (commit_pending_next),
-      .staging_locked_next    (staging_locked_next),
+      .commit_pending         (commit_pending),
+      .staging_locked         (staging_locked),
       .ingest_ctrl_los        (ingest_ctrl_los),
       .frame_ctrl_locked      (frame_ctrl_locked),
       .timing_ctrl_locked     (timing_ctrl_locked),
-      .capture_busy_next      (capture_busy_next),
-      .capture_done_next      (capture_done_next),
-      .capture_armed_next     (capture_armed_next),
+      .capture_busy           (capture_busy),
+      .capture_done           (capture_done),
+      .capture_armed          (capture_armed),
       .cdcomp_ctrl_scan_busy  (cdcomp_ctrl_scan_busy),
-      .seq_state_next         (seq_state_next),
-      .seq_scan_forced_next   (seq_scan_forced_next),
-      .seq_acquired_next      (seq_acquired_next),
+      .seq_state              (ctrl_all_seq.state),
+      .seq_scan_forced        (ctrl_all_seq.scan_forced),
+      .seq_acquired           (seq_acquired),
       .cdcomp_ctrl_cd_in_use  (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
       .foe_ctrl_inc           (foe_ctrl_inc),
@@ -233,9 +217,7 @@ module kd_ctrl
       .commit_pending              (commit_pending),
       .staging_locked              (staging_locked),
       .commit_done                 (commit_done),
-      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
-      .commit_pending_next         (commit_pending_next),
-      .staging_locked_next         (staging_locked_next)
+      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked)
   );
 
   // COUNTERS
@@ -276,10 +258,7 @@ module kd_ctrl
       .capture_busy           (capture_busy),
       .capture_done           (capture_done),
       .capture_armed          (capture_armed),
-      .capture_finished       (capture_finished),
-      .capture_busy_next      (capture_busy_next),
-      .capture_done_next      (capture_done_next),
-      .capture_armed_next     (capture_armed_next)
+      .capture_finished       (capture_finished)
   );
 
   // SEQUENCER
@@ -313,23 +292,8 @@ module kd_ctrl
       .ctrl_all_seq          (ctrl_all_seq),
       .seq_reacquire         (seq_reacquire),
       .seq_acquired          (seq_acquired),
-      .seq_times_clear       (seq_times_clear),
-      .seq_total_clear       (seq_total_clear),
-      .seq_acquiring         (seq_acquiring),
-      .seq_state_next        (seq_state_next),
-      .seq_scan_forced_next  (seq_scan_forced_next),
-      .seq_acquired_next     (seq_acquired_next)
-  );
-
-  kd_ctrl_acq_times u_acq_times (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_state      (ctrl_all_seq.state),
-      .seq_times_clear(seq_times_clear),
-      .seq_total_clear(seq_total_clear),
-      .seq_acquiring  (seq_acquiring),
-      .acq_state_times(acq_state_times),
-      .acq_total      (acq_total)
+      .acq_state_times       (acq_state_times),
+      .acq_total             (acq_total)
   );
 
 endmodule

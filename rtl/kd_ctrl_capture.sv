@@ -27,12 +27,7 @@ module kd_ctrl_capture
     output logic capture_busy,
     output logic capture_done,
     output logic capture_armed,
-    output logic capture_finished,  // one-clock pulse at completion
-
-    // Status in the next clock, for the register read
-    output logic capture_busy_next,
-    output logic capture_done_next,
-    output logic capture_armed_next
+    output logic capture_finished  // one-clock pulse in the clock after completion
 );
 
   localparam int WORD_W = NPOL * P * $bits(kd_sym_t);
@@ -52,6 +47,7 @@ module kd_ctrl_capture
   logic                        auto_start;
   logic                        start;
   logic                        last_write;
+  logic                        finished_q;
 
   logic                        ram_en;
   logic    [ADDR_W-1:0]        ram_addr;
@@ -106,10 +102,12 @@ module kd_ctrl_capture
       armed_q      <= 1'b1;
       write_addr_q <= '0;
       source_cpr_q <= 1'b0;
+      finished_q   <= 1'b0;
     end else begin
-      busy_q  <= busy_next;
-      done_q  <= done_next;
-      armed_q <= armed_next;
+      busy_q     <= busy_next;
+      done_q     <= done_next;
+      armed_q    <= armed_next;
+      finished_q <= last_write && !start;
       if (start) begin
         write_addr_q <= '0;
         source_cpr_q <= at_cpr_q;
@@ -122,11 +120,7 @@ module kd_ctrl_capture
   assign capture_busy     = busy_q;
   assign capture_done     = done_q;
   assign capture_armed    = armed_q;
-  assign capture_finished = last_write && !start;
-
-  assign capture_busy_next  = busy_next;
-  assign capture_done_next  = done_next;
-  assign capture_armed_next = armed_next;
+  assign capture_finished = finished_q;  // registered, so the start command does not pass through
 
   // BUFFER
   // The single port belongs to the capture while it runs, and to APB reads otherwise.

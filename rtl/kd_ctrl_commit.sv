@@ -16,12 +16,8 @@ module kd_ctrl_commit
     output logic    ctrl_ingest_commit,
     output logic    commit_pending,
     output logic    staging_locked,
-    output logic    commit_done,                  // pulse as COMMIT_PENDING falls
-    output logic    commit_apb_tap_write_blocked,
-
-    // COMMIT_PENDING and STAGING_LOCKED in the next clock, for the register read
-    output logic commit_pending_next,
-    output logic staging_locked_next
+    output logic    commit_done,                  // pulse in the clock after COMMIT_PENDING falls
+    output logic    commit_apb_tap_write_blocked
 );
 
   localparam int SF_TIMER_W = $clog2(SF_WORDS);
@@ -44,6 +40,7 @@ module kd_ctrl_commit
   logic                              boundary_next;
   logic                              launch;
   logic                              finish;
+  logic                              done_q;
   logic                              adapt_enable_in_use_q;
   kd_cfg_t                           pending_q;
   logic                              marker_q;
@@ -93,22 +90,23 @@ module kd_ctrl_commit
     endcase
   end
 
+  // The done pulse is registered, because the marker report and the command come from other
+  // modules and would otherwise reach the interrupt register through this one untimed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COMMIT_IDLE;
       held_q  <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
       state_q <= state_next;
       held_q  <= held_next;
+      done_q  <= state_q != COMMIT_IDLE && state_next == COMMIT_IDLE;
     end
   end
 
   assign commit_pending = state_q != COMMIT_IDLE;
   assign staging_locked = state_q == COMMIT_WAIT || held_q;
-  assign commit_done    = finish && !held_q && !regs_commit;
-
-  assign commit_pending_next = state_next != COMMIT_IDLE;
-  assign staging_locked_next = state_next == COMMIT_WAIT || held_next;
+  assign commit_done    = done_q;
 
   // PENDING SET AND MARKER
   always_ff @(posedge clk or negedge rst_n) begin

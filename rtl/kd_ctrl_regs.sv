@@ -18,19 +18,19 @@ module kd_ctrl_regs
     output kd_cfg_t regs_staging,
     output kd_cmd_t regs_cmd,
 
-    // Status sources, those of kd_ctrl as they will be in the next clock
-    input logic          commit_pending_next,
-    input logic          staging_locked_next,
+    // Status sources, each from a flop of its own module
+    input logic          commit_pending,
+    input logic          staging_locked,
     input logic          ingest_ctrl_los,
     input logic          frame_ctrl_locked,
     input logic          timing_ctrl_locked,
-    input logic          capture_busy_next,
-    input logic          capture_done_next,
-    input logic          capture_armed_next,
+    input logic          capture_busy,
+    input logic          capture_done,
+    input logic          capture_armed,
     input logic          cdcomp_ctrl_scan_busy,
-    input kd_seq_state_e seq_state_next,
-    input logic          seq_scan_forced_next,
-    input logic          seq_acquired_next,
+    input kd_seq_state_e seq_state,
+    input logic          seq_scan_forced,
+    input logic          seq_acquired,
 
     // Monitors
     input logic signed [          CD_W-1:0]                 cdcomp_ctrl_cd_in_use,
@@ -56,7 +56,7 @@ module kd_ctrl_regs
   kd_irq_t irq_status_q;
   kd_irq_t irq_status_next;
   kd_irq_t irq_mask_q;
-  logic [31:0] status_next;
+  logic [31:0] status_word;
   logic [31:0] read_word;
   logic [31:0] rdata_q;
 
@@ -158,36 +158,33 @@ module kd_ctrl_regs
 
   // STATUS
   always_comb begin
-    status_next = '0;
-    status_next[STATUS_COMMIT_PENDING] = commit_pending_next;
-    status_next[STATUS_STAGING_LOCKED] = staging_locked_next;
-    status_next[STATUS_LOS] = ingest_ctrl_los;
-    status_next[STATUS_LOCKED] = frame_ctrl_locked;
-    status_next[STATUS_TIMING_LOCKED] = timing_ctrl_locked;
-    status_next[STATUS_CAPTURE_BUSY] = capture_busy_next;
-    status_next[STATUS_CAPTURE_DONE] = capture_done_next;
-    status_next[STATUS_CAPTURE_ARMED] = capture_armed_next;
-    status_next[STATUS_SCAN_BUSY] = cdcomp_ctrl_scan_busy;
-    status_next[STATUS_SCAN_FORCED] = seq_scan_forced_next;
-    status_next[STATUS_ACQUIRED] = seq_acquired_next;
-    status_next[STATUS_SEQ_STATE_LSB+:3] = seq_state_next;
+    status_word = '0;
+    status_word[STATUS_COMMIT_PENDING] = commit_pending;
+    status_word[STATUS_STAGING_LOCKED] = staging_locked;
+    status_word[STATUS_LOS] = ingest_ctrl_los;
+    status_word[STATUS_LOCKED] = frame_ctrl_locked;
+    status_word[STATUS_TIMING_LOCKED] = timing_ctrl_locked;
+    status_word[STATUS_CAPTURE_BUSY] = capture_busy;
+    status_word[STATUS_CAPTURE_DONE] = capture_done;
+    status_word[STATUS_CAPTURE_ARMED] = capture_armed;
+    status_word[STATUS_SCAN_BUSY] = cdcomp_ctrl_scan_busy;
+    status_word[STATUS_SCAN_FORCED] = seq_scan_forced;
+    status_word[STATUS_ACQUIRED] = seq_acquired;
+    status_word[STATUS_SEQ_STATE_LSB+:3] = seq_state;
   end
 
   // READ MUX
   // The word is selected in the setup phase and registered, so the access phase returns it from
-  // a flop. The status bits of kd_ctrl and IRQ_STATUS enter with their value of the next clock,
-  // which is the access clock. No write can share a clock with a setup phase, so the staging
-  // registers and IRQ_MASK enter as they are. Counters, acquisition times, monitors and status
-  // bits from the units enter as they are, so they are one clock older than the access. The
-  // counters are read from their flops because their increment and the read mux do not fit in
-  // one clock together.
+  // a flop, and every source of the mux is a flop too. Hardware state is therefore shown as it was
+  // in the setup clock. No write can share a clock with a setup phase, so the registers that only
+  // software writes read as they are in the access clock.
   always_comb begin
     read_word = '0;
     case (apb_regs_read_addr)
       ADDR_ID: read_word = ID_VALUE;
       ADDR_PARAM: read_word = {8'd0, 8'(LATENCY), 8'(NTAP), 8'(P)};
-      ADDR_STATUS: read_word = status_next;
-      ADDR_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_next;
+      ADDR_STATUS: read_word = status_word;
+      ADDR_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_q;
       ADDR_IRQ_MASK: read_word[IRQ_W-1:0] = irq_mask_q;
       ADDR_MODE: begin
         read_word[11:0] = {

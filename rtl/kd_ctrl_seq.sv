@@ -1,6 +1,7 @@
 // Acquisition sequencer with its bounds, restart rules and manual-mode outputs.
 module kd_ctrl_seq
   import kd_pkg::*;
+  import kd_regs_pkg::*;
 #(
     parameter int CD_SCAN_BOUND = 1024,
     parameter int TIMING_BOUND  = 512,
@@ -37,15 +38,9 @@ module kd_ctrl_seq
     output logic    seq_reacquire,  // reacquisition pulse, for the counter and irq
     output logic    seq_acquired,
 
-    // Acquisition times, taken at the clock edge that starts the next clock
-    output logic seq_times_clear,
-    output logic seq_total_clear,
-    output logic seq_acquiring,    // this clock belongs to an acquisition
-
-    // STATUS fields in the next clock, for the register read
-    output kd_seq_state_e seq_state_next,
-    output logic          seq_scan_forced_next,
-    output logic          seq_acquired_next
+    // Acquisition times
+    output logic [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times,  // CD_SCAN first
+    output logic [         CNT_W-1:0]                 acq_total
 );
 
   localparam int BOUNDS[6] = '{
@@ -106,6 +101,8 @@ module kd_ctrl_seq
   logic                        forced_next;
   logic                        attempt;
   logic                        manual_scan_start;
+  logic                        times_clear;
+  logic                        total_clear;
 
   assign state   = seq_q.state;
   assign settled = timer_q != '0;
@@ -257,8 +254,8 @@ module kd_ctrl_seq
 
   // ACQUISITION SPAN
   assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
-  assign seq_times_clear = attempt;
-  assign seq_total_clear = attempt && !acquiring_q;
+  assign times_clear = attempt;
+  assign total_clear = attempt && !acquiring_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,10 +276,37 @@ module kd_ctrl_seq
   assign ctrl_all_seq  = seq_q;
   assign seq_reacquire = seq_q.reacquire;
   assign seq_acquired  = acquired_q;
-  assign seq_acquiring = acquiring_q;
 
-  assign seq_state_next       = state_next;
-  assign seq_scan_forced_next = forced_next;
-  assign seq_acquired_next    = acquired_next;
+  // STATE TIMES
+  // The times are kept here and not in a module of their own, because their clear comes from
+  // the next-state logic and would otherwise cross a module boundary untimed. No saturation is
+  // needed, because the bounds keep every state below 2**ACQ_TIME_W clocks.
+  for (genvar index = 0; index < NUM_ACQ_STATES; index++) begin : g_state_time
+    logic counting;
+
+    assign counting = acquiring_q && state == kd_seq_state_e'(3'(SEQ_CD_SCAN) + 3'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acq_state_times[index] <= '0;
+      end else if (times_clear) begin
+        acq_state_times[index] <= '0;
+      end else if (counting) begin
+        acq_state_times[index] <= acq_state_times[index] + 1'b1;
+      end
+    end
+  end
+
+  // TOTAL TIME
+  // Saturating, with the clear winning over the count of its clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_total <= '0;
+    end else if (total_clear) begin
+      acq_total <= '0;
+    end else if (acquiring_q && acq_total != '1) begin
+      acq_total <= acq_total + 1'b1;
+    end
+  end
 
 endmodule

@@ -47,7 +47,6 @@ rtl/kd_cpr_slip.sv
 rtl/kd_cpr_slip_pilot.sv
 rtl/kd_cpr_unwrap.sv
 rtl/kd_ctrl.sv
-rtl/kd_ctrl_acq_times.sv
 rtl/kd_ctrl_apb.sv
 rtl/kd_ctrl_capture.sv
 rtl/kd_ctrl_commit.sv

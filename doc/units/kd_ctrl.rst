@@ -44,13 +44,14 @@ PRDATA comes from flops. In every clock with PSEL high, the address is decoded i
 type that is registered for the access phase, and the register word at PADDR is selected and
 registered as well. APB4 keeps PADDR and PWRITE stable from the setup phase to the end of the
 transfer, so in the access phase both flops hold the decode and the word of the current
-transfer. The word is built from the values that the status registers of kd_ctrl will have in
-the next clock (IRQ_STATUS after its sets, the commit, capture and sequencer state after their
-updates), so a read returns them as they are in the access clock. The counters and the
-acquisition times enter from their flops, and the unit ports (monitors and four STATUS bits)
-as they are, so these are one clock older than the access. The counters are read from their
-flops because the 32-bit saturating increment and the read select do not fit in one clock. The two flops are not reset, so that a setup phase in the last reset clock
-still serves an access in the first clock after it. A transfer without a setup phase breaks
+transfer. Every source of the word is a flop: IRQ_STATUS, the commit, capture and sequencer
+state, the counters and the acquisition times inside kd_ctrl, and the monitors and STATUS
+bits that come from the units' own output flops. A read therefore shows hardware state as it
+was in the setup clock, one clock older than the access. We take no next-state value into
+the read select, because the commit, capture and sequencer next-state logic sits in other
+modules and the chain through two modules and the select would not be timed whole. The two
+flops are not reset, so that a setup phase in the last reset clock still serves an access in
+the first clock after it. A transfer without a setup phase breaks
 APB4 and is not served correctly.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
@@ -110,8 +111,9 @@ A COMMIT while COMMIT_PENDING is high behaves as follows:
 * in the clock of ``demap_ctrl_commit_done`` it is held in the same way.
 
 COMMIT_PENDING reads 1 from the command until the last marker has left, so it stays high
-across a held commit. IRQ COMMIT_DONE sets in the clock COMMIT_PENDING falls. From the
-command to COMMIT_DONE takes at most SF_WORDS + 106 clocks for one commit.
+across a held commit. IRQ COMMIT_DONE sets one clock after COMMIT_PENDING falls, because
+the done pulse is registered in the commit logic. From the command to COMMIT_DONE takes at
+most SF_WORDS + 107 clocks for one commit.
 
 ADAPT_ENABLE and TAP_LOAD follow the plain rules. CAPTURE_AT_CPR has an active copy in
 kd_ctrl that loads when the marker reaches the MIMO output (``mimo_ctrl_sb.commit``). SEQ_ENABLE
@@ -170,15 +172,16 @@ IRQ_STATUS bits set on these events, each sampled once per clock:
    * - REACQ
      - ``ctrl_all_seq.reacquire`` is high
    * - CAPTURE_DONE
-     - a capture writes its last word and is not restarted in that clock
+     - one clock after a capture writes its last word and is not restarted in that clock
    * - SLIP
      - ``cpr_ctrl_slips`` is not zero
    * - SAT
      - any unit's ``*_ctrl_sat`` is high
    * - COMMIT_DONE
-     - COMMIT_PENDING falls
+     - one clock after COMMIT_PENDING falls
 
-Writing 1 clears a bit, and a set in the same clock wins. ``irq`` is the OR of IRQ_STATUS AND
+Both completion pulses are registered where they are formed, so no next-state logic of
+another module reaches IRQ_STATUS. Writing 1 clears a bit, and a set in the same clock wins. ``irq`` is the OR of IRQ_STATUS AND
 IRQ_MASK, taken straight from the two registers without a further flop.
 
 Capture
@@ -188,8 +191,8 @@ The buffer holds 4096 consecutive symbols of both polarizations, which is 4096/P
 clock each, in a ``kd_ram_sp`` of width 2 · P · 24 bits and depth 4096/P. A capture starts on
 CAPTURE_START or on ``frame_ctrl_lock_lost`` while the trigger is armed and no capture runs.
 If the start is seen in clock *c*, the words present at the tap point in clocks *c* + 1 to
-*c* + 4096/P are stored, whatever their valid bit. CAPTURE_DONE and the interrupt follow one
-clock after the last word.
+*c* + 4096/P are stored, whatever their valid bit. STATUS.CAPTURE_DONE follows one clock
+after the last word, and IRQ_STATUS.CAPTURE_DONE one clock later.
 
 The tap point is the active CAPTURE_AT_CPR at the start (0 for the MIMO output
 ``mimo_ctrl_data``, 1 for the CPR output ``cpr_ctrl_data``), and it does not change during the

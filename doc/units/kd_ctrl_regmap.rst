@@ -14,11 +14,12 @@ Access types used below:
 * RW1C: writing 1 clears a bit, writing 0 leaves it;
 * RWS: read and write staging register, applied to the data path by CMD.COMMIT.
 
-A read returns every register of the map as it is in the access clock, so a hardware update
-in that clock is not seen and one in the setup clock is. The exceptions are the monitors, the
-acquisition times, the counters and the STATUS bits LOS, LOCKED, TIMING_LOCKED and SCAN_BUSY.
-These are shown as they were in the clock before the access clock (the setup clock, or the last
-wait clock of a transfer held over a reset), so an update in the setup clock is not seen.
+A read returns every register as it was in the clock before the access clock (the setup
+clock, or the last wait clock of a transfer held over a reset). Every STATUS bit, every
+IRQ_STATUS bit, the monitors, the acquisition times and the counters are therefore one clock
+old, and a hardware update in the setup clock is seen only by the next read. The registers
+that only software writes (the staging registers and IRQ_MASK) cannot change in a setup clock,
+so a read that follows a write always returns the written value.
 
 Bits not listed read 0 and ignore writes. A write must have PSTRB = 4'hF. Any other PSTRB
 gets PSLVERR and has no effect. An address not listed gets PSLVERR on read and on write.
@@ -219,7 +220,7 @@ IRQ_STATUS (0x0010) and IRQ_MASK (0x0014)
      - 4
      - RW1C / RW
      - 0 / 0
-     - a capture completes
+     - in the clock after a capture completes
    * - SLIP
      - 5
      - RW1C / RW
@@ -234,7 +235,7 @@ IRQ_STATUS (0x0010) and IRQ_MASK (0x0014)
      - 7
      - RW1C / RW
      - 0 / 0
-     - COMMIT_PENDING falls
+     - in the clock after COMMIT_PENDING falls
 
 The ``irq`` output is high while any bit is set in both IRQ_STATUS and IRQ_MASK.
 

@@ -6,7 +6,7 @@ depth 24
 abc pdr
 
 [script]
-read_slang -DKD_P=16 --top kd_ctrl --blackboxed-module kd_ctrl_converge --blackboxed-module kd_ram_sp kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_converge.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl_acq_times.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
+read_slang -DKD_P=16 --top kd_ctrl --blackboxed-module kd_ctrl_converge --blackboxed-module kd_ram_sp kd_pkg.sv kd_regs_pkg.sv kd_ram_sp.sv kd_ctrl_apb.sv kd_ctrl_regs.sv kd_ctrl_commit.sv kd_ctrl_converge.sv kd_ctrl_counter.sv kd_ctrl_counters.sv kd_ctrl_capture.sv kd_ctrl_seq.sv kd_ctrl.sv kd_ctrl_commit_props.sv kd_ctrl_commit_bind.sv
 hierarchy -top kd_ctrl
 cutpoint -blackbox
 prep -top kd_ctrl
@@ -24,7 +24,6 @@ rtl/kd_ctrl_counter.sv
 rtl/kd_ctrl_counters.sv
 rtl/kd_ctrl_capture.sv
 rtl/kd_ctrl_seq.sv
-rtl/kd_ctrl_acq_times.sv
 rtl/kd_ctrl.sv
 dv/formal/kd_ctrl_commit_props.sv
 dv/formal/kd_ctrl_commit_bind.sv

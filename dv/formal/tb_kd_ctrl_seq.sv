@@ -20,9 +20,6 @@ module tb_kd_ctrl_seq;
   kd_seq_t seq;
   logic    seq_reacquire;
   logic    acquired;
-  logic    times_clear;
-  logic    total_clear;
-  logic    acquiring;
 
   int unsigned completions = 0;
   int unsigned reacquisitions = 0;
@@ -59,12 +56,8 @@ module tb_kd_ctrl_seq;
       .ctrl_all_seq          (seq),
       .seq_reacquire         (seq_reacquire),
       .seq_acquired          (acquired),
-      .seq_times_clear       (times_clear),
-      .seq_total_clear       (total_clear),
-      .seq_acquiring         (acquiring),
-      .seq_state_next        (),
-      .seq_scan_forced_next  (),
-      .seq_acquired_next     ()
+      .acq_state_times       (),
+      .acq_total             ()
   );
 
   // STIMULUS

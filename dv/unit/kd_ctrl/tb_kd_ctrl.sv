@@ -328,8 +328,10 @@ module tb_kd_ctrl;
   logic [7:0] m_irq_status;
   logic [7:0] m_irq_mask;
   logic [31:0] m_counter[13];
-  // Counters and acquisition times are read as they were in the clock before the access.
+  // Hardware state is read as it was in the clock before the access.
   logic [31:0] m_counter_read[13];
+  logic [31:0] m_status_read;
+  logic [7:0] m_irq_status_read;
   int m_acq_time_read[6];
   logic [31:0] m_acq_total_read;
   commit_state_e m_commit;
@@ -348,6 +350,9 @@ module tb_kd_ctrl;
   bit m_prev_tap_read;
   bit m_prev_cap_read;
   bit m_los_prev;
+  // Completion pulses, which reach IRQ_STATUS one clock after the event
+  bit m_commit_done_prev;
+  bit m_cap_finished_prev;
   kd_seq_t m_seq;
   int m_seq_time;
   bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
@@ -389,6 +394,8 @@ module tb_kd_ctrl;
     m_prev_tap_read    = 1'b0;
     m_prev_cap_read    = 1'b0;
     m_los_prev         = 1'b0;
+    m_commit_done_prev = 1'b0;
+    m_cap_finished_prev = 1'b0;
     m_seq              = '0;
     m_seq.state        = SEQ_IDLE;
     m_seq.timing_track = 1'b1;
@@ -407,6 +414,8 @@ module tb_kd_ctrl;
     m_counter_read   = m_counter;
     m_acq_time_read  = m_acq_time;
     m_acq_total_read = m_acq_total;
+    m_status_read      = model_status(unit_view());
+    m_irq_status_read  = m_irq_status;
   endfunction
 
   function automatic logic [31:0] symbol_word(input kd_sym_t symbol);
@@ -451,6 +460,25 @@ module tb_kd_ctrl;
     return view;
   endfunction
 
+  function automatic logic [31:0] model_status(input unit_view_t units);
+    return {
+      17'd0,
+      3'(m_seq.state),
+      1'b0,
+      m_acquired,
+      m_seq.scan_forced,
+      units.scan_busy,
+      m_cap_armed,
+      m_cap_done,
+      m_cap_busy,
+      units.timing_locked,
+      units.frame_locked,
+      units.los,
+      (m_commit == C_WAIT) || m_held,
+      m_commit != C_IDLE
+    };
+  endfunction
+
   function automatic logic [31:0] model_read(input logic [15:0] address);
     unit_view_t units;
     logic [15:0] word;
@@ -474,24 +502,8 @@ module tb_kd_ctrl;
       A_ID: return 32'h4B44_0001;
       A_PARAM: return {8'd0, 8'd105, 8'd15, 8'(P)};
       A_CMD: return '0;
-      A_STATUS:
-      return {
-        17'd0,
-        3'(m_seq.state),
-        1'b0,
-        m_acquired,
-        m_seq.scan_forced,
-        units.scan_busy,
-        m_cap_armed,
-        m_cap_done,
-        m_cap_busy,
-        units.timing_locked,
-        units.frame_locked,
-        units.los,
-        (m_commit == C_WAIT) || m_held,
-        m_commit != C_IDLE
-      };
-      A_IRQ_STATUS: return {24'd0, m_irq_status};
+      A_STATUS: return m_status_read;
+      A_IRQ_STATUS: return {24'd0, m_irq_status_read};
       A_IRQ_MASK: return {24'd0, m_irq_mask};
       16'h0200: return {16'd0, units.cd_in_use};
       16'h0204: return {16'd0, units.scan_result};
@@ -740,15 +752,17 @@ module tb_kd_ctrl;
       irq_set[1] = frame_ctrl_lock_lost;
       irq_set[2] = frame_ctrl_lock_gained;
       irq_set[3] = m_seq.reacquire;
-      irq_set[4] = capture_last && !capture_start;
+      irq_set[4] = m_cap_finished_prev;
       irq_set[5] = cpr_ctrl_slips != 0;
       irq_set[6] = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat || mimo_ctrl_sat
                 || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat;
-      irq_set[7] = commit_done;
+      irq_set[7] = m_commit_done_prev;
       irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata : '0;
 
       // UPDATE: REGISTERS
-      m_counter_read   = m_counter;
+      m_status_read     = model_status(unit_view());
+      m_irq_status_read = m_irq_status;
+      m_counter_read    = m_counter;
       m_acq_time_read  = m_acq_time;
       m_acq_total_read = m_acq_total;
       if (write_done && kind == K_STAGED) begin
@@ -820,6 +834,8 @@ module tb_kd_ctrl;
       m_converged = u_dut.converge_seq_done;
       model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
+      m_commit_done_prev     = commit_done;
+      m_cap_finished_prev    = capture_last && !capture_start;
       m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
     end
     m_units_prev = unit_view();

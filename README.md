@@ -182,8 +182,8 @@ after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, wa
 modules (their unit notes list them) and have not been synthesized again. kd_ctrl's read word is registered in the APB setup phase, so its
 PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
 which then went on to the read register. The read register now takes the counters and the
-acquisition times from their flops, so that path is gone too, and kd_ctrl has not been
-synthesized again since. The kd_demap figure is from before each symbol lost two of its four
+acquisition times from their flops, so that path is gone too. Every STATUS and IRQ_STATUS bit
+now enters it from a flop as well, and kd_ctrl has not been synthesized again since. The kd_demap figure is from before each symbol lost two of its four
 multiplies. Its symbol slice alone now gives 3,298 cells and +681 ps, against 3,920 cells
 before, from runs of the same flow that the kd_demap note records. A kd_mimo symbol slice alone
 gave 83,902 cells and +886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
@@ -247,11 +247,8 @@ Weaknesses and gaps:
   statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
   no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
   hold, so its acquisition differs from the design's.
-- The register read returns monitors, counters, acquisition times and the STATUS bits LOS,
-  LOCKED, TIMING_LOCKED and SCAN_BUSY from the clock before the access (register map).
-- The other STATUS bits still reach the read register from the next-state logic of
-  kd_ctrl_commit, kd_ctrl_capture and kd_ctrl_seq. Each is a path through two modules that
-  `make synth` does not time whole.
+- The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
+  counters and acquisition times) as it was in the clock before the access (register map).
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
