@@ -76,6 +76,13 @@ module kd_ctrl
 );
 
   // APB FRONT END
+  // The front end holds no flop of its own, so synthesis times its logic together with the
+  // block ports and does not cut the paths from PSEL, PENABLE and PWRITE at its boundary.
+  kd_reg_kind_e                         apb_kind;
+  kd_reg_kind_e                         apb_kind_q;
+  logic                                 apb_tap_read;
+  logic                                 apb_tap_read_q;
+  kd_cmd_t                              regs_cmd;
   logic                                 apb_regs_write;
   logic [                         15:0] apb_regs_addr;
   logic [                         31:0] apb_regs_wdata;
@@ -95,7 +102,6 @@ module kd_ctrl
   logic                                 capture_finished;
 
   kd_ctrl_apb u_apb (
-      .clk                         (clk),
       .rst_n                       (rst_n),
       .psel                        (psel),
       .penable                     (penable),
@@ -106,6 +112,10 @@ module kd_ctrl
       .pready                      (pready),
       .prdata                      (prdata),
       .pslverr                     (pslverr),
+      .apb_kind                    (apb_kind),
+      .apb_kind_q                  (apb_kind_q),
+      .apb_tap_read                (apb_tap_read),
+      .apb_tap_read_q              (apb_tap_read_q),
       .commit_apb_staging_locked   (staging_locked),
       .capture_apb_busy            (capture_busy),
       .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
@@ -114,6 +124,7 @@ module kd_ctrl
       .apb_regs_wdata              (apb_regs_wdata),
       .apb_regs_read_load          (apb_regs_read_load),
       .regs_apb_rdata              (regs_apb_rdata),
+      .apb_cmd                     (regs_cmd),
       .ctrl_adapt_tap_write        (ctrl_adapt_tap_write),
       .ctrl_adapt_tap_addr         (ctrl_adapt_tap_addr),
       .ctrl_adapt_tap_wdata        (ctrl_adapt_tap_wdata),
@@ -124,9 +135,25 @@ module kd_ctrl
       .capture_apb_rdata_valid     (capture_apb_rdata_valid)
   );
 
+  // APB4 keeps PADDR stable from the setup phase to the end of the access, so the decode is
+  // taken in every clock with PSEL and used in the access phase. It is not reset, so that a
+  // setup phase in the last reset clock is decoded for an access in the first clock after it.
+  always_ff @(posedge clk) begin
+    if (psel) begin
+      apb_kind_q <= apb_kind;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_tap_read_q <= 1'b0;
+    end else begin
+      apb_tap_read_q <= apb_tap_read;
+    end
+  end
+
   // REGISTER FILE
   kd_cfg_t                                      regs_staging;
-  kd_cmd_t                                      regs_cmd;
   kd_irq_t                                      irq_set;
   // Left to the bound checker and to waveforms
   // verilator lint_off UNUSEDSIGNAL
@@ -150,7 +177,6 @@ module kd_ctrl
       .apb_regs_read_addr     (apb_regs_addr),
       .regs_apb_rdata         (regs_apb_rdata),
       .regs_staging           (regs_staging),
-      .regs_cmd               (regs_cmd),
       .commit_pending         (commit_pending),
       .staging_locked         (staging_locked),
       .ingest_ctrl_los        (ingest_ctrl_los),

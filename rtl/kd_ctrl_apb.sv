@@ -1,9 +1,8 @@
-// APB4 slave front end: decode, error response and read return.
+// APB4 slave front end: decode, error response, commands and read return.
 module kd_ctrl_apb
   import kd_pkg::*;
   import kd_regs_pkg::*;
 (
-    input logic clk,
     input logic rst_n,
 
     // APB4
@@ -19,6 +18,12 @@ module kd_ctrl_apb
     output logic [31:0] prdata,
     output logic        pslverr,
 
+    // Decode and tap read of the setup phase, registered by kd_ctrl for the access phase
+    output kd_reg_kind_e apb_kind,
+    input  kd_reg_kind_e apb_kind_q,
+    output logic         apb_tap_read,
+    input  logic         apb_tap_read_q,
+
     // Conditions that reject an access
     input logic commit_apb_staging_locked,
     input logic capture_apb_busy,
@@ -30,6 +35,7 @@ module kd_ctrl_apb
     output logic [31:0] apb_regs_wdata,
     output logic        apb_regs_read_load,
     input  logic [31:0] regs_apb_rdata,
+    output kd_cmd_t     apb_cmd,
 
     // Tap window
     output logic          ctrl_adapt_tap_write,
@@ -44,17 +50,6 @@ module kd_ctrl_apb
     input  logic                                 capture_apb_rdata_valid
 );
 
-  typedef enum logic [2:0] {
-    KIND_NONE,
-    KIND_RO,
-    KIND_WO,
-    KIND_RW,
-    KIND_RW1C,
-    KIND_STAGED,
-    KIND_TAP,
-    KIND_CAPTURE
-  } kd_reg_kind_e;
-
   kd_reg_kind_e        kind;  // decoded from PADDR, used in the setup phase
   kd_reg_kind_e        kind_q;  // the same, registered for the access phase
   logic         [15:0] word_addr;
@@ -64,7 +59,6 @@ module kd_ctrl_apb
   logic                write_error;
   logic                error;
   logic                ready;
-  logic                tap_rdata_valid_q;
 
   // DECODE
   assign word_addr = {paddr[15:2], 2'b00};
@@ -98,14 +92,8 @@ module kd_ctrl_apb
     end
   end
 
-  // APB4 keeps PADDR stable from the setup phase to the end of the access, so the decode is
-  // taken in every clock with PSEL and used in the access phase. It is not reset, so that a
-  // setup phase in the last reset clock is decoded for an access in the first clock after it.
-  always_ff @(posedge clk) begin
-    if (psel) begin
-      kind_q <= kind;
-    end
-  end
+  assign apb_kind = kind;
+  assign kind_q   = apb_kind_q;
 
   // PHASES AND ERRORS
   assign setup = psel && !penable;
@@ -125,19 +113,13 @@ module kd_ctrl_apb
   // Window reads take data that was addressed in the cycle before, which is normally the setup
   // phase. Straight after reset, or when a capture held the RAM in that cycle, one wait state
   // is inserted instead.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_rdata_valid_q <= 1'b0;
-    end else begin
-      tap_rdata_valid_q <= psel && !pwrite && kind == KIND_TAP;
-    end
-  end
+  assign apb_tap_read = psel && !pwrite && kind == KIND_TAP;
 
   always_comb begin
     ready = 1'b1;
     if (!pwrite && !error) begin
       if (kind_q == KIND_TAP) begin
-        ready = tap_rdata_valid_q;
+        ready = apb_tap_read_q;
       end else if (kind_q == KIND_CAPTURE) begin
         ready = capture_apb_rdata_valid;
       end
@@ -171,6 +153,9 @@ module kd_ctrl_apb
   assign apb_regs_addr = word_addr;
   assign apb_regs_wdata = pwdata;
   assign apb_regs_read_load = psel;
+
+  // COMMAND PULSES
+  assign apb_cmd = (apb_regs_write && word_addr == ADDR_CMD) ? pwdata[5:0] : '0;
 
   // TAP WINDOW
   assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind_q == KIND_TAP;

@@ -1,4 +1,4 @@
-// Staging registers, commands, interrupt registers and the registered read mux.
+// Staging registers, interrupt registers and the registered read mux.
 module kd_ctrl_regs
   import kd_pkg::*;
   import kd_regs_pkg::*;
@@ -14,9 +14,8 @@ module kd_ctrl_regs
     input  logic [15:0] apb_regs_read_addr,
     output logic [31:0] regs_apb_rdata,
 
-    // Staging and commands
+    // Staging
     output kd_cfg_t regs_staging,
-    output kd_cmd_t regs_cmd,
 
     // Status sources, each from a flop of its own module
     input logic          commit_pending,
@@ -126,9 +125,6 @@ module kd_ctrl_regs
   end
 
   assign regs_staging = staging_q;
-
-  // COMMAND PULSES
-  assign regs_cmd = (apb_regs_write && apb_regs_addr == ADDR_CMD) ? apb_regs_wdata[5:0] : '0;
 
   // INTERRUPTS
   // A hardware set in the cycle of a write-one-to-clear survives.

@@ -90,6 +90,18 @@ package kd_regs_pkg;
 
   localparam int NUM_COUNTERS = 12;
 
+  // ACCESS TYPE OF AN ADDRESS
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_RO,
+    KIND_WO,
+    KIND_RW,
+    KIND_RW1C,
+    KIND_STAGED,
+    KIND_TAP,
+    KIND_CAPTURE
+  } kd_reg_kind_e;
+
   // CMD BITS
   typedef struct packed {
     logic tap_load;

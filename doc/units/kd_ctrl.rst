@@ -14,11 +14,13 @@ The unit is split into files by function:
    * - file
      - contents
    * - ``kd_ctrl.sv``
-     - top, interrupt event decode
+     - top, interrupt event decode, the registered access type and tap read of the APB setup
+       phase
    * - ``kd_ctrl_apb.sv``
-     - address decode, error response, wait states, read return, tap window
+     - address decode, error response, wait states, command pulses, read return, tap window
+       (no flops)
    * - ``kd_ctrl_regs.sv``
-     - staging registers, command pulses, IRQ_STATUS and IRQ_MASK, registered read mux
+     - staging registers, IRQ_STATUS and IRQ_MASK, registered read mux
    * - ``kd_ctrl_commit.sv``
      - boundary prediction, commit state, pending set, marker
    * - ``kd_ctrl_counter.sv``, ``kd_ctrl_counters.sv``
@@ -53,6 +55,13 @@ modules and the chain through two modules and the select would not be timed whol
 flops are not reset, so that a setup phase in the last reset clock still serves an access in
 the first clock after it. A transfer without a setup phase breaks
 APB4 and is not served correctly.
+
+PREADY, PSLVERR and the gating of PRDATA depend on PSEL, PENABLE, PWRITE and PSTRB of the
+access clock, and so do the write strobes, the tap window writes and the command pulses. These
+few gates sit in ``kd_ctrl_apb``, which holds no flop (its two flops, the access type and the
+tap read of the setup phase, are in ``kd_ctrl``). Synthesis therefore inlines it into kd_ctrl
+and times these paths from the block ports, instead of cutting them at a module boundary where
+they would get no budget.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
 both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
