@@ -249,6 +249,18 @@ Weaknesses and gaps:
   hold, so its acquisition differs from the design's.
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
+- A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
+  unclocked children inlined, as `make synth` times it) found these modules with a path from
+  an input straight to an output, which `make synth` gives no budget and does not time whole:
+  `kd_cdcomp_coef` (`coef_flip` to `coef_read_bank` and `coef_data`), `kd_cdcomp_bank`
+  (`coef_bank_read_bank` to `bank_mult_coef`), `kd_timing_loop` (`loop_enable`,
+  `loop_track`, `loop_freeze`, `loop_restart` and `loop_ki_shift` to `loop_out_sat`),
+  `kd_foe_rotate` (`rotate_quadrant_s5` to `rotate_sat_s5`) and `kd_frame_agree` (its lock
+  state and settle inputs to `agree_frame_fail` and `agree_frame_loss`). kd_ctrl has such paths
+  only at its own APB ports (PSEL, PENABLE, PWRITE and PSTRB to PREADY, PSLVERR, PRDATA and
+  the tap window). `make synth` reports these as through paths with 40 % of the period, what
+  the two port budgets leave, and they have not been measured since the front end lost its
+  flops. No other module of the P = 16 build has one.
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
@@ -261,7 +273,7 @@ Weaknesses and gaps:
   approached to within 32 clocks. adapt_cog uses a DGD and PDL channel as a stand-in for a
   static detector bias, which gives a weak steer. Most top-level results are from one seed.
 - The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
-  generator is gone, and rows 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
+  generator is gone, and rows 17, 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
   the table).
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
