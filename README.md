@@ -145,7 +145,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
-| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,704 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
+| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
