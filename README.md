@@ -275,6 +275,9 @@ Weaknesses and gaps:
 - The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
   generator is gone, and rows 17, 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
   the table).
+- Row 42 of the mutant table (the `mean_valid_q` clear in `kd_ctrl_converge` when the convergence
+  test stops) survives `unit:kd_ctrl:default` in a run of that row alone, on this tree and on the
+  tree before the kd_ctrl read-register change. It needs a new test or an equivalence proof.
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
