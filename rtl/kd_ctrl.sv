@@ -76,6 +76,13 @@ module kd_ctrl
 );
 
   // APB FRONT END
+  // The front end holds no flop of its own, so synthesis times its logic together with the
+  // block ports and does not cut the paths from PSEL, PENABLE and PWRITE at its boundary.
+  kd_reg_kind_e                         apb_kind;
+  kd_reg_kind_e                         apb_kind_q;
+  logic                                 apb_tap_read;
+  logic                                 apb_tap_read_q;
+  kd_cmd_t                              regs_cmd;
   logic                                 apb_regs_write;
   logic [                         15:0] apb_regs_addr;
   logic [                         31:0] apb_regs_wdata;
@@ -86,20 +93,15 @@ module kd_ctrl
   logic [                         31:0] capture_apb_rdata;
   logic                                 capture_apb_rdata_valid;
   logic                                 staging_locked;
+  logic                                 commit_pending;
   logic                                 commit_done;
   logic                                 commit_apb_tap_write_blocked;
   logic                                 capture_busy;
-  logic                                 capture_finished;
-  // The register read takes the next values below, so only the bound checker and the formal
-  // properties read these.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                 commit_pending;
   logic                                 capture_done;
   logic                                 capture_armed;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                 capture_finished;
 
   kd_ctrl_apb u_apb (
-      .clk                         (clk),
       .rst_n                       (rst_n),
       .psel                        (psel),
       .penable                     (penable),
@@ -110,6 +112,10 @@ module kd_ctrl
       .pready                      (pready),
       .prdata                      (prdata),
       .pslverr                     (pslverr),
+      .apb_kind                    (apb_kind),
+      .apb_kind_q                  (apb_kind_q),
+      .apb_tap_read                (apb_tap_read),
+      .apb_tap_read_q              (apb_tap_read_q),
       .commit_apb_staging_locked   (staging_locked),
       .capture_apb_busy            (capture_busy),
       .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
@@ -118,6 +124,7 @@ module kd_ctrl
       .apb_regs_wdata              (apb_regs_wdata),
       .apb_regs_read_load          (apb_regs_read_load),
       .regs_apb_rdata              (regs_apb_rdata),
+      .apb_cmd                     (regs_cmd),
       .ctrl_adapt_tap_write        (ctrl_adapt_tap_write),
       .ctrl_adapt_tap_addr         (ctrl_adapt_tap_addr),
       .ctrl_adapt_tap_wdata        (ctrl_adapt_tap_wdata),
@@ -128,33 +135,37 @@ module kd_ctrl
       .capture_apb_rdata_valid     (capture_apb_rdata_valid)
   );
 
+  // APB4 keeps PADDR stable from the setup phase to the end of the access, so the decode is
+  // taken in every clock with PSEL and used in the access phase. It is not reset, so that a
+  // setup phase in the last reset clock is decoded for an access in the first clock after it.
+  always_ff @(posedge clk) begin
+    if (psel) begin
+      apb_kind_q <= apb_kind;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_tap_read_q <= 1'b0;
+    end else begin
+      apb_tap_read_q <= apb_tap_read;
+    end
+  end
+
   // REGISTER FILE
   kd_cfg_t                                      regs_staging;
-  kd_cmd_t                                      regs_cmd;
   kd_irq_t                                      irq_set;
-  // The register read takes the next values of these, so their present values are left to the
-  // bound checker and to waveforms.
+  // Left to the bound checker and to waveforms
   // verilator lint_off UNUSEDSIGNAL
   kd_irq_t                                      irq_status;
   kd_irq_t                                      irq_mask;
-  logic                                         seq_acquired;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                         seq_acquired;
   logic    [NUM_ACQ_STATES-1:0][ACQ_TIME_W-1:0] acq_state_times;
   logic    [         CNT_W-1:0]                 acq_total;
   logic    [  NUM_COUNTERS-1:0][     CNT_W-1:0] counters;
   logic                                         seq_reacquire;
-  logic                                         seq_times_clear;
-  logic                                         seq_total_clear;
-  logic                                         seq_acquiring;
   logic                                         los_q;
-  logic                                         commit_pending_next;
-  logic                                         staging_locked_next;
-  logic                                         capture_busy_next;
-  logic                                         capture_done_next;
-  logic                                         capture_armed_next;
-  kd_seq_state_e                                seq_state_next;
-  logic                                         seq_scan_forced_next;
-  logic                                         seq_acquired_next;
 
   kd_ctrl_regs u_regs (
       .clk                    (clk),
@@ -166,19 +177,18 @@ module kd_ctrl
       .apb_regs_read_addr     (apb_regs_addr),
       .regs_apb_rdata         (regs_apb_rdata),
       .regs_staging           (regs_staging),
-      .regs_cmd               (regs_cmd),
-      .commit_pending_next    (commit_pending_next),
-      .staging_locked_next    (staging_locked_next),
+      .commit_pending         (commit_pending),
+      .staging_locked         (staging_locked),
       .ingest_ctrl_los        (ingest_ctrl_los),
       .frame_ctrl_locked      (frame_ctrl_locked),
       .timing_ctrl_locked     (timing_ctrl_locked),
-      .capture_busy_next      (capture_busy_next),
-      .capture_done_next      (capture_done_next),
-      .capture_armed_next     (capture_armed_next),
+      .capture_busy           (capture_busy),
+      .capture_done           (capture_done),
+      .capture_armed          (capture_armed),
       .cdcomp_ctrl_scan_busy  (cdcomp_ctrl_scan_busy),
-      .seq_state_next         (seq_state_next),
-      .seq_scan_forced_next   (seq_scan_forced_next),
-      .seq_acquired_next      (seq_acquired_next),
+      .seq_state              (ctrl_all_seq.state),
+      .seq_scan_forced        (ctrl_all_seq.scan_forced),
+      .seq_acquired           (seq_acquired),
       .cdcomp_ctrl_cd_in_use  (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result(cdcomp_ctrl_scan_result),
       .foe_ctrl_inc           (foe_ctrl_inc),
@@ -233,9 +243,7 @@ module kd_ctrl
       .commit_pending              (commit_pending),
       .staging_locked              (staging_locked),
       .commit_done                 (commit_done),
-      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
-      .commit_pending_next         (commit_pending_next),
-      .staging_locked_next         (staging_locked_next)
+      .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked)
   );
 
   // COUNTERS
@@ -276,10 +284,7 @@ module kd_ctrl
       .capture_busy           (capture_busy),
       .capture_done           (capture_done),
       .capture_armed          (capture_armed),
-      .capture_finished       (capture_finished),
-      .capture_busy_next      (capture_busy_next),
-      .capture_done_next      (capture_done_next),
-      .capture_armed_next     (capture_armed_next)
+      .capture_finished       (capture_finished)
   );
 
   // SEQUENCER
@@ -313,23 +318,8 @@ module kd_ctrl
       .ctrl_all_seq          (ctrl_all_seq),
       .seq_reacquire         (seq_reacquire),
       .seq_acquired          (seq_acquired),
-      .seq_times_clear       (seq_times_clear),
-      .seq_total_clear       (seq_total_clear),
-      .seq_acquiring         (seq_acquiring),
-      .seq_state_next        (seq_state_next),
-      .seq_scan_forced_next  (seq_scan_forced_next),
-      .seq_acquired_next     (seq_acquired_next)
-  );
-
-  kd_ctrl_acq_times u_acq_times (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_state      (ctrl_all_seq.state),
-      .seq_times_clear(seq_times_clear),
-      .seq_total_clear(seq_total_clear),
-      .seq_acquiring  (seq_acquiring),
-      .acq_state_times(acq_state_times),
-      .acq_total      (acq_total)
+      .acq_state_times       (acq_state_times),
+      .acq_total             (acq_total)
   );
 
 endmodule

@@ -146,7 +146,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
-| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,704 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
+| Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
@@ -184,8 +184,8 @@ after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, wa
 modules (their unit notes list them) and have not been synthesized again. kd_ctrl's read word is registered in the APB setup phase, so its
 PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
 which then went on to the read register. The read register now takes the counters and the
-acquisition times from their flops, so that path is gone too, and kd_ctrl has not been
-synthesized again since. The kd_demap figure is from before each symbol lost two of its four
+acquisition times from their flops, so that path is gone too. Every STATUS and IRQ_STATUS bit
+now enters it from a flop as well, and kd_ctrl has not been synthesized again since. The kd_demap figure is from before each symbol lost two of its four
 multiplies. Its symbol slice alone now gives 3,298 cells and +681 ps, against 3,920 cells
 before, from runs of the same flow that the kd_demap note records. A kd_mimo symbol slice alone
 gave 83,902 cells and +886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
@@ -259,11 +259,20 @@ Weaknesses and gaps:
   statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
   no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
   hold, so its acquisition differs from the design's.
-- The register read returns monitors, counters, acquisition times and the STATUS bits LOS,
-  LOCKED, TIMING_LOCKED and SCAN_BUSY from the clock before the access (register map).
-- The other STATUS bits still reach the read register from the next-state logic of
-  kd_ctrl_commit, kd_ctrl_capture and kd_ctrl_seq. Each is a path through two modules that
-  `make synth` does not time whole.
+- The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
+  counters and acquisition times) as it was in the clock before the access (register map).
+- A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
+  unclocked children inlined, as `make synth` times it) found these modules with a path from
+  an input straight to an output, which `make synth` gives no budget and does not time whole:
+  `kd_cdcomp_coef` (`coef_flip` to `coef_read_bank` and `coef_data`), `kd_cdcomp_bank`
+  (`coef_bank_read_bank` to `bank_mult_coef`), `kd_timing_loop` (`loop_enable`,
+  `loop_track`, `loop_freeze`, `loop_restart` and `loop_ki_shift` to `loop_out_sat`),
+  `kd_foe_rotate` (`rotate_quadrant_s5` to `rotate_sat_s5`) and `kd_frame_agree` (its lock
+  state and settle inputs to `agree_frame_fail` and `agree_frame_loss`). kd_ctrl has such paths
+  only at its own APB ports (PSEL, PENABLE, PWRITE and PSTRB to PREADY, PSLVERR, PRDATA and
+  the tap window). `make synth` reports these as through paths with 40 % of the period, what
+  the two port budgets leave, and they have not been measured since the front end lost its
+  flops. No other module of the P = 16 build has one.
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
@@ -276,8 +285,11 @@ Weaknesses and gaps:
   approached to within 32 clocks. adapt_cog uses a DGD and PDL channel as a stand-in for a
   static detector bias, which gives a weak steer. Most top-level results are from one seed.
 - The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
-  generator is gone, and rows 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
+  generator is gone, and rows 17, 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
   the table).
+- Row 42 of the mutant table (the `mean_valid_q` clear in `kd_ctrl_converge` when the convergence
+  test stops) survives `unit:kd_ctrl:default` in a run of that row alone, on this tree and on the
+  tree before the kd_ctrl read-register change. It needs a new test or an equivalence proof.
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
