@@ -131,7 +131,7 @@ clocks, which the APB phase order guarantees. Four smaller rules are proved alon
 The cover task reaches an attempt that completes exactly at the sum of the bounds, so the
 asserted bound is tight, and a retry with the scan forced on. The rule depends on the bounds
 only through their sum and the timer width, so the small bounds stand for the full ones, but the
-full-size bounds (3,200 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
+full-size bounds (4,224 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
 the same progress rule as ``attempt |-> ##[1:ACQ_BOUND] progress`` for simulation and is bound
 to every ``kd_ctrl_seq``, so it also runs with the real bounds in the kd_ctrl unit test and the
 top-level tests.

@@ -26,8 +26,10 @@ module kd_ctrl_converge
   localparam int RATIO_SHIFT = 5;
 
   // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0 (0.45 and
-  // 0.11 at 20 dB) against 0.54 and 0.42 with a tenth of the other polarization mixed in.
-  localparam int LIMIT_16QAM = 16;
+  // 0.11 at 20 dB) against 0.54 and 0.42 with a tenth of the other polarization mixed in. The
+  // 16QAM limit sits above the 0.50 of a converged output at 14.4 dB, so the test still ends CMA
+  // at the accuracy Es/N0.
+  localparam int LIMIT_16QAM = 17;
   localparam int LIMIT_QPSK = 9;
 
   typedef logic [MAG_W-1:0] mag_t;

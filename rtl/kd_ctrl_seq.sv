@@ -4,7 +4,7 @@ module kd_ctrl_seq
 #(
     parameter int CD_SCAN_BOUND = 1024,
     parameter int TIMING_BOUND  = 512,
-    parameter int CMA_BOUND     = 896 + SF_WORDS,
+    parameter int CMA_BOUND     = 1920 + SF_WORDS,
     parameter int CMA_HOLD      = CMA_BOUND - SF_WORDS - 64,  // opens detection without the test
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FRAME_BOUND   = 64 + SF_WORDS,

@@ -243,8 +243,8 @@ that many clocks.
      - 512 / 512
      - ``timing_ctrl_locked`` is high
    * - CMA
-     - 896 + SF_WORDS
-     - 1024 / 1920
+     - 1920 + SF_WORDS
+     - 2048 / 2944
      - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
      - 64 + SF_WORDS
@@ -260,8 +260,10 @@ that many clocks.
      - never, acquisition completes after 256 clocks
 
 The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
-their bound, which gives the figures of the architecture at P = 128 (3,200 clocks in all) and
-keeps the reduced build usable. The level inputs (``timing_ctrl_locked``,
+their bound, which keeps the reduced build usable. At P = 128 the bounds add up to 4,224
+clocks. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
+centre spike can take about 1,700 clocks to converge (see the convergence test below).
+Only a failing attempt reaches its bounds, so their sum is not the acquisition time. The level inputs (``timing_ctrl_locked``,
 ``frame_ctrl_detected`` and ``frame_ctrl_locked``) are ignored in the first clock of every
 state, for exits and for losses alike. The units clear them in the clock after a
 ``reacquire`` pulse, and the sequencer would otherwise take a stale lock in the clock of the
@@ -369,7 +371,7 @@ Outputs by state
      - 1
 
 In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
-reaches CMA_HOLD = 896 - 64 = 832 clocks, whichever comes first, and stays 1 from then on. The
+reaches CMA_HOLD = 1920 - 64 = 1856 clocks, whichever comes first, and stays 1 from then on. The
 detection that ends CMA is therefore taken on outputs that CMA has already separated, and the
 coarse offset comes from the training after it (the FOE state). CMA_HOLD leaves one superframe
 and 64 clocks of the CMA bound for that detection. Both the test and the hold are seen in the
@@ -400,15 +402,33 @@ frequency offset.
   ``m`` (the sum of its 512 values per polarization shifted right by 9). Every later window
   sums ``|p - m|`` and ``p`` over its first 63 words, sets a new mean from all 64, and passes
   for a polarization when 32 times the spread sum is below LIMIT times the power sum.
-* LIMIT is 16 in 16QAM (a spread of 0.5 of the mean) and 9 in QPSK (0.28). Ideal 16QAM gives
-  0.40 and QPSK 0, rising to 0.45 and 0.11 at 20 dB Es/N0. With a tenth of the other
-  polarization's power mixed in they read 0.54 and 0.42, and with equal power 0.66 and 0.70.
+* LIMIT is 17 in 16QAM (a spread of 0.53 of the mean) and 9 in QPSK (0.28). Ideal 16QAM gives
+  0.40 and QPSK 0, rising to 0.45 and 0.11 at 20 dB Es/N0 and to 0.50 for 16QAM at 14.4 dB.
+  With a tenth of the other polarization's power mixed in they read 0.55 and 0.42, with a
+  quarter 16QAM reads 0.63, and with equal power 0.66 and 0.70. An output still at the half
+  symbol point reads about 0.70.
 * The test passes when both polarizations pass in one window, and the verdict holds until
   the sequencer leaves CMA, which clears the test.
 
 The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
-that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD, which is the old rule
-with a dwell in front of it.
+that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD.
+
+The 16QAM figures are for windows of the 512 values per polarization, with the four LSBs
+dropped, as the test forms them. At 14.4 dB one window passes for one polarization about 95 %
+of the time at LIMIT 17, against about 62 % at 16. With the lower limit a converged 16QAM link
+at the accuracy Es/N0 often waited for the hold.
+
+The hold is long because of the timing loop. It settles at one of two points T/2 apart, and at
+one of them the centre spike samples halfway between symbols, where the output SINR is about
+-1 dB. CMA must then move the response by half a symbol, which it leaves slowly because the
+start is symmetric. In probe runs of the same-algorithm receiver at 14.39 dB (seeds 1 to 4, the
+SINR of both outputs sampled every 512 clocks), every seed started at -0.8 to -1.4 dB, one
+output or both were still below 10 dB 1,220 clocks into CMA, and both were above 11.5 dB at
+1,730 clocks. With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA. At the old hold of 832
+clocks the detection opened near 0 dB and the attempt failed, and its timeout cost a retry with
+the CD scan forced. With the scan on, an acquisition that waits out the new hold needs
+about 1,180 clocks before CMA, 1,856 in it and at most about 540 after it to DD mode, 3,580 in
+all at P = 128.
 
 Start and stop
 ~~~~~~~~~~~~~~
@@ -585,8 +605,9 @@ by the sequencer tests:
 
 The convergence test is driven with its own symbols (ideal 16QAM, 16QAM with the two
 polarizations mixed at equal power, ideal QPSK and zeros). Ideal symbols of the mode must end
-CMA within 2 x 64 + 16 clocks with detection already reported, and the others must wait for
-CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
+CMA within 2 x 64 + 16 clocks with detection already reported, 16QAM with Gaussian noise at
+14.4 dB within 6 x 64 + 16 clocks, and the others (16QAM with a quarter or half of its power
+from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
 
 .. list-table::
    :header-rows: 1

@@ -1166,7 +1166,7 @@ static void sequencer(rx_t *rx, long long w) {
       if (rx->loop.locked) next = SEQ_CMA;
       break;
     case SEQ_CMA:
-      bound = 896 + sf_words;
+      bound = 1920 + sf_words;
       if (rx->cfg.cma_hold + sf_words > bound) bound = rx->cfg.cma_hold + sf_words;
       if (rx->frame.state != FRAME_SEARCH && rx->seq_time >= rx->cfg.cma_hold) next = SEQ_FOE;
       break;

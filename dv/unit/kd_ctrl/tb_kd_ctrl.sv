@@ -67,10 +67,10 @@ module tb_kd_ctrl;
       16'h021C
   };
   // Sequencer bounds and DD sub-mode times, in clocks
-  localparam int SEQ_BOUND[7] = '{0, 1024, 512, 896 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
+  localparam int SEQ_BOUND[7] = '{0, 1024, 512, 1920 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
-  localparam int CMA_HOLD = 896 - 64;
+  localparam int CMA_HOLD = 1920 - 64;
   localparam int CONVERGE_WINDOW = 64;
 
   // 0x033C is reserved. It is decoded as read-only and its model counter never counts.
@@ -193,8 +193,16 @@ module tb_kd_ctrl;
   int sf_offset = 5;
   bit random_data = 1'b1;
   // Symbols at the MIMO output for the convergence test: 0 random bits, 1 clean 16QAM, 2 16QAM
-  // with the other polarization mixed in at equal power, 3 clean QPSK
+  // with the other polarization mixed in at equal power, 3 clean QPSK, 4 16QAM with Gaussian
+  // noise at 14.4 dB Es/N0, 5 16QAM with a quarter of its power from the other polarization
   int mimo_shape = 0;
+
+  // Sum of twelve uniform draws, zero mean and a standard deviation of 1024
+  function automatic int gaussian();
+    int sum = 0;
+    for (int draw = 0; draw < 12; draw++) sum += $urandom_range(1023);
+    return sum - 6138;
+  endfunction
 
   function automatic kd_sym_t shaped_symbol(input int shape);
     int level[4] = '{-768, -256, 256, 768};
@@ -209,6 +217,15 @@ module tb_kd_ctrl;
       int im2 = level[$urandom_range(3)];
       re = (re - im2) * 181 / 256;
       im = (im + re2) * 181 / 256;
+    end else if (shape == 5) begin
+      int re2 = level[$urandom_range(3)];
+      int im2 = level[$urandom_range(3)];
+      re = (re * 222 - im2 * 128) / 256;
+      im = (im * 222 + re2 * 128) / 256;
+    end else if (shape == 4) begin
+      // 109 is the noise deviation per component for a symbol energy of 655,360 at 14.4 dB
+      re = re + gaussian() * 109 / 1024;
+      im = im + gaussian() * 109 / 1024;
     end else if (shape == 3) begin
       re = re < 0 ? -512 : 512;
       im = im < 0 ? -512 : 512;
@@ -1879,8 +1896,9 @@ module tb_kd_ctrl;
     if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
   endtask
 
-  // The spread test must open the search after two windows on clean symbols of the mode, and
-  // leave it to the hold on mixed symbols or symbols of the other mode.
+  // The spread test must open the search after two windows on clean symbols of the mode, within
+  // six on 16QAM at the accuracy Es/N0, and leave it to the hold on mixed symbols or symbols of
+  // the other mode.
   task automatic test_seq_converge();
     int clocks;
     int earliest;
@@ -1893,6 +1911,13 @@ module tb_kd_ctrl;
     cma_clocks(1, clocks);
     $display("  16QAM, clean 16QAM: %0d clocks in CMA", clocks);
     if (clocks < earliest || clocks > latest) fail("clean 16QAM did not pass the spread test");
+    cma_clocks(4, clocks);
+    $display("  16QAM, 16QAM at 14.4 dB: %0d clocks in CMA", clocks);
+    if (clocks < earliest || clocks > 6 * CONVERGE_WINDOW + 16)
+      fail("16QAM at 14.4 dB did not pass the spread test within six windows");
+    cma_clocks(5, clocks);
+    $display("  16QAM, 16QAM with a quarter from the other polarization: %0d clocks in CMA", clocks);
+    if (clocks != CMA_HOLD + 1) fail("16QAM with a quarter mixed in passed the spread test");
     cma_clocks(2, clocks);
     $display("  16QAM, mixed 16QAM: %0d clocks in CMA", clocks);
     if (clocks != CMA_HOLD + 1) fail("mixed 16QAM passed the spread test");
