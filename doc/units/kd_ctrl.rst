@@ -413,22 +413,25 @@ frequency offset.
 The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
 that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD.
 
-The 16QAM figures are for windows of the 512 values per polarization, with the four LSBs
-dropped, as the test forms them. At 14.4 dB one window passes for one polarization about 95 %
-of the time at LIMIT 17, against about 62 % at 16. With the lower limit a converged 16QAM link
+The 16QAM figures come from a model of the test on random symbols with Gaussian noise, in
+windows of 512 values per polarization with the four LSBs dropped. At 14.4 dB one window
+passes for one polarization about 95 % of the time at LIMIT 17, against about 62 % at 16. With the lower limit a converged 16QAM link
 at the accuracy Es/N0 often waited for the hold.
 
 The hold is long because of the timing loop. It settles at one of two points T/2 apart, and at
 one of them the centre spike samples halfway between symbols, where the output SINR is about
--1 dB. CMA must then move the response by half a symbol, which it leaves slowly because the
-start is symmetric. In probe runs of the same-algorithm receiver at 14.39 dB (seeds 1 to 4, the
-SINR of both outputs sampled every 512 clocks), every seed started at -0.8 to -1.4 dB, one
-output or both were still below 10 dB 1,220 clocks into CMA, and both were above 11.5 dB at
-1,730 clocks. With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA. At the old hold of 832
-clocks the detection opened near 0 dB and the attempt failed, and its timeout cost a retry with
-the CD scan forced. With the scan on, an acquisition that waits out the new hold needs
-about 1,180 clocks before CMA, 1,856 in it and at most about 540 after it to DD mode, 3,580 in
-all at P = 128.
+-1 dB. CMA must then move the response by half a symbol, and it leaves that start slowly
+because the start is symmetric. In probe runs of the same-algorithm receiver at 14.39 dB
+(seeds 1 to 7, the SINR of both outputs sampled every 512 clocks), every seed started at -0.4
+to -1.4 dB, and one output or both were still below 10 dB 1,220 clocks into CMA. At 1,730
+clocks both outputs were above 11.5 dB on six seeds, and on seed 7 one output read 9.4 dB.
+With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA.
+
+With the old hold of 832 clocks the detection opened near 0 dB. The same-algorithm receiver
+then locked on seed 1 with a wrong coarse offset and a BER of 0.46, and in the design the first attempt
+of both adaptive accuracy tests failed, so the retry ran with the CD scan forced. With the scan
+on, an acquisition that waits out the new hold needs about 1,180 clocks before CMA, 1,856 in it
+and at most about 540 after it to DD mode, 3,580 in all at P = 128.
 
 Start and stop
 ~~~~~~~~~~~~~~

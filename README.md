@@ -219,9 +219,11 @@ Targets not measured or not met:
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
   of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
-- The adaptive accuracy tests acquire in 4,046 and 4,175 clocks after one reacquisition each, at
-  14.39 dB with the CD register at 0 and the scan off, so acquisition at the accuracy SNR can
-  exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
+- Acquisition at the accuracy Es/N0 with the scan on has not been measured at P = 128. Before
+  the CMA hold was lengthened to 1,856 clocks, the adaptive accuracy tests (14.39 dB, CD
+  register at 0, scan off) acquired in 4,046 and 4,175 clocks after one reacquisition each,
+  because CMA had not left its half-symbol start when the 832-clock hold opened the detection
+  (kd_ctrl note). The P = 128 runs after the change are listed in the results table.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
 
@@ -242,11 +244,17 @@ Weaknesses and gaps:
   estimate is truncated. The second Newton step now takes a margin for it (kd_frame note), and the
   kd_frame_noise unit test checks the bound, but the P = 128 kd_frame unit test has not been run
   again.
-- The sequencer leaves CMA on a convergence test (the spread of the output power) or after an
-  832-clock hold. Its limits come from ideal-symbol statistics, and in 16QAM at 14 dB the
-  statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
-  no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
-  hold, so its acquisition differs from the design's.
+- CMA from the centre spike is slow when the timing loop settles at the lock point that puts the
+  spike halfway between symbols. In probe runs of the same-algorithm receiver at 14.39 dB every
+  one of seven seeds started there, near -1 dB SINR, and took 1,220 to over 1,730 clocks to
+  converge. The sequencer's 1,856-clock CMA hold covers that, but it leaves only about 500
+  clocks of the 4,096 when the scan is on and the convergence test does not pass first. A spike
+  one tap earlier read 13.2 dB after 200 clocks in the same start, so choosing the spike by the
+  lock point would shorten CMA there. That has not been built.
+- The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on
+  random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
+  it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
+  2,048-clock CMA hold, so its acquisition differs from the design's.
 - The register read returns monitors, counters, acquisition times and the STATUS bits LOS,
   LOCKED, TIMING_LOCKED and SCAN_BUSY from the clock before the access (register map).
 - The other STATUS bits still reach the read register from the next-state logic of
