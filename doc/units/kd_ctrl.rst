@@ -429,7 +429,10 @@ With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA
 
 With the old hold of 832 clocks the detection opened near 0 dB. The same-algorithm receiver
 then locked on seed 1 with a wrong coarse offset and a BER of 0.46, and in the design the first attempt
-of both adaptive accuracy tests failed, so the retry ran with the CD scan forced. With the scan
+of both adaptive accuracy tests failed, so the retry ran with the CD scan forced. With a hold
+of 1,856 clocks the same-algorithm receiver, which leaves CMA on the hold alone, acquired with no
+reacquisition at clock 2,691 on seeds 1, 2, 3, 4 and 7 at 0 Hz and on seeds 1 and 7 at
++2.5 GHz (CD register at 0, scan off, in probe runs). With the scan
 on, an acquisition that waits out the new hold needs about 1,180 clocks before CMA, 1,856 in it
 and at most about 540 after it to DD mode, 3,580 in all at P = 128.
 
@@ -620,7 +623,8 @@ from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HO
    * - unit test, P = 16, seeds 1 to 5 (``make unit``)
      - pass, about 39,000 checked transfers, under 5 s each
    * - unit test, P = 128, seed 1 (the same testbench built on ``rtl/kd_p128.f``)
-     - pass, 34,766 checked transfers
+     - pass, 34,766 checked transfers, before the CMA bound and the 16QAM spread limit changed
+       (not run since)
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16

@@ -159,6 +159,10 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
 | CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
+The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
+accuracy_adapt) were measured before the CMA hold and the 16QAM spread limit changed, and have
+not been run since (known issues).
+
 ## Synthesis and timing at P = 128
 
 `make synth` synthesizes every unit at P = 128 on ASAP7 and times it before placement at the slow
@@ -219,11 +223,16 @@ Targets not measured or not met:
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
   of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
-- Acquisition at the accuracy Es/N0 with the scan on has not been measured at P = 128. Before
-  the CMA hold was lengthened to 1,856 clocks, the adaptive accuracy tests (14.39 dB, CD
-  register at 0, scan off) acquired in 4,046 and 4,175 clocks after one reacquisition each,
-  because CMA had not left its half-symbol start when the 832-clock hold opened the detection
-  (kd_ctrl note). The P = 128 runs after the change are listed in the results table.
+- Acquisition at the accuracy Es/N0 is not measured at P = 128 with the present sequencer. Before
+  the CMA hold was lengthened to 1,856 clocks and the 16QAM spread limit raised to 17, the
+  adaptive accuracy tests (14.39 dB, CD register at 0, scan off) acquired in 4,046 and 4,175
+  clocks after one reacquisition each, because CMA had not left its half-symbol start when the
+  832-clock hold opened the detection (kd_ctrl note). Neither accuracy_adapt nor acq_time has
+  been run at P = 128 since. At P = 16, accuracy_adapt (run with a count of 2^15 symbols)
+  acquires in 3,416 clocks with no reacquisition at 0 and +2.5 GHz, and in probe runs of the
+  same-algorithm receiver with the same hold, seven runs at 0 and +2.5 GHz acquired with no
+  reacquisition at clock 2,691. Acquisition with the scan
+  on at 14.39 dB has no test in the suite, because acq_time also requires an error-free link.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
 
