@@ -25,10 +25,8 @@ module kd_ctrl_converge
   localparam int MEAN_SHIFT = $clog2(LANES * WINDOW);
   localparam int RATIO_SHIFT = 5;
 
-  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0 (0.45 and
-  // 0.11 at 20 dB) against 0.54 and 0.42 with a tenth of the other polarization mixed in. The
-  // 16QAM limit sits above the 0.50 of a converged output at 14.4 dB, so the test still ends CMA
-  // at the accuracy Es/N0.
+  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0, and 16QAM at
+  // 14.4 dB 0.50, against 0.55 and 0.42 with a tenth of the other polarization mixed in.
   localparam int LIMIT_16QAM = 17;
   localparam int LIMIT_QPSK = 9;
 
