@@ -286,5 +286,10 @@ Weaknesses and gaps:
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
+- Row 42 of the mutant table (`mean_valid_q` set while the convergence test is idle) survives
+  kd_ctrl:default, on the tree before the CMA hold change as well. The mutant judges the first
+  window of a CMA visit against a mean of 0, where the spread sum equals the power sum, and no
+  limit below 32 passes that, so the verdict cannot change. The row needs an equivalence proof
+  or a waiver. Rows 41, 43 and 44, on the sequencer and the same test, were run and are killed.
 - The netlist test from X in Icarus has not been run.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
