@@ -231,8 +231,8 @@ Targets not measured or not met:
   been run at P = 128 since. At P = 16, accuracy_adapt (run with a count of 2^15 symbols)
   acquires in 3,416 clocks with no reacquisition at 0 and +2.5 GHz, and in probe runs of the
   same-algorithm receiver with the same hold, seven runs at 0 and +2.5 GHz acquired with no
-  reacquisition at clock 2,691. Acquisition with the scan
-  on at 14.39 dB has no test in the suite, because acq_time also requires an error-free link.
+  reacquisition at clock 2,691. Acquisition with the scan on at 14.39 dB has no test in the
+  suite, because acq_time also requires an error-free link.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
 
@@ -255,9 +255,11 @@ Weaknesses and gaps:
   again.
 - CMA from the centre spike is slow when the timing loop settles at the lock point that puts the
   spike halfway between symbols. In probe runs of the same-algorithm receiver at 14.39 dB every
-  one of seven seeds started there, near -1 dB SINR, and took 1,220 to over 1,730 clocks to
-  converge. The sequencer's 1,856-clock CMA hold covers that, but it leaves only about 500
-  clocks of the 4,096 when the scan is on and the convergence test does not pass first. A spike
+  one of seven seeds started there, near -1 dB SINR. After 1,220 clocks of CMA every seed still
+  had an output below 10 dB, and after 1,730 one seed still had an output at 9.4 dB. The
+  sequencer's 1,856-clock CMA hold covers that, but by the estimate in the kd_ctrl note it leaves
+  only about 500 clocks of the 4,096 when the scan is on and the convergence test does not pass
+  first. A spike
   one tap earlier read 13.2 dB after 200 clocks in the same start, so choosing the spike by the
   lock point would shorten CMA there. That has not been built.
 - The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on
