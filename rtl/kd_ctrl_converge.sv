@@ -25,9 +25,9 @@ module kd_ctrl_converge
   localparam int MEAN_SHIFT = $clog2(LANES * WINDOW);
   localparam int RATIO_SHIFT = 5;
 
-  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0 (0.45 and
-  // 0.11 at 20 dB) against 0.54 and 0.42 with a tenth of the other polarization mixed in.
-  localparam int LIMIT_16QAM = 16;
+  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0, and 16QAM at
+  // 14.4 dB 0.50, against 0.55 and 0.42 with a tenth of the other polarization mixed in.
+  localparam int LIMIT_16QAM = 17;
   localparam int LIMIT_QPSK = 9;
 
   typedef logic [MAG_W-1:0] mag_t;

@@ -161,6 +161,10 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Mutants (deliberate test bugs on copies of the tree) | 26 of 26 enabled rows killed, one row waived | every enabled row killed | `make mutants` |
 | CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
+The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
+accuracy_adapt) were measured before the CMA hold and the 16QAM spread limit changed, and have
+not been run since (known issues).
+
 ## Synthesis and timing at P = 128
 
 `make synth` synthesizes every unit at P = 128 on ASAP7 and times it before placement at the slow
@@ -226,9 +230,16 @@ Targets not measured or not met:
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
   of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
-- The adaptive accuracy tests acquire in 4,046 and 4,175 clocks after one reacquisition each, at
-  14.39 dB with the CD register at 0 and the scan off, so acquisition at the accuracy SNR can
-  exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
+- Acquisition at the accuracy Es/N0 is not measured at P = 128 with the present sequencer. Before
+  the CMA hold was lengthened to 1,856 clocks and the 16QAM spread limit raised to 17, the
+  adaptive accuracy tests (14.39 dB, CD register at 0, scan off) acquired in 4,046 and 4,175
+  clocks after one reacquisition each, because CMA had not left its half-symbol start when the
+  832-clock hold opened the detection (kd_ctrl note). Neither accuracy_adapt nor acq_time has
+  been run at P = 128 since. At P = 16, accuracy_adapt (run with a count of 2^15 symbols)
+  acquires in 3,416 clocks with no reacquisition at 0 and +2.5 GHz, and in probe runs of the
+  same-algorithm receiver with the same hold, seven runs at 0 and +2.5 GHz acquired with no
+  reacquisition at clock 2,691. Acquisition with the scan on at 14.39 dB has no test in the
+  suite, because acq_time also requires an error-free link.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
 
@@ -254,11 +265,19 @@ Weaknesses and gaps:
   estimate is truncated. The second Newton step now takes a margin for it (kd_frame note), and the
   kd_frame_noise unit test checks the bound, but the P = 128 kd_frame unit test has not been run
   again.
-- The sequencer leaves CMA on a convergence test (the spread of the output power) or after an
-  832-clock hold. Its limits come from ideal-symbol statistics, and in 16QAM at 14 dB the
-  statistic sits close to its limit, so the hold decides there. The same-algorithm receiver has
-  no convergence test and acquires at the reset values of ADAPT only with a 2,048-clock CMA
-  hold, so its acquisition differs from the design's.
+- CMA from the centre spike is slow when the timing loop settles at the lock point that puts the
+  spike halfway between symbols. In probe runs of the same-algorithm receiver at 14.39 dB every
+  one of seven seeds started there, near -1 dB SINR. After 1,220 clocks of CMA every seed still
+  had an output below 10 dB, and after 1,730 one seed still had an output at 9.4 dB. The
+  sequencer's 1,856-clock CMA hold covers that, but by the estimate in the kd_ctrl note it leaves
+  only about 500 clocks of the 4,096 when the scan is on and the convergence test does not pass
+  first. A spike
+  one tap earlier read 13.2 dB after 200 clocks in the same start, so choosing the spike by the
+  lock point would shorten CMA there. That has not been built.
+- The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on
+  random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
+  it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
+  2,048-clock CMA hold, so its acquisition differs from the design's.
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
 - A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
@@ -293,5 +312,10 @@ Weaknesses and gaps:
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
+- Row 42 of the mutant table (`mean_valid_q` set while the convergence test is idle) survives
+  kd_ctrl:default, on the tree before the CMA hold change as well. The mutant judges the first
+  window of a CMA visit against a mean of 0, where the spread sum equals the power sum, and no
+  limit below 32 passes that, so the verdict cannot change. The row needs an equivalence proof
+  or a waiver. Rows 41, 43 and 44, on the sequencer and the same test, were run and are killed.
 - The netlist test from X in Icarus has not been run.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
