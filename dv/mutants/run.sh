@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the tree and runs its catching test.
 # usage: dv/mutants/run.sh [ID ...]   from the repository root; no ID runs every enabled row
+#        dv/mutants/run.sh --lines   only checks that every row's old text is still on its line
 set -u
 table=dv/mutants/mutants.tsv
 build=$(pwd)/${BUILD:-build}/mutants
@@ -34,17 +35,13 @@ import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if line > len(lines) or lines[line - 1].strip() != old:
-    # The line may have moved with edits above it; it must still be unique.
-    hits = [number + 1 for number, text in enumerate(lines) if text.strip() == old]
-    if len(hits) != 1:
-        sys.exit(f"line {line} of {path} is gone: {old}")
-    line = hits[0]
+    sys.exit(f"line {line} of {path} does not hold: {old}")
 indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo "GONE     mutant $id"; return
+    echo "MOVED    mutant $id, $file:$line no longer holds its old text"; return
   fi
   kind=${test%%:*}; rest=${test#*:}
   case $kind in
@@ -65,6 +62,21 @@ PY
     *) echo "${verdict:-NOVERDICT} mutant $id, not a kill" ;;
   esac
 }
+
+# LINE CHECK
+# Every row of the table, enabled or not, must still find its old text on its own line. A row
+# that does not fails the run before anything is built, because a restructure that moves code
+# would otherwise leave the row testing nothing.
+moved=$(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 "\t" $2 "\t" $3 "\t" $5 }' "$table" |
+  while IFS=$'\t' read -r id file line old; do
+    text=$(sed -n "${line}p" "$file" 2>/dev/null | sed -E 's/^\s+|\s+$//g')
+    [ "$text" = "$old" ] || echo "MOVED    mutant $id, $file:$line no longer holds its old text"
+  done)
+if [ -n "$moved" ]; then
+  echo "$moved"
+  exit 1
+fi
+[ "$ids" = " --lines " ] && { echo "every row holds its old text on its line"; exit 0; }
 
 mkdir -p "$build"
 rm -f "$build"/result.*
