@@ -61,6 +61,8 @@ module kd_dgd_checker
 
   c_run_end :
   cover property (run_end && pending);
+  c_value_moves :
+  cover property (dgd_ctrl_value != $past(dgd_ctrl_value));
 
 endmodule
 

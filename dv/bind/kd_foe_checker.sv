@@ -106,6 +106,12 @@ module kd_foe_checker
   c_loop_at_negative_end :
   cover property (loop_update && int'($signed(nco_inc)) <= -RANGE_END);
 
+  // LOOP LOADS
+  c_coarse_load :
+  cover property (loop_load && frame_foe_coarse_valid && track_active && !ctrl_all_seq.reacquire);
+  c_reacquire_load :
+  cover property (loop_load && ctrl_all_seq.reacquire);
+
 endmodule
 
 bind kd_foe kd_foe_checker u_kd_foe_checker (

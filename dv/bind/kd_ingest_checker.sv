@@ -87,6 +87,35 @@ module kd_ingest_checker
       {ingest_cdcomp_sb, ingest_ctrl_los, ingest_ctrl_low_power, ingest_ctrl_clips, ingest_ctrl_sat}
   ));
 
+
+  // COVER POINTS
+  logic deskew_at_end;
+  logic skew_clamped;
+
+  always_comb begin
+    deskew_at_end = 1'b0;
+    skew_clamped  = 1'b0;
+    for (int lane = 0; lane < NLANE; lane++) begin
+      deskew_at_end |= ($signed(ctrl_all_cfg.deskew[lane]) == 5'sd8)
+          || ($signed(ctrl_all_cfg.deskew[lane]) == -5'sd8);
+      skew_clamped |= ($signed(ctrl_all_cfg.iq_skew[lane]) > 7'sd32)
+          || ($signed(ctrl_all_cfg.iq_skew[lane]) < -7'sd32);
+    end
+  end
+
+  c_los_entered :
+  cover property ($rose(ingest_ctrl_los));
+  c_los_left :
+  cover property ($fell(ingest_ctrl_los));
+  c_low_power_before_los :
+  cover property (ingest_ctrl_low_power && !ingest_ctrl_los);
+  c_clip_counted :
+  cover property (ingest_ctrl_clips != '0);
+  c_deskew_at_end :
+  cover property (adc_ingest_sb.valid && deskew_at_end);
+  c_skew_clamped :
+  cover property (adc_ingest_sb.valid && skew_clamped);
+
 endmodule
 
 bind kd_ingest kd_ingest_checker u_kd_ingest_checker (.*);

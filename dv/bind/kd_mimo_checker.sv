@@ -126,6 +126,24 @@ module kd_mimo_checker
   assert property (adapt_mimo_taps_load |-> !$isunknown(adapt_mimo_taps))
   else $error("kd_mimo: unknown taps offered with a load");
 
+
+  // COVER POINTS
+  logic align_clamped;
+
+  assign align_clamped = ($signed(frame_mimo_align[0]) > 3'sd2)
+      || ($signed(frame_mimo_align[0]) < -3'sd2)
+      || ($signed(frame_mimo_align[1]) > 3'sd2)
+      || ($signed(frame_mimo_align[1]) < -3'sd2);
+
+  c_taps_load :
+  cover property (adapt_mimo_taps_load);
+  c_align_clamped :
+  cover property (align_clamped);
+  c_clean_lost_to_tail :
+  cover property (run_cycles >= SETTLE && filter_clean && !expected_clean);
+  c_saturation :
+  cover property (mimo_ctrl_sat);
+
 endmodule
 
 bind kd_mimo kd_mimo_checker u_kd_mimo_checker (.*);

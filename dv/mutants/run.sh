@@ -10,14 +10,14 @@ parallel=${MUTANT_JOBS:-3}
 root=$(pwd)
 ids=" $* "
 
-# An equivalence row keeps the unit and its mutant side by side: the mutated file becomes module
-# <unit>_mutant, the original goes back in place, and the proof's miter compares the two.
+# An equivalence row proves the mutant copy against the original with eqy. The mutated file is
+# kept as <file>_mutant.sv for the gate, and the original goes back in place for the gold.
 prove_one() {
-  local id=$1 file=$2 proof=$3 tree=$build/$1/tree base
-  base=$(basename "$file" .sv)
-  sed -E "s/^module $base\$/module ${base}_mutant/" "$tree/$file" > "$tree/${file%.sv}_mutant.sv"
+  local id=$1 file=$2 proof=$3 tree=$build/$1/tree
+  cp "$tree/$file" "$tree/${file%.sv}_mutant.sv"
   cp "$root/$file" "$tree/$file"
-  if (cd "$tree" && sby -f -d "$build/$id/proof" "$proof") > "$build/$id/run.log" 2>&1; then
+  if (cd "$tree" && eqy -f -d "$build/$id/proof" "$proof") > "$build/$id/run.log" 2>&1 &&
+    grep -q 'DONE (PASS' "$build/$id/run.log"; then
     echo "EQUIVAL  mutant $id, proved by $proof"
   else
     echo "NOPROOF  mutant $id ($file) against $proof, not equivalent or undecided"
@@ -29,7 +29,7 @@ run_one() {
   local tree=$build/$id/tree kind rest unit name bin verdict
   rm -rf "${build:?}/$id"
   mkdir -p "$tree"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  tar -C "$root" --exclude=./build --exclude="./${BUILD:-build}" --exclude=./.git -cf - . | tar -C "$tree" -xf -
   if ! python3 - "$tree/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -47,7 +47,7 @@ PY
   case $kind in
     unit) unit=${rest%%:*}; name=${rest#*:}; bin=$build/$id/build/unit/$unit/Vtb ;;
     top16|top128) name=$rest; bin=$build/$id/build/$kind/Vtb ;;
-    sby) prove_one "$id" "$file" "$rest"; return ;;
+    eqy) prove_one "$id" "$file" "$rest"; return ;;
     *) echo "BADTEST  mutant $id: $test"; return ;;
   esac
   if ! make -s -C "$tree" BUILD="$build/$id/build" "$bin" > "$build/$id/build.log" 2>&1; then
