@@ -80,6 +80,8 @@ fi
 
 mkdir -p "$build"
 rm -f "$build"/result.*
+# The loop reads a copy, so an edit of the table during a run cannot shift the rows under it.
+cp "$table" "$build/table.tsv"
 while IFS=$'\t' read -r id file line class old new test enabled reason; do
   [[ "$id" == "#"* || "$id" == id ]] && continue
   if [ "$ids" = "  " ]; then
@@ -91,7 +93,7 @@ while IFS=$'\t' read -r id file line class old new test enabled reason; do
     wait -n
   done
   run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$build/result.$id" 2>&1 &
-done < "$table"
+done < "$build/table.tsv"
 wait
 
 status=0
@@ -99,4 +101,8 @@ for id in $(ls "$build" | sed -n 's/^result\.//p' | sort -n); do
   cat "$build/result.$id"
   grep -qE '^(KILLED|EQUIVAL)' "$build/result.$id" || status=1
 done
+for id in $ids; do
+  [ -f "$build/result.$id" ] || { echo "NOROW    mutant $id is not in the table"; status=1; }
+done
+ls "$build"/result.* > /dev/null 2>&1 || { echo "no mutant row was run"; status=1; }
 exit $status
