@@ -444,17 +444,101 @@ power-up state stays out of the checks.
 Cover points
 ~~~~~~~~~~~~
 
-The checker already covers a tag out, a locked beat, a superframe start, an invalid beat while
-locked, an APB wait state, an APB error and a tag on an invalid word. Planned for the coverage
-target:
+Cover points are concurrent ``cover property`` statements in the bound checkers. Verilator
+counts each one with ``--coverage-user``, and ``dv/coverage.py`` reads the counts from the
+coverage data files of the runs that ``make coverage`` merges, because ``get_coverage()``
+returns 0 in Verilator. A point that no merged run reaches is a miss and fails the target.
 
-- every STATUS.SEQ_STATE value entered, and every reacquisition cause,
-- a COMMIT while COMMIT_PENDING is high (held for the next boundary),
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Cover point
+     - Checker
+     - Event
+   * - c_tag_out, c_locked, c_superframe_start, c_invalid_beat_locked
+     - kd_top_checker
+     - a tag out, a locked beat, a superframe start, an invalid beat while locked
+   * - c_apb_wait, c_apb_error, c_tag_on_invalid
+     - kd_top_checker
+     - an APB wait state, an APB error, a tag on an invalid word
+   * - c_tag_out (props)
+     - kd_top_props_checker
+     - the tag output of the formal property set
+   * - c_run_end, c_value_moves
+     - kd_dgd_checker
+     - a DGD run ends with a load pending, and the DGD result changes
+   * - c_los_entered, c_los_left, c_low_power_before_los
+     - kd_ingest_checker
+     - LOS entered, LOS left without reset, and a low-power word before LOS qualifies, on which
+       the estimators hold
+   * - c_clip_counted, c_deskew_at_end, c_skew_clamped
+     - kd_ingest_checker
+     - a clip counted, a valid word under a deskew of +8 or -8 on some lane, and a valid word
+       under a fractional skew setting past +/-32, which clamps
+   * - c_taps_load, c_align_clamped, c_clean_lost_to_tail, c_saturation
+     - kd_mimo_checker
+     - a tap set loaded, an aligner setting past +/-2, a word that is clean on its own but not
+       after the aligner reaches into the previous word, and a saturation event
+   * - c_tie, c_jump_up, c_quadrant_pulse
+     - kd_cpr_argmin and kd_cpr_unwrap props
+     - equal metrics, a carried quadrant step, a quadrant report
+   * - c_seq_enter_<state>
+     - kd_ctrl_seq_checker
+     - each of IDLE, CD_SCAN, TIMING, CMA, FOE, FRAME, DD and LOS_WAIT entered from another
+       state
+   * - c_seq_restart_timeout, c_seq_restart_lock_loss, c_seq_restart_los,
+       c_seq_restart_command
+     - kd_ctrl_seq_checker
+     - a restart by each cause, taken in the priority order of the next-state logic
+   * - c_adapt_update_cma, c_adapt_update_rde, c_adapt_update_pilot, c_adapt_update_dd
+     - kd_adapt_mode_checker
+     - a tap update applied in each adaptation mode
+   * - c_adapt_reinit_singular, c_adapt_reinit_frame
+     - kd_adapt_mode_checker
+     - a reinit taken from the cross-correlation test alone and from the frame report alone
+   * - c_adapt_cog_step
+     - kd_adapt_mode_checker
+     - the COG word moves outside a reacquire
+   * - c_adapt_leak_only
+     - kd_adapt_tap_store_checker
+     - an update in which a tap with a zero step still moves by its leak
+   * - c_slip_applied, c_pilot_disagreement_held, c_pilot_disagreement_dropped
+     - kd_cpr_slip_checker
+     - a slip correction on two agreeing pilots, a disagreeing pilot held for confirmation,
+       and a held disagreement dropped by the next pilot
+   * - c_loop_at_positive_end, c_loop_at_negative_end
+     - kd_foe_checker
+     - a loop update with the increment beyond +/-800,000 NCO steps (0.30 rad per symbol,
+       2.34 GHz at the full rate)
+   * - c_coarse_load, c_reacquire_load
+     - kd_foe_checker
+     - the loop loaded from a coarse estimate while tracking, and loaded by a reacquire
+   * - c_staging_write_refused, c_staging_write_in_flight, c_commit_while_pending
+     - kd_ctrl_checker
+     - a staging write refused under STAGING_LOCKED, a staging write accepted with the marker in
+       flight, and a COMMIT while COMMIT_PENDING is high
+   * - c_capture_lock_loss_start, c_capture_rearm_spent, c_capture_start_while_busy
+     - kd_ctrl_capture_checker
+     - a capture started by a loss of lock, a re-arm after the trigger was spent, and a start
+       command during a capture
+
+``make coverage`` has not been run since most of these points were added, so the merged hit
+counts are not known. The points of kd_ingest, kd_mimo, kd_foe and kd_dgd were counted in the
+data file of each unit's own test (``unit:<unit>:default`` built with coverage, as ``make
+coverage`` builds it). Every point added there was hit, from once (``c_coarse_load``,
+``c_reacquire_load``) to a few thousand times. The older ``c_run_end`` was not hit by the kd_dgd
+unit test, although that test loads on every clock while the engine is busy, and we have not
+found why. It is one of the 12 points of the last ``make coverage`` figure in the README, which
+were all hit, so a top-level run reached it then.
+
+Still planned, and not yet written as cover points:
+
 - the superframe start on every lane, and the commit marker launched before and after lock,
 - every PSLVERR cause of the register map, including a capture-window read during a capture
   and a tap write while adaptation is enabled,
 - each IRQ bit set, and a hardware set meeting a software clear,
-- LOS entered and left without reset, and a reacquisition that completes.
+- a reacquisition that completes.
 
 C model
 -------
@@ -863,6 +947,219 @@ kd_adapt model shows the leakage:
   1.38e-2 on seed 2). The adaptive receiver does not show the loss (0.940e-2 at +2.5 GHz against
   1.003e-2 at 0 Hz on seed 1, 14.544 dB).
 
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the P = 16 top-level model with
+``--coverage-line --coverage-user``, runs the unit tests and the P = 16 top-level list, and
+merges the data files with ``verilator_coverage``. ``dv/coverage.py`` counts the lines and
+branches of ``rtl/`` in the merged file and the cover points in the data files, and fails below
+90 % of lines or branches or on any cover point that was never hit. Lines may be left out only
+through ``dv/coverage_exclusions.txt``, one range per line with its reason. It holds none today.
+
+A point that no run reaches is listed in the README known issues and is never removed.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults as old text, new text and the test that must
+catch each one. ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed random source
+(``dv/mutants/random_source``), over lines where an operator of the fixed list in
+``dv/mutants/operator.py`` applies, and takes a count of control lines and a count of data lines.
+An optional third argument limits a draw to the files of one unit. Rows are committed before they
+are run, later draws only add rows, and a row leaves only when it does not build or its line is
+gone. The table holds 55 rows, 28 of them in control logic and 27 in data logic.
+
+``make mutants`` runs ``dv/mutants/run.sh`` on every enabled row, and ``dv/mutants/run.sh ID ...``
+runs the rows named. Each row is applied to its own copy of the tree, where the named test is
+built and run. A failing test is a kill, and so is the testbench's cycle watchdog. A build error,
+a passing test or a wall-clock time-out is not.
+
+Before anything is built, the script checks that every row of the table, enabled or not, still
+finds its old text on its own line, and it fails the run on any row that does not. A restructure
+that moves code therefore shows up as a failure of ``make mutants`` and never as a row that
+quietly tests nothing. ``dv/mutants/run.sh --lines`` runs this check alone, in about a second.
+
+A row whose test is ``eqy:<file>`` is an equivalence. The mutated file is kept as
+``<file>_mutant.sv`` and the original goes back in place, and eqy proves the gate (the mutant)
+against the gold (the original). An undecided or failed partition makes the row fail.
+
+Rows that moved or left
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit restructures moved several rows. A row follows its statement when the statement itself
+survives, keeps its id and fault, and takes the statement's current file, line and text.
+
+- Row 2 left the table because its register in the CD coefficient generator was removed.
+- Row 8 left the table when the pilot slip correction of kd_cpr was rewritten. Its line
+  (``if (block < NBLOCK - 1 && cfg_stage[15].enable) begin``) no longer exists anywhere in the
+  RTL.
+- Row 10 stayed. The same kd_cpr change only respaced its line, so the row holds the line's
+  current text (``kd_cpr.sv`` line 384) and the same fault.
+- Row 17 left the table when the kd_demap metric was rewritten. The level metric is now formed
+  after scaling in ``kd_demap_symbol``, and the line it mutated (``: DIST_W'(INNER_EDGE) - size;``)
+  is gone. Row 45 was drawn on kd_demap in its place.
+- Row 18 moved one line down in ``kd_frame.sv``.
+- Row 22 moved with the keep window into ``kd_cdcomp_keep.sv``.
+- Row 23 moved into ``kd_frame_fine_lane.sv``, where the product has lost its lane index.
+- Row 24 moved into ``kd_cdcomp_bank.sv``. The bin's ``write_here`` term became the
+  ``coef_bank_write`` port of the bank, so the row mutates
+  ``if (coef_bank_write && coef_bank_write_bank) begin``.
+- Rows 25 and 30 moved into ``kd_frame_fine_metric.sv``, on the accumulated sum and its
+  magnitude, which now have one metric per instance.
+
+Shares of the units built last
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that had no rows got shares by line count, four rows each plus one for every full
+500 lines past the first 500. The line counts are those of each unit's files at the draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Rows
+     - Control and data
+   * - kd_ingest
+     - 1,226
+     - 46 to 50
+     - 2 and 3
+   * - kd_mimo
+     - 403
+     - 31 to 34
+     - 2 and 2
+   * - kd_adapt
+     - 1,759
+     - 35 to 40
+     - 3 and 3
+   * - kd_foe
+     - 899
+     - 51 to 54
+     - 2 and 2
+   * - kd_dgd
+     - 910
+     - 55 to 58
+     - 2 and 2
+   * - sequencer (kd_ctrl_seq, kd_ctrl_converge)
+     - 490
+     - 41 to 44
+     - 4 and 0
+
+Equivalent and waived rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proof below runs at P = 16 with abc pdr on every partition. A file that the mutant does not
+touch is read as a black box in both designs. For each one we also checked by hand that the
+same setup fails on a nearby fault that is not equivalent, so a pass is not an artefact of the
+cut.
+
+- Row 32 (``kd_mimo.sv``, reset value of ``clean_tail_s6``) is proved with
+  ``dv/mutants/equiv/kd_mimo_sideband.eqy``. The register reaches only the sideband, so the
+  symbol slices are cut to free values and the data and saturation outputs are dropped in both
+  designs. The tail flag and the sideband stages are left unmatched, so their partitions keep
+  the reset of every stage. Matched, the register would be compared with a free input and the
+  proof would fail, because the two copies differ only in a reset value. The same setup fails
+  when the flag is loaded with 1 instead of the previous clean bit, and when the reset value of
+  ``input_clean_q`` is changed (with that register also unmatched).
+- Row 49 (``kd_ingest_iq.sv``, ``<`` to ``<=`` in the Q-gain clamp) survived the kd_ingest unit
+  test and is proved with ``dv/mutants/equiv/kd_ingest_iq_clamp.eqy``. At the bound both forms
+  select the bound. The setup fails when the compare is turned to ``>``.
+- Row 53 (``kd_foe_rotate.sv``, ``>`` to ``>=`` in the rounding saturation) survived the kd_foe
+  unit test and is proved with ``dv/mutants/equiv/kd_foe_rotate_saturate.eqy``. At the largest
+  sample both branches return it, and the saturation flag has its own compare on the line
+  above. The setup fails when that flag's compare is changed the same way.
+- Row 54 (``kd_foe.sv``, ``>`` to ``>=`` in the increment clamp) survived the kd_foe unit test
+  and is proved with ``dv/mutants/equiv/kd_foe_increment_clamp.eqy``. At the largest increment
+  the clamp and the plain assignment load the same value. The setup fails when the clamp starts
+  one step lower.
+- Row 19 is waived. It differs only when the squared correlation equals the squared energy term
+  exactly, which no stimulus produces. It is not proved equivalent.
+
+Results
+~~~~~~~
+
+The rows that the restructures moved and the rows drawn on kd_demap, kd_ingest, kd_foe and
+kd_dgd were run through ``dv/mutants/run.sh`` with their ids, which is the script behind
+``make mutants``. The other rows have not been run against the current tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 30 32
+
+   * - Rows
+     - Unit
+     - Test
+     - Result
+   * - 18, 23, 25, 30
+     - kd_frame
+     - ``unit:kd_frame:default``
+     - 4 killed
+   * - 22, 24
+     - kd_cdcomp
+     - ``unit:kd_cdcomp:default``
+     - 2 killed
+   * - 45
+     - kd_demap
+     - ``unit:kd_demap:default``
+     - killed
+   * - 46, 47, 48, 50
+     - kd_ingest
+     - ``unit:kd_ingest:default``
+     - 4 killed
+   * - 49
+     - kd_ingest
+     - ``kd_ingest_iq_clamp.eqy``
+     - survived the unit test, proved equivalent
+   * - 51, 52
+     - kd_foe
+     - ``unit:kd_foe:default``
+     - 2 killed
+   * - 53, 54
+     - kd_foe
+     - ``kd_foe_rotate_saturate.eqy``, ``kd_foe_increment_clamp.eqy``
+     - survived the unit test, proved equivalent
+   * - 55 to 58
+     - kd_dgd
+     - ``unit:kd_dgd:default``
+     - 4 killed
+   * - 32
+     - kd_mimo
+     - ``kd_mimo_sideband.eqy``
+     - proved equivalent
+   * - 19
+     - kd_frame
+     - ``unit:kd_frame:default``
+     - waived, not run
+   * - 1, 3, 5, 7, 9, 11, 13, 14, 15, 41 to 44
+     - kd_ctrl
+     - ``unit:kd_ctrl:default``
+     - not run against the current tree
+   * - 4, 6, 10, 12
+     - kd_cpr
+     - ``unit:kd_cpr:search``
+     - not run against the current tree
+   * - 16, 20
+     - kd_timing
+     - ``unit:kd_timing:all``
+     - not run against the current tree
+   * - 21, 26 to 29
+     - kd_cdcomp
+     - ``unit:kd_cdcomp:default``
+     - not run against the current tree
+   * - 31, 33, 34
+     - kd_mimo
+     - ``unit:kd_mimo:default``
+     - not run against the current tree
+   * - 35 to 40
+     - kd_adapt
+     - ``unit:kd_adapt:default``
+     - not run against the current tree
+
+Of the 21 rows run, 17 were killed and 4 are proved equivalent, and none survives without a
+proof. Rows 54 and 56 each reported a build failure once, when two runs of the same row shared a
+directory after the table was edited during the run. Their reruns gave the results above, and
+``run.sh`` now reads a copy of the table.
 Results
 -------
 
@@ -901,5 +1198,8 @@ Not yet checked
   design is not located by unit.
 - The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
   superframe apart, so the worst case is approached within 32 clocks at P = 128.
+- The mutant rows listed as not run in the mutant results, against the current tree.
+- The merged cover-point counts of ``make coverage`` with the cover points of the sequencer,
+  adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
