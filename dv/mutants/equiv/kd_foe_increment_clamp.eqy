@@ -1,5 +1,3 @@
-# Row 54 of the mutant table. Gold is the unit as shipped, gate its mutant copy.
-
 # The phase, rotation and detector slices are the same files in both designs, so they stay
 # black boxes.
 [gold]

@@ -1,5 +1,3 @@
-# Row 53 of the mutant table. Gold is the unit as shipped, gate its mutant copy.
-
 [gold]
 read_slang -DKD_P=16 rtl/kd_pkg.sv rtl/kd_foe_rotate.sv --top kd_foe_rotate
 hierarchy -top kd_foe_rotate

@@ -1,5 +1,3 @@
-# Row 32 of the mutant table. Gold is the unit as shipped, gate its mutant copy.
-
 # The symbol slices are cut to free values and the data and saturation outputs dropped, because
 # the mutated register reaches neither of them. What is left is the sideband pipeline.
 [gold]
