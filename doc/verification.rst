@@ -1075,30 +1075,67 @@ cut.
   one step lower.
 - Row 19 is waived. It differs only when the squared correlation equals the squared energy term
   exactly, which no stimulus produces. It is not proved equivalent.
+- Row 42 (``kd_ctrl_converge.sv``, ``mean_valid_q`` set instead of cleared while the test is
+  stopped) survived the kd_ctrl unit test and is waived. The fault only lets the first window
+  after a restart be judged. The mean is still zero in that window, so the spread sum equals the
+  power sum, and the test passes only when 32 times the spread is below 9 or 16 times the power,
+  which it then never is. An eqy run with the window registers unmatched did not finish in eight
+  minutes, so the row is not proved. It is the second of the two waivers allowed.
 
 Results
 ~~~~~~~
 
-The rows that the restructures moved and the rows drawn on kd_demap, kd_ingest, kd_foe and
-kd_dgd were run through ``dv/mutants/run.sh`` with their ids, which is the script behind
-``make mutants``. The other rows have not been run against the current tree.
+Every row except 19 and 35 to 40 was run through ``dv/mutants/run.sh`` with its id against the
+current tree, which is the script behind ``make mutants``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 30 32
+   :widths: 24 16 30 30
 
    * - Rows
      - Unit
      - Test
      - Result
+   * - 1, 3, 5, 7, 9, 11, 13, 14, 15, 41, 43, 44
+     - kd_ctrl
+     - ``unit:kd_ctrl:default``
+     - 12 killed
+   * - 42
+     - kd_ctrl (sequencer)
+     - ``unit:kd_ctrl:default``
+     - survived, waived
+   * - 4, 6, 10, 12
+     - kd_cpr
+     - ``unit:kd_cpr:search``
+     - 4 killed
+   * - 16, 20
+     - kd_timing
+     - ``unit:kd_timing:all``
+     - 2 killed
    * - 18, 23, 25, 30
      - kd_frame
      - ``unit:kd_frame:default``
      - 4 killed
-   * - 22, 24
+   * - 19
+     - kd_frame
+     - ``unit:kd_frame:default``
+     - waived, not run
+   * - 21, 22, 24, 26 to 29
      - kd_cdcomp
      - ``unit:kd_cdcomp:default``
-     - 2 killed
+     - 7 killed
+   * - 31, 33, 34
+     - kd_mimo
+     - ``unit:kd_mimo:default``
+     - 3 killed
+   * - 32
+     - kd_mimo
+     - ``kd_mimo_sideband.eqy``
+     - proved equivalent
+   * - 35 to 40
+     - kd_adapt
+     - ``unit:kd_adapt:default``
+     - not run against the current tree
    * - 45
      - kd_demap
      - ``unit:kd_demap:default``
@@ -1123,43 +1160,12 @@ kd_dgd were run through ``dv/mutants/run.sh`` with their ids, which is the scrip
      - kd_dgd
      - ``unit:kd_dgd:default``
      - 4 killed
-   * - 32
-     - kd_mimo
-     - ``kd_mimo_sideband.eqy``
-     - proved equivalent
-   * - 19
-     - kd_frame
-     - ``unit:kd_frame:default``
-     - waived, not run
-   * - 1, 3, 5, 7, 9, 11, 13, 14, 15, 41 to 44
-     - kd_ctrl
-     - ``unit:kd_ctrl:default``
-     - not run against the current tree
-   * - 4, 6, 10, 12
-     - kd_cpr
-     - ``unit:kd_cpr:search``
-     - not run against the current tree
-   * - 16, 20
-     - kd_timing
-     - ``unit:kd_timing:all``
-     - not run against the current tree
-   * - 21, 26 to 29
-     - kd_cdcomp
-     - ``unit:kd_cdcomp:default``
-     - not run against the current tree
-   * - 31, 33, 34
-     - kd_mimo
-     - ``unit:kd_mimo:default``
-     - not run against the current tree
-   * - 35 to 40
-     - kd_adapt
-     - ``unit:kd_adapt:default``
-     - not run against the current tree
 
-Of the 21 rows run, 17 were killed and 4 are proved equivalent, and none survives without a
-proof. Rows 54 and 56 each reported a build failure once, when two runs of the same row shared a
-directory after the table was edited during the run. Their reruns gave the results above, and
+Of the 48 rows run, 43 were killed, 4 are proved equivalent and 1 (row 42) survives under a
+waiver. Rows 54 and 56 each reported a build failure once, when two runs of the same row shared
+a directory after the table was edited during the run. Their reruns gave the results above, and
 ``run.sh`` now reads a copy of the table.
+
 Results
 -------
 
@@ -1198,7 +1204,7 @@ Not yet checked
   design is not located by unit.
 - The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
   superframe apart, so the worst case is approached within 32 clocks at P = 128.
-- The mutant rows listed as not run in the mutant results, against the current tree.
+- Mutant rows 35 to 40 (kd_adapt) against the current tree.
 - The merged cover-point counts of ``make coverage`` with the cover points of the sequencer,
   adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
