@@ -1049,8 +1049,8 @@ The units that had no rows got shares by line count, four rows each plus one for
 Equivalent and waived rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each proof below runs at P = 16 with abc pdr on every partition. A file that the mutant does not
-touch is read as a black box in both designs. For each one we also checked by hand that the
+Each proof below runs at P = 16 with abc pdr on every partition. Submodules that the mutant does
+not touch are black boxes in both designs. For each one we also checked by hand that the
 same setup fails on a nearby fault that is not equivalent, so a pass is not an artefact of the
 cut.
 
