@@ -40,33 +40,52 @@ module kd_mimo
 
   // INPUT WINDOW
   // Positions 0 to HISTORY-1 hold the tail of the previous word, the rest the current word.
-  logic signed [SMP_W-1:0] window_re_s1[NPOL][WINDOW];
-  logic signed [SUM_W-1:0] window_sum_s1[NPOL][WINDOW];
-  logic signed [SUM_W-1:0] window_diff_s1[NPOL][WINDOW];
+  // The window and the tap set are packed so that the symbol slices take plain part-selects.
+  typedef logic signed [SMP_W-1:0] sample_t;
+  typedef logic signed [SUM_W-1:0] sample_sum_t;
+  typedef logic signed [TAP_W-1:0] tap_part_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+
+  sample_t     [NPOL-1:0][     T2-1:0] current_re_s1;
+  sample_sum_t [NPOL-1:0][     T2-1:0] current_sum_s1;
+  sample_sum_t [NPOL-1:0][     T2-1:0] current_diff_s1;
+  sample_t     [NPOL-1:0][HISTORY-1:0] history_re_s1;
+  sample_sum_t [NPOL-1:0][HISTORY-1:0] history_sum_s1;
+  sample_sum_t [NPOL-1:0][HISTORY-1:0] history_diff_s1;
+  sample_t     [NPOL-1:0][ WINDOW-1:0] window_re_s1;
+  sample_sum_t [NPOL-1:0][ WINDOW-1:0] window_sum_s1;
+  sample_sum_t [NPOL-1:0][ WINDOW-1:0] window_diff_s1;
+
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar index = 0; index < T2; index++) begin : g_sample
+      kd_mimo_sample u_sample (
+          .clk           (clk),
+          .sample        (timing_mimo_data[pol][index]),
+          .sample_re_s1  (current_re_s1[pol][index]),
+          .sample_sum_s1 (current_sum_s1[pol][index]),
+          .sample_diff_s1(current_diff_s1[pol][index])
+      );
+    end
+
+    assign window_re_s1[pol]   = {current_re_s1[pol], history_re_s1[pol]};
+    assign window_sum_s1[pol]  = {current_sum_s1[pol], history_sum_s1[pol]};
+    assign window_diff_s1[pol] = {current_diff_s1[pol], history_diff_s1[pol]};
+  end
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      for (int pos = 0; pos < HISTORY; pos++) begin
-        window_re_s1[pol][pos]   <= window_re_s1[pol][pos+T2];
-        window_sum_s1[pol][pos]  <= window_sum_s1[pol][pos+T2];
-        window_diff_s1[pol][pos] <= window_diff_s1[pol][pos+T2];
-      end
-      for (int index = 0; index < T2; index++) begin
-        window_re_s1[pol][HISTORY+index] <= timing_mimo_data[pol][index].re;
-        window_sum_s1[pol][HISTORY+index] <= SUM_W'(timing_mimo_data[pol][index].re)
-            + SUM_W'(timing_mimo_data[pol][index].im);
-        window_diff_s1[pol][HISTORY+index] <= SUM_W'(timing_mimo_data[pol][index].im)
-            - SUM_W'(timing_mimo_data[pol][index].re);
-      end
+      history_re_s1[pol]   <= current_re_s1[pol][T2-1-:HISTORY];
+      history_sum_s1[pol]  <= current_sum_s1[pol][T2-1-:HISTORY];
+      history_diff_s1[pol] <= current_diff_s1[pol][T2-1-:HISTORY];
     end
   end
 
   // TAPS IN USE
   // The set is taken whole in the cycle of the load pulse, so the word on the input in that
   // cycle is the first one multiplied by it.
-  logic signed [    TAP_W-1:0] tap_re_q [NPOL][NPOL][NTAP];
-  logic signed [    TAP_W-1:0] tap_im_q [NPOL][NPOL][NTAP];
-  logic signed [TAP_SUM_W-1:0] tap_sum_q[NPOL][NPOL][NTAP];
+  tap_part_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] tap_re_q;
+  tap_part_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] tap_im_q;
+  tap_sum_t  [NPOL-1:0][NPOL-1:0][NTAP-1:0] tap_sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,40 +117,21 @@ module kd_mimo
 
   // BUTTERFLY
   // Output symbol j multiplies tap t with window position 2j + 14 - t, that is T/2 sample
-  // 2j + 1 - t of the current word, so the centre tap sits on sample 2j - 6.
+  // 2j + 1 - t of the current word, so the centre tap sits on sample 2j - 6. Its slice takes
+  // window positions 2j to 2j + 14 of both input pols.
   kd_sym_t [NPOL-1:0][P-1:0] symbol_s6;
   logic    [NPOL-1:0][P-1:0] symbol_sat_s6;
 
   for (genvar out_pol = 0; out_pol < NPOL; out_pol++) begin : g_out
     for (genvar lane = 0; lane < P; lane++) begin : g_lane
-      logic signed [    SMP_W-1:0] lane_re_s1  [NPOL][NTAP];
-      logic signed [    SUM_W-1:0] lane_sum_s1 [NPOL][NTAP];
-      logic signed [    SUM_W-1:0] lane_diff_s1[NPOL][NTAP];
-      logic signed [    TAP_W-1:0] lane_tap_re [NPOL][NTAP];
-      logic signed [    TAP_W-1:0] lane_tap_im [NPOL][NTAP];
-      logic signed [TAP_SUM_W-1:0] lane_tap_sum[NPOL][NTAP];
-
-      always_comb begin
-        for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
-          for (int tap = 0; tap < NTAP; tap++) begin
-            lane_re_s1[in_pol][tap]   = window_re_s1[in_pol][2*lane+HISTORY+1-tap];
-            lane_sum_s1[in_pol][tap]  = window_sum_s1[in_pol][2*lane+HISTORY+1-tap];
-            lane_diff_s1[in_pol][tap] = window_diff_s1[in_pol][2*lane+HISTORY+1-tap];
-            lane_tap_re[in_pol][tap]  = tap_re_q[out_pol][in_pol][tap];
-            lane_tap_im[in_pol][tap]  = tap_im_q[out_pol][in_pol][tap];
-            lane_tap_sum[in_pol][tap] = tap_sum_q[out_pol][in_pol][tap];
-          end
-        end
-      end
-
       kd_mimo_symbol u_symbol (
           .clk           (clk),
-          .sample_re_s1  (lane_re_s1),
-          .sample_sum_s1 (lane_sum_s1),
-          .sample_diff_s1(lane_diff_s1),
-          .tap_re        (lane_tap_re),
-          .tap_im        (lane_tap_im),
-          .tap_sum       (lane_tap_sum),
+          .sample_re_s1  ({window_re_s1[1][2*lane+:NTAP], window_re_s1[0][2*lane+:NTAP]}),
+          .sample_sum_s1 ({window_sum_s1[1][2*lane+:NTAP], window_sum_s1[0][2*lane+:NTAP]}),
+          .sample_diff_s1({window_diff_s1[1][2*lane+:NTAP], window_diff_s1[0][2*lane+:NTAP]}),
+          .tap_re        (tap_re_q[out_pol]),
+          .tap_im        (tap_im_q[out_pol]),
+          .tap_sum       (tap_sum_q[out_pol]),
           .symbol_s6     (symbol_s6[out_pol][lane]),
           .sat_s6        (symbol_sat_s6[out_pol][lane])
       );
@@ -143,7 +143,7 @@ module kd_mimo
   // four symbols of the previous word. Settings outside -2..+2 are clamped.
   kd_sym_t [NPOL-1:0][ALIGN_KEEP-1:0] symbol_tail_s6;  // previous word, last four symbols
   logic clean_tail_s6;
-  logic signed [ALIGN_W-1:0] align_q[NPOL];
+  logic signed [NPOL-1:0][ALIGN_W-1:0] align_q;
   kd_sym_t [NPOL-1:0][ALIGN_KEEP+P-1:0] align_source;
   kd_sym_t [NPOL-1:0][P-1:0] aligned_s7;
   kd_sym_t [NPOL-1:0][P-1:0] aligned_s8;
@@ -184,18 +184,18 @@ module kd_mimo
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int lane = 0; lane < P; lane++) begin
-        case (align_q[pol])
-          ALIGN_W'(-2): aligned_s7[pol][lane] <= align_source[pol][lane+4];
-          ALIGN_W'(-1): aligned_s7[pol][lane] <= align_source[pol][lane+3];
-          ALIGN_W'(0):  aligned_s7[pol][lane] <= align_source[pol][lane+2];
-          ALIGN_W'(1):  aligned_s7[pol][lane] <= align_source[pol][lane+1];
-          default:      aligned_s7[pol][lane] <= align_source[pol][lane];
-        endcase
-      end
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_align
+    for (genvar lane = 0; lane < P; lane++) begin : g_lane
+      kd_mimo_align u_align (
+          .clk       (clk),
+          .align     (align_q[pol]),
+          .source_s6 (align_source[pol][lane+:ALIGN_KEEP+1]),
+          .aligned_s7(aligned_s7[pol][lane])
+      );
     end
+  end
+
+  always_ff @(posedge clk) begin
     aligned_s8    <= aligned_s7;
     mimo_foe_data <= aligned_s8;
   end

@@ -9,12 +9,12 @@ module kd_mimo_symbol
     localparam int ACC_W     = PROD_W + $clog2(TERMS)
 ) (
     input  logic                        clk,
-    input  logic signed [    SMP_W-1:0] sample_re_s1  [NPOL][NTAP],
-    input  logic signed [    SUM_W-1:0] sample_sum_s1 [NPOL][NTAP],  // re + im
-    input  logic signed [    SUM_W-1:0] sample_diff_s1[NPOL][NTAP],  // im - re
-    input  logic signed [    TAP_W-1:0] tap_re        [NPOL][NTAP],
-    input  logic signed [    TAP_W-1:0] tap_im        [NPOL][NTAP],
-    input  logic signed [TAP_SUM_W-1:0] tap_sum       [NPOL][NTAP],  // re + im
+    input  logic        [NPOL-1:0][NTAP-1:0][    SMP_W-1:0] sample_re_s1,  // oldest first
+    input  logic        [NPOL-1:0][NTAP-1:0][    SUM_W-1:0] sample_sum_s1,  // re + im
+    input  logic        [NPOL-1:0][NTAP-1:0][    SUM_W-1:0] sample_diff_s1,  // im - re
+    input  logic        [NPOL-1:0][NTAP-1:0][    TAP_W-1:0] tap_re,
+    input  logic        [NPOL-1:0][NTAP-1:0][    TAP_W-1:0] tap_im,
+    input  logic        [NPOL-1:0][NTAP-1:0][TAP_SUM_W-1:0] tap_sum,  // re + im
     output kd_sym_t                     symbol_s6,
     output logic                        sat_s6
 );
@@ -33,7 +33,8 @@ module kd_mimo_symbol
 
   // PRODUCTS
   // Three multiplies per complex product: k1 = a(c + d), k2 = d(a + b), k3 = c(b - a),
-  // with x = a + jb and w = c + jd, so re = k1 - k2 and im = k1 + k3.
+  // with x = a + jb and w = c + jd, so re = k1 - k2 and im = k1 + k3. The samples come in
+  // window order, oldest first, so tap t meets sample NTAP - 1 - t.
   logic signed [PROD_W-1:0] k1_s2[TERMS];
   logic signed [PROD_W-1:0] k2_s2[TERMS];
   logic signed [PROD_W-1:0] k3_s2[TERMS];
@@ -41,9 +42,12 @@ module kd_mimo_symbol
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int tap = 0; tap < NTAP; tap++) begin
-        k1_s2[pol*NTAP+tap] <= sample_re_s1[pol][tap] * tap_sum[pol][tap];
-        k2_s2[pol*NTAP+tap] <= tap_im[pol][tap] * sample_sum_s1[pol][tap];
-        k3_s2[pol*NTAP+tap] <= tap_re[pol][tap] * sample_diff_s1[pol][tap];
+        k1_s2[pol*NTAP+tap] <= $signed(sample_re_s1[pol][NTAP-1-tap])
+            * $signed(tap_sum[pol][tap]);
+        k2_s2[pol*NTAP+tap] <= $signed(tap_im[pol][tap])
+            * $signed(sample_sum_s1[pol][NTAP-1-tap]);
+        k3_s2[pol*NTAP+tap] <= $signed(tap_re[pol][tap])
+            * $signed(sample_diff_s1[pol][NTAP-1-tap]);
       end
     end
   end

@@ -71,6 +71,27 @@ Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which 
 2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. The
 slice is the natural unit for layout runs.
 
+Every other datapath that repeats per sample or symbol is a slice module in a generate loop too,
+and each slice takes its inputs as part-selects of packed words, so the top of the unit holds only
+the history, the tap set, the aligner settings, the saturation OR and the sideband.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Work
+   * - ``kd_mimo_sample``
+     - 2 x 2P
+     - input register and the two data pre-sums of one T/2 sample (s1)
+   * - ``kd_mimo_symbol``
+     - 2 x P
+     - 30 complex products, adder tree, rounding and clamp of one output symbol (s2 to s6), on
+       window positions ``2j`` to ``2j + 14`` of both inputs
+   * - ``kd_mimo_align``
+     - 2 x P
+     - five-way lane mux of the aligner for one output lane (s7)
+
 Every multiply sits alone in s2, with operands of 10 x 13 and 12 x 11 bits. Stages s3 to s5
 each hold two adder levels of at most 28 bits. A 32-bit add takes 1.1 ns at the slow corner, so
 two levels take about 2.2 ns of the 2,604 ps period, and the tree needs no further register. s6

@@ -64,7 +64,8 @@ module kd_mimo_miter
   end
 
   // SIDEBAND
-  // The symbol slices are cut to free values in each copy, so only the sideband is compared.
+  // The sample, symbol and aligner slices are cut to free values in each copy, so only the
+  // sideband is compared.
   always_comb begin
     if (started_q) assert (gold_sb == mutant_sb);
   end
