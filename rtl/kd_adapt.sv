@@ -183,12 +183,26 @@ module kd_adapt
   end
 
   // BLOCK SYMBOLS
+  kd_sym_t [NPOL-1:0][BLOCK-1:0] symbol_s9;
   kd_sym_t [NPOL-1:0][BLOCK-1:0] symbol_s10;
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      symbol_s10[pol] <= mimo_adapt_data[pol][BLOCK*int'(block_s9)+:BLOCK];
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar lane = 0; lane < BLOCK; lane++) begin : g_lane
+      kd_adapt_block_pick #(
+          .WIDTH  ($bits(kd_sym_t)),
+          .LENGTH (P),
+          .SPACING(BLOCK),
+          .FIRST  (lane)
+      ) u_pick (
+          .source(mimo_adapt_data[pol]),
+          .block (block_s9),
+          .picked(symbol_s9[pol][lane])
+      );
     end
+  end
+
+  always_ff @(posedge clk) begin
+    symbol_s10 <= symbol_s9;
   end
 
   // KNOWN SYMBOLS
@@ -227,32 +241,17 @@ module kd_adapt
       .error_s37      (error_s37)
   );
 
-  // GRADIENT
-  kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] gradient_s42;
-
-  kd_adapt_gradient u_gradient (
-      .clk         (clk),
-      .window_s37  (window_s37),
-      .align_s37   (align_q[STAGE_ERROR]),
-      .error_s37   (error_s37),
-      .gradient_s42(gradient_s42)
-  );
-
-  // STEP
+  // GRADIENT AND STEP
   kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] delta_s43;
 
-  always_ff @(posedge clk) begin
-    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-      for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
-        for (int tap = 0; tap < NTAP; tap++) begin
-          delta_s43[out_pol][in_pol][tap].re <=
-              gradient_s42[out_pol][in_pol][tap].re >>> ctl_q[STAGE_GRADIENT].mu;
-          delta_s43[out_pol][in_pol][tap].im <=
-              gradient_s42[out_pol][in_pol][tap].im >>> ctl_q[STAGE_GRADIENT].mu;
-        end
-      end
-    end
-  end
+  kd_adapt_gradient u_gradient (
+      .clk       (clk),
+      .window_s37(window_s37),
+      .align_s37 (align_q[STAGE_ERROR]),
+      .error_s37 (error_s37),
+      .mu_s42    (ctl_q[STAGE_GRADIENT].mu),
+      .delta_s43 (delta_s43)
+  );
 
   // SINGULARITY REQUESTS
   logic same_pol_q;

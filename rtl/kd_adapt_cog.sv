@@ -13,7 +13,6 @@ module kd_adapt_cog
     output logic signed [OFFSET_W-1:0]                     mirror_offset
 );
 
-  localparam int SQUARE_W = 2 * TAP_W - 1;  // |tap|^2 per component, at most 2047^2
   localparam int ROW_W = ENERGY_W - 2;  // one row, four squares
   localparam int DISTANCE_W = 5;  // tap distance from a row centre, -14 .. 14
   localparam int WEIGHT_W = ROW_W + DISTANCE_W + 1;
@@ -37,57 +36,24 @@ module kd_adapt_cog
   logic signed [DISTANCE_W-1:0] row_centre_q[NPOL];
   logic signed [DISTANCE_W-1:0] centre_used_q[3:MEASURE_DEPTH][NPOL];
 
-  // STAGE 1: SQUARES
-  logic [NPOL-1:0][NPOL-1:0][NTAP-1:0][1:0][SQUARE_W-1:0] square_c1;
-
-  always_ff @(posedge clk) begin
-    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-      for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
-        for (int tap = 0; tap < NTAP; tap++) begin
-          square_c1[out_pol][in_pol][tap][0] <= SQUARE_W'(
-              taps[out_pol][in_pol][tap].re * taps[out_pol][in_pol][tap].re);
-          square_c1[out_pol][in_pol][tap][1] <= SQUARE_W'(
-              taps[out_pol][in_pol][tap].im * taps[out_pol][in_pol][tap].im);
-        end
-      end
-    end
-  end
-
-  // STAGE 2: ROW ENERGY PER TAP
-  logic [NPOL-1:0][NTAP-1:0][ROW_W-1:0] row_energy_c2;
-
-  always_ff @(posedge clk) begin
-    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-      for (int tap = 0; tap < NTAP; tap++) begin
-        row_energy_c2[out_pol][tap] <= ROW_W'(square_c1[out_pol][0][tap][0])
-            + ROW_W'(square_c1[out_pol][0][tap][1]) + ROW_W'(square_c1[out_pol][1][tap][0])
-            + ROW_W'(square_c1[out_pol][1][tap][1]);
-      end
-    end
-  end
-
-  // STAGE 3: WEIGHTS
-  // Each row is weighted by the distance from its own centre, a 5 x 24 product, and the two rows
-  // are added for the steer. The X row is also weighted from tap 7 for the mirror.
-  logic signed [WEIGHT_W-1:0] weight_row_c3[NPOL][NTAP];
+  // STAGES 1 TO 3: ONE SLICE PER TAP POSITION
+  logic signed [WEIGHT_W-1:0] weight_row_c3[NTAP][NPOL];
   logic signed [WEIGHT_W-1:0] weight_all_c3[NTAP];
   logic signed [WEIGHT_W-1:0] weight_x_c3[NTAP];
-  logic [ROW_W-1:0] energy_c3[NPOL][NTAP];
+  logic [ROW_W-1:0] energy_c3[NTAP][NPOL];
 
-  always_ff @(posedge clk) begin
-    for (int tap = 0; tap < NTAP; tap++) begin
-      logic signed [WEIGHT_W-1:0] weight[NPOL];
-      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-        logic signed [DISTANCE_W-1:0] distance;
-        distance = DISTANCE_W'(tap - CENTRE) - row_centre_q[out_pol];
-        weight[out_pol] = WEIGHT_W'(distance) * WEIGHT_W'($signed({1'b0, row_energy_c2[out_pol][tap]}));
-        weight_row_c3[out_pol][tap] <= weight[out_pol];
-        energy_c3[out_pol][tap] <= row_energy_c2[out_pol][tap];
-      end
-      weight_all_c3[tap] <= weight[0] + weight[1];
-      weight_x_c3[tap] <= WEIGHT_W'(tap - CENTRE) * WEIGHT_W'($signed({1'b0, row_energy_c2[0][tap]}));
-    end
-    centre_used_q[3] <= row_centre_q;
+  for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
+    kd_adapt_cog_tap #(
+        .TAP(tap)
+    ) u_tap (
+        .clk          (clk),
+        .taps         ({taps[1][1][tap], taps[1][0][tap], taps[0][1][tap], taps[0][0][tap]}),
+        .row_centre   (row_centre_q),
+        .weight_row_c3(weight_row_c3[tap]),
+        .weight_all_c3(weight_all_c3[tap]),
+        .weight_x_c3  (weight_x_c3[tap]),
+        .energy_c3    (energy_c3[tap])
+    );
   end
 
   // STAGES 4 AND 5: SUMS OVER THE TAPS
@@ -101,6 +67,7 @@ module kd_adapt_cog
   logic [TOTAL_W-1:0] energy_c5[NPOL];
 
   always_ff @(posedge clk) begin
+    centre_used_q[3] <= row_centre_q;
     for (int part = 0; part < PARTS; part++) begin
       logic signed [RESIDUAL_W-1:0] residual_sum;
       logic signed [XMOMENT_W-1:0] moment_x_sum;
@@ -114,8 +81,8 @@ module kd_adapt_cog
         residual_sum += RESIDUAL_W'(weight_all_c3[tap]);
         moment_x_sum += XMOMENT_W'(weight_x_c3[tap]);
         for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-          row_sum[out_pol] += ROW_MOMENT_W'(weight_row_c3[out_pol][tap]);
-          energy_sum[out_pol] += TOTAL_W'(energy_c3[out_pol][tap]);
+          row_sum[out_pol] += ROW_MOMENT_W'(weight_row_c3[tap][out_pol]);
+          energy_sum[out_pol] += TOTAL_W'(energy_c3[tap][out_pol]);
         end
       end
       residual_part_c4[part] <= residual_sum;

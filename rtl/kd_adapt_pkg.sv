@@ -28,6 +28,7 @@ package kd_adapt_pkg;
   localparam int COG_ACC_W = 25;
   localparam int COG_DROP = 9;  // COG output is the accumulator without its low bits
   localparam int OFFSET_W = 4;  // mirror centre offset, -6 .. 6
+  localparam int PILOT_TERM_W = SYM_W + 1;  // known-symbol term of one lane
 
   // STAGES
   // Cycles after the word was on timing_adapt_data.

@@ -11,8 +11,7 @@ module kd_adapt_singular
     output logic                                    singular_request
 );
 
-  localparam int COARSE_W = SYM_W - 4;
-  localparam int PRODUCT_W = 2 * COARSE_W + 1;
+  localparam int PRODUCT_W = 2 * (SYM_W - 4) + 1;
   localparam int QUAD_W = PRODUCT_W + 2;
   localparam int WORD_W = PRODUCT_W + 4;
   localparam int WINDOW_WORDS = 64;
@@ -31,23 +30,20 @@ module kd_adapt_singular
   } sums_t;
 
   // STAGE 10: PRODUCTS OF THE COARSE SYMBOLS
+  logic signed [PRODUCT_W-1:0] lane_product_s11[BLOCK][4];
   logic signed [PRODUCT_W-1:0] product_s11[4][BLOCK];
   logic                        live_s11;
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < BLOCK; lane++) begin
-      logic signed [COARSE_W-1:0] xr;
-      logic signed [COARSE_W-1:0] xi;
-      logic signed [COARSE_W-1:0] yr;
-      logic signed [COARSE_W-1:0] yi;
-      xr = COARSE_W'(symbol_s10[0][lane].re >>> 4);
-      xi = COARSE_W'(symbol_s10[0][lane].im >>> 4);
-      yr = COARSE_W'(symbol_s10[1][lane].re >>> 4);
-      yi = COARSE_W'(symbol_s10[1][lane].im >>> 4);
-      product_s11[0][lane] <= PRODUCT_W'(xr * yr) + PRODUCT_W'(xi * yi);
-      product_s11[1][lane] <= PRODUCT_W'(xi * yr) - PRODUCT_W'(xr * yi);
-      product_s11[2][lane] <= PRODUCT_W'(xr * xr) + PRODUCT_W'(xi * xi);
-      product_s11[3][lane] <= PRODUCT_W'(yr * yr) + PRODUCT_W'(yi * yi);
+  for (genvar lane = 0; lane < BLOCK; lane++) begin : g_lane
+    kd_adapt_singular_symbol u_symbol (
+        .clk         (clk),
+        .symbol_x_s10(symbol_s10[0][lane]),
+        .symbol_y_s10(symbol_s10[1][lane]),
+        .product_s11 (lane_product_s11[lane])
+    );
+
+    for (genvar kind = 0; kind < 4; kind++) begin : g_kind
+      assign product_s11[kind][lane] = lane_product_s11[lane][kind];
     end
   end
 

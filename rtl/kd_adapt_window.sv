@@ -30,10 +30,20 @@ module kd_adapt_window
   kd_smp_t [NPOL-1:0][EXTENDED-1:0] extended;
   kd_smp_t [NPOL-1:0][  WINDOW-1:0] window_s0;
 
-  always_comb begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      extended[pol]  = {timing_adapt_data[pol], history_q[pol]};
-      window_s0[pol] = extended[pol][2*BLOCK*int'(block_s0)+:WINDOW];
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    assign extended[pol] = {timing_adapt_data[pol], history_q[pol]};
+
+    for (genvar index = 0; index < WINDOW; index++) begin : g_sample
+      kd_adapt_block_pick #(
+          .WIDTH  ($bits(kd_smp_t)),
+          .LENGTH (EXTENDED),
+          .SPACING(2 * BLOCK),
+          .FIRST  (index)
+      ) u_pick (
+          .source(extended[pol]),
+          .block (block_s0),
+          .picked(window_s0[pol][index])
+      );
     end
   end
 

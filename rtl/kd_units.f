@@ -13,12 +13,23 @@ rtl/kd_ingest_skew_pkg.sv
 rtl/kd_timing_pkg.sv
 rtl/kd_timing_ted_pkg.sv
 rtl/kd_adapt.sv
+rtl/kd_adapt_block_pick.sv
 rtl/kd_adapt_cog.sv
+rtl/kd_adapt_cog_tap.sv
 rtl/kd_adapt_error.sv
+rtl/kd_adapt_error_phase.sv
+rtl/kd_adapt_error_pilot.sv
+rtl/kd_adapt_error_symbol.sv
 rtl/kd_adapt_gradient.sv
+rtl/kd_adapt_gradient_sample.sv
 rtl/kd_adapt_gradient_tap.sv
 rtl/kd_adapt_known.sv
+rtl/kd_adapt_known_lane.sv
+rtl/kd_adapt_mirror.sv
 rtl/kd_adapt_singular.sv
+rtl/kd_adapt_singular_symbol.sv
+rtl/kd_adapt_tap.sv
+rtl/kd_adapt_tap_read.sv
 rtl/kd_adapt_tap_store.sv
 rtl/kd_adapt_window.sv
 rtl/kd_cdcomp.sv

@@ -345,8 +345,72 @@ earlier and wait, so the delay is the same in every mode.
    * - 16, 32, 64, 128
      - 44
 
-Block symbols and lane phases wait for the CPR estimate in a second ``kd_ram_1r1w`` delay line
-(2 x 16 symbols and 16 phase indices per word).
+Block symbols wait for the CPR estimate in a second ``kd_ram_1r1w`` delay line (2 x 16 symbols
+per word). The 16 lane phase indices wait in registers.
+
+Structure
+---------
+
+Every datapath that repeats per symbol, sample or tap is a slice module in a generate loop, and
+every selection or sum across the word, the block or the taps sits in a module of its own. The
+block index picks its 16 symbols and 53 window samples per polarization through one small mux per
+element, so no variable part-select spans the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Work
+   * - ``kd_adapt_block_pick``
+     - 2 x 16 at the MIMO output, 2 x 53 in the window
+     - one element of the gradient block from the P/16 candidates of the word, without a
+       register
+   * - ``kd_adapt_window``
+     - 1
+     - tail of the previous word and the window delay line (cycle ``L``)
+   * - ``kd_adapt_known``, ``kd_adapt_known_lane``
+     - 1, 16
+     - position, training or pilot lookup of one lane on both polarizations (``L + 9`` to
+       ``L + 11``)
+   * - ``kd_adapt_error``
+     - 1
+     - mode and known-symbol delays, the symbol delay line
+   * - ``kd_adapt_error_phase``
+     - 16
+     - NCO phase index of one lane and its wait for the block phase (``L + 15`` to ``L + 31``)
+   * - ``kd_adapt_error_symbol``
+     - 2 x 16
+     - carrier rotation, decision, turning back and error of one symbol (``L + 31`` to
+       ``L + 36``)
+   * - ``kd_adapt_error_pilot``
+     - 2
+     - known-symbol sums and the quarter turn of one polarization (``L + 34`` to ``L + 36``)
+   * - ``kd_adapt_gradient``, ``kd_adapt_gradient_sample``
+     - 1, 2 x 2 x 45
+     - aligner offset and pre-adds of one row sample (``L + 37``)
+   * - ``kd_adapt_gradient_tap``
+     - 60
+     - three multiplies, adder tree and step shift of one tap (``L + 38`` to ``L + 42``)
+   * - ``kd_adapt_tap_store``, ``kd_adapt_tap``
+     - 1, 60
+     - accumulator, shadow, leak, step and clamp of one tap (``L + 43``)
+   * - ``kd_adapt_mirror``
+     - 30
+     - mirror select of one Y-row tap for a reinit
+   * - ``kd_adapt_tap_read``
+     - 1
+     - register read-back mux over the 60 taps
+   * - ``kd_adapt_cog``, ``kd_adapt_cog_tap``
+     - 1, 15
+     - squares, row energies and weights of one tap position (measure stages 1 to 3)
+   * - ``kd_adapt_singular``, ``kd_adapt_singular_symbol``
+     - 1, 16
+     - coarse cross and power products of one X and Y symbol pair (``L + 10``)
+
+The split changed no register and no stage, so the ports behave exactly as in the flat form. The
+unit testbench, its bound checker and the P = 16 top-level tests listed under Verification were
+run on the split form.
 
 Loads, reinit and reacquire
 ---------------------------
