@@ -232,10 +232,14 @@ unknowns.
      - all 25 setting pairs, then random settings including the clamped values
    * - clean
      - invalid and unclean words at random, including the case of both settings at -2
+   * - clamp threshold
+     - product sums exactly on the clamp threshold
    * - reset
      - reset in mid-traffic, outputs at rest during reset, a tap write in the first cycle after it
 
-Results with seed 1 (the Makefile default):
+Results of ``make unit`` with seed 1 (the Makefile default). The P = 16 row is from the slice
+form. The P = 128 row is from the flat form and a testbench without the clamp threshold case, and
+has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +251,10 @@ Results with seed 1 (the Makefile default):
      - tap loads
      - result
    * - 16
-     - 1,876
-     - 59,961
-     - 341
-     - 77
+     - 1,959
+     - 62,616
+     - 195
+     - 78
      - pass
    * - 128
      - 1,884

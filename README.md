@@ -179,7 +179,8 @@ The runs were made on a shared machine while other builds ran. kd_ingest and kd_
 when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
 after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, was stopped after
 53 minutes, still before cell mapping. kd_ingest and kd_foe have since been split into slice
-modules (their unit notes list them) and have not been synthesized again. kd_ctrl's read word is registered in the APB setup phase, so its
+modules (their unit notes list them) and have not been synthesized again. kd_mimo and kd_adapt
+are split the same way and have not been through `make synth` either. kd_ctrl's read word is registered in the APB setup phase, so its
 PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
 which then went on to the read register. The read register now takes the counters and the
 acquisition times from their flops, so that path is gone too, and kd_ctrl has not been
