@@ -270,5 +270,11 @@ Weaknesses and gaps:
 - Rows 22, 23, 24, 25 and 30 of the mutant table point at lines that moved into the kd_cdcomp and
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
+- Mutant row 36 (the reset value of the last window flag in `kd_adapt_singular`) survives
+  `unit:kd_adapt:default`, both before and after the split into slices. The mutant raises a
+  request three clocks after reset, which is taken only when a commit of ADAPT_ENABLE reaches
+  the unit in the first clocks after reset and the unreset window result still reads singular
+  (a singular window just before the reset). The unit test never resets in that state, so the
+  row needs a case that does.
 - The netlist test from X in Icarus has not been run.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
