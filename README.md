@@ -271,10 +271,11 @@ Weaknesses and gaps:
   kd_frame slice modules (`kd_cdcomp_keep`, `kd_frame_fine_lane`, `kd_cdcomp_bank` and
   `kd_frame_fine_metric`), so `make mutants` reports them as gone until the table is redrawn.
 - Mutant row 36 (the reset value of the last window flag in `kd_adapt_singular`) survives
-  `unit:kd_adapt:default`, both before and after the split into slices. The mutant raises a
-  request three clocks after reset, which is taken only when a commit of ADAPT_ENABLE reaches
-  the unit in the first clocks after reset and the unreset window result still reads singular
-  (a singular window just before the reset). The unit test never resets in that state, so the
-  row needs a case that does.
+  `unit:kd_adapt:default`, both before and after the split into slices. The mutant raises one
+  request three clocks after reset, and a request is taken only with ADAPT_ENABLE set in the
+  active copy. That copy resets to 0 and loads only with a commit marker at the MIMO output,
+  which kd_mimo holds idle for its 9 clocks after the same reset, so by this reasoning the
+  mutant never reaches a port in the block. It has not been proved equivalent, and the unit
+  testbench cannot present a marker that early either.
 - The netlist test from X in Icarus has not been run.
 - The testbench is not clean under Verilator `-Wall`. The RTL is.
