@@ -408,9 +408,11 @@ element, so no variable part-select spans the word.
      - 1, 16
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
 
-The split changed no register and no stage, so the ports behave exactly as in the flat form. The
-unit testbench, its bound checker and the P = 16 top-level tests listed under Verification were
-run on the split form.
+The split changed no register and no stage, so the ports behave exactly as in the flat form. On
+the split form the unit test of ``make unit`` (with its bound checker) compares every cycle with
+the model without a mismatch, and the ``make top16`` entries smoke_qpsk, adapt_blind,
+adapt_same_pol, adapt_align, adapt_sop_track and adapt_cog pass with no mismatch in the chained
+bit-exact check. The adapt_cog figures are the same as before the split.
 
 Loads, reinit and reacquire
 ---------------------------

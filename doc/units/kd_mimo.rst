@@ -72,8 +72,9 @@ Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which 
 slice is the natural unit for layout runs.
 
 Every other datapath that repeats per sample or symbol is a slice module in a generate loop too,
-and each slice takes its inputs as part-selects of packed words, so the top of the unit holds only
-the history, the tap set, the aligner settings, the saturation OR and the sideband.
+and each slice takes its inputs as part-selects of packed words. The top of the unit holds only
+the sample history, the tap set, the symbol tail and output registers, the aligner settings, the
+saturation OR and the sideband.
 
 .. list-table::
    :header-rows: 1
