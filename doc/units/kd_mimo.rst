@@ -71,6 +71,28 @@ Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which 
 2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. The
 slice is the natural unit for layout runs.
 
+Every other datapath that repeats per sample or symbol is a slice module in a generate loop too,
+and each slice takes its inputs as part-selects of packed words. The top of the unit holds only
+the sample history, the tap set, the symbol tail and output registers, the aligner settings, the
+saturation OR and the sideband.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Work
+   * - ``kd_mimo_sample``
+     - 2 x 2P
+     - input register and the two data pre-sums of one T/2 sample (s1)
+   * - ``kd_mimo_symbol``
+     - 2 x P
+     - 30 complex products, adder tree, rounding and clamp of one output symbol (s2 to s6), on
+       window positions ``2j`` to ``2j + 14`` of both inputs
+   * - ``kd_mimo_align``
+     - 2 x P
+     - five-way lane mux of the aligner for one output lane (s7)
+
 Every multiply sits alone in s2, with operands of 10 x 13 and 12 x 11 bits. Stages s3 to s5
 each hold two adder levels of at most 28 bits. A 32-bit add takes 1.1 ns at the slow corner, so
 two levels take about 2.2 ns of the 2,604 ps period, and the tree needs no further register. s6
@@ -211,10 +233,14 @@ unknowns.
      - all 25 setting pairs, then random settings including the clamped values
    * - clean
      - invalid and unclean words at random, including the case of both settings at -2
+   * - clamp threshold
+     - product sums exactly on the clamp threshold
    * - reset
      - reset in mid-traffic, outputs at rest during reset, a tap write in the first cycle after it
 
-Results with seed 1 (the Makefile default):
+Results of ``make unit`` with seed 1 (the Makefile default). The P = 16 row is from the slice
+form. The P = 128 row is from the flat form and a testbench without the clamp threshold case, and
+has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -226,10 +252,10 @@ Results with seed 1 (the Makefile default):
      - tap loads
      - result
    * - 16
-     - 1,876
-     - 59,961
-     - 341
-     - 77
+     - 1,959
+     - 62,616
+     - 195
+     - 78
      - pass
    * - 128
      - 1,884
