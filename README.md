@@ -108,6 +108,7 @@ and the top-level builds and runs take the cores they need.
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test, written from the channel model |
+| `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
 | `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
@@ -224,6 +225,16 @@ Targets not measured or not met:
   exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
+- The worst superframe phase of acquisition. `acq_time:case=0:worst_phase` bisects the phase
+  over 15 probe acquisitions that stop when the sequencer leaves CMA, then runs case 0 at the
+  first phase whose training is missed. It has not been run at P = 128 yet. At P = 16, with
+  200 ps/nm and 0.31 GHz in place of the case's values, the search ended on a phase one symbol
+  from its neighbour, with the CMA exit at clock 2,555 of the acquisition against 1,532, so one
+  superframe later.
+- `make seeds` and the P = 128 entries of phase_slip, acq_zero_input, adapt_same_pol and
+  foe_offset at +2.5 and -2.5 GHz have not been run, so the worst-over-seeds figures and the CI
+  time with the new P = 128 entries are not measured. The worst-phase search alone takes about
+  25,000 clocks.
 
 Weaknesses and gaps:
 
@@ -236,6 +247,11 @@ Weaknesses and gaps:
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
 - At P = 128 the timing loop still loses lock near clock 9,000 to 10,000 at 9 dB and wanders by
   one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
+  `timing_low_snr` (QPSK at 7.33 dB, the Es/N0 of a 1.0e-2 BER) and `timing_low_snr:qam` (16QAM at
+  14.11 dB) now check timing lock, superframe lock and the sampling phase over 2^20 symbols per
+  polarization at P = 128, but have not been run at P = 128 yet. A shortened QPSK run at P = 16
+  (2^17 symbols) held TIMING_LOCKED at all 122 polls, with the sampling phase between -0.055 and
+  +0.014 symbols and a BER of 1.25e-2 against a limit of 2.0e-2.
 - The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
@@ -255,8 +271,13 @@ Weaknesses and gaps:
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
-- The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
-  not on a set the adaptive equalizer converged to.
+- The DGD engine was first measured on synthetic tap sets and on the static taps of the monitors
+  test. `adapt_dgd` now reads it on the taps that blind CMA and then forced DD converge to, with a
+  known DGD and a random SOP, once the set changes by less than 2 % over 1,024 clocks. It is in
+  the P = 128 list and has not been run there yet. An earlier form of the test at P = 16 (0.5 T
+  of DGD) read one superframe after lock and saw the CMA taps still settling: -0.034 T, then
+  -0.011, -0.006 and -0.004 T in the next three estimates, and -0.013 T in every estimate under
+  DD, against the note's 0.025 T.
 - The pilot sums of the noise estimate can wrap when a window runs past its
   superframe. kd_frame_noise then clamps its noise term at 0 and reads 0xFFFF, but the wrapped
   sums are not detected where they are formed.
