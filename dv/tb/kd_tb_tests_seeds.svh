@@ -48,10 +48,12 @@ task automatic acq_phase_probe(input acq_case_t setting, output longint cma_exit
            setting.sf_phase, scan, timing, cma, cma_exit, acq_state_names[state], reacqs);
 endtask
 
-// Bisection over the phase offset from the case's own phase. A larger offset brings the
-// training earlier by offset / P clocks, so the CMA exit moves earlier by as much while the same
-// training is detected, and jumps a superframe later once it is missed. Offset 0 is the first
-// kind and a whole superframe is the second, and the search ends on the first missed offset.
+// Bisection over the phase offset from the case's own phase, in whole words. A larger offset
+// brings the training earlier by as many clocks as it has words, so the CMA exit moves earlier by
+// as much while the same training is detected, and jumps a superframe later once it is missed.
+// Offset 0 is the first kind and a whole superframe is the second, and the search ends on the
+// first missed offset. Phases within one word end their training in the same clock or the next,
+// so the search steps by P symbols and finds the worst phase to within one clock.
 task automatic acq_find_worst_phase(inout acq_case_t setting);
   int first_phase;
   int low;
@@ -68,7 +70,7 @@ task automatic acq_find_worst_phase(inout acq_case_t setting);
     return;
   end
   low = 0;
-  high = SF_SYMBOLS;
+  high = SF_WORDS;
   low_exit = reference;
   high_exit = reference;
 
@@ -77,9 +79,9 @@ task automatic acq_find_worst_phase(inout acq_case_t setting);
     longint cma_exit;
     real same_training;
     middle = (low + high) / 2;
-    setting.sf_phase = (first_phase + middle) % SF_SYMBOLS;
+    setting.sf_phase = (first_phase + middle * P) % SF_SYMBOLS;
     acq_phase_probe(setting, cma_exit, clean);
-    same_training = real'(reference) - real'(middle) / real'(P);
+    same_training = real'(reference) - real'(middle);
     if (!clean || real'(cma_exit) > same_training + real'(SF_WORDS) / 2.0) begin
       high = middle;
       high_exit = cma_exit;
@@ -89,11 +91,11 @@ task automatic acq_find_worst_phase(inout acq_case_t setting);
     end
   end
 
-  setting.sf_phase = (first_phase + high) % SF_SYMBOLS;
-  $display("RESULT worst_phase sf_phase=%0d cma_exit=%0d, one symbol later %0d (sf_phase %0d), first phase %0d exit %0d",
-           setting.sf_phase, high_exit, low_exit, (first_phase + low) % SF_SYMBOLS, first_phase,
+  setting.sf_phase = (first_phase + high * P) % SF_SYMBOLS;
+  $display("RESULT worst_phase sf_phase=%0d cma_exit=%0d, one word later %0d (sf_phase %0d), first phase %0d exit %0d",
+           setting.sf_phase, high_exit, low_exit, (first_phase + low * P) % SF_SYMBOLS, first_phase,
            reference);
-  if (high == SF_SYMBOLS) tb_error("no phase found at which the training is missed");
+  if (high == SF_WORDS) tb_error("no phase found at which the training is missed");
   else if (high_exit - low_exit < SF_WORDS / 2)
     tb_error($sformatf("CMA exit %0d at the worst phase against %0d one symbol later", high_exit,
                        low_exit));
