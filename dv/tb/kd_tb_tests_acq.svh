@@ -809,7 +809,10 @@ task automatic seq_bring_up(output bit done);
   expect_clean_link(2 * SF_WORDS * P);
 endtask
 
-// All-zero ADC input in mid-traffic with the sequencer on, then the signal back without reset
+// All-zero ADC input in mid-traffic with the sequencer on, then the signal back without reset.
+// The return from LOS is one reacquisition. At P = 128 the pilot check can drop superframe lock
+// before LOS qualifies, and that loss in DD is a reacquisition of its own, which starts the
+// acquisition that ACQ_TOTAL then counts through LOS_WAIT.
 task automatic test_acq_zero_input();
   bit done;
   logic [31:0] data;
@@ -817,6 +820,12 @@ task automatic test_acq_zero_input();
   longint rise;
   longint fall;
   longint reacqs;
+  longint losses;
+  longint gap_start;
+  longint gap_reacqs;
+  longint gap_losses;
+  longint state_sum;
+  longint total;
   int state;
   bit acquired;
   logic [31:0] status;
@@ -824,18 +833,25 @@ task automatic test_acq_zero_input();
   seq_bring_up(done);
   if (!done) return;
   read_counter(ADDR_REACQS, reacqs);
+  read_counter(ADDR_LOCK_LOSSES, losses);
   reg_read(ADDR_LOS, data);
   los_count = longint'(data[31:16]);
 
   @(posedge clk);
   kd_model_set("blank", 1.0);
+  gap_start = cycle + 1;
   wait_los(1'b1, los_count + 200, rise);
   if (rise < 0) tb_error("STATUS.LOS not set in the gap");
   repeat (int'(los_count)) @(posedge clk);
   read_seq_state(state, acquired, status);
-  $display("[%0t] in the gap: sequencer %s, STATUS 0x%08h", $time, acq_state_names[state],
-           status);
+  read_counter(ADDR_REACQS, gap_reacqs);
+  read_counter(ADDR_LOCK_LOSSES, gap_losses);
+  $display("[%0t] in the gap: sequencer %s, STATUS 0x%08h, %0d reacquisitions and %0d lock losses before LOS_WAIT",
+           $time, acq_state_names[state], status, gap_reacqs - reacqs, gap_losses - losses);
   if (state != int'(SEQ_LOS_WAIT)) tb_error("sequencer not in LOS_WAIT during loss of signal");
+  // LOS qualifies well inside the TIMING bound, so at most one reacquisition comes before it
+  if (gap_reacqs - reacqs > 1)
+    tb_error($sformatf("%0d reacquisitions before LOS_WAIT", gap_reacqs - reacqs));
   expect_saturation_zero("in the gap");
 
   @(posedge clk);
@@ -851,9 +867,32 @@ task automatic test_acq_zero_input();
     tb_error("no DD with lock after the signal returned");
     return;
   end
-  show_state_times(1'b1, 1'b0);
+  show_state_times(gap_reacqs == reacqs, 1'b0);
+
+  // With a reacquisition before LOS, ACQ_TOTAL runs from it, so it holds the wait in LOS_WAIT
+  // and stays inside the clocks since the gap started.
+  if (gap_reacqs != reacqs) begin
+    logic [15:0] addr[6];
+    addr = '{ADDR_ACQ_CD_SCAN, ADDR_ACQ_TIMING, ADDR_ACQ_CMA, ADDR_ACQ_FOE, ADDR_ACQ_FRAME,
+             ADDR_ACQ_DD};
+    state_sum = 0;
+    foreach (addr[index]) begin
+      longint value;
+      read_counter(addr[index], value);
+      state_sum += value;
+    end
+    read_counter(ADDR_ACQ_TOTAL, total);
+    $display("[%0t] ACQ_TOTAL %0d, state times %0d, %0d clocks from the gap start to DD with lock",
+             $time, total, state_sum, acq_done - gap_start);
+    if (total <= state_sum + int'(los_count))
+      tb_error($sformatf("ACQ_TOTAL %0d leaves out the LOS wait (state times %0d, LOS COUNT %0d)",
+                         total, state_sum, los_count));
+    if (total > acq_done - gap_start)
+      tb_error($sformatf("ACQ_TOTAL %0d longer than the %0d clocks since the gap started", total,
+                         acq_done - gap_start));
+  end
   expect_chain_scan();
-  expect_counter(ADDR_REACQS, reacqs + 1, "REACQS after the return");
+  expect_counter(ADDR_REACQS, gap_reacqs + 1, "REACQS after the return");
   measure(2 * SF_WORDS);
   expect_clean_link(2 * SF_WORDS * P);
   expect_no_saturation();
