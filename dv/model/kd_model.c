@@ -42,6 +42,7 @@ int kd_model_configure(kd_model_t *m, const char *key, double value) {
   else if (!strcmp(key, "fo_rate_hz_s")) m->fo_rate_hz_s = value;
   else if (!strcmp(key, "burst_symbols")) m->burst_symbols = value;
   else if (!strcmp(key, "burst_rad")) m->burst_request = value;
+  else if (!strcmp(key, "burst_delay")) m->burst_delay = value;
   else if (!strcmp(key, "phase_rad")) m->phase_rad = value;
   else if (!strcmp(key, "clock_ppm")) m->clock_ppm = value;
   else if (!strcmp(key, "clock_phase")) m->clock_phase = value;

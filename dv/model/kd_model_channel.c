@@ -105,10 +105,11 @@ void kd_carrier_retune(kd_model_t *m) {
   m->fo_rate = 2.0 * KD_PI * m->fo_rate_hz_s / (m->symbol_rate * m->symbol_rate);
 }
 
-/* A burst turns the carrier by burst_request over burst_symbols, from the next sample on. */
+/* A burst turns the carrier by burst_request over burst_symbols, from burst_delay symbols after
+ * the last sample on. */
 void kd_carrier_burst(kd_model_t *m) {
   m->burst_done += m->burst_rad;
-  m->burst_t = m->t_last;
+  m->burst_t = m->t_last + m->burst_delay;
   m->burst_len = m->burst_symbols > 1e-3 ? m->burst_symbols : 1e-3;
   m->burst_rad = m->burst_request;
 }

@@ -47,6 +47,7 @@ typedef struct {
   double fo_rate_hz_s;      /* frequency sweep */
   double burst_symbols;     /* length of the next phase burst */
   double burst_request;     /* turn of the next phase burst, applied when set */
+  double burst_delay;       /* symbols from the last sample to the start of the next burst */
   double phase_rad;
   double clock_ppm;
   double clock_phase;

@@ -230,22 +230,35 @@ function automatic longint block_last(input longint symbol);
 endfunction
 
 // The kd_cpr note corrects a slip from the first block after the block of the second pilot that
-// sees it, so at most 143 symbols leave turned, or 399 when the training lies between. The burst turns the symbol after the model's last sample in part and every later
-// symbol in full, so the first pilot after that symbol is the first one that surely sees it.
+// sees it, so at most 143 symbols leave turned, or 399 when the training lies between. The burst
+// turns the symbol burst_delay after the model's last sample in part and every later symbol in
+// full, so the first pilot after that symbol is the first one that surely sees it.
+// The window after the last pilot is 48 symbols, narrower than a word at P = 128, so the burst
+// waits for the word before it and is delayed within that word to land on its first symbol.
+localparam int SLIP_AFTER_PILOT = SF_SYMBOLS - PILOT_SPACING + BLOCK;
+
 task automatic slip_burst(input int index, input real quarter_turns, input bit after_last_pilot);
   longint burst_symbol;
   longint due;
   longint bound;
   longint slips_before;
   longint slips_after;
+  int delay;
   read_counter(ADDR_SLIPS, slips_before);
-  if (after_last_pilot)
-    while (kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) <
-           SF_SYMBOLS - PILOT_SPACING + BLOCK)
+  delay = 0;
+  if (after_last_pilot) begin
+    int distance;
+    do begin
       @(posedge clk);
+      distance = (SLIP_AFTER_PILOT - kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) +
+                  SF_SYMBOLS) % SF_SYMBOLS;
+    end while (distance >= P);
+    delay = distance;
+  end
   kd_model_set("burst_symbols", 1.0);
+  kd_model_set("burst_delay", real'(delay));
   kd_model_set("burst_rad", quarter_turns * TWO_PI / 4.0);
-  burst_symbol = longint'($ceil(kd_model_get("t")));
+  burst_symbol = longint'($ceil(kd_model_get("t"))) + delay;
   due = block_last(pilot_after(burst_symbol, 2));
   bound = kd_model_tx_pos(burst_symbol) >= SF_SYMBOLS - PILOT_SPACING ||
       kd_model_tx_pos(burst_symbol) < TRAIN_LEN ? SLIP_TURNED_TRAINING : SLIP_TURNED_MAX;
