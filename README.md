@@ -132,12 +132,18 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty -0.03 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Blind CMA from the centre spike, random SOP, 2 dB PDL, 30 ps DGD | clean link after RDE and DD | | `make test` (adapt_blind) |
-| Both equalizer outputs on one polarization | reinit counted, lock, clean link | | `make test` (adapt_same_pol) |
+| Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | X and Y one and two symbols apart | clean link under DD | | `make test` (adapt_align) |
 | DD tracking of 500 krad/s SOP rotation | clean link, 3.33 rad turned | | `make test` (adapt_sop_track) |
 | COG steer under DGD and PDL | tap centre 6.997 (spread 0.008), steer -747 (spread 58), Farrow phase peak 74 of 512 | settles, no clamp | `make test` (adapt_cog) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
-| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock | | `make test` (foe_offset) |
+| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00025 and 0.00193 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
+| Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 2 and 3 | DD mode with lock in 1,899 to 2,443 clocks with no reacquisition in seven runs, and 7,339 clocks after two in case 1 at seed 2 (known issues) | 4,096 | `make seeds` (SEEDS="2 3") |
+| CD register of the wrong sign at P = 128, seeds 2 and 3 | DD with lock in 2,510 and 2,765 clocks, one reacquisition each | | `make seeds` (SEEDS="2 3") |
+| Adaptive accuracy at P = 128 at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | worst BER 1.064e-2 (0 Hz, seed 3) | 1.1e-2 | `make seeds` (SEEDS="2 3") |
+| Tracking at P = 128, seeds 2 and 3 | BER 1.264e-2 and 1.407e-2 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` (SEEDS="2 3") |
+| Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 2 and 3 | worst increment error at lock 0.00205 rad per symbol, clean link | 0.003 rad per symbol | `make seeds` (SEEDS="2 3") |
+| Both equalizer outputs on one polarization at P = 128, seeds 2 and 3 | pass | | `make seeds` (SEEDS="2 3") |
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns | corrected at the second pilot, two counted per burst | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.6e-3 to 3.1e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
@@ -145,15 +151,19 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,876 to 2,003 clocks over the probes, DD mode with lock in 2,393 clocks at the first phase whose training is missed (14,464), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,704 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
+| DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 16.2 to 16.3 ps under both (known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Noise estimate arithmetic, 200 superframes of pilots, 400 random and 32 limit cases (R past 2^21, W at and below 0) | every scale and SNR within 0.1 % plus one LSB below the formula, clamped at 0xFFFF | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
+| Timing at P = 128 on static taps over 2^20 symbols per polarization, QPSK at 7.33 dB | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.022 to +0.041 symbols, BER 1.34e-2 | phase within +/-0.5 symbol, BER at most 2.0e-2 (twice theory) | `make test` (top128 timing_low_snr) |
+| The same with 16QAM at 14.11 dB | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.004 to +0.020 symbols, BER 1.115e-2 (known issues) | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, unit tests and the P = 16 top-level list | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
@@ -201,6 +211,28 @@ Failing tests, kept in the suite:
   The same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to
   1.64e-2 over seeds), because the static taps do not take up the image of the roll-off edge.
   With adaptation, `top128:accuracy_adapt:fo_ghz=2.5` passes.
+- `top128:adapt_dgd` reads 16.2 to 16.3 ps from DGD under CMA and under DD, against a channel DGD
+  of 30 ps (1.475 T) and the kd_dgd note's limit of 0.025 T (0.51 ps). The case is 16QAM at 30 dB
+  on seed 1, with an SOP of theta 147.5 and phi 39.3 degrees, blind CMA from the reset spike and
+  then DD forced. Under DD the link is clean (no bit error over 256 beats) and the row centres are
+  6.95 and 7.06 taps. The note's formula has not been evaluated on the tap set that the test
+  reads, so it is open whether the engine departs from the note or the adapted taps hold more
+  than the inverse of the channel. The test's own settle check also fails under CMA, where the set
+  still changes by about 5 % per 1,024 clocks after 16,384 clocks. Under DD it settles at 1.8 %.
+- `top128:timing_low_snr:qam` keeps timing lock and the sampling phase, but its BER of 1.115e-2
+  (1.070e-2 from bit errors, with erasures counted as half) at 14.11 dB on static MMSE taps is
+  above the 1.1e-2 of the accuracy target. The static accuracy test at the same Es/N0 reads
+  1.006e-2 on the suite's seed, so the margin there is small (see the accuracy line below).
+- `top128:acq_zero_input` and `top128:phase_slip` failed at P = 128 through faults of the tests,
+  which have been corrected but not run again at P = 128, so both stay listed until they pass
+  there. acq_zero_input expected one reacquisition. At P = 128 the pilot check drops superframe
+  lock in DD before LOS qualifies (256 clocks at the reset LOS value), which is a reacquisition of
+  its own, so REACQS rose by two and ACQ_TOTAL (3,268) held the LOS wait beside the state times
+  (2,615), both as the register map describes. The relock took 2,615 clocks, with no bit error and
+  every saturation counter at 0 after it. phase_slip waited for the 48 symbols after the last
+  pilot of a superframe by whole clocks, which at P = 128 can step over them for good. The run was
+  stopped by hand after 602 s, several times its expected length. The burst is now delayed within
+  its word instead.
 - `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
   16QAM from 11 to 20 dB, but in 16QAM at 8 dB SNR_Y reads 5.72 dB (2.28 dB low, SNR_X 6.02 dB).
   The estimate takes each pilot on the corner of its own quadrant, so pilots turned by a
@@ -225,16 +257,26 @@ Targets not measured or not met:
   exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
-- The worst superframe phase of acquisition. `acq_time:case=0:worst_phase` bisects the phase
-  over 15 probe acquisitions that stop when the sequencer leaves CMA, then runs case 0 at the
-  first phase whose training is missed. It has not been run at P = 128 yet. At P = 16, with
-  200 ps/nm and 0.31 GHz in place of the case's values, the search ended on a phase one symbol
-  from its neighbour, with the CMA exit at clock 2,555 of the acquisition against 1,532, so one
-  superframe later.
-- `make seeds` and the P = 128 entries of phase_slip, acq_zero_input, adapt_same_pol and
-  foe_offset at +2.5 and -2.5 GHz have not been run, so the worst-over-seeds figures and the CI
-  time with the new P = 128 entries are not measured. The worst-phase search alone takes about
-  25,000 clocks.
+- The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
+  run at their fixed phases.
+- `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the worst figures below are
+  over those two seeds, and seed 1 of each entry is its `make test` run. acq_zero_input and
+  phase_slip were left out because their tests were corrected after the model was built. Seeds
+  4 and 5 have not been run. Two runs missed a target:
+  - acq_time case 1 at seed 2 (16QAM at 30 dB, -1,600 ps/nm, -2.5 GHz, 30 ps DGD, SOP theta 94.2
+    and phi 111.5 degrees, superframe phase 4,096) reached DD with lock after 7,339 clocks against
+    4,096. FRAME ran into its 192-clock bound twice, and each timeout restarted at CD_SCAN. The
+    third attempt locked with no bit error after it.
+  - tracking at seed 3 (SOP theta 82.6 and phi 185.1 degrees) read a BER of 1.407e-2 against
+    1.3e-2, with two slips corrected and none uncorrected.
+- The adaptive accuracy runs of `make seeds` acquire in 4,301 to 9,293 clocks with one to three
+  reacquisitions at 14.39 dB, which adds to the acquisition line above.
+- The CI time with the nine P = 128 entries of this round is estimated, not measured. Their
+  single runs here, two at a time on a shared 8-core machine, took 1,546 s in all without
+  phase_slip, from 55 s (adapt_same_pol) to 489 s (adapt_dgd, 29,835 clocks), and phase_slip
+  should take about 7,800 clocks, some 130 s. Spread over TOP_JOBS_128 = 8 runs at a time, that
+  adds about four minutes to the 23 minutes of the last CI command. adapt_dgd, now the longest
+  P = 128 entry, starts first, and no entry was moved to `make seeds`.
 
 Weaknesses and gaps:
 
@@ -247,11 +289,9 @@ Weaknesses and gaps:
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
 - At P = 128 the timing loop still loses lock near clock 9,000 to 10,000 at 9 dB and wanders by
   one or two T/2 samples (kd_timing note). The evidence is from probe runs outside the suite.
-  `timing_low_snr` (QPSK at 7.33 dB, the Es/N0 of a 1.0e-2 BER) and `timing_low_snr:qam` (16QAM at
-  14.11 dB) now check timing lock, superframe lock and the sampling phase over 2^20 symbols per
-  polarization at P = 128, but have not been run at P = 128 yet. A shortened QPSK run at P = 16
-  (2^17 symbols) held TIMING_LOCKED at all 122 polls, with the sampling phase between -0.055 and
-  +0.014 symbols and a BER of 1.25e-2 against a limit of 2.0e-2.
+  At the Es/N0 of a 1.0e-2 BER (QPSK at 7.33 dB, 16QAM at 14.11 dB) `timing_low_snr` held
+  TIMING_LOCKED at every poll over 2^20 symbols per polarization at P = 128 on the suite's seed,
+  so that loss was not seen there. Other seeds have not been run.
 - The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
@@ -271,18 +311,15 @@ Weaknesses and gaps:
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
-- The DGD engine was first measured on synthetic tap sets and on the static taps of the monitors
-  test. `adapt_dgd` now reads it on the taps that blind CMA and then forced DD converge to, with a
-  known DGD and a random SOP, once the set changes by less than 2 % over 1,024 clocks. It is in
-  the P = 128 list and has not been run there yet. An earlier form of the test at P = 16 (0.5 T
-  of DGD) read one superframe after lock and saw the CMA taps still settling: -0.034 T, then
-  -0.011, -0.006 and -0.004 T in the next three estimates, and -0.013 T in every estimate under
-  DD, against the note's 0.025 T.
+- The DGD engine meets its limit on synthetic tap sets and on the static taps of the monitors
+  test, but not on adapted taps at P = 128 (`adapt_dgd` above). An earlier form of the test at
+  P = 16 (0.5 T of DGD) read -0.013 T under DD, inside the note's 0.025 T.
+- foe_offset samples FOE_INC_MON every 256 clocks, so its 256 measured beats at P = 128 give one
+  sample of the tracking error.
 - The pilot sums of the noise estimate can wrap when a window runs past its
   superframe. kd_frame_noise then clamps its noise term at 0 and reads 0xFFFF, but the wrapped
   sums are not detected where they are formed.
-- acq_time runs four superframe phases a quarter superframe apart, so the worst phase is only
-  approached to within 32 clocks. adapt_cog uses a DGD and PDL channel as a stand-in for a
+- adapt_cog uses a DGD and PDL channel as a stand-in for a
   static detector bias, which gives a weak steer. Most top-level results are from one seed.
 - The mutant table holds 27 rows. Row 2 left it because its register in the CD coefficient
   generator is gone, and rows 18 and 25 follow their rewritten sums. Row 19 is waived (reason in
