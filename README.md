@@ -259,8 +259,8 @@ Targets not measured or not met:
   table above).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
-- `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the worst figures below are
-  over those two seeds, and seed 1 of each entry is its `make test` run. acq_zero_input and
+- `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
+  results table are over those two seeds, and seed 1 of each entry is its `make test` run. acq_zero_input and
   phase_slip were left out because their tests were corrected after the model was built. Seeds
   4 and 5 have not been run. Two runs missed a target:
   - acq_time case 1 at seed 2 (16QAM at 30 dB, -1,600 ps/nm, -2.5 GHz, 30 ps DGD, SOP theta 94.2
@@ -271,7 +271,7 @@ Targets not measured or not met:
     1.3e-2, with two slips corrected and none uncorrected.
 - The adaptive accuracy runs of `make seeds` acquire in 4,301 to 9,293 clocks with one to three
   reacquisitions at 14.39 dB, which adds to the acquisition line above.
-- The CI time with the nine P = 128 entries of this round is estimated, not measured. Their
+- The CI time with the nine newest P = 128 entries is estimated, not measured. Their
   single runs here, two at a time on a shared 8-core machine, took 1,546 s in all without
   phase_slip, from 55 s (adapt_same_pol) to 489 s (adapt_dgd, 29,835 clocks), and phase_slip
   should take about 7,800 clocks, some 130 s. Spread over TOP_JOBS_128 = 8 runs at a time, that
