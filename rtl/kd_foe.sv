@@ -218,33 +218,36 @@ module kd_foe
     return total;
   endfunction
 
-  // STAGE 2: WORD PHASE
-  phase_t foe_base_s2;
+  // STAGE 2: WORD PHASE AND LANE OFFSETS
+  // Register the lane offsets here, so the lane slice takes them from a flop. Their sums would
+  // otherwise use most of the clock before the slice boundary.
+  phase_t         foe_base_s2;
+  phase_t [P-1:0] foe_offset_s2;
 
   always_ff @(posedge clk) begin
     foe_base_s2 <= nco_phase + phase_t'(1 << (NCO_W - INDEX_W - 1));
+    for (int lane = 0; lane < P; lane++) begin
+      foe_offset_s2[lane] <= lane_offset(nco_inc, lane);
+    end
   end
 
   // LANE AND SYMBOL SLICES
   logic [NPOL-1:0][P-1:0] foe_sat_s5;
 
   for (genvar lane = 0; lane < P; lane++) begin : g_lane
-    phase_t                       offset_s1;
     logic        [   TABLE_W-1:0] cos_s4;
     logic        [   TABLE_W-1:0] cos_sin_s4;
     difference_t                  cos_less_sin_s4;
-    logic        [QUADRANT_W-1:0] quadrant_s5;
-
-    assign offset_s1 = lane_offset(nco_inc, lane);
+    logic        [QUADRANT_W-1:0] quadrant_s4;
 
     kd_foe_phase u_phase (
         .clk                  (clk),
         .phase_base_s2        (foe_base_s2),
-        .phase_offset_s1      (offset_s1),
+        .phase_offset_s2      (foe_offset_s2[lane]),
         .phase_cos_s4         (cos_s4),
         .phase_cos_sin_s4     (cos_sin_s4),
         .phase_cos_less_sin_s4(cos_less_sin_s4),
-        .phase_quadrant_s5    (quadrant_s5)
+        .phase_quadrant_s4    (quadrant_s4)
     );
 
     for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
@@ -254,7 +257,7 @@ module kd_foe
           .rotate_cos_s4         (cos_s4),
           .rotate_cos_sin_s4     (cos_sin_s4),
           .rotate_cos_less_sin_s4(cos_less_sin_s4),
-          .rotate_quadrant_s5    (quadrant_s5),
+          .rotate_quadrant_s4    (quadrant_s4),
           .rotate_symbol_s6      (foe_cpr_data[pol][lane]),
           .rotate_sat_s5         (foe_sat_s5[pol][lane])
       );

@@ -9,22 +9,15 @@ module kd_foe_phase
     input logic clk,
 
     input  logic        [     NCO_W-1:0] phase_base_s2,          // phi0 plus half a table step
-    input  logic        [     NCO_W-1:0] phase_offset_s1,        // lane times increment
+    input  logic        [     NCO_W-1:0] phase_offset_s2,        // lane times increment
     output logic        [   TABLE_W-1:0] phase_cos_s4,
     output logic        [   TABLE_W-1:0] phase_cos_sin_s4,
     output logic signed [     TABLE_W:0] phase_cos_less_sin_s4,
-    output logic        [QUADRANT_W-1:0] phase_quadrant_s5
+    output logic        [QUADRANT_W-1:0] phase_quadrant_s4
 );
 
   localparam int INDEX_W = 10;  // table phase, 2*pi = 1024
   localparam int OFFSET_W = INDEX_W - QUADRANT_W;
-
-  // STAGE 2: LANE OFFSET
-  logic [NCO_W-1:0] phase_offset_s2;
-
-  always_ff @(posedge clk) begin
-    phase_offset_s2 <= phase_offset_s1;
-  end
 
   // STAGE 3: TABLE INDEX
   logic [INDEX_W-1:0] phase_index_s3;
@@ -34,8 +27,7 @@ module kd_foe_phase
   end
 
   // STAGE 4: TABLE LOOKUP
-  logic [  OFFSET_W-1:0] entry;
-  logic [QUADRANT_W-1:0] phase_quadrant_s4;
+  logic [OFFSET_W-1:0] entry;
 
   assign entry = phase_index_s3[OFFSET_W-1:0];
 
@@ -44,11 +36,6 @@ module kd_foe_phase
     phase_cos_sin_s4      <= FOE_SUM[entry];
     phase_cos_less_sin_s4 <= FOE_DIFF[entry];
     phase_quadrant_s4     <= phase_index_s3[INDEX_W-1-:QUADRANT_W];
-  end
-
-  // STAGE 5: QUADRANT FOR THE TURN
-  always_ff @(posedge clk) begin
-    phase_quadrant_s5 <= phase_quadrant_s4;
   end
 
 endmodule

@@ -11,7 +11,7 @@ module kd_foe_rotate
     input  logic        [   TABLE_W-1:0] rotate_cos_s4,
     input  logic        [   TABLE_W-1:0] rotate_cos_sin_s4,
     input  logic signed [     TABLE_W:0] rotate_cos_less_sin_s4,
-    input  logic        [QUADRANT_W-1:0] rotate_quadrant_s5,
+    input  logic        [QUADRANT_W-1:0] rotate_quadrant_s4,
     output kd_sym_t                      rotate_symbol_s6,
     output logic                         rotate_sat_s5
 );
@@ -53,9 +53,12 @@ module kd_foe_rotate
   end
 
   // STAGE 5: THREE MULTIPLIES
-  partial_t rotate_partial_s5;
+  // The quadrant is registered here, so the saturation flag leaves from flops of this slice.
+  partial_t                  rotate_partial_s5;
+  logic     [QUADRANT_W-1:0] rotate_quadrant_s5;
 
   always_ff @(posedge clk) begin
+    rotate_quadrant_s5 <= rotate_quadrant_s4;
     rotate_partial_s5.cos_sum <= product_t'(rotate_operand_s4.both)
                                * product_t'({1'b0, rotate_cos_s4});
     rotate_partial_s5.re_sum <= product_t'(rotate_operand_s4.re)
