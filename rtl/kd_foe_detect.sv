@@ -16,12 +16,20 @@ module kd_foe_detect
   localparam int TERM_W = 17;
   localparam int SUM_W = TERM_W + $clog2(NTERM);
   localparam int COORD_W = 25;
-  localparam int CORDIC_STAGES = FOE_CORDIC_STEPS / 2;
   localparam int LAST = 17;  // estimator stages
 
   typedef logic signed [TERM_W-1:0] term_t;
-  typedef logic signed [COORD_W-1:0] coord_t;
   typedef logic [NCO_W-1:0] angle_t;
+  typedef logic [FOE_CORDIC_STEPS-1:0][NCO_W-1:0] atan_t;
+
+  // The generated table is an unpacked array, the CORDIC takes a packed one.
+  function automatic atan_t atan_table();
+    atan_t table_packed;
+    for (int step = 0; step < FOE_CORDIC_STEPS; step++) begin
+      table_packed[step] = FOE_ATAN[step];
+    end
+    return table_packed;
+  endfunction
 
   // ELIGIBLE WORDS
   // Lane 0 is differenced against the last lane of the word before, so both must be clean.
@@ -89,46 +97,24 @@ module kd_foe_detect
       .sum_total_e8(sum_im_e8)
   );
 
-  // STAGE 9: HALF-PLANE TURN
-  // The final coordinates are left over, only the angle is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  coord_t [CORDIC_STAGES:0] x_stage;
-  coord_t [CORDIC_STAGES:0] y_stage;
-  /* verilator lint_on UNUSEDSIGNAL */
-  angle_t [CORDIC_STAGES:0] angle_stage;
+  // STAGES 9 TO 17: HALF-PLANE TURN, THEN CORDIC, TWO STEPS EACH
+  angle_t angle_e17;
 
-  always_ff @(posedge clk) begin
-    if (sum_re_e8 < 0) begin
-      x_stage[0]     <= -COORD_W'(sum_re_e8);
-      y_stage[0]     <= -COORD_W'(sum_im_e8);
-      angle_stage[0] <= angle_t'(1) << (NCO_W - 1);
-    end else begin
-      x_stage[0]     <= COORD_W'(sum_re_e8);
-      y_stage[0]     <= COORD_W'(sum_im_e8);
-      angle_stage[0] <= '0;
-    end
-  end
-
-  // STAGES 10 TO 17: CORDIC, TWO STEPS EACH
-  for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_cordic
-    kd_frame_cordic_stage #(
-        .COORD_W   (COORD_W),
-        .FIRST_STEP(2 * stage),
-        .ATAN      ({FOE_ATAN[2*stage+1], FOE_ATAN[2*stage]})
-    ) u_stage (
-        .clk            (clk),
-        .stage_x_in     (x_stage[stage]),
-        .stage_y_in     (y_stage[stage]),
-        .stage_angle_in (angle_stage[stage]),
-        .stage_x_out    (x_stage[stage+1]),
-        .stage_y_out    (y_stage[stage+1]),
-        .stage_angle_out(angle_stage[stage+1])
-    );
-  end
+  kd_frame_cordic_pipe #(
+      .IN_W   (SUM_W),
+      .COORD_W(COORD_W),
+      .STEPS  (FOE_CORDIC_STEPS),
+      .ATAN   (atan_table())
+  ) u_cordic (
+      .clk           (clk),
+      .pipe_re_in    (sum_re_e8),
+      .pipe_im_in    (sum_im_e8),
+      .pipe_angle_out(angle_e17)
+  );
 
   // ESTIMATE
   // The angle is four times the phase step per symbol.
-  assign detect_error_e17 = ERROR_W'($signed(angle_stage[CORDIC_STAGES]) >>> 2);
+  assign detect_error_e17 = ERROR_W'($signed(angle_e17) >>> 2);
   assign detect_valid_e17 = valid_e[LAST];
 
 endmodule

@@ -72,7 +72,7 @@ rtl/kd_frame.sv
 rtl/kd_frame_agree.sv
 rtl/kd_frame_argmax.sv
 rtl/kd_frame_cordic.sv
-rtl/kd_frame_cordic_stage.sv
+rtl/kd_frame_cordic_pipe.sv
 rtl/kd_frame_detect.sv
 rtl/kd_frame_detect_lane.sv
 rtl/kd_frame_detect_test.sv
