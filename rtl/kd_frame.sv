@@ -258,8 +258,12 @@ module kd_frame
   logic              cordic_start;
 
   // PILOT AGREEMENT
-  logic agree_fail;  // in CONFIRM
-  logic agree_loss;  // in LOCKED
+  logic              agree_bad;
+  logic              agree_miss;
+  logic              agree_settled;
+  logic              agree_enable;
+  logic              agree_fail;  // in CONFIRM
+  logic              agree_loss;  // in LOCKED
 
   kd_frame_agree u_agree (
       .clk                   (clk),
@@ -271,9 +275,15 @@ module kd_frame
       .frame_agree_present_s3(pilot_present[0]),
       .frame_agree_turn_s3   (pilot_turn),
       .frame_agree_clean_s3  (pilot_word_clean[0]),
-      .agree_frame_fail      (agree_fail),
-      .agree_frame_loss      (agree_loss)
+      .agree_frame_bad       (agree_bad),
+      .agree_frame_miss      (agree_miss),
+      .agree_frame_settled   (agree_settled)
   );
+
+  assign agree_enable = agree_settled && !frame_foe_coarse_valid && !frame_cpr_quadrant_valid &&
+      !ctrl_all_seq.reacquire;
+  assign agree_fail = lock_state == LOCK_CONFIRM && agree_enable && agree_bad;
+  assign agree_loss = lock_state == LOCK_LOCKED && agree_enable && agree_bad && agree_miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

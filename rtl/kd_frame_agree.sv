@@ -14,8 +14,9 @@ module kd_frame_agree
     input logic [       NPOL-1:0][PILOT_SLOTS-1:0][1:0] frame_agree_turn_s3,
     input logic                                         frame_agree_clean_s3,
 
-    output logic agree_frame_fail,  // a bad group in CONFIRM
-    output logic agree_frame_loss   // the second bad group in a row in LOCKED
+    output logic agree_frame_bad,     // a group closed bad in this clock
+    output logic agree_frame_miss,    // the group before it in LOCKED was bad too
+    output logic agree_frame_settled  // no settling hold-off runs
 );
 
   localparam int COUNT_W = $clog2(AGREE_GROUP) + 2;
@@ -129,7 +130,10 @@ module kd_frame_agree
     end
   end
 
-  assign agree_frame_fail = frame_agree_confirm && enable && done && bad;
-  assign agree_frame_loss = frame_agree_locked && enable && done && bad && miss;
+  // The verdicts leave from flops. The parent applies the lock state, the new settle pulse and the
+  // reacquire of this clock, so no path runs from an input of this module to an output.
+  assign agree_frame_bad     = done && bad;
+  assign agree_frame_miss    = miss;
+  assign agree_frame_settled = settle == '0;
 
 endmodule
