@@ -43,7 +43,7 @@ The unit is built from slice modules, so that hierarchical synthesis maps each d
 however large P is. The per-lane and per-symbol work sits in two slices, and the top level keeps
 the NCO, the loop, the lane offsets and the sideband. Every slice takes its lane constant
 through a port (the lane offset ``k * inc`` is formed at the top level as a fold of at most four
-shifted increments), so all instances of a slice share one body.
+shifted increments and registered there in stage 2), so all instances of a slice share one body.
 
 .. list-table::
    :header-rows: 1
@@ -52,11 +52,11 @@ shifted increments), so all instances of a slice share one body.
      - Work
      - Instances at P = 128
    * - ``kd_foe_phase``
-     - lane phase, table index and lookup, stages 2 to 5
+     - lane phase, table index and lookup, stages 3 and 4
      - 128
    * - ``kd_foe_rotate``
      - input register, pre-add, three multiplies, quarter turn, rounding and saturation of one
-       symbol, stages 1 to 6
+       symbol, stages 1 to 6, and the quadrant register of stage 5
      - 256
    * - ``kd_foe_detect_term``
      - one estimator term, estimator stages 1 to 5
@@ -64,12 +64,24 @@ shifted increments), so all instances of a slice share one body.
    * - ``kd_foe_detect_sum``
      - sum of the 32 terms of one component, estimator stages 6 to 8
      - 2
-   * - ``kd_frame_cordic_stage``
-     - two CORDIC steps
-     - 8
+   * - ``kd_frame_cordic_pipe``
+     - half-plane turn and the 16 CORDIC steps, two per stage, estimator stages 9 to 17
+     - 1
 
 The estimator has 32 terms at every P. The saturation flags of all symbols are ORed at the top
 level into ``foe_ctrl_sat``.
+
+Three registers sit where they do for timing, and none of them changes a value or a latency:
+
+- The lane offsets are registered at the top level, so ``kd_foe_phase`` takes them from a flop.
+  Before, the sums of up to four shifted increments ran into the slice port, where the synthesis
+  budget leaves half the period.
+- The quadrant is registered inside ``kd_foe_rotate``, so the saturation flag starts at flops of
+  the slice. Before, it ran from the quadrant input through the turn and the clip to the flag
+  output, which is a path from a port straight to a port.
+- Every CORDIC stage register sits in one module, ``kd_frame_cordic_pipe``, which kd_frame uses
+  too. The two dependent 25-bit adds of a stage then run between two flops of that module and
+  get the whole period, where a module per stage left them half of it.
 
 NCO
 ---
@@ -405,6 +417,58 @@ which no symbol inside the kd_mimo clamp (magnitude at most 4,073) reaches. ``fo
 which any component of either polarization was clipped, and it is low for invalid words. The
 clips inside the estimator are not counted, because they only limit the weight of a few large
 symbols in the estimate.
+
+Synthesis and timing
+--------------------
+
+``make synth`` (kd_foe at P = 128, slow corner, before placement) gave 1,250,033 cells on the
+unit as it stood before the three register moves above. Two register paths failed and one path
+ran from a port straight to a port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Slack
+   * - ``kd_foe``
+     - increment register through the lane offset sum to the ``kd_foe_phase`` offset port
+     - -70 ps
+   * - CORDIC stage of steps 14 and 15
+     - stage x input through both steps to the stage register
+     - -3 ps
+   * - ``kd_foe_rotate``
+     - quadrant input through the turn and the clip to the saturation flag output
+     - port to port, 23 cells
+
+That run also listed two port-to-port paths of no cells in ``kd_foe`` (the quadrant from one
+``kd_foe_phase`` to its two ``kd_foe_rotate``) and in ``kd_foe_detect`` (a symbol to the two
+estimator terms that read it). Each is a wire with a fanout of two that the timer saw without a
+buffer, so we left them as they are.
+
+After the moves, two slices were run alone through the script of ``make synth``
+(``syn/synth.sh 128 DIR MODULE``). A slice run alone gives its ports 30 % of the period, so its
+figures are read back to the half period of a cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst slack
+   * - ``kd_foe_rotate``
+     - 3,405
+     - +758 ps at 30 % (multiply from the table input), so at least +237 ps against a cut, and no
+       port-to-port path
+   * - ``kd_frame_cordic``, the kd_frame instance of ``kd_frame_cordic_pipe`` (24-bit
+       coordinates, 18 steps)
+     - 10,873
+     - +640 ps in ``kd_frame_cordic_pipe`` (input to the half-plane register, at the half
+       period of a cut)
+
+The 25-bit instance of the estimator and the unit as a whole have not been synthesized since.
+The failing CORDIC path of the first run took about 1,280 ps from its launch, which leaves about
+1,300 ps in the whole period.
 
 Verification
 ------------

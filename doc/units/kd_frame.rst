@@ -237,7 +237,9 @@ first turned by pi. Step i turns by ``atan(2^-i)``, taken from a table in NCO un
 the MIMO output, ``inc = angle / (2 pi) * 2^24``, and leaves on ``frame_foe_coarse_inc`` with
 a one-clock ``frame_foe_coarse_valid``, 12 clocks after the decision. kd_foe removes this phase
 (it multiplies by ``exp(-j 2 pi phase / 2^24)``). The range is +/-pi per symbol. The step error
-of the CORDIC is below 20 NCO units, far below the noise of the estimate.
+of the CORDIC is below 20 NCO units, far below the noise of the estimate. The half-plane turn and
+the steps run in ``kd_frame_cordic_pipe``, which kd_foe shares. Every stage register is inside
+it, so the two dependent adds of a stage get the whole period.
 
 Initial quadrant
 ----------------
@@ -475,10 +477,18 @@ base. Every output keeps its clock.
 The pilot slots of the noise estimate stay inside ``kd_frame_pilot``, because there are at most
 two per word.
 
-Two of the slices were run alone through the synthesis and timing script of ``make synth``
+``kd_frame_agree`` hands out its verdicts from its own flops: a group that closed bad, the bad
+group before it in LOCKED, and the end of the settling hold-off. kd_frame applies the lock state,
+a new coarse offset or quadrant and the reacquire of the same clock, so the lock decision sees
+the same failure and loss in the same clock as before, and no path runs from an input of the
+slice straight to an output. The failure and loss still reach the cancel input of
+``kd_frame_fine`` through a few gates in kd_frame, between two slice ports.
+
+Three modules were run alone through the synthesis and timing script of ``make synth``
 (``syn/synth.sh 128 DIR MODULE``) at P = 128, before placement at the slow corner. The script
-prints no summary for a module without submodules, so the figures are read from its
-``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the split.
+prints no summary for a module without submodules, so the figures of the two slices are read
+from its ``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the
+split.
 
 .. list-table::
    :header-rows: 1
@@ -492,6 +502,9 @@ prints no summary for a module without submodules, so the figures are read from 
    * - ``kd_frame_fine_metric``
      - 1,044
      - +1,285 ps
+   * - ``kd_frame_cordic`` with ``kd_frame_cordic_pipe``
+     - 10,873
+     - +640 ps (from the pipe input to the half-plane register, at the half period of a cut)
 
 Unit testbench
 --------------
