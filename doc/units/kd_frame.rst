@@ -484,10 +484,11 @@ the same failure and loss in the same clock as before, and no path runs from an 
 slice straight to an output. The failure and loss still reach the cancel input of
 ``kd_frame_fine`` through a few gates in kd_frame, between two slice ports.
 
-Three modules were run alone through the synthesis and timing script of ``make synth``
+Four modules were run alone through the synthesis and timing script of ``make synth``
 (``syn/synth.sh 128 DIR MODULE``) at P = 128, before placement at the slow corner. The script
-prints no summary for a module without submodules, so the figures of the two slices are read
-from its ``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the
+prints no summary for a module without submodules, so the figures of the slices are read
+from its ``stat.txt`` and ``timing.txt``. A module run alone gives its ports 30 % of the period
+instead of the half period of a cut. The unit as a whole has not been synthesized since the
 split.
 
 .. list-table::
@@ -505,6 +506,10 @@ split.
    * - ``kd_frame_cordic`` with ``kd_frame_cordic_pipe``
      - 10,873
      - +640 ps (from the pipe input to the half-plane register, at the half period of a cut)
+   * - ``kd_frame_agree``
+     - 263
+     - +1,222 ps (from the pilot flags), at least +701 ps against a cut, and no port-to-port
+       path
 
 Unit testbench
 --------------
