@@ -1132,14 +1132,10 @@ which is the script behind ``make mutants``.
      - kd_mimo
      - ``kd_mimo_sideband.eqy``
      - proved equivalent
-   * - 35, 37 to 40
+   * - 35 to 40
      - kd_adapt
      - ``unit:kd_adapt:default``
-     - 5 killed
-   * - 36
-     - kd_adapt
-     - ``unit:kd_adapt:default``
-     - survived, no test or proof yet
+     - 6 killed
    * - 45
      - kd_demap
      - ``unit:kd_demap:default``
@@ -1165,9 +1161,10 @@ which is the script behind ``make mutants``.
      - ``unit:kd_dgd:default``
      - 4 killed
 
-Of the 54 rows run, 48 were killed and 4 are proved equivalent. Row 42 survives under a waiver.
-Row 36 survives with neither a test nor a proof, so ``make mutants`` fails on it (reason in the
-table). Rows 54 and 56 each reported a build failure once, when two runs of the same row shared
+Of the 54 rows run, 49 were killed and 4 are proved equivalent. Row 42 survives under a waiver.
+Row 36 first survived the kd_adapt unit test, because its early window result is refused while
+ADAPT_ENABLE is clear. It is now killed by an assertion of the singularity checker, which allows
+a window result only after a whole window of measured words since the last restart. Rows 54 and 56 each reported a build failure once, when two runs of the same row shared
 a directory after the table was edited during the run. Their reruns gave the results above, and
 ``run.sh`` now reads a copy of the table.
 
@@ -1209,7 +1206,6 @@ Not yet checked
   design is not located by unit.
 - The worst superframe phase of acquisition exactly. acq_time runs four phases a quarter
   superframe apart, so the worst case is approached within 32 clocks at P = 128.
-- A test or proof for mutant row 36 (kd_adapt singularity window valid at reset).
 - The merged cover-point counts of ``make coverage`` with the cover points of the sequencer,
   adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog

@@ -169,7 +169,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, unit tests and the P = 16 top-level list, before the later cover points were written | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
-| Mutants (deliberate test bugs on copies of the tree), 54 of the 55 rows (all but the waived row 19) | 48 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), row 42 survives under a waiver, row 36 survives | every enabled row killed or proved equivalent, at most two waived | `make mutants` (its script, with those rows) |
+| Mutants (deliberate test bugs on copies of the tree), 54 of the 55 rows (all but the waived row 19) | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), row 42 survives under a waiver | every enabled row killed or proved equivalent, at most two waived | `make mutants` (its script, with those rows) |
 | CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
@@ -365,10 +365,7 @@ Weaknesses and gaps:
   kd_cdcomp and kd_frame slice modules (verification notes). Rows 32, 49, 53 and 54 are proved
   equivalent with eqy at P = 16. Rows 19 and 42 are waived, which is the most allowed, and
   neither is proved (reasons in the table).
-- Mutant row 36 (the reset value of `final_valid_s14` in kd_adapt_singular) survives the kd_adapt
-  unit test and has no test or proof, so `make mutants` fails on it. Both waivers are taken
-  (rows 19 and 42). `make mutants` also fails before building anything if a row's line no longer
-  holds its old text, and every row passes that check today.
+- `make mutants` fails before building anything if a row's line no longer holds its old text.
 - `make coverage` has not been run since the cover points of the sequencer, adaptation, slip
   check, frequency loop, staging, capture, ingest, MIMO and DGD checkers were written, so their
   merged counts are not known. The kd_ingest, kd_mimo, kd_foe and kd_dgd points were counted in
