@@ -61,8 +61,7 @@ for unit in "${units[@]}"; do
 
   # Cells of the unit with every instance counted, the worst path that starts or ends at a
   # register of a module, and the worst path from an input straight to an output of a module
-  cells=$(awk '/design hierarchy/ {h = 1} h && $NF == "cells" {n = $1} END {print n}' \
-    "$dir/stat.txt")
+  cells=$(awk -v top="$unit" -f syn/cells.awk "$dir/stat.txt")
   worst=$(awk '$1 == "logic" && $3 ~ /^-?[0-9]+$/' "$dir/timing.txt" | sort -k3,3n | head -n 1)
   through=$(awk '$1 == "through" && $3 ~ /^-?[0-9]+$/' "$dir/timing.txt" | sort -k3,3n \
     | head -n 1)

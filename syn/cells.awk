@@ -1,0 +1,12 @@
+/^=== .* ===$/ { module = $2; order[++modules] = module; next }
+module != "" && $NF == "cells" && !(module in own) { own[module] = $1; next }
+module != "" && NF == 3 && $2 == "-" { child[module, ++children[module]] = $3; count[module, children[module]] = $1 }
+/design hierarchy/ { module = "" }
+function total(name,   sum, i) {
+  if (name in done) return done[name]
+  sum = own[name]
+  for (i = 1; i <= children[name]; i++) sum += count[name, i] * total(child[name, i])
+  done[name] = sum
+  return sum
+}
+END { printf "%d\n", total(top) }
