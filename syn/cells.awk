@@ -9,4 +9,4 @@ function total(name,   sum, i) {
   done[name] = sum
   return sum
 }
-END { printf "%d\n", total(top) }
+END { if (top in own) printf "%d\n", total(top); else exit 1 }
