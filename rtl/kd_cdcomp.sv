@@ -39,6 +39,7 @@ module kd_cdcomp
   logic                   cdcomp_coef_start;
   logic signed [CD_W-1:0] cdcomp_coef_cd;
   logic                   cdcomp_coef_flip;
+  logic                   cdcomp_coef_read_bank;
 
   kd_cdcomp_scan u_scan (
       .clk                 (clk),
@@ -53,6 +54,7 @@ module kd_cdcomp
       .scan_coef_start     (cdcomp_coef_start),
       .scan_coef_cd        (cdcomp_coef_cd),
       .scan_coef_flip      (cdcomp_coef_flip),
+      .scan_coef_read_bank (cdcomp_coef_read_bank),
       .scan_out_result     (cdcomp_ctrl_scan_result),
       .scan_out_busy       (cdcomp_ctrl_scan_busy),
       .scan_out_done       (cdcomp_ctrl_scan_done)
@@ -124,10 +126,10 @@ module kd_cdcomp
   end
 
   // COEFFICIENTS
-  kd_cdcomp_coef_t [N-1:0] coef_mult_data;
+  kd_cdcomp_coef_t [N-1:0] coef_mult_bank0;
+  kd_cdcomp_coef_t [N-1:0] coef_mult_bank1;
   // verilator lint_off UNUSEDSIGNAL
   // Bank controls are read by the bound checker only.
-  logic                    cdcomp_coef_read_bank;
   logic                    cdcomp_coef_write;
   logic                    cdcomp_coef_write_bank;
   // verilator lint_on UNUSEDSIGNAL
@@ -137,9 +139,9 @@ module kd_cdcomp
       .rst_n          (rst_n),
       .coef_cd        (cdcomp_coef_cd),
       .coef_start     (cdcomp_coef_start),
-      .coef_flip      (cdcomp_coef_flip),
-      .coef_data      (coef_mult_data),
       .coef_read_bank (cdcomp_coef_read_bank),
+      .coef_bank0_data(coef_mult_bank0),
+      .coef_bank1_data(coef_mult_bank1),
       .coef_write     (cdcomp_coef_write),
       .coef_write_bank(cdcomp_coef_write_bank)
   );
@@ -174,12 +176,14 @@ module kd_cdcomp
     end
 
     kd_cdcomp_bin u_bin (
-        .clk            (clk),
-        .bank_bin_coef  (coef_mult_data[bin]),
-        .fft_bin_data   (fft_bin),
-        .bin_ifft_data  (ifft_bin),
-        .bin_timing_data(timing_bin),
-        .bin_timing_clip(bins_clip_q[bin])
+        .clk               (clk),
+        .bank_bin_coef0    (coef_mult_bank0[bin]),
+        .bank_bin_coef1    (coef_mult_bank1[bin]),
+        .scan_bin_read_bank(cdcomp_coef_read_bank),
+        .fft_bin_data      (fft_bin),
+        .bin_ifft_data     (ifft_bin),
+        .bin_timing_data   (timing_bin),
+        .bin_timing_clip   (bins_clip_q[bin])
     );
   end
 

@@ -1,4 +1,4 @@
-// Both coefficient banks of one bin and the read select.
+// Both coefficient banks of one bin.
 module kd_cdcomp_bank
   import kd_cdcomp_pkg::*;
 (
@@ -6,9 +6,9 @@ module kd_cdcomp_bank
     input  logic            rst_n,
     input  logic            coef_bank_write,       // this bin is written in this clock
     input  logic            coef_bank_write_bank,
-    input  logic            coef_bank_read_bank,
     input  kd_cdcomp_coef_t coef_bank_value,
-    output kd_cdcomp_coef_t bank_mult_coef
+    output kd_cdcomp_coef_t bank_mult_coef0,
+    output kd_cdcomp_coef_t bank_mult_coef1
 );
 
   localparam kd_cdcomp_coef_t COEF_ONE = '{re: COEF_W'(1 << COEF_FRAC), im: '0};
@@ -31,6 +31,8 @@ module kd_cdcomp_bank
     end
   end
 
-  assign bank_mult_coef = coef_bank_read_bank ? bank1_q : bank0_q;
+  // The read select sits in the bin slice, ahead of its first register.
+  assign bank_mult_coef0 = bank0_q;
+  assign bank_mult_coef1 = bank1_q;
 
 endmodule

@@ -4,11 +4,13 @@ module kd_cdcomp_bin
   import kd_cdcomp_pkg::*;
 (
     input  logic                       clk,
-    input  kd_cdcomp_coef_t            bank_bin_coef,
+    input  kd_cdcomp_coef_t            bank_bin_coef0,
+    input  kd_cdcomp_coef_t            bank_bin_coef1,
+    input  logic                       scan_bin_read_bank,
     input  kd_cdcomp_data_t [NPOL-1:0] fft_bin_data,
-    output kd_cdcomp_data_t [NPOL-1:0] bin_ifft_data,    // to the inverse transform
-    output kd_bin_t         [NPOL-1:0] bin_timing_data,  // exported, half input LSBs
-    output logic                       bin_timing_clip   // an exported bin saturated
+    output kd_cdcomp_data_t [NPOL-1:0] bin_ifft_data,       // to the inverse transform
+    output kd_bin_t         [NPOL-1:0] bin_timing_data,     // exported, half input LSBs
+    output logic                       bin_timing_clip      // an exported bin saturated
 );
 
   localparam int PRESUM_W = DATA_W + 1;
@@ -31,6 +33,11 @@ module kd_cdcomp_bin
   typedef logic signed [RESULT_W-1:0] result_word_t;
   typedef logic signed [ROUNDED_W-1:0] rounded_word_t;
 
+  // BANK SELECT
+  kd_cdcomp_coef_t bank_coef;
+
+  assign bank_coef = scan_bin_read_bank ? bank_bin_coef1 : bank_bin_coef0;
+
   // PRE-ADDS
   // Three multiplies: re = c(a+b) - b(c+d), im = c(a+b) + a(d-c).
   coef_word_t                coef_re_s1;
@@ -41,9 +48,9 @@ module kd_cdcomp_bin
   presum_word_t   [NPOL-1:0] presum_s1;
 
   always_ff @(posedge clk) begin
-    coef_re_s1   <= bank_bin_coef.re;
-    coef_diff_s1 <= COEF_SUM_W'(bank_bin_coef.im) - COEF_SUM_W'(bank_bin_coef.re);
-    coef_sum_s1  <= COEF_SUM_W'(bank_bin_coef.im) + COEF_SUM_W'(bank_bin_coef.re);
+    coef_re_s1   <= bank_coef.re;
+    coef_diff_s1 <= COEF_SUM_W'(bank_coef.im) - COEF_SUM_W'(bank_coef.re);
+    coef_sum_s1  <= COEF_SUM_W'(bank_coef.im) + COEF_SUM_W'(bank_coef.re);
     for (int pol = 0; pol < NPOL; pol++) begin
       data_re_s1[pol] <= fft_bin_data[pol].re;
       data_im_s1[pol] <= fft_bin_data[pol].im;

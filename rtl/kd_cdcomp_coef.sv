@@ -6,11 +6,11 @@ module kd_cdcomp_coef
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  logic signed     [CD_W-1:0] coef_cd,         // CD in use, stable from coef_start on
+    input  logic signed     [CD_W-1:0] coef_cd,          // CD in use, stable from coef_start on
     input  logic                       coef_start,
-    input  logic                       coef_flip,       // marker block at the bin multiply
-    output kd_cdcomp_coef_t [   N-1:0] coef_data,
-    output logic                       coef_read_bank,
+    input  logic                       coef_read_bank,   // bank at the bin multiply
+    output kd_cdcomp_coef_t [   N-1:0] coef_bank0_data,
+    output kd_cdcomp_coef_t [   N-1:0] coef_bank1_data,
     output logic                       coef_write,
     output logic                       coef_write_bank
 );
@@ -36,7 +36,6 @@ module kd_cdcomp_coef
   logic                     lane_valid_q;
   logic        [FILL_W-1:0] lane_fill_q;
   logic                     read_bank_q;
-  logic                     read_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,7 +115,17 @@ module kd_cdcomp_coef
   end
 
   // BANKS
-  // Every entry is read in every clock, so the banks are registers and not a RAM.
+  // Every entry is read in every clock, so the banks are registers and not a RAM. The write bank
+  // follows the read bank of the clock before, which differs from it only in a flip clock, when
+  // no fill writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+    end else begin
+      read_bank_q <= coef_read_bank;
+    end
+  end
+
   assign coef_write = lane_valid_q;
   assign coef_write_bank = ~read_bank_q;
 
@@ -130,22 +139,10 @@ module kd_cdcomp_coef
         .rst_n               (rst_n),
         .coef_bank_write     (lane_valid_q && (32'(lane_fill_q) == FILL)),
         .coef_bank_write_bank(coef_write_bank),
-        .coef_bank_read_bank (read_bank),
         .coef_bank_value     (lane_coef[LANE]),
-        .bank_mult_coef      (coef_data[bin])
+        .bank_mult_coef0     (coef_bank0_data[bin]),
+        .bank_mult_coef1     (coef_bank1_data[bin])
     );
-  end
-
-  // BANK SELECT
-  assign read_bank = read_bank_q ^ coef_flip;
-  assign coef_read_bank = read_bank;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_bank_q <= 1'b0;
-    end else begin
-      read_bank_q <= read_bank;
-    end
   end
 
 endmodule

@@ -15,6 +15,7 @@ module kd_cdcomp_scan
     output logic                       scan_coef_start,
     output logic signed [    CD_W-1:0] scan_coef_cd,
     output logic                       scan_coef_flip,
+    output logic                       scan_coef_read_bank,
     output logic signed [    CD_W-1:0] scan_out_result,
     output logic                       scan_out_busy,
     output logic                       scan_out_done
@@ -137,6 +138,21 @@ module kd_cdcomp_scan
   assign scan_coef_start = decided_q[1];
   assign scan_coef_cd    = set_cd_q;
   assign scan_coef_flip  = decided_q[FLIP_DELAY];
+
+  // BANK SELECT
+  // The select toggles with the flip register and is kept here, where a decision in the clock
+  // before the flip still cancels it, so the bin multiply reads its bank under a flop.
+  logic read_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+    end else if (decided_q[FLIP_DELAY-1] && !decide) begin
+      read_bank_q <= ~read_bank_q;
+    end
+  end
+
+  assign scan_coef_read_bank = read_bank_q;
 
   // SCAN SEQUENCE
   // Passes of 33 hypotheses 128 ps/nm apart around zero, then 7 at 32 and 7 at 8 around the best

@@ -129,10 +129,10 @@ module kd_cdcomp_checker
   a_flip_between_blocks :
   assert property ($past(
       rst_n
-  ) && cdcomp_coef_read_bank != $past(
+  ) |-> (cdcomp_coef_read_bank != $past(
       cdcomp_coef_read_bank
-  ) |-> cdcomp_coef_flip)
-  else $error("kd_cdcomp: read bank changed without a flip");
+  )) == cdcomp_coef_flip)
+  else $error("kd_cdcomp: read bank did not change exactly on a flip");
 
   a_write_inactive :
   assert property (cdcomp_coef_write |-> cdcomp_coef_write_bank != cdcomp_coef_read_bank)
