@@ -292,6 +292,14 @@ module kd_timing_loop
   );
 
   // SATURATION EVENTS
-  assign loop_out_sat = (loop_filter & loop_acc_sat) | loop_word_sat;
+  // Registered so that no path runs from the loop controls to the port, which puts the loop's
+  // events one clock behind the clamps that cause them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_out_sat <= 1'b0;
+    end else begin
+      loop_out_sat <= (loop_filter & loop_acc_sat) | loop_word_sat;
+    end
+  end
 
 endmodule

@@ -132,7 +132,10 @@ The window sum, the normalizations, the determinant, the CORDIC and the metric w
 correlations at every P and stay in ``kd_timing_ted``.
 
 Each slice registers its own saturation flag. The OR of the 4P flags of each kind is the only
-logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``.
+logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``. ``kd_timing_loop`` registers
+its own event as well, because the integrator clamp only counts when the write is not dropped,
+and without the register the restart, freeze, stop and shift inputs would reach its port through
+logic.
 
 Configuration
 -------------
@@ -395,7 +398,9 @@ the interpolator and the PLL take the same combined error, the COG steer moves b
 the interpolator never has to hold it on its own.
 
 Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
-a valid word, integrator clamp and control-word clamp.
+a valid word, integrator clamp and control-word clamp. An integrator clamp on the write at the
+end of clock ``t``, or a control word clamped at the end of ``t`` (the word on
+``timing_synth_clkctl`` in ``t + 1``), shows on ``timing_ctrl_sat`` in clock ``t + 2``.
 
 Loop control
 ------------

@@ -646,6 +646,7 @@ void kd_bx_cdcomp_step(kd_bx_cdcomp_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
 #define MU_AGE 7  /* input clock of a word to the fine phase it uses */
 #define SAT_AGE_RESAMP 15
 #define SAT_AGE_INTERP 17
+#define SAT_AGE_LOOP 2 /* clock of a loop clamp to its event, from the unit note */
 
 static const int cordic_atan[12] = {131072, 77376, 40884, 20753, 10417, 5213,
                                     2607,   1304,  652,   326,   163,   81};
@@ -985,7 +986,7 @@ static void timing_filter(kd_bx_timing_t *unit, int err) {
   long long next_acc;
   next_acc = unit->acc + floor_shift((long long)err * 65536, unit->ki_shift - unit->pn);
   if (next_acc > (1LL << 37) - 1 || next_acc < -((1LL << 37) - 1))
-    timing_event(unit, unit->cycle + 1);
+    timing_event(unit, unit->cycle + SAT_AGE_LOOP);
   unit->acc = clamp_ll(next_acc, -((1LL << 37) - 1), (1LL << 37) - 1);
   unit->prop = floor_shift((long long)err * (1LL << 22), unit->kp_shift - unit->pn);
   unit->lock_filter += (err < 0 ? -err : err) - (unit->lock_filter >> 5);
@@ -1109,7 +1110,7 @@ void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
   /* closing edge: control word and fine phase from the registers before the update */
   word_sum = floor_shift(unit->acc + unit->prop + (1LL << 21), 22);
   next_word = (int)clamp_ll(word_sum, -32768, 32767);
-  if (next_word != word_sum) timing_event(unit, unit->cycle + 1);
+  if (next_word != word_sum) timing_event(unit, unit->cycle + SAT_AGE_LOOP);
   next_mu = (int)clamp_ll(-((unit->smooth >> 5) >> 6), -512, 512);
   timing_loop_edge(unit, freeze, unit->enable || track, reacquire, new_set, cog);
   unit->control_word = next_word;

@@ -625,6 +625,7 @@ module tb_kd_timing;
     int held_from = 0;
     int fails = 0;
     int off_limit = 0, no_event = 0, worst_step = 0;
+    int first_limit = -1, first_event = -1;
     int kp_saved = kp_shift, ki_saved = ki_shift;
 
     reset_dut();
@@ -647,6 +648,8 @@ module tb_kd_timing;
         fails++;
       end
       if (word != expect_word) held_from = clock + 1;
+      if (word == expect_word && first_limit < 0) first_limit = clock;
+      if (timing_ctrl_sat && first_event < 0) first_event = clock;
       if (clock >= CLAMP_CLOCKS - CLAMP_HOLD) begin
         if (word != expect_word) off_limit++;
         if (!timing_ctrl_sat) no_event++;
@@ -667,6 +670,14 @@ module tb_kd_timing;
     end
     if (no_event != 0) begin
       $display("ERROR: no saturation event on %0d clamped clocks", no_event);
+      fails++;
+    end
+
+    // The loop registers its event, so it follows the first clamped word by one clock.
+    $display("clamp %0.0f ppm: word first at the limit in clock %0d, first saturation event in %0d",
+             ppm * 1.0e6, first_limit, first_event);
+    if (first_limit < 0 || first_event != first_limit + 1) begin
+      $display("ERROR: first saturation event is not one clock after the first clamped word");
       fails++;
     end
     errors += fails;
