@@ -37,7 +37,7 @@ pad the output side up to 30.
    * - ``WORD_PAD + 1`` to 12
      - forward FFT, ``FFT_DEPTH`` registers
    * - 13
-     - bin multiply pre-adds, coefficient bank read
+     - bank select, bin multiply pre-adds
    * - 14
      - bin multiply products
    * - 15
@@ -276,6 +276,11 @@ Fill, banks and swap
   every later block use the new set. At ``P = 128`` the last write lands at the end of cycle
   ``d + 11``, so the fill has no clock to spare there. The generator checks at elaboration that
   ``N/32 + 4`` does not exceed 12.
+* The select is a register in ``kd_cdcomp_scan``. It toggles at the end of cycle ``d + 11``
+  unless a decision is taken in that cycle, which is why it sits beside the decisions and not in
+  the generator. Each bin slice takes both banks and the select and makes the 2:1 choice ahead of
+  its pre-add register, so no path runs from a port of the scan, the generator or a bank slice
+  straight to another port.
 * ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
   block of the new set, so that kd_timing can restart its acquisition on it.
 * A decision cancels the flip of any earlier decision that has not flipped yet, so only the
@@ -445,15 +450,15 @@ all its instances, so ``make synth`` maps it once.
      - content
    * - ``kd_cdcomp_bin``
      - ``N``
-     - pre-adds, the three products and the rounded results of one bin of both polarizations,
-       and the saturation flag of its exported bins (registers 13 to 15)
+     - bank select, pre-adds, the three products and the rounded results of one bin of both
+       polarizations, and the saturation flag of its exported bins (registers 13 to 15)
    * - ``kd_cdcomp_keep``
      - ``S``
      - rounding and saturation of one kept sample of both polarizations and its flag (the first
        output register)
    * - ``kd_cdcomp_bank``
      - ``N``
-     - both coefficient banks of one bin and the read select
+     - both coefficient banks of one bin
    * - ``kd_cdcomp_coef_lookup``
      - 32
      - the quarter-wave lookup of one generator lane, with the lookup register
@@ -505,8 +510,9 @@ Checker
 * the output and bins sidebands equal the input sideband 30 and 15 clocks earlier, with the
   clean rule applied, and the output is idle until the pipeline has refilled after reset,
 * sideband and control outputs are never unknown after reset,
-* the bank flips exactly 12 clocks after a decision that no later decision cancelled, and the
-  generator never writes the bank that is being read,
+* the bank flips exactly 12 clocks after a decision that no later decision cancelled, the read
+  select changes exactly in the flip clocks, and the generator never writes the bank that is
+  being read,
 * the bank flips on the marker block whenever the scan is idle and no other decision was taken
   in the 11 clocks before the marker,
 * ``cdcomp_ctrl_scan_done`` is a single-cycle pulse in the last busy cycle, and the scan result
@@ -541,7 +547,7 @@ extremes +32767 and -32768 ps/nm (many phase wraps, against the reference only),
 (sparse impulses of amplitude 2400, dispersed, which must saturate), and a reset in mid-traffic
 with valid words from the first clock after it. The sidebands are checked in every cycle.
 
-Two scan cases follow. The testbench drives a synthetic metric that the C reference derives from
+Three scan cases follow. The testbench drives a synthetic metric that the C reference derives from
 the set that the note places at the bin multiply in each cycle: a parabolic peak 400 ps/nm wide
 with noise, and a large value on every window that mixes two sets, so that a misaligned score
 changes the result. The reference runs the scan as given above and supplies the CD of every
@@ -556,6 +562,10 @@ plan gives for its block.
 * Scan forced. With CD_SCAN_ENABLE clear and ``scan_forced`` set, every seventh metric is marked
   invalid. The final set is the result, and when ``scan_forced`` falls 20 clocks after the scan
   the committed register value comes back through a source change, without a commit.
+* Late scan start. A commit with CD_SCAN_ENABLE set is followed 11 clocks later by
+  ``scan_start``, which cancels the commit's flip in the clock before it. The marker word and the
+  ten words after it must match the set that was in use before the commit and stay at least
+  25 dB away from the cancelled one, and the scan then runs as in the enabled case.
 
 Run at ``P = 16`` (``CD_LARGE`` = 8000 ps/nm, which spreads about 3.4 samples against an overlap
 of 12), errors in dB against the signal:
@@ -702,7 +712,9 @@ Run at ``P = 128``, where 1600 ps/nm spreads over about 44 samples of the 96-sam
 
 At ``P = 16`` the enabled scan returns 1616 ps/nm for a peak at 1611 and the forced scan
 -1600 ps/nm for a peak at -1605, both equal to the reference, and both are done 878 clocks after
-``scan_start``. The cases without the scan also pass at ``P = 32`` and ``P = 64``. The scan
+``scan_start``. In the late scan start case the eleven words from the marker on match the old
+set to -42.5 dB or better and leave -6.3 dB or more against the cancelled set, and the scan
+returns 1624 ps/nm for a peak at 1597, equal to the reference. The cases without the scan also pass at ``P = 32`` and ``P = 64``. The scan
 cases have been run at ``P = 16`` only. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set

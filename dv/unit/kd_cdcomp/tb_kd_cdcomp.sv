@@ -288,6 +288,19 @@ module tb_kd_cdcomp;
     case_count++;
   endtask
 
+  // Metric scene of the next scan, which the reference plans at the scan start. The source change
+  // after the scan, if any, brings back the register value.
+  task automatic scan_scene(input int register_cd, input int peak, input int seed,
+                            input int invalid_every, input int change_time);
+    scan_use           = 1;
+    scan_register_cd   = register_cd;
+    scan_peak          = peak;
+    scan_seed          = seed;
+    scan_invalid_every = invalid_every;
+    scan_change_time   = change_time;
+    scan_change_cd     = register_cd;
+  endtask
+
   // EXPECTED SIDEBAND
   function automatic bit reset_between(input int first, input int last);
     for (int index = (first < 0 ? 0 : first); index <= last; index++) begin
@@ -626,12 +639,7 @@ module tb_kd_cdcomp;
     // result, a commit during the scan waits, and the final set is the scan result.
     case_name[case_count] = "scan enabled";
     scan_enable_now = 1'b1;
-    scan_use = 1;
-    scan_register_cd = -CD_SMALL / 2;
-    scan_peak = CD_SMALL + 11;
-    scan_seed = 5;
-    scan_invalid_every = 0;
-    scan_change_time = NONE;
+    scan_scene(-CD_SMALL / 2, CD_SMALL + 11, 5, 0, NONE);
     for (int word = 0; word < 40; word++) begin
       drive(1, 1'b1, word == 0, -CD_SMALL, case_count, 1'b0, 1'b0, NONE);
     end
@@ -655,18 +663,11 @@ module tb_kd_cdcomp;
       drive(2, 1'b1, word == 0, -CD_SMALL / 2, case_count, 1'b0, 1'b0, NONE);
     end
     scan_forced_now = 1'b1;
-    scan_use = 1;
-    scan_register_cd = -CD_SMALL / 2;
-    scan_peak = -CD_SMALL - 5;
-    scan_seed = 9;
-    scan_invalid_every = 7;
-    scan_change_time = 0;
-    scan_change_cd = -CD_SMALL / 2;
     begin
       int change;
       // The force drops 20 clocks after the scan ends, which the plan needs to know up front.
       change = 878 + 20;
-      scan_change_time = change;
+      scan_scene(-CD_SMALL / 2, -CD_SMALL - 5, 9, 7, change);
       scan_start_now = 1'b1;
       drive(2, 1'b1, 1'b0, -CD_SMALL / 2, case_count, 1'b0, 1'b0, NONE);
       scan_start_now = 1'b0;
@@ -682,8 +683,33 @@ module tb_kd_cdcomp;
     $display("scan forced: result %0d ps/nm (reference %0d, peak %0d), done after %0d clocks",
              cdcomp_ctrl_scan_result, scan_result_expected, scan_peak, scan_done_time);
     case_count++;
-    if (scans_done != 2) begin
-      fail($sformatf("%0d of 2 scans signalled done on time", scans_done));
+
+    // A scan start in the clock before the flip of a commit cancels that flip, so the marker
+    // word and the ten words after it keep the old set and must stay clear of the cancelled one.
+    case_name[case_count] = "late scan start";
+    scan_origin = NONE;
+    scan_enable_now = 1'b0;
+    scan_forced_now = 1'b0;
+    for (int word = 0; word < 40; word++) begin
+      drive(1, 1'b1, word == 0, CD_SMALL, case_count, 1'b0, 1'b0, NONE);
+    end
+    scan_enable_now = 1'b1;
+    scan_scene(CD_SMALL, CD_SMALL - 3, 13, 0, NONE);
+    for (int word = 0; word < COEF_READ_STAGE - 1; word++) begin
+      drive(1, 1'b1, word == 0, CD_SMALL, case_count, 1'b0, 1'b0, scan_result_expected);
+      word_cd[cycle] = CD_SMALL;
+    end
+    scan_start_now = 1'b1;
+    drive(1, 1'b1, 1'b0, CD_SMALL, case_count, 1'b0, 1'b0, NONE);
+    scan_start_now = 1'b0;
+    for (int word = 1; word < scan_done_time + 40; word++) begin
+      drive(1, 1'b1, 1'b0, CD_SMALL, case_count, 1'b0, 1'b0, NONE);
+    end
+    $display("late scan start: result %0d ps/nm (reference %0d, peak %0d), done after %0d clocks",
+             cdcomp_ctrl_scan_result, scan_result_expected, scan_peak, scan_done_time);
+    case_count++;
+    if (scans_done != 3) begin
+      fail($sformatf("%0d of 3 scans signalled done on time", scans_done));
     end
 
     // Drain
