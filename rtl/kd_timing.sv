@@ -76,7 +76,6 @@ module kd_timing
   // A new CD set restarts an unlocked loop once the last detector window with old bins has
   // passed, so the integrator never keeps what it learnt on bins that were not compensated.
   logic [NEW_SET_DELAY-1:0] timing_new_set_q;
-  logic                     timing_loop_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,9 +84,6 @@ module kd_timing
       timing_new_set_q <= {timing_new_set_q[NEW_SET_DELAY-2:0], cdcomp_timing_bins_new};
     end
   end
-
-  assign timing_loop_restart = ctrl_all_seq.reacquire
-      | (timing_new_set_q[NEW_SET_DELAY-1] & ~timing_ctrl_locked);
 
   // LOOP FILTER AND FINE PHASE
   logic [3:0][WEIGHT_W-1:0] loop_farrow_weight;
@@ -107,7 +103,8 @@ module kd_timing
       .loop_ki_shift     (timing_active_cfg.ki_shift),
       .loop_track        (ctrl_all_seq.timing_track),
       .loop_freeze       (ctrl_all_seq.freeze),
-      .loop_restart      (timing_loop_restart),
+      .loop_reacquire    (ctrl_all_seq.reacquire),
+      .loop_new_set      (timing_new_set_q[NEW_SET_DELAY-1]),
       .loop_out_clkctl   (timing_synth_clkctl),
       .loop_out_locked   (timing_ctrl_locked),
       .loop_farrow_weight(loop_farrow_weight),

@@ -14,7 +14,8 @@ module kd_timing_loop
     input  logic        [         3:0]               loop_ki_shift,
     input  logic                                     loop_track,
     input  logic                                     loop_freeze,
-    input  logic                                     loop_restart,
+    input  logic                                     loop_reacquire,
+    input  logic                                     loop_new_set,      // last mixed window
     output logic signed [CLKCTL_W-1:0]               loop_out_clkctl,
     output logic                                     loop_out_locked,
     output logic        [         3:0][WEIGHT_W-1:0] loop_farrow_weight,
@@ -43,8 +44,11 @@ module kd_timing_loop
   localparam int FINE_W = 12;
 
   // LOOP ACTION
-  // Restart wins over freeze, freeze over stop, and only an update moves the unwrap state.
+  // Restart wins over freeze, freeze over stop, and only an update moves the unwrap state. A new
+  // CD set restarts an unlocked loop only, and the lock test is made here rather than in the
+  // parent so that no path runs from a port of the loop to another.
   logic loop_locked;
+  logic loop_restart;
   logic loop_stop;
   logic loop_clear_lock;
   logic loop_offer;
@@ -55,6 +59,7 @@ module kd_timing_loop
   logic loop_tracking;
   logic loop_count_turns;
 
+  assign loop_restart    = loop_reacquire | (loop_new_set & ~loop_locked);
   assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
   assign loop_clear_lock = loop_restart | loop_stop;
   assign loop_offer      = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)

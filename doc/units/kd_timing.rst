@@ -96,7 +96,8 @@ its outputs and takes its inputs from registers.
      - 4
      - 4
    * - ``kd_timing_loop``
-     - unwrap, PI filter, control word, lock indicator and fine phase
+     - restart rule, unwrap, PI filter, control word, lock indicator, fine phase and its
+       saturation register
      - L1 to L3
      - 1
      - 1
@@ -135,7 +136,9 @@ Each slice registers its own saturation flag. The OR of the 4P flags of each kin
 logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``. ``kd_timing_loop`` registers
 its own event as well, because the integrator clamp only counts when the write is not dropped,
 and without the register the restart, freeze, stop and shift inputs would reach its port through
-logic.
+logic. For the same reason the loop takes the reacquire pulse and the delayed new-set flag and
+forms the restart itself, next to its own lock indicator, instead of taking a restart that
+``kd_timing`` forms from the lock output.
 
 Configuration
 -------------
@@ -535,9 +538,11 @@ run.
    * - control-word clamp, synthesizer model held at word 0 with a slip of 0.1 T/2 per clock
        (3000 ppm scaled by 16/P) in both directions
      - ``timing_synth_clkctl`` is exactly +32767 or -32768 with a saturation event on each of
-       the last 500 of 1000 clocks, and it never steps by more than 32767 between clocks
-     - held from clock 252 and 333
-     - held from clock 193 and 193
+       the last 500 of 1000 clocks, it never steps by more than 32767 between clocks, and the
+       first saturation event comes one clock after the first word at the limit
+     - held from clock 252 and 333, first word at the limit in clocks 179 and 208, first
+       event in 180 and 209
+     - held from clock 193 and 193 (run before the first-event check was added)
    * - restart, closed loop from +20 ppm: a new CD set flagged at clock 150 while unlocked, another
        at clock 1200 while locked, a reacquire pulse at clock 1500
      - exactly two restart clocks, the first at 150 + 20 + WINDOW, control word 0 two clocks

@@ -19,14 +19,15 @@ module kd_timing_checker
     input logic signed [CLKCTL_W-1:0]         timing_synth_clkctl,
     input logic                               timing_ctrl_locked,
     input logic                               timing_ctrl_sat,
-    // Internal restart of the loop, connected by name through the bind
-    input logic                               timing_loop_restart
+    // Internal new-set delay line, connected by name through the bind
+    input logic        [20+256/P-1:0]         timing_new_set_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int METRIC_DEPTH = 22;  // bins to metric
   localparam int WINDOW = 256 / P;  // blocks behind one metric word
   localparam int BINS_HISTORY = METRIC_DEPTH + WINDOW - 1;
+  localparam int NEW_SET_DELAY = 20 + WINDOW;
 
   default clocking @(posedge clk);
   endclocking
@@ -98,6 +99,13 @@ module kd_timing_checker
       {timing_mimo_sb, timing_cdcomp_metric_valid, timing_ctrl_locked, timing_ctrl_sat}
   ));
 
+  // RESTART
+  // The loop forms its restart inside, so the checker takes the rule of the unit note.
+  logic timing_loop_restart;
+
+  assign timing_loop_restart = ctrl_all_seq.reacquire
+      | (timing_new_set_q[NEW_SET_DELAY-1] & ~timing_ctrl_locked);
+
   // The word holds while the sequencer freezes the loops, unless a restart overrides the freeze.
   a_clkctl_freeze :
   assert property ($past(
@@ -122,10 +130,6 @@ module kd_timing_checker
 
   a_restart_unlocks :
   assert property (timing_loop_restart |=> !timing_ctrl_locked);
-
-  // A new CD set never restarts a locked loop.
-  a_restart_cause :
-  assert property (timing_loop_restart |-> ctrl_all_seq.reacquire || !timing_ctrl_locked);
 
 endmodule
 

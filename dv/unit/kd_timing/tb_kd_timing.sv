@@ -783,7 +783,7 @@ module tb_kd_timing;
   int restart_first;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.timing_loop_restart) begin
+    if (rst_n && u_dut.u_loop.loop_restart) begin
       restart_events++;
       if (restart_first < 0) restart_first = restart_clock_now;
     end
