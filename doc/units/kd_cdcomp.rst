@@ -280,7 +280,8 @@ Fill, banks and swap
   unless a decision is taken in that cycle, which is why it sits beside the decisions and not in
   the generator. Each bin slice takes both banks and the select and makes the 2:1 choice ahead of
   its pre-add register, so no path runs from a port of the scan, the generator or a bank slice
-  straight to another port.
+  straight to another port. The select reaches the ``N`` bin slices over a net of
+  ``kd_cdcomp`` with buffers and no other logic.
 * ``cdcomp_timing_bins_new`` is high in cycle ``d + 15``, with the exported bins of the first
   block of the new set, so that kd_timing can restart its acquisition on it.
 * A decision cancels the flip of any earlier decision that has not flipped yet, so only the

@@ -264,15 +264,18 @@ Weaknesses and gaps:
 - A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
   unclocked children inlined, as `make synth` times it) found these modules with a path from
   an input straight to an output, which `make synth` gives no budget and does not time whole:
-  `kd_cdcomp_coef` (`coef_flip` to `coef_read_bank` and `coef_data`), `kd_cdcomp_bank`
-  (`coef_bank_read_bank` to `bank_mult_coef`), `kd_timing_loop` (`loop_enable`,
-  `loop_track`, `loop_freeze`, `loop_restart` and `loop_ki_shift` to `loop_out_sat`),
   `kd_foe_rotate` (`rotate_quadrant_s5` to `rotate_sat_s5`) and `kd_frame_agree` (its lock
   state and settle inputs to `agree_frame_fail` and `agree_frame_loss`). kd_ctrl has such paths
   only at its own APB ports (PSEL, PENABLE, PWRITE and PSTRB to PREADY, PSLVERR, PRDATA and
   the tap window). `make synth` reports these as through paths with 40 % of the period, what
   the two port budgets leave, and they have not been measured since the front end lost its
-  flops. No other module of the P = 16 build has one.
+  flops. No other module of the P = 16 build has one. The same probe found such paths in
+  `kd_cdcomp_coef`, `kd_cdcomp_bank` and `kd_timing_loop`, which are gone from the RTL: the bank
+  select is a register in `kd_cdcomp_scan` and the 2:1 choice sits in the bin slice ahead of
+  its first register, and the loop registers its saturation event and forms its own restart
+  (kd_cdcomp and kd_timing notes). The probe has not been run again. The select still runs
+  from the scan to the N bin slices over a buffered net of `kd_cdcomp`, with no other logic,
+  which `make synth` will list as a through path of `kd_cdcomp` between two cuts.
 - kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
   and interpolator multiplies and the detector's window subtract (B7) each start at a module
   boundary, where the synthesis budget leaves half the period.
