@@ -163,12 +163,13 @@ module kd_timing
   assign timing_mimo_sb = timing_farrow_sb_s2;
 
   // PAD
-  // The padding sits ahead of the resampler, where a word has S samples rather than 2P.
-  kd_smp_t [PAD-1:0][NPOL-1:0][S-1:0] timing_pad_data;
+  // The padding sits ahead of the resampler, where a word has S samples rather than 2P. Its last
+  // register is the input register of each resampler.
+  kd_smp_t [PAD-2:0][NPOL-1:0][S-1:0] timing_pad_data;
 
   always_ff @(posedge clk) begin
     timing_pad_data[0] <= cdcomp_timing_data;
-    for (int stage = 1; stage < PAD; stage++) begin
+    for (int stage = 1; stage < PAD - 1; stage++) begin
       timing_pad_data[stage] <= timing_pad_data[stage-1];
     end
   end
@@ -181,7 +182,7 @@ module kd_timing
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_timing_resamp u_resamp (
         .clk               (clk),
-        .resamp_in_data    (timing_pad_data[PAD-1][pol]),
+        .resamp_in_data    (timing_pad_data[PAD-2][pol]),
         .resamp_out_data_s4(timing_resamp_data_s4[pol]),
         .resamp_out_sat_s4 (timing_resamp_sat_s4[pol])
     );
@@ -190,6 +191,7 @@ module kd_timing
         .WEIGHT_W(WEIGHT_W)
     ) u_farrow (
         .clk               (clk),
+        .rst_n             (rst_n),
         .farrow_in_data    (timing_resamp_data_s4[pol]),
         .farrow_weight     (loop_farrow_weight),
         .farrow_back       (loop_farrow_back),

@@ -5,6 +5,7 @@ module kd_timing_farrow
     parameter int WEIGHT_W = 12
 ) (
     input  logic                           clk,
+    input  logic                           rst_n,
     input  kd_smp_t [T2-1:0]               farrow_in_data,
     input  logic    [   3:0][WEIGHT_W-1:0] farrow_weight,       // taps -1, 0, +1, +2 of the stencil
     input  logic                           farrow_back,         // stencil one sample earlier
@@ -13,6 +14,23 @@ module kd_timing_farrow
 );
 
   localparam int HIST = 4;
+  localparam int ONE = 1024;  // unit weight
+
+  // WEIGHTS
+  // The last register of the weight pipeline sits here, so the weights reach the 2P slices from
+  // flops of this module. It resets to the pure delay, as the rest of the pipeline does.
+  logic [3:0][WEIGHT_W-1:0] farrow_weight_q;
+  logic                     farrow_back_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      farrow_weight_q <= {WEIGHT_W'(0), WEIGHT_W'(0), WEIGHT_W'(ONE), WEIGHT_W'(0)};
+      farrow_back_q   <= 1'b0;
+    end else begin
+      farrow_weight_q <= farrow_weight;
+      farrow_back_q   <= farrow_back;
+    end
+  end
 
   // HISTORY
   kd_smp_t [HIST-1:0]    farrow_hist_data;
@@ -32,8 +50,8 @@ module kd_timing_farrow
     ) u_sample (
         .clk               (clk),
         .sample_in_data    (farrow_window_data[out+HIST:out]),
-        .sample_weight     (farrow_weight),
-        .sample_back       (farrow_back),
+        .sample_weight     (farrow_weight_q),
+        .sample_back       (farrow_back_q),
         .sample_out_data_s2(farrow_out_data_s2[out]),
         .sample_out_sat_s2 (farrow_out_sat_s2[out])
     );

@@ -259,28 +259,30 @@ module kd_timing_loop
   logic signed [SMOOTH_W-1:0] loop_smooth;
   logic signed [ERR_W-1:0]    loop_smooth_error;
   logic signed [ERR_W-1:0]    loop_phase_neg;
-  logic signed [FINE_W-1:0]  loop_phase_w0;
+  logic signed [FINE_W-1:0]  loop_phase;
 
   assign loop_smooth_error = ERR_W'(loop_smooth >>> SMOOTH_SHIFT);
   assign loop_phase_neg    = -(loop_smooth_error >>> 6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_smooth   <= '0;
-      loop_phase_w0 <= '0;
+      loop_smooth <= '0;
+    end else if (loop_restart) begin
+      loop_smooth <= '0;
+    end else if (loop_filter) begin
+      loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
+    end
+  end
+
+  // The clamped phase goes to the first weight stage without a register of its own, because the
+  // last register of the weight pipeline sits in each interpolator.
+  always_comb begin
+    if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
+      loop_phase = FINE_W'(PHASE_ONE / 2);
+    end else if (loop_phase_neg < -ERR_W'(PHASE_ONE / 2)) begin
+      loop_phase = -FINE_W'(PHASE_ONE / 2);
     end else begin
-      if (loop_restart) begin
-        loop_smooth <= '0;
-      end else if (loop_filter) begin
-        loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
-      end
-      if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
-        loop_phase_w0 <= FINE_W'(PHASE_ONE / 2);
-      end else if (loop_phase_neg < -ERR_W'(PHASE_ONE / 2)) begin
-        loop_phase_w0 <= -FINE_W'(PHASE_ONE / 2);
-      end else begin
-        loop_phase_w0 <= FINE_W'(loop_phase_neg);
-      end
+      loop_phase = FINE_W'(loop_phase_neg);
     end
   end
 
@@ -291,7 +293,7 @@ module kd_timing_loop
   ) u_weights (
       .clk             (clk),
       .rst_n           (rst_n),
-      .weights_phase   (loop_phase_w0),
+      .weights_phase   (loop_phase),
       .weights_out     (loop_farrow_weight),
       .weights_out_back(loop_farrow_back)
   );

@@ -31,15 +31,19 @@ module kd_timing_resamp
     $error("RESAMP_COEF phases p and 7 - p are not mirror images");
   end
 
-  // HISTORY
+  // INPUT AND HISTORY
+  // The last pad register of the unit sits here, so the slices read flops of this module and
+  // never its input port.
+  kd_smp_t [     S-1:0] resamp_in_data_s0;
   kd_smp_t [  HIST-1:0] resamp_hist_data_s0;
   kd_smp_t [HIST+S-1:0] resamp_window_data;
 
   always_ff @(posedge clk) begin
-    resamp_hist_data_s0 <= resamp_in_data[S-1:S-HIST];
+    resamp_in_data_s0   <= resamp_in_data;
+    resamp_hist_data_s0 <= resamp_in_data_s0[S-1:S-HIST];
   end
 
-  assign resamp_window_data = {resamp_in_data, resamp_hist_data_s0};
+  assign resamp_window_data = {resamp_in_data_s0, resamp_hist_data_s0};
 
   // OUTPUT SLICES
   // Output m takes phase 5m mod 8 and input samples floor(5m/8) - j of the extended window.

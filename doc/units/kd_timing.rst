@@ -34,7 +34,9 @@ Pipeline
      -
      - 25
 
-The padding sits ahead of the resampler, where a word is S samples wide rather than 2P. The
+The padding sits ahead of the resampler, where a word is S samples wide rather than 2P. Its last
+register is the input register of each resampler, so the resampler slices read flops of their
+own parent and not its input port. The
 output sideband is the input sideband delayed by 16 clocks, except that ``clean`` is the AND of
 the clean bits of the word and of the word before it, because both the resampler (15 samples of
 history) and the interpolator (4 samples of history, all from the same previous input word) reach
@@ -61,8 +63,9 @@ its outputs and takes its inputs from registers.
      - 1
      - 1
    * - ``kd_timing_resamp``
-     - resampler of one polarization, 15 samples of history and the output slices
-     - resampler 1 to 4
+     - resampler of one polarization, the last pad register, 15 samples of history and the
+       output slices
+     - pad 10, resampler 1 to 4
      - 2
      - 2
    * - ``kd_timing_resamp_sample``
@@ -71,8 +74,9 @@ its outputs and takes its inputs from registers.
      - 64
      - 512
    * - ``kd_timing_farrow``
-     - interpolator of one polarization, 4 samples of history and the output slices
-     - interpolator 1 and 2
+     - interpolator of one polarization, the last weight register, 4 samples of history and the
+       output slices
+     - W8, interpolator 1 and 2
      - 2
      - 2
    * - ``kd_timing_farrow_sample``
@@ -211,9 +215,11 @@ seven registered stages (W1 to W7) with these integer operations:
    w1 = 1024 - w0 - w2 - w3
 
 The weights sum to exactly 1024, and ``mu = 0`` gives ``w = (0, 1024, 0, 0)``, a pure delay of
-two samples. After reset the weight pipeline holds that set. The phase reaches the data
-multipliers seven clocks after it is formed, and a word always uses one weight set for all of
-its samples.
+two samples. After reset the weight pipeline holds that set. The phase is formed from ``sm``
+without a register, and a copy of the weights is registered once more in each interpolator (W8),
+so that they reach the 2P interpolator slices from flops of that module. The weights therefore
+reach the data multipliers eight clocks after the ``sm`` value they come from, and a word always
+uses one weight set for all of its samples.
 
 At ``|mu|`` = 512 the cubic stencil loses about 1.1 dB at the passband edge. In tracking the
 fine phase returns to zero, where the interpolator is flat.
@@ -394,7 +400,7 @@ Fine phase. The same ``err`` is smoothed and fed forward:
 .. code-block:: text
 
    sm = sm - (sm >>> 5) + err                           (on every update, 25-bit)
-   mu = clamp(-((sm >>> 5) >>> 6), -512, 512)           (registered every clock)
+   mu = clamp(-((sm >>> 5) >>> 6), -512, 512)           (every clock, from sm as it stands)
 
 The smoothed error goes to zero as the loop settles, so the fine phase returns to zero. Because
 the interpolator and the PLL take the same combined error, the COG steer moves both together and

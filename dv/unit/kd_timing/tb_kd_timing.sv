@@ -447,7 +447,7 @@ module tb_kd_timing;
       if (trace && clock % 16 == 0) begin
         $display("clock %0d phase %0.3f clkctl %0d ted %0d turns %0d err %0d fine %0d locked %0d",
                  clock, tbt_phase(), timing_synth_clkctl, u_dut.u_ted.ted_loop_error,
-                 u_dut.u_loop.loop_turns, u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_phase_w0,
+                 u_dut.u_loop.loop_turns, u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_phase,
                  timing_ctrl_locked, " metric %0d weak %0d", timing_cdcomp_metric,
                  u_dut.u_ted.ted_weak_b22);
       end
@@ -474,7 +474,7 @@ module tb_kd_timing;
       end
       if (clock >= clocks - tail) begin
         sum_clkctl += real'(u_dut.u_loop.loop_acc) / 4194304.0;
-        sum_fine += real'(u_dut.u_loop.loop_phase_w0);
+        sum_fine += real'(u_dut.u_loop.loop_phase);
         sum_cog += cog_state;
         n_clkctl++;
         n_fine++;
