@@ -472,9 +472,9 @@ The lock judgement is:
 - otherwise the count goes to 0,
 - ``f >> 5`` at 13107 or more: the lock indicator is cleared.
 
-``timing_synth_clkctl`` and ``mu`` are registered in every clock from ``acc``, ``prop`` and
-``sm``. After a restart in clock ``u`` both are 0 from clock ``u + 2``. A stop or a freeze leaves
-both where they were.
+``timing_synth_clkctl`` is registered in every clock from ``acc`` and ``prop``, and ``mu`` is
+formed in every clock from ``sm``. After a restart in clock ``u`` the word is 0 from clock
+``u + 2`` and ``mu`` from clock ``u + 1``. A stop or a freeze leaves both where they were.
 
 New CD set. kd_cdcomp raises ``cdcomp_timing_bins_new`` with the first bins block of every new
 coefficient set, so with every bank flip, both for a commit and for each hypothesis of the blind

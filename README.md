@@ -70,7 +70,7 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has given figures for two units so far.
+times it before placement; it has given figures for three units so far.
 
 ## Layout
 
@@ -174,12 +174,14 @@ gets only what its two budgets leave, so it is listed apart and is neither a pas
 |---|---|---|---|---|
 | kd_demap | 1,144,282 | +162 ps (kd_demap_symbol) | none | `make synth` |
 | kd_ctrl | 54,762 | +651 ps (kd_ctrl_seq) | -562 ps (kd_ctrl_counter, increment to next value) | `make synth` UNITS=kd_ctrl |
-| kd_ingest, kd_foe, kd_timing, kd_frame | failed (stopped) | | | `make synth` |
+| kd_timing, before its through paths were registered | 6,543,382 | +167 ps (kd_timing_loop) | -1,095 ps (kd_timing_loop, `loop_ki_shift` to `loop_out_sat`) | `make synth` UNITS=kd_timing |
+| kd_ingest, kd_foe, kd_frame | failed (stopped) | | | `make synth` |
 | kd_cdcomp, kd_mimo, kd_adapt, kd_cpr, kd_dgd | not run | | | `make synth` |
 
 The runs were made on a shared machine while other builds ran. kd_ingest and kd_foe were killed
 when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
-after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, was stopped after
+after 101 minutes at 16 GB. A later kd_timing run, of its slice form, finished in 673 s with a
+peak of 2.9 GB. A second kd_foe run, mostly alone on the machine, was stopped after
 53 minutes, still before cell mapping. kd_ingest and kd_foe have since been split into slice
 modules (their unit notes list them) and have not been synthesized again. kd_ctrl's read word is registered in the APB setup phase, so its
 PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
@@ -229,8 +231,8 @@ Targets not measured or not met:
 - The adaptive accuracy tests acquire in 4,046 and 4,175 clocks after one reacquisition each, at
   14.39 dB with the CD register at 0 and the scan off, so acquisition at the accuracy SNR can
   exceed 4,096 clocks. acq_time, which meets the acquisition target, runs at 30 dB.
-- Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
-  table above).
+- Synthesis and timing of every unit at P = 128: figures for kd_demap, kd_ctrl and kd_timing
+  only (see the table above).
 
 Weaknesses and gaps:
 
@@ -276,9 +278,13 @@ Weaknesses and gaps:
   (kd_cdcomp and kd_timing notes). The probe has not been run again. The select still runs
   from the scan to the N bin slices over a buffered net of `kd_cdcomp`, with no other logic,
   which `make synth` will list as a through path of `kd_cdcomp` between two cuts.
-- kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
-  and interpolator multiplies and the detector's window subtract (B7) each start at a module
-  boundary, where the synthesis budget leaves half the period.
+- `make synth` of kd_timing met every register path but listed through paths in
+  `kd_timing_loop` (-1,095 ps, the saturation event), in `kd_timing` (-126 ps, the restart
+  formed from the loop's lock output), in `kd_timing_farrow` (-205 ps, the weights buffered out
+  to the slices), in `kd_timing_resamp` (-179 ps, the input word buffered out to the slices) and
+  in `kd_timing_ted` (-95 ps, a buffered wire with no cells). The first four are registered at
+  one end since (kd_timing note), and kd_timing has not been synthesized again. The detector
+  input still reaches its pair slices over a buffered net of `kd_timing_ted`.
 - The DGD engine is measured on synthetic tap sets and on the static taps of the monitors test,
   not on a set the adaptive equalizer converged to.
 - The pilot sums of the noise estimate can wrap when a window runs past its
