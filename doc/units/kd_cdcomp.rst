@@ -471,23 +471,46 @@ hold 32 different bodies. The lanes also share the CD and bias registers, and a 
 would cut the multiply and the three-operand phase add away from them. ``kd_cdcomp_scan`` is
 control and holds no repeated datapath.
 
-Two of the slices were run alone through the synthesis and timing script of ``make synth``
+Some of the modules were run alone through the synthesis and timing script of ``make synth``
 (``syn/synth.sh 128 DIR MODULE``) at ``P = 128``, before placement at the slow corner. The
 script prints no summary for a module without submodules, so the figures are read from its
-``stat.txt`` and ``timing.txt``. The unit as a whole has not been synthesized since the split.
+``stat.txt`` and ``timing.txt``. A module run alone gives its own ports the unit budget of 30 %,
+so its slack is 521 ps better than that of the same module inside the unit, where its ports get
+half the period. Its submodules get the half period as usual. The unit as a whole has not been
+synthesized since the split. The rows below the first two are from the tree with the bank select
+in the scan and the bin slice.
 
 .. list-table::
    :header-rows: 1
 
-   * - slice
+   * - module
      - cells
-     - worst slack
-   * - ``kd_cdcomp_bin``
+     - worst register path slack
+     - through paths
+   * - ``kd_cdcomp_bin``, before the bank select moved in
      - 7,817
      - +981 ps (from the FFT bin input)
+     -
    * - ``kd_cdcomp_coef_lookup``
      - 779
      - +1,164 ps
+     -
+   * - ``kd_cdcomp_bin``
+     - 7,853
+     - +969 ps (from the FFT bin input)
+     - none
+   * - ``kd_cdcomp_bank``
+     - 178
+     - +1,528 ps
+     - none
+   * - ``kd_cdcomp_scan``
+     - 1,730
+     - +1,159 ps
+     - none
+   * - ``kd_cdcomp_coef`` with its 256 banks and 32 lookups
+     - 129,630
+     - +617 ps (a lookup slice)
+     - -136 ps, a wire from a lookup slice to its bank slices with one buffer and no logic
 
 The saturation flags of the output samples are reduced in the register after the keep slices
 (``OUT_STAGES`` is at least 5 at every ``P``). The flags of the bins are registers in the bin

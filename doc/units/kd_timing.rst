@@ -144,6 +144,13 @@ logic. For the same reason the loop takes the reacquire pulse and the delayed ne
 forms the restart itself, next to its own lock indicator, instead of taking a restart that
 ``kd_timing`` forms from the lock output.
 
+``kd_timing_loop`` was run alone through the synthesis and timing script of ``make synth``
+(``syn/synth.sh 128 DIR kd_timing_loop``) at ``P = 128`` in its present form, which gives its own
+ports the unit budget of 30 % and its weights submodule half the period. It has 5,834 cells
+with the weights, its worst register path has +684 ps (from ``loop_ki_shift``) and the weights
++1,148 ps. The only path from an input straight to an output is the wire from the weights to
+``loop_farrow_weight``, with no cells. The unit has not been synthesized again.
+
 Configuration
 -------------
 
