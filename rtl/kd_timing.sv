@@ -76,7 +76,6 @@ module kd_timing
   // A new CD set restarts an unlocked loop once the last detector window with old bins has
   // passed, so the integrator never keeps what it learnt on bins that were not compensated.
   logic [NEW_SET_DELAY-1:0] timing_new_set_q;
-  logic                     timing_loop_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,9 +84,6 @@ module kd_timing
       timing_new_set_q <= {timing_new_set_q[NEW_SET_DELAY-2:0], cdcomp_timing_bins_new};
     end
   end
-
-  assign timing_loop_restart = ctrl_all_seq.reacquire
-      | (timing_new_set_q[NEW_SET_DELAY-1] & ~timing_ctrl_locked);
 
   // LOOP FILTER AND FINE PHASE
   logic [3:0][WEIGHT_W-1:0] loop_farrow_weight;
@@ -107,7 +103,8 @@ module kd_timing
       .loop_ki_shift     (timing_active_cfg.ki_shift),
       .loop_track        (ctrl_all_seq.timing_track),
       .loop_freeze       (ctrl_all_seq.freeze),
-      .loop_restart      (timing_loop_restart),
+      .loop_reacquire    (ctrl_all_seq.reacquire),
+      .loop_new_set      (timing_new_set_q[NEW_SET_DELAY-1]),
       .loop_out_clkctl   (timing_synth_clkctl),
       .loop_out_locked   (timing_ctrl_locked),
       .loop_farrow_weight(loop_farrow_weight),
@@ -166,12 +163,13 @@ module kd_timing
   assign timing_mimo_sb = timing_farrow_sb_s2;
 
   // PAD
-  // The padding sits ahead of the resampler, where a word has S samples rather than 2P.
-  kd_smp_t [PAD-1:0][NPOL-1:0][S-1:0] timing_pad_data;
+  // The padding sits ahead of the resampler, where a word has S samples rather than 2P. Its last
+  // register is the input register of each resampler.
+  kd_smp_t [PAD-2:0][NPOL-1:0][S-1:0] timing_pad_data;
 
   always_ff @(posedge clk) begin
     timing_pad_data[0] <= cdcomp_timing_data;
-    for (int stage = 1; stage < PAD; stage++) begin
+    for (int stage = 1; stage < PAD - 1; stage++) begin
       timing_pad_data[stage] <= timing_pad_data[stage-1];
     end
   end
@@ -184,7 +182,7 @@ module kd_timing
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_timing_resamp u_resamp (
         .clk               (clk),
-        .resamp_in_data    (timing_pad_data[PAD-1][pol]),
+        .resamp_in_data    (timing_pad_data[PAD-2][pol]),
         .resamp_out_data_s4(timing_resamp_data_s4[pol]),
         .resamp_out_sat_s4 (timing_resamp_sat_s4[pol])
     );
@@ -193,6 +191,7 @@ module kd_timing
         .WEIGHT_W(WEIGHT_W)
     ) u_farrow (
         .clk               (clk),
+        .rst_n             (rst_n),
         .farrow_in_data    (timing_resamp_data_s4[pol]),
         .farrow_weight     (loop_farrow_weight),
         .farrow_back       (loop_farrow_back),

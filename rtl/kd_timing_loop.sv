@@ -14,7 +14,8 @@ module kd_timing_loop
     input  logic        [         3:0]               loop_ki_shift,
     input  logic                                     loop_track,
     input  logic                                     loop_freeze,
-    input  logic                                     loop_restart,
+    input  logic                                     loop_reacquire,
+    input  logic                                     loop_new_set,      // last mixed window
     output logic signed [CLKCTL_W-1:0]               loop_out_clkctl,
     output logic                                     loop_out_locked,
     output logic        [         3:0][WEIGHT_W-1:0] loop_farrow_weight,
@@ -43,8 +44,11 @@ module kd_timing_loop
   localparam int FINE_W = 12;
 
   // LOOP ACTION
-  // Restart wins over freeze, freeze over stop, and only an update moves the unwrap state.
+  // Restart wins over freeze, freeze over stop, and only an update moves the unwrap state. A new
+  // CD set restarts an unlocked loop only, and the lock test is made here rather than in the
+  // parent so that no path runs from a port of the loop to another.
   logic loop_locked;
+  logic loop_restart;
   logic loop_stop;
   logic loop_clear_lock;
   logic loop_offer;
@@ -55,6 +59,7 @@ module kd_timing_loop
   logic loop_tracking;
   logic loop_count_turns;
 
+  assign loop_restart    = loop_reacquire | (loop_new_set & ~loop_locked);
   assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
   assign loop_clear_lock = loop_restart | loop_stop;
   assign loop_offer      = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
@@ -254,28 +259,30 @@ module kd_timing_loop
   logic signed [SMOOTH_W-1:0] loop_smooth;
   logic signed [ERR_W-1:0]    loop_smooth_error;
   logic signed [ERR_W-1:0]    loop_phase_neg;
-  logic signed [FINE_W-1:0]  loop_phase_w0;
+  logic signed [FINE_W-1:0]  loop_phase;
 
   assign loop_smooth_error = ERR_W'(loop_smooth >>> SMOOTH_SHIFT);
   assign loop_phase_neg    = -(loop_smooth_error >>> 6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_smooth   <= '0;
-      loop_phase_w0 <= '0;
+      loop_smooth <= '0;
+    end else if (loop_restart) begin
+      loop_smooth <= '0;
+    end else if (loop_filter) begin
+      loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
+    end
+  end
+
+  // The clamped phase goes to the first weight stage without a register of its own, because the
+  // last register of the weight pipeline sits in each interpolator.
+  always_comb begin
+    if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
+      loop_phase = FINE_W'(PHASE_ONE / 2);
+    end else if (loop_phase_neg < -ERR_W'(PHASE_ONE / 2)) begin
+      loop_phase = -FINE_W'(PHASE_ONE / 2);
     end else begin
-      if (loop_restart) begin
-        loop_smooth <= '0;
-      end else if (loop_filter) begin
-        loop_smooth <= loop_smooth - SMOOTH_W'(loop_smooth_error) + SMOOTH_W'(loop_error_l1);
-      end
-      if (loop_phase_neg > ERR_W'(PHASE_ONE / 2)) begin
-        loop_phase_w0 <= FINE_W'(PHASE_ONE / 2);
-      end else if (loop_phase_neg < -ERR_W'(PHASE_ONE / 2)) begin
-        loop_phase_w0 <= -FINE_W'(PHASE_ONE / 2);
-      end else begin
-        loop_phase_w0 <= FINE_W'(loop_phase_neg);
-      end
+      loop_phase = FINE_W'(loop_phase_neg);
     end
   end
 
@@ -286,12 +293,20 @@ module kd_timing_loop
   ) u_weights (
       .clk             (clk),
       .rst_n           (rst_n),
-      .weights_phase   (loop_phase_w0),
+      .weights_phase   (loop_phase),
       .weights_out     (loop_farrow_weight),
       .weights_out_back(loop_farrow_back)
   );
 
   // SATURATION EVENTS
-  assign loop_out_sat = (loop_filter & loop_acc_sat) | loop_word_sat;
+  // Registered so that no path runs from the loop controls to the port, which puts the loop's
+  // events one clock behind the clamps that cause them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_out_sat <= 1'b0;
+    end else begin
+      loop_out_sat <= (loop_filter & loop_acc_sat) | loop_word_sat;
+    end
+  end
 
 endmodule

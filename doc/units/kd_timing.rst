@@ -34,7 +34,9 @@ Pipeline
      -
      - 25
 
-The padding sits ahead of the resampler, where a word is S samples wide rather than 2P. The
+The padding sits ahead of the resampler, where a word is S samples wide rather than 2P. Its last
+register is the input register of each resampler, so the resampler slices read flops of their
+own parent and not its input port. The
 output sideband is the input sideband delayed by 16 clocks, except that ``clean`` is the AND of
 the clean bits of the word and of the word before it, because both the resampler (15 samples of
 history) and the interpolator (4 samples of history, all from the same previous input word) reach
@@ -61,8 +63,9 @@ its outputs and takes its inputs from registers.
      - 1
      - 1
    * - ``kd_timing_resamp``
-     - resampler of one polarization, 15 samples of history and the output slices
-     - resampler 1 to 4
+     - resampler of one polarization, the last pad register, 15 samples of history and the
+       output slices
+     - pad 10, resampler 1 to 4
      - 2
      - 2
    * - ``kd_timing_resamp_sample``
@@ -71,8 +74,9 @@ its outputs and takes its inputs from registers.
      - 64
      - 512
    * - ``kd_timing_farrow``
-     - interpolator of one polarization, 4 samples of history and the output slices
-     - interpolator 1 and 2
+     - interpolator of one polarization, the last weight register, 4 samples of history and the
+       output slices
+     - W8, interpolator 1 and 2
      - 2
      - 2
    * - ``kd_timing_farrow_sample``
@@ -96,7 +100,8 @@ its outputs and takes its inputs from registers.
      - 4
      - 4
    * - ``kd_timing_loop``
-     - unwrap, PI filter, control word, lock indicator and fine phase
+     - restart rule, unwrap, PI filter, control word, lock indicator, fine phase and its
+       saturation register
      - L1 to L3
      - 1
      - 1
@@ -132,7 +137,19 @@ The window sum, the normalizations, the determinant, the CORDIC and the metric w
 correlations at every P and stay in ``kd_timing_ted``.
 
 Each slice registers its own saturation flag. The OR of the 4P flags of each kind is the only
-logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``.
+logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``. ``kd_timing_loop`` registers
+its own event as well, because the integrator clamp only counts when the write is not dropped,
+and without the register the restart, freeze, stop and shift inputs would reach its port through
+logic. For the same reason the loop takes the reacquire pulse and the delayed new-set flag and
+forms the restart itself, next to its own lock indicator, instead of taking a restart that
+``kd_timing`` forms from the lock output.
+
+``kd_timing_loop`` was run alone through the synthesis and timing script of ``make synth``
+(``syn/synth.sh 128 DIR kd_timing_loop``) at ``P = 128`` in its present form, which gives its own
+ports the unit budget of 30 % and its weights submodule half the period. It has 5,834 cells
+with the weights, its worst register path has +684 ps (from ``loop_ki_shift``) and the weights
++1,148 ps. The only path from an input straight to an output is the wire from the weights to
+``loop_farrow_weight``, with no cells. The unit has not been synthesized again.
 
 Configuration
 -------------
@@ -205,9 +222,11 @@ seven registered stages (W1 to W7) with these integer operations:
    w1 = 1024 - w0 - w2 - w3
 
 The weights sum to exactly 1024, and ``mu = 0`` gives ``w = (0, 1024, 0, 0)``, a pure delay of
-two samples. After reset the weight pipeline holds that set. The phase reaches the data
-multipliers seven clocks after it is formed, and a word always uses one weight set for all of
-its samples.
+two samples. After reset the weight pipeline holds that set. The phase is formed from ``sm``
+without a register, and a copy of the weights is registered once more in each interpolator (W8),
+so that they reach the 2P interpolator slices from flops of that module. The weights therefore
+reach the data multipliers eight clocks after the ``sm`` value they come from, and a word always
+uses one weight set for all of its samples.
 
 At ``|mu|`` = 512 the cubic stencil loses about 1.1 dB at the passband edge. In tracking the
 fine phase returns to zero, where the interpolator is flat.
@@ -388,14 +407,16 @@ Fine phase. The same ``err`` is smoothed and fed forward:
 .. code-block:: text
 
    sm = sm - (sm >>> 5) + err                           (on every update, 25-bit)
-   mu = clamp(-((sm >>> 5) >>> 6), -512, 512)           (registered every clock)
+   mu = clamp(-((sm >>> 5) >>> 6), -512, 512)           (every clock, from sm as it stands)
 
 The smoothed error goes to zero as the loop settles, so the fine phase returns to zero. Because
 the interpolator and the PLL take the same combined error, the COG steer moves both together and
 the interpolator never has to hold it on its own.
 
 Saturation events (``timing_ctrl_sat``, one per clock): resampler or interpolator output clamp on
-a valid word, integrator clamp and control-word clamp.
+a valid word, integrator clamp and control-word clamp. An integrator clamp on the write at the
+end of clock ``t``, or a control word clamped at the end of ``t`` (the word on
+``timing_synth_clkctl`` in ``t + 1``), shows on ``timing_ctrl_sat`` in clock ``t + 2``.
 
 Loop control
 ------------
@@ -458,9 +479,9 @@ The lock judgement is:
 - otherwise the count goes to 0,
 - ``f >> 5`` at 13107 or more: the lock indicator is cleared.
 
-``timing_synth_clkctl`` and ``mu`` are registered in every clock from ``acc``, ``prop`` and
-``sm``. After a restart in clock ``u`` both are 0 from clock ``u + 2``. A stop or a freeze leaves
-both where they were.
+``timing_synth_clkctl`` is registered in every clock from ``acc`` and ``prop``, and ``mu`` is
+formed in every clock from ``sm``. After a restart in clock ``u`` the word is 0 from clock
+``u + 2`` and ``mu`` from clock ``u + 1``. A stop or a freeze leaves both where they were.
 
 New CD set. kd_cdcomp raises ``cdcomp_timing_bins_new`` with the first bins block of every new
 coefficient set, so with every bank flip, both for a commit and for each hypothesis of the blind
@@ -530,9 +551,11 @@ run.
    * - control-word clamp, synthesizer model held at word 0 with a slip of 0.1 T/2 per clock
        (3000 ppm scaled by 16/P) in both directions
      - ``timing_synth_clkctl`` is exactly +32767 or -32768 with a saturation event on each of
-       the last 500 of 1000 clocks, and it never steps by more than 32767 between clocks
-     - held from clock 252 and 333
-     - held from clock 193 and 193
+       the last 500 of 1000 clocks, it never steps by more than 32767 between clocks, and the
+       first saturation event comes one clock after the first word at the limit
+     - held from clock 252 and 333, first word at the limit in clocks 179 and 208, first
+       event in 180 and 209
+     - held from clock 193 and 193 (run before the first-event check was added)
    * - restart, closed loop from +20 ppm: a new CD set flagged at clock 150 while unlocked, another
        at clock 1200 while locked, a reacquire pulse at clock 1500
      - exactly two restart clocks, the first at 150 + 20 + WINDOW, control word 0 two clocks

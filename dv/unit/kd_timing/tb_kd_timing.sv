@@ -447,7 +447,7 @@ module tb_kd_timing;
       if (trace && clock % 16 == 0) begin
         $display("clock %0d phase %0.3f clkctl %0d ted %0d turns %0d err %0d fine %0d locked %0d",
                  clock, tbt_phase(), timing_synth_clkctl, u_dut.u_ted.ted_loop_error,
-                 u_dut.u_loop.loop_turns, u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_phase_w0,
+                 u_dut.u_loop.loop_turns, u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_phase,
                  timing_ctrl_locked, " metric %0d weak %0d", timing_cdcomp_metric,
                  u_dut.u_ted.ted_weak_b22);
       end
@@ -474,7 +474,7 @@ module tb_kd_timing;
       end
       if (clock >= clocks - tail) begin
         sum_clkctl += real'(u_dut.u_loop.loop_acc) / 4194304.0;
-        sum_fine += real'(u_dut.u_loop.loop_phase_w0);
+        sum_fine += real'(u_dut.u_loop.loop_phase);
         sum_cog += cog_state;
         n_clkctl++;
         n_fine++;
@@ -625,6 +625,7 @@ module tb_kd_timing;
     int held_from = 0;
     int fails = 0;
     int off_limit = 0, no_event = 0, worst_step = 0;
+    int first_limit = -1, first_event = -1;
     int kp_saved = kp_shift, ki_saved = ki_shift;
 
     reset_dut();
@@ -647,6 +648,8 @@ module tb_kd_timing;
         fails++;
       end
       if (word != expect_word) held_from = clock + 1;
+      if (word == expect_word && first_limit < 0) first_limit = clock;
+      if (timing_ctrl_sat && first_event < 0) first_event = clock;
       if (clock >= CLAMP_CLOCKS - CLAMP_HOLD) begin
         if (word != expect_word) off_limit++;
         if (!timing_ctrl_sat) no_event++;
@@ -667,6 +670,14 @@ module tb_kd_timing;
     end
     if (no_event != 0) begin
       $display("ERROR: no saturation event on %0d clamped clocks", no_event);
+      fails++;
+    end
+
+    // The loop registers its event, so it follows the first clamped word by one clock.
+    $display("clamp %0.0f ppm: word first at the limit in clock %0d, first saturation event in %0d",
+             ppm * 1.0e6, first_limit, first_event);
+    if (first_limit < 0 || first_event != first_limit + 1) begin
+      $display("ERROR: first saturation event is not one clock after the first clamped word");
       fails++;
     end
     errors += fails;
@@ -772,7 +783,7 @@ module tb_kd_timing;
   int restart_first;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.timing_loop_restart) begin
+    if (rst_n && u_dut.u_loop.loop_restart) begin
       restart_events++;
       if (restart_first < 0) restart_first = restart_clock_now;
     end

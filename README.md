@@ -70,7 +70,7 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has given figures for two units so far.
+times it before placement; it has given figures for three units so far.
 
 ## Layout
 
@@ -189,12 +189,14 @@ gets only what its two budgets leave, so it is listed apart and is neither a pas
 |---|---|---|---|---|
 | kd_demap | 1,144,282 | +162 ps (kd_demap_symbol) | none | `make synth` |
 | kd_ctrl | 54,762 | +651 ps (kd_ctrl_seq) | -562 ps (kd_ctrl_counter, increment to next value) | `make synth` UNITS=kd_ctrl |
-| kd_ingest, kd_foe, kd_timing, kd_frame | failed (stopped) | | | `make synth` |
+| kd_timing, before its through paths were registered | 6,543,382 | +167 ps (kd_timing_loop) | -1,095 ps (kd_timing_loop, `loop_ki_shift` to `loop_out_sat`) | `make synth` UNITS=kd_timing |
+| kd_ingest, kd_foe, kd_frame | failed (stopped) | | | `make synth` |
 | kd_cdcomp, kd_mimo, kd_adapt, kd_cpr, kd_dgd | not run | | | `make synth` |
 
 The runs were made on a shared machine while other builds ran. kd_ingest and kd_foe were killed
 when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
-after 101 minutes at 16 GB. A second kd_foe run, mostly alone on the machine, was stopped after
+after 101 minutes at 16 GB. A later kd_timing run, of its slice form, finished in 673 s with a
+peak of 2.9 GB. A second kd_foe run, mostly alone on the machine, was stopped after
 53 minutes, still before cell mapping. kd_ingest and kd_foe have since been split into slice
 modules (their unit notes list them) and have not been synthesized again. kd_mimo and kd_adapt
 are split the same way and have not been through `make synth` either. kd_ctrl's read word is registered in the APB setup phase, so its
@@ -338,18 +340,25 @@ Weaknesses and gaps:
 - A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
   unclocked children inlined, as `make synth` times it) found these modules with a path from
   an input straight to an output, which `make synth` gives no budget and does not time whole:
-  `kd_cdcomp_coef` (`coef_flip` to `coef_read_bank` and `coef_data`), `kd_cdcomp_bank`
-  (`coef_bank_read_bank` to `bank_mult_coef`), `kd_timing_loop` (`loop_enable`,
-  `loop_track`, `loop_freeze`, `loop_restart` and `loop_ki_shift` to `loop_out_sat`),
   `kd_foe_rotate` (`rotate_quadrant_s5` to `rotate_sat_s5`) and `kd_frame_agree` (its lock
   state and settle inputs to `agree_frame_fail` and `agree_frame_loss`). kd_ctrl has such paths
   only at its own APB ports (PSEL, PENABLE, PWRITE and PSTRB to PREADY, PSLVERR, PRDATA and
   the tap window). `make synth` reports these as through paths with 40 % of the period, what
   the two port budgets leave, and they have not been measured since the front end lost its
-  flops. No other module of the P = 16 build has one.
-- kd_timing has not been through `make synth` in its slice form (kd_timing note). The resampler
-  and interpolator multiplies and the detector's window subtract (B7) each start at a module
-  boundary, where the synthesis budget leaves half the period.
+  flops. No other module of the P = 16 build has one. The same probe found such paths in
+  `kd_cdcomp_coef`, `kd_cdcomp_bank` and `kd_timing_loop`, which are gone from the RTL: the bank
+  select is a register in `kd_cdcomp_scan` and the 2:1 choice sits in the bin slice ahead of
+  its first register, and the loop registers its saturation event and forms its own restart
+  (kd_cdcomp and kd_timing notes). The probe has not been run again. The select still runs
+  from the scan to the N bin slices over a buffered net of `kd_cdcomp`, with no other logic,
+  which `make synth` will list as a through path of `kd_cdcomp` between two cuts.
+- `make synth` of kd_timing met every register path but listed through paths in
+  `kd_timing_loop` (-1,095 ps, the saturation event), in `kd_timing` (-126 ps, the restart
+  formed from the loop's lock output), in `kd_timing_farrow` (-205 ps, the weights buffered out
+  to the slices), in `kd_timing_resamp` (-179 ps, the input word buffered out to the slices) and
+  in `kd_timing_ted` (-95 ps, a buffered wire with no cells). The first four are registered at
+  one end since (kd_timing note), and kd_timing has not been synthesized again. The detector
+  input still reaches its pair slices over a buffered net of `kd_timing_ted`.
 - The DGD engine meets its limit on synthetic tap sets and on the static taps of the monitors
   test, but not on adapted taps at P = 128 (`adapt_dgd` above). An earlier form of the test at
   P = 16 (0.5 T of DGD) read -0.013 T under DD, inside the note's 0.025 T.
