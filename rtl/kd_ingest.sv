@@ -65,7 +65,6 @@ module kd_ingest
     if (!rst_n) begin
       cfg_active <= INGEST_CFG_RESET;
     end else if (adc_ingest_sb.commit) begin
-      cfg_active.deskew        <= ctrl_all_cfg.deskew;
       cfg_active.iq_skew       <= ctrl_all_cfg.iq_skew;
       cfg_active.dc_enable     <= ctrl_all_cfg.dc_enable;
       cfg_active.agc_enable    <= ctrl_all_cfg.agc_enable;
@@ -79,15 +78,16 @@ module kd_ingest
 
   // STAGE COPIES
   // Each field changes when the marker word reaches the stage that uses it, so every word is
-  // processed under one configuration.
+  // processed under one configuration. IQ_ENABLE and the AGC target and shift are copied a stage
+  // early because the slices register them once more.
   coef_t [NLANE-1:0][2*SKEW_SIDE:0] cfg_coef_s2;
   logic                             cfg_dc_enable_s4;
   logic                             cfg_agc_enable_s5;
-  logic                             cfg_iq_enable_s7;
+  logic                             cfg_iq_enable_s6;
   logic  [     15:0]                cfg_los_threshold_s7;
   logic  [     15:0]                cfg_los_count_s11;
-  logic  [     15:0]                cfg_agc_target_s13;
-  logic  [      3:0]                cfg_agc_shift_s13;
+  logic  [     15:0]                cfg_agc_target_s12;
+  logic  [      3:0]                cfg_agc_shift_s12;
 
   function automatic int skew_row(input logic [6:0] field);
     automatic int value = int'(signed'(field));
@@ -105,11 +105,11 @@ module kd_ingest
       end
       cfg_dc_enable_s4     <= INGEST_CFG_RESET.dc_enable;
       cfg_agc_enable_s5    <= INGEST_CFG_RESET.agc_enable;
-      cfg_iq_enable_s7     <= INGEST_CFG_RESET.iq_enable;
+      cfg_iq_enable_s6     <= INGEST_CFG_RESET.iq_enable;
       cfg_los_threshold_s7 <= INGEST_CFG_RESET.los_threshold;
       cfg_los_count_s11    <= INGEST_CFG_RESET.los_count;
-      cfg_agc_target_s13   <= INGEST_CFG_RESET.agc_target;
-      cfg_agc_shift_s13    <= INGEST_CFG_RESET.agc_shift;
+      cfg_agc_target_s12   <= INGEST_CFG_RESET.agc_target;
+      cfg_agc_shift_s12    <= INGEST_CFG_RESET.agc_shift;
     end else begin
       if (ingest_sb_q[1].commit) begin
         for (int lane = 0; lane < NLANE; lane++) begin
@@ -120,14 +120,12 @@ module kd_ingest
       end
       if (ingest_sb_q[3].commit) cfg_dc_enable_s4 <= cfg_active.dc_enable;
       if (ingest_sb_q[4].commit) cfg_agc_enable_s5 <= cfg_active.agc_enable;
-      if (ingest_sb_q[6].commit) begin
-        cfg_iq_enable_s7     <= cfg_active.iq_enable;
-        cfg_los_threshold_s7 <= cfg_active.los_threshold;
-      end
+      if (ingest_sb_q[5].commit) cfg_iq_enable_s6 <= cfg_active.iq_enable;
+      if (ingest_sb_q[6].commit) cfg_los_threshold_s7 <= cfg_active.los_threshold;
       if (ingest_sb_q[10].commit) cfg_los_count_s11 <= cfg_active.los_count;
-      if (ingest_sb_q[12].commit) begin
-        cfg_agc_target_s13 <= cfg_active.agc_target;
-        cfg_agc_shift_s13  <= cfg_active.agc_shift;
+      if (ingest_sb_q[11].commit) begin
+        cfg_agc_target_s12 <= cfg_active.agc_target;
+        cfg_agc_shift_s12  <= cfg_active.agc_shift;
       end
     end
   end
@@ -216,12 +214,13 @@ module kd_ingest
         .rst_n                (rst_n),
         .ingest_word_s1       (ingest_word_s1[lane]),
         .ingest_prev_s1       (ingest_prev_s1[lane]),
-        .cfg_deskew           (cfg_active.deskew[lane]),
+        .ingest_commit_s0     (adc_ingest_sb.commit),
+        .cfg_deskew           (ctrl_all_cfg.deskew[lane]),
         .cfg_coef             (cfg_coef_s2[lane]),
         .cfg_dc_enable        (cfg_dc_enable_s4),
         .cfg_agc_enable       (cfg_agc_enable_s5),
-        .cfg_agc_target       (cfg_agc_target_s13),
-        .cfg_agc_shift        (cfg_agc_shift_s13),
+        .cfg_agc_target       (cfg_agc_target_s12),
+        .cfg_agc_shift        (cfg_agc_shift_s12),
         .ingest_dc_update_s10 (ingest_dc_update_s10),
         .ingest_agc_update_s13(ingest_agc_update_s13),
         .ingest_level_s7      (ingest_level_s7[lane]),
@@ -240,7 +239,7 @@ module kd_ingest
         .rst_n                 (rst_n),
         .ingest_i_s7           (ingest_level_s7[pol==0?LANE_XI : LANE_YI]),
         .ingest_q_s7           (ingest_level_s7[pol==0?LANE_XQ : LANE_YQ]),
-        .cfg_iq_enable         (cfg_iq_enable_s7),
+        .cfg_iq_enable         (cfg_iq_enable_s6),
         .ingest_rho_update_s15 (ingest_rho_update_s15),
         .ingest_gain_update_s17(ingest_gain_update_s17),
         .ingest_i_s11          (ingest_i_s11[pol]),

@@ -8,7 +8,7 @@ module kd_ingest_iq
 
     input agc_t [S-1:0] ingest_i_s7,
     input agc_t [S-1:0] ingest_q_s7,
-    input logic         cfg_iq_enable, // word in stage 7
+    input logic         cfg_iq_enable, // word in stage 6
 
     input logic ingest_rho_update_s15,
     input logic ingest_gain_update_s17,
@@ -31,15 +31,14 @@ module kd_ingest_iq
   // CORRECTION IN USE
   logic signed [  RHO_ACC_W-1:0] rho_acc;
   logic        [QGAIN_ACC_W-1:0] qgain_acc;
-  rho_t                          ingest_rho;
-  rho_t                          rho_used;
+  logic signed [  RHO_ACC_W-1:0] rho_acc_next;
+  rho_t                          rho_used_s7;
   logic        [    QGAIN_W-1:0] ingest_qgain;
   logic        [    QGAIN_W-1:0] qgain_used;
+  logic                          ingest_enable_s7;
   logic                          ingest_enable_s8;
   logic                          ingest_enable_s9;
 
-  assign ingest_rho   = rho_t'(rho_acc >>> RHO_FRAC);
-  assign rho_used     = cfg_iq_enable ? ingest_rho : '0;
   assign ingest_qgain = QGAIN_W'(qgain_acc >> QGAIN_FRAC);
   assign qgain_used   = ingest_enable_s9 ? ingest_qgain : QGAIN_ONE;
 
@@ -54,7 +53,7 @@ module kd_ingest_iq
         .clk            (clk),
         .iq_i_s7        (ingest_i_s7[n]),
         .iq_q_s7        (ingest_q_s7[n]),
-        .iq_rho_s7      (rho_used),
+        .iq_rho_s7      (rho_used_s7),
         .iq_qgain_s9    (qgain_used),
         .iq_i_s11       (ingest_i_s11[n]),
         .iq_q_s11       (ingest_q_s11[n]),
@@ -74,11 +73,13 @@ module kd_ingest_iq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ingest_enable_s7 <= INGEST_CFG_RESET.iq_enable;
       ingest_enable_s8 <= 1'b0;
       ingest_enable_s9 <= 1'b0;
       ingest_enable_q  <= '0;
     end else begin
-      ingest_enable_s8 <= cfg_iq_enable;
+      ingest_enable_s7 <= cfg_iq_enable;
+      ingest_enable_s8 <= ingest_enable_s7;
       ingest_enable_s9 <= ingest_enable_s8;
       ingest_enable_q  <= {ingest_enable_q[16:10], ingest_enable_s9};
     end
@@ -102,14 +103,29 @@ module kd_ingest_iq
   localparam logic signed [RHO_ACC_W-1:0] RHO_ACC_MAX = (RHO_ACC_W'(RHO_LIMIT) <<< RHO_FRAC) - 1;
   localparam logic signed [RHO_ACC_W-1:0] RHO_ACC_MIN = -(RHO_ACC_W'(RHO_LIMIT) <<< RHO_FRAC);
 
+  cross_sum_t rho_step;
+  cross_sum_t rho_sum;
+
+  assign rho_step = ingest_cross_sum_s15 >>> RHO_SHIFT;
+  assign rho_sum  = cross_sum_t'(rho_acc) + rho_step;
+
+  always_comb begin
+    rho_acc_next = rho_acc;
+    if (ingest_rho_update_s15 && ingest_enable_q[15]) begin
+      rho_acc_next = (rho_sum > CROSS_SUM_W'(RHO_ACC_MAX)) ? RHO_ACC_MAX
+                   : (rho_sum < CROSS_SUM_W'(RHO_ACC_MIN)) ? RHO_ACC_MIN : RHO_ACC_W'(rho_sum);
+    end
+  end
+
+  // The rho in use is registered beside the accumulator from its next value and the stage 6
+  // enable, so it equals the gated accumulator and the samples start at a register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rho_acc <= '0;
-    end else if (ingest_rho_update_s15 && ingest_enable_q[15]) begin
-      automatic cross_sum_t step = ingest_cross_sum_s15 >>> RHO_SHIFT;
-      automatic cross_sum_t next = cross_sum_t'(rho_acc) + step;
-      rho_acc <= (next > CROSS_SUM_W'(RHO_ACC_MAX)) ? RHO_ACC_MAX
-               : (next < CROSS_SUM_W'(RHO_ACC_MIN)) ? RHO_ACC_MIN : RHO_ACC_W'(next);
+      rho_acc     <= '0;
+      rho_used_s7 <= '0;
+    end else begin
+      rho_acc     <= rho_acc_next;
+      rho_used_s7 <= cfg_iq_enable ? rho_t'(rho_acc_next >>> RHO_FRAC) : '0;
     end
   end
 

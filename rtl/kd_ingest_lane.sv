@@ -9,12 +9,13 @@ module kd_ingest_lane
     input kd_adc_t [      S-1:0] ingest_word_s1,
     input kd_adc_t [HISTORY-1:0] ingest_prev_s1,  // end of the word before
 
-    input logic  [          4:0] cfg_deskew,      // word in stage 1
+    input logic                  ingest_commit_s0,
+    input logic  [          4:0] cfg_deskew,      // pending word, taken with the marker
     input coef_t [2*SKEW_SIDE:0] cfg_coef,        // word in stage 2
     input logic                  cfg_dc_enable,   // word in stage 4
     input logic                  cfg_agc_enable,  // word in stage 5
-    input logic  [         15:0] cfg_agc_target,  // word in stage 13
-    input logic  [          3:0] cfg_agc_shift,   // word in stage 13
+    input logic  [         15:0] cfg_agc_target,  // word in stage 12
+    input logic  [          3:0] cfg_agc_shift,   // word in stage 12
 
     input logic ingest_dc_update_s10,
     input logic ingest_agc_update_s13,
@@ -44,21 +45,26 @@ module kd_ingest_lane
   // STAGE 2: DESKEW WINDOW
   // Sample n of the output is input sample n - BULK_DELAY - deskew, with two extra samples
   // either side for the interpolator. The deskew is clamped to +/-DESKEW_MAX.
-  logic        [S+HISTORY-1:0][ADC_W-1:0] ingest_stream_s1;
-  kd_adc_t     [   WINDOW-1:0]            ingest_window_s2;
-  logic signed [          4:0]            deskew;
-  logic        [ SELECT_W-1:0]            deskew_select_s1;
+  logic [S+HISTORY-1:0][ADC_W-1:0] ingest_stream_s1;
+  kd_adc_t [WINDOW-1:0] ingest_window_s2;
+  logic [SELECT_W-1:0] deskew_select_s1;
 
   assign ingest_stream_s1 = {ingest_word_s1, ingest_prev_s1};
-  assign deskew = signed'(cfg_deskew);
 
-  always_comb begin
-    if (deskew < DESKEW_LOW) begin
-      deskew_select_s1 = SELECT_W'(2 * DESKEW_MAX);
-    end else if (deskew > DESKEW_HIGH) begin
-      deskew_select_s1 = '0;
-    end else begin
-      deskew_select_s1 = SELECT_W'(DESKEW_HIGH - deskew);
+  function automatic logic [SELECT_W-1:0] deskew_select(input logic [4:0] field);
+    automatic logic signed [4:0] deskew = signed'(field);
+    if (deskew < DESKEW_LOW) return SELECT_W'(2 * DESKEW_MAX);
+    if (deskew > DESKEW_HIGH) return '0;
+    return SELECT_W'(DESKEW_HIGH - deskew);
+  endfunction
+
+  // The lane keeps the active deskew as a select, loaded with the marker, so the multiplexers
+  // start at a register and not at the clamp.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deskew_select_s1 <= deskew_select('0);
+    end else if (ingest_commit_s0) begin
+      deskew_select_s1 <= deskew_select(cfg_deskew);
     end
   end
 
@@ -170,18 +176,31 @@ module kd_ingest_lane
     end
   end
 
-  // S * TARGET as a shift-add
-  error_t target_power;
+  // TARGET POWER
+  // S * TARGET is formed a stage early from the stage 12 copy and registered with the shift, so
+  // the gain update starts at registers and not at the configuration inputs.
+  function automatic error_t target_power(input logic [15:0] target);
+    return (error_t'(target) << $clog2(P)) + (error_t'(target) << ($clog2(P) - 2));
+  endfunction
+
+  error_t      target_power_s13;
+  logic  [3:0] agc_shift_s13;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_power_s13 <= target_power(INGEST_CFG_RESET.agc_target);
+      agc_shift_s13    <= INGEST_CFG_RESET.agc_shift;
+    end else begin
+      target_power_s13 <= target_power(cfg_agc_target);
+      agc_shift_s13    <= cfg_agc_shift;
+    end
+  end
+
   error_t power_error;
   step_t  gain_step;
 
-  assign target_power = (error_t'(cfg_agc_target) << $clog2(
-      P
-  )) + (error_t'(cfg_agc_target) << ($clog2(
-      P
-  ) - 2));
-  assign power_error = target_power - error_t'(ingest_power_s13);
-  assign gain_step = (step_t'(power_error) <<< AGC_PRESHIFT) >>> (5'(cfg_agc_shift) + 5'($clog2(
+  assign power_error = target_power_s13 - error_t'(ingest_power_s13);
+  assign gain_step = (step_t'(power_error) <<< AGC_PRESHIFT) >>> (5'(agc_shift_s13) + 5'($clog2(
       P
   )));
 

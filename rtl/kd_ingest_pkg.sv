@@ -48,9 +48,9 @@ package kd_ingest_pkg;
   typedef logic signed [9:0] coef_t;
   typedef logic signed [RHO_W-1:0] rho_t;
 
-  // Configuration fields held by the unit, one active copy loaded with the marker.
+  // Configuration fields held by the unit, one active copy loaded with the marker. Each lane
+  // keeps its own DESKEW.
   typedef struct packed {
-    logic [NLANE-1:0][4:0] deskew;
     logic [NLANE-1:0][6:0] iq_skew;
     logic                  dc_enable;
     logic                  agc_enable;
@@ -62,7 +62,6 @@ package kd_ingest_pkg;
   } ingest_cfg_t;
 
   localparam ingest_cfg_t INGEST_CFG_RESET = '{
-      deskew: '0,
       iq_skew: '0,
       dc_enable: 1'b1,
       agc_enable: 1'b1,

@@ -247,6 +247,19 @@ LOS.THRESHOLD in stage 7, LOS.COUNT in stage 11, AGC.TARGET and AGC.SHIFT at the
 so every word is processed under exactly one configuration. The reset values are those of the
 registers (enables set, AGC 0x000A1000, LOS 0x01000040, DESKEW and IQSKEW 0).
 
+Three values formed from the configuration are held in registers of the slices, so that no
+logic sits between a configuration input and a register or a slice port:
+
+* Each lane keeps its DESKEW as the multiplexer select, clamped when it is loaded with the
+  marker. The unit's active copy has no DESKEW field.
+* Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 12 copy, so both reach the
+  gain update in stage 13 as before.
+* Each polarization registers the ``rho`` in use from the next value of its accumulator and a
+  stage 6 copy of IQ_ENABLE, so it equals the gated accumulator of the same cycle.
+
+None of these changes the cycle in which a committed field applies, so the bit-exact model is
+unchanged.
+
 Loss of signal
 --------------
 
