@@ -78,16 +78,16 @@ module kd_ingest
 
   // STAGE COPIES
   // Each field changes when the marker word reaches the stage that uses it, so every word is
-  // processed under one configuration. IQ_ENABLE and the AGC target and shift are copied a stage
-  // early because the slices register them once more.
+  // processed under one configuration. IQ_ENABLE is copied a stage early and the AGC target and
+  // shift two stages early, because the slices register them again.
   coef_t [NLANE-1:0][2*SKEW_SIDE:0] cfg_coef_s2;
   logic                             cfg_dc_enable_s4;
   logic                             cfg_agc_enable_s5;
   logic                             cfg_iq_enable_s6;
   logic  [     15:0]                cfg_los_threshold_s7;
   logic  [     15:0]                cfg_los_count_s11;
-  logic  [     15:0]                cfg_agc_target_s12;
-  logic  [      3:0]                cfg_agc_shift_s12;
+  logic  [     15:0]                cfg_agc_target_s11;
+  logic  [      3:0]                cfg_agc_shift_s11;
 
   function automatic int skew_row(input logic [6:0] field);
     automatic int value = int'(signed'(field));
@@ -108,8 +108,8 @@ module kd_ingest
       cfg_iq_enable_s6     <= INGEST_CFG_RESET.iq_enable;
       cfg_los_threshold_s7 <= INGEST_CFG_RESET.los_threshold;
       cfg_los_count_s11    <= INGEST_CFG_RESET.los_count;
-      cfg_agc_target_s12   <= INGEST_CFG_RESET.agc_target;
-      cfg_agc_shift_s12    <= INGEST_CFG_RESET.agc_shift;
+      cfg_agc_target_s11   <= INGEST_CFG_RESET.agc_target;
+      cfg_agc_shift_s11    <= INGEST_CFG_RESET.agc_shift;
     end else begin
       if (ingest_sb_q[1].commit) begin
         for (int lane = 0; lane < NLANE; lane++) begin
@@ -122,10 +122,10 @@ module kd_ingest
       if (ingest_sb_q[4].commit) cfg_agc_enable_s5 <= cfg_active.agc_enable;
       if (ingest_sb_q[5].commit) cfg_iq_enable_s6 <= cfg_active.iq_enable;
       if (ingest_sb_q[6].commit) cfg_los_threshold_s7 <= cfg_active.los_threshold;
-      if (ingest_sb_q[10].commit) cfg_los_count_s11 <= cfg_active.los_count;
-      if (ingest_sb_q[11].commit) begin
-        cfg_agc_target_s12 <= cfg_active.agc_target;
-        cfg_agc_shift_s12  <= cfg_active.agc_shift;
+      if (ingest_sb_q[10].commit) begin
+        cfg_los_count_s11  <= cfg_active.los_count;
+        cfg_agc_target_s11 <= cfg_active.agc_target;
+        cfg_agc_shift_s11  <= cfg_active.agc_shift;
       end
     end
   end
@@ -219,8 +219,8 @@ module kd_ingest
         .cfg_coef             (cfg_coef_s2[lane]),
         .cfg_dc_enable        (cfg_dc_enable_s4),
         .cfg_agc_enable       (cfg_agc_enable_s5),
-        .cfg_agc_target       (cfg_agc_target_s12),
-        .cfg_agc_shift        (cfg_agc_shift_s12),
+        .cfg_agc_target       (cfg_agc_target_s11),
+        .cfg_agc_shift        (cfg_agc_shift_s11),
         .ingest_dc_update_s10 (ingest_dc_update_s10),
         .ingest_agc_update_s13(ingest_agc_update_s13),
         .ingest_level_s7      (ingest_level_s7[lane]),

@@ -14,8 +14,8 @@ module kd_ingest_lane
     input coef_t [2*SKEW_SIDE:0] cfg_coef,        // word in stage 2
     input logic                  cfg_dc_enable,   // word in stage 4
     input logic                  cfg_agc_enable,  // word in stage 5
-    input logic  [         15:0] cfg_agc_target,  // word in stage 12
-    input logic  [          3:0] cfg_agc_shift,   // word in stage 12
+    input logic  [         15:0] cfg_agc_target,  // word in stage 11
+    input logic  [          3:0] cfg_agc_shift,   // word in stage 11
 
     input logic ingest_dc_update_s10,
     input logic ingest_agc_update_s13,
@@ -154,18 +154,20 @@ module kd_ingest_lane
   end
 
   // GAIN ESTIMATE
-  logic signed [POWER_W-1:0] ingest_power_s13;
+  // The power sum ends a stage early and the error against the target is registered in stage
+  // 13, so only the shift and the accumulator add follow a register in the update.
+  logic signed [POWER_W-1:0] ingest_power_s12;
   logic        [       13:7] ingest_agc_enable_q;
 
   kd_ingest_sum #(
       .COUNT (S),
       .IN_W  (2 * AGC_W),
       .OUT_W (POWER_W),
-      .STAGES(SUM_STAGES)
+      .STAGES(SUM_STAGES - 1)
   ) u_power_sum (
       .clk  (clk),
       .terms(ingest_square_s8),
-      .total(ingest_power_s13)
+      .total(ingest_power_s12)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,32 +179,36 @@ module kd_ingest_lane
   end
 
   // TARGET POWER
-  // S * TARGET is formed a stage early from the stage 12 copy and registered with the shift, so
-  // the gain update starts at registers and not at the configuration inputs.
+  // S * TARGET is formed from the stage 11 copy, so the error starts at registers and not at
+  // the configuration inputs.
   function automatic error_t target_power(input logic [15:0] target);
     return (error_t'(target) << $clog2(P)) + (error_t'(target) << ($clog2(P) - 2));
   endfunction
 
-  error_t      target_power_s13;
-  logic  [3:0] agc_shift_s13;
+  error_t       target_power_s12;
+  logic   [3:0] agc_shift_s12;
+  logic   [3:0] agc_shift_s13;
+  error_t       power_error_s13;
+  step_t        gain_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_power_s13 <= target_power(INGEST_CFG_RESET.agc_target);
+      target_power_s12 <= target_power(INGEST_CFG_RESET.agc_target);
+      agc_shift_s12    <= INGEST_CFG_RESET.agc_shift;
       agc_shift_s13    <= INGEST_CFG_RESET.agc_shift;
     end else begin
-      target_power_s13 <= target_power(cfg_agc_target);
-      agc_shift_s13    <= cfg_agc_shift;
+      target_power_s12 <= target_power(cfg_agc_target);
+      agc_shift_s12    <= cfg_agc_shift;
+      agc_shift_s13    <= agc_shift_s12;
     end
   end
 
-  error_t power_error;
-  step_t  gain_step;
+  always_ff @(posedge clk) begin
+    power_error_s13 <= target_power_s12 - error_t'(ingest_power_s12);
+  end
 
-  assign power_error = target_power_s13 - error_t'(ingest_power_s13);
-  assign gain_step = (step_t'(power_error) <<< AGC_PRESHIFT) >>> (5'(agc_shift_s13) + 5'($clog2(
-      P
-  )));
+  assign gain_step = (step_t'(power_error_s13) <<< AGC_PRESHIFT) >>> (5'(agc_shift_s13) + 5'(
+      $clog2(P)));
 
   localparam step_t GAIN_ACC_MAX = step_t'(2 ** (GAIN_W + GAIN_FRAC) - 1);
   localparam step_t GAIN_ACC_MIN = step_t'(GAIN_MIN * 2 ** GAIN_FRAC);

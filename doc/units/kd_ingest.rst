@@ -202,7 +202,8 @@ Estimator updates
 -----------------
 
 Each estimator takes the sums of one word and updates at the end of a fixed stage, so the loop
-delays do not depend on P (adder trees are padded to 5 clocks). The update happens at the clock
+delays do not depend on P (adder trees are padded to 5 clocks, and the gain's power tree to 4 clocks
+followed by a register of the error against the target). The update happens at the clock
 edge that ends the clock in which the word sits in register k, which is the end of input clock
 n + k for a word that entered in clock n. The DC update of word n is first used by word n + 7,
 and the gain, ``rho`` and Q-gain updates by word n + 9.
@@ -252,8 +253,8 @@ logic sits between a configuration input and a register or a slice port:
 
 * Each lane keeps its DESKEW as the multiplexer select, clamped when it is loaded with the
   marker. The unit's active copy has no DESKEW field.
-* Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 12 copy, so both reach the
-  gain update in stage 13 as before.
+* Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 11 copy, and the error of
+  the word power against the target in stage 13, so the gain update starts at registers.
 * Each polarization registers the ``rho`` in use from the next value of its accumulator and a
   stage 6 copy of IQ_ENABLE, so it equals the gated accumulator of the same cycle.
 
