@@ -78,11 +78,11 @@ module kd_ingest
 
   // STAGE COPIES
   // Each field changes when the marker word reaches the stage that uses it, so every word is
-  // processed under one configuration. IQ_ENABLE is copied a stage early and the AGC target and
-  // shift two stages early, because the slices register them again.
+  // processed under one configuration. The enables are copied a stage early and the AGC target
+  // and shift two stages early, because the slices register them again.
   coef_t [NLANE-1:0][2*SKEW_SIDE:0] cfg_coef_s2;
-  logic                             cfg_dc_enable_s4;
-  logic                             cfg_agc_enable_s5;
+  logic                             cfg_dc_enable_s3;
+  logic                             cfg_agc_enable_s4;
   logic                             cfg_iq_enable_s6;
   logic  [     15:0]                cfg_los_threshold_s7;
   logic  [     15:0]                cfg_los_count_s11;
@@ -103,8 +103,8 @@ module kd_ingest
           cfg_coef_s2[lane][tap] <= SKEW_COEF[SKEW_RANGE][tap];
         end
       end
-      cfg_dc_enable_s4     <= INGEST_CFG_RESET.dc_enable;
-      cfg_agc_enable_s5    <= INGEST_CFG_RESET.agc_enable;
+      cfg_dc_enable_s3     <= INGEST_CFG_RESET.dc_enable;
+      cfg_agc_enable_s4    <= INGEST_CFG_RESET.agc_enable;
       cfg_iq_enable_s6     <= INGEST_CFG_RESET.iq_enable;
       cfg_los_threshold_s7 <= INGEST_CFG_RESET.los_threshold;
       cfg_los_count_s11    <= INGEST_CFG_RESET.los_count;
@@ -118,8 +118,8 @@ module kd_ingest
           end
         end
       end
-      if (ingest_sb_q[3].commit) cfg_dc_enable_s4 <= cfg_active.dc_enable;
-      if (ingest_sb_q[4].commit) cfg_agc_enable_s5 <= cfg_active.agc_enable;
+      if (ingest_sb_q[2].commit) cfg_dc_enable_s3 <= cfg_active.dc_enable;
+      if (ingest_sb_q[3].commit) cfg_agc_enable_s4 <= cfg_active.agc_enable;
       if (ingest_sb_q[5].commit) cfg_iq_enable_s6 <= cfg_active.iq_enable;
       if (ingest_sb_q[6].commit) cfg_los_threshold_s7 <= cfg_active.los_threshold;
       if (ingest_sb_q[10].commit) begin
@@ -217,8 +217,8 @@ module kd_ingest
         .ingest_commit_s0     (adc_ingest_sb.commit),
         .cfg_deskew           (ctrl_all_cfg.deskew[lane]),
         .cfg_coef             (cfg_coef_s2[lane]),
-        .cfg_dc_enable        (cfg_dc_enable_s4),
-        .cfg_agc_enable       (cfg_agc_enable_s5),
+        .cfg_dc_enable        (cfg_dc_enable_s3),
+        .cfg_agc_enable       (cfg_agc_enable_s4),
         .cfg_agc_target       (cfg_agc_target_s11),
         .cfg_agc_shift        (cfg_agc_shift_s11),
         .ingest_dc_update_s10 (ingest_dc_update_s10),

@@ -12,8 +12,8 @@ module kd_ingest_lane
     input logic                  ingest_commit_s0,
     input logic  [          4:0] cfg_deskew,      // pending word, taken with the marker
     input coef_t [2*SKEW_SIDE:0] cfg_coef,        // word in stage 2
-    input logic                  cfg_dc_enable,   // word in stage 4
-    input logic                  cfg_agc_enable,  // word in stage 5
+    input logic                  cfg_dc_enable,   // word in stage 3
+    input logic                  cfg_agc_enable,  // word in stage 4
     input logic  [         15:0] cfg_agc_target,  // word in stage 11
     input logic  [          3:0] cfg_agc_shift,   // word in stage 11
 
@@ -80,18 +80,11 @@ module kd_ingest_lane
   // STAGES 3 TO 8: SAMPLE SLICES
   dc_acc_t                               dc_acc;
   gain_acc_t                             gain_acc;
-  logic signed [       8:0]              dc_level;
   level_t                                ingest_dc_s4;
-  logic        [GAIN_W-1:0]              ingest_gain;
-  logic        [GAIN_W-1:0]              gain_used;
+  logic        [GAIN_W-1:0]              gain_used_s5;
   level_t      [     S-1:0]              ingest_level_s5;
   logic        [     S-1:0]              ingest_sample_sat_s6;
   logic        [     S-1:0][2*AGC_W-1:0] ingest_square_s8;
-
-  assign dc_level     = 9'(dc_acc >>> DC_SHIFT);
-  assign ingest_dc_s4 = cfg_dc_enable ? LEVEL_W'(dc_level) : '0;
-  assign ingest_gain  = GAIN_W'(gain_acc >>> GAIN_FRAC);
-  assign gain_used    = cfg_agc_enable ? ingest_gain : GAIN_ONE;
 
   for (genvar n = 0; n < S; n++) begin : g_sample
     kd_ingest_sample u_sample (
@@ -99,7 +92,7 @@ module kd_ingest_lane
         .sample_window_s2(ingest_window_s2[n+:TAPS]),
         .sample_coef_s2  (cfg_coef),
         .sample_dc_s4    (ingest_dc_s4),
-        .sample_gain_s5  (gain_used),
+        .sample_gain_s5  (gain_used_s5),
         .sample_level_s5 (ingest_level_s5[n]),
         .sample_level_s7 (ingest_level_s7[n]),
         .sample_sat_s6   (ingest_sample_sat_s6[n]),
@@ -108,12 +101,16 @@ module kd_ingest_lane
   end
 
   // ENABLE DELAYS
+  logic ingest_dc_enable_s4;
   logic ingest_dc_enable_s5;
+  logic ingest_agc_enable_s5;
   logic ingest_agc_enable_s6;
 
   always_ff @(posedge clk) begin
-    ingest_dc_enable_s5  <= cfg_dc_enable;
-    ingest_agc_enable_s6 <= cfg_agc_enable;
+    ingest_dc_enable_s4  <= cfg_dc_enable;
+    ingest_dc_enable_s5  <= ingest_dc_enable_s4;
+    ingest_agc_enable_s5 <= cfg_agc_enable;
+    ingest_agc_enable_s6 <= ingest_agc_enable_s5;
     ingest_sat_s7        <= |ingest_sample_sat_s6;
   end
 
@@ -144,12 +141,27 @@ module kd_ingest_lane
   localparam dc_acc_t DC_ACC_MAX = dc_acc_t'(DC_LIMIT) * dc_acc_t'(2 ** DC_SHIFT) - 1;
   localparam dc_acc_t DC_ACC_MIN = -dc_acc_t'(DC_LIMIT) * dc_acc_t'(2 ** DC_SHIFT);
 
+  dc_acc_t dc_acc_next;
+  dc_acc_t dc_sum;
+
+  assign dc_sum = dc_acc + DC_ACC_W'(ingest_dc_sum_s10);
+
+  always_comb begin
+    dc_acc_next = dc_acc;
+    if (ingest_dc_update_s10 && ingest_dc_enable_q[10]) begin
+      dc_acc_next = (dc_sum > DC_ACC_MAX) ? DC_ACC_MAX : (dc_sum < DC_ACC_MIN) ? DC_ACC_MIN : dc_sum;
+    end
+  end
+
+  // The DC in use is registered from the next accumulator value and the stage 3 enable, so it
+  // equals the gated accumulator and the sample slices start at a register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_acc <= '0;
-    end else if (ingest_dc_update_s10 && ingest_dc_enable_q[10]) begin
-      automatic dc_acc_t next = dc_acc + DC_ACC_W'(ingest_dc_sum_s10);
-      dc_acc <= (next > DC_ACC_MAX) ? DC_ACC_MAX : (next < DC_ACC_MIN) ? DC_ACC_MIN : next;
+      dc_acc       <= '0;
+      ingest_dc_s4 <= '0;
+    end else begin
+      dc_acc       <= dc_acc_next;
+      ingest_dc_s4 <= cfg_dc_enable ? LEVEL_W'(9'(dc_acc_next >>> DC_SHIFT)) : '0;
     end
   end
 
@@ -212,14 +224,29 @@ module kd_ingest_lane
 
   localparam step_t GAIN_ACC_MAX = step_t'(2 ** (GAIN_W + GAIN_FRAC) - 1);
   localparam step_t GAIN_ACC_MIN = step_t'(GAIN_MIN * 2 ** GAIN_FRAC);
+  localparam gain_acc_t GAIN_ACC_RESET = gain_acc_t'(GAIN_RESET) <<< GAIN_FRAC;
 
+  gain_acc_t gain_acc_next;
+  step_t     gain_sum;
+
+  assign gain_sum = step_t'(gain_acc) + gain_step;
+
+  always_comb begin
+    gain_acc_next = gain_acc;
+    if (ingest_agc_update_s13 && ingest_agc_enable_q[13]) begin
+      gain_acc_next = GAIN_ACC_W'((gain_sum > GAIN_ACC_MAX) ? GAIN_ACC_MAX
+                                  : (gain_sum < GAIN_ACC_MIN) ? GAIN_ACC_MIN : gain_sum);
+    end
+  end
+
+  // The gain in use is registered the same way from the stage 4 enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_acc <= gain_acc_t'(GAIN_RESET) <<< GAIN_FRAC;
-    end else if (ingest_agc_update_s13 && ingest_agc_enable_q[13]) begin
-      automatic step_t next = step_t'(gain_acc) + gain_step;
-      gain_acc <= GAIN_ACC_W'((next > GAIN_ACC_MAX) ? GAIN_ACC_MAX
-                              : (next < GAIN_ACC_MIN) ? GAIN_ACC_MIN : next);
+      gain_acc     <= GAIN_ACC_RESET;
+      gain_used_s5 <= INGEST_CFG_RESET.agc_enable ? GAIN_W'(GAIN_ACC_RESET >>> GAIN_FRAC) : GAIN_ONE;
+    end else begin
+      gain_acc     <= gain_acc_next;
+      gain_used_s5 <= cfg_agc_enable ? GAIN_W'(gain_acc_next >>> GAIN_FRAC) : GAIN_ONE;
     end
   end
 

@@ -248,15 +248,16 @@ LOS.THRESHOLD in stage 7, LOS.COUNT in stage 11, AGC.TARGET and AGC.SHIFT at the
 so every word is processed under exactly one configuration. The reset values are those of the
 registers (enables set, AGC 0x000A1000, LOS 0x01000040, DESKEW and IQSKEW 0).
 
-Three values formed from the configuration are held in registers of the slices, so that no
+The values formed from the configuration are held in registers of the slices, so that no
 logic sits between a configuration input and a register or a slice port:
 
 * Each lane keeps its DESKEW as the multiplexer select, clamped when it is loaded with the
   marker. The unit's active copy has no DESKEW field.
 * Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 11 copy, and the error of
   the word power against the target in stage 13, so the gain update starts at registers.
-* Each polarization registers the ``rho`` in use from the next value of its accumulator and a
-  stage 6 copy of IQ_ENABLE, so it equals the gated accumulator of the same cycle.
+* The DC and gain in use in each lane, and the ``rho`` in use in each polarization, are
+  registered from the next value of their accumulator and a copy of the enable one stage early
+  (stage 3, 4 and 6), so each equals the gated accumulator of the same cycle.
 
 None of these changes the cycle in which a committed field applies, so the bit-exact model is
 unchanged.

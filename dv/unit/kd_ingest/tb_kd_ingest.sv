@@ -488,7 +488,7 @@ module tb_kd_ingest;
       // it (stage 10 of word ZERO_END + 1 updates at the edge after this negedge's cycle + 11).
       if (cycle == ZERO_START + 40) begin
         state_before_zero = estimator_state();
-        gain_before_zero  = int'(dut.g_lane[0].u_lane.ingest_gain);
+        gain_before_zero  = int'(dut.g_lane[0].u_lane.gain_acc >>> kd_ingest_pkg::GAIN_FRAC);
       end
       if (cycle == ZERO_END + 11) state_after_zero = estimator_state();
 
