@@ -363,3 +363,58 @@ gives -24.9 dB for the lane, about -28 dB against the complex signal).
 The bound checker (``dv/bind/kd_ingest_checker.sv``) holds the sideband depth, the clean rule
 over two input words, quiet control outputs for invalid words, the LOS edges and known control
 outputs.
+
+Synthesis and timing
+--------------------
+
+``make synth`` (kd_ingest at P = 128, slow corner, before placement) gave 3,534,330 cells on the
+unit as it stood before the register moves under Configuration. One register path failed and two
+paths with logic on them ran from a port straight to a port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Slack
+   * - ``kd_ingest_lane``
+     - AGC.TARGET input through the target product, the error, the shift and the clamp to the
+       gain accumulator
+     - -267 ps
+   * - ``kd_ingest_lane``
+     - DESKEW input through the clamp to the select of the ``kd_ingest_deskew`` multiplexers
+     - port to port, 7 cells
+   * - ``kd_ingest_iq``
+     - IQ_ENABLE input through the ``rho`` gate to the ``rho`` input of ``kd_ingest_iq_sample``
+     - port to port, 5 cells
+
+The same run listed port-to-port paths of no cells in ``kd_ingest``. They are parent wires, so we
+left them as they are.
+
+After the moves, the two slices were run alone at P = 128 through the script of ``make synth``
+(``syn/synth.sh 128 DIR MODULE``). The worst paths below start at a cut inside the slice, so they
+are held to the half period as in the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst slack
+   * - ``kd_ingest_lane``
+     - 595,427
+     - +224 ps in ``kd_ingest_sample`` (taps input to a product register) and +532 ps in
+       ``kd_ingest_lane`` (DC sum output to the DC accumulator)
+   * - ``kd_ingest_iq``
+     - 467,002
+     - +258 ps in ``kd_ingest_iq`` (Q power sum output to the Q gain accumulator)
+
+Each run still lists one port-to-port path. In ``kd_ingest_lane`` a deskew sample goes to the
+window inputs of five interpolator slices through one fanout buffer (-131 ps), and in
+``kd_ingest_iq`` a square goes to its sum tree with no cell (-95 ps). Both are parent wires.
+
+A slice run alone gives its own ports 30 % of the period, not the half period they have in the
+unit, so these runs do not time the slice inputs as the unit does. We read the RTL instead.
+Every configuration input of the two slices now ends at a register after at most the DESKEW
+clamp, the target product or an enable multiplexer, except the interpolator taps, which go by
+wire to the sample slices. The unit as a whole has not been synthesized since the moves.
