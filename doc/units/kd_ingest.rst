@@ -202,7 +202,8 @@ Estimator updates
 -----------------
 
 Each estimator takes the sums of one word and updates at the end of a fixed stage, so the loop
-delays do not depend on P (adder trees are padded to 5 clocks). The update happens at the clock
+delays do not depend on P (adder trees are padded to 5 clocks, and the gain's power tree to 4 clocks
+followed by a register of the error against the target). The update happens at the clock
 edge that ends the clock in which the word sits in register k, which is the end of input clock
 n + k for a word that entered in clock n. The DC update of word n is first used by word n + 7,
 and the gain, ``rho`` and Q-gain updates by word n + 9.
@@ -246,6 +247,20 @@ the interpolator taps in stage 2, DC_ENABLE in stage 4, AGC_ENABLE in stage 5, I
 LOS.THRESHOLD in stage 7, LOS.COUNT in stage 11, AGC.TARGET and AGC.SHIFT at the gain update),
 so every word is processed under exactly one configuration. The reset values are those of the
 registers (enables set, AGC 0x000A1000, LOS 0x01000040, DESKEW and IQSKEW 0).
+
+The values formed from the configuration are held in registers of the slices, so that no
+logic sits between a configuration input and a register or a slice port:
+
+* Each lane keeps its DESKEW as the multiplexer select, clamped when it is loaded with the
+  marker. The unit's active copy has no DESKEW field.
+* Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 11 copy, and the error of
+  the word power against the target in stage 13, so the gain update starts at registers.
+* The DC and gain in use in each lane, and the ``rho`` in use in each polarization, are
+  registered from the next value of their accumulator and a copy of the enable one stage early
+  (stage 3, 4 and 6), so each equals the gated accumulator of the same cycle.
+
+None of these changes the cycle in which a committed field applies, so the bit-exact model is
+unchanged.
 
 Loss of signal
 --------------
@@ -348,3 +363,58 @@ gives -24.9 dB for the lane, about -28 dB against the complex signal).
 The bound checker (``dv/bind/kd_ingest_checker.sv``) holds the sideband depth, the clean rule
 over two input words, quiet control outputs for invalid words, the LOS edges and known control
 outputs.
+
+Synthesis and timing
+--------------------
+
+``make synth`` (kd_ingest at P = 128, slow corner, before placement) gave 3,534,330 cells on the
+unit as it stood before the register moves under Configuration. One register path failed and two
+paths with logic on them ran from a port straight to a port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Slack
+   * - ``kd_ingest_lane``
+     - AGC.TARGET input through the target product, the error, the shift and the clamp to the
+       gain accumulator
+     - -267 ps
+   * - ``kd_ingest_lane``
+     - DESKEW input through the clamp to the select of the ``kd_ingest_deskew`` multiplexers
+     - port to port, 7 cells
+   * - ``kd_ingest_iq``
+     - IQ_ENABLE input through the ``rho`` gate to the ``rho`` input of ``kd_ingest_iq_sample``
+     - port to port, 5 cells
+
+The same run listed port-to-port paths of no cells in ``kd_ingest``. They are parent wires, so we
+left them as they are.
+
+After the moves, the two slices were run alone at P = 128 through the script of ``make synth``
+(``syn/synth.sh 128 DIR MODULE``). The worst paths below start at a cut inside the slice, so they
+are held to the half period as in the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst slack
+   * - ``kd_ingest_lane``
+     - 595,427
+     - +224 ps in ``kd_ingest_sample`` (taps input to a product register) and +532 ps in
+       ``kd_ingest_lane`` (DC sum output to the DC accumulator)
+   * - ``kd_ingest_iq``
+     - 467,002
+     - +258 ps in ``kd_ingest_iq`` (Q power sum output to the Q gain accumulator)
+
+Each run still lists one port-to-port path. In ``kd_ingest_lane`` a deskew sample goes to the
+window inputs of five interpolator slices through one fanout buffer (-131 ps), and in
+``kd_ingest_iq`` a square goes to its sum tree with no cell (-95 ps). Both are parent wires.
+
+A slice run alone gives its own ports 30 % of the period, not the half period they have in the
+unit, so these runs do not time the slice inputs as the unit does. We read the RTL instead.
+Every configuration input of the two slices now ends at a register after at most the DESKEW
+clamp, the target product or an enable multiplexer, except the interpolator taps, which go by
+wire to the sample slices. The unit as a whole has not been synthesized since the moves.
