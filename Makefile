@@ -76,6 +76,13 @@ TOP_FIRST_128 := adapt_dgd acq_time:case=0:worst_phase timing_low_snr timing_low
 	cd_qpsk:cd=-1600 acq_time:case=0 smoke_qpsk:chain smoke_16qam:chain accuracy:fo_ghz=2.5 acq_time:case=2
 TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adapt_cog
 
+# MEMORY
+# A Verilator or Yosys run over a whole design takes 6 to 9 GB at P = 128 and 6 GB in the
+# testbench lint, so these runs take one lock and go one at a time, which keeps a CI run on
+# 24 GB. The top-level P = 128 build asks for the lock first because the longest chain waits on it.
+BIG = flock $(BUILD)/.big
+BIG_128 = $(BIG)
+
 .SECONDEXPANSION:
 
 include dv/bitexact/bitexact.mk
@@ -93,17 +100,17 @@ TB_LINT_SRC = dv/tb_lint.vlt $(BIND_SRC) $(TB_SRC) $(sort $(wildcard dv/unit/*/t
 
 lint:
 	@mkdir -p $(BUILD)/lint
-	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
+	$(BIG) $(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
-	$(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
+	$(BIG) $(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
 		-f rtl/kd_p16.f $(TB_LINT_SRC)
-	slang -q -f rtl/kd_p128.f --top kd_top
+	$(BIG) slang -q -f rtl/kd_p128.f --top kd_top
 	slang -q -f rtl/kd_p16.f --top kd_top
 
 # ELABORATION
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(BACKGROUND) yosys -q -l $(BUILD)/elab/p16.log -s syn/elab.ys
+	$(BIG) $(BACKGROUND) yosys -q -l $(BUILD)/elab/p16.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # THEORY CHECK OF THE DOUBLE-PRECISION MODEL
@@ -171,7 +178,7 @@ TOP_COV_DIR_16 = COVERAGE_DIR=$(BUILD)/top16/cov
 
 $(BUILD)/top%/Vtb: $(RTL_DEPS) $(BIND_SRC) $(TB_DEPS) $(MODEL_SRC) dv/top_build.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
+	$(BIG_$*) $(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_COV_FLAGS_$*) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p$*.f \
 		$(BIND_SRC) $(TB_SRC) $(MODEL_SRC) --top-module tb_top \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 	$(MAKE) -C $(@D)/obj -f $(CURDIR)/dv/top_build.mk -j $(TOP_BUILD_JOBS) CFLAGS=-O2 \

@@ -90,11 +90,14 @@ times it before placement; it has given figures for three units so far.
 
 ## Running
 
-The test command is `make -j$(nproc) formal mutants lint elab test coverage`, which `.ci/run`
+The test command is `make -j$(nproc) formal mutants test lint elab coverage`, which `.ci/run`
 calls after checking that the tools are on PATH. The flow needs Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla, eqy and gcc. Formal and the mutants come first in the command so
 that they start at once. Lint, elaboration, the unit builds and the mutants run at a lower priority,
-and the top-level builds and runs take the cores they need.
+and the top-level builds and runs take the cores they need. The Verilator and Yosys runs over a
+whole design (the P = 128 top-level build, the P = 128 lint and slang, the testbench lint and the
+elaboration) take 6 to 9 GB each, so they hold a lock and run one at a time. The tests come ahead
+of lint in the command, so the P = 128 build takes the lock first.
 
 | Target | What it runs |
 |---|---|
