@@ -243,7 +243,9 @@ seeds: $(BUILD)/top128/Vtb
 # Set to 1 only while a coverage miss is listed in the README known issues.
 COVERAGE_KNOWN_MISS := 0
 COV_FLAGS := --coverage-line --coverage-user
-COV_DATA = $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(subst :,/,$(t)).dat) $(BUILD)/top16/cov/*.dat
+# A unit test in KNOWN_FAIL stops at its failure and writes no coverage data, so it is left out.
+COV_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(UNIT_TESTS))
+COV_DATA = $(foreach t,$(COV_UNIT_TESTS),$(BUILD)/unit/$(subst :,/,$(t)).dat) $(BUILD)/top16/cov/*.dat
 
 coverage: unit top16
 	@mkdir -p $(BUILD)/cov
