@@ -191,18 +191,17 @@ localparam int SLIP_TURNED_TRAINING = 399;
 longint error_first;
 longint error_last;
 
-// The monitor checks the beat of clock cycle - 2 at the rising edge before this falling edge,
-// so the count read here is settled and belongs to a known beat.
+// The monitor checks one beat at the rising edge before this falling edge, so the count read
+// here is settled and the beat's own first and last wrong symbol go with it. The range is kept
+// per symbol, not per beat, because a beat at P = 128 spans two pilots.
 task automatic watch_errors(input longint clocks);
   longint seen_errors;
   seen_errors = bit_errors + known_errors;
   repeat (clocks) begin
     @(negedge clk);
     if (aligned && bit_errors + known_errors != seen_errors) begin
-      longint symbol;
-      symbol = align_base + (cycle - 2 - align_clock) * P;
-      if (error_first < 0) error_first = symbol;
-      error_last  = symbol + P - 1;
+      if (error_first < 0) error_first = beat_error_first;
+      error_last  = beat_error_last;
       seen_errors = bit_errors + known_errors;
     end
   end
@@ -233,11 +232,15 @@ endfunction
 // sees it, so at most 143 symbols leave turned, or 399 when the training lies between. The burst
 // turns the symbol burst_delay after the model's last sample in part and every later symbol in
 // full, so the first pilot after that symbol is the first one that surely sees it.
-// The window after the last pilot is 48 symbols, narrower than a word at P = 128, so the burst
-// waits for the word before it and is delayed within that word to land on its first symbol.
+// At P = 128 a word holds two pilot spacings and a superframe a whole number of words, so the
+// symbol after the model's last sample is nearly always a pilot. The burst therefore waits for
+// the word before its place (position modulo period) and is delayed within that word to land on
+// it, which sets its distance from the next pilot at every P.
 localparam int SLIP_AFTER_PILOT = SF_SYMBOLS - PILOT_SPACING + BLOCK;
+localparam int SLIP_PLACES[3] = '{1, 24, 47};  // symbols after a pilot
 
-task automatic slip_burst(input int index, input real quarter_turns, input bit after_last_pilot);
+task automatic slip_burst(input int index, input real quarter_turns, input int period,
+                          input int place);
   longint burst_symbol;
   longint due;
   longint bound;
@@ -245,16 +248,11 @@ task automatic slip_burst(input int index, input real quarter_turns, input bit a
   longint slips_after;
   int delay;
   read_counter(ADDR_SLIPS, slips_before);
-  delay = 0;
-  if (after_last_pilot) begin
-    int distance;
-    do begin
-      @(posedge clk);
-      distance = (SLIP_AFTER_PILOT - kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) +
-                  SF_SYMBOLS) % SF_SYMBOLS;
-    end while (distance >= P);
-    delay = distance;
-  end
+  do begin
+    @(posedge clk);
+    delay = (place - kd_model_tx_pos(longint'($ceil(kd_model_get("t")))) % period + period) %
+        period;
+  end while (delay >= P);
   kd_model_set("burst_symbols", 1.0);
   kd_model_set("burst_delay", real'(delay));
   kd_model_set("burst_rad", quarter_turns * TWO_PI / 4.0);
@@ -312,12 +310,12 @@ task automatic test_phase_slip();
   foreach (turns[index]) begin
     slip_align();
     repeat (50 + 37 * index) @(posedge clk);
-    slip_burst(index, turns[index], 1'b0);
+    slip_burst(index, turns[index], PILOT_SPACING, SLIP_PLACES[index]);
     sb_enable = 1'b0;
   end
 
   slip_align();
-  slip_burst(3, 1.0, 1'b1);
+  slip_burst(3, 1.0, SF_SYMBOLS, SLIP_AFTER_PILOT);
   sb_enable = 1'b0;
 
   reg_read(ADDR_IRQ_STATUS, irq_status);

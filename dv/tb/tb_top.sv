@@ -149,6 +149,8 @@ module tb_top;
   longint      beats_checked;
   longint      lock_losses;
   longint      missing_tx;
+  longint      beat_error_first;  // transmitted index of the first and last wrong bit of the beat
+  longint      beat_error_last;
   real         clkctl_sum;
   longint      clkctl_count;
 
@@ -202,6 +204,11 @@ module tb_top;
              lane, start);
   endtask
 
+  function automatic void note_error(input longint index);
+    if (beat_error_first < 0 || index < beat_error_first) beat_error_first = index;
+    if (index > beat_error_last) beat_error_last = index;
+  endfunction
+
   task automatic check_beat(input longint clock);
     int zero_slots;
     int used_slots;
@@ -243,6 +250,8 @@ module tb_top;
       end
     end
 
+    beat_error_first = -1;
+    beat_error_last = -1;
     if (!aligned || !sb_enable) return;
     beats_checked++;
 
@@ -284,13 +293,17 @@ module tb_top;
           decided = llr < 0;
           if (known) begin
             known_bits++;
-            if (llr != 0 && decided != sent[slot]) known_errors++;
+            if (llr != 0 && decided != sent[slot]) begin
+              known_errors++;
+              note_error(index);
+            end
           end else begin
             data_bits++;
             if (llr == 0) erasures++;
             else if (decided != sent[slot]) begin
               bit_errors++;
               pol_errors[pol]++;
+              note_error(index);
             end
           end
         end
