@@ -52,12 +52,12 @@ TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=
 	adapt_cog acq_zero_input acq_lock_loss
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
-TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip acq_zero_input \
+TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5 kd_timing:low_snr \
-	top128:adapt_dgd top128:timing_low_snr:qam top128:phase_slip
+	top128:adapt_dgd top128:timing_low_snr:qam top128:phase_slip:chain
 
 TEST_TIMEOUT ?= 2400
 
@@ -211,7 +211,8 @@ unit128: $(foreach t,$(UNIT_TESTS_P128),$(BUILD)/unit128/$(word 1,$(subst :, ,$(
 	done; exit $$fail
 
 # The bit-exact chain check runs in every P = 16 test. At P = 128 it runs on the list entries
-# that carry it, the smoke tests and one passing acquisition with the sequencer and the scan.
+# that carry it: the smoke tests, one passing acquisition with the sequencer and the scan, and the
+# phase slips.
 TOP_ARGS_16 := +chain
 TOP_ARGS_128 :=
 
