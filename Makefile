@@ -114,10 +114,12 @@ $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
 
-# DGD UNIT TEST CASES FROM THE CHANNEL MODEL
-# The static taps of the top-level monitors test, read by the kd_dgd unit testbench.
+# DGD UNIT TEST CASES FROM THE CHANNEL MODEL AND THE RECEIVER
+# The static taps of the top-level monitors test and the adapted taps of the double-precision
+# receiver on the channel of adapt_dgd, read by the kd_dgd unit testbench.
 dgd_cases: $(BUILD)/dgd_cases/dgd_tap_case
 	$(BUILD)/dgd_cases/dgd_tap_case > dv/tests/cases/kd_dgd_monitor_taps.txt
+	$(BUILD)/dgd_cases/dgd_tap_case adapted > dv/tests/cases/kd_dgd_adapted_taps.txt
 
 $(BUILD)/dgd_cases/dgd_tap_case: dv/model/dgd_tap_case.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)

@@ -1320,6 +1320,9 @@ static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
   m->esn0_db = config->esn0_db;
   m->fo_hz = config->fo_hz;
   m->cd_ps_nm = config->cd_ps_nm;
+  m->dgd_ps = config->dgd_ps;
+  m->sop_theta_deg = config->sop_theta_deg;
+  m->sop_phi_deg = config->sop_phi_deg;
   kd_model_init(m);
   rx->model = m;
 
@@ -1375,6 +1378,10 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
 
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
+    if (rx->mode_word[w & (RX_WORD_RING - 1)] == MODE_CMA && rx->run_word[w & (RX_WORD_RING - 1)]) {
+      memcpy(result->cma_taps, rx->taps, sizeof(result->cma_taps));
+      memcpy(result->cma_align, rx->align, sizeof(result->cma_align));
+    }
     foe(rx, w, track);
     frame_detect(rx, w, rx->seq != SEQ_TIMING && !(rx->seq == SEQ_CMA && rx->seq_time < rx->cfg.cma_hold));
     frame_confirm(rx, w);
@@ -1427,6 +1434,8 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
   result->conj = rx->frame.conj;
   result->tap_shift = rx->tap_shift;
   result->foe_rad = RX_TWO_PI * (rx->freq + rx->foe_prop) / RX_NCO_TURN;
+  memcpy(result->taps, rx->taps, sizeof(result->taps));
+  memcpy(result->align, rx->align, sizeof(result->align));
 
   for (pol = 0; pol < 2; pol++) {
     free(rx->mimo_out[pol]);

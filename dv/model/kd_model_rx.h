@@ -5,6 +5,8 @@
 extern "C" {
 #endif
 
+#define KD_RX_TAPS 15
+
 typedef struct {
   int p;                /* symbols per polarization per clock */
   int mode_16qam;
@@ -12,6 +14,9 @@ typedef struct {
   double esn0_db;       /* Es/N0 per polarization */
   double fo_hz;         /* carrier offset at the model's own symbol rate */
   double cd_ps_nm;      /* channel CD, also the CD in use */
+  double dgd_ps;        /* channel DGD */
+  double sop_theta_deg; /* channel SOP on the Poincare sphere */
+  double sop_phi_deg;
   long long symbols;    /* symbols per polarization in the BER count */
   int static_taps;      /* 1: MMSE taps from the model, adaptation off, manual mode */
   int use_field;        /* 1: take the unquantized field instead of the ADC codes */
@@ -38,6 +43,12 @@ typedef struct {
   int tap_shift;
   double foe_rad;            /* increment in use at the end, rad per symbol */
   double drift_symbols;      /* sampling time minus symbol time over the count */
+  /* taps [out][in][tap][re, im] in tap LSB and aligner settings [out], at the last clock that
+   * adapted under CMA and at the end of the run */
+  double cma_taps[2][2][KD_RX_TAPS][2];
+  int cma_align[2];
+  double taps[2][2][KD_RX_TAPS][2];
+  int align[2];
 } kd_rx_result;
 
 void kd_rx_defaults(kd_rx_config *config);
