@@ -7,6 +7,7 @@ module kd_dgd
     input  logic                                    rst_n,
     input  kd_tap_t [ NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps,
     input  logic                                    adapt_dgd_taps_load,
+    input  logic    [ NPOL-1:0][     2:0]           frame_dgd_align,
     output logic    [DGD_W-1:0]                     dgd_ctrl_value
 );
 
@@ -289,6 +290,7 @@ module kd_dgd
       .rst_n        (rst_n),
       .dgd_dft_start(start),
       .dgd_dft_taps (adapt_dgd_taps),
+      .dgd_dft_align(frame_dgd_align),
       .dgd_dft_issue(dft_issue),
       .dft_dgd_sums (sum_q)
   );

@@ -12,6 +12,7 @@ module kd_dgd_dft
     input  logic                                          rst_n,
     input  logic                                          dgd_dft_start,
     input  kd_tap_t [ NPOL-1:0][   NPOL-1:0][   NTAP-1:0] dgd_dft_taps,
+    input  logic    [ NPOL-1:0][        2:0]              dgd_dft_align,
     input  logic                                          dgd_dft_issue,
     output logic    [FREQS-1:0][ENTRIES-1:0][2*DFT_W-1:0] dft_dgd_sums    // re, im
 );
@@ -26,6 +27,9 @@ module kd_dgd_dft
   localparam int LEVEL_W = $clog2(CIRCLE / 4 + 1);
   localparam int TWIDDLE_W = 16;  // 1.0 = 2^14
   localparam int TWIDDLE_PROD_W = TAP_W + TWIDDLE_W;
+  localparam int ALIGN_W = 3;
+  localparam int ALIGN_MAX = 2;
+  localparam int OFFSET_W = 8;  // holds 6 x pass x align, -36 to 36
 
   typedef struct packed {
     logic signed [DFT_W-1:0] re;
@@ -71,14 +75,32 @@ module kd_dgd_dft
     return (sum >= (TWIDDLE_INDEX_W + 1)'(CIRCLE)) ? TWIDDLE_INDEX_W'(sum - (TWIDDLE_INDEX_W + 1)'(CIRCLE)) : TWIDDLE_INDEX_W'(sum);
   endfunction
 
+  // An aligner setting of d delays its output row by d symbols, which is tap t + 2d of the
+  // filter. The row's pass k therefore starts at phase 3k x 2d instead of 0.
+  function automatic logic [TWIDDLE_INDEX_W-1:0] row_phase(input logic [PASS_W-1:0] pass,
+                                                           input logic signed [ALIGN_W-1:0] align);
+    logic signed [OFFSET_W-1:0] offset;
+    offset = OFFSET_W'(2 * PASS_STEP) * $signed({1'b0, pass}) * OFFSET_W'(align);
+    return (offset < 0) ? TWIDDLE_INDEX_W'(offset + OFFSET_W'(CIRCLE)) : TWIDDLE_INDEX_W'(offset);
+  endfunction
+
   // SNAPSHOT
+  // Aligner settings outside -2..+2 are clamped as kd_mimo clamps them.
   kd_tap_t [ENTRIES-1:0][NTAP-1:0] snapshot_q;
+  logic signed [NPOL-1:0][ALIGN_W-1:0] align_q;
 
   always_ff @(posedge clk) begin
     if (dgd_dft_start) begin
       for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
         for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
           snapshot_q[out_pol*NPOL+in_pol] <= dgd_dft_taps[out_pol][in_pol];
+        end
+        if ($signed(dgd_dft_align[out_pol]) > ALIGN_W'(ALIGN_MAX)) begin
+          align_q[out_pol] <= ALIGN_W'(ALIGN_MAX);
+        end else if ($signed(dgd_dft_align[out_pol]) < ALIGN_W'(-ALIGN_MAX)) begin
+          align_q[out_pol] <= ALIGN_W'(-ALIGN_MAX);
+        end else begin
+          align_q[out_pol] <= dgd_dft_align[out_pol];
         end
       end
     end
@@ -91,6 +113,11 @@ module kd_dgd_dft
   logic [        ENTRY_W-1:0] dft_entry_q;
   logic [    TAP_INDEX_W-1:0] dft_tap_q;
   logic [TWIDDLE_INDEX_W-1:0] dft_phase_q;
+  logic [        ENTRY_W-1:0] next_entry;
+  logic [         PASS_W-1:0] next_pass;
+
+  assign next_entry = dft_entry_q + 1'b1;
+  assign next_pass  = (dft_entry_q == ENTRY_W'(ENTRIES - 1)) ? dft_pass_q + 1'b1 : dft_pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,9 +133,9 @@ module kd_dgd_dft
     end else if (dgd_dft_issue) begin
       if (dft_tap_q == TAP_INDEX_W'(NTAP - 1)) begin
         dft_tap_q   <= '0;
-        dft_phase_q <= '0;
-        dft_entry_q <= dft_entry_q + 1'b1;
-        if (dft_entry_q == ENTRY_W'(ENTRIES - 1)) dft_pass_q <= dft_pass_q + 1'b1;
+        dft_phase_q <= row_phase(next_pass, align_q[next_entry/ENTRY_W'(NPOL)]);
+        dft_entry_q <= next_entry;
+        dft_pass_q  <= next_pass;
       end else begin
         dft_tap_q   <= dft_tap_q + 1'b1;
         dft_phase_q <= phase_add(dft_phase_q, TWIDDLE_INDEX_W'(PASS_STEP * dft_pass_q));

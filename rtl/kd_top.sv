@@ -337,6 +337,7 @@ module kd_top
     .rst_n               (rst_sync_n),
     .adapt_dgd_taps      (adapt_mimo_taps),
     .adapt_dgd_taps_load (adapt_mimo_taps_load),
+    .frame_dgd_align     (frame_mimo_align),
     .dgd_ctrl_value      (dgd_ctrl_value)
   );
 

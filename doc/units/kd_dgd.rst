@@ -2,20 +2,56 @@ kd_dgd DGD monitor
 ==================
 
 kd_dgd estimates the differential group delay of the link from the equalizer taps in use and
-holds the result for the DGD register. It sits beside the data path, reads ``adapt_mimo_taps``
-and ``adapt_mimo_taps_load`` only, and adds no clock to the path. The engine is sequential: one
-estimate takes 818 clocks and uses four 12 x 16 multipliers, four 19 x 18 multipliers, one
-iterative CORDIC and one bit-serial square root. The tap transform sits in ``kd_dgd_dft``.
+holds the result for the DGD register. It sits beside the data path, reads ``adapt_mimo_taps``,
+``adapt_mimo_taps_load`` and the aligner settings ``frame_mimo_align`` only, and adds no clock
+to the path. The engine is sequential: one estimate takes 818 clocks and uses four 12 x 16
+multipliers, four 19 x 18 multipliers, one iterative CORDIC and one bit-serial square root. The
+tap transform sits in ``kd_dgd_dft``.
 
 Estimate
 --------
 
 The equalizer approximates the inverse of the channel's Jones matrix. With ``W(f)`` the 2 x 2
-response of the taps, the matrix ``W(fb) W(fa)^-1`` is similar to the channel's
+response of the equalizer (the taps and the aligner, below), the matrix ``W(fb) W(fa)^-1`` is similar to the channel's
 ``H(fa)^-1 H(fb)``. For a first-order DGD element between any two SOP rotations its eigenvalues
 differ in phase by ``2 pi (fb - fa) tau``. A common gain, a common delay, a flat PDL, residual CD
 and the frequency offset all cancel, because they are the same on both eigenvalues or sit
 outside the similarity.
+
+The equalizer is the taps followed by kd_mimo's aligner, which delays output ``r`` by ``d_r``
+symbols. Blind CMA adapts each row on its own, so with a large DGD the two rows can settle
+whole symbols apart, and kd_frame then sets ``d_X`` and ``d_Y`` to bring the outputs back
+together. The taps alone then hold a delay that differs between the rows. Unlike a common
+delay, it does not cancel. It acts as a second DGD element along the output X/Y axis, and the
+taps alone read the vector sum of the two. We therefore take ``W`` as the taps with row ``r``
+moved by ``2 d_r`` T/2 samples.
+
+On the channel of the top-level adapt_dgd test (1.475 T, SOP theta 147.5 and phi 39.3 degrees,
+16QAM at 30 dB) the double-precision receiver shows the effect at both sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P and set
+     - aligner X, Y
+     - taps alone
+     - taps with the aligner
+   * - 16, last set under CMA
+     - -1, +1
+     - 0.969 T
+     - 1.494 T
+   * - 16, under DD
+     - -1, +1
+     - 1.000 T
+     - 1.489 T
+   * - 128, under DD
+     - 0, +1
+     - 0.79 T
+     - 1.46 T
+
+The row centres of the P = 128 set are 6.95 and 7.05 taps. The RTL read 16.2 to 16.3 ps
+(0.80 T) from the taps alone in the same test at P = 128. Over twelve random SOPs at
+P = 16 the taps alone read 0.76 T to 2.21 T, and the taps with the aligner 1.477 T to 1.489 T.
 
 The taps of a real equalizer are not a pure delay per principal state. Fifteen T/2 taps cut the
 tails of the pulse, and the cut differs between the two states when they sit at different taps,
@@ -37,11 +73,12 @@ The weights are the sum of three nested symmetric spans (+/-0.15, +/-0.3 and +/-
 tapers the average and suppresses the ripple better than a flat mean. On the monitors test taps
 the estimate is 0.998 T and 1.006 T at the two timing roots.
 
-For tap ``t`` (0 to 14) of entry ``w[r][c]`` the response is
+For tap ``t`` (0 to 14) of entry ``w[r][c]`` and the aligner setting ``d_r`` of output ``r``
+the response is
 
 .. code-block:: text
 
-   W(fk)[r][c] = sum w[r][c][t] exp(-j pi 0.15 k t)
+   W(fk)[r][c] = sum w[r][c][t] exp(-j pi 0.15 k (t + 2 d_r))
 
 No inverse is formed. With ``a, b, c, d`` the entries XX, XY, YX and YY, index 1 at ``fa`` and
 2 at ``fb``, the segment uses ``M = W2 adj W1``:
@@ -72,7 +109,11 @@ Run schedule
 
 The engine is idle after reset. A run starts in a cycle ``c`` in which the engine is idle and
 ``adapt_mimo_taps_load`` is high, or was high in any cycle while the last run was busy. The run
-copies ``adapt_mimo_taps`` at the end of ``c``, which is the set kd_mimo takes in the same clock.
+copies ``adapt_mimo_taps`` at the end of ``c``, which is the set kd_mimo takes in the same clock,
+and ``frame_mimo_align`` of the same cycle, with settings outside -2 to +2 clamped to the nearer
+end as kd_mimo clamps them. kd_mimo applies a setting four clocks after it is presented, so a run
+that starts within four clocks of an aligner change pairs the taps with the new setting a little
+early. The aligner moves only at a first confirmation of kd_frame.
 The result is on ``dgd_ctrl_value`` from cycle ``c + 818``, and the engine is idle again in that
 cycle, so a load in ``c + 818`` starts the next run at once. Loads during a run are merged into
 one pending start, and the next run copies the taps in use when it starts.
@@ -92,7 +133,8 @@ Arithmetic
    * - 1 to 243
      - four passes over XX, XY, YX, YY, one tap per clock: products with Q1.14 twiddles
        (``cos(k pi/20)`` as 16384, 16182, 15582, 14598, 13255, 11585, 9630, 7438, 5063, 2563, 0),
-       pass k accumulating ``W(-fk)`` and ``W(+fk)`` exactly in 31 bits (pass 0 gives ``W(0)``)
+       pass k accumulating ``W(-fk)`` and ``W(+fk)`` exactly in 31 bits (pass 0 gives ``W(0)``).
+       The twiddle phase of an entry of row ``r`` starts at ``6 k d_r`` (modulo 40) instead of 0
    * - 244, 245
      - one common right shift that brings the 28 complex sums to 18 bits, applied as each sum is
        fetched
@@ -145,49 +187,58 @@ The unit testbench builds tap sets from a known DGD. Each principal state gets a
 Hann-windowed sinc fractional delay (window half-width 8 T/2 samples) centred at tap 7 plus a
 random offset of up to half a T/2 sample, the two delays being one DGD apart. The pair sits
 between two random SOP rotations, followed by PDL of 0 to 2 dB on the input side, a random gain
-of 0.5 to 1.2 and a random common phase. The taps are rounded to Q1.10. The testbench also reads
-the static tap sets of the top-level monitors test at both timing roots
-(``dv/tests/cases/kd_dgd_monitor_taps.txt``, written by ``make dgd_cases`` from the channel model
-with that test's settings). It checks every reading against the DGD the set was built for and
-against a double-precision computation of the weighted mean of the eigenvalue phase differences
-of the same rounded taps, written separately from the engine's formula.
+of 0.5 to 1.2 and a random common phase. As in an adapted set, each output row is then moved by
+the whole symbols that bring its energy centre nearest tap 7 (-1, 0 or +1), and its aligner
+setting undoes the move. A common aligner offset of -1, 0 or +1 is added to both settings. The
+taps are rounded to Q1.10.
+
+The testbench also reads two files written by ``make dgd_cases``. The first holds the static tap
+sets of the top-level monitors test at both timing roots (``kd_dgd_monitor_taps.txt``, from the
+channel model with that test's settings). The second holds the sets that the double-precision
+receiver adapts on the channel of the top-level adapt_dgd test at P = 16, the last set under CMA
+and the set under DD, with their aligner settings (``kd_dgd_adapted_taps.txt``). It checks every
+reading against the DGD the set was built for and against a double-precision computation of the
+weighted mean of the eigenvalue phase differences of the same rounded taps with the same aligner
+settings, written separately from the engine's formula. Two sets with aligner settings of 3 and 2,
+and of -2 and -4, check the clamp.
 
 The limits are 0.025 T against the built DGD (0.51 ps at P = 128) and 0.01 T against the
 double-precision estimate (0.2 ps at P = 128), over 0 to 1.475 T (0 to 30 ps at P = 128).
 
 Results of the unit test (``kd_dgd:default`` as ``make unit`` runs it, with ``+seed=`` 1 to 3) at
-P = 16, and of the same testbench built with the P = 128 file list:
+P = 16:
 
 .. list-table::
    :header-rows: 1
 
-   * - P
-     - seed
+   * - seed
      - 300 random sets, worst error against the DGD and against the double estimate
      - monitors test taps, reading at the two roots
+     - adapted taps, reading under CMA and under DD
      - near-singular sets from 0.25 T, worst distance from 5/3 T
-   * - 16
-     - 1
-     - 0.0043 T and 0.0029 T
+   * - 1
+     - 0.0050 T and 0.0035 T
      - 0.9984 T and 1.0064 T
-     - 0.051 T
-   * - 16
-     - 2
+     - 1.4942 T and 1.4887 T
+     - 0.0016 T
+   * - 2
      - 0.0033 T and 0.0029 T
      - 0.9984 T and 1.0064 T
-     - 0.175 T
-   * - 16
-     - 3
+     - 1.4942 T and 1.4887 T
+     - 0.105 T
+   * - 3
      - 0.0020 T and 0.0012 T
      - 0.9984 T and 1.0064 T
-     - 0.003 T
-   * - 128
-     - 1
-     - 0.0049 T and 0.0037 T
-     - 0.9978 T and 1.0076 T
-     - 0.054 T
+     - 1.4942 T and 1.4887 T
+     - 0.0027 T
 
-One register step is 0.0049 T at P = 128, so the rounding alone can reach 0.0025 T there.
+The same testbench built with the P = 128 file list gave 0.0049 T and 0.0037 T on the random
+sets of seed 1 before the aligner input, and has not been run since. One register step is
+0.0049 T at P = 128, so the rounding alone can reach 0.0025 T there.
+
+The adapted sets read 0.0196 T and 0.0141 T above the 1.475 T of the channel, and the double
+estimate of the same taps agrees within 0.0003 T. The excess is in the taps, which a 15-tap
+equalizer adapted by CMA cannot make an exact inverse of 1.475 T of DGD.
 
 The monitors test taps at the second timing root read 1.0064 T at P = 16. The double-precision
 eigenvalue estimate of those taps is 1.0003 T, and the engine's formula evaluated in double
@@ -199,13 +250,16 @@ segment differ by 5 to 18 percent. The fixed-point loss on that set is 0.0002 T.
 Limits
 ------
 
-- The estimate assumes that the taps invert the channel over +/-0.45/T. Before CMA has
-  converged, and with the taps at the wrong T/2 position, the reading has no meaning.
+- The estimate assumes that the taps, with the aligner settings, invert the channel over
+  +/-0.45/T. Before CMA has converged, and with the taps at the wrong T/2 position, the reading
+  has no meaning.
 - A near-singular tap matrix (both outputs on one polarization) reads far above its DGD. With
   the Y row a copy of the X row one symbol later and a DGD of 0.25 T or more, every segment has
   ``det M`` close to zero, so ``B`` is close to ``A``, and the register reads 5/3 T (33.9 ps at
   P = 128) within 0.4 T. Below 0.25 T the trace vanishes as well and the reading lies anywhere
-  above T. The unit testbench checks both on 40 such sets per run.
+  above T. The unit testbench checks both on 40 such sets per run. The 0.4 T is not a bound. It
+  holds on the draws of seeds 1 to 3, but another draw of the same construction gave 2.34 T for
+  a set at 0.448 T.
 - Higher-order PMD is averaged over the 0.9/T between the outer frequencies, with the weights
   above.
 - PDL that sits between DGD sections makes the response non-unitary, and the reading then
@@ -228,6 +282,9 @@ Ports
    * - ``adapt_dgd_taps_load``
      - in
      - whole-set load pulse (``adapt_mimo_taps_load``)
+   * - ``frame_dgd_align``
+     - in
+     - aligner setting per output polarization (``frame_mimo_align``), 3-bit two's complement
    * - ``dgd_ctrl_value``
      - out
      - DGD in 0.1 ps at the symbol rate of the build, unsigned 16 bits
@@ -236,17 +293,18 @@ Reset
 -----
 
 The sequencer, the pending start, the pipeline valid bits and ``dgd_ctrl_value`` are reset, and
-the register reads 0 until the first run ends. The snapshot and the arithmetic registers are not
-reset, and a reset during a run drops the run.
+the register reads 0 until the first run ends. The snapshot of the taps and the aligner settings
+and the arithmetic registers are not reset, and a reset during a run drops the run.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/kd_dgd``) runs, besides the 300 random sets, the two monitors
-test sets and the 40 near-singular sets above, a centre spike, a load on every clock for three
+The unit testbench (``dv/unit/kd_dgd``) runs, besides the 300 random sets, the file sets, the
+clamp sets and the 40 near-singular sets above, a centre spike, a load on every clock for three
 run times followed by a last set that must be read within two run times, a reset in the middle
 of a run (the value must clear and the run must not finish), and a load in the first clock after
-reset. It checks that the value never changes before the run
-time of 818 clocks after a load in idle. The bound checker ``kd_dgd_checker`` rebuilds the run
+reset. It checks that the value never changes before the run time of 818 clocks after a load in
+idle, and that under the loads on every clock it changes exactly every 818 clocks, so each run
+ends with a load pending and the next run starts at once. The bound checker ``kd_dgd_checker`` rebuilds the run
 schedule from the ports and asserts that the value moves only at the end of a run, that a load in
 idle starts a run and that the value is never unknown.

@@ -25,6 +25,7 @@ module tb_kd_dgd;
   localparam real SINGULAR_FLOOR_T = 1.0;
   localparam int SINGULAR_SHIFT = 2;  // T/2 taps
   localparam int SINGULAR_CASES = 40;
+  localparam int ALIGN_MAX = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +35,7 @@ module tb_kd_dgd;
   // DUT
   kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_dgd_taps;
   logic                                   adapt_dgd_taps_load;
+  logic    [NPOL-1:0][2:0]                frame_dgd_align;
   logic    [   DGD_W-1:0]                 dgd_ctrl_value;
 
   kd_dgd dut (.*);
@@ -93,9 +95,13 @@ module tb_kd_dgd;
   // TAP SETS
   // The taps undo a first-order DGD element between two random SOP rotations, followed by PDL
   // and a gain. Each principal state gets a Hann-windowed sinc fractional delay, the two
-  // delays 2 tau T/2 samples apart, which is tau symbols.
+  // delays 2 tau T/2 samples apart, which is tau symbols. With row alignment on, each output row
+  // is moved by the whole symbols that bring its energy centre nearest the centre tap, and the
+  // aligner setting of that row puts them back, as an adapted equalizer and kd_frame do.
   typedef cplx_t matrix_t[2][2];
   typedef cplx_t taps_t[2][2][NTAP];
+
+  int row_align[NPOL];  // aligner settings of the last set built
 
   function automatic real delay_tap(int tap, real delay);
     real x = tap - delay;
@@ -124,18 +130,22 @@ module tb_kd_dgd;
   endfunction
 
   function automatic void build_taps(input real tau, input real centre, input real gain,
-                                     input real pdl_db, output taps_t taps);
+                                     input real pdl_db, input bit align_rows, output taps_t taps);
     matrix_t first = random_sop();
     matrix_t second = random_sop();
     cplx_t phase = cexpj(uniform(-PI, PI));
     real pdl[2];
     pdl[0] = 1.0;
     pdl[1] = $pow(10.0, -pdl_db / 20.0);
+    for (int out_pol = 0; out_pol < 2; out_pol++) begin
+      real row_centre = tau * (cabs(first[out_pol][1]) ** 2 - cabs(first[out_pol][0]) ** 2);
+      row_align[out_pol] = align_rows ? $rtoi($floor(row_centre / 2.0 + 0.5)) : 0;
+    end
     for (int tap = 0; tap < NTAP; tap++) begin
-      real principal[2];
-      principal[0] = delay_tap(tap, centre - tau);
-      principal[1] = delay_tap(tap, centre + tau);
       for (int out_pol = 0; out_pol < 2; out_pol++) begin
+        real principal[2];
+        principal[0] = delay_tap(tap, centre - 2 * row_align[out_pol] - tau);
+        principal[1] = delay_tap(tap, centre - 2 * row_align[out_pol] + tau);
         for (int in_pol = 0; in_pol < 2; in_pol++) begin
           cplx_t sum = '{0.0, 0.0};
           for (int state = 0; state < 2; state++) begin
@@ -174,18 +184,32 @@ module tb_kd_dgd;
     end
   endfunction
 
+  // ALIGNER
+  // kd_mimo clamps settings outside -2..+2, and so must the engine.
+  function automatic int aligner_setting(input int out_pol);
+    int value = int'(signed'(frame_dgd_align[out_pol]));
+    return (value > ALIGN_MAX) ? ALIGN_MAX : (value < -ALIGN_MAX) ? -ALIGN_MAX : value;
+  endfunction
+
+  task automatic drive_align(input int x_setting, input int y_setting);
+    frame_dgd_align[0] = 3'(x_setting);
+    frame_dgd_align[1] = 3'(y_setting);
+  endtask
+
   // REFERENCE ESTIMATE
   // The weighted mean over six segments of the eigenvalue phase difference of W(fb) W(fa)^-1,
-  // taken as W(fb) adj W(fa), whose eigenvalues are (t +/- sqrt(t^2 - 4 det)) / 2. Result in
-  // symbols.
+  // taken as W(fb) adj W(fa), whose eigenvalues are (t +/- sqrt(t^2 - 4 det)) / 2. W is the
+  // filter with each row delayed by its aligner setting, tap t of row r at T/2 sample
+  // t + 2 align[r]. Result in symbols.
   function automatic void response(input taps_t taps, input real frequency, output matrix_t w);
     for (int out_pol = 0; out_pol < 2; out_pol++) begin
+      int delay = 2 * aligner_setting(out_pol);
       for (int in_pol = 0; in_pol < 2; in_pol++) begin
         w[out_pol][in_pol] = '{0.0, 0.0};
         for (int tap = 0; tap < NTAP; tap++) begin
           w[out_pol][in_pol] = cadd(w[out_pol][in_pol],
                                     cmul(taps[out_pol][in_pol][tap],
-                                         cexpj(-PI * frequency * tap)));
+                                         cexpj(-PI * frequency * (tap + delay))));
         end
       end
     end
@@ -265,6 +289,52 @@ module tb_kd_dgd;
     end
   endtask
 
+  // Reads sets written as a line 'set INDEX DGD_T [ALIGN_X ALIGN_Y]' and then out, in, tap, re
+  // and im for the 60 taps. The path may be replaced with +<plusarg>=<path>.
+  task automatic read_case_file(input string plusarg, input string path, input string name,
+                                output taps_t quantized);
+    taps_t ideal;
+    int file;
+    int sets = 0;
+    int expected_sets = 2;
+    string line;
+    void'($value$plusargs({plusarg, "=%s"}, path));
+    file = $fopen(path, "r");
+    if (file == 0) report($sformatf("cannot open %s", path));
+    while (file != 0 && $fgets(line, file) > 0) begin
+      int index, align_x, align_y;
+      real expected;
+      if (line.len() == 0 || line.getc(0) == "#") continue;
+      if ($sscanf(line, "set %d %f", index, expected) != 2) begin
+        report($sformatf("%s: unexpected line '%s'", path, line));
+        break;
+      end
+      if ($sscanf(line, "set %d %f %d %d", index, expected, align_x, align_y) != 4) begin
+        align_x = 0;
+        align_y = 0;
+      end
+      for (int entry = 0; entry < NPOL * NPOL * NTAP; entry++) begin
+        int out_pol, in_pol, tap, re, im;
+        if ($fgets(line, file) <= 0 || $sscanf(line, "%d %d %d %d %d", out_pol, in_pol, tap, re,
+                                                im) != 5) begin
+          report($sformatf("%s: set %0d ends at tap %0d", path, index, entry));
+          break;
+        end
+        ideal[out_pol][in_pol][tap].re = re / TAP_ONE;
+        ideal[out_pol][in_pol][tap].im = im / TAP_ONE;
+      end
+      drive_align(align_x, align_y);
+      drive_taps(ideal, quantized);
+      measure(expected, quantized, $sformatf("%s, set %0d", name, index));
+      $display("RESULT kd_dgd: %s, set %0d, aligner %0d %0d: read %0.4f T, model %0.4f T, built for %0.3f T",
+               name, index, align_x, align_y, reading_t(), model_dgd(quantized), expected);
+      sets++;
+    end
+    if (file != 0) $fclose(file);
+    if (sets != expected_sets)
+      report($sformatf("%0d tap sets read from %s, expected %0d", sets, path, expected_sets));
+  endtask
+
   // SEQUENCE
   initial begin
     taps_t ideal;
@@ -273,6 +343,7 @@ module tb_kd_dgd;
     real tau;
     adapt_dgd_taps = '0;
     adapt_dgd_taps_load = 1'b0;
+    frame_dgd_align = '0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("kd_dgd unit test, P = %0d, seed %0d, symbol %0.3f ps", P, seed, SYMBOL_PS);
 
@@ -284,14 +355,21 @@ module tb_kd_dgd;
     if (dgd_ctrl_value !== '0) report("value moved without a load");
 
     // Centre spike
-    build_taps(0.0, 7.0, 1.0, 0.0, ideal);
+    drive_align(0, 0);
+    build_taps(0.0, 7.0, 1.0, 0.0, 1'b0, ideal);
     drive_taps(ideal, quantized);
     measure(0.0, quantized, "centre spike");
 
-    // Random DGD over the range, with SOP, PDL, gain and centre
+    // Random DGD over the range, with SOP, PDL, gain, centre, rows moved by whole symbols as the
+    // aligner sees them, and a common aligner offset of -1, 0 or +1, which must cancel. The
+    // offset is drawn from the index, which leaves the random sequence of the later sections
+    // as it was before the aligner input.
     for (int index = 0; index < CASES; index++) begin
+      automatic int common = index % 3 - 1;
       tau = (index == 0) ? RANGE_T : uniform(0.0, RANGE_T);
-      build_taps(tau, 7.0 + uniform(-0.5, 0.5), uniform(0.5, 1.2), uniform(0.0, 2.0), ideal);
+      build_taps(tau, 7.0 + uniform(-0.5, 0.5), uniform(0.5, 1.2), uniform(0.0, 2.0), 1'b1,
+                 ideal);
+      drive_align(row_align[0] + common, row_align[1] + common);
       drive_taps(ideal, quantized);
       measure(tau, quantized, $sformatf("case %0d", index));
     end
@@ -299,49 +377,20 @@ module tb_kd_dgd;
     $display("RESULT kd_dgd: %0d random sets, worst error %0.4f T against the DGD, %0.4f T against the model",
              CASES, worst_true_t, worst_model_t);
 
-    // Static taps of the top-level monitors test, made by the channel model
-    begin
-      int file;
-      automatic int sets = 0;
-      string line;
-      automatic string path = "dv/tests/cases/kd_dgd_monitor_taps.txt";
-      void'($value$plusargs("monitor_taps=%s", path));
-      file = $fopen(path, "r");
-      if (file == 0) report($sformatf("cannot open %s", path));
-      while (file != 0 && $fgets(line, file) > 0) begin
-        int root;
-        real expected;
-        if (line.len() == 0 || line.getc(0) == "#") continue;
-        if ($sscanf(line, "set %d %f", root, expected) != 2) begin
-          report($sformatf("%s: unexpected line '%s'", path, line));
-          break;
-        end
-        for (int index = 0; index < NPOL * NPOL * NTAP; index++) begin
-          int out_pol, in_pol, tap, re, im;
-          if ($fgets(line, file) <= 0 || $sscanf(line, "%d %d %d %d %d", out_pol, in_pol, tap, re,
-                                                  im) != 5) begin
-            report($sformatf("%s: set %0d ends at tap %0d", path, root, index));
-            break;
-          end
-          ideal[out_pol][in_pol][tap].re = re / TAP_ONE;
-          ideal[out_pol][in_pol][tap].im = im / TAP_ONE;
-        end
-        drive_taps(ideal, quantized);
-        measure(expected, quantized, $sformatf("monitors test taps, root %0d", root));
-        $display("RESULT kd_dgd: monitors test taps, root %0d: read %0.4f T, model %0.4f T, built for %0.1f T",
-                 root, reading_t(), model_dgd(quantized), expected);
-        sets++;
-      end
-      if (file != 0) $fclose(file);
-      if (sets != 2) report($sformatf("%0d tap sets read from %s, expected 2", sets, path));
-    end
+    // Static taps of the top-level monitors test, made by the channel model, and adapted taps
+    // of the double-precision receiver under CMA and under DD with the aligner settings it chose
+    read_case_file("monitor_taps", "dv/tests/cases/kd_dgd_monitor_taps.txt", "monitors test taps",
+                   quantized);
+    read_case_file("adapted_taps", "dv/tests/cases/kd_dgd_adapted_taps.txt", "adapted taps",
+                   quantized);
+    drive_align(0, 0);
 
     // Near-singular matrices, the Y row a copy of the X row one symbol later, at several DGDs
     for (int index = 0; index < SINGULAR_CASES; index++) begin
       real value;
       automatic cplx_t row_gain = cexpj(uniform(-PI, PI));
       tau = uniform(0.0, RANGE_T);
-      build_taps(tau, 7.0 + uniform(-0.5, 0.5), 1.0, uniform(0.0, 2.0), ideal);
+      build_taps(tau, 7.0 + uniform(-0.5, 0.5), 1.0, uniform(0.0, 2.0), 1'b0, ideal);
       for (int in_pol = 0; in_pol < 2; in_pol++) begin
         for (int tap = 0; tap < NTAP; tap++) begin
           ideal[1][in_pol][tap] = (tap < SINGULAR_SHIFT) ? '{0.0, 0.0}
@@ -367,14 +416,34 @@ module tb_kd_dgd;
     $display("RESULT kd_dgd: %0d near-singular sets, worst distance %0.4f T from %0.4f T at a DGD of %0.2f T or more",
              SINGULAR_CASES, worst_singular_t, SINGULAR_T, SINGULAR_MIN_DGD_T);
 
-    // A load on every clock while the engine is busy, then the last set must be read.
-    for (int index = 0; index < 3 * RUN_CLOCKS; index++) begin
-      build_taps(uniform(0.0, RANGE_T), 7.0, 1.0, 0.0, ideal);
-      drive_taps(ideal, quantized);
-      load_pulse();
+    // A load on every clock while the engine is busy, so each run ends with a load pending and
+    // the next one starts at once, then the last set must be read. The load is held high across
+    // the loop because a release and a new pulse in one time step leave it low in Verilator.
+    begin
+      logic [DGD_W-1:0] previous = dgd_ctrl_value;
+      int last_change = -1;
+      int changes = 0;
+      adapt_dgd_taps_load <= 1'b1;
+      for (int index = 0; index < 3 * RUN_CLOCKS; index++) begin
+        build_taps(uniform(0.0, RANGE_T), 7.0, 1.0, 0.0, 1'b0, ideal);
+        drive_taps(ideal, quantized);
+        @(posedge clk);
+        if (dgd_ctrl_value !== previous) begin
+          if (last_change >= 0 && index - last_change != RUN_CLOCKS)
+            report($sformatf("under back-to-back loads the value moved %0d clocks after the last",
+                             index - last_change));
+          last_change = index;
+          changes++;
+          previous = dgd_ctrl_value;
+        end
+      end
+      adapt_dgd_taps_load <= 1'b0;
+      if (changes < 2)
+        report($sformatf("%0d value changes under %0d back-to-back loads", changes,
+                         3 * RUN_CLOCKS));
     end
     tau = uniform(0.0, RANGE_T);
-    build_taps(tau, 7.0, 1.0, 1.0, ideal);
+    build_taps(tau, 7.0, 1.0, 1.0, 1'b0, ideal);
     drive_taps(ideal, quantized);
     load_pulse();
     repeat (2 * RUN_CLOCKS + 4) @(posedge clk);
@@ -384,8 +453,8 @@ module tb_kd_dgd;
         report($sformatf("after back-to-back loads: DGD %0.4f T, read %0.4f T", tau, reading_t()));
     end
 
-    // Reset in the middle of a run, then a load in the first clock after it
-    build_taps(RANGE_T, 7.0, 1.0, 0.0, ideal);
+    // Reset in the middle of a run, then a load in the first clock after a reset
+    build_taps(RANGE_T, 7.0, 1.0, 0.0, 1'b0, ideal);
     drive_taps(ideal, quantized);
     load_pulse();
     repeat (70) @(posedge clk);
@@ -396,9 +465,20 @@ module tb_kd_dgd;
     repeat (2 * RUN_CLOCKS) @(posedge clk);
     if (dgd_ctrl_value !== '0) report("a run survived the reset");
     tau = uniform(0.0, RANGE_T);
-    build_taps(tau, 7.0, 0.8, 0.5, ideal);
+    build_taps(tau, 7.0, 0.8, 0.5, 1'b0, ideal);
     drive_taps(ideal, quantized);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
     measure(tau, quantized, "after reset");
+
+    // Settings beyond -2..+2 act as the nearer end, which here leaves a common delay
+    build_taps(RANGE_T, 7.0, 1.0, 0.0, 1'b0, ideal);
+    drive_taps(ideal, quantized);
+    drive_align(3, 2);
+    measure(RANGE_T, quantized, "aligner at 3 and 2");
+    drive_align(-2, -4);
+    measure(RANGE_T, quantized, "aligner at -2 and -4");
 
     $display("RESULT kd_dgd: %0d estimates, worst error %0.4f T against the DGD, %0.4f T against the model",
              checked, worst_true_t, worst_model_t);
