@@ -362,6 +362,13 @@ Tests
        word must move by less than 4,096 (1/16 of a T/2 sample), and neither the COG word nor
        the Farrow phase (clamp 512) may reach its clamp. A COG word that never leaves zero fails,
        because the bias was then not seen. SAT_TIMING must stay at zero.
+   * - adapt_dgd
+     - 16QAM at 30 dB with 30 ps DGD at the full rate (1.475 T at every P) and a random SOP,
+       blind CMA from the centre spike, then DD forced. Under each mode the tap set must settle
+       (less than 2 % change over 1,024 clocks within 16 tries), and four DGD readings an
+       estimate apart must lie within the kd_dgd note's 0.025 T of the channel. The log carries
+       the aligner settings and the tap set of each mode in the format of the kd_dgd unit test
+       cases (lines marked DGDCASE). The link must then be clean with no saturation.
    * - acq_zero_input
      - Sequencer and CD scan on. All-zero input after lock must give LOS_WAIT, one
        reacquisition and relock with zero saturation counts. With ``+chain``, CD_SCAN_RESULT
@@ -528,9 +535,9 @@ counts are not known. The points of kd_ingest, kd_mimo, kd_foe and kd_dgd were c
 data file of each unit's own test (``unit:<unit>:default`` built with coverage, as ``make
 coverage`` builds it). Every point added there was hit, from once (``c_coarse_load``,
 ``c_reacquire_load``) to a few thousand times. The older ``c_run_end`` was not hit by the kd_dgd
-unit test, although that test loads on every clock while the engine is busy, and we have not
-found why. It is one of the 12 points of the last ``make coverage`` figure in the README, which
-were all hit, so a top-level run reached it then.
+unit test until its section of loads on every clock held the load high. Its pulses, a release
+and a new pulse in one time step, left the load low in Verilator, so the section loaded once.
+The test now hits ``c_run_end`` three times per run.
 
 Still planned, and not yet written as cover points:
 

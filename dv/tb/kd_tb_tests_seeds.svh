@@ -203,8 +203,11 @@ endtask
 // DGD MONITOR ON ADAPTED TAPS
 // Blind CMA from the centre spike with a known DGD and a random SOP, then DD forced. Once the
 // tap set has settled, each reading of DGD is one estimate on the taps in use, and every one
-// must lie within the kd_dgd note's 0.025 T of the channel.
-localparam int DGD_RUN_CLOCKS = 812;
+// must lie within the kd_dgd note's 0.025 T of the channel. The DGD is the 30 ps of the
+// acquisition target at the full rate, the same 1.475 T at every P, so the outputs can
+// converge whole symbols apart and leave the aligner to undo it.
+localparam int DGD_RUN_CLOCKS = 818;
+localparam real ADAPT_DGD_T = 30.0e-12 * 128.0 * 384.0e6;
 localparam int DGD_READS = 4;
 localparam int TAP_SETTLE_CLOCKS = 1024;
 localparam int TAP_SETTLE_TRIES = 16;
@@ -231,10 +234,30 @@ task automatic wait_taps_settled(input string when);
                      TAP_SETTLE_TRIES * TAP_SETTLE_CLOCKS));
 endtask
 
+// The taps as read over APB and the aligner settings, in the format of the kd_dgd unit test
+// cases (lines after the DGDCASE prefix). The 60 reads take about 180 clocks, so under
+// adaptation the set is close to, not exactly, one that the engine copies.
+task automatic dump_dgd_case(input int index, input real channel);
+  acq_taps_t taps;
+  read_tap_set(taps);
+  $display("DGDCASE set %0d %0.5f %0d %0d", index, channel / dgd_one_symbol_ps(),
+           int'(signed'(dut.frame_mimo_align[0])), int'(signed'(dut.frame_mimo_align[1])));
+  for (int out_pol = 0; out_pol < NPOL; out_pol++)
+    for (int in_pol = 0; in_pol < NPOL; in_pol++)
+      for (int tap = 0; tap < NTAP; tap++) begin
+        logic [31:0] word;
+        word = taps[tap_index(out_pol, in_pol, tap)];
+        $display("DGDCASE %0d %0d %0d %0d %0d", out_pol, in_pol, tap, int'(signed'(word[11:0])),
+                 int'(signed'(word[27:16])));
+      end
+endtask
+
 task automatic dgd_readings(input string when, input real channel);
   logic [31:0] data;
   real worst;
   worst = 0.0;
+  $display("[%0t] aligner X %0d Y %0d %s", $time, int'(signed'(dut.frame_mimo_align[0])),
+           int'(signed'(dut.frame_mimo_align[1])), when);
   for (int index = 0; index < DGD_READS; index++) begin
     real value;
     real error;
@@ -259,7 +282,7 @@ task automatic test_adapt_dgd();
   acq_taps_t taps;
 
   mode_16qam = 1'b1;
-  if (!$value$plusargs("dgd_ps=%f", dgd)) dgd = P >= 128 ? 30.0 : 0.5 * dgd_one_symbol_ps();
+  if (!$value$plusargs("dgd_ps=%f", dgd)) dgd = ADAPT_DGD_T * dgd_one_symbol_ps();
   kd_model_set("dgd_ps", dgd);
   acq_random_sop(seed + 400);
   $display("DGD %0.2f ps (%0.3f T) in the channel", dgd, dgd / dgd_one_symbol_ps());
@@ -276,10 +299,12 @@ task automatic test_adapt_dgd();
   read_tap_set(taps);
   if (is_reset_spike(taps)) tb_error("taps still at the reset spike under CMA");
   wait_taps_settled("under CMA");
+  dump_dgd_case(0, dgd);
   dgd_readings("under CMA", dgd);
 
   acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
   wait_taps_settled("under DD");
+  dump_dgd_case(1, dgd);
   dgd_readings("under DD", dgd);
 
   measure(measure_beats);
