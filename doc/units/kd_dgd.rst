@@ -52,6 +52,9 @@ On the channel of the top-level adapt_dgd test (1.475 T, SOP theta 147.5 and phi
 The row centres of the P = 128 set are 6.95 and 7.05 taps. The RTL read 16.2 to 16.3 ps
 (0.80 T) from the taps alone in the same test at P = 128. Over twelve random SOPs at
 P = 16 the taps alone read 0.76 T to 2.21 T, and the taps with the aligner 1.477 T to 1.489 T.
+In the top-level adapt_dgd test at P = 16 (seed 1) the RTL settles with the same aligner
+settings (-1, +1) and reads 241.1 ps to 243.5 ps under CMA and 240.7 ps to 240.9 ps under DD
+against 240.0 ps. On the set it held under CMA, the taps alone give 0.992 T in double precision.
 
 The taps of a real equalizer are not a pure delay per principal state. Fifteen T/2 taps cut the
 tails of the pulse, and the cut differs between the two states when they sit at different taps,
@@ -260,6 +263,12 @@ Limits
   above T. The unit testbench checks both on 40 such sets per run. The 0.4 T is not a bound. It
   holds on the draws of seeds 1 to 3, but another draw of the same construction gave 2.34 T for
   a set at 0.448 T.
+- Under CMA the taps of 16QAM never come to rest. At the reset step size they change by about
+  5 % per 1,024 clocks at P = 128 and 6 to 12 % at P = 16, in the RTL and in the double-precision
+  receiver alike. On the adapt_dgd channel the double-precision receiver's estimates under CMA
+  then scatter by 0.007 T (one standard deviation) about a mean 0.011 T above the channel at
+  P = 16 and 0.011 T below it at P = 128, and 1 to 2 % of them lie outside 0.025 T. Under DD at
+  P = 16 the scatter is 0.0014 T.
 - Higher-order PMD is averaged over the 0.9/T between the outer frequencies, with the weights
   above.
 - PDL that sits between DGD sections makes the response non-unitary, and the reading then
