@@ -49,7 +49,7 @@ TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic rand
 	qpsk_low_snr monitors frame_wrong_link
 TOP_TESTS_P128 := smoke_qpsk:chain smoke_16qam:chain cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
-	adapt_cog acq_zero_input acq_lock_loss
+	adapt_cog acq_zero_input acq_lock_loss adapt_dgd
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \
@@ -57,7 +57,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5 kd_timing:low_snr \
-	top128:adapt_dgd top128:timing_low_snr:qam top128:phase_slip:chain
+	top16:adapt_dgd top128:adapt_dgd top128:timing_low_snr:qam top128:phase_slip:chain
 
 TEST_TIMEOUT ?= 2400
 
@@ -121,10 +121,12 @@ $(BUILD)/theory/theory_check: dv/model/theory_check.c $(MODEL_SRC) $(wildcard dv
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/theory_check.c $(MODEL_SRC) -lm
 
-# DGD UNIT TEST CASES FROM THE CHANNEL MODEL
-# The static taps of the top-level monitors test, read by the kd_dgd unit testbench.
+# DGD UNIT TEST CASES FROM THE CHANNEL MODEL AND THE RECEIVER
+# The static taps of the top-level monitors test and the adapted taps of the double-precision
+# receiver on the channel of adapt_dgd, read by the kd_dgd unit testbench.
 dgd_cases: $(BUILD)/dgd_cases/dgd_tap_case
 	$(BUILD)/dgd_cases/dgd_tap_case > dv/tests/cases/kd_dgd_monitor_taps.txt
+	$(BUILD)/dgd_cases/dgd_tap_case adapted > dv/tests/cases/kd_dgd_adapted_taps.txt
 
 $(BUILD)/dgd_cases/dgd_tap_case: dv/model/dgd_tap_case.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
