@@ -23,7 +23,8 @@ package kd_timing_pkg;
   localparam int TED_LAG[4] = '{26, 51, 102, 205};
   localparam int TED_FIRST[4] = '{10, 20, 40, 81};
   localparam int TED_LAST[4] = '{15, 31, 62, 124};
-  localparam int TED_BIAS[4] = '{747110, 730726, 730726, 734822};
+  localparam int TED_BIAS[4] = '{734003, 730726, 730726, 734822};
+  localparam int TED_TAPER[4] = '{1, 0, 0, 0};
 
   // CORDIC, angle 2**ANGLE_W = 2*pi
   localparam int ANGLE_W = 20;

@@ -66,24 +66,27 @@ module kd_timing_ted
   end
 
   // B1 B2 PAIR PRODUCTS
-  // Bin k pairs with bin k - LAG, which wraps to the negative half of the block.
+  // Bin k pairs with bin k - LAG, which wraps to the negative half of the block, and in a
+  // tapered build with bin k - LAG + 1 as well.
   kd_ted_mul_t [TED_NPROD-1:0][TED_NPAIR-1:0] ted_mul_b2;
 
   for (genvar pair = 0; pair < TED_NPAIR; pair++) begin : g_pair
-    kd_bin_t     [     NPOL-1:0] bin;
-    kd_bin_t     [     NPOL-1:0] lag_bin;
-    kd_ted_mul_t [TED_NPROD-1:0] mul_b2;
+    kd_bin_t     [        NPOL-1:0]           bin;
+    kd_bin_t     [TED_PAIR_TAPER:0][NPOL-1:0] lag_bins;
+    kd_ted_mul_t [   TED_NPROD-1:0]           mul_b2;
 
     for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
-      assign bin[pol]     = ted_in_bins[pol][TED_PAIR_FIRST+pair];
-      assign lag_bin[pol] = ted_in_bins[pol][TED_PAIR_FIRST+pair-TED_PAIR_LAG+N];
+      assign bin[pol] = ted_in_bins[pol][TED_PAIR_FIRST+pair];
+      for (genvar step = 0; step <= TED_PAIR_TAPER; step++) begin : g_step
+        assign lag_bins[step][pol] = ted_in_bins[pol][(TED_PAIR_FIRST+pair-TED_PAIR_LAG+step+N)%N];
+      end
     end
 
     kd_timing_ted_pair u_pair (
-        .clk            (clk),
-        .pair_in_bin    (bin),
-        .pair_in_lag_bin(lag_bin),
-        .pair_out_mul_b2(mul_b2)
+        .clk             (clk),
+        .pair_in_bin     (bin),
+        .pair_in_lag_bins(lag_bins),
+        .pair_out_mul_b2 (mul_b2)
     );
 
     for (genvar prod = 0; prod < TED_NPROD; prod++) begin : g_prod

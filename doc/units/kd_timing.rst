@@ -90,7 +90,7 @@ its outputs and takes its inputs from registers.
      - 1
      - 1
    * - ``kd_timing_ted_pair``
-     - pre-adds and the twelve multiplies of one bin pair (slice)
+     - partner difference, pre-adds and the twelve multiplies of one bin pair (slice)
      - B1, B2
      - 6
      - 44
@@ -126,7 +126,9 @@ The interpolator slice has one body for all its instances. It takes samples ``i 
 and the stencil select, which every instance shares with the four weights, picks four of them.
 
 The pair slice forms the pre-adds and the twelve multiplies of one bin pair, for both
-polarizations. Each tree sums one cross product over all pairs, with the three multiplier
+polarizations. In the reduced build it first forms the tapered partner (below) in B1, so B1 holds
+two narrow adder levels there, and the partner operands are one bit wider (multiplies of up to
+12 by 15 bits instead of 12 by 14). Each tree sums one cross product over all pairs, with the three multiplier
 outputs summed separately. It adds one level in B3, two levels in each of B4 and B5, and the last
 level in B6, where the post-add follows and a block that is not clean is replaced by zero. B3
 thus holds a single adder level behind the slice boundary. Every sum wraps at the same width, so
@@ -234,9 +236,10 @@ fine phase returns to zero, where the interpolator is flat.
 Timing detector
 ---------------
 
-Bin ``k`` is paired with bin ``(k - LAG) mod N`` for ``k = FIRST..LAST``. ``LAG`` is
-``round(1.6P)``, and ``FIRST..LAST`` covers every bin whose pair can carry signal with 0.1
-roll-off and up to 2.5 GHz offset (scaled by P/128).
+Bin ``k`` is paired with bin ``(k - LAG) mod N`` for ``k = FIRST..LAST``. In a tapered build
+(``TAPER`` = 1, only P = 16) the partner is instead the difference of bins ``k - LAG`` and
+``k - LAG + 1``. ``LAG`` is ``round(1.6P + TAPER/2)``, and ``FIRST..LAST`` covers every bin whose
+pair can carry signal with 0.1 roll-off and up to 2.5 GHz offset (scaled by P/128).
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +250,7 @@ roll-off and up to 2.5 GHz offset (scaled by P/128).
      - LAST
      - pairs
      - WINDOW
+     - TAPER
      - BIAS
    * - 16
      - 26
@@ -254,13 +258,15 @@ roll-off and up to 2.5 GHz offset (scaled by P/128).
      - 15
      - 6
      - 16
-     - 747110
+     - 1
+     - 734003
    * - 32
      - 51
      - 20
      - 31
      - 12
      - 8
+     - 0
      - 730726
    * - 64
      - 102
@@ -268,6 +274,7 @@ roll-off and up to 2.5 GHz offset (scaled by P/128).
      - 62
      - 23
      - 4
+     - 0
      - 730726
    * - 128
      - 205
@@ -275,6 +282,7 @@ roll-off and up to 2.5 GHz offset (scaled by P/128).
      - 124
      - 44
      - 2
+     - 0
      - 734822
 
 Per clean block the unit forms the four cyclic correlations exactly, with ``X`` and ``Y`` the 12-bit
@@ -282,7 +290,22 @@ bins of the two polarizations and ``k' = (k - LAG) mod N``:
 
 .. code-block:: text
 
-   C_fg = sum over k of F[k] * conj(G[k'])     for (f, g) = XX, XY, YX, YY
+   G'[k] = G[k'] - TAPER * G[(k' + 1) mod N]
+   C_fg  = sum over k of F[k] * conj(G'[k])    for (f, g) = XX, XY, YX, YY
+
+The taper is there because a block of 32 samples is short. A stationary signal cut to a short
+block leaks its spectrum into every bin pair, so each correlation carries a term that does not
+turn with the timing phase. At the two lock points the timing term has opposite signs, so the
+leak adds to the correlation at one of them and subtracts at the other. With plain pairing at
+P = 16 the leak was about 0.28 of the timing term, and at 9 dB the detector error had an rms of
+0.128 T/2 at one lock point and 0.056 T/2 at the other. Taking the difference of two neighbouring
+partner bins multiplies the partner block by ``1 - exp(-2j pi n/N)``, a sine window that falls to
+zero at both block edges, and moves the pairing half a bin below ``LAG``, to 0.1 bin from the
+symbol rate. The leak falls to about 0.02 of the timing term, and both lock points show an rms
+of 0.070 T/2 at 9 dB and 0.010 T/2 without noise (0.020 and 0.053 T/2 before). We measured these
+figures in open loop on the C channel of the unit testbench, outside ``make test``, over 2,000
+clocks (1,500 without noise) at each of 40 sampling phases. At P = 128
+the blocks are long, the two lock points already show the same noise, and the pairing is plain.
 
 Each product is a three-multiply complex product (B1 pre-add, B2 multiply), and the post-add is
 applied once to the sums over the pairs (B6), so the result is exact. A block that is not clean
@@ -328,7 +351,8 @@ loop settles at one of two points T/2 apart. ``BIAS`` removes the pairing misali
 
 .. code-block:: text
 
-   BIAS = round(frac(2 * (0.35 - 0.3*P - delta*(N-1)/(2N))) * 2**20)
+   centre = (N-1)/2 plain, N/2 tapered
+   BIAS   = round(frac(2 * (0.35 - 0.3*P - delta*centre/N)) * 2**20)
 
 The 0.35 symbol is the sampling phase, against the cdcomp output sample times, at which the
 resampler delay (63.5/8 input samples) and the interpolator delay (2 T/2 samples) put the outputs
@@ -533,35 +557,35 @@ run.
      - 0.026 dB, -54.7 dB
    * - detector against the reference
      - per window, error within 64 LSB and metric within 1 %
-     - 6 LSB, 0.3 %
+     - 6 LSB, 0.03 %
      - 6 LSB, 0.01 %
    * - Godard case (30 ps DGD, 45 degree SOP)
      - determinant keeps at least 0.5 of its magnitude, plain Godard sum falls below 0.25
-     - not judged
+     - 1.06 and 0.08
      - 1.06 and 0.11
    * - closed loop, +20 ppm and 0.3 sample, and -20 ppm and -0.3 sample
      - lock within 512 clocks, integrator within 20 % of the ppm value, outputs within 0.05 T/2
        of the grid
-     - 309 and 275 clocks, 0.03 T/2
+     - 319 and 270 clocks, 0.009 T/2
      - 354 and 364 clocks, 0.004 T/2
    * - static bias of 0.2 T/2 through a COG integrator
      - output reaches the COG target, COG settles, fine phase near zero
-     - output 0.198, COG -0.240, fine phase -0.002
+     - output 0.200, COG -0.198, fine phase 0.002
      - output 0.199, COG -0.203, fine phase 0.000
    * - control-word clamp, synthesizer model held at word 0 with a slip of 0.1 T/2 per clock
        (3000 ppm scaled by 16/P) in both directions
      - ``timing_synth_clkctl`` is exactly +32767 or -32768 with a saturation event on each of
        the last 500 of 1000 clocks, it never steps by more than 32767 between clocks, and the
        first saturation event comes one clock after the first word at the limit
-     - held from clock 252 and 333, first word at the limit in clocks 179 and 208, first
-       event in 180 and 209
+     - held from clock 225 and 203, first word at the limit in clocks 175 and 148, first
+       event in 176 and 149
      - held from clock 193 and 193 (run before the first-event check was added)
    * - restart, closed loop from +20 ppm: a new CD set flagged at clock 150 while unlocked, another
        at clock 1200 while locked, a reacquire pulse at clock 1500
      - exactly two restart clocks, the first at 150 + 20 + WINDOW, control word 0 two clocks
        after each restart, lock within 512 clocks of each restart and never lost before the
        reacquire
-     - restart at 186, lock at 439 and 1851
+     - restart at 186, lock at 407 and 1725
      - not run
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
@@ -574,7 +598,7 @@ run.
        2\ :sup:`20` symbols per polarization plus 512 clocks and at least 12,000 clocks, seed 21
      - lock within 512 clocks, the lock indicator never low after the first lock, sampling phase
        always less than 0.5 T/2 from its value at the first lock
-     - lock at 516, one loss, 0.341 T/2 (fails)
+     - lock at 379, no loss, 0.091 T/2
      - lock at 378, no loss, 0.151 T/2
 
 The clamp case commits KP_SHIFT 3 + pn and KI_SHIFT 5 + pn, which give the same ramp of the word
@@ -600,35 +624,42 @@ build compiles in about 45 seconds and runs ``all`` in about 95 seconds. On a sh
 machine the low SNR case took 34 seconds at P = 16 and 164 seconds of processor time at
 P = 128.
 
-We do not judge the Godard case at P = 16. With six pairs the window leakage between bins six
-apart dominates both sums, and the plain Godard sum keeps about half its magnitude there while
-the determinant grows. At P = 32 and above the reference shows the expected behaviour
-(determinant 0.92 to 1.07, Godard sum 0.08 to 0.13).
+With plain pairing the Godard case could not be judged at P = 16, because the leak of the short
+block dominated both sums and the plain Godard sum kept about half its magnitude. The tapered
+pairing removes that leak, and the case is judged at every P.
 
 Known limits
 ------------
 
-- At P = 16 the detector reads about 0.03 T/2 off the true lock point, and its frequency estimate
-  wanders by a few ppm. P = 128 is unbiased to within 0.005 T/2.
-- At P = 16 the reset gains lock in about 600 clocks from +20 ppm. The faster KP_SHIFT 7,
-  KI_SHIFT 10 must be committed for the reduced build to meet 512 clocks.
-- P = 32 and P = 64 are lint-clean but have not been run closed loop.
+- At P = 16 the detector reads within 0.006 T/2 of the lock point without noise, and in a
+  noise-free closed loop from +20 ppm its integrator reads 20.0 ppm with an rms wander of 0.2 ppm
+  (0.8 ppm with plain pairing). P = 128 is unbiased to within 0.005 T/2.
+- At P = 16 the gains of the full build (KP_SHIFT 6, KI_SHIFT 8) lock in about 375 clocks from
+  +/-20 ppm without noise, but at 9 dB they dropped the lock indicator in four of six seeds. The
+  reduced build resets to KP_SHIFT 7, KI_SHIFT 10, which held lock in the seeds below, and the
+  testbench commits them.
+- P = 32 and P = 64 are lint-clean but have not been run closed loop. In open loop at 9 dB the
+  plain pairing of P = 32 shows an rms of 0.064 T/2 at one lock point and 0.098 T/2 at the
+  other, and a tapered pairing with ``LAG`` = 52 shows 0.071 and 0.074 T/2. The taper is not
+  applied there, because that build has never run.
 - At P = 128 with 1,600 ps/nm and no compensation yet, the loop runs on bins whose angle is
   noise until the CD commit arrives. Its integrator drifts in that time (the turn count sits near
   its limit), and the restart on the new CD set clears it.
-- At P = 16 the detector is much noisier at one of its two lock points than at the other. At
-  9 dB the mean of ``|err|`` in tracking is about 0.11 T/2 at that point against 0.05 T/2 at the
-  other, so the lock filter sits at the 0.1 T/2 threshold and the lock indicator drops and
-  returns in tracking, while the sampling phase stays on its lock point. In acquisition the noise
-  wraps are counted as turns and can move the loop between lock points, so the first lock came
-  between clock 349 and clock 1,443 in nine seeds. The low SNR case therefore fails at P = 16.
-  At P = 128 the mean was 0.050 to 0.051 T/2 at 9 dB in every seed we ran.
+- At P = 16 and 9 dB the low SNR case runs 66,048 clocks, against 12,000 at P = 128. With the
+  tapered pairing the mean of ``|err|`` after the first lock was 0.055 to 0.058 T/2 in 60 seeds
+  (0.050 to 0.051 T/2 at P = 128). Three of the seeds failed a check of the case. In seeds 19 and
+  57 the lock indicator dropped once, for 75 clocks in seed 19, when the detector error stayed
+  near +0.25 T/2 for about 80 clocks while the phase stayed within 0.1 T/2 of its lock point.
+  Seed 47 first locked at clock 801. The other 57 seeds locked between clocks 298 and 419 with no
+  loss and the phase within 0.19 T/2. With plain pairing the lock indicator chattered at the
+  noisier lock point, and each of nine seeds either locked after clock 512 or lost lock.
 - At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks with
   the testbench channel in each of three seeds, but one of them first locked after 642 clocks.
   With the top-level channel model ahead of the bit-exact kd_ingest and kd_cdcomp models, six
   seeds held lock over 12,000 to 14,000 clocks with the phase within 0.21 T/2, and two of them
   first locked after 628 and 731 clocks. At this Es/N0 the first lock can therefore miss the
   sequencer's TIMING bound of 512 clocks.
-- The seed figures of the two items above come from closed loops around the bit-exact models,
-  outside ``make test``. In the seeds compared, the kd_timing model gave the lock clock and the
-  worst phase of the RTL run.
+- The seed figures of the items on gains, low SNR and 7.33 dB come from closed loops around the
+  bit-exact models, outside ``make test``. In the seeds compared, the kd_timing model gave the
+  lock clock, the losses and the worst phase of the RTL run (at P = 16 seeds 1 to 20, 47 and 57,
+  run with ``+test=low_snr +snr_seed=N``).

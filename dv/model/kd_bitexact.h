@@ -179,6 +179,7 @@ typedef struct {
 
 typedef struct {
   int p, s, n, t2, lag, first, last, window, log2window, bias, pn;
+  int taper;  /* partner is bin k - LAG less bin k - LAG + 1 */
   int coef[8][16];
   long long cycle;
   int enable, kp_shift, ki_shift;
@@ -219,7 +220,7 @@ typedef struct {
 } kd_bx_timing_out_t;
 
 void kd_bx_timing_reset(kd_bx_timing_t *unit, int p);
-int kd_bx_timing_bias(int p);
+int kd_bx_timing_bias(int p, int taper);
 /* One clock: the cdcomp word and its sideband, the bins, their sideband and new-set flag, the
  * pending TIMING fields, freeze, timing_track, reacquire and the COG word */
 void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL][KD_BX_MAX_S],

@@ -702,10 +702,10 @@ static void timing_make_coef(kd_bx_timing_t *unit) {
 }
 
 void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
-  static const int sizes[4][6] = {{16, 26, 10, 15, 16, 747110},
-                                  {32, 51, 20, 31, 8, 730726},
-                                  {64, 102, 40, 62, 4, 730726},
-                                  {128, 205, 81, 124, 2, 734822}};
+  static const int sizes[4][7] = {{16, 26, 10, 15, 16, 1, 734003},
+                                  {32, 51, 20, 31, 8, 0, 730726},
+                                  {64, 102, 40, 62, 4, 0, 730726},
+                                  {128, 205, 81, 124, 2, 0, 734822}};
   int row;
   memset(unit, 0, sizeof(*unit));
   unit->p = p;
@@ -718,7 +718,8 @@ void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
     unit->first = sizes[row][2];
     unit->last = sizes[row][3];
     unit->window = sizes[row][4];
-    unit->bias = sizes[row][5];
+    unit->taper = sizes[row][5];
+    unit->bias = sizes[row][6];
   }
   unit->log2window = log2_int(unit->window);
   unit->pn = log2_int(128 / p);
@@ -730,12 +731,14 @@ void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
   unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
 }
 
-/* BIAS of the note's formula, checked against its table */
-int kd_bx_timing_bias(int p) {
-  double lag = floor(1.6 * p + 0.5);
+/* BIAS of the note's formula, checked against its table. The tapered pairing centres the
+ * pairing phase on sample N/2 of the block instead of (N-1)/2. */
+int kd_bx_timing_bias(int p, int taper) {
+  double lag = floor(1.6 * p + taper / 2.0 + 0.5);
   double delta = lag - 1.6 * p;
   double n = 2.0 * p;
-  double turns = 2.0 * (0.35 - 0.3 * p - delta * (n - 1.0) / (2.0 * n));
+  double centre = taper ? n / 2.0 : (n - 1.0) / 2.0;
+  double turns = 2.0 * (0.35 - 0.3 * p - delta * centre / n);
   return (int)floor((turns - floor(turns)) * 1048576.0 + 0.5);
 }
 
@@ -934,6 +937,11 @@ static void timing_block(kd_bx_timing_t *unit, kd_bx_timing_block_t *block,
         int paired = ((k - unit->lag) % unit->n + unit->n) % unit->n;
         kd_bx_cplx_t f = bins[pairs[item][0]][k];
         kd_bx_cplx_t g = bins[pairs[item][1]][paired];
+        if (unit->taper) {
+          kd_bx_cplx_t next = bins[pairs[item][1]][(paired + 1) % unit->n];
+          g.re -= next.re;
+          g.im -= next.im;
+        }
         sum_re += (long long)f.re * g.re + (long long)f.im * g.im;
         sum_im += (long long)f.im * g.re - (long long)f.re * g.im;
       }
@@ -1295,7 +1303,7 @@ void bx_timing_step(const int *data, int sb_bits, const int *bins, int bins_sb_b
 }
 
 int bx_timing_bias_check(void) {
-  return kd_bx_timing_bias(timing_unit.p) == timing_unit.bias;
+  return kd_bx_timing_bias(timing_unit.p, timing_unit.taper) == timing_unit.bias;
 }
 
 long long bx_timing_state(int which) {

@@ -162,6 +162,7 @@ typedef struct {
   int first_bin;
   int last_bin;
   int window;
+  int taper;  /* partner is bin k - lag less bin k - lag + 1 */
   double bias_turns;
   int pn;
   cplx corr_hist[16][4];      /* last WINDOW blocks of the four correlations */
@@ -291,9 +292,12 @@ static void make_resampler(rx_t *rx) {
 
 /* SETUP */
 static void timing_table(rx_t *rx) {
-  static const int table[4][5] = {
-      {16, 26, 10, 15, 16}, {32, 51, 20, 31, 8}, {64, 102, 40, 62, 4}, {128, 205, 81, 124, 2}};
+  static const int table[4][6] = {{16, 26, 10, 15, 16, 1},
+                                  {32, 51, 20, 31, 8, 0},
+                                  {64, 102, 40, 62, 4, 0},
+                                  {128, 205, 81, 124, 2, 0}};
   double delta;
+  double centre;
   double bias;
   int row;
   for (row = 0; row < 4; row++) {
@@ -302,9 +306,11 @@ static void timing_table(rx_t *rx) {
     rx->first_bin = table[row][2];
     rx->last_bin = table[row][3];
     rx->window = table[row][4];
+    rx->taper = table[row][5];
   }
   delta = rx->lag - 1.6 * rx->p;
-  bias = 2.0 * (0.35 - 0.3 * rx->p - delta * (rx->n - 1) / (2.0 * rx->n));
+  centre = rx->taper ? rx->n / 2.0 : (rx->n - 1) / 2.0;
+  bias = 2.0 * (0.35 - 0.3 * rx->p - delta * centre / rx->n);
   rx->bias_turns = bias - floor(bias);
   rx->pn = 0;
   while ((128 >> rx->pn) > rx->p) rx->pn++;
@@ -428,7 +434,9 @@ static double timing_detector(rx_t *rx) {
       cplx c = {0.0, 0.0};
       for (k = rx->first_bin; k <= rx->last_bin; k++) {
         int pair = ((k - rx->lag) % rx->n + rx->n) % rx->n;
-        c = cadd(c, cmulc(rx->bins[f][k], rx->bins[g][pair]));
+        cplx partner = rx->bins[g][pair];
+        if (rx->taper) partner = csub(partner, rx->bins[g][(pair + 1) % rx->n]);
+        c = cadd(c, cmulc(rx->bins[f][k], partner));
       }
       rx->corr_hist[0][2 * f + g] = c;
     }

@@ -24,6 +24,10 @@ BIN_GHZ = 0.24
 OFFSET_GHZ = 2.5
 ROLLOFF = 0.1
 LOCK_POINT = 0.35  # symbol fraction of the sampling phase that puts T/2 outputs on the grid
+# Builds whose partner bin is the difference of bins k - LAG and k - LAG + 1. The short block of
+# the reduced build leaks enough of the spectrum into single pairs to make its two lock points
+# unequal, and the difference tapers the partner block to a sine window.
+TAPER_P = (16,)
 ANGLE_W = 20
 CORDIC_ITER = 12
 
@@ -95,7 +99,9 @@ def ted_constants(p):
     n = 2 * p
     s = 5 * p // 4
     symbol_bins = 1.6 * p
-    lag = int(math.floor(symbol_bins + 0.5))
+    taper = 1 if p in TAPER_P else 0
+    # The tapered partner sits half a bin below LAG.
+    lag = int(math.floor(symbol_bins + taper / 2.0 + 0.5))
     delta = lag - symbol_bins
     offset_bins = OFFSET_GHZ * p / 128.0 / BIN_GHZ
     low = (1.0 - ROLLOFF) / 2.0 * symbol_bins - offset_bins
@@ -104,9 +110,11 @@ def ted_constants(p):
     last = min(int(math.ceil(high)), n // 2 - 1)
     # Block sample 0 sits (N-S)/2 samples ahead of data sample 0, 0.8 symbol per sample.
     block_start = -(n - s) / 2.0 * 0.8
-    cycles = 2.0 * (LOCK_POINT + block_start - delta * (n - 1) / (2.0 * n))
+    # The pairing phase is centred on block sample (N-1)/2, or N/2 under the sine window.
+    centre = n / 2.0 if taper else (n - 1) / 2.0
+    cycles = 2.0 * (LOCK_POINT + block_start - delta * centre / n)
     bias = int(math.floor((cycles % 1.0) * (1 << ANGLE_W) + 0.5)) % (1 << ANGLE_W)
-    return lag, first, last, bias
+    return lag, first, last, bias, taper
 
 
 def sv_list(values, width=None):
@@ -153,7 +161,8 @@ def main():
     text += f"  localparam int TED_LAG[4] = {sv_list([t[0] for t in ted])};\n"
     text += f"  localparam int TED_FIRST[4] = {sv_list([t[1] for t in ted])};\n"
     text += f"  localparam int TED_LAST[4] = {sv_list([t[2] for t in ted])};\n"
-    text += f"  localparam int TED_BIAS[4] = {sv_list([t[3] for t in ted])};\n\n"
+    text += f"  localparam int TED_BIAS[4] = {sv_list([t[3] for t in ted])};\n"
+    text += f"  localparam int TED_TAPER[4] = {sv_list([t[4] for t in ted])};\n\n"
 
     text += "  // CORDIC, angle 2**ANGLE_W = 2*pi\n"
     text += f"  localparam int ANGLE_W = {ANGLE_W};\n"

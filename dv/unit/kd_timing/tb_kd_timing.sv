@@ -26,7 +26,8 @@ module tb_kd_timing;
     input int lag,
     input int first,
     input int last,
-    input int window
+    input int window,
+    input int taper
   );
   import "DPI-C" function void tbt_cyclic_update(input int valid);
   import "DPI-C" function real tbt_cyclic(input int which);
@@ -73,6 +74,7 @@ module tb_kd_timing;
   localparam int LAG = TED_LAG[P_INDEX];
   localparam int FIRST = TED_FIRST[P_INDEX];
   localparam int LAST = TED_LAST[P_INDEX];
+  localparam int TAPER = TED_TAPER[P_INDEX];
   localparam real PPM = 20.0e-6;
   localparam real DGD_SYMBOLS = 30.0e-12 * 49.152e9;
   localparam int WATCHDOG = 80000;
@@ -341,7 +343,7 @@ module tb_kd_timing;
     reset_dut();
     set_config(1'b0);
     tbt_setup(P, 7, 0.0, 0.3, dgd, sop_deg, 0.0);
-    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made = 0;
     for (int clock = 0; clock < blocks + UPSTREAM + METRIC_DEPTH + 4; clock++) begin
       make_word();
@@ -396,20 +398,14 @@ module tb_kd_timing;
     run_open_loop(DGD_SYMBOLS, 45.0, 200, metric_dgd, trace_dgd);
     $display("Godard case: determinant keeps %0.3f, plain Godard sum keeps %0.3f",
              metric_dgd / metric_plain, trace_dgd / trace_plain);
-    // At P = 16 only six bin pairs remain and window leakage dominates both sums, so the
-    // fading case is judged in the P = 32 and P = 128 builds.
-    if (P == 16) begin
-      $display("Godard case not judged at P = 16");
-    end else begin
-      if (metric_dgd / metric_plain < DET_MIN_RATIO) begin
-        $display("ERROR: determinant magnitude fell to %0.3f at 30 ps DGD",
-                 metric_dgd / metric_plain);
-        errors++;
-      end
-      if (trace_dgd / trace_plain > TRACE_MAX_RATIO) begin
-        $display("ERROR: plain Godard sum did not fade (%0.3f)", trace_dgd / trace_plain);
-        errors++;
-      end
+    if (metric_dgd / metric_plain < DET_MIN_RATIO) begin
+      $display("ERROR: determinant magnitude fell to %0.3f at 30 ps DGD",
+               metric_dgd / metric_plain);
+      errors++;
+    end
+    if (trace_dgd / trace_plain > TRACE_MAX_RATIO) begin
+      $display("ERROR: plain Godard sum did not fade (%0.3f)", trace_dgd / trace_plain);
+      errors++;
     end
   endtask
 
@@ -435,7 +431,7 @@ module tb_kd_timing;
     set_config(!use_track);
     ctrl_all_seq.timing_track = use_track;
     tbt_setup(P, 11, ppm, phase, 0.0, 0.0, 2.0);
-    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made  = 0;
     lock_clock = -1;
     for (int clock = 0; clock < clocks; clock++) begin
@@ -539,7 +535,7 @@ module tb_kd_timing;
     reset_dut();
     set_config(1'b1);
     tbt_setup(P, seed, PPM, 0.3, 0.0, 0.0, noise);
-    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made = 0;
     for (int clock = 0; clock < clocks; clock++) begin
       make_word();
@@ -635,7 +631,7 @@ module tb_kd_timing;
     kp_shift = kp_saved;
     ki_shift = ki_saved;
     tbt_setup(P, 13, ppm, 0.3, 0.0, 0.0, 2.0);
-    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made = 0;
     for (int clock = 0; clock < CLAMP_CLOCKS; clock++) begin
       int word = int'(timing_synth_clkctl);
@@ -803,7 +799,7 @@ module tb_kd_timing;
     reset_dut();
     set_config(1'b1);
     tbt_setup(P, 23, PPM, 0.3, 0.0, 0.0, 2.0);
-    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made = 0;
     restart_events = 0;
     restart_first = -1;

@@ -250,21 +250,23 @@ EXPORT double tbt_drift(void) {
 }
 
 /* CYCLIC CORRELATION REFERENCE
- * Pairing and window as in the design. Call tbt_cyclic_update once per word, then tbt_cyclic:
- * which = 0 |det| of the window sum, 1 arg(det) in cycles, 2 and 3 the real and imaginary
- * part of the plain Godard sum (trace) of the last word alone. */
+ * Pairing and window as in the design. With taper set, the partner of bin k is bin k - lag less
+ * bin k - lag + 1. Call tbt_cyclic_update once per word, then tbt_cyclic: which = 0 |det| of the
+ * window sum, 1 arg(det) in cycles, 2 and 3 the real and imaginary part of the plain Godard sum
+ * (trace) of the last word alone. */
 static struct {
-  int lag, first, last, window;
+  int lag, first, last, window, taper;
   cpx c[64][2][2];
   long long count;
 } ted;
 
-EXPORT void tbt_cyclic_config(int lag, int first, int last, int window) {
+EXPORT void tbt_cyclic_config(int lag, int first, int last, int window, int taper) {
   memset(&ted, 0, sizeof(ted));
   ted.lag = lag;
   ted.first = first;
   ted.last = last;
   ted.window = window;
+  ted.taper = taper;
 }
 
 EXPORT void tbt_cyclic_update(int valid) {
@@ -276,6 +278,10 @@ EXPORT void tbt_cyclic_update(int valid) {
       for (int g = 0; g < 2; g++) {
         cpx a = cx(tb.bin_re[f][k], tb.bin_im[f][k]);
         cpx b = cx(tb.bin_re[g][partner], tb.bin_im[g][partner]);
+        if (ted.taper) {
+          int next = (partner + 1) % tb.n;
+          b = csub(b, cx(tb.bin_re[g][next], tb.bin_im[g][next]));
+        }
         c[f][g] = cadd(c[f][g], cmul(a, cconj(b)));
       }
     }
