@@ -304,8 +304,9 @@ zero at both block edges, and moves the pairing half a bin below ``LAG``, to 0.1
 symbol rate. The leak falls to about 0.02 of the timing term, and both lock points show an rms
 of 0.070 T/2 at 9 dB and 0.010 T/2 without noise (0.020 and 0.053 T/2 before). We measured these
 figures in open loop on the C channel of the unit testbench, outside ``make test``, over 2,000
-clocks (1,500 without noise) at each of 40 sampling phases. At P = 128
-the blocks are long, the two lock points already show the same noise, and the pairing is plain.
+clocks (1,500 without noise) at each of 40 sampling phases. At P = 128 the blocks are long, and
+the same measurement over 600 clocks gave 0.059 and 0.068 T/2 at 9 dB with plain pairing, which
+the P = 128 build keeps.
 
 Each product is a three-multiply complex product (B1 pre-add, B2 multiply), and the post-add is
 applied once to the sums over the pairs (B6), so the result is exact. A block that is not clean
