@@ -34,7 +34,8 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 - Blind CD scan: 33 hypotheses 128 ps/nm apart, then 7 at 32 and 7 at 8 ps/nm around the best,
   done 878 clocks after its start. The scan result is in use whenever the scan is enabled or
   forced.
-- Frequency-domain determinant timing detector, second-order loop driving `clkctl_word`, 8/5
+- Frequency-domain determinant timing detector (with a tapered partner bin in the reduced
+  build), second-order loop driving `clkctl_word`, 8/5
   polyphase resampler and Farrow interpolator. Turns of the unwrap are counted only in
   acquisition, and the timing acquisition restarts on a reacquire and when a new CD set reaches
   the detector while the loop is unlocked.
@@ -61,7 +62,7 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 - Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
   its bounds, a convergence test on the equalizer output before training detection opens in
   CMA, reacquisition on timeout, loss of lock or LOS, and the time of every state in registers.
-- DGD monitor from the taps in use, a weighted mean of the differential phase of the 2x2
+- DGD monitor from the taps in use and the aligner settings, a weighted mean of the differential phase of the 2x2
   response over six segments across +/-0.45/T, in 0.1 ps.
 - Gray max-log LLRs for QPSK and 16QAM, 6-bit symmetric saturation, erasures for words that
   are not clean.
@@ -111,7 +112,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
-| `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test, written from the channel model |
+| `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
 | `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
 
@@ -130,16 +131,16 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.39 dB adapting from the centre spike with the sequencer | | `make accuracy` |
 | RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.006e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 1.030e-2 at 0 Hz, 1.001e-2 at +2.5 GHz | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 9.82e-3 at 0 Hz, 9.90e-3 at +2.5 GHz, acquired in 2,381 and 2,765 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | QPSK and 16QAM at 30 dB, static taps | 0 bit errors, saturation counters 0, at P = 16 and P = 128 | | `make test` (smoke_qpsk, smoke_16qam) |
-| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty -0.03 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
+| Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty 0.105 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Blind CMA from the centre spike, random SOP, 2 dB PDL, 30 ps DGD | clean link after RDE and DD | | `make test` (adapt_blind) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | X and Y one and two symbols apart | clean link under DD | | `make test` (adapt_align) |
 | DD tracking of 500 krad/s SOP rotation | clean link, 3.33 rad turned | | `make test` (adapt_sop_track) |
-| COG steer under DGD and PDL | tap centre 6.997 (spread 0.008), steer -747 (spread 58), Farrow phase peak 74 of 512 | settles, no clamp | `make test` (adapt_cog) |
+| COG steer under DGD and PDL | tap centre 7.002 (spread 0.006), steer -104 (spread 19), Farrow phase peak 21 of 512 | settles, no clamp | `make test` (adapt_cog) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
 | Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00025 and 0.00193 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
 | Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 2 and 3 | DD mode with lock in 1,899 to 2,443 clocks with no reacquisition in seven runs, and 7,339 clocks after two in case 1 at seed 2 (known issues) | 4,096 | `make seeds` (SEEDS="2 3") |
@@ -149,8 +150,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 2 and 3 | worst increment error at lock 0.00205 rad per symbol, clean link | 0.003 rad per symbol | `make seeds` (SEEDS="2 3") |
 | Both equalizer outputs on one polarization at P = 128, seeds 2 and 3 | pass | | `make seeds` (SEEDS="2 3") |
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
-| Phase slips of one and two quarter turns | corrected at the second pilot, two counted per burst | within the kd_cpr note's bound | `make test` (phase_slip) |
-| QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.6e-3 to 3.1e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
+| Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
+| QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.7e-3 to 2.8e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
 | SNR estimate, QPSK at 8 to 20 dB and 16QAM at 11 to 20 dB | QPSK 7.76 to 18.15 dB, 16QAM 9.25 to 18.44 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
@@ -158,20 +159,23 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,876 to 2,003 clocks over the probes, DD mode with lock in 2,393 clocks at the first phase whose training is missed (14,464), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
-| DGD engine against 300 random tap sets built from a known DGD | worst error 0.0043 T | 0.025 T | `make test` (unit kd_dgd) |
+| DGD engine against 300 random tap sets built from a known DGD, rows moved by whole symbols and undone by the aligner settings | worst error 0.0050 T | 0.025 T | `make test` (unit kd_dgd) |
+| DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4942 T and 1.4887 T | 0.025 T | `make test` (unit kd_dgd) |
+| DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.1 to 243.5 ps under CMA, 240.7 to 240.9 ps under DD (settle check fails under CMA, known issues) | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
-| DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 16.2 to 16.3 ps under both (known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
+| DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | see the final CI figure below | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Noise estimate arithmetic, 200 superframes of pilots, 400 random and 32 limit cases (R past 2^21, W at and below 0) | every scale and SNR within 0.1 % plus one LSB below the formula, clamped at 0xFFFF | | `make test` (unit kd_frame_noise) |
-| Timing lock from reset | 302 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
+| Timing lock from reset | 326 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
+| Timing loop at P = 16, QPSK at 9 dB from +20 ppm, 2^20 symbols per polarization, kd_timing unit bench | lock at clock 379, no loss of lock, sampling phase within 0.091 T/2 | lock within 512, no loss | `make test` (unit kd_timing low_snr) |
 | Timing loop at P = 128, QPSK at 9 dB from +20 ppm, 12,000 clocks, kd_timing unit bench | lock at clock 378, no loss of lock, sampling phase within 0.151 T/2 | | `make unit128` (kd_timing low_snr) |
 | Timing at P = 128 on static taps over 2^20 symbols per polarization, QPSK at 7.33 dB | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.022 to +0.041 symbols, BER 1.34e-2 | phase within +/-0.5 symbol, BER at most 2.0e-2 (twice theory) | `make test` (top128 timing_low_snr) |
 | The same with 16QAM at 14.11 dB | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.004 to +0.020 symbols, BER 1.115e-2 (known issues) | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
-| Line and branch coverage of the RTL, unit tests and the P = 16 top-level list, before the later cover points were written | 98.0 % of 4,660 lines and 97.4 % of 5,175 branches, 12 of 12 cover points | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,419 lines and 97.1 % of 5,015 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), 54 of the 55 rows (all but the waived row 19) | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), row 42 survives under a waiver | every enabled row killed or proved equivalent, at most two waived | `make mutants` (its script, with those rows) |
 | CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
 
@@ -223,28 +227,27 @@ Failing tests, kept in the suite:
   The same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to
   1.64e-2 over seeds), because the static taps do not take up the image of the roll-off edge.
   With adaptation, `top128:accuracy_adapt:fo_ghz=2.5` passes.
-- `top128:adapt_dgd` reads 16.2 to 16.3 ps from DGD under CMA and under DD, against a channel DGD
-  of 30 ps (1.475 T) and the kd_dgd note's limit of 0.025 T (0.51 ps). The case is 16QAM at 30 dB
-  on seed 1, with an SOP of theta 147.5 and phi 39.3 degrees, blind CMA from the reset spike and
-  then DD forced. Under DD the link is clean (no bit error over 256 beats) and the row centres are
-  6.95 and 7.06 taps. The note's formula has not been evaluated on the tap set that the test
-  reads, so it is open whether the engine departs from the note or the adapted taps hold more
-  than the inverse of the channel. The test's own settle check also fails under CMA, where the set
-  still changes by about 5 % per 1,024 clocks after 16,384 clocks. Under DD it settles at 1.8 %.
+- `top16:adapt_dgd` and `top128:adapt_dgd` fail the test's own settle check under CMA. The case
+  is 16QAM at 30 dB with 1.475 T of DGD (30 ps at P = 128) and a random SOP, blind CMA from the
+  reset spike and then DD forced. Under CMA the 16QAM taps change by 5 % (P = 128) to 12 %
+  (P = 16) per 1,024 clocks against the test's 2 %, in the RTL and in the double-precision
+  receiver alike. At P = 16 every DGD reading lies within 0.025 T (241.1 to 243.5 ps under CMA and
+  240.7 to 240.9 ps under DD against 240 ps). The monitor used to read 16.2 ps at P = 128 because
+  the taps alone hold the one-symbol row skew that the aligner undoes, so the engine now takes the
+  aligner settings with the taps (kd_dgd note). Single estimates on CMA taps scatter by about
+  0.007 T, so about one in fifty lies outside 0.025 T.
 - `top128:timing_low_snr:qam` keeps timing lock and the sampling phase, but its BER of 1.115e-2
   (1.070e-2 from bit errors, with erasures counted as half) at 14.11 dB on static MMSE taps is
   above the 1.1e-2 of the accuracy target. The static accuracy test at the same Es/N0 reads
   1.006e-2 on the suite's seed, so the margin there is small (see the accuracy line below).
-- `top128:acq_zero_input` and `top128:phase_slip` failed at P = 128 through faults of the tests,
-  which have been corrected but not run again at P = 128, so both stay listed until they pass
-  there. acq_zero_input expected one reacquisition. At P = 128 the pilot check drops superframe
-  lock in DD before LOS qualifies (256 clocks at the reset LOS value), which is a reacquisition of
-  its own, so REACQS rose by two and ACQ_TOTAL (3,268) held the LOS wait beside the state times
-  (2,615), both as the register map describes. The relock took 2,615 clocks, with no bit error and
-  every saturation counter at 0 after it. phase_slip waited for the 48 symbols after the last
-  pilot of a superframe by whole clocks, which at P = 128 can step over them for good. The run was
-  stopped by hand after 602 s, several times its expected length. The burst is now delayed within
-  its word instead.
+- `top128:phase_slip:chain` failed at P = 128 through faults of the test. The test took the span
+  of wrong bits per output beat, and at P = 128 a beat holds 128 symbols and two pilots, so every
+  burst seemed to start up to 127 symbols before its symbol, and the half-turn burst seemed to end
+  after its correction point, which lay in the same beat. Every burst at P = 128 also landed on a
+  pilot. A P = 128 run with the bit-exact chain check found no mismatch in kd_cpr's output or slip
+  count against the kd_cpr model, so each slip was corrected where the note's rule places it. The
+  test now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a pilot. It
+  passes at P = 16 on seeds 1 to 3 and stays listed until it passes at P = 128.
 - `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
   16QAM from 11 to 20 dB, but in 16QAM at 8 dB SNR_Y reads 5.72 dB (2.28 dB low, SNR_X 6.02 dB).
   The estimate takes each pilot on the corner of its own quadrant, so pilots turned by a
@@ -254,11 +257,12 @@ Failing tests, kept in the suite:
   the estimate then reads 6.66 dB against 7.98 dB with the true phase, so the search accounts for
   about 1.3 dB of the error. A radial estimate (the spread of the pilot magnitude) read 8.24 dB
   there, but it needs a per-pilot magnitude in kd_frame_pilot and has not been built.
-- `kd_timing:low_snr`, QPSK at 9 dB from +20 ppm over 2^20 symbols per polarization at P = 16,
-  first locks at clock 516 against 512 and drops the lock indicator once, while the sampling
-  phase stays within 0.341 T/2 of its lock point. The six-pair detector of the reduced build is
-  much noisier at one of its two lock points, where the lock filter sits at its threshold at
-  9 dB (kd_timing note). The same test passes at P = 128 (`unit128:kd_timing:low_snr`).
+- At P = 16 and 9 dB the kd_timing `low_snr` case passes on its seed, but in closed loops around
+  the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
+  indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
+  first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
+  used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
+  points, because that build has never run.
 - `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
   MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
   the accuracy tests measure.
@@ -269,15 +273,9 @@ Targets not measured or not met:
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
   of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
-- Acquisition at the accuracy Es/N0 is not measured at P = 128 with the present sequencer. Before
-  the CMA hold was lengthened to 1,856 clocks and the 16QAM spread limit raised to 17, the
-  adaptive accuracy tests (14.39 dB, CD register at 0, scan off) acquired in 4,046 and 4,175
-  clocks after one reacquisition each, because CMA had not left its half-symbol start when the
-  832-clock hold opened the detection (kd_ctrl note). Neither accuracy_adapt nor acq_time has
-  been run at P = 128 since. At P = 16, accuracy_adapt (run with a count of 2^15 symbols)
-  acquires in 3,416 clocks with no reacquisition at 0 and +2.5 GHz, and in probe runs of the
-  same-algorithm receiver with the same hold, seven runs at 0 and +2.5 GHz acquired with no
-  reacquisition at clock 2,691. Acquisition with the scan on at 14.39 dB has no test in the
+- Acquisition at the accuracy Es/N0 at P = 128 is measured on the suite's seed only, with the
+  CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
+  reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
 - Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
   table above).
@@ -362,9 +360,9 @@ Weaknesses and gaps:
   in `kd_timing_ted` (-95 ps, a buffered wire with no cells). The first four are registered at
   one end since (kd_timing note), and kd_timing has not been synthesized again. The detector
   input still reaches its pair slices over a buffered net of `kd_timing_ted`.
-- The DGD engine meets its limit on synthetic tap sets and on the static taps of the monitors
-  test, but not on adapted taps at P = 128 (`adapt_dgd` above). An earlier form of the test at
-  P = 16 (0.5 T of DGD) read -0.013 T under DD, inside the note's 0.025 T.
+- The kd_dgd note's bound for near-singular tap sets (within 0.4 T at 5/3 T) is not a bound. A
+  random draw read 2.34 T at 0.448 T. The aligner settings are paired with the taps up to four
+  clocks early after a first confirmation.
 - foe_offset samples FOE_INC_MON every 256 clocks, so its 256 measured beats at P = 128 give one
   sample of the tracking error.
 - The pilot sums of the noise estimate can wrap when a window runs past its
@@ -378,11 +376,8 @@ Weaknesses and gaps:
   equivalent with eqy at P = 16. Rows 19 and 42 are waived, which is the most allowed, and
   neither is proved (reasons in the table).
 - `make mutants` fails before building anything if a row's line no longer holds its old text.
-- `make coverage` has not been run since the cover points of the sequencer, adaptation, slip
-  check, frequency loop, staging, capture, ingest, MIMO and DGD checkers were written, so their
-  merged counts are not known. The kd_ingest, kd_mimo, kd_foe and kd_dgd points were counted in
-  their own unit tests and all were hit, except `c_run_end` of the DGD checker, which the kd_dgd
-  unit test does not reach.
+- Coverage leaves out the unit tests of KNOWN_FAIL, because a failing test stops before it writes
+  its data. The P = 16 top-level tests of KNOWN_FAIL are left out for the same reason.
 - The testbench lint step of `make lint` elaborates every testbench in one Verilator run. On a
   loaded 8-core machine it took 19 minutes and 5.7 GB.
 - The netlist test from X in Icarus has not been run.
