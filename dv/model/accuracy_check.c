@@ -8,7 +8,7 @@
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk]\n"
+          "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--p P] [--static] [--qpsk]\n"
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
@@ -49,6 +49,7 @@ int main(int argc, char **argv) {
     else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }
     else if (value && !strcmp(key, "--symbols")) { config.symbols = atoll(value); arg++; }
     else if (value && !strcmp(key, "--seed")) { config.seed = (unsigned)atoi(value); arg++; }
+    else if (value && !strcmp(key, "--p")) { config.p = atoi(value); arg++; }
     else if (value && !strcmp(key, "--cog-shift")) { config.cog_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--cma-hold")) { config.cma_hold = atoi(value); arg++; }
     else if (value && !strcmp(key, "--leak-shift")) { config.leak_shift = atoi(value); arg++; }

@@ -42,6 +42,8 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 /* REGISTER DEFAULTS */
 #define RX_TIMING_KP 6
 #define RX_TIMING_KI 8
+#define RX_TIMING_KP_REDUCED 7
+#define RX_TIMING_KI_REDUCED 10
 #define RX_MU_CMA 4
 #define RX_MU_RDE 4
 #define RX_MU_PILOT 2
@@ -164,6 +166,8 @@ typedef struct {
   int window;
   double bias_turns;
   int pn;
+  int timing_kp;              /* TIMING.KP_SHIFT and KI_SHIFT at their reset values */
+  int timing_ki;
   cplx corr_hist[16][4];      /* last WINDOW blocks of the four correlations */
   timing_loop_t loop;
   double port_word[RX_WORD_RING];  /* control word once the error of word w is in */
@@ -308,6 +312,8 @@ static void timing_table(rx_t *rx) {
   rx->bias_turns = bias - floor(bias);
   rx->pn = 0;
   while ((128 >> rx->pn) > rx->p) rx->pn++;
+  rx->timing_kp = rx->p == 16 ? RX_TIMING_KP_REDUCED : RX_TIMING_KP;
+  rx->timing_ki = rx->p == 16 ? RX_TIMING_KI_REDUCED : RX_TIMING_KI;
 }
 
 static void cd_coefficients(rx_t *rx) {
@@ -384,8 +390,8 @@ static void timing_update(rx_t *rx, double error) {
   loop->prev_error = error;
 
   err = loop->turns * 65536.0 + error + rx->cog / 512.0;
-  loop->acc += err * ldexp(1.0, rx->pn - RX_TIMING_KI - 6);
-  loop->prop = err * ldexp(1.0, rx->pn - RX_TIMING_KP);
+  loop->acc += err * ldexp(1.0, rx->pn - rx->timing_ki - 6);
+  loop->prop = err * ldexp(1.0, rx->pn - rx->timing_kp);
   loop->smooth += err - loop->smooth / 32.0;
   magnitude = fabs(err);
   loop->filter += magnitude - loop->filter / 32.0;
