@@ -11,6 +11,7 @@ static void usage(void) {
           "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--p P] [--static] [--qpsk]\n"
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
+          "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
           "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n");
@@ -18,11 +19,15 @@ static void usage(void) {
 
 static int run(const kd_rx_config *config, kd_rx_result *result) {
   int failed = kd_rx_run(config, result);
-  printf("Es/N0 %.3f dB: BER %.4e (%lld errors in %lld bits), acquired at clock %lld, %d reacquisitions, %lld slips,"
-         " swap %d conj %d, FOE %.5f rad/symbol, drift %.3f symbols%s\n",
+  printf("Es/N0 %.3f dB: BER %.4e (%lld errors in %lld bits), acquired at clock %lld, %d reacquisitions, tap shift %d, %lld slips,"
+         " swap %d conj %d, FOE %.5f rad/symbol, drift %.3f symbols, MER %.2f dB,"
+         " zero-LLR bits %.3e with %.3f of them wrong, fine phase %.1f rms %.1f, control word %.1f rms %.1f%s\n",
          config->esn0_db, result->ber, result->errors, result->bits, result->acquired_clock,
-         result->reacquisitions, result->slips, result->swap, result->conj, result->foe_rad,
-         result->drift_symbols, failed ? ", COUNT NOT COMPLETED" : "");
+         result->reacquisitions, result->tap_shift, result->slips, result->swap, result->conj, result->foe_rad,
+         result->drift_symbols, result->mer_db,
+         result->bits ? (double)result->erasure_bits / (double)result->bits : 0.0,
+         result->erasure_bits ? (double)result->erasure_errors / (double)result->erasure_bits : 0.0,
+         result->mu_mean, result->mu_rms, result->word_mean, result->word_rms, failed ? ", COUNT NOT COMPLETED" : "");
   fflush(stdout);
   return failed;
 }
@@ -45,6 +50,16 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--field")) config.use_field = 1;
     else if (!strcmp(key, "--foe-hold")) config.foe_hold = 1;
     else if (!strcmp(key, "--trace")) config.trace++;
+    else if (!strcmp(key, "--round-taps")) config.round_taps = 1;
+    else if (value && !strcmp(key, "--phase")) { config.phase_rad = atof(value); arg++; }
+    else if (value && !strcmp(key, "--ted-trim")) { config.ted_trim = atof(value); arg++; }
+    else if (value && !strcmp(key, "--timing")) {
+      if (sscanf(value, "%d,%d", &config.timing_kp, &config.timing_ki) != 2) {
+        usage();
+        return 2;
+      }
+      arg++;
+    }
     else if (value && !strcmp(key, "--esn0")) { config.esn0_db = atof(value); search = 0; arg++; }
     else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }
     else if (value && !strcmp(key, "--symbols")) { config.symbols = atoll(value); arg++; }

@@ -233,6 +233,15 @@ typedef struct {
   long long count_errors;
   long long pol_errors[2];    /* by transmitted polarization */
   long long window_errors[2];
+  double error_power;         /* against the transmitted grid point, for the MER */
+  double llr_scale;           /* LLR.SCALE of the accuracy tests, 4 steps per nat */
+  long long erasure_bits;
+  long long erasure_errors;
+  double mu_sum;              /* fine phase and control word over the count */
+  double mu_square;
+  double port_sum;
+  double port_square;
+  double signal_power;
 
   /* training and pilot tables from the model */
   int train_bits[2][KD_TRAIN_HALF];
@@ -314,6 +323,8 @@ static void timing_table(rx_t *rx) {
   while ((128 >> rx->pn) > rx->p) rx->pn++;
   rx->timing_kp = rx->p == 16 ? RX_TIMING_KP_REDUCED : RX_TIMING_KP;
   rx->timing_ki = rx->p == 16 ? RX_TIMING_KI_REDUCED : RX_TIMING_KI;
+  if (rx->cfg.timing_kp > 0) rx->timing_kp = rx->cfg.timing_kp;
+  if (rx->cfg.timing_ki > 0) rx->timing_ki = rx->cfg.timing_ki;
 }
 
 static void cd_coefficients(rx_t *rx) {
@@ -344,6 +355,12 @@ static void static_taps(rx_t *rx) {
     for (in_pol = 0; in_pol < 2; in_pol++)
       for (tap = 0; tap < KD_NTAP; tap++) {
         kd_cplx value = kd_static_tap_value(rx->model, out_pol, in_pol, tap);
+        if (rx->cfg.round_taps) {
+          value.re = floor(value.re + 0.5);
+          value.im = floor(value.im + 0.5);
+          value.re = value.re > 2047.0 ? 2047.0 : (value.re < -2048.0 ? -2048.0 : value.re);
+          value.im = value.im > 2047.0 ? 2047.0 : (value.im < -2048.0 ? -2048.0 : value.im);
+        }
         rx->taps[out_pol][in_pol][tap][0] = value.re;
         rx->taps[out_pol][in_pol][tap][1] = value.im;
       }
@@ -502,7 +519,7 @@ static void front_end(rx_t *rx, long long w) {
 
   /* detector and loop */
   error = timing_detector(rx);
-  if (error < 1e9) timing_update(rx, error);
+  if (error < 1e9) timing_update(rx, error + rx->cfg.ted_trim);
   rx->port_word[w & (RX_WORD_RING - 1)] = timing_word(&rx->loop);
   rx->mu_word[w & (RX_WORD_RING - 1)] = timing_mu(&rx->loop);
 
@@ -1298,7 +1315,28 @@ static int count_word(rx_t *rx, long long w) {
       decided = (z.re < 0.0) | ((z.im < 0.0) << 1);
       if (rx->cfg.mode_16qam) decided |= ((fabs(z.re) > 512.0) << 2) | ((fabs(z.im) > 512.0) << 3);
       diff = (decided ^ sent) & ((1 << bits_per_symbol) - 1);
+      if (rx->cfg.mode_16qam) {
+        /* bits that kd_demap would leave as zero LLRs at the scale of the accuracy tests */
+        int slot;
+        for (slot = 0; slot < 4; slot++) {
+          double y = (slot & 1) ? z.im : z.re;
+          double a = fabs(y);
+          double metric = slot < 2 ? (a <= 512.0 ? a : 2.0 * a - 512.0) : fabs(512.0 - a);
+          if (metric * rx->llr_scale < 8192.0) {
+            rx->erasure_bits++;
+            rx->erasure_errors += (diff >> slot) & 1;
+          }
+        }
+      }
       diff = (diff & 1) + ((diff >> 1) & 1) + ((diff >> 2) & 1) + ((diff >> 3) & 1);
+      {
+        double level_re = rx->cfg.mode_16qam ? ((sent & 1) ? -1.0 : 1.0) * ((sent & 4) ? 768.0 : 256.0)
+                                             : ((sent & 1) ? -512.0 : 512.0);
+        double level_im = rx->cfg.mode_16qam ? ((sent & 2) ? -1.0 : 1.0) * ((sent & 8) ? 768.0 : 256.0)
+                                             : ((sent & 2) ? -512.0 : 512.0);
+        rx->error_power += (z.re - level_re) * (z.re - level_re) + (z.im - level_im) * (z.im - level_im);
+        rx->signal_power += level_re * level_re + level_im * level_im;
+      }
       rx->count_errors += diff;
       rx->pol_errors[tx_pol] += diff;
       rx->count_bits += bits_per_symbol;
@@ -1326,10 +1364,12 @@ static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
   m->esn0_db = config->esn0_db;
   m->fo_hz = config->fo_hz;
   m->cd_ps_nm = config->cd_ps_nm;
+  m->phase_rad = config->phase_rad;
   kd_model_init(m);
   rx->model = m;
 
   rx->input_scale = 64.0 / m->adc_rms;
+  rx->llr_scale = floor(4.0 * 8388608.0 / (10.0 * 256.0 * 256.0 / (2.0 * pow(10.0, config->esn0_db / 10.0))));
   kd_fft_twiddles(rx->twiddle, rx->n);
   cd_coefficients(rx);
   timing_table(rx);
@@ -1405,6 +1445,14 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     }
     if (rx->count_start < 0) continue;
     if (rx->frame.state != FRAME_LOCKED || count_word(rx, w - 1)) break;
+    {
+      double mu = rx->mu_word[w & (RX_WORD_RING - 1)];
+      double port = rx->port_word[w & (RX_WORD_RING - 1)];
+      rx->mu_sum += mu;
+      rx->mu_square += mu * mu;
+      rx->port_sum += port;
+      rx->port_square += port * port;
+    }
     if (config->trace && rx->count_words % (KD_SF_SYMBOLS / rx->p) == 0)
       printf("count: %lld words, %lld errors in %lld bits, BER %.4e, FOE %.0f steps, cog %.0f\n", rx->count_words,
              rx->count_errors, rx->count_bits, rx->count_bits ? (double)rx->count_errors / rx->count_bits : 0.0, rx->freq,
@@ -1427,6 +1475,16 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
   result->errors = rx->count_errors;
   result->ber = rx->count_bits ? (double)rx->count_errors / (double)rx->count_bits : 1.0;
   result->clocks = w;
+  if (rx->count_words > 0) {
+    double n = (double)rx->count_words;
+    result->mu_mean = rx->mu_sum / n;
+    result->mu_rms = sqrt(fmax(0.0, rx->mu_square / n - result->mu_mean * result->mu_mean));
+    result->word_mean = rx->port_sum / n;
+    result->word_rms = sqrt(fmax(0.0, rx->port_square / n - result->word_mean * result->word_mean));
+  }
+  result->erasure_bits = rx->erasure_bits;
+  result->erasure_errors = rx->erasure_errors;
+  result->mer_db = rx->error_power > 0.0 ? 10.0 * log10(rx->signal_power / rx->error_power) : 0.0;
   result->reacquisitions = rx->reacqs;
   result->slips = rx->slips;
   result->swap = rx->frame.swap;

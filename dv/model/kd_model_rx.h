@@ -22,6 +22,11 @@ typedef struct {
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
   int profile_words;    /* words per window of the printed error profile, 0 for none */
+  int timing_kp;        /* TIMING.KP_SHIFT and KI_SHIFT, 0 for the reset values of the build */
+  int timing_ki;
+  double phase_rad;     /* constant carrier phase of the channel */
+  double ted_trim;      /* added to every timing detector word, 2^-16 of a T/2 sample */
+  int round_taps;       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
   int trace;
 } kd_rx_config;
 
@@ -38,6 +43,13 @@ typedef struct {
   int tap_shift;
   double foe_rad;            /* increment in use at the end, rad per symbol */
   double drift_symbols;      /* sampling time minus symbol time over the count */
+  double mer_db;             /* modulation error ratio of the counted data symbols */
+  long long erasure_bits;    /* 16QAM bits that kd_demap would leave as zero LLRs at 4 steps per nat */
+  long long erasure_errors;  /* and the hard-decision errors among them */
+  double mu_mean;            /* fine phase over the count, 2^-10 of a T/2 sample */
+  double mu_rms;
+  double word_mean;          /* control word over the count */
+  double word_rms;
 } kd_rx_result;
 
 void kd_rx_defaults(kd_rx_config *config);
