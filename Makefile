@@ -80,7 +80,7 @@ TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adap
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy loss dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr clean
 
 all: lint elab test
@@ -148,6 +148,22 @@ accuracy: $(BUILD)/accuracy/accuracy_check
 $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c) -lm
+
+# LOSS SPLIT AT THE STATIC ACCURACY FIGURE
+# The same-algorithm receiver and the chained bit-exact data path at the Es/N0 of the static
+# accuracy tests on seed 1, without frequency tracking: P = 128 over 2^20 symbols per
+# polarization, then P = 16 over 2^17 as ber_16qam counts. The ideal receiver is in make theory.
+LOSS_ESN0 := 14.11
+
+loss: $(BUILD)/accuracy/accuracy_check $(BUILD)/accuracy/bitexact_ber
+	$(BUILD)/accuracy/accuracy_check --static --foe-hold --esn0 $(LOSS_ESN0)
+	$(BUILD)/accuracy/bitexact_ber --p 128 --esn0 $(LOSS_ESN0) --symbols 1048576
+	$(BUILD)/accuracy/accuracy_check --static --foe-hold --p 16 --esn0 $(LOSS_ESN0) --symbols 131072
+	$(BUILD)/accuracy/bitexact_ber --p 16 --esn0 $(LOSS_ESN0) --symbols 131072
+
+$(BUILD)/accuracy/bitexact_ber: dv/model/bitexact_ber.c $(MODEL_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/bitexact_ber.c $(MODEL_SRC) -lm
 
 # SIMULATION BUILDS
 # Unit testbenches carry coverage, so the unit runs also give the unit coverage data. The mutant
