@@ -696,8 +696,9 @@ keep window, the determinant detector with its pairing, window, confidence test 
 loop gains, the Kaiser resampler and cubic interpolator, the 15 T/2 taps with their indexing,
 aligner, gradient block and step shifts, the fourth-power frequency estimator and its loop, the
 8 + 8 angle phase search with its error clamp, the unwrap and pilot slip rules, and the kd_frame
-detection, fine search, lock and quadrant rules. The receiver works word by word at P = 128 and
-keeps the loop delays of the design in words:
+detection, fine search, lock and quadrant rules. The receiver works word by word, at P = 128
+unless ``--p`` names another build, with the TIMING reset values of that build (KP_SHIFT 7 and
+KI_SHIFT 10 at P = 16, 6 and 8 otherwise), and keeps the loop delays of the design in words:
 
 .. list-table::
    :header-rows: 1
@@ -946,6 +947,100 @@ kd_adapt model shows the leakage:
   two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
   1.38e-2 on seed 2). The adaptive receiver does not show the loss (0.940e-2 at +2.5 GHz against
   1.003e-2 at 0 Hz on seed 1, 14.544 dB).
+
+Loss split at the static accuracy figure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/bitexact_ber.c`` runs the chained bit-exact models of the seven path units (the
+ones the bit-exact chain check compares with the design) from the model's transmitter and
+channel, with the static MMSE taps, the register settings of the static tests and the design's
+``clkctl_word`` closing the loop through the synthesizer. kd_frame has no bit-exact model, so the
+position stamp and the initial quadrant pulse come from the transmitted stream. It counts data
+bits from the LLR signs with zero LLRs as half an error, as the testbench does, and prints the
+MER of the CPR output and the spread of the fine phase and of the control word. A P = 128 count
+of 2^20 symbols per polarization takes about ten seconds. ``make loss`` runs it and the
+same-algorithm receiver at 14.11 dB on seed 1, at P = 128 and at P = 16.
+
+The diagnostic options of ``accuracy_check`` take one step out at a time: ``--known-phase`` counts
+the equalizer output itself, which with static taps that invert the channel and no offset is
+what an ideal phase recovery would give, ``--field`` leaves out the ADC, ``--round-taps`` loads
+the taps as 12-bit integers, ``--timing`` sets the loop gains and ``--ted-trim`` (also in
+``bitexact_ber``, through the COG input) moves the timing lock point. The runs below are at
+14.11 dB without frequency tracking, as ber_16qam runs. At P = 128 they are means over seeds 1
+to 5 (1 to 3 where marked) over 2^20 symbols per polarization, and at P = 16 over 2^17.
+
+.. list-table:: BER at 14.11 dB, P = 128
+   :header-rows: 1
+
+   * - Receiver
+     - BER
+     - Step
+   * - theory
+     - 0.870e-2
+     -
+   * - ideal receiver (``kd_model_ideal_ber``)
+     - 0.870e-2
+     -
+   * - same algorithm, known phase (seeds 1 to 3)
+     - 0.917e-2
+     - +5.5 % (about 0.09 dB): 15-tap static MMSE taps, resampler, interpolator, timing jitter
+       and ADC. The ADC is 0.35 % of it (``--field``), tap rounding nothing measurable
+   * - same algorithm, phase search
+     - 0.995e-2
+     - +8.5 % (0.14 dB): the two-stage search with its 33-symbol window, and the NCO ramp of the
+       held coarse estimate (2e-3 rad per symbol)
+   * - same algorithm, frequency tracking on (``make accuracy`` configuration)
+     - 0.999e-2
+     - +0.35 %
+   * - bit-exact data path
+     - 1.009e-2
+     - +1.4 % (0.02 dB) over the same algorithm
+   * - bit-exact data path, frequency tracking on
+     - 1.013e-2
+     - seed 2 reads 1.042e-2, where the fine loop walks
+
+Half counting of erasures is fair to the design. The bit-exact path leaves 0.99e-3 of the bits
+as zero LLRs at 4 steps per nat, and in the double model the bits in the same zero region are
+decided wrongly 47 to 49 % of the time, so counting them as half an error adds about 0.2 % of the
+BER. Putting the true carrier phase on a point of the fine search grid (``--phase 0.01227``)
+moved neither receiver beyond its seed-to-seed spread, so the 0.7 degree offset of the grid
+from a zero phase costs nothing measurable. A loop twice as narrow (TIMING 7, 10) moved the
+bit-exact path by -0.2 %, so timing jitter at P = 128 is negligible (control word spread 37
+LSB). A lock-point trim of +/-1,500 raised the bit-exact BER by 2 to 3 % and +/-3,000 by 9 to 12
+%, so the P = 128 lock point is the best one.
+
+.. list-table:: BER at 14.11 dB, P = 16, by timing root
+   :header-rows: 1
+
+   * - Receiver
+     - Root of tap shift 0
+     - Root of tap shift 1
+   * - same algorithm, known phase
+     - 1.013e-2 (seeds 1, 2)
+     - 0.991e-2 (seed 3)
+   * - same algorithm, phase search
+     - 1.103e-2 (seeds 1, 2, 5 to 8)
+     - 1.056e-2 (seeds 3, 4)
+   * - bit-exact data path
+     - 1.167e-2 (seeds 1, 3, 4, 6 to 8)
+     - 1.068e-2 (seeds 2, 5)
+   * - control word spread (bit-exact)
+     - 355 to 381 LSB
+     - 147 LSB
+
+At P = 16 the six-pair detector makes the same-algorithm receiver read 1.09e-2 on average over
+seeds 1 to 8 at 14.11 dB, 10 % above P = 128. At the root of tap shift 0 its control word spreads
+about 2.5 times as far as at the other root, and the bit-exact path adds a further 6 % there
+against 1 % at the other root. That root's lock point is also off the best sampling phase: a trim
+of +4,000 (0.061 of a T/2 sample) takes seed 1 from 1.176e-2 to 1.112e-2, and TIMING 8, 12 takes
+it to 1.146e-2. At the other root the trim goes the other way (seed 2 reads 1.034e-2 at -2,000
+against 1.070e-2). The P = 16 figures say
+nothing about the shipped build, but they are why top16 ber_16qam, set at the P = 128 Es/N0,
+reads above 1.1e-2.
+
+At 13.90 dB, where theory gives 1.0e-2, the same-algorithm receiver reads 1.145e-2 and the
+bit-exact path 1.158e-2 with tracking (P = 128, seed 1), so the accuracy target holds only
+against the same-algorithm baseline that the design review chose.
 
 Coverage
 --------

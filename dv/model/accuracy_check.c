@@ -12,6 +12,7 @@ static void usage(void) {
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
+          "                      [--known-phase]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
           "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n");
@@ -51,6 +52,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--foe-hold")) config.foe_hold = 1;
     else if (!strcmp(key, "--trace")) config.trace++;
     else if (!strcmp(key, "--round-taps")) config.round_taps = 1;
+    else if (!strcmp(key, "--known-phase")) config.known_phase = 1;
     else if (value && !strcmp(key, "--phase")) { config.phase_rad = atof(value); arg++; }
     else if (value && !strcmp(key, "--ted-trim")) { config.ted_trim = atof(value); arg++; }
     else if (value && !strcmp(key, "--timing")) {

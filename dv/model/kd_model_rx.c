@@ -795,6 +795,12 @@ static void cpr_output(rx_t *rx, long long w) {
     for (j = 0; j < rx->p; j++) {
       long long stream = (long long)rx->p * w + j;
       int u = rx->unwrapped[pol][w & (RX_WORD_RING - 1)][j / RX_BLOCK];
+      /* static taps that invert the channel leave no phase to find, so the equalizer output is
+       * the output of an ideal phase recovery */
+      if (rx->cfg.known_phase && rx->cfg.static_taps) {
+        rx->cpr_out[pol][stream & (RX_SYMBOL_RING - 1)] = rx->mimo_out[pol][stream & (RX_SYMBOL_RING - 1)];
+        continue;
+      }
       rx->cpr_out[pol][stream & (RX_SYMBOL_RING - 1)] =
           cmul(rx->foe_out[pol][stream & (RX_SYMBOL_RING - 1)], cexpj(-RX_TWO_PI * u / 1024.0));
     }

@@ -26,7 +26,8 @@ typedef struct {
   int timing_ki;
   double phase_rad;     /* constant carrier phase of the channel */
   double ted_trim;      /* added to every timing detector word, 2^-16 of a T/2 sample */
-  int round_taps;       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
+  int round_taps;
+  int known_phase;      /* 1 with static taps, no offset and no phase: the count bypasses FOE and CPR */       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
   int trace;
 } kd_rx_config;
 
