@@ -722,8 +722,8 @@ function automatic logic [31:0] llr_scale_16qam(input real esn0);
   return 32'(int'(4.0 * 8388608.0 / variance)) & 32'h0000_FFFF;
 endfunction
 
-// 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 where theory gives
-// DP-16QAM a BER of 1e-2. The static bring-up is followed by forced DD adaptation, which must
+// 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy tests
+// (ACCURACY_ESN0_DB, 0.21 dB above the theoretical 1e-2 point). The static bring-up is followed by forced DD adaptation, which must
 // follow the SOP. Every run of wrong windows of 4,096 symbols is a slip that the pilots did not
 // correct, because a corrected one turns at most 384 symbols.
 task automatic test_tracking();
