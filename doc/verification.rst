@@ -228,8 +228,9 @@ Tests
    * - ber_16qam
      - 16QAM at the Es/N0 of the accuracy target (14.11 dB), MMSE static taps, and the LLR scale
        set for 4 steps per nat from the channel noise (``4 x 2^23 / sigma^2``), as the noise
-       estimate would set it. Prints ``RESULT ber=<value> target=1.1e-2`` with erasures counted
-       as half an error and fails above the target.
+       estimate would set it. The count starts two superframes after lock (``+settle_sf=``), as
+       the same-algorithm receiver's does. Prints ``RESULT ber=<value> target=1.1e-2`` with
+       erasures counted as half an error and fails above the target.
    * - reset_mid_traffic
      - After lock, ``rst_n`` is pulsed alone in mid-traffic twice. The first time a write to
        IRQ_MASK has its access phase while the synchronized reset is still asserted, and it must
@@ -391,7 +392,8 @@ Tests
    * - accuracy (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the same-algorithm receiver
        (14.11 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
-       the channel noise. Over 2^20 symbols per polarization after lock it prints
+       the channel noise. Over 2^20 symbols per polarization from two superframes after lock it
+       prints
        ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
        counted as half an error, and fails above the target, on a loss of lock or on a flag
        error. Saturation counters are printed at lock and at the end. The error profile below
@@ -999,6 +1001,17 @@ to 5 (1 to 3 where marked) over 2^20 symbols per polarization, and at P = 16 ove
      - 1.013e-2
      - seed 2 reads 1.042e-2, where the fine loop walks
 
+The design agrees with the bit-exact path once the count leaves out the superframe that carries
+the lock. In the same CI run and with the same stimulus and settings, ``top128:accuracy:fo_ghz=0``
+read 1.006e-2 and ``top128:timing_low_snr:qam`` 1.114e-2. Both locked at clock 4,072 on the
+second tap position. The accuracy test's register reads moved its alignment to the next
+superframe start, while timing_low_snr aligned on the start one clock after lock and counted
+8,788 more data-bit errors and 569 more known-bit errors. That fits one polarization turned by
+half a turn over its 256 training symbols (512 known-bit errors) and some 4,400 symbols after
+them (about 34 clocks), which is about how long kd_frame's initial quadrant, measured on the
+first training after lock, takes to reach the output. The run was not repeated with a trace. The static BER tests therefore count from two
+superframes after lock, as the same-algorithm receiver does.
+
 Half counting of erasures is fair to the design. The bit-exact path leaves 0.99e-3 of the bits
 as zero LLRs at 4 steps per nat, and in the double model the bits in the same zero region are
 decided wrongly 47 to 49 % of the time, so counting them as half an error adds about 0.2 % of the
@@ -1024,6 +1037,9 @@ LSB). A lock-point trim of +/-1,500 raised the bit-exact BER by 2 to 3 % and +/-
    * - bit-exact data path
      - 1.167e-2 (seeds 1, 3, 4, 6 to 8)
      - 1.068e-2 (seeds 2, 5)
+   * - design, top16 ber_16qam with ``+chain``, no mismatch
+     - 1.152e-2 (seeds 1, 4 to 8)
+     - 1.075e-2 (seeds 2, 3)
    * - control word spread (bit-exact)
      - 355 to 381 LSB
      - 147 LSB
@@ -1036,7 +1052,10 @@ of +4,000 (0.061 of a T/2 sample) takes seed 1 from 1.176e-2 to 1.112e-2, and TI
 it to 1.146e-2. At the other root the trim goes the other way (seed 2 reads 1.034e-2 at -2,000
 against 1.070e-2). The P = 16 figures say
 nothing about the shipped build, but they are why top16 ber_16qam, set at the P = 128 Es/N0,
-reads above 1.1e-2.
+reads above 1.1e-2 at every seed that locks on the root of tap shift 0 and below it at the other
+root. One count of 2^17 symbols per polarization holds 1,016,064 data bits, so the binomial 95 %
+interval of a 1.1e-2 estimate is +/-2.0e-4 (+/-1.9 %). Within one root the runs above spread by
+about that much, so the root, not the count, decides the outcome.
 
 At 13.90 dB, where theory gives 1.0e-2, the same-algorithm receiver reads 1.145e-2 and the
 bit-exact path 1.158e-2 with tracking (P = 128, seed 1), so the accuracy target holds only

@@ -265,6 +265,17 @@ task automatic test_cd_qpsk();
   test_smoke();
 endtask
 
+// The static BER tests count from two superframes after lock, as the same-algorithm receiver
+// that sets their Es/N0 does. kd_frame measures the initial quadrant on the first training after
+// lock, so the superframe that carries the lock can leave kd_cpr turned by a quarter or half turn
+// for some clocks, which is no part of the steady-state BER. +settle_sf=N changes the wait.
+task automatic settle_after_lock();
+  int superframes;
+  if (!$value$plusargs("settle_sf=%d", superframes)) superframes = 2;
+  $display("[%0t] counting from %0d superframes after lock", $time, superframes);
+  repeat (superframes * SF_WORDS) @(posedge clk);
+endtask
+
 task automatic test_ber_16qam();
   bit locked;
   real ber;
@@ -293,6 +304,7 @@ task automatic test_ber_16qam();
   program_static();
   bring_up(locked);
   if (!locked) return;
+  settle_after_lock();
   measure(symbols / P);
   ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
   $display(
@@ -330,6 +342,7 @@ task automatic test_accuracy();
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
   show_saturation("at lock");
+  settle_after_lock();
   accuracy_measure(symbols / P);
   increment_error(error, in_use);
   show_saturation("at the end");

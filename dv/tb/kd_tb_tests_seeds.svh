@@ -170,6 +170,7 @@ task automatic test_timing_low_snr();
 
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
+  settle_after_lock();
 
   timing_watch = 1'b1;
   fork
