@@ -958,7 +958,8 @@ ones the bit-exact chain check compares with the design) from the model's transm
 channel, with the static MMSE taps, the register settings of the static tests and the design's
 ``clkctl_word`` closing the loop through the synthesizer. kd_frame has no bit-exact model, so the
 position stamp and the initial quadrant pulse come from the transmitted stream. It counts data
-bits from the LLR signs with zero LLRs as half an error, as the testbench does, and prints the
+bits from the LLR signs with zero LLRs as half an error, as the testbench does, over the given
+number of data symbols (the testbench counts known symbols into its number), and prints the
 MER of the CPR output and the spread of the fine phase and of the control word. A P = 128 count
 of 2^20 symbols per polarization takes about ten seconds. ``make loss`` runs it and the
 same-algorithm receiver at 14.11 dB on seed 1, at P = 128 and at P = 16.
@@ -1009,8 +1010,9 @@ superframe start, while timing_low_snr aligned on the start one clock after lock
 8,788 more data-bit errors and 569 more known-bit errors. That fits one polarization turned by
 half a turn over its 256 training symbols (512 known-bit errors) and some 4,400 symbols after
 them (about 34 clocks), which is about how long kd_frame's initial quadrant, measured on the
-first training after lock, takes to reach the output. The run was not repeated with a trace. The static BER tests therefore count from two
-superframes after lock, as the same-algorithm receiver does.
+first training after lock, takes to reach the output. The run was not repeated with a trace.
+The static BER tests therefore count from two superframes after lock, as the same-algorithm
+receiver does.
 
 Half counting of erasures is fair to the design. The bit-exact path leaves 0.99e-3 of the bits
 as zero LLRs at 4 steps per nat, and in the double model the bits in the same zero region are
@@ -1050,10 +1052,9 @@ about 2.5 times as far as at the other root, and the bit-exact path adds a furth
 against 1 % at the other root. That root's lock point is also off the best sampling phase: a trim
 of +4,000 (0.061 of a T/2 sample) takes seed 1 from 1.176e-2 to 1.112e-2, and TIMING 8, 12 takes
 it to 1.146e-2. At the other root the trim goes the other way (seed 2 reads 1.034e-2 at -2,000
-against 1.070e-2). The P = 16 figures say
-nothing about the shipped build, but they are why top16 ber_16qam, set at the P = 128 Es/N0,
-reads above 1.1e-2 at every seed that locks on the root of tap shift 0 and below it at the other
-root. One count of 2^17 symbols per polarization holds 1,016,064 data bits, so the binomial 95 %
+against 1.070e-2). The P = 16 figures say nothing about the shipped build, but they are why
+top16 ber_16qam, set at the P = 128 Es/N0, reads above 1.1e-2 at every seed that locks on the
+root of tap shift 0 and below it at the other root. One count of 2^17 symbols per polarization holds 1,016,064 data bits, so the binomial 95 %
 interval of a 1.1e-2 estimate is +/-2.0e-4 (+/-1.9 %). Within one root the runs above spread by
 about that much, so the root, not the count, decides the outcome.
 
