@@ -160,7 +160,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,023 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,544 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | DGD engine against 300 random tap sets built from a known DGD, rows moved by whole symbols and undone by the aligner settings | worst error 0.0050 T | 0.025 T | `make test` (unit kd_dgd) |
-| DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4942 T and 1.4887 T | 0.025 T | `make test` (unit kd_dgd) |
+| DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4936 T and 1.4875 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.1 to 243.5 ps under CMA, 240.7 to 240.9 ps under DD (settle check fails under CMA, known issues) | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | see the final CI figure below | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
