@@ -222,24 +222,24 @@ P = 16:
    * - 1
      - 0.0050 T and 0.0035 T
      - 0.9984 T and 1.0064 T
-     - 1.4942 T and 1.4887 T
+     - 1.4936 T and 1.4875 T
      - 0.0016 T
    * - 2
      - 0.0033 T and 0.0029 T
      - 0.9984 T and 1.0064 T
-     - 1.4942 T and 1.4887 T
+     - 1.4936 T and 1.4875 T
      - 0.105 T
    * - 3
      - 0.0020 T and 0.0012 T
      - 0.9984 T and 1.0064 T
-     - 1.4942 T and 1.4887 T
+     - 1.4936 T and 1.4875 T
      - 0.0027 T
 
 The same testbench built with the P = 128 file list gave 0.0049 T and 0.0037 T on the random
 sets of seed 1 before the aligner input, and has not been run since. One register step is
 0.0049 T at P = 128, so the rounding alone can reach 0.0025 T there.
 
-The adapted sets read 0.0196 T and 0.0141 T above the 1.475 T of the channel, and the double
+The adapted sets read 0.0190 T and 0.0129 T above the 1.475 T of the channel, and the double
 estimate of the same taps agrees within 0.0003 T. The excess is in the taps, which a 15-tap
 equalizer adapted by CMA cannot make an exact inverse of 1.475 T of DGD.
 
