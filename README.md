@@ -111,6 +111,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make mutants` | the mutant table, each row on its own copy of the tree |
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
+| `make loss` | the same-algorithm receiver and the bit-exact data path at 14.11 dB, at P = 128 and P = 16, with static taps |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
@@ -130,6 +131,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.39 dB adapting from the centre spike with the sequencer | | `make accuracy` |
+| Loss split at 14.11 dB, P = 128, 2^20 symbols per polarization, seeds 1 to 5 | ideal 0.870e-2, same algorithm with known phase 0.917e-2, with the phase search 0.995e-2, bit-exact data path 1.009e-2 (1.013e-2 with frequency tracking) | 1.1e-2 | `make loss` |
 | RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.006e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
 | RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 9.82e-3 at 0 Hz, 9.90e-3 at +2.5 GHz, acquired in 2,381 and 2,765 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
@@ -236,10 +238,12 @@ Failing tests, kept in the suite:
   the taps alone hold the one-symbol row skew that the aligner undoes, so the engine now takes the
   aligner settings with the taps (kd_dgd note). Single estimates on CMA taps scatter by about
   0.007 T, so about one in fifty lies outside 0.025 T.
-- `top128:timing_low_snr:qam` keeps timing lock and the sampling phase, but its BER of 1.115e-2
-  (1.070e-2 from bit errors, with erasures counted as half) at 14.11 dB on static MMSE taps is
-  above the 1.1e-2 of the accuracy target. The static accuracy test at the same Es/N0 reads
-  1.006e-2 on the suite's seed, so the margin there is small (see the accuracy line below).
+- `top128:timing_low_snr:qam` read 1.114e-2 because its count began on the superframe that
+  carries the lock, while `accuracy:fo_ghz=0`, with the same stimulus in the same run, read
+  1.006e-2. The extra errors fit one polarization turned by half a turn for about 34 clocks, the
+  time kd_frame's initial quadrant takes to reach the output after lock. The static BER tests now
+  count from two superframes after lock, as the models do, so this transient is outside every BER
+  figure (see the lock bullet below). The test stays listed until it passes at P = 128.
 - `top128:phase_slip:chain` failed at P = 128 through faults of the test. The test took the span
   of wrong bits per output beat, and at P = 128 a beat holds 128 symbols and two pilots, so every
   burst seemed to start up to 127 symbols before its symbol, and the half-turn burst seemed to end
@@ -263,9 +267,13 @@ Failing tests, kept in the suite:
   first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
   used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
   points, because that build has never run.
-- `top16:ber_16qam` reads a BER of 1.14e-2 against 1.1e-2 at 14.11 dB, at P = 16 with static
-  MMSE taps over 2^17 symbols per polarization. The requirement itself is set at P = 128, which
-  the accuracy tests measure.
+- `top16:ber_16qam` at 14.11 dB (the P = 128 same-algorithm figure) read 1.117e-2 to
+  1.172e-2 on every seed whose timing loop locked at the root of tap shift 0 (seeds 1 and 4 to 8)
+  and 1.052e-2 and 1.097e-2 at the other root (seeds 2 and 3), with no chain mismatch, before the
+  reduced build's detector took its tapered partner bin. At that root the control word spread
+  about 2.5 times as far and the lock point sat off the best sampling phase. The P = 16
+  same-algorithm receiver itself reads about 1.09e-2 at 14.11 dB (`make loss`, verification
+  notes). The requirement is set at P = 128, which the accuracy tests measure.
 
 Targets not measured or not met:
 
@@ -336,6 +344,13 @@ Weaknesses and gaps:
   random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
   it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
   2,048-clock CMA hold, so its acquisition differs from the design's.
+- LOCKED is set before kd_frame's initial quadrant has reached the output, so one polarization
+  can stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
+  `timing_low_snr:qam` at P = 128, not traced). The interface specification does not say when,
+  after LOCKED, the LLRs become meaningful.
+- 14.11 dB is the Es/N0 at which the same-algorithm receiver gives 1.0e-2. At the theoretical
+  13.90 dB it reads 1.145e-2 and the bit-exact data path 1.158e-2, so under a literal reading of
+  the requirement the algorithm itself misses the target (`make loss`).
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
 - A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
