@@ -348,9 +348,6 @@ Weaknesses and gaps:
   can stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
   `timing_low_snr:qam` at P = 128, not traced). The interface specification does not say when,
   after LOCKED, the LLRs become meaningful.
-- 14.11 dB is the Es/N0 at which the same-algorithm receiver gives 1.0e-2. At the theoretical
-  13.90 dB it reads 1.145e-2 and the bit-exact data path 1.158e-2, so under a literal reading of
-  the requirement the algorithm itself misses the target (`make loss`).
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
 - A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
