@@ -86,17 +86,24 @@ include dv/bitexact/bitexact.mk
 all: lint elab test
 
 # LINT
-# The testbench lint elaborates every testbench top in one run, with the waivers and their
-# reasons in dv/tb_lint.vlt.
+# The testbench lint elaborates each testbench top in a run of its own, with the waivers and their
+# reasons in dv/tb_lint.vlt. When one run elaborates several tops, Verilator can give a module that
+# one top uses with its default parameters and another with its own the default parameters below
+# it in both, so the tops are not elaborated together.
 TB_LINT_SRC = dv/tb_lint.vlt $(BIND_SRC) $(TB_SRC) $(sort $(wildcard dv/unit/*/tb_*.sv)) \
 	$(sort $(wildcard dv/bitexact/tb_bx_*.sv dv/formal/*.sv))
+TB_LINT_TOPS = tb_top $(basename $(notdir $(sort $(wildcard dv/unit/*/tb_*.sv) \
+	$(wildcard dv/bitexact/tb_bx_*.sv dv/formal/tb_*.sv))))
 
 lint:
 	@mkdir -p $(BUILD)/lint
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p128.f --top-module kd_top
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
-	$(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
-		-f rtl/kd_p16.f $(TB_LINT_SRC)
+	@fail=0; for top in $(TB_LINT_TOPS); do \
+	  echo "testbench lint $$top"; \
+	  $(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
+	    -f rtl/kd_p16.f $(TB_LINT_SRC) --top-module $$top || fail=1; \
+	done; exit $$fail
 	slang -q -f rtl/kd_p128.f --top kd_top
 	slang -q -f rtl/kd_p16.f --top kd_top
 

@@ -1,9 +1,19 @@
 `verilator_config
 
-// ONE RUN FOR EVERY TESTBENCH
-// make lint elaborates all testbench tops in one Verilator run to keep it cheap, so several tops
-// are expected.
-lint_off -rule MULTITOP
+// SHARED PACKAGES
+// Every testbench top reads the whole file list and uses the constants of its own unit only.
+// The lint of kd_top checks the packages.
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_cdcomp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_cdcomp_table_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_cpr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_cpr_table_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_foe_table_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_frame_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_ingest_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_ingest_skew_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_regs_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_timing_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kd_timing_ted_pkg.sv"
 
 // TESTBENCH PROCESSES
 // Clock generators, counters and reset models are declared with their start value and then
@@ -54,8 +64,3 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/bind/*"
 
 // The kd_cpr checker compares outputs with inputs one pipeline depth earlier.
 lint_off -rule TICKCOUNT -file "*dv/bind/kd_cpr_checker.sv"
-
-// In the eight-block instance of the unwrap simulation testbench these checkers are bound with
-// the default BLOCKS, so there they see block 0 only (README known issues).
-lint_off -rule WIDTHTRUNC -file "*dv/bind/kd_cpr_unwrap_props_checker.sv"
-lint_off -rule WIDTHTRUNC -file "*dv/formal/kd_cpr_unwrap_formal.sv"

@@ -11,7 +11,8 @@ module kd_cpr_unwrap_props_checker
     input logic        [QUADRANT_W-1:0] unwrap_quadrant,
     input logic                         unwrap_quadrant_valid,
     input kd_phase_t   [    BLOCKS-1:0] unwrap_phase_s18,
-    input logic        [QUADRANT_W-1:0] quadrant_state
+    input logic        [QUADRANT_W-1:0] quadrant_state,
+    input int unsigned                  unit_phase_bits
 );
 
   typedef logic [QUADRANT_W-1:0] quadrant_t;
@@ -58,9 +59,20 @@ module kd_cpr_unwrap_props_checker
   assert property (quadrant_state == ref_state)
   else $error("quadrant state %0d, rule gives %0d", quadrant_state, ref_state);
 
-  a_phase_matches :
-  assert property (run >= 2'd2 |=> unwrap_phase_s18 == $past(ref_phase))
-  else $error("unwrapped phases differ from the prefix-sum rule");
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    a_phase_matches :
+    assert property (run >= 2'd2 |=> unwrap_phase_s18[block] == $past(ref_phase[block]))
+    else $error("block %0d unwrapped phase %0d differs from the prefix-sum rule", block,
+                unwrap_phase_s18[block]);
+  end
+
+  // BINDING
+  // A Verilator run that elaborates several tops can bind this checker with the BLOCKS of another
+  // instance of the unit, and it then checks only the low blocks. The width seen in the unit
+  // itself must therefore match.
+  a_blocks_match :
+  assert property (unit_phase_bits == $bits(unwrap_phase_s18))
+  else $error("checker of %0d blocks bound to a unit of %0d phase bits", BLOCKS, unit_phase_bits);
 
   c_jump_up :
   cover property (run == 2'd3 && !hold_s17 && ref_batch_quadrant != ref_state);
@@ -71,4 +83,7 @@ endmodule
 
 bind kd_cpr_unwrap kd_cpr_unwrap_props_checker #(
     .BLOCKS(BLOCKS)
-) u_kd_cpr_unwrap_props_checker (.*);
+) u_kd_cpr_unwrap_props_checker (
+    .*,
+    .unit_phase_bits($bits(unwrap_phase_s18))
+);
