@@ -3,12 +3,7 @@ module kd_cpr_checker
 (
     input logic                               clk,
     input logic                               rst_n,
-    input kd_sym_t   [  NPOL-1:0][     P-1:0] foe_cpr_data,
     input kd_sb_t                             foe_cpr_sb,
-    input kd_cfg_t                            ctrl_all_cfg,
-    input kd_seq_t                            ctrl_all_seq,
-    input logic      [       1:0]             frame_cpr_ref_map,
-    input logic      [  NPOL-1:0][       1:0] frame_cpr_quadrant,
     input logic                               frame_cpr_quadrant_valid,
     input kd_sym_t   [  NPOL-1:0][     P-1:0] cpr_demap_data,
     input kd_sb_t                             cpr_demap_sb,

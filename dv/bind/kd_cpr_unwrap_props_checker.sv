@@ -12,6 +12,7 @@ module kd_cpr_unwrap_props_checker
     input logic                         unwrap_quadrant_valid,
     input kd_phase_t   [    BLOCKS-1:0] unwrap_phase_s18,
     input logic        [QUADRANT_W-1:0] quadrant_state,
+    input kd_cpr_raw_t                  raw_last,
     input int unsigned                  unit_phase_bits
 );
 
@@ -58,6 +59,10 @@ module kd_cpr_unwrap_props_checker
   a_state_matches :
   assert property (quadrant_state == ref_state)
   else $error("quadrant state %0d, rule gives %0d", quadrant_state, ref_state);
+
+  a_last_matches :
+  assert property (run >= 2'd2 |-> $past(raw_last, 2) == ref_last)
+  else $error("carried raw estimate %0d, rule gives %0d", $past(raw_last, 2), ref_last);
 
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     a_phase_matches :

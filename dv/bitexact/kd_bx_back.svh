@@ -201,8 +201,8 @@ function automatic real bx_gauss();
   return $sqrt(-2.0 * $ln(bx_uniform())) * $cos(2.0 * BX_PI * bx_uniform());
 endfunction
 
-function automatic int bx_chance(int percent);
-  return int'($urandom_range(99, 0) < percent);
+function automatic bit bx_chance(int percent);
+  return $urandom_range(99, 0) < percent;
 endfunction
 
 // Grid level of one dimension: 16QAM +/-256, +/-768, QPSK +/-512.

@@ -114,12 +114,12 @@ module tb_bx_cdcomp;
     case (r)
       0: return 0;
       1: return 1600;
-      2: return -1600 & 16'hFFFF;
+      2: return -1600 & 32'h0000_FFFF;
       3: return 8000;
-      4: return -8000 & 16'hFFFF;
+      4: return -8000 & 32'h0000_FFFF;
       5: return 32767;
-      6: return 16'h8000;
-      7: return bx_front_uniform(3201) - 1600 & 16'hFFFF;
+      6: return 32'h0000_8000;
+      7: return bx_front_uniform(3201) - 1600 & 32'h0000_FFFF;
       default: return bx_front_uniform(65536);
     endcase
   endfunction
@@ -375,7 +375,7 @@ module tb_bx_cdcomp;
       );
     if (mismatches != 0)
       $fatal(1, "kd_cdcomp differs from the bit-exact model in %0d places", mismatches);
-    if (words_compared < WORDS - 100 || valid_words < WORDS / 2 || commits < 20)
+    if (words_compared < longint'(WORDS) - 100 || valid_words < longint'(WORDS) / 2 || commits < 20)
       $fatal(1, "too little compared (%0d words, %0d commits)", words_compared, commits);
     $display("TEST PASSED");
     $finish;

@@ -303,7 +303,7 @@ module tb_bx_ingest;
       report("sideband", 0, expect_ctrl[0], int'(ingest_cdcomp_sb));
     if (int'(ingest_ctrl_los) != expect_ctrl[2])
       report("los", 0, expect_ctrl[2], int'(ingest_ctrl_los));
-    if (!known) return;
+    if (known == 0) return;
     if (int'(ingest_ctrl_low_power) != expect_ctrl[3])
       report("low_power", 0, expect_ctrl[3], int'(ingest_ctrl_low_power));
     if (int'(ingest_ctrl_clips) != expect_ctrl[4])

@@ -357,7 +357,7 @@ module tb_bx_timing;
     slot = cycle % HISTORY;
     hist_sb[slot] = int'(sb);
     hist_bins_sb[slot] = int'(bins_sb);
-    hist_seq[slot] = {seq_word[3][0], seq_word[2][0], seq_word[1][0], seq_word[0][0]};
+    hist_seq[slot] = int'({seq_word[3][0], seq_word[2][0], seq_word[1][0], seq_word[0][0]});
     hist_cog[slot] = cog;
 
     bx_timing_step(data_word, int'(sb), bins_word, int'(bins_sb), cfg_word, seq_word, cog,
@@ -478,7 +478,7 @@ module tb_bx_timing;
       );
     if (mismatches != 0)
       $fatal(1, "kd_timing differs from the bit-exact model in %0d places", mismatches);
-    if (words_compared < WORDS - 100 || metric_compared < WORDS / 4 || clkctl_moves < 100 ||
+    if (words_compared < longint'(WORDS) - 100 || metric_compared < longint'(WORDS) / 4 || clkctl_moves < 100 ||
         locked_clocks == 0)
       $fatal(
           1,

@@ -18,11 +18,9 @@ module kd_cpr_unwrap_formal
   typedef logic [QUADRANT_W-1:0] quadrant_t;
 
   // REFERENCE
-  logic hold_s17;
   logic [1:0] run_q;
   quadrant_t ref_state;
   kd_cpr_raw_t ref_last;
-  quadrant_t ref_batch_quadrant;
   kd_phase_t [BLOCKS-1:0] ref_phase;
   kd_phase_t [BLOCKS-1:0] ref_phase_s18;
 
@@ -35,11 +33,11 @@ module kd_cpr_unwrap_formal
       .unwrap_hold_s15      (unwrap_hold_s15),
       .unwrap_quadrant      (unwrap_quadrant),
       .unwrap_quadrant_valid(unwrap_quadrant_valid),
-      .ref_hold_s17         (hold_s17),
+      .ref_hold_s17         (),
       .ref_run              (run_q),
       .ref_state            (ref_state),
       .ref_last             (ref_last),
-      .ref_batch_quadrant   (ref_batch_quadrant),
+      .ref_batch_quadrant   (),
       .ref_phase            (ref_phase)
   );
 

@@ -6,7 +6,6 @@ module tb_kd_cpr_argmin;
 
   logic clk;
   kd_cpr_metric_t [NANGLE-1:0] metric;
-  logic [ANGLE_W-1:0] index;
   int unsigned ties;
   int unsigned draw;
 
@@ -17,7 +16,7 @@ module tb_kd_cpr_argmin;
   kd_cpr_argmin u_argmin (
       .clk             (clk),
       .argmin_metric_s0(metric),
-      .argmin_index_s2 (index)
+      .argmin_index_s2 ()
   );
 
   // STIMULUS

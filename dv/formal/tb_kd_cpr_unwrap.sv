@@ -13,8 +13,6 @@ module tb_kd_cpr_unwrap;
   logic hold;
   logic [QUADRANT_W-1:0] quadrant;
   logic quadrant_valid;
-  kd_phase_t [WIDE-1:0] phase_wide;
-  kd_phase_t [NARROW-1:0] phase_narrow;
   int unsigned wraps;
   int unsigned exact;
   int walk;
@@ -33,7 +31,7 @@ module tb_kd_cpr_unwrap;
       .unwrap_hold_s15      (hold),
       .unwrap_quadrant      (quadrant),
       .unwrap_quadrant_valid(quadrant_valid),
-      .unwrap_phase_s18     (phase_wide)
+      .unwrap_phase_s18     ()
   );
 
   kd_cpr_unwrap #(
@@ -45,7 +43,7 @@ module tb_kd_cpr_unwrap;
       .unwrap_hold_s15      (hold),
       .unwrap_quadrant      (quadrant),
       .unwrap_quadrant_valid(quadrant_valid),
-      .unwrap_phase_s18     (phase_narrow)
+      .unwrap_phase_s18     ()
   );
 
   // STIMULUS

@@ -18,7 +18,6 @@ module tb_kd_ctrl_seq;
   logic    coarse_valid;
   logic    frame_locked;
   kd_seq_t seq;
-  logic    seq_reacquire;
   logic    acquired;
 
   int unsigned completions = 0;
@@ -54,7 +53,7 @@ module tb_kd_ctrl_seq;
       .frame_foe_coarse_valid(coarse_valid),
       .frame_ctrl_locked     (frame_locked),
       .ctrl_all_seq          (seq),
-      .seq_reacquire         (seq_reacquire),
+      .seq_reacquire         (),
       .seq_acquired          (acquired),
       .acq_state_times       (),
       .acq_total             ()

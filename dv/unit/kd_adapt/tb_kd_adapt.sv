@@ -488,8 +488,8 @@ module tb_kd_adapt;
       end
     end
 
-    valid = env_urand(100) >= invalid_percent;
-    clean = valid && env_urand(100) >= unclean_percent;
+    valid = int'(env_urand(100) >= invalid_percent);
+    clean = int'(valid != 0 && env_urand(100) >= unclean_percent);
     if (valid_run > 0) begin
       valid = 1;
       clean = 1;
@@ -499,7 +499,7 @@ module tb_kd_adapt;
       clean = 0;
       valid_run++;
     end
-    env_step(valid, clean, env_urand(8) == 0, commit_next, align_next[0], align_next[1]);
+    env_step(valid, clean, int'(env_urand(8) == 0), int'(commit_next), align_next[0], align_next[1]);
 
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int index = 0; index < T2; index++) begin

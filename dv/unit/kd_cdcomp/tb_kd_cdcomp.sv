@@ -106,7 +106,6 @@ module tb_kd_cdcomp;
   logic signed [    CD_W-1:0]        cdcomp_ctrl_cd_in_use;
   logic signed [    CD_W-1:0]        cdcomp_ctrl_scan_result;
   logic                              cdcomp_ctrl_scan_busy;
-  logic                              cdcomp_timing_bins_new;
   logic                              cdcomp_ctrl_scan_done;
   logic                              cdcomp_ctrl_sat;
 
@@ -123,7 +122,7 @@ module tb_kd_cdcomp;
       .cdcomp_timing_sb          (cdcomp_timing_sb),
       .cdcomp_timing_bins        (cdcomp_timing_bins),
       .cdcomp_timing_bins_sb     (cdcomp_timing_bins_sb),
-      .cdcomp_timing_bins_new    (cdcomp_timing_bins_new),
+      .cdcomp_timing_bins_new    (),
       .cdcomp_ctrl_cd_in_use     (cdcomp_ctrl_cd_in_use),
       .cdcomp_ctrl_scan_result   (cdcomp_ctrl_scan_result),
       .cdcomp_ctrl_scan_busy     (cdcomp_ctrl_scan_busy),

@@ -267,8 +267,6 @@ module tb_kd_cpr;
   kd_sym_t [NPOL-1:0][P-1:0] sent_symbol[RING];  // ideal grid point per cycle
   kd_sym_t [NPOL-1:0][P-1:0] input_symbol[RING];
   real sent_phase[RING][NPOL][P];
-  int sent_mode[RING];
-  int sent_valid[RING];
 
   // results of the current scenario
   int errors;
@@ -526,8 +524,6 @@ module tb_kd_cpr;
       end
     end
     input_symbol[slot] = foe_cpr_data;
-    sent_mode[slot] = mode;
-    sent_valid[slot] = valid;
 
     cpr_ref_cycle(valid, clean, int'(foe_cpr_sb.tag), commit, 1, int'(foe_cpr_sb.pos), cfg_mode,
                   cfg_enable, freeze, quadrant_valid, quadrant_x, quadrant_y, scenario.ref_map, 0);

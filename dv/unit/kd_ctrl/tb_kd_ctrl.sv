@@ -384,7 +384,6 @@ module tb_kd_ctrl;
   longint m_launch_checked;
 
   // Events seen by directed tests
-  longint last_marker_cycle = -1;
   longint marker_count = 0;
 
   function automatic void model_reset();
@@ -667,9 +666,8 @@ module tb_kd_ctrl;
     bit expect_ready;
     bit expect_error;
     bit write_done;
-    bit read_done;
     logic [5:0] cmd;
-    logic [31:0] irq_clear;
+    logic [7:0] irq_clear;
     logic [7:0] irq_set;
     bit launch;
     bit boundary;
@@ -704,7 +702,6 @@ module tb_kd_ctrl;
       end
 
       write_done = 1'b0;
-      read_done  = 1'b0;
 
       // BUS CHECKS
       if (!access) begin
@@ -729,7 +726,6 @@ module tb_kd_ctrl;
         end
         if (!pwrite && expect_error && prdata !== '0) fail("PRDATA not zero on an error");
         write_done = pwrite && !expect_error;
-        read_done  = !pwrite;
       end
 
       // OUTPUT CHECKS
@@ -774,7 +770,7 @@ module tb_kd_ctrl;
       irq_set[6] = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat || mimo_ctrl_sat
                 || adapt_ctrl_sat || foe_ctrl_sat || cpr_ctrl_sat;
       irq_set[7] = m_commit_done_prev;
-      irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata : '0;
+      irq_clear = (write_done && paddr[15:2] == A_IRQ_STATUS[15:2]) ? pwdata[7:0] : '0;
 
       // UPDATE: REGISTERS
       m_status_read     = model_status(unit_view());
@@ -786,7 +782,7 @@ module tb_kd_ctrl;
         m_staged[(paddr[15:2]-A_MODE[15:2])] = pwdata & STAGED_MASK[paddr[15:2]-A_MODE[15:2]];
       end
       if (write_done && paddr[15:2] == A_IRQ_MASK[15:2]) m_irq_mask = pwdata[7:0];
-      m_irq_status = (m_irq_status & ~irq_clear[7:0]) | irq_set;
+      m_irq_status = (m_irq_status & ~irq_clear) | irq_set;
 
       // UPDATE: COUNTERS
       increment = '{
@@ -863,7 +859,6 @@ module tb_kd_ctrl;
   // MIMO output.
   always @(negedge clk) begin
     if (rst_n && ctrl_ingest_commit) begin
-      last_marker_cycle = cycle;
       marker_count++;
     end
     if (rst_n && mimo_ctrl_sb.commit && mimo_ctrl_sb.pos_valid) begin
@@ -883,9 +878,13 @@ module tb_kd_ctrl;
   end
 
   // APB MASTER
+  // Each access leaves its read data, PSLVERR and wait states here for the caller to check.
+  logic [31:0] apb_rdata;
+  logic apb_error;
+  int apb_waits;
+
   task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
-                            input logic [3:0] strobe, output logic [31:0] rdata, output logic error,
-                            output int waits);
+                            input logic [3:0] strobe);
     @(posedge clk);
     #1;
     psel    = 1'b1;
@@ -898,15 +897,15 @@ module tb_kd_ctrl;
     @(posedge clk);
     #1;
     penable = 1'b1;
-    waits   = 0;
+    apb_waits = 0;
     forever begin
       @(negedge clk);
       if (pready) break;
-      waits++;
-      if (waits > 8) $fatal(1, "APB transfer to 0x%04h never completed", address);
+      apb_waits++;
+      if (apb_waits > 8) $fatal(1, "APB transfer to 0x%04h never completed", address);
     end
-    rdata = prdata;
-    error = pslverr;
+    apb_rdata = prdata;
+    apb_error = pslverr;
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -918,23 +917,24 @@ module tb_kd_ctrl;
 
   task automatic write_reg(input logic [15:0] address, input logic [31:0] data,
                            input bit expect_error = 1'b0);
-    logic [31:0] rdata;
-    logic error;
-    int waits;
-    apb_access(1'b1, address, data, 4'hF, rdata, error, waits);
-    if (error !== expect_error) begin
-      fail($sformatf("write 0x%04h: PSLVERR %b, expected %b", address, error, expect_error));
+    apb_access(1'b1, address, data, 4'hF);
+    if (apb_error !== expect_error) begin
+      fail($sformatf("write 0x%04h: PSLVERR %b, expected %b", address, apb_error, expect_error));
+    end
+  endtask
+
+  // A read whose data the test does not need, checked for its response only
+  task automatic read_access(input logic [15:0] address, input bit expect_error = 1'b0);
+    apb_access(1'b0, address, '0, 4'h0);
+    if (apb_error !== expect_error) begin
+      fail($sformatf("read 0x%04h: PSLVERR %b, expected %b", address, apb_error, expect_error));
     end
   endtask
 
   task automatic read_reg(input logic [15:0] address, output logic [31:0] data,
                           input bit expect_error = 1'b0);
-    logic error;
-    int   waits;
-    apb_access(1'b0, address, '0, 4'h0, data, error, waits);
-    if (error !== expect_error) begin
-      fail($sformatf("read 0x%04h: PSLVERR %b, expected %b", address, error, expect_error));
-    end
+    read_access(address, expect_error);
+    data = apb_rdata;
   endtask
 
   task automatic expect_reg(input logic [15:0] address, input logic [31:0] expected,
@@ -1003,7 +1003,6 @@ module tb_kd_ctrl;
 
   // TESTS
   task automatic test_reset_values();
-    logic [31:0] data;
     $display("test: reset values");
     for (int index = 0; index < NUM_STAGED; index++) begin
       expect_reg(A_MODE + 16'(4 * index), STAGED_RESET[index]);
@@ -1015,7 +1014,7 @@ module tb_kd_ctrl;
     expect_reg(A_IRQ_STATUS, '0);
     expect_reg(A_IRQ_MASK, '0);
     for (int index = 0; index < 8; index++) begin
-      read_reg(MONITOR_ADDR[index], data);
+      read_access(MONITOR_ADDR[index]);
     end
     for (int index = 0; index < 13; index++) begin
       expect_reg(COUNTER_ADDR[index], '0);
@@ -1024,7 +1023,6 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_access_types();
-    logic [31:0] data;
     logic [31:0] value;
     $display("test: access types");
 
@@ -1091,30 +1089,27 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_errors();
-    logic [31:0] data;
-    logic error;
-    int waits;
     $display("test: error responses");
-    read_reg(16'h0018, data, 1'b1);
-    read_reg(16'h012C, data, 1'b1);
-    read_reg(16'h0220, data, 1'b1);
-    read_reg(16'h0314, data, 1'b1);
-    read_reg(16'h0340, data, 1'b1);
-    read_reg(16'h10F0, data, 1'b1);
-    read_reg(16'h2000, data, 1'b1);
+    read_access(16'h0018, 1'b1);
+    read_access(16'h012C, 1'b1);
+    read_access(16'h0220, 1'b1);
+    read_access(16'h0314, 1'b1);
+    read_access(16'h0340, 1'b1);
+    read_access(16'h10F0, 1'b1);
+    read_access(16'h2000, 1'b1);
     write_reg(16'h0018, '1, 1'b1);
     write_reg(16'h10FC, '1, 1'b1);
     write_reg(16'h4000, '1, 1'b1);
     write_reg(A_ACQ_TOTAL, '1, 1'b1);
     write_reg(A_ACQ_CD_SCAN, '1, 1'b1);
-    read_reg(16'h025C, data, 1'b1);
+    read_access(16'h025C, 1'b1);
 
     // Partial writes have no effect
     for (int strobe = 0; strobe < 15; strobe++) begin
-      apb_access(1'b1, A_CD, 32'h0000_5A5A, 4'(strobe), data, error, waits);
-      if (error !== 1'b1) fail("partial write accepted");
-      apb_access(1'b1, A_IRQ_MASK, 32'h0000_00FF, 4'(strobe), data, error, waits);
-      apb_access(1'b1, A_CMD, 32'h0000_0008, 4'(strobe), data, error, waits);
+      apb_access(1'b1, A_CD, 32'h0000_5A5A, 4'(strobe));
+      if (apb_error !== 1'b1) fail("partial write accepted");
+      apb_access(1'b1, A_IRQ_MASK, 32'h0000_00FF, 4'(strobe));
+      apb_access(1'b1, A_CMD, 32'h0000_0008, 4'(strobe));
     end
     expect_reg(A_CD, '0);
     expect_reg(A_IRQ_MASK, '0);
@@ -1291,18 +1286,15 @@ module tb_kd_ctrl;
 
   task automatic test_taps();
     logic [31:0] value;
-    logic [31:0] data;
     logic [31:0] adapt_on[NUM_STAGED];
-    logic error;
-    int waits;
     $display("test: tap window");
     for (int index = 0; index < NUM_TAPS; index++) begin
       value = $urandom & 32'h0FFF_0FFF;
       write_reg(A_TAP + 16'(4 * index), value);
     end
     for (int index = NUM_TAPS - 1; index >= 0; index--) begin
-      apb_access(1'b0, A_TAP + 16'(4 * index), '0, 4'h0, data, error, waits);
-      if (waits != 0) fail("tap read took a wait state");
+      apb_access(1'b0, A_TAP + 16'(4 * index), '0, 4'h0);
+      if (apb_waits != 0) fail("tap read took a wait state");
     end
     write_reg(A_CMD, 32'h0000_0020);
 
@@ -1314,7 +1306,7 @@ module tb_kd_ctrl;
     write_reg(A_CMD, 32'h0000_0001);
     wait_commit_idle();
     write_reg(A_TAP, 32'h0123_0456, 1'b1);
-    read_reg(A_TAP, data);
+    read_access(A_TAP);
     adapt_on[0][4] = 1'b0;
     write_config(adapt_on);
     write_reg(A_CMD, 32'h0000_0001);
@@ -1327,16 +1319,12 @@ module tb_kd_ctrl;
   endtask
 
   task automatic read_capture_all();
-    logic [31:0] data;
     for (int index = 0; index < 2 * 4096; index++) begin
-      read_reg(A_CAPTURE + 16'(4 * index), data);
+      read_access(A_CAPTURE + 16'(4 * index));
     end
   endtask
 
   task automatic test_capture();
-    logic [31:0] data;
-    logic error;
-    int waits;
     logic [31:0] regs[NUM_STAGED];
     longint finished;
     $display("test: capture buffer");
@@ -1348,8 +1336,8 @@ module tb_kd_ctrl;
     write_reg(A_IRQ_STATUS, 32'h0000_00FF);
     write_reg(A_CMD, 32'h0000_0004);
     expect_reg(A_STATUS, 32'h0000_00A0, 32'h0000_00E0);
-    read_reg(A_CAPTURE, data, 1'b1);
-    read_reg(A_CAPTURE + 16'h1234, data, 1'b1);
+    read_access(A_CAPTURE, 1'b1);
+    read_access(A_CAPTURE + 16'h1234, 1'b1);
     wait_capture_idle();
     expect_reg(A_STATUS, 32'h0000_0040, 32'h0000_00E0);
     expect_reg(A_IRQ_STATUS, 32'h0000_0010, 32'h0000_0010);
@@ -1397,8 +1385,8 @@ module tb_kd_ctrl;
     // A read whose setup meets the last capture write waits one clock
     @(negedge clk);
     while (!(m_cap_busy && m_cap_index == CAP_WORDS - 2)) @(negedge clk);
-    apb_access(1'b0, A_CAPTURE + 16'h0044, '0, 4'h0, data, error, waits);
-    if (waits != 1 || error) fail("capture read at the end of a capture");
+    apb_access(1'b0, A_CAPTURE + 16'h0044, '0, 4'h0);
+    if (apb_waits != 1 || apb_error) fail("capture read at the end of a capture");
     read_capture_all();
     regs[0][8] = 1'b0;
     write_config(regs);
@@ -1515,7 +1503,6 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_monitors();
-    logic [31:0] data;
     $display("test: monitors and status inputs");
     @(posedge clk);
     #1;
@@ -1530,7 +1517,7 @@ module tb_kd_ctrl;
     ingest_ctrl_los         = 1'b1;
     pos_valid_drive         = 1'b1;
     for (int index = 0; index < 8; index++) begin
-      read_reg(MONITOR_ADDR[index], data);
+      read_access(MONITOR_ADDR[index]);
     end
     expect_reg(A_STATUS, 32'h0000_011C, 32'h0000_011C);
     expect_reg(A_IRQ_STATUS, 32'h0000_0001, 32'h0000_0001);
@@ -1755,7 +1742,6 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_seq_los();
-    logic [31:0] data;
     $display("test: LOS wait and return");
     set_reports(1'b1, 1'b0, 1'b0);
     pulse_scan_done();
@@ -1765,7 +1751,7 @@ module tb_kd_ctrl;
     wait_state(SEQ_LOS_WAIT, 3);
     if (!ctrl_all_seq.freeze) fail("freeze low in LOS_WAIT");
     idle(60);
-    read_reg(A_STATUS, data);
+    read_access(A_STATUS);
     expect_state(SEQ_LOS_WAIT);
     set_los(1'b0);
     wait_state(SEQ_CD_SCAN, 3);

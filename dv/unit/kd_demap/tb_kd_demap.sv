@@ -38,7 +38,6 @@ module tb_kd_demap;
   beat_t expected[WORDS];
 
   function automatic int distance_metric(int value, bit mode_16qam, int slot);
-    int levels[4];
     int count;
     longint best_zero;
     longint best_one;
@@ -57,9 +56,9 @@ module tb_kd_demap;
         bit_value = code[0];
       end
       if (bit_value == 0) begin
-        best_zero = (longint'(value - level) ** 2 < best_zero) ? longint'(value - level) ** 2 : best_zero;
+        best_zero = ((longint'(value) - longint'(level)) ** 2 < best_zero) ? (longint'(value) - longint'(level)) ** 2 : best_zero;
       end else begin
-        best_one = (longint'(value - level) ** 2 < best_one) ? longint'(value - level) ** 2 : best_one;
+        best_one = ((longint'(value) - longint'(level)) ** 2 < best_one) ? (longint'(value) - longint'(level)) ** 2 : best_one;
       end
     end
     if ((best_one - best_zero) % 1024 != 0) $fatal(1, "metric not a multiple of 1024");
@@ -71,7 +70,7 @@ module tb_kd_demap;
     longint size;
     if (!mode_16qam && slot >= 2) return 0;
     metric = distance_metric(value, mode_16qam, slot);
-    size   = (longint'(metric < 0 ? -metric : metric) * scale + 8192) / 16384;
+    size   = ((metric < 0 ? -longint'(metric) : longint'(metric)) * scale + 8192) / 16384;
     if (size > 31) size = 31;
     return metric < 0 ? -int'(size) : int'(size);
   endfunction
@@ -98,7 +97,7 @@ module tb_kd_demap;
       0: return $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
       1: return ($urandom_range(3) * 2 - 3) * 256 + $urandom_range(160) - 80;
       2: return ($urandom_range(1) * 2 - 1) * 512 + $urandom_range(300) - 150;
-      default: return $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
+      default: return $urandom_range(1) != 0 ? SYM_RAIL - 1 : -SYM_RAIL;
     endcase
   endfunction
 
@@ -121,17 +120,17 @@ module tb_kd_demap;
       endcase
       model_16qam = ctrl_all_cfg.mode_16qam;
       model_auto  = ctrl_all_cfg.llr_scale_auto;
-      model_scale = ctrl_all_cfg.llr_scale;
+      model_scale = int'(ctrl_all_cfg.llr_scale);
     end else if ($urandom_range(7) == 0) begin
       // pending-set fields that move without a marker must be ignored
-      ctrl_all_cfg.mode_16qam = $urandom_range(1);
+      ctrl_all_cfg.mode_16qam = 1'($urandom_range(1));
       ctrl_all_cfg.llr_scale  = 16'($urandom);
     end
 
     sideband = SB_IDLE;
     sideband.valid = $urandom_range(15) != 0;
     sideband.clean = sideband.valid && ($urandom_range(9) != 0);
-    sideband.tag = $urandom_range(1);
+    sideband.tag = 1'($urandom_range(1));
     sideband.commit = commit;
     sideband.pos_valid = $urandom_range(7) != 0;
     case ($urandom_range(
@@ -144,11 +143,11 @@ module tb_kd_demap;
     endcase
     cpr_demap_sb = sideband;
 
-    frame_demap_swap = $urandom_range(1);
-    frame_demap_conj = $urandom_range(1);
-    frame_demap_locked = $urandom_range(1);
+    frame_demap_swap = 1'($urandom_range(1));
+    frame_demap_conj = 1'($urandom_range(1));
+    frame_demap_locked = 1'($urandom_range(1));
     frame_demap_scale[0] = 16'($urandom_range(4000));
-    frame_demap_scale[1] = 16'($urandom_range(1) ? 16'hffff : $urandom_range(600));
+    frame_demap_scale[1] = 16'($urandom_range(1) != 0 ? 16'hffff : $urandom_range(600));
 
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < P; lane++) begin
@@ -256,7 +255,7 @@ module tb_kd_demap;
     ctrl_all_cfg.llr_scale = 16'h0100;
     model_16qam = 1'b0;
     model_auto = 1'b0;
-    model_scale = 16'h0100;
+    model_scale = 32'h0000_0100;
     sweep_value = -SYM_RAIL;
     cpr_demap_sb = SB_IDLE;
     cpr_demap_data = '0;
@@ -277,7 +276,7 @@ module tb_kd_demap;
         rst_n = 1'b0;
         model_16qam = 1'b0;
         model_auto = 1'b0;
-        model_scale = 16'h0100;
+        model_scale = 32'h0000_0100;
         for (int index = RESET_AT - DEMAP_DEPTH + 1; index < RESET_AT; index++) begin
           expected[index] = '{valid: 1'b0, tdata: '0, tuser: '0, commit: 1'b0};
         end

@@ -52,11 +52,11 @@ module tb_kd_foe;
   localparam int SYM_RAIL = 2 ** (SYM_W - 1);
 
   function automatic int saturate(longint value, ref logic sat);
-    if (value > SYM_RAIL - 1) begin
+    if (value > longint'(SYM_RAIL) - 1) begin
       sat = 1'b1;
       return SYM_RAIL - 1;
     end
-    if (value < -SYM_RAIL) begin
+    if (value < -longint'(SYM_RAIL)) begin
       sat = 1'b1;
       return -SYM_RAIL;
     end
@@ -73,7 +73,7 @@ module tb_kd_foe;
     longint rotated_im;
     longint quarter_re;
     longint quarter_im;
-    index = ((phase + 8192) & 24'hffffff) >> 14;
+    index = ((phase + 8192) & 32'h00FF_FFFF) >> 14;
     quadrant = index >> 8;
     entry = index & 255;
     rotated_re = longint'(re) * cosine_table[entry] + longint'(im) * sine_table[entry];
@@ -127,7 +127,7 @@ module tb_kd_foe;
     sideband = SB_IDLE;
     sideband.valid = $urandom_range(9) != 0;
     sideband.clean = sideband.valid;
-    sideband.tag = $urandom_range(1);
+    sideband.tag = 1'($urandom_range(1));
     sideband.pos_valid = 1'b1;
     sideband.pos = SF_POS_W'(index * P);
 
@@ -164,13 +164,13 @@ module tb_kd_foe;
         int out_re;
         int out_im;
         int lane_phase;
-        lane_phase = (model_phase + lane * model_inc) & 24'hffffff;
+        lane_phase = (model_phase + lane * model_inc) & 32'h00FF_FFFF;
         if (segment == 0) begin
           re = $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
           im = $urandom_range(2 * SYM_RAIL - 1) - SYM_RAIL;
         end else if (segment == 3) begin
-          re = $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
-          im = $urandom_range(1) ? SYM_RAIL - 1 : -SYM_RAIL;
+          re = $urandom_range(1) != 0 ? SYM_RAIL - 1 : -SYM_RAIL;
+          im = $urandom_range(1) != 0 ? SYM_RAIL - 1 : -SYM_RAIL;
         end else begin
           // 16QAM point turned by the carrier ramp since the marker word
           real point_re;
@@ -193,7 +193,7 @@ module tb_kd_foe;
       end
     end
     expected[index].sat = sat && sideband.valid;
-    model_phase = (model_phase + P * model_inc) & 24'hffffff;
+    model_phase = (model_phase + P * model_inc) & 32'h00FF_FFFF;
   endtask
 
   task automatic check_word(int index);
@@ -298,8 +298,8 @@ module tb_kd_foe;
           level_re = real'(int'($urandom_range(3)) * 2 - 3) * 256.0;
           level_im = real'(int'($urandom_range(3)) * 2 - 3) * 256.0;
         end else begin
-          level_re = $urandom_range(1) ? 512.0 : -512.0;
-          level_im = $urandom_range(1) ? 512.0 : -512.0;
+          level_re = $urandom_range(1) != 0 ? 512.0 : -512.0;
+          level_im = $urandom_range(1) != 0 ? 512.0 : -512.0;
         end
         mimo_foe_data[pol][lane].re = SYM_W'(clip_symbol(
             level_re * $cos(loop_phase) - level_im * $sin(loop_phase) + loop_sigma * gauss()));
@@ -510,7 +510,7 @@ module tb_kd_foe;
       end
       if (cycle == RESET_AT + 3) rst_n = 1'b1;
       frame_foe_coarse_inc   = NCO_W'($urandom);
-      frame_foe_coarse_valid = $urandom_range(1);
+      frame_foe_coarse_valid = 1'($urandom_range(1));
       if (cycle < WORDS) begin
         drive_word(cycle);
         if (!rst_n) begin

@@ -29,7 +29,6 @@ module tb_kd_frame;
   logic        [    NPOL-1:0][        2:0] frame_mimo_align;
   logic signed [   NCO_W-1:0]              frame_foe_coarse_inc;
   logic                                    frame_foe_coarse_valid;
-  logic        [         1:0]              frame_cpr_ref_map;
   logic        [    NPOL-1:0][        1:0] frame_cpr_quadrant;
   logic                                    frame_cpr_quadrant_valid;
   logic                                    frame_demap_swap;
@@ -42,7 +41,10 @@ module tb_kd_frame;
   logic                                    frame_ctrl_detected;
   logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr;
 
-  kd_frame u_dut (.*);
+  kd_frame u_dut (
+      .*,
+      .frame_cpr_ref_map()
+  );
 
 
   // SCENARIO
@@ -202,8 +204,6 @@ module tb_kd_frame;
   real noise_re[MAX_SF][NPOL];
   real noise_energy[MAX_SF][NPOL];
   int noise_count[MAX_SF][NPOL];
-  real last_scale[NPOL];
-  real last_snr[NPOL];
   logic [NPOL-1:0][SCALE_W-1:0] scale_seen;
   logic [NPOL-1:0][SNR_W-1:0] snr_seen;
   int updates;
@@ -577,7 +577,6 @@ module tb_kd_frame;
   endtask
 
   longint coarse_seen;
-  real    coarse_angle;
   int     quadrant_seen;
   int     early_seen;
   int     early_expected;
@@ -617,7 +616,6 @@ module tb_kd_frame;
       check(error_true < 0.05 && error_true > -0.05, $sformatf(
             "coarse offset %0.5f is off the true %0.5f", measured, expected));
       coarse_seen++;
-      coarse_angle = measured;
     end
     if (rst_n && frame_cpr_quadrant_valid) begin
       for (int pol = 0; pol < NPOL; pol++) begin
@@ -639,9 +637,13 @@ module tb_kd_frame;
   end
 
   // MAIN FLOW
-  task automatic acquire(input string name, output longint lock_cycle);
+  // Lock cycle of the last acquisition
+  longint acquired_cycle;
+
+  task automatic acquire(input string name);
     int ends_at_pos;
     longint start;
+    longint lock_cycle;
     start_scenario(name);
     coarse_seen = 0;
     quadrant_seen = 0;
@@ -663,6 +665,7 @@ module tb_kd_frame;
     check(coarse_seen == 1, "no coarse offset at the first confirmation");
     $display("RESULT %s: first confirmation at cycle %0d, lock at cycle %0d", name, start,
              lock_cycle);
+    acquired_cycle = lock_cycle;
     // The quadrant is taken from the next clean training at the phase-search output.
     repeat (SF_WORDS + 64) @(negedge clk);
     check(quadrant_seen == 1, $sformatf("quadrant reported %0d times after lock", quadrant_seen));
@@ -795,11 +798,10 @@ module tb_kd_frame;
   // A link that goes wrong in lock must be lost within three pilot groups of the first wrong
   // pilot, plus the training gap, the 65-pilot groups of P = 128 and the pipeline.
   task automatic run_wrong_in_lock(input string name, input fault_e fault);
-    longint lock_cycle;
     longint onset;
     longint bound;
     longint lost;
-    acquire(name, lock_cycle);
+    acquire(name);
     repeat (SF_WORDS) @(negedge clk);
     check(frame_demap_locked, "right link not locked before the fault");
     cpr_fault   = fault;
@@ -822,16 +824,15 @@ module tb_kd_frame;
   // A right link with the frequency residual of a settling loop must lock and hold lock. The
   // phase search takes one phase per block of 16 symbols, so the residual leaves a sawtooth.
   task automatic run_residual_test(input string name, input real residual);
-    longint lock_cycle;
     cpr_omega = residual;
-    acquire(name, lock_cycle);
+    acquire(name);
     repeat (6 * SF_WORDS) begin
       @(negedge clk);
       check(!frame_ctrl_lock_lost && frame_demap_locked, $sformatf(
             "lock lost with %0.4f rad/symbol left at the phase-search output", residual));
     end
     $display("RESULT %s: locked at cycle %0d and held six superframes with %0.4f rad/symbol",
-             name, lock_cycle, residual);
+             name, acquired_cycle, residual);
     cpr_omega = 0.0;
   endtask
 
@@ -843,7 +844,6 @@ module tb_kd_frame;
   endtask
 
   initial begin
-    longint lock_cycle;
     failures = 0;
     early_expected = 0;
     same_source = 1'b0;
@@ -870,7 +870,7 @@ module tb_kd_frame;
     base = 64'd13001;
     cpr_gain = 0.9;
     cpr_esn0_db = 9.0;
-    acquire("qpsk_swap_conj", lock_cycle);
+    acquire("qpsk_swap_conj");
     run_noise_test("qpsk_swap_conj", 4);
     run_loss_test();
     clear_flags();
@@ -901,7 +901,7 @@ module tb_kd_frame;
     base = 64'd7777;
     cpr_gain = 1.05;
     cpr_esn0_db = 16.0;
-    acquire("qam16_conj", lock_cycle);
+    acquire("qam16_conj");
     run_noise_test("qam16_conj", 4);
     $display("RESULT qam16_conj: %0d positions checked", pos_checks);
 
@@ -917,7 +917,7 @@ module tb_kd_frame;
     base = 64'd3210;
     cpr_gain = 0.8;
     cpr_esn0_db = 20.0;
-    acquire("qpsk_20db", lock_cycle);
+    acquire("qpsk_20db");
     run_noise_test("qpsk_20db", 3);
 
     same_source = 1'b1;
@@ -941,7 +941,7 @@ module tb_kd_frame;
     early = 1;
     early_expected = 1;
     base = 64'd5000 + P / 2;
-    acquire("one_early", lock_cycle);
+    acquire("one_early");
     check(early_seen >= 1, "the coarse start was never one symbol early");
     $display("RESULT one_early: coarse start one early %0d times, %0d positions checked",
              early_seen, pos_checks);
@@ -952,7 +952,7 @@ module tb_kd_frame;
     early = 2;
     early_expected = 2;
     base = 64'd9000 + 3;
-    acquire("two_early", lock_cycle);
+    acquire("two_early");
     check(early_seen >= 1, "the coarse start was never two symbols early");
 
     // Wrong links with QPSK at 9.18 dB at the phase-search output

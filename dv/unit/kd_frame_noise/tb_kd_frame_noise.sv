@@ -117,8 +117,8 @@ module tb_kd_frame_noise;
   function automatic longint quantize(input real value);
     longint code;
     code = longint'(value);
-    if (code > SYM_CLAMP) code = SYM_CLAMP;
-    if (code < -SYM_CLAMP) code = -SYM_CLAMP;
+    if (code > longint'(SYM_CLAMP)) code = longint'(SYM_CLAMP);
+    if (code < -longint'(SYM_CLAMP)) code = -longint'(SYM_CLAMP);
     return code;
   endfunction
 
@@ -129,8 +129,8 @@ module tb_kd_frame_noise;
     for (int pilot = 0; pilot < PILOTS; pilot++) begin
       longint x;
       longint y;
-      x = quantize(($urandom_range(1) ? amplitude : -amplitude) + sigma * gauss());
-      y = quantize(($urandom_range(1) ? amplitude : -amplitude) + sigma * gauss());
+      x = quantize(($urandom_range(1) != 0 ? amplitude : -amplitude) + sigma * gauss());
+      y = quantize(($urandom_range(1) != 0 ? amplitude : -amplitude) + sigma * gauss());
       re += (x < 0 ? -x : x) + (y < 0 ? -y : y);
       energy += x * x + y * y;
     end

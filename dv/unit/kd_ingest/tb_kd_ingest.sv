@@ -159,7 +159,7 @@ module tb_kd_ingest;
     longint power;
 
     sideband = SB_IDLE;
-    sideband.tag = $urandom_range(1);
+    sideband.tag = 1'($urandom_range(1));
     commit = 1'b0;
 
     if (index < EXACT_END) begin
@@ -198,7 +198,7 @@ module tb_kd_ingest;
             0: word[lane][n] = $urandom_range(255) - 128;
             1: word[lane][n] = $urandom_range(15) - 8;  // low power
             default:
-            word[lane][n] = $urandom_range(3) == 0 ? ($urandom_range(1) ? 127 : -128) :
+            word[lane][n] = $urandom_range(3) == 0 ? ($urandom_range(1) != 0 ? 127 : -128) :
                 $urandom_range(120) - 60;
           endcase
         end
@@ -234,7 +234,7 @@ module tb_kd_ingest;
     // pending fields that move without a marker must not reach the data path
     if (!commit && $urandom_range(3) == 0) begin
       ctrl_all_cfg.deskew[$urandom_range(3)] = 5'($urandom);
-      ctrl_all_cfg.dc_enable = $urandom_range(1);
+      ctrl_all_cfg.dc_enable = 1'($urandom_range(1));
       ctrl_all_cfg.los_count = 16'($urandom);
     end
 
@@ -261,8 +261,8 @@ module tb_kd_ingest;
         model_skew[lane]   = int'(signed'(ctrl_all_cfg.iq_skew[lane]));
       end
       model_corrections = ctrl_all_cfg.dc_enable;
-      model_threshold = ctrl_all_cfg.los_threshold;
-      model_count = ctrl_all_cfg.los_count;
+      model_threshold = int'(ctrl_all_cfg.los_threshold);
+      model_count = int'(ctrl_all_cfg.los_count);
     end
 
     expected[index].lost = 1'b0;
@@ -488,7 +488,7 @@ module tb_kd_ingest;
       // it (stage 10 of word ZERO_END + 1 updates at the edge after this negedge's cycle + 11).
       if (cycle == ZERO_START + 40) begin
         state_before_zero = estimator_state();
-        gain_before_zero  = int'(dut.g_lane[0].u_lane.gain_acc >>> kd_ingest_pkg::GAIN_FRAC);
+        gain_before_zero  = int'(dut.g_lane[0].u_lane.gain_acc) >>> kd_ingest_pkg::GAIN_FRAC;
       end
       if (cycle == ZERO_END + 11) state_after_zero = estimator_state();
 

@@ -5,7 +5,7 @@ module tb_kd_mimo;
   localparam int RING = 16;  // words of stimulus kept for the reference
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
-  localparam longint SYM_LIMIT = SYM_CLAMP;
+  localparam longint SYM_LIMIT = longint'(SYM_CLAMP);
   localparam real GAIN_DIVISOR = 128.0;  // sum / 2^7, rounded half up
   localparam int ALIGN_BASE = 2;  // lane j of align d carries filter output j - 2 - d
   localparam int MAX_CYCLES = 20000;
@@ -52,9 +52,6 @@ module tb_kd_mimo;
   kd_tap_t                                          ctrl_adapt_tap_wdata;
   logic                                             ctrl_adapt_tap_load;
   kd_tap_t                                          adapt_ctrl_tap_rdata;
-  logic signed [   COG_W-1:0]                       adapt_timing_cog;
-  logic                                             adapt_ctrl_reinit;
-  logic                                             adapt_ctrl_sat;
 
   kd_adapt u_adapt (
       .clk                  (clk),
@@ -79,9 +76,9 @@ module tb_kd_mimo;
       .adapt_ctrl_tap_rdata (adapt_ctrl_tap_rdata),
       .adapt_mimo_taps      (adapt_mimo_taps),
       .adapt_mimo_taps_load (adapt_mimo_taps_load),
-      .adapt_timing_cog     (adapt_timing_cog),
-      .adapt_ctrl_reinit    (adapt_ctrl_reinit),
-      .adapt_ctrl_sat       (adapt_ctrl_sat)
+      .adapt_timing_cog     (),
+      .adapt_ctrl_reinit    (),
+      .adapt_ctrl_sat       ()
   );
 
   kd_mimo u_mimo (

@@ -506,8 +506,9 @@ module tb_kd_timing;
     run_closed_loop(ppm, phase, 2000, 1'b0, 0.0, 0.0, 1'b1, lock_clock, mean_clkctl, mean_phase,
                     mean_fine, mean_cog, cog_drift);
     $display(
-        "closed loop %0.1f ppm, phase %0.2f: lock at clock %0d, integral %0.1f (expect %0.1f), output phase %0.4f T/2, fine phase %0.4f T/2",
-        ppm * 1.0e6, phase, lock_clock, mean_clkctl, ppm * 16777216.0, mean_phase, mean_fine);
+        "closed loop %0.1f ppm, phase %0.2f: lock at clock %0d, integral %0.1f (expect %0.1f), output phase %0.4f T/2, fine phase %0.4f T/2, COG %0.4f T/2 (drift %0.4f)",
+        ppm * 1.0e6, phase, lock_clock, mean_clkctl, ppm * 16777216.0, mean_phase, mean_fine,
+        mean_cog, cog_drift);
     if (lock_clock < 0 || lock_clock > LOCK_BOUND) begin
       $display("ERROR: no lock within %0d clocks (lock at %0d)", LOCK_BOUND, lock_clock);
       errors++;
@@ -597,8 +598,8 @@ module tb_kd_timing;
     run_closed_loop(PPM, 0.3, 5000, 1'b1, TARGET, 1.0 / 32.0, 1'b0, lock_clock, mean_clkctl,
                     mean_phase, mean_fine, mean_cog, cog_drift);
     $display(
-        "static bias %0.2f T/2: output phase %0.4f, COG %0.4f T/2 (drift %0.4f), fine phase %0.4f T/2, clkctl %0.1f",
-        TARGET, mean_phase, mean_cog, cog_drift, mean_fine, mean_clkctl);
+        "static bias %0.2f T/2: lock at clock %0d, output phase %0.4f, COG %0.4f T/2 (drift %0.4f), fine phase %0.4f T/2, clkctl %0.1f",
+        TARGET, lock_clock, mean_phase, mean_cog, cog_drift, mean_fine, mean_clkctl);
     if (absr(mean_phase - TARGET) > 0.05) begin
       $display("ERROR: output phase %0.4f did not reach the COG target", mean_phase);
       errors++;
