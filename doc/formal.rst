@@ -199,6 +199,11 @@ exact pi/4 steps, wild estimates, holds, quadrant pulses and one reset in mid-tr
 batch of eight blocks and a batch of one. Each testbench fails if the stimulus never produced a
 tie or a wrap.
 
+``kd_cpr_unwrap_props_checker`` asserts the phase of each block on its own and the carried
+``r_last`` as well. It also compares its BLOCKS with the phase width of the instance it is bound
+to, because a Verilator run that elaborates several tops at once can give the eight-block instance
+a one-block checker, which would then check block 0 only.
+
 To make sure the properties can fail, we ran them on copies of the RTL with one-line faults:
 
 * the tag taken one kd_demap stage early fails ``kd_top_tag``,
@@ -208,6 +213,10 @@ To make sure the properties can fail, we ran them on copies of the RTL with one-
 * a jump taken at exactly pi/4, a hold ignored for the carry, the third prefix level skipped
   (eight blocks) and the kd_frame quadrant subtracted each fail ``kd_cpr_unwrap``, and the last
   one also fails ``tb_kd_cpr_unwrap``,
+* a second prefix level that leaves out block 2 fails ``kd_cpr_unwrap`` at four blocks (block 2
+  differs) and passes at two, and fails ``tb_kd_cpr_unwrap`` in block 2 of the eight-block
+  instance,
+* a carried ``r_last`` that ignores the hold fails ``tb_kd_cpr_unwrap`` on the carry check,
 * a tag and valid line one clock short fails ``kd_top_props_checker`` in a small Verilator run.
 
 Not proved
