@@ -18,7 +18,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/kd_timing_ted_pkg.sv"
 // TESTBENCH PROCESSES
 // Clock generators, counters and reset models are declared with their start value and then
 // driven from initial blocks and clocked processes.
-lint_off -rule PROCASSINIT -file "*dv/tb/*"
+lint_off -rule PROCASSINIT -file "*dv/tb/tb_top.sv"
 lint_off -rule PROCASSINIT -file "*dv/unit/kd_adapt/tb_kd_adapt.sv"
 lint_off -rule PROCASSINIT -file "*dv/unit/kd_ctrl/tb_kd_ctrl.sv"
 lint_off -rule PROCASSINIT -file "*dv/unit/kd_demap/tb_kd_demap.sv"
@@ -33,12 +33,14 @@ lint_off -rule PROCASSINIT -file "*dv/bitexact/tb_bx_demap.sv"
 lint_off -rule PROCASSINIT -file "*dv/bitexact/tb_bx_foe.sv"
 lint_off -rule PROCASSINIT -file "*dv/bitexact/tb_bx_mimo.sv"
 lint_off -rule PROCASSINIT -file "*dv/formal/tb_kd_ctrl_seq.sv"
-lint_off -rule PROCASSINIT -file "*dv/bind/kd_top*"
+lint_off -rule PROCASSINIT -file "*dv/bind/kd_top_checker.sv"
+lint_off -rule PROCASSINIT -file "*dv/bind/kd_top_props_checker.sv"
 lint_off -rule PROCASSINIT -file "*dv/bind/kd_cpr_unwrap_props_checker.sv"
 
 // These scoreboards and models update their own variables with blocking assignments on the clock
 // edge and read them back in the same process.
-lint_off -rule BLKSEQ -file "*dv/tb/*"
+lint_off -rule BLKSEQ -file "*dv/tb/kd_tb_chain.sv"
+lint_off -rule BLKSEQ -file "*dv/tb/tb_top.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/kd_adapt/tb_kd_adapt.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/kd_cdcomp/tb_kd_cdcomp.sv"
 lint_off -rule BLKSEQ -file "*dv/unit/kd_ctrl/tb_kd_ctrl.sv"
@@ -48,7 +50,7 @@ lint_off -rule BLKSEQ -file "*dv/unit/kd_timing/tb_kd_timing.sv"
 
 // The design resets asynchronously, and the testbench and checker processes sample the same
 // reset on the clock.
-lint_off -rule SYNCASYNCNET -file "*dv/tb/*"
+lint_off -rule SYNCASYNCNET -file "*dv/tb/tb_top.sv"
 lint_off -rule SYNCASYNCNET -file "*dv/unit/kd_adapt/tb_kd_adapt.sv"
 lint_off -rule SYNCASYNCNET -file "*dv/unit/kd_cdcomp/tb_kd_cdcomp.sv"
 lint_off -rule SYNCASYNCNET -file "*dv/unit/kd_cpr/tb_kd_cpr.sv"
@@ -74,12 +76,16 @@ lint_off -rule PINCONNECTEMPTY -file "*dv/formal/kd_cpr_unwrap_formal.sv"
 // TESTBENCH ARITHMETIC
 // These testbenches mix int parameters of the packages with longint counters, DPI words and
 // packed fields throughout their models, and take the low bits of a wider value on purpose.
-lint_off -rule WIDTHEXPAND -file "*dv/tb/*"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/tb_top.sv"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/kd_tb_tests.svh"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/kd_tb_tests_acq.svh"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/kd_tb_tests_carrier.svh"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/kd_tb_tests_seeds.svh"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/kd_cpr/tb_kd_cpr.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/kd_ctrl/tb_kd_ctrl.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/kd_frame/tb_kd_frame.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/kd_timing/tb_kd_timing.sv"
-lint_off -rule WIDTHTRUNC -file "*dv/tb/*"
+lint_off -rule WIDTHTRUNC -file "*dv/tb/kd_tb_tests_carrier.svh"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/kd_cpr/tb_kd_cpr.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/kd_ctrl/tb_kd_ctrl.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/kd_frame/tb_kd_frame.sv"
@@ -89,7 +95,11 @@ lint_off -rule WIDTHTRUNC -file "*dv/unit/kd_timing/tb_kd_timing.sv"
 // int arguments and loop variables used as small indices, and packed structs and command words
 // of which a check reads some fields, are reported bit by bit. A variable that is not read at all
 // is still reported.
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_chain.sv" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests.svh" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests_acq.svh" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests_carrier.svh" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests_seeds.svh" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_adapt/tb_kd_adapt.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_cdcomp/tb_kd_cdcomp.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_cpr/tb_kd_cpr.sv" -match "Bits of *"

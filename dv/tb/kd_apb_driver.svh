@@ -101,4 +101,6 @@ task automatic reg_expect_error(input logic write, input logic [15:0] addr,
         $sformatf(
         "%s of 0x%04h (strobe %h) completed without PSLVERR", write ? "write" : "read", addr, strb
         ));
+  if (!write && rdata !== '0)
+    tb_error($sformatf("read of 0x%04h returned 0x%08h with PSLVERR", addr, rdata));
 endtask

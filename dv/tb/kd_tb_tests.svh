@@ -84,7 +84,6 @@ task automatic wait_commit_done();
 endtask
 
 task automatic load_taps();
-  logic [31:0] data;
   for (int out_pol = 0; out_pol < NPOL; out_pol++)
     for (int in_pol = 0; in_pol < NPOL; in_pol++)
       for (int tap = 0; tap < NTAP; tap++)
@@ -313,7 +312,6 @@ task automatic test_accuracy();
   real full_ghz;
   real ber;
   real error;
-  real in_use;
   longint symbols;
   mode_16qam = 1'b1;
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
@@ -331,7 +329,7 @@ task automatic test_accuracy();
   if (!locked) return;
   show_saturation("at lock");
   accuracy_measure(symbols / P);
-  increment_error(error, in_use);
+  increment_error(error);
   show_saturation("at the end");
 
   ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
@@ -390,8 +388,7 @@ task automatic accuracy_profile();
       last_known = known_errors;
       begin
         real error;
-        real in_use;
-        increment_error(error, in_use);
+        increment_error(error);
         profile_increment.push_back(longint'(error * 1.0e4));
       end
       next += ACCURACY_WINDOW_BEATS;
@@ -496,7 +493,6 @@ task automatic test_accuracy_adapt();
   real acq_esn0;
   real ber;
   real error;
-  real in_use;
   longint symbols;
   longint reacqs;
   int cma_hold;
@@ -549,7 +545,7 @@ task automatic test_accuracy_adapt();
   show_taps("at the start of the count", taps);
   show_saturation("at the start of the count");
   accuracy_measure(symbols / P);
-  increment_error(error, in_use);
+  increment_error(error);
   read_tap_set(taps);
   show_taps("at the end", taps);
   show_saturation("at the end");
@@ -739,7 +735,6 @@ endtask
 task automatic commit_switch(input logic [31:0] scale, input int new_state,
                              output longint switched);
   logic [31:0] status;
-  logic [31:0] data;
   logic error;
   int refused;
   longint start;

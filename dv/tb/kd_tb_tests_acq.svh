@@ -161,36 +161,40 @@ acq_step_t acq_steps[$];
 longint acq_start;  // first clock in which the sequencer can have left IDLE
 longint acq_done;  // first read that showed DD and LOCKED
 
-// Done means ACQUIRED, superframe lock and the locked flag on the output
-task automatic read_seq_state(output int state, output bit done, output logic [31:0] status);
-  reg_read(ADDR_STATUS, status);
-  state = int'(status[STATUS_SEQ_STATE_LSB+:3]);
-  done  = status[STATUS_LOCKED] && status[STATUS_ACQUIRED] && out_locked;
+// STATUS of the last read_seq_state
+logic [31:0] seq_status;
+
+task automatic read_seq_state(output int state);
+  reg_read(ADDR_STATUS, seq_status);
+  state = int'(seq_status[STATUS_SEQ_STATE_LSB+:3]);
 endtask
+
+// Done means ACQUIRED, superframe lock and the locked flag on the output
+function automatic bit seq_acquired();
+  return seq_status[STATUS_LOCKED] && seq_status[STATUS_ACQUIRED] && out_locked;
+endfunction
 
 // Polls STATUS back to back (one read every three clocks) and logs every state change until
 // the acquisition is done.
 task automatic seq_poll(input longint limit, output bit done);
-  logic [31:0] status;
   int state;
   int last_state;
-  bit acquired;
   longint start;
   start = cycle;
   done = 1'b0;
   last_state = acq_steps.size() != 0 ? acq_steps[$].state : -1;
   while (cycle - start < limit) begin
-    read_seq_state(state, acquired, status);
+    read_seq_state(state);
     if (state != last_state) begin
       acq_step_t step;
       step.clock = cycle - 1;
       step.state = state;
       if (acq_steps.size() < ACQ_LOG_MAX) acq_steps.push_back(step);
       $display("[%0t] clock %0d: sequencer %s, STATUS 0x%08h", $time, cycle - 1,
-               acq_state_names[state], status);
+               acq_state_names[state], seq_status);
       last_state = state;
     end
-    if (acquired) begin
+    if (seq_acquired()) begin
       done = 1'b1;
       acq_done = cycle - 1;
       return;
@@ -201,9 +205,7 @@ endtask
 // Launches SEQ_ENABLE and marks the start of acquisition. The start is the clock after the last
 // read that still showed IDLE, so the figure errs long by up to one poll.
 task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
-  logic [31:0] status;
   int state;
-  bit acquired;
   longint start;
   acq_steps.delete();
   reg_write(ADDR_MODE, mode);
@@ -212,14 +214,14 @@ task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
   start = cycle;
   acq_start = cycle;
   while (cycle - start < commit_wait) begin
-    read_seq_state(state, acquired, status);
+    read_seq_state(state);
     if (state != int'(SEQ_IDLE)) begin
       acq_step_t step;
       step.clock = cycle - 1;
       step.state = state;
       acq_steps.push_back(step);
       $display("[%0t] clock %0d: sequencer %s, STATUS 0x%08h", $time, cycle - 1,
-               acq_state_names[state], status);
+               acq_state_names[state], seq_status);
       return;
     end
     acq_start = cycle;
@@ -303,9 +305,11 @@ task automatic test_adapt_blind();
   show_taps("under CMA", taps);
   if (is_reset_spike(taps)) tb_error("taps still at the reset spike under CMA");
   probe_link(SF_WORDS, wrong, checked);
+  $display("[%0t] under CMA: %0d errors over %0d checked beats", $time, wrong, checked);
 
   acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_RDE));
   probe_link(SF_WORDS, wrong, checked);
+  $display("[%0t] under RDE: %0d errors over %0d checked beats", $time, wrong, checked);
   if (checked == 0) tb_error("no aligned beat under RDE");
 
   acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b0), acq_adapt(1'b1, ADAPT_DD));
@@ -827,8 +831,6 @@ task automatic test_acq_zero_input();
   longint state_sum;
   longint total;
   int state;
-  bit acquired;
-  logic [31:0] status;
 
   seq_bring_up(done);
   if (!done) return;
@@ -843,11 +845,11 @@ task automatic test_acq_zero_input();
   wait_los(1'b1, los_count + 200, rise);
   if (rise < 0) tb_error("STATUS.LOS not set in the gap");
   repeat (int'(los_count)) @(posedge clk);
-  read_seq_state(state, acquired, status);
+  read_seq_state(state);
   read_counter(ADDR_REACQS, gap_reacqs);
   read_counter(ADDR_LOCK_LOSSES, gap_losses);
   $display("[%0t] in the gap: sequencer %s, STATUS 0x%08h, %0d reacquisitions and %0d lock losses before LOS_WAIT",
-           $time, acq_state_names[state], status, gap_reacqs - reacqs, gap_losses - losses);
+           $time, acq_state_names[state], seq_status, gap_reacqs - reacqs, gap_losses - losses);
   if (state != int'(SEQ_LOS_WAIT)) tb_error("sequencer not in LOS_WAIT during loss of signal");
   // LOS qualifies well inside the TIMING bound, so at most one reacquisition comes before it
   if (gap_reacqs - reacqs > 1)

@@ -53,12 +53,17 @@ task automatic read_counter(input logic [15:0] addr, output longint value);
 endtask
 
 // FREQUENCY OFFSET
-// FOE_INC_MON against the channel offset, in rad per symbol
-task automatic increment_error(output real error, output real in_use);
+// FOE_INC_MON in rad per symbol, and its error against the channel offset
+task automatic read_increment(output real in_use);
   logic [31:0] data;
   reg_read(ADDR_FOE_INC_MON, data);
   in_use = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
-  error  = in_use - kd_model_get("fo_rad");
+endtask
+
+task automatic increment_error(output real error);
+  real in_use;
+  read_increment(in_use);
+  error = in_use - kd_model_get("fo_rad");
 endtask
 
 // The floor steps of the FOE estimator hold the loop about 4,500 NCO steps (1.7e-3 rad per
@@ -76,7 +81,8 @@ task automatic sample_increment(input longint every);
   while (inc_sampling) begin
     repeat (every) @(posedge clk);
     if (!inc_sampling) break;
-    increment_error(error, in_use);
+    read_increment(in_use);
+    error = in_use - kd_model_get("fo_rad");
     inc_samples++;
     if (error < 0.0) error = -error;
     if (error > inc_worst) inc_worst = error;
@@ -122,7 +128,8 @@ task automatic test_foe_offset();
 
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
-  increment_error(error, in_use);
+  read_increment(in_use);
+  error = in_use - kd_model_get("fo_rad");
   $display("RESULT foe_at_lock=%0.5f channel=%0.5f error=%0.5f rad/symbol", in_use,
            kd_model_get("fo_rad"), error);
   if (error > inc_tolerance || error < -inc_tolerance)
@@ -846,7 +853,6 @@ task automatic test_monitors();
   logic [31:0] status;
   real value;
   real channel;
-  longint slips;
   longint start;
   longint lock_clock;
 

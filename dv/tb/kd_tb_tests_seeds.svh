@@ -18,9 +18,7 @@ endfunction
 // of the CD_SCAN, TIMING and CMA state times.
 task automatic acq_phase_probe(input acq_case_t setting, output longint cma_exit,
                                output bit clean);
-  logic [31:0] status;
   int state;
-  bit acquired;
   longint start;
   longint scan;
   longint timing;
@@ -34,7 +32,7 @@ task automatic acq_phase_probe(input acq_case_t setting, output longint cma_exit
   reg_write(ADDR_LLR, llr_scale_word);
   seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
   start = cycle;
-  do read_seq_state(state, acquired, status);
+  do read_seq_state(state);
   while ((state == int'(SEQ_CD_SCAN) || state == int'(SEQ_TIMING) || state == int'(SEQ_CMA)) &&
          cycle - start < ACQ_TARGET_CLOCKS);
 
