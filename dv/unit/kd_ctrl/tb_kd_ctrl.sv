@@ -923,7 +923,7 @@ module tb_kd_ctrl;
     end
   endtask
 
-  // A read whose data the test does not need, checked for its response only
+  // A read whose data only the bus monitor compares with the model
   task automatic read_access(input logic [15:0] address, input bit expect_error = 1'b0);
     apb_access(1'b0, address, '0, 4'h0);
     if (apb_error !== expect_error) begin
