@@ -84,7 +84,6 @@ task automatic wait_commit_done();
 endtask
 
 task automatic load_taps();
-  logic [31:0] data;
   for (int out_pol = 0; out_pol < NPOL; out_pol++)
     for (int in_pol = 0; in_pol < NPOL; in_pol++)
       for (int tap = 0; tap < NTAP; tap++)
@@ -325,7 +324,6 @@ task automatic test_accuracy();
   real full_ghz;
   real ber;
   real error;
-  real in_use;
   longint symbols;
   mode_16qam = 1'b1;
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
@@ -344,7 +342,7 @@ task automatic test_accuracy();
   show_saturation("at lock");
   settle_after_lock();
   accuracy_measure(symbols / P);
-  increment_error(error, in_use);
+  increment_error(error);
   show_saturation("at the end");
 
   ber = data_bits != 0 ? (real'(bit_errors) + 0.5 * real'(erasures)) / real'(data_bits) : 1.0;
@@ -403,8 +401,7 @@ task automatic accuracy_profile();
       last_known = known_errors;
       begin
         real error;
-        real in_use;
-        increment_error(error, in_use);
+        increment_error(error);
         profile_increment.push_back(longint'(error * 1.0e4));
       end
       next += ACCURACY_WINDOW_BEATS;
@@ -509,7 +506,6 @@ task automatic test_accuracy_adapt();
   real acq_esn0;
   real ber;
   real error;
-  real in_use;
   longint symbols;
   longint reacqs;
   int cma_hold;
@@ -562,7 +558,7 @@ task automatic test_accuracy_adapt();
   show_taps("at the start of the count", taps);
   show_saturation("at the start of the count");
   accuracy_measure(symbols / P);
-  increment_error(error, in_use);
+  increment_error(error);
   read_tap_set(taps);
   show_taps("at the end", taps);
   show_saturation("at the end");
@@ -752,7 +748,6 @@ endtask
 task automatic commit_switch(input logic [31:0] scale, input int new_state,
                              output longint switched);
   logic [31:0] status;
-  logic [31:0] data;
   logic error;
   int refused;
   longint start;
