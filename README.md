@@ -95,14 +95,14 @@ The test command is `make -j$(nproc) formal mutants test lint elab coverage`, wh
 calls after checking that the tools are on PATH. The flow needs Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla, eqy and gcc. Formal and the mutants come first in the command so
 that they start at once. Lint, elaboration, the unit builds and the mutants run at a lower priority,
-and the top-level builds and runs take the cores they need. The Verilator and Yosys runs over a
-whole design (the P = 128 top-level build, the P = 128 lint and slang, the testbench lint and the
-elaboration) take 6 to 9 GB each, so they hold a lock and run one at a time. The tests come ahead
+and the top-level builds and runs take the cores they need. The P = 128 top-level build, the P = 128
+lint and slang and the P = 16 elaboration take 6 to 9 GB each, so they hold a lock and run one
+at a time. The tests come ahead
 of lint in the command, so the P = 128 build takes the lock first.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds, and Verilator `-Wall` on every testbench with the waivers of `dv/tb_lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the P = 128 and P = 16 builds, and Verilator `-Wall` on each testbench top in a run of its own, with the waivers of `dv/tb_lint.vlt` |
 | `make elab` | Yosys `read_slang` of the P = 16 build, no latch, loop, undriven or multiply driven net |
 | `make test` | theory check, unit testbenches at P = 16 and P = 128, bit-exact unit comparisons, top-level tests at P = 16 and P = 128 |
 | `make unit128` | the unit tests of `UNIT_TESTS_P128`, on testbenches built from the P = 128 file list |
@@ -390,13 +390,21 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything if a row's line no longer holds its old text.
 - Coverage leaves out the unit tests of KNOWN_FAIL, because a failing test stops before it writes
   its data. The P = 16 top-level tests of KNOWN_FAIL are left out for the same reason.
-- The testbench lint step of `make lint` elaborates every testbench in one Verilator run. On a
-  loaded 8-core machine it took 19 minutes and 5.7 GB.
+- The testbench lint step of `make lint` elaborates each of the 23 testbench tops in a Verilator
+  run of its own. It took 6 min 41 s and at most 1.55 GB (`tb_top`, 3 min 56 s) on a lightly
+  loaded 8-core machine (`make lint`, third command).
 - The netlist test from X in Icarus has not been run.
-- The testbench lint passes only with the rule waivers of `dv/tb_lint.vlt`, each with its reason.
-  Unused variables, width changes and blocking assignments are waived for whole testbench folders,
-  so a dead variable in a testbench is not reported.
-- In the eight-block instance of the kd_cpr unwrap simulation testbench, Verilator binds
-  `kd_cpr_unwrap_props_checker` and `kd_cpr_unwrap_formal` with the default BLOCKS, so there the
-  simulation checks block 0 only. Found by the testbench lint and not fixed. The SymbiYosys run,
-  which reads the bind through slang, was not checked for the same effect.
+- The testbench lint waives rules on named files only, each with its reason in `dv/tb_lint.vlt`.
+  Width changes are still waived per file for the top-level testbench and four of its test
+  includes and for the kd_cpr, kd_ctrl, kd_frame and kd_timing unit testbenches. Partly read
+  variables are waived only as 'Bits of' messages, so a variable that is never read is reported.
+- Verilator 5.052, elaborating several tops in one run, gives a module that one top uses with
+  default parameters and another with its own the default parameters below it in both. The
+  testbench lint therefore runs once per top, and `kd_cpr_unwrap_props_checker` fails if its
+  BLOCKS differs from that of the instance it is bound to. The simulation builds elaborate one top
+  each and check every block (a scratch fault in block 2 was caught). SymbiYosys reads the bind
+  through slang with the BLOCKS of each task.
+- Some unit testbenches leave outputs unchecked: kd_frame's `frame_cpr_ref_map`, kd_cdcomp's
+  `cdcomp_timing_bins_new`, and kd_adapt's COG, reinit and saturation outputs in the kd_mimo
+  testbench. `adapt_blind` does not judge its CMA and RDE error counts, and under RDE it checks
+  about four beats.
