@@ -10,10 +10,12 @@ static void usage(void) {
   fprintf(stderr,
           "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--static] [--qpsk]\n"
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
-          "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
+          "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--p N] [--snr]\n"
+          "                      [--trace]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
-          "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n");
+          "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n"
+          "--snr prints the noise estimates of every superframe and their means.\n");
 }
 
 static int run(const kd_rx_config *config, kd_rx_result *result) {
@@ -23,6 +25,14 @@ static int run(const kd_rx_config *config, kd_rx_result *result) {
          config->esn0_db, result->ber, result->errors, result->bits, result->acquired_clock,
          result->reacquisitions, result->slips, result->swap, result->conj, result->foe_rad,
          result->drift_symbols, failed ? ", COUNT NOT COMPLETED" : "");
+  if (config->snr_report) {
+    static const char *const names[KD_RX_SNR_KINDS] = {"combined", "corner", "radial", "spread", "moment", "known"};
+    int kind;
+    printf("RESULT snr esn0=%.2f superframes=%lld", config->esn0_db, result->snr_frames);
+    for (kind = 0; kind < KD_RX_SNR_KINDS; kind++)
+      printf(" %s=%.2f,%.2f", names[kind], result->snr_db[kind][0], result->snr_db[kind][1]);
+    printf(" dB\n");
+  }
   fflush(stdout);
   return failed;
 }
@@ -45,9 +55,11 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--field")) config.use_field = 1;
     else if (!strcmp(key, "--foe-hold")) config.foe_hold = 1;
     else if (!strcmp(key, "--trace")) config.trace++;
+    else if (!strcmp(key, "--snr")) config.snr_report = 1;
     else if (value && !strcmp(key, "--esn0")) { config.esn0_db = atof(value); search = 0; arg++; }
     else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }
     else if (value && !strcmp(key, "--symbols")) { config.symbols = atoll(value); arg++; }
+    else if (value && !strcmp(key, "--p")) { config.p = atoi(value); arg++; }
     else if (value && !strcmp(key, "--seed")) { config.seed = (unsigned)atoi(value); arg++; }
     else if (value && !strcmp(key, "--cog-shift")) { config.cog_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--cma-hold")) { config.cma_hold = atoi(value); arg++; }

@@ -34,6 +34,9 @@
 #define RX_FOE_COARSE_LAG 14
 #define RX_UPDATE_DELAY 44
 
+/* NOISE ESTIMATE */
+#define RX_RADIAL_MARGIN 1.125
+
 /* SEQUENCER */
 enum { SEQ_IDLE, SEQ_TIMING, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD };
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
@@ -229,6 +232,14 @@ typedef struct {
   long long count_errors;
   long long pol_errors[2];    /* by transmitted polarization */
   long long window_errors[2];
+
+  /* noise estimate, pilots of the current superframe per phase-search output */
+  cplx pilot_cpr[2][KD_NPILOT];
+  cplx pilot_foe[2][KD_NPILOT];
+  int pilot_ref[2][KD_NPILOT];
+  int pilot_count[2];
+  long long snr_frames;
+  double snr_sum[KD_RX_SNR_KINDS][2];
 
   /* training and pilot tables from the model */
   int train_bits[2][KD_TRAIN_HALF];
@@ -1267,6 +1278,103 @@ static void trace_link(const rx_t *rx, long long w) {
   }
 }
 
+/* NOISE ESTIMATE
+ * Estimates of one superframe's 252 pilots as data Es/N0 in dB: the design's (the corner noise
+ * held to at most RX_RADIAL_MARGIN times four times the radial noise), the corner sums alone,
+ * the spread of the pilot magnitude with and without the first-order correction of its bias,
+ * the moment estimate from |c|^2 and |c|^4, and the pilots before the phase search against
+ * their references under a phase smoothed over 17 pilots, which leaves out the search's own
+ * error. */
+static double ratio_db(double signal, double noise, int mode_16qam) {
+  double rho;
+  if (noise <= 0.0 || signal <= 0.0) return 99.0;
+  rho = signal / noise;
+  if (mode_16qam) rho *= 5.0 / 9.0;
+  return 10.0 * log10(rho);
+}
+
+static void noise_frame(rx_t *rx, int q) {
+  const int k = KD_NPILOT;
+  int qam = rx->cfg.mode_16qam;
+  double corner = 0.0;
+  double energy = 0.0;
+  double radial = 0.0;
+  double fourth = 0.0;
+  double known_mean = 0.0;
+  double known_energy = 0.0;
+  double db[KD_RX_SNR_KINDS];
+  double m2;
+  double square;
+  double corner_noise;
+  double radial_noise;
+  double noise;
+  int i;
+  int kind;
+
+  for (i = 0; i < k; i++) {
+    cplx c = rx->pilot_cpr[q][i];
+    double e = cabs2(c);
+    corner += fabs(c.re) + fabs(c.im);
+    energy += e;
+    radial += sqrt(e);
+    fourth += e * e;
+  }
+  for (i = 0; i < k; i++) {
+    cplx sum = {0.0, 0.0};
+    cplx d;
+    cplx u;
+    int j;
+    for (j = i - 8; j <= i + 8; j++) {
+      if (j < 0 || j >= k) continue;
+      u.re = (rx->pilot_ref[q][j] & 1) ? -1.0 : 1.0;
+      u.im = (rx->pilot_ref[q][j] & 2) ? -1.0 : 1.0;
+      sum = cadd(sum, cmulc(rx->pilot_foe[q][j], u));
+    }
+    u.re = (rx->pilot_ref[q][i] & 1) ? -1.0 : 1.0;
+    u.im = (rx->pilot_ref[q][i] & 2) ? -1.0 : 1.0;
+    d = cmulc(cmulc(rx->pilot_foe[q][i], u), sum);
+    d = cscale(d, 1.0 / sqrt(cabs2(sum)));
+    known_mean += d.re;
+    known_energy += cabs2(d);
+  }
+  known_mean /= k;
+  m2 = energy / k;
+  square = 2.0 * m2 * m2 - fourth / k;
+  square = square > 0.0 ? sqrt(square) : 0.0;
+
+  corner_noise = 2.0 * k * energy - corner * corner;
+  radial_noise = 4.0 * (k * energy - radial * radial);
+  noise = corner_noise < RX_RADIAL_MARGIN * radial_noise ? corner_noise : RX_RADIAL_MARGIN * radial_noise;
+  db[KD_RX_SNR_COMBINED] = ratio_db(2.0 * k * energy - noise, noise, qam);
+  db[KD_RX_SNR_CORNER] = ratio_db(corner * corner, corner_noise, qam);
+  db[KD_RX_SNR_SPREAD] = ratio_db(radial * radial, 2.0 * (k * energy - radial * radial), qam);
+  db[KD_RX_SNR_RADIAL] = ratio_db(2.0 * radial * radial - k * energy, 2.0 * (k * energy - radial * radial), qam);
+  db[KD_RX_SNR_MOMENT] = ratio_db(square, m2 - square, qam);
+  db[KD_RX_SNR_KNOWN] = ratio_db(known_mean * known_mean, known_energy / k - known_mean * known_mean, qam);
+  for (kind = 0; kind < KD_RX_SNR_KINDS; kind++) rx->snr_sum[kind][q] += db[kind];
+  if (q == 1) rx->snr_frames++;
+  if (rx->cfg.snr_report)
+    printf("snr output %d: combined %.2f corner %.2f radial %.2f spread %.2f moment %.2f known %.2f dB\n", q,
+           db[KD_RX_SNR_COMBINED], db[KD_RX_SNR_CORNER], db[KD_RX_SNR_RADIAL], db[KD_RX_SNR_SPREAD], db[KD_RX_SNR_MOMENT],
+           db[KD_RX_SNR_KNOWN]);
+}
+
+static void noise_pilot(rx_t *rx, long long stream, long long pos) {
+  int index = (int)((pos - KD_TRAIN_LEN) / KD_PILOT_SPACING);
+  int q;
+  for (q = 0; q < 2; q++) {
+    int bits = rx->pilot_bits[q ^ rx->frame.swap][index];
+    if (rx->frame.conj) bits ^= 2;
+    if (index == 0) rx->pilot_count[q] = 0;
+    if (rx->pilot_count[q] != index) continue;
+    rx->pilot_cpr[q][index] = rx->cpr_out[q][stream & (RX_SYMBOL_RING - 1)];
+    rx->pilot_foe[q][index] = rx->foe_out[q][stream & (RX_SYMBOL_RING - 1)];
+    rx->pilot_ref[q][index] = bits;
+    rx->pilot_count[q]++;
+    if (rx->pilot_count[q] == KD_NPILOT) noise_frame(rx, q);
+  }
+}
+
 /* BER COUNT
  * Data symbols of the phase-search output against the transmitted bits, through the swap and
  * conjugation that kd_demap applies. Returns 1 when a transmitted symbol is no longer kept. */
@@ -1277,8 +1385,10 @@ static int count_word(rx_t *rx, long long w) {
   for (j = 0; j < rx->p; j++) {
     long long stream = (long long)rx->p * w + j;
     long long index = stream + rx->count_offset;
+    long long pos = mod_sf(word_pos(rx, w) + j);
     int tx_pol;
-    if (known_bits_at(rx, 0, mod_sf(word_pos(rx, w) + j)) >= 0) continue;
+    if (pos >= KD_TRAIN_LEN && pos % KD_PILOT_SPACING == 0) noise_pilot(rx, stream, pos);
+    if (known_bits_at(rx, 0, pos) >= 0) continue;
     if (index < 0 || index >= m->sym_made || index < m->sym_made - KD_SYM_RING) {
       fprintf(stderr, "kd_model_rx: transmitted symbol %lld no longer kept\n", index);
       return 1;
@@ -1427,6 +1537,12 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
   result->conj = rx->frame.conj;
   result->tap_shift = rx->tap_shift;
   result->foe_rad = RX_TWO_PI * (rx->freq + rx->foe_prop) / RX_NCO_TURN;
+  result->snr_frames = rx->snr_frames;
+  for (pol = 0; pol < 2; pol++) {
+    int kind;
+    for (kind = 0; kind < KD_RX_SNR_KINDS; kind++)
+      result->snr_db[kind][pol] = rx->snr_frames ? rx->snr_sum[kind][pol] / rx->snr_frames : 0.0;
+  }
 
   for (pol = 0; pol < 2; pol++) {
     free(rx->mimo_out[pol]);

@@ -22,8 +22,20 @@ typedef struct {
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
   int profile_words;    /* words per window of the printed error profile, 0 for none */
+  int snr_report;       /* 1: print the noise estimates of every superframe */
   int trace;
 } kd_rx_config;
+
+/* Noise estimates on the pilots, in the order of kd_rx_result.snr_db */
+enum {
+  KD_RX_SNR_COMBINED,
+  KD_RX_SNR_CORNER,
+  KD_RX_SNR_RADIAL,
+  KD_RX_SNR_SPREAD,
+  KD_RX_SNR_MOMENT,
+  KD_RX_SNR_KNOWN,
+  KD_RX_SNR_KINDS
+};
 
 typedef struct {
   double ber;
@@ -38,6 +50,8 @@ typedef struct {
   int tap_shift;
   double foe_rad;            /* increment in use at the end, rad per symbol */
   double drift_symbols;      /* sampling time minus symbol time over the count */
+  long long snr_frames;      /* superframes in the noise estimates */
+  double snr_db[KD_RX_SNR_KINDS][2];  /* mean reading per phase-search output, data Es/N0 */
 } kd_rx_result;
 
 void kd_rx_defaults(kd_rx_config *config);
