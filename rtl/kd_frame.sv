@@ -109,7 +109,8 @@ module kd_frame
   logic        [NPOL-1:0][           1:0] quadrant_value;
   logic        [NPOL-1:0]                 pilot_done;
   logic        [NPOL-1:0]                 pilot_clean;
-  logic signed [ NOISE_R_W-1:0] pilot_re      [NPOL];
+  logic        [NPOL-1:0][ NOISE_R_W-1:0] pilot_corner;
+  logic        [NPOL-1:0][ NOISE_S_W-1:0] pilot_magnitude;
   logic        [NPOL-1:0][ NOISE_E_W-1:0] pilot_energy;
   logic        [NPOL-1:0][PILOT_SLOTS-1:0][1:0] pilot_turn;
   // Both outputs see one sideband, so the pilot flags and clean bit of output 0 stand for both.
@@ -172,7 +173,8 @@ module kd_frame
         .frame_pilot_conj  (frame_demap_conj),
         .pilot_frame_done  (pilot_done[pol]),
         .pilot_frame_clean (pilot_clean[pol]),
-        .pilot_frame_re    (pilot_re[pol]),
+        .pilot_frame_corner(pilot_corner[pol]),
+        .pilot_frame_magnitude(pilot_magnitude[pol]),
         .pilot_frame_energy(pilot_energy[pol]),
         .pilot_frame_present_s3(pilot_present[pol]),
         .pilot_frame_turn_s3   (pilot_turn[pol]),
@@ -516,7 +518,8 @@ module kd_frame
   logic                                   cfg_mode_16qam;
   logic                                   train_ready;
   logic                                   noise_start;
-  logic signed [ NOISE_R_W-1:0] known_re [NPOL];
+  logic        [NPOL-1:0][ NOISE_R_W-1:0] known_corner;
+  logic        [NPOL-1:0][ NOISE_S_W-1:0] known_magnitude;
   logic        [NPOL-1:0][ NOISE_E_W-1:0] known_energy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -542,8 +545,9 @@ module kd_frame
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      known_re[pol]     <= pilot_re[pol];
-      known_energy[pol] <= pilot_energy[pol];
+      known_corner[pol]    <= pilot_corner[pol];
+      known_magnitude[pol] <= pilot_magnitude[pol];
+      known_energy[pol]    <= pilot_energy[pol];
     end
   end
 
@@ -556,7 +560,8 @@ module kd_frame
         .clk               (clk),
         .rst_n             (rst_n),
         .frame_noise_start (noise_start),
-        .frame_noise_re    (known_re[pol]),
+        .frame_noise_corner(known_corner[pol]),
+        .frame_noise_magnitude(known_magnitude[pol]),
         .frame_noise_energy(known_energy[pol]),
         .frame_noise_qam   (cfg_mode_16qam),
         .noise_frame_done  (noise_done[pol]),

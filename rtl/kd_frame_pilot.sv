@@ -15,10 +15,11 @@ module kd_frame_pilot
     input logic            frame_pilot_pol,   // reference polarization, 1 = Y
     input logic            frame_pilot_conj,
 
-    output logic                        pilot_frame_done,   // one clock
-    output logic                        pilot_frame_clean,
-    output logic signed [NOISE_R_W-1:0] pilot_frame_re,
-    output logic        [NOISE_E_W-1:0] pilot_frame_energy,
+    output logic                 pilot_frame_done,       // one clock
+    output logic                 pilot_frame_clean,      // every word clean, no sum saturated
+    output logic [NOISE_R_W-1:0] pilot_frame_corner,
+    output logic [NOISE_S_W-1:0] pilot_frame_magnitude,
+    output logic [NOISE_E_W-1:0] pilot_frame_energy,
 
     output logic [PILOT_SLOTS-1:0]      pilot_frame_present_s3,
     output logic [PILOT_SLOTS-1:0][1:0] pilot_frame_turn_s3,     // quarter turns off the reference
@@ -81,10 +82,10 @@ module kd_frame_pilot
 
   // TERMS
   // The difference of the quadrants is the quarter turn of the pilot against its reference. The
-  // noise term takes each pilot on the corner of its own quadrant, so a pilot that a slip turned
+  // corner term takes each pilot on the corner of its own quadrant, so a pilot that a slip turned
   // before its correction is not counted as noise.
 
-  logic signed [NOISE_TERM_W-1:0] slot_re_s2[PILOT_SLOTS];
+  logic signed [NOISE_TERM_W-1:0] slot_corner_s2[PILOT_SLOTS];
   logic [ENERGY_TERM_W-1:0] slot_energy_s2[PILOT_SLOTS];
   logic [PILOT_SLOTS-1:0] slot_pilot_s2;
   logic [PILOT_SLOTS-1:0][1:0] slot_turn_s2;
@@ -108,17 +109,17 @@ module kd_frame_pilot
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
       if (slot_pilot_s1[slot]) begin
-        slot_re_s2[slot]     <= corner_term(slot_data_s1[slot]);
+        slot_corner_s2[slot]     <= corner_term(slot_data_s1[slot]);
         slot_energy_s2[slot] <= ENERGY_TERM_W'(symbol_energy(slot_data_s1[slot]));
       end else begin
-        slot_re_s2[slot]     <= '0;
+        slot_corner_s2[slot]     <= '0;
         slot_energy_s2[slot] <= '0;
       end
     end
   end
 
   // WORD SUM
-  logic signed [NOISE_TERM_W+SLOT_W-1:0] word_re_s3;
+  logic signed [NOISE_TERM_W+SLOT_W-1:0] word_corner_s3;
   logic        [            NOISE_E_W-1:0] word_energy_s3;
 
   always_ff @(posedge clk) begin
@@ -127,10 +128,10 @@ module kd_frame_pilot
     re     = '0;
     energy = '0;
     for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
-      re     = re + (NOISE_TERM_W + SLOT_W)'(slot_re_s2[slot]);
+      re     = re + (NOISE_TERM_W + SLOT_W)'(slot_corner_s2[slot]);
       energy = energy + NOISE_E_W'(slot_energy_s2[slot]);
     end
-    word_re_s3     <= re;
+    word_corner_s3     <= re;
     word_energy_s3 <= energy;
   end
 
@@ -159,12 +160,40 @@ module kd_frame_pilot
 
   assign pilot_frame_clean_s3 = clean_pipe[2];
 
+  // MAGNITUDES
+  // The energy of a clamped symbol stays below 2^24, so its top bits are dropped.
+  localparam int MAGNITUDE_DELAY = PILOT_ROOT_W / 2 + 1;  // clocks from the word sums at s3
+
+  logic [PILOT_ROOT_W:0] slot_magnitude[PILOT_SLOTS];
+
+  for (genvar slot = 0; slot < PILOT_SLOTS; slot++) begin : g_magnitude
+    kd_frame_magnitude #(
+        .ROOT_W(PILOT_ROOT_W)
+    ) u_magnitude (
+        .clk             (clk),
+        .magnitude_energy((2 * PILOT_ROOT_W)'(slot_energy_s2[slot])),
+        .magnitude_root  (slot_magnitude[slot])
+    );
+  end
+
+  logic [NOISE_S_W-1:0] word_magnitude;
+
+  always_ff @(posedge clk) begin
+    logic [NOISE_S_W-1:0] magnitude;
+    magnitude = '0;
+    for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+      magnitude = magnitude + NOISE_S_W'(slot_magnitude[slot]);
+    end
+    word_magnitude <= magnitude;
+  end
+
   // ACCUMULATION
-  // The window opens on the word with pilot 0 and closes on the word with pilot 251.
-  logic                        sum_add;
-  logic                        sum_restart;
-  logic signed [NOISE_R_W-1:0] sum_re;
-  logic        [NOISE_E_W-1:0] sum_energy;
+  // The window opens on the word with pilot 0 and closes on the word with pilot 251. The
+  // magnitude sum follows MAGNITUDE_DELAY clocks behind the others, and so does the result.
+  logic sum_add;
+  logic sum_restart;
+  logic window_done;
+  logic window_clean;
 
   kd_frame_window #(
       .DELAY(3)
@@ -177,18 +206,71 @@ module kd_frame_pilot
       .window_clean    (cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold),
       .window_add      (sum_add),
       .window_restart  (sum_restart),
-      .window_done     (pilot_frame_done),
-      .window_all_clean(pilot_frame_clean)
+      .window_done     (window_done),
+      .window_all_clean(window_clean)
   );
 
-  always_ff @(posedge clk) begin
-    if (sum_add) begin
-      sum_re     <= (sum_restart ? '0 : sum_re) + NOISE_R_W'(word_re_s3);
-      sum_energy <= (sum_restart ? '0 : sum_energy) + word_energy_s3;
+  logic [MAGNITUDE_DELAY-1:0] magnitude_add_pipe;
+  logic [MAGNITUDE_DELAY-1:0] magnitude_restart_pipe;
+  logic [MAGNITUDE_DELAY-1:0] done_pipe;
+  logic                       magnitude_add;
+  logic                       magnitude_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      magnitude_add_pipe     <= '0;
+      magnitude_restart_pipe <= '0;
+      done_pipe              <= '0;
+    end else begin
+      magnitude_add_pipe     <= {magnitude_add_pipe[MAGNITUDE_DELAY-2:0], sum_add};
+      magnitude_restart_pipe <= {magnitude_restart_pipe[MAGNITUDE_DELAY-2:0], sum_restart};
+      done_pipe              <= {done_pipe[MAGNITUDE_DELAY-2:0], window_done};
     end
   end
 
-  assign pilot_frame_re     = sum_re;
-  assign pilot_frame_energy = sum_energy;
+  assign magnitude_add     = magnitude_add_pipe[MAGNITUDE_DELAY-1];
+  assign magnitude_restart = magnitude_restart_pipe[MAGNITUDE_DELAY-1];
+
+  // SATURATING SUMS
+  logic [NOISE_R_W:0] corner_next;
+  logic [NOISE_E_W:0] energy_next;
+  logic [NOISE_S_W:0] magnitude_next;
+
+  assign corner_next = (NOISE_R_W + 1)'(sum_restart ? '0 : pilot_frame_corner)
+      + (NOISE_R_W + 1)'(word_corner_s3);
+  assign energy_next = (NOISE_E_W + 1)'(sum_restart ? '0 : pilot_frame_energy)
+      + (NOISE_E_W + 1)'(word_energy_s3);
+  assign magnitude_next = (NOISE_S_W + 1)'(magnitude_restart ? '0 : pilot_frame_magnitude)
+      + (NOISE_S_W + 1)'(word_magnitude);
+
+  always_ff @(posedge clk) begin
+    if (sum_add) begin
+      pilot_frame_corner <= corner_next[NOISE_R_W] ? '1 : corner_next[NOISE_R_W-1:0];
+      pilot_frame_energy <= energy_next[NOISE_E_W] ? '1 : energy_next[NOISE_E_W-1:0];
+    end
+    if (magnitude_add) begin
+      pilot_frame_magnitude <= magnitude_next[NOISE_S_W] ? '1 : magnitude_next[NOISE_S_W-1:0];
+    end
+  end
+
+  logic sums_full;
+  logic magnitude_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_full      <= 1'b0;
+      magnitude_full <= 1'b0;
+    end else begin
+      if (sum_add) begin
+        sums_full <= (sums_full && !sum_restart) || corner_next[NOISE_R_W] || energy_next[NOISE_E_W];
+      end
+      if (magnitude_add) begin
+        magnitude_full <= (magnitude_full && !magnitude_restart) || magnitude_next[NOISE_S_W];
+      end
+    end
+  end
+
+  assign pilot_frame_done  = done_pipe[MAGNITUDE_DELAY-1];
+  assign pilot_frame_clean = window_clean && !sums_full && !magnitude_full;
 
 endmodule

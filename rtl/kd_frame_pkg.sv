@@ -52,11 +52,15 @@ package kd_frame_pkg;
   localparam int QUAD_SUM_W = 24;
 
   // NOISE ESTIMATE
+  // Every sum saturates. One superframe of pilots at the symbol clamp stays below each maximum:
+  // 252 x 5,760 for R, 252 x 4,073 for S and 252 x 16,588,800 for E.
   localparam int NOISE_TERM_W = SYM_W + 1;  // Re(c conj(u))
   localparam int ENERGY_TERM_W = 2 * SYM_W + 1;  // |c|^2, signed for the adder tree
-  localparam int NOISE_R_W = QUAD_SUM_W;
-  localparam int NOISE_E_W = 32;
-  localparam int NOISE_W = 42;  // 1016 E - R^2
+  localparam int PILOT_ROOT_W = 12;  // root of a pilot energy below 2^24
+  localparam int NOISE_R_W = 21;  // corner sum R
+  localparam int NOISE_S_W = 20;  // magnitude sum S
+  localparam int NOISE_E_W = 32;  // energy sum E
+  localparam int NOISE_W = 42;  // 504 E
   localparam int MANT_W = 16;  // normalized mantissa, 1.15
   localparam int EXP_W = $clog2(NOISE_W);
   localparam int RECIP_W = 18;  // reciprocal, 1.17

@@ -90,6 +90,7 @@ rtl/kd_frame_fine.sv
 rtl/kd_frame_fine_lane.sv
 rtl/kd_frame_fine_metric.sv
 rtl/kd_frame_fine_term.sv
+rtl/kd_frame_magnitude.sv
 rtl/kd_frame_noise.sv
 rtl/kd_frame_normalize.sv
 rtl/kd_frame_pilot.sv

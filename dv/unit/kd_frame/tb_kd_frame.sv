@@ -199,7 +199,8 @@ module tb_kd_frame;
   // KNOWN-SYMBOL SUMS
   // Kept per transmitted superframe and phase-search output, against the symbol the channel
   // really sent there, in double precision.
-  real noise_re[MAX_SF][NPOL];
+  real noise_corner[MAX_SF][NPOL];
+  real noise_magnitude[MAX_SF][NPOL];
   real noise_energy[MAX_SF][NPOL];
   int noise_count[MAX_SF][NPOL];
   real last_scale[NPOL];
@@ -211,7 +212,8 @@ module tb_kd_frame;
   real snr_db_min;
   real snr_db_max;
 
-  // Each pilot is taken on the corner of its own quadrant, as the note states.
+  // Each pilot is taken on the corner of its own quadrant and by its magnitude rounded to an
+  // integer, as the note states.
   function automatic void noise_account(input int out_pol, input longint index,
                                         input kd_sym_t value);
     int  sf;
@@ -223,25 +225,33 @@ module tb_kd_frame;
     if (sym < TRAIN_LEN || sym % PILOT_SPACING != 0) return;
     re = real'(value.re);
     im = real'(value.im);
-    noise_re[sf][out_pol] += (re < 0.0 ? -re : re) + (im < 0.0 ? -im : im);
+    noise_corner[sf][out_pol] += (re < 0.0 ? -re : re) + (im < 0.0 ? -im : im);
+    noise_magnitude[sf][out_pol] += $floor($sqrt(re * re + im * im) + 0.5);
     noise_energy[sf][out_pol] += re * re + im * im;
     noise_count[sf][out_pol]++;
   endfunction
 
   localparam int NOISE_K2 = 2 * NPILOT;  // twice the pilots of a superframe
 
-  // Values that superframe sf should produce on phase-search output pol, from its pilots
+  // Values that superframe sf should produce on phase-search output pol, from its pilots. W is
+  // the corner noise held to at most 4.5 times the radial noise.
   task automatic expected_noise(input int sf, input int pol, output real scale, output real snr);
-    real r_plus;
+    real corner_noise;
+    real radial_noise;
     real w;
-    r_plus = noise_re[sf][pol] > 0.0 ? noise_re[sf][pol] : 0.0;
-    w = real'(NOISE_K2) * noise_energy[sf][pol] - r_plus * r_plus;
+    corner_noise = real'(NOISE_K2) * noise_energy[sf][pol] - noise_corner[sf][pol] ** 2;
+    radial_noise = real'(NPILOT) * noise_energy[sf][pol] - noise_magnitude[sf][pol] ** 2;
+    if (corner_noise < 0.0) corner_noise = 0.0;
+    if (radial_noise < 0.0) radial_noise = 0.0;
+    radial_noise = 4.0 * radial_noise + $floor(radial_noise / 2.0);
+    w = corner_noise <= radial_noise ? corner_noise : radial_noise;
     if (w <= 0.0) begin
       scale = 65535.0;
       snr   = 65535.0;
     end else begin
       scale = (mode_16qam ? 2.0 : 1.0) * 8388608.0 * real'(NOISE_K2) * real'(NOISE_K2) / w;
-      snr   = (mode_16qam ? 5.0 / 9.0 : 1.0) * 64.0 * r_plus * r_plus / w;
+      snr   = (mode_16qam ? 5.0 / 9.0 : 1.0) * 64.0 * (real'(NOISE_K2) * noise_energy[sf][pol] - w)
+          / w;
     end
     if (scale > 65535.0) scale = 65535.0;
     if (snr > 65535.0) snr = 65535.0;
@@ -321,7 +331,8 @@ module tb_kd_frame;
     end
     for (int sf = 0; sf < MAX_SF; sf++) begin
       for (int pol = 0; pol < NPOL; pol++) begin
-        noise_re[sf][pol] = 0.0;
+        noise_corner[sf][pol] = 0.0;
+        noise_magnitude[sf][pol] = 0.0;
         noise_energy[sf][pol] = 0.0;
         noise_count[sf][pol] = 0;
       end

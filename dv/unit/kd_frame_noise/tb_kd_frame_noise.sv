@@ -4,11 +4,11 @@ module tb_kd_frame_noise;
 
   localparam int PILOTS = 252;
   localparam longint PILOT_PAIRS = 2 * PILOTS;
-  localparam longint ROOT_MAX = (64'd1 << 21) - 1;  // clamp of R+
+  localparam longint CORNER_MAX = (64'd1 << NOISE_R_W) - 1;
+  localparam longint MAGNITUDE_MAX = (64'd1 << NOISE_S_W) - 1;
   localparam longint ENERGY_MAX = (64'd1 << NOISE_E_W) - 1;
-  localparam longint RE_MAX = (64'd1 << (NOISE_R_W - 1)) - 1;
   localparam real FULL = 65535.0;
-  localparam int LATENCY_MAX = 20;
+  localparam int LATENCY_MAX = 22;
   localparam int RANDOM_CASES = 400;
   localparam int PILOT_CASES = 200;
 
@@ -18,13 +18,14 @@ module tb_kd_frame_noise;
   always #1 clk = ~clk;
 
   // DUT
-  logic                        frame_noise_start;
-  logic signed [NOISE_R_W-1:0] frame_noise_re;
-  logic        [NOISE_E_W-1:0] frame_noise_energy;
-  logic                        frame_noise_qam;
-  logic                        noise_frame_done;
-  logic        [  SCALE_W-1:0] noise_frame_scale;
-  logic        [    SNR_W-1:0] noise_frame_snr;
+  logic                 frame_noise_start;
+  logic [NOISE_R_W-1:0] frame_noise_corner;
+  logic [NOISE_S_W-1:0] frame_noise_magnitude;
+  logic [NOISE_E_W-1:0] frame_noise_energy;
+  logic                 frame_noise_qam;
+  logic                 noise_frame_done;
+  logic [  SCALE_W-1:0] noise_frame_scale;
+  logic [    SNR_W-1:0] noise_frame_snr;
 
   kd_frame_noise dut (.*);
 
@@ -38,20 +39,30 @@ module tb_kd_frame_noise;
   endtask
 
   // REFERENCE
-  // The kd_frame note's formulas in double precision, with R+ clamped to 2^21 - 1 and W to 0.
-  function automatic void expected(input longint re, input longint energy, input bit qam,
-                                   output real scale, output real snr);
-    longint root;
+  // The kd_frame note's formulas in double precision: W is the corner noise held to at most 4.5
+  // times the radial noise, each clamped at 0, and the signal term is 504 E - W.
+  function automatic void expected(input longint corner, input longint magnitude,
+                                   input longint energy, input bit qam, output real scale,
+                                   output real snr);
+    longint corner_noise;
+    longint radial_noise;
+    longint limit;
     longint noise;
-    root  = re < 0 ? 0 : (re > ROOT_MAX ? ROOT_MAX : re);
-    noise = PILOT_PAIRS * energy - root * root;
-    if (noise <= 0) begin
+    longint signal;
+    corner_noise = PILOT_PAIRS * energy - corner * corner;
+    radial_noise = PILOTS * energy - magnitude * magnitude;
+    if (corner_noise < 0) corner_noise = 0;
+    if (radial_noise < 0) radial_noise = 0;
+    limit  = 4 * radial_noise + radial_noise / 2;
+    noise  = corner_noise <= limit ? corner_noise : limit;
+    signal = PILOT_PAIRS * energy - noise;
+    if (noise == 0) begin
       scale = FULL;
       snr   = FULL;
       return;
     end
     scale = (qam ? 2.0 : 1.0) * 8388608.0 * real'(PILOT_PAIRS * PILOT_PAIRS) / real'(noise);
-    snr   = (qam ? 5.0 / 9.0 : 1.0) * 64.0 * real'(root) * real'(root) / real'(noise);
+    snr   = (qam ? 5.0 / 9.0 : 1.0) * 64.0 * real'(signal) / real'(noise);
     if (scale > FULL) scale = FULL;
     if (snr > FULL) snr = FULL;
   endfunction
@@ -62,21 +73,23 @@ module tb_kd_frame_noise;
   endfunction
 
   // ONE ESTIMATE
-  task automatic run_case(input longint re, input longint energy, input bit qam,
-                          input string name);
+  task automatic run_case(input longint corner, input longint magnitude, input longint energy,
+                          input bit qam, input string name);
     real scale;
     real snr;
     int  wait_clocks;
     @(negedge clk);
-    frame_noise_start  = 1'b1;
-    frame_noise_re     = NOISE_R_W'(re);
-    frame_noise_energy = NOISE_E_W'(energy);
-    frame_noise_qam    = qam;
+    frame_noise_start     = 1'b1;
+    frame_noise_corner    = NOISE_R_W'(corner);
+    frame_noise_magnitude = NOISE_S_W'(magnitude);
+    frame_noise_energy    = NOISE_E_W'(energy);
+    frame_noise_qam       = qam;
     @(negedge clk);
-    frame_noise_start  = 1'b0;
-    frame_noise_re     = 'x;
-    frame_noise_energy = 'x;
-    frame_noise_qam    = 1'bx;
+    frame_noise_start     = 1'b0;
+    frame_noise_corner    = 'x;
+    frame_noise_magnitude = 'x;
+    frame_noise_energy    = 'x;
+    frame_noise_qam       = 1'bx;
     wait_clocks = 0;
     while (!noise_frame_done && wait_clocks < LATENCY_MAX) begin
       @(negedge clk);
@@ -86,26 +99,28 @@ module tb_kd_frame_noise;
       report($sformatf("%s: no result", name));
       return;
     end
-    expected(re, energy, qam, scale, snr);
+    expected(corner, magnitude, energy, qam, scale, snr);
     checked++;
     if (!close_below(real'(noise_frame_scale), scale)) begin
-      report($sformatf("%s: R %0d E %0d qam %0d scale 0x%04h, expected %0.2f", name, re, energy,
-                       qam, noise_frame_scale, scale));
+      report($sformatf("%s: R %0d S %0d E %0d qam %0d scale 0x%04h, expected %0.2f", name, corner,
+                       magnitude, energy, qam, noise_frame_scale, scale));
     end
     if (!close_below(real'(noise_frame_snr), snr)) begin
-      report($sformatf("%s: R %0d E %0d qam %0d SNR 0x%04h, expected %0.2f", name, re, energy,
-                       qam, noise_frame_snr, snr));
+      report($sformatf("%s: R %0d S %0d E %0d qam %0d SNR 0x%04h, expected %0.2f", name, corner,
+                       magnitude, energy, qam, noise_frame_snr, snr));
     end
   endtask
 
-  task automatic limit_case(input longint re, input longint energy, input string name);
-    run_case(re, energy, 1'b0, name);
-    run_case(re, energy, 1'b1, name);
+  task automatic limit_case(input longint corner, input longint magnitude, input longint energy,
+                            input string name);
+    run_case(corner, magnitude, energy, 1'b0, name);
+    run_case(corner, magnitude, energy, 1'b1, name);
     limit_checked += 2;
   endtask
 
   // PILOT SUMS
-  // The pilots of one superframe with Gaussian noise, each axis clamped as at the MIMO output.
+  // The pilots of one superframe with Gaussian noise and a Gaussian phase error, each axis
+  // clamped as at the MIMO output.
   function automatic real gauss();
     real u1;
     real u2;
@@ -122,78 +137,205 @@ module tb_kd_frame_noise;
     return code;
   endfunction
 
-  task automatic pilot_sums(input real amplitude, input real sigma, output longint re,
+  function automatic longint rounded_root(input longint value);
+    return longint'($floor($sqrt(real'(value)) + 0.5));
+  endfunction
+
+  task automatic pilot_sums(input real amplitude, input real sigma, input real phase_rms,
+                            output longint corner, output longint magnitude,
                             output longint energy);
-    re     = 0;
-    energy = 0;
+    corner    = 0;
+    magnitude = 0;
+    energy    = 0;
     for (int pilot = 0; pilot < PILOTS; pilot++) begin
+      real    re;
+      real    im;
+      real    angle;
       longint x;
       longint y;
-      x = quantize(($urandom_range(1) ? amplitude : -amplitude) + sigma * gauss());
-      y = quantize(($urandom_range(1) ? amplitude : -amplitude) + sigma * gauss());
-      re += (x < 0 ? -x : x) + (y < 0 ? -y : y);
+      re = $urandom_range(1) ? amplitude : -amplitude;
+      im = $urandom_range(1) ? amplitude : -amplitude;
+      angle = phase_rms * gauss();
+      x = quantize(re * $cos(angle) - im * $sin(angle) + sigma * gauss());
+      y = quantize(re * $sin(angle) + im * $cos(angle) + sigma * gauss());
+      corner += (x < 0 ? -x : x) + (y < 0 ? -y : y);
+      magnitude += rounded_root(x * x + y * y);
       energy += x * x + y * y;
     end
   endtask
 
+  // PILOT SUMS AT THEIR LIMIT
+  // kd_frame_pilot on words whose every symbol sits on a corner at the clamp. The first and last
+  // windows are one superframe each, 252 pilots at the largest sums. In the second the position
+  // steps back from 8,192 to 4,096 three times before the last pilot, as a restamped position
+  // would, so the window holds 444 pilots and every sum passes its maximum.
+  localparam int WINDOWS = 3;
+  localparam int STEPS_BACK = 3;
+  localparam longint CLAMP_CORNER = PILOTS * 2 * SYM_CLAMP;
+  localparam longint CLAMP_MAGNITUDE = PILOTS * 4073;
+  localparam longint CLAMP_ENERGY = PILOTS * 2 * SYM_CLAMP * SYM_CLAMP;
+
+  kd_sym_t [P-1:0]                        cpr_pilot_data;
+  kd_sb_t                                 cpr_pilot_sb;
+  logic                                   pilot_frame_done;
+  logic                                   pilot_frame_clean;
+  logic    [NOISE_R_W-1:0]                pilot_frame_corner;
+  logic    [NOISE_S_W-1:0]                pilot_frame_magnitude;
+  logic    [NOISE_E_W-1:0]                pilot_frame_energy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [PILOT_SLOTS-1:0]              pilot_frame_present_s3;
+  logic    [PILOT_SLOTS-1:0][1:0]         pilot_frame_turn_s3;
+  logic                                   pilot_frame_clean_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kd_frame_pilot pilot_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cpr_pilot_data        (cpr_pilot_data),
+      .cpr_pilot_sb          (cpr_pilot_sb),
+      .frame_pilot_hold      (1'b0),
+      .frame_pilot_pol       (1'b0),
+      .frame_pilot_conj      (1'b0),
+      .pilot_frame_done      (pilot_frame_done),
+      .pilot_frame_clean     (pilot_frame_clean),
+      .pilot_frame_corner    (pilot_frame_corner),
+      .pilot_frame_magnitude (pilot_frame_magnitude),
+      .pilot_frame_energy    (pilot_frame_energy),
+      .pilot_frame_present_s3(pilot_frame_present_s3),
+      .pilot_frame_turn_s3   (pilot_frame_turn_s3),
+      .pilot_frame_clean_s3  (pilot_frame_clean_s3)
+  );
+
+  int windows_checked = 0;
+  bit pilot_checked = 1'b0;
+
+  task automatic drive_positions(input int first, input int last);
+    for (int pos = first; pos <= last; pos += P) begin
+      @(negedge clk);
+      cpr_pilot_sb.valid     = 1'b1;
+      cpr_pilot_sb.clean     = 1'b1;
+      cpr_pilot_sb.pos_valid = 1'b1;
+      cpr_pilot_sb.pos       = SF_POS_W'(pos);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (pilot_frame_done) begin
+      bit full;
+      full = windows_checked == 1;
+      if (full) begin
+        if (pilot_frame_corner != '1 || pilot_frame_magnitude != '1 || pilot_frame_energy != '1)
+          report($sformatf("long window: sums R %0d S %0d E %0d, expected all saturated",
+                           pilot_frame_corner, pilot_frame_magnitude, pilot_frame_energy));
+        if (pilot_frame_clean) report("long window: clean with saturated sums");
+      end else begin
+        if (longint'(pilot_frame_corner) != CLAMP_CORNER ||
+            longint'(pilot_frame_magnitude) != CLAMP_MAGNITUDE ||
+            longint'(pilot_frame_energy) != CLAMP_ENERGY)
+          report($sformatf("window %0d: sums R %0d S %0d E %0d, expected %0d %0d %0d",
+                           windows_checked, pilot_frame_corner, pilot_frame_magnitude,
+                           pilot_frame_energy, CLAMP_CORNER, CLAMP_MAGNITUDE, CLAMP_ENERGY));
+        if (!pilot_frame_clean) report($sformatf("window %0d: not clean", windows_checked));
+      end
+      windows_checked++;
+    end
+  end
+
   initial begin
-    longint re;
+    for (int lane = 0; lane < P; lane++) begin
+      cpr_pilot_data[lane].re = SYM_W'(SYM_CLAMP);
+      cpr_pilot_data[lane].im = SYM_W'(-SYM_CLAMP);
+    end
+    cpr_pilot_sb = SB_IDLE;
+    wait (rst_n);
+    drive_positions(0, SF_SYMBOLS - P);
+    drive_positions(0, SF_SYMBOLS / 2 - P);
+    repeat (STEPS_BACK) drive_positions(SF_SYMBOLS / 4, SF_SYMBOLS / 2 - P);
+    drive_positions(SF_SYMBOLS / 2, SF_SYMBOLS - P);
+    drive_positions(0, SF_SYMBOLS - P);
+    @(negedge clk);
+    cpr_pilot_sb = SB_IDLE;
+    repeat (32) @(negedge clk);
+    pilot_checked = 1'b1;
+  end
+
+  initial begin
+    longint corner;
+    longint magnitude;
     longint energy;
     void'($urandom(1));
     frame_noise_start = 1'b0;
-    frame_noise_re = '0;
+    frame_noise_corner = '0;
+    frame_noise_magnitude = '0;
     frame_noise_energy = '0;
     frame_noise_qam = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Superframes of pilots from 0 to 30 dB and up to the clamp of the MIMO output
+    // Superframes of pilots from 0 to 30 dB and up to the clamp of the MIMO output, half of them
+    // with up to 20 degrees RMS of phase error
     for (int index = 0; index < PILOT_CASES; index++) begin
       real amplitude;
       real snr_db;
+      real phase_rms;
       amplitude = 100.0 + real'($urandom_range(2780));
       snr_db = real'($urandom_range(300)) / 10.0;
-      pilot_sums(amplitude, amplitude / $sqrt($pow(10.0, snr_db / 10.0)), re, energy);
-      run_case(re, energy, index[0], "pilots");
+      phase_rms = index[1] ? real'($urandom_range(20)) * 3.14159265358979 / 180.0 : 0.0;
+      pilot_sums(amplitude, amplitude / $sqrt($pow(10.0, snr_db / 10.0)), phase_rms, corner,
+                 magnitude, energy);
+      run_case(corner, magnitude, energy, index[0], "pilots");
     end
 
-    // Every pilot on a corner at the clamp, turned by 45 degrees onto an axis
-    limit_case(PILOTS * 4073, PILOTS * 4073 * 4073, "clamp_on_axis");
+    // Every pilot on a corner at the clamp, turned by 45 degrees onto an axis, so the radial
+    // noise is 0
+    limit_case(PILOTS * 4073, PILOTS * 4073, PILOTS * 4073 * 4073, "clamp_on_axis");
 
-    // W at and just past 0: 504 E against R+^2 with R = 1,008,000
-    limit_case(1008000, 2016000000, "w_zero");
-    limit_case(1008000, 2016000001, "w_one_step");
-    limit_case(1008000, 2015999999, "w_negative");
+    // Every pilot at the clamp on its corner, the largest sums of one superframe
+    limit_case(PILOTS * 5760, PILOTS * 4073, PILOTS * 2880 * 2880 * 2, "clamp_on_corner");
 
-    // R+ at and past its clamp with the energy at its maximum or wrapped to a small value
-    limit_case(ROOT_MAX - 1, ENERGY_MAX, "root_below_clamp");
-    limit_case(ROOT_MAX, ENERGY_MAX, "root_at_clamp");
-    limit_case(ROOT_MAX + 1, ENERGY_MAX, "root_past_clamp");
-    limit_case(ROOT_MAX + 1, 12345, "root_past_clamp_wrapped");
-    limit_case(RE_MAX, ENERGY_MAX, "root_largest");
-    limit_case(RE_MAX, 0, "root_largest_no_energy");
+    // Corner noise at 0 and just past it: 504 E against R^2 with R = 1,008,000
+    limit_case(1008000, 0, 2016000000, "w_zero");
+    limit_case(1008000, 0, 2016000001, "w_one_step");
+    limit_case(1008000, 0, 2015999999, "w_negative");
 
-    // Largest R+ that leaves W positive at the largest energy
-    limit_case(1471279, ENERGY_MAX, "w_positive_largest");
-    limit_case(1471280, ENERGY_MAX, "w_negative_smallest");
+    // Corner noise at, above and below 4.5 times the radial noise (35,033,031,180 each)
+    limit_case(980070, 700000, 1975337770, "limit_equal");
+    limit_case(980069, 700000, 1975337770, "limit_below_corner");
+    limit_case(980071, 700000, 1975337770, "limit_above_corner");
 
-    // R at or below 0, and no energy
-    limit_case(0, 1000000, "root_zero");
-    limit_case(-5000, 1000000, "root_negative");
-    limit_case(-RE_MAX - 1, ENERGY_MAX, "root_most_negative");
-    limit_case(0, 0, "empty");
+    // Radial noise at 0 and just below: 252 E against S^2 with S = 999,936
+    limit_case(0, 999936, 3967746048, "radial_zero");
+    limit_case(0, 999936, 3967746047, "radial_negative");
 
-    // Any pair of sums
+    // Every sum at its saturated value, and the energy alone at its maximum, where 4.5 times the
+    // radial noise needs 43 bits
+    limit_case(CORNER_MAX, MAGNITUDE_MAX, ENERGY_MAX, "all_saturated");
+    limit_case(0, 0, ENERGY_MAX, "energy_largest");
+    limit_case(CORNER_MAX, 0, ENERGY_MAX, "corner_largest");
+    limit_case(0, MAGNITUDE_MAX, ENERGY_MAX, "magnitude_largest");
+
+    // Largest R that leaves the corner noise positive at the largest energy
+    limit_case(1471279, 0, ENERGY_MAX, "w_positive_largest");
+    limit_case(1471280, 0, ENERGY_MAX, "w_negative_smallest");
+
+    // No signal, and no energy
+    limit_case(0, 0, 1000000, "corner_zero");
+    limit_case(0, 0, 0, "empty");
+
+    // Any triple of sums
     for (int index = 0; index < RANDOM_CASES; index++) begin
-      re = longint'($signed(NOISE_R_W'($urandom())));
+      corner = longint'(NOISE_R_W'($urandom()));
+      magnitude = longint'(NOISE_S_W'($urandom()));
       energy = longint'($urandom());
-      run_case(re, energy, index[0], "random");
+      run_case(corner, magnitude, energy, index[0], "random");
     end
 
-    $display("RESULT kd_frame_noise: %0d estimates checked, %0d at the limits", checked,
-             limit_checked);
+    wait (pilot_checked);
+    $display("RESULT kd_frame_noise: %0d estimates checked, %0d at the limits, %0d pilot windows",
+             checked, limit_checked, windows_checked);
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
     if (checked != PILOT_CASES + RANDOM_CASES + limit_checked) $fatal(1, "estimates missing");
+    if (windows_checked != WINDOWS) $fatal(1, "pilot windows missing");
     $display("TEST PASSED");
     $finish;
   end
