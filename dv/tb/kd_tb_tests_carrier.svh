@@ -340,6 +340,43 @@ function automatic real snr_db(input logic [31:0] word);
   return 10.0 * $log10(real'(word[15:0]) / 64.0);
 endfunction
 
+// The estimates behind a reading, from the pilot sums that kd_frame hands to its noise pipeline:
+// the corner noise alone, four times the radial noise alone, and the W of the reading. Each is
+// averaged in dB over the superframes that a sweep point collects.
+localparam int PILOT_KINDS = 3;
+
+real pilot_db_sum[PILOT_KINDS][NPOL];
+int pilot_db_count;
+
+function automatic real pilot_db(input real signal, input real noise);
+  if (signal <= 0.0) return -99.0;
+  if (noise <= 0.0) return 99.0;
+  return 10.0 * $log10((mode_16qam ? 5.0 / 9.0 : 1.0) * signal / noise);
+endfunction
+
+always @(posedge clk) begin
+  if (dut.u_frame.noise_start) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      real corner;
+      real magnitude;
+      real energy;
+      real corner_noise;
+      real radial_noise;
+      real noise;
+      corner = real'(dut.u_frame.known_corner[pol]);
+      magnitude = real'(dut.u_frame.known_magnitude[pol]);
+      energy = real'(dut.u_frame.known_energy[pol]);
+      corner_noise = 2.0 * NPILOT * energy - corner * corner;
+      radial_noise = 4.0 * (NPILOT * energy - magnitude * magnitude);
+      noise = corner_noise < 1.125 * radial_noise ? corner_noise : 1.125 * radial_noise;
+      pilot_db_sum[0][pol] += pilot_db(corner * corner, corner_noise);
+      pilot_db_sum[1][pol] += pilot_db(2.0 * NPILOT * energy - radial_noise, radial_noise);
+      pilot_db_sum[2][pol] += pilot_db(2.0 * NPILOT * energy - noise, noise);
+    end
+    pilot_db_count++;
+  end
+end
+
 // A measurement over superframe n takes effect at the start of superframe n + 2, so a change of
 // the channel shows in full four superframes later.
 task automatic snr_sweep(input string name);
@@ -357,7 +394,10 @@ task automatic snr_sweep(input string name);
     logic [31:0] snr_y;
     real db[NPOL];
     kd_model_set("esn0_db", points[index]);
-    repeat (4 * SF_WORDS) @(posedge clk);
+    repeat (SF_WORDS) @(posedge clk);
+    pilot_db_sum = '{default: 0.0};
+    pilot_db_count = 0;
+    repeat (3 * SF_WORDS) @(posedge clk);
     reg_read(ADDR_SNR_X, snr_x);
     reg_read(ADDR_SNR_Y, snr_y);
     db[0] = snr_db(snr_x);
@@ -365,6 +405,12 @@ task automatic snr_sweep(input string name);
     $display("RESULT snr %s esn0=%0.1f dB SNR_X=0x%04h (%0.2f dB) SNR_Y=0x%04h (%0.2f dB) sampling drift %0.3f symbols",
              name, points[index], snr_x[15:0], db[0], snr_y[15:0], db[1],
              kd_model_get("t") - time_start - real'((cycle - clock_start) * P));
+    if (pilot_db_count > 0)
+      $display("RESULT snr %s esn0=%0.1f dB pilots of %0d superframes, outputs 0 and 1: corner %0.2f %0.2f, radial %0.2f %0.2f, W %0.2f %0.2f dB",
+               name, points[index], pilot_db_count,
+               pilot_db_sum[0][0] / pilot_db_count, pilot_db_sum[0][1] / pilot_db_count,
+               pilot_db_sum[1][0] / pilot_db_count, pilot_db_sum[1][1] / pilot_db_count,
+               pilot_db_sum[2][0] / pilot_db_count, pilot_db_sum[2][1] / pilot_db_count);
     for (int pol = 0; pol < NPOL; pol++)
       if (db[pol] < points[index] - SNR_LOW_DB || db[pol] > points[index] + SNR_HIGH_DB)
         tb_error($sformatf(
