@@ -257,34 +257,52 @@ Noise and SNR estimate
 ----------------------
 
 Once per superframe the unit measures the noise on each phase-search output ``q`` against the
-252 pilots, after phase recovery, so K = 252. Every pilot is a corner point, and each is taken
-on the corner of the quadrant it lies in. With ``c`` the kd_cpr output symbol we sum
+252 pilots, after phase recovery, so K = 252. Every pilot is a corner point. With ``c`` the
+kd_cpr output symbol we sum
 
-- ``R = sum (|Re(c)| + |Im(c)|)`` (22 bits),
-- ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits, unsigned).
+- ``R = sum (|Re(c)| + |Im(c)|)``, the projection of each pilot on the corner of the quadrant
+  it lies in (21 bits),
+- ``S = sum round(|c|)``, the magnitude of each pilot rounded to an integer (20 bits),
+- ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits).
 
-A pilot turned by a phase-search slip before its correction therefore counts at its full
-amplitude and not as noise. Against the pilot's own reference instead, 2 to 3 % of the pilots in
-16QAM at 11 dB were turned, and the estimate read 5 to 6 dB low there. Noise folds a pilot over an
-axis only when it exceeds the corner's distance to it, which happens about 4e-4 of the time per
-axis in 16QAM at 8 dB and 6e-3 in QPSK at 8 dB. By our reckoning that raises the reading by a few
-hundredths of a dB at most.
+All three sums are unsigned and exact over the pilots of one superframe, because the clamp of
+the MIMO output keeps every component within +/-2,880. Their largest values are then 252 x 5,760
+for ``R``, 252 x 4,073 for ``S`` and 252 x 16,588,800 for ``E``, each below the maximum of its
+width. A window that runs on past its superframe in a pathological acquisition state (a
+position that steps back before the last pilot) can pass them. Each sum therefore saturates at
+its maximum where it is formed, and a window in which any sum saturated is not clean, so it is
+not used.
 
-Both sums are exact. With ``R+`` the value of ``R`` clamped to [0, 2^21 - 1] the unit forms the
-integer
+For known symbols ``a u + n`` with noise variance ``sigma^2`` per real dimension, ``R`` is
+close to ``2 K a`` and ``504 E - R^2`` close to ``4 K^2 sigma^2``. That corner noise counts both
+axes, and with them the phase error of the search. A pilot turned by an angle ``d`` adds
+``a^2 d^2`` to it, because ``E`` does not change and ``R`` falls with the cosine of the angle.
+A pilot that a slip turned by a quarter turn before its correction still lies on a corner, so it
+counts at its full amplitude and not as noise. Noise folds a pilot over an axis only when it
+exceeds the corner's distance to it, which happens about 4e-4 of the time per axis in 16QAM at
+8 dB and 6e-3 in QPSK at 8 dB. By our reckoning that raises the reading by a few hundredths of a
+dB at most.
 
-``W = max(504 E - R+^2, 0)``.
+The spread of the magnitude, ``252 E - S^2``, is close to ``K^2 sigma^2`` and does not see the
+phase at all. It measures one axis only, so one reading scatters more (0.40 to 0.45 dB against
+0.30 to 0.33 dB for the corner noise in the double-precision receiver). The unit takes the
+corner noise, held to at most 4.5 times the radial noise:
 
-Over the pilots of one superframe ``W`` is exact and the clamps never act, because
-``(|x| + |y|)^2 <= 2 (x^2 + y^2)`` for every pilot and the clamp of the MIMO output keeps ``E``
-below 2^32. A window that runs on past its superframe in a pathological acquisition state can
-take ``R`` past 2^21 and wrap ``E``. The clamps then give ``W = 0``, so the scale and the SNR
-read 0xFFFF instead of a value from a wrapped sum. For known symbols ``a u + n`` with noise
-variance ``sigma^2`` per real dimension, ``R`` is close to ``2 K a`` and ``W`` close to ``4 K^2 sigma^2``, so
+``W = min(max(504 E - R^2, 0), floor(4.5 max(252 E - S^2, 0)))``.
+
+On AWGN the corner noise and four times the radial noise differ by about 6 % RMS, so the margin
+of 1/8 is about two standard deviations of that difference. Where the phase error of the search
+is small, ``W`` is the corner noise in almost every superframe. Where the phase error adds more
+than the margin, ``W`` sits 0.51 dB above four times the radial noise. The corner noise is never
+negative for exact sums, because ``(|x| + |y|)^2 <= 2 (x^2 + y^2)`` for every pilot, so its clamp
+acts only on saturated sums, which are not used. The radial noise can fall below 0 because each
+magnitude is rounded. With every pilot at one magnitude it is 0, so a constellation that is only
+turned reads as noiseless. The signal term is ``504 E - W``, which is ``R^2`` whenever ``W`` is
+the corner noise. Then
 
 - the noise variance is ``sigma^2 = W / 504^2`` in LSB squared of the kd_cpr output,
-- the SNR of the known symbols is ``rho = R+^2 / W``, which does not depend on the gain of the
-  path,
+- the SNR of the known symbols is ``rho = (504 E - W) / W``, which does not depend on the gain
+  of the path,
 - the data Es/N0 is ``rho`` in QPSK and ``5 rho / 9`` in 16QAM, because 16QAM known symbols are
   corner points at 1.8 times the mean data power.
 
@@ -294,15 +312,16 @@ neighbours are data, see what the data sees. With training and pilots pooled, 16
 0.5 dB below QPSK at 20 dB with static taps (top16:snr_estimate, 17.79 against 18.33 dB).
 
 The SNR leaves on ``frame_ctrl_snr`` (registers SNR_X and SNR_Y) as an unsigned linear ratio in
-Q10.6, so a value ``v`` means ``10 log10(v / 64)`` dB. It reads 0 when ``R+`` is 0 and 0xFFFF
-when it would exceed 0xFFFF (about 30.1 dB) or ``W`` is 0. ``frame_ctrl_snr[0]`` is the
+Q10.6, so a value ``v`` means ``10 log10(v / 64)`` dB. It reads 0 when the signal term is 0 and
+0xFFFF when it would exceed 0xFFFF (about 30.1 dB) or ``W`` is 0. ``frame_ctrl_snr[0]`` is the
 polarization that kd_demap emits as X, that is phase-search output ``swap``, and
 ``frame_ctrl_snr[1]`` the other one.
 
 A superframe is used only when all of the following hold, and otherwise the previous values
 stay in force:
 
-- every kd_cpr output word holding one of its pilots is valid, clean and not frozen,
+- every kd_cpr output word holding one of its pilots is valid, clean and not frozen, and no
+  pilot sum saturated,
 - the unit is LOCKED from its training to its last pilot,
 - the initial quadrant was driven before its training, so the superframe that sets the
   quadrant after lock is never used.
@@ -322,7 +341,9 @@ LLR is ``L * 512 * D / sigma^2``, which is ``L`` times the max-log LLR in nats f
 noise variance on the nominal grid. One LLR step is therefore 1 nat in QPSK and 1/2 nat in 16QAM.
 At the usual operating points (QPSK near 9 dB, 16QAM near 14 dB) this puts the typical LLR at
 about half of the 6-bit range. ``frame_demap_scale[q]`` carries the scale of phase-search output
-``q``, which is the index kd_demap expects. MODE.LLR_SCALE_AUTO selects it in kd_demap, and
+``q``, which is the index kd_demap expects. The scale follows the same ``W``, so where the
+phase error of the search dominates (16QAM near 8 dB) it counts that error only up to the
+margin. MODE.LLR_SCALE_AUTO selects it in kd_demap, and
 LLR.SCALE applies otherwise.
 
 No divide is used. ``W`` is normalized to a 16-bit mantissa ``m`` in [1, 2) and an exponent,
@@ -341,8 +362,70 @@ LOCKED.
 The estimate counts everything that is not the known symbol times one gain as noise, which
 includes the residual ISI of the equalizer. With AWGN only and static matched-filter taps
 (EVM about -25 dB), every reading over 8 to 20 dB Es/N0 must lie within -2.0 dB and +0.8 dB of
-the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.28 dB (K = 252), and
+the channel Es/N0, in QPSK and 16QAM. The spread of one reading is about 0.31 dB (K = 252), and
 the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimate.
+
+We measured the estimates in the double-precision receiver with ``make snr_model`` (AWGN,
+static MMSE taps, the frequency loop held, 2^22 symbols per polarization and 256 superframes per
+point), which runs the two-stage search, the unwrap and the pilot correction of the design. Its ``known`` column takes the pilots before the search against their references
+under a phase smoothed over 17 pilots, which leaves out the search's own error. The figures are
+means over both outputs in dB.
+
+.. list-table:: Pilot estimates in the double-precision receiver at P = 16
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - corner
+     - radial
+     - combined (W)
+     - known
+     - W differs from the corner noise
+   * - QPSK 8
+     - 8.11
+     - 8.17
+     - 8.11
+     - 8.06
+     - 5 %
+   * - QPSK 11
+     - 10.97
+     - 11.02
+     - 10.97
+     - 11.03
+     - 6 %
+   * - 16QAM 8
+     - 6.55
+     - 8.05
+     - 7.49
+     - 8.06
+     - 99 %
+   * - 16QAM 11
+     - 10.39
+     - 10.96
+     - 10.54
+     - 10.98
+     - 53 %
+   * - 16QAM 14
+     - 13.89
+     - 13.88
+     - 13.89
+     - 13.89
+     - 4 %
+   * - 16QAM 20
+     - 19.62
+     - 19.56
+     - 19.62
+     - 19.55
+     - 2 %
+
+The radial column is the bias-corrected ``(4 S^2 - 504 E) / (4 (252 E - S^2))``, which the unit
+does not form. In 16QAM at 8 dB the search is far below its working point (BER 0.16, about 15
+pilot corrections per superframe and output), and its phase error cost the corner estimate
+1.5 dB, all of which the radial and known estimates recover. One reading of the radial estimate scatters by
+0.40 to 0.45 dB against 0.30 to 0.33 dB for the corner estimate, and in QPSK at 8 dB the radial
+readings ranged up to +1.53 dB over 512 of them, which is why the unit uses the radial noise only
+as a limit. With the limit, 16QAM at 8 dB reads 7.49 dB (scatter 0.41 dB, lowest of 512 readings
+6.39 dB). Elsewhere the limit acted in 2 to 6 % of the superframes and moved the mean reading
+by 0.01 dB at most.
 
 .. list-table:: top16:snr_estimate, seed 1, readings of SNR_X and SNR_Y in dB
    :header-rows: 1
@@ -361,42 +444,19 @@ the low side allows for the ISI, which cost 1.7 dB at 20 dB in top16:snr_estimat
      - 13.59, 13.78
    * - 11
      - 10.62, 10.68
-     - 10.13, 9.25
+     - 10.31, 10.39
    * - 8
-     - 7.76, 7.85
-     - 6.02, 5.72
+     - 7.75, 7.85
+     - 6.85, 6.65
 
-QPSK holds the tolerance over the whole range, and 16QAM from 11 to 20 dB. In 16QAM at 8 dB
-SNR_Y reads 2.28 dB low, outside the tolerance. There the phase search itself is far below its
-working point, and its phase error on the pilots counts as noise. A pilot turned by an angle
-``d`` adds ``a^2 d^2 / 2`` per real dimension, because ``E`` does not change and ``R`` falls by
-the square of the angle. We measured the effect in a double-precision model of the two-stage
-search alone, with AWGN, ideal timing and 2^20 symbols, outside ``make test``:
-
-.. list-table:: 16QAM, estimate on the pilots with the searched and with the true phase
-   :header-rows: 1
-
-   * - Es/N0 (dB)
-     - phase error RMS (degrees)
-     - searched phase (dB)
-     - true phase (dB)
-   * - 8
-     - 13.0
-     - 6.66
-     - 7.98
-   * - 11
-     - 5.7
-     - 10.53
-     - 10.98
-   * - 14
-     - 1.9
-     - 14.03
-     - 13.99
-
-The search therefore accounts for about 1.3 dB of the 1.98 and 2.28 dB that SNR_X and SNR_Y
-lose at 8 dB. The rest has not been traced in the design. The spread of the pilot magnitude would not
-see the phase error (8.24 dB in the same model at 8 dB), but it needs a magnitude per pilot where
-the sums are formed, which the unit does not have.
+Every reading lies inside the tolerance. The test also prints, at each point, the three estimates
+from the pilot sums of the superframes it used (three per point), averaged in dB over them. In
+16QAM at 8 dB the corner noise alone read 6.23 and 6.12 dB, the radial noise alone 7.89 and
+7.91 dB, and ``W`` 7.33 and 7.35 dB. The radial estimate, which does not see the phase, is
+within 0.11 dB of the channel there, so the phase error of the search accounts for 1.7 dB of
+the 1.8 dB that the corner estimate loses in the design as well. Before the limit, the same test read
+6.02 and 5.72 dB at 8 dB and 10.13 and 9.25 dB at 11 dB in 16QAM. The single readings at 8 dB lie
+0.5 and 0.7 dB below the mean of ``W``, which is within the scatter of one reading.
 
 Same-polarization report
 ------------------------
@@ -421,10 +481,12 @@ pipeline, the 136 fine accumulators and control. The fine search dominates the a
 P = 16.
 
 The noise estimate adds, per output, P/64 pilot slots (one below P = 64), each a lane mux with
-its own squarer, sign check and counter for the pilot agreement, and a 17-stage
-arithmetic pipeline that runs once per superframe. Its multiplies are 11 x 11, 16 x 18,
-18 x 18 and 19 x 16 bits, each in a stage of its own. The result is ready about 22 clocks
-after the word holding the last pilot.
+its own squarer, a rounded square root (``kd_frame_magnitude``, two root bits per stage over six
+stages and a rounding stage, each step a compare and subtract of at most 15 bits), sign check
+and counter for the pilot agreement, and a 19-stage arithmetic pipeline that runs once per
+superframe. Its multiplies are 11 x 11, 10 x 10, 16 x 18, 18 x 18 and 19 x 16 bits, each in a
+stage of its own. The magnitude sum runs seven clocks behind the other two, and the result is
+ready about 31 clocks after the word holding the last pilot.
 
 Slices and timing
 -----------------
@@ -461,6 +523,9 @@ maps each of these once.
    * - ``kd_frame_quadrant_lane``
      - P
      - training correlation term of one lane at the phase-search output
+   * - ``kd_frame_magnitude``
+     - P/64 (one below P = 64)
+     - rounded square root of one pilot energy
 
 Each window update of the detector is two levels of two-input adds, with the sum of the two new
 terms and the sum of the two old terms formed side by side before their difference. No stage
@@ -553,11 +618,20 @@ channel that the testbench built, not from the design:
   +/-0.04 rad over each block of 16 symbols, must lock and hold lock for six superframes.
 
 ``dv/unit/kd_frame_noise/tb_kd_frame_noise.sv`` drives the arithmetic pipeline on its own with
-the sums of 200 superframes of pilots at 0 to 30 dB, 400 random pairs of sums over the full input
-ranges and 16 pairs at the limits (``W`` at and around 0, ``R`` at and past 2^21 with ``E`` at
-its largest or wrapped, ``R`` at or below 0 and empty sums), each in QPSK and 16QAM. Every result
-must lie within 0.1 % plus one LSB below the formulas above with both clamps, evaluated in double
-precision.
+the sums of 200 superframes of pilots at 0 to 30 dB (half of them with up to 20 degrees RMS of
+phase error), 400 random triples of sums over the full input ranges and 18 triples at the limits,
+each in QPSK and 16QAM. The limits are the largest sums of one superframe (every pilot at the
+clamp, on its corner and turned onto an axis), the corner noise at and around 0, the radial noise
+at and below 0, the corner noise at and on either side of 4.5 times the radial noise, every sum
+at its saturated value, the energy alone at its maximum (where the limit needs 43 bits), and
+empty sums. Every result must lie within 0.1 % plus one LSB below the formulas above with their
+clamps, evaluated in double precision.
+
+The same testbench drives ``kd_frame_pilot`` with every symbol on a corner at the clamp. Over
+one superframe the three sums must equal their largest values exactly and the window must be
+clean. In a second window the position steps back from 8,192 to 4,096 three times before the
+last pilot, so 444 pilots are summed. Every sum must then read its maximum and the window must
+not be clean. A normal superframe after it must again give the exact sums and a clean window.
 
 The bound checker ``kd_frame_checker`` asserts that the position advances by P, the aligner
 setting stays in range and steady while the position is valid, the pulses last one clock,
@@ -587,18 +661,19 @@ and after the last cancel, and no output is unknown.
      - pass
      - pass
    * - Noise estimate, QPSK at 9 dB with gain 0.9 (in the first scenario)
-     - pass, SNR 8.88 to 9.37 dB
+     - pass, SNR 8.66 to 9.56 dB
      - pass, SNR 8.70 to 9.34 dB
    * - Noise estimate, 16QAM at 16 dB with gain 1.05 (in the second scenario)
-     - pass, SNR 15.81 to 16.26 dB
+     - pass, SNR 15.78 to 16.30 dB
      - pass, SNR 15.92 to 16.24 dB
    * - QPSK, 15 dB, noise estimate at 20 dB with gain 0.8
-     - pass, SNR 20.11 to 20.33 dB
+     - pass, SNR 20.16 to 20.64 dB
      - pass, SNR 19.89 to 20.22 dB
    * - X on both outputs, same-polarization report
      - pass, 3 reports
      - pass, 2 reports
 
-The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
+The P = 16 column was run again with the radial limit of the noise estimate, and the P = 128
+column was not. The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
 noisy case. The test takes about 12 s to run at P = 16 and 20 s at P = 128. The test was also run from random initial state (``--x-initial unique`` with three
 seeds) at P = 16. It was not run in a four-state simulator.
