@@ -458,6 +458,14 @@ the 1.8 dB that the corner estimate loses in the design as well. Before the limi
 6.02 and 5.72 dB at 8 dB and 10.13 and 9.25 dB at 11 dB in 16QAM. The single readings at 8 dB lie
 0.5 and 0.7 dB below the mean of ``W``, which is within the scatter of one reading.
 
+On seeds 2 to 5 the same test lost superframe lock in 16QAM at 8 dB, so the registers kept the
+readings of 11 dB and the test failed. Seed 3 read 7.15 dB before the loss. Lock does not
+depend on the estimate, which feeds nothing upstream, so the design before the radial limit
+would have lost lock on these seeds as well (they were not run on it). We have not traced which
+check dropped lock. The pilot check's limit of 16 changes per group was worked
+out for QPSK at 8 dB above, and not for 16QAM at 8 dB, where the search slips about 15 times
+per superframe and output in the double-precision receiver.
+
 Same-polarization report
 ------------------------
 
