@@ -262,7 +262,8 @@ module kd_frame_pilot
       magnitude_full <= 1'b0;
     end else begin
       if (sum_add) begin
-        sums_full <= (sums_full && !sum_restart) || corner_next[NOISE_R_W] || energy_next[NOISE_E_W];
+        sums_full <= (sums_full && !sum_restart) || corner_next[NOISE_R_W]
+            || energy_next[NOISE_E_W];
       end
       if (magnitude_add) begin
         magnitude_full <= (magnitude_full && !magnitude_restart) || magnitude_next[NOISE_S_W];

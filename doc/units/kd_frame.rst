@@ -461,10 +461,12 @@ the 1.8 dB that the corner estimate loses in the design as well. Before the limi
 On seeds 2 to 5 the same test lost superframe lock in 16QAM at 8 dB, so the registers kept the
 readings of 11 dB and the test failed. Seed 3 read 7.15 dB before the loss. Lock does not
 depend on the estimate, which feeds nothing upstream, so the design before the radial limit
-would have lost lock on these seeds as well (they were not run on it). We have not traced which
-check dropped lock. The pilot check's limit of 16 changes per group was worked
-out for QPSK at 8 dB above, and not for 16QAM at 8 dB, where the search slips about 15 times
-per superframe and output in the double-precision receiver.
+would have lost lock on these seeds as well (they were not run on it). On seed 2, signals of
+the unit printed from a copy of the testbench outside the suite showed the pilot check dropping
+lock: two bad groups in a row in LOCKED, then a bad group that failed the next confirmation.
+Its limit of 16 changes per group was worked out for QPSK at 8 dB above, and not for 16QAM at
+8 dB, where the search slips about 15 times per superframe and output in the double-precision
+receiver. Seeds 3 to 5 were not traced.
 
 Same-polarization report
 ------------------------
