@@ -56,7 +56,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top16:ber_16qam top16:snr_estimate top128:accuracy:fo_ghz=2.5 \
+KNOWN_FAIL := top16:ber_16qam top128:accuracy:fo_ghz=2.5 \
 	top16:adapt_dgd top128:adapt_dgd top128:timing_low_snr:qam top128:phase_slip:chain
 
 TEST_TIMEOUT ?= 2400
@@ -87,7 +87,7 @@ BIG_128 = $(BIG)
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy loss dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy loss snr_model dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr clean
 
 all: lint elab test
@@ -160,6 +160,17 @@ ACCURACY_ADAPT := --cma-hold $(ACCURACY_CMA_HOLD)
 accuracy: $(BUILD)/accuracy/accuracy_check
 	$(BUILD)/accuracy/accuracy_check --static
 	$(BUILD)/accuracy/accuracy_check $(ACCURACY_ADAPT)
+
+# Pilot noise estimates of the same receiver at P = 16 on AWGN with static taps and the frequency
+# loop held, 2^22 symbols per polarization at each point.
+SNR_MODEL_POINTS := qpsk:8 qpsk:11 16qam:8 16qam:11 16qam:14 16qam:20
+
+snr_model: $(BUILD)/accuracy/accuracy_check
+	@for point in $(SNR_MODEL_POINTS); do \
+	  mode=$${point%%:*}; \
+	  $(BUILD)/accuracy/accuracy_check --static --foe-hold --p 16 --symbols 4194304 --snr \
+	    $$([ $$mode = qpsk ] && echo --qpsk) --esn0 $${point##*:} | grep '^RESULT snr'; \
+	done
 
 $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
 	@mkdir -p $(@D)

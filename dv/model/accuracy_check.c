@@ -12,10 +12,11 @@ static void usage(void) {
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
-          "                      [--known-phase]\n"
+          "                      [--known-phase] [--snr]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
-          "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n");
+          "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n"
+          "--snr prints the noise estimates of every superframe and their means.\n");
 }
 
 static int run(const kd_rx_config *config, kd_rx_result *result) {
@@ -29,6 +30,14 @@ static int run(const kd_rx_config *config, kd_rx_result *result) {
          result->bits ? (double)result->erasure_bits / (double)result->bits : 0.0,
          result->erasure_bits ? (double)result->erasure_errors / (double)result->erasure_bits : 0.0,
          result->mu_mean, result->mu_rms, result->word_mean, result->word_rms, failed ? ", COUNT NOT COMPLETED" : "");
+  if (config->snr_report) {
+    static const char *const names[KD_RX_SNR_KINDS] = {"combined", "corner", "radial", "spread", "moment", "known"};
+    int kind;
+    printf("RESULT snr esn0=%.2f superframes=%lld", config->esn0_db, result->snr_frames);
+    for (kind = 0; kind < KD_RX_SNR_KINDS; kind++)
+      printf(" %s=%.2f,%.2f", names[kind], result->snr_db[kind][0], result->snr_db[kind][1]);
+    printf(" dB\n");
+  }
   fflush(stdout);
   return failed;
 }
@@ -62,11 +71,12 @@ int main(int argc, char **argv) {
       }
       arg++;
     }
+    else if (!strcmp(key, "--snr")) config.snr_report = 1;
     else if (value && !strcmp(key, "--esn0")) { config.esn0_db = atof(value); search = 0; arg++; }
     else if (value && !strcmp(key, "--fo-ghz")) { fo_ghz = atof(value); arg++; }
     else if (value && !strcmp(key, "--symbols")) { config.symbols = atoll(value); arg++; }
-    else if (value && !strcmp(key, "--seed")) { config.seed = (unsigned)atoi(value); arg++; }
     else if (value && !strcmp(key, "--p")) { config.p = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--seed")) { config.seed = (unsigned)atoi(value); arg++; }
     else if (value && !strcmp(key, "--cog-shift")) { config.cog_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--cma-hold")) { config.cma_hold = atoi(value); arg++; }
     else if (value && !strcmp(key, "--leak-shift")) { config.leak_shift = atoi(value); arg++; }

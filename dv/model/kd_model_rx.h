@@ -31,10 +31,22 @@ typedef struct {
   int timing_ki;
   double phase_rad;     /* constant carrier phase of the channel */
   double ted_trim;      /* added to every timing detector word, 2^-16 of a T/2 sample */
-  int round_taps;
-  int known_phase;      /* 1 with static taps, no offset and no phase: the count bypasses FOE and CPR */       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
+  int round_taps;       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
+  int known_phase;      /* 1 with static taps, no offset and no phase: the count bypasses FOE and CPR */
+  int snr_report;       /* 1: print the noise estimates of every superframe */
   int trace;
 } kd_rx_config;
+
+/* Noise estimates on the pilots, in the order of kd_rx_result.snr_db */
+enum {
+  KD_RX_SNR_COMBINED,
+  KD_RX_SNR_CORNER,
+  KD_RX_SNR_RADIAL,
+  KD_RX_SNR_SPREAD,
+  KD_RX_SNR_MOMENT,
+  KD_RX_SNR_KNOWN,
+  KD_RX_SNR_KINDS
+};
 
 typedef struct {
   double ber;
@@ -62,6 +74,8 @@ typedef struct {
   double mu_rms;
   double word_mean;          /* control word over the count */
   double word_rms;
+  long long snr_frames;      /* superframes in the noise estimates */
+  double snr_db[KD_RX_SNR_KINDS][2];  /* mean reading per phase-search output, data Es/N0 */
 } kd_rx_result;
 
 void kd_rx_defaults(kd_rx_config *config);
