@@ -374,11 +374,12 @@ always @(posedge clk) begin
       corner_noise = 2.0 * NPILOT * energy - corner * corner;
       radial_noise = 4.0 * (NPILOT * energy - magnitude * magnitude);
       noise = corner_noise < 1.125 * radial_noise ? corner_noise : 1.125 * radial_noise;
-      pilot_db_sum[0][pol] += pilot_db(corner * corner, corner_noise);
-      pilot_db_sum[1][pol] += pilot_db(2.0 * NPILOT * energy - radial_noise, radial_noise);
-      pilot_db_sum[2][pol] += pilot_db(2.0 * NPILOT * energy - noise, noise);
+      pilot_db_sum[0][pol] <= pilot_db_sum[0][pol] + pilot_db(corner * corner, corner_noise);
+      pilot_db_sum[1][pol] <= pilot_db_sum[1][pol] + pilot_db(2.0 * NPILOT * energy - radial_noise,
+                                                              radial_noise);
+      pilot_db_sum[2][pol] <= pilot_db_sum[2][pol] + pilot_db(2.0 * NPILOT * energy - noise, noise);
     end
-    pilot_db_count++;
+    pilot_db_count <= pilot_db_count + 1;
   end
 end
 

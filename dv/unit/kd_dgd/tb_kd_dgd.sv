@@ -420,9 +420,12 @@ module tb_kd_dgd;
     // the next one starts at once, then the last set must be read. The load is held high across
     // the loop because a release and a new pulse in one time step leave it low in Verilator.
     begin
-      logic [DGD_W-1:0] previous = dgd_ctrl_value;
-      int last_change = -1;
-      int changes = 0;
+      logic [DGD_W-1:0] previous;
+      int last_change;
+      int changes;
+      previous = dgd_ctrl_value;
+      last_change = -1;
+      changes = 0;
       adapt_dgd_taps_load <= 1'b1;
       for (int index = 0; index < 3 * RUN_CLOCKS; index++) begin
         build_taps(uniform(0.0, RANGE_T), 7.0, 1.0, 0.0, 1'b0, ideal);
