@@ -132,8 +132,8 @@ module tb_kd_frame_noise;
   function automatic longint quantize(input real value);
     longint code;
     code = longint'(value);
-    if (code > SYM_CLAMP) code = SYM_CLAMP;
-    if (code < -SYM_CLAMP) code = -SYM_CLAMP;
+    if (code > longint'(SYM_CLAMP)) code = longint'(SYM_CLAMP);
+    if (code < -longint'(SYM_CLAMP)) code = -longint'(SYM_CLAMP);
     return code;
   endfunction
 
@@ -153,8 +153,8 @@ module tb_kd_frame_noise;
       real    angle;
       longint x;
       longint y;
-      re = $urandom_range(1) ? amplitude : -amplitude;
-      im = $urandom_range(1) ? amplitude : -amplitude;
+      re = ($urandom_range(1) != 0) ? amplitude : -amplitude;
+      im = ($urandom_range(1) != 0) ? amplitude : -amplitude;
       angle = phase_rms * gauss();
       x = quantize(re * $cos(angle) - im * $sin(angle) + sigma * gauss());
       y = quantize(re * $sin(angle) + im * $cos(angle) + sigma * gauss());
@@ -237,7 +237,7 @@ module tb_kd_frame_noise;
                            pilot_frame_energy, CLAMP_CORNER, CLAMP_MAGNITUDE, CLAMP_ENERGY));
         if (!pilot_frame_clean) report($sformatf("window %0d: not clean", windows_checked));
       end
-      windows_checked++;
+      windows_checked <= windows_checked + 1;
     end
   end
 
@@ -304,8 +304,8 @@ module tb_kd_frame_noise;
     limit_case(980071, 700000, 1975337770, "limit_above_corner");
 
     // Radial noise at 0 and just below: 252 E against S^2 with S = 999,936
-    limit_case(0, 999936, 3967746048, "radial_zero");
-    limit_case(0, 999936, 3967746047, "radial_negative");
+    limit_case(0, 999936, 64'd3967746048, "radial_zero");
+    limit_case(0, 999936, 64'd3967746047, "radial_negative");
 
     // Every sum at its saturated value, and the energy alone at its maximum, where 4.5 times the
     // radial noise needs 43 bits
