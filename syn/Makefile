@@ -9,6 +9,7 @@ export TMPDIR ?= /tmp
 
 # Hierarchical synthesis and pre-placement timing of every unit at the slow corner, one unit at
 # a time. SYNTH_TIMEOUT (seconds) stops a unit that runs longer and reports it as failed.
+# TIMING_BATCH (cells and port flops, 500,000 by default) sizes each timing run of a unit.
 UNITS ?= kd_ingest kd_cdcomp kd_timing kd_mimo kd_adapt kd_foe kd_cpr kd_frame kd_demap kd_dgd kd_ctrl
 
 synth:

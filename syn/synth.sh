@@ -5,6 +5,7 @@ p=$1 out=$2
 shift 2
 root=$(pwd)
 limit=${SYNTH_TIMEOUT:-3600}
+batch_limit=${TIMING_BATCH:-500000}
 
 # SLOW CORNER LIBRARIES
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -45,14 +46,55 @@ for unit in "${units[@]}"; do
     continue
   fi
 
-  left=$((limit - ($(date +%s) - start)))
-  [ $left -lt 60 ] && left=60
-  UNIT=$unit OUT=$dir /usr/bin/time -f %M -o "$dir/timing.mem" timeout "$left" openroad -no_init -no_splash -exit syn/timing_unit.tcl \
-    > "$dir/timing.log" 2>&1
-  rc=$?
-  if [ $rc -ne 0 ] || grep -q '^\[ERROR' "$dir/timing.log" || [ ! -s "$dir/timing.txt" ]; then
-    reason="timing failed"
-    [ $rc -eq 124 ] && reason="timing not finished"
+  # TIMING BATCHES
+  # Every unique module is timed on its own, so the modules are cut into batches of about
+  # TIMING_BATCH cells and port flops, in the order of ports.txt, and each batch gets an openroad
+  # run of its own. One run over a wide unit held all its modules at once and outgrew the memory.
+  mkdir -p "$dir/modules"
+  awk -v dir="$dir/modules" -f syn/modules.awk "$dir/timing.v" > "$dir/modules.txt"
+  awk -v limit="$batch_limit" '
+    FNR == NR { cells[$1] = $2; next }
+    /^module / { name = $2; order[++count] = name; weight[name] = cells[name]; next }
+    $1 != "" && $3 != "clk" && $3 != "rst_n" && $3 !~ /\.(clk|rst_n)$/ {
+      split(substr($2, 2, length($2) - 2), range, ":")
+      weight[name] += (range[1] > range[2] ? range[1] - range[2] : range[2] - range[1]) + 1
+    }
+    END {
+      for (i = 1; i <= count; i++) {
+        if (line != "" && total + weight[order[i]] > limit) { print line; line = ""; total = 0 }
+        line = line (line == "" ? "" : " ") order[i]
+        total += weight[order[i]]
+      }
+      if (line != "") print line
+    }' "$dir/modules.txt" "$dir/ports.txt" > "$dir/batches.txt"
+
+  reason=""
+  batch=0
+  : > "$dir/timing.txt"
+  while read -r modules; do
+    batch=$((batch + 1))
+    left=$((limit - ($(date +%s) - start)))
+    [ $left -lt 60 ] && left=60
+    UNIT=$unit OUT=$dir BATCH=$batch MODULES=$modules /usr/bin/time -f %M -o "$dir/timing_$batch.mem" \
+      timeout "$left" openroad -no_init -no_splash -exit syn/timing_unit.tcl \
+      > "$dir/timing_$batch.log" 2>&1 < /dev/null
+    rc=$?
+    lines=$(cat "$dir/timing_$batch.txt" 2>/dev/null | wc -l)
+    if [ $rc -ne 0 ] || grep -q '^\[ERROR' "$dir/timing_$batch.log" \
+      || [ "$lines" -ne $((2 * $(wc -w <<< "$modules"))) ]; then
+      reason="timing failed in batch $batch"
+      [ $rc -eq 124 ] && reason="timing not finished in batch $batch"
+      break
+    fi
+    cat "$dir/timing_$batch.txt" >> "$dir/timing.txt"
+  done < "$dir/batches.txt"
+  cat "$dir"/timing_*.log > "$dir/timing.log" 2>/dev/null
+  timed=$(awk '$1 == "logic"' "$dir/timing.txt" | wc -l)
+  listed=$(grep -c '^module ' "$dir/ports.txt")
+  if [ -z "$reason" ] && [ "$timed" -ne "$listed" ]; then
+    reason="timing failed, $timed of $listed modules reported"
+  fi
+  if [ -n "$reason" ]; then
     echo "$unit failed ($reason) time $(($(date +%s) - start)) s peak $(peak_of "$dir") MB" \
       "source $revision" > "$dir/summary.txt"
     status=1

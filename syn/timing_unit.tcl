@@ -6,6 +6,7 @@ read_lef $::env(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef
 
 set out $::env(OUT)
 set unit $::env(UNIT)
+set batch $::env(BATCH)
 set period 2604
 
 proc verilog_name {name} {
@@ -16,17 +17,28 @@ proc verilog_name {name} {
 }
 
 # WRAPPER
-# One instance of every unique module sits side by side in a wrapper, so one timing run covers
-# the unit. Instances share only the clock and the reset.
-set modules {}
+# One instance of every module of the batch sits side by side in a wrapper. Instances share only
+# the clock and the reset, so a module times the same in any batch. Instances and port nets are
+# numbered by the place of the module in the unit, whatever the batch.
+set modules $::env(MODULES)
+set count 0
 set file [open $out/ports.txt r]
 while {[gets $file line] >= 0} {
   if {[regexp {^module (\S+)$} $line -> name]} {
-    lappend modules $name
+    set current $name
+    set position($name) $count
+    incr count
     set ports($name) {}
   } elseif {[regexp {^(input|output|inout) \[(\d+):(\d+)\] (\S+)$} $line -> dir msb lsb port]} {
-    lappend ports([lindex $modules end]) [list $dir $msb $lsb $port]
+    lappend ports($current) [list $dir $msb $lsb $port]
   }
+}
+close $file
+
+set file [open $out/modules.txt r]
+while {[gets $file line] >= 0} {
+  lassign $line name count
+  set cells($name) $count
 }
 close $file
 
@@ -47,8 +59,13 @@ foreach {kind fraction} $budgets {
 }
 set declarations {}
 set instances {}
-set index 0
+set expected 0
 foreach name $modules {
+  if {![info exists ports($name)] || ![info exists cells($name)]} {
+    error "module $name has no ports or no netlist"
+  }
+  set index $position($name)
+  incr expected $cells($name)
   set connections {}
   set number 0
   foreach entry $ports($name) {
@@ -73,6 +90,7 @@ foreach name $modules {
     set low [expr {min($msb, $lsb)}]
     set high [expr {max($msb, $lsb)}]
     for {set bit $low} {$bit <= $high} {incr bit} {
+      incr expected
       if {$dir eq "input"} {
         lappend declarations "  DFFHQNx1_ASAP7_75t_R ${net}_launch_$bit (.CLK(launch_$kind),\
  .D(), .QN($net\[$bit\]));"
@@ -84,10 +102,9 @@ foreach name $modules {
   }
   set instance_name($index) $name
   lappend instances "  [verilog_name $name] u$index ([join $connections {, }]);"
-  incr index
 }
 
-set wrapper [open $out/wrapper.v w]
+set wrapper [open $out/wrapper_$batch.v w]
 puts $wrapper "module kd_timing_wrapper ([join $header {, }]);"
 foreach port $header {
   puts $wrapper "  input $port;"
@@ -97,12 +114,17 @@ puts $wrapper [join $instances "\n"]
 puts $wrapper "endmodule"
 close $wrapper
 
-# The wrapper is flattened before it is read, because the timer is slow on a hierarchical
-# netlist of this size.
-exec yosys -q -p "read_verilog $out/timing.v $out/wrapper.v; hierarchy -top kd_timing_wrapper;\
-  flatten; write_verilog -noattr -noexpr $out/flat.v" >@ stdout 2>@ stderr
-read_verilog $out/flat.v
+# The modules are read one file each and the link flattens them. A module left unlinked would
+# drop out of the count of cells.
+foreach name $modules {
+  read_verilog $out/modules/$name.v
+}
+read_verilog $out/wrapper_$batch.v
 link_design kd_timing_wrapper
+set linked [llength [[ord::get_db_block] getInsts]]
+if {$linked != $expected} {
+  error "batch $batch linked $linked cells where its netlists and port flops hold $expected"
+}
 
 # CONSTRAINTS
 # The unit's own ports take the layout budget of 30 % of the period outside. A cut between two
@@ -159,14 +181,14 @@ proc module_paths {args} {
 }
 
 proc readable {name} {
-  if {[regexp {^u(\d+)\\?\.(.*)$} $name -> index rest]} {
+  if {[regexp {^u(\d+)/(.*)$} $name -> index rest]} {
     return "$::instance_name($index)/$rest"
   }
   return $name
 }
 
 proc owner {name} {
-  if {[regexp {^u(\d+)\\?\.} $name -> index]} {
+  if {[regexp {^u(\d+)/} $name -> index]} {
     return $index
   }
   if {[regexp {^m(\d+)_} $name -> index]} {
@@ -189,9 +211,9 @@ foreach pin [all_registers -data_pins] {
 }
 set launch_clocks [get_clocks launch_*]
 
-set results [open $out/timing.txt w]
-for {set index 0} {$index < [llength $modules]} {incr index} {
-  set name $instance_name($index)
+set results [open $out/timing_$batch.txt w]
+foreach name $modules {
+  set index $position($name)
   set paths(logic) {}
   set paths(through) {}
   if {[info exists data_pins($index)]} {
