@@ -119,15 +119,15 @@ Arithmetic
    * - 816, 817
      - sum times the scale, rounded into the register
 
-The same synthesis flow as ``make synth`` (``P=16 UNITS=kd_dgd`` in ``syn/``) gives 46,475 cells
-and a worst setup slack of +308 ps (in ``kd_dgd_cordic``) at the slow corner before placement.
-One CORDIC and one square root serve both magnitudes in turn, which costs 17 clocks per segment
-and saves 681 cells against a copy of each (47,156 cells). The flow also lists -164 ps on the path
-from the square root's output through the CORDIC input select, which ran between two module
-cuts. The root of ``K |B|`` now passes a register in ``kd_dgd`` before the select, so the select
-starts from a flop on both of its root inputs and the path ends at the CORDIC's own registers.
-This costs one clock per segment (812 to 818 clocks per estimate). The cell count and slack above
-are from before that change and have not been measured again.
+``make synth UNITS=kd_dgd`` (P = 128, slow corner, before placement) gives 45,169 cells and a
+worst register path slack of +308 ps (in ``kd_dgd_cordic``). One CORDIC and one square root serve
+both magnitudes in turn, which costs 17 clocks per segment and saves 681 cells against a copy of
+each (47,156 cells in an earlier run at P = 16). The root of ``K |B|`` passes a register in
+``kd_dgd`` before the CORDIC input select, so the select starts from a flop on both of its root
+inputs. This costs one clock per segment (812 to 818 clocks per estimate). Before that register
+the flow listed -164 ps from the root's output through the select. The one port-to-port path it
+lists now is -95 ps in ``kd_dgd``, the wire from the CORDIC magnitude output to the radicand input
+of the square root, with no cell on it.
 
 Every shared shift and the CORDIC gain cancel in the ratio, so the normalizations only set the
 precision. A normalization shifts right only, so small values stay exact. A multiplier with an

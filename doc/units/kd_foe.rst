@@ -421,54 +421,35 @@ symbols in the estimate.
 Synthesis and timing
 --------------------
 
-``make synth`` (kd_foe at P = 128, slow corner, before placement) gave 1,250,033 cells on the
-unit as it stood before the three register moves above. Two register paths failed and one path
-ran from a port straight to a port:
+``make synth UNITS=kd_foe`` (P = 128, slow corner, before placement) gives 1,244,987 cells and no
+failing register path.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Path
-     - Slack
+     - Worst register path slack
    * - ``kd_foe``
-     - increment register through the lane offset sum to the ``kd_foe_phase`` offset port
-     - -70 ps
-   * - CORDIC stage of steps 14 and 15
-     - stage x input through both steps to the stage register
-     - -3 ps
+     - +195 ps, from the estimator error input (24 cells)
+   * - ``kd_foe_detect_term``
+     - +202 ps
    * - ``kd_foe_rotate``
-     - quadrant input through the turn and the clip to the saturation flag output
-     - port to port, 23 cells
+     - +237 ps, from the cosine input
+   * - ``kd_frame_cordic_pipe`` (the 25-bit instance of the estimator)
+     - +609 ps
+   * - ``kd_foe_detect_sum``, ``kd_foe_phase``, ``kd_foe_detect``
+     - +693 ps and more
 
-That run also listed two port-to-port paths of no cells in ``kd_foe`` (the quadrant from one
-``kd_foe_phase`` to its two ``kd_foe_rotate``) and in ``kd_foe_detect`` (a symbol to the two
-estimator terms that read it). Each is a wire with a fanout of two that the timer saw without a
-buffer, so we left them as they are.
+Two paths run from a module input straight to an output, both wires with no cell: the quadrant
+from one ``kd_foe_phase`` to its two ``kd_foe_rotate`` in ``kd_foe`` and a symbol to the two
+estimator terms that read it in ``kd_foe_detect`` (-100 ps each). Each has a fanout of two, so we
+left them as they are.
 
-After the moves, two slices were run alone through the script of ``make synth``
-(``syn/synth.sh 128 DIR MODULE``). A slice run alone gives its ports 30 % of the period, so its
-figures are read back to the half period of a cut.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Worst slack
-   * - ``kd_foe_rotate``
-     - 3,405
-     - +758 ps at 30 % (multiply from the table input), so at least +237 ps against a cut, and no
-       port-to-port path
-   * - ``kd_frame_cordic``, the kd_frame instance of ``kd_frame_cordic_pipe`` (24-bit
-       coordinates, 18 steps)
-     - 10,873
-     - +640 ps in ``kd_frame_cordic_pipe`` (input to the half-plane register, at the half
-       period of a cut)
-
-The 25-bit instance of the estimator and the unit as a whole have not been synthesized since.
-The failing CORDIC path of the first run took about 1,280 ps from its launch, which leaves about
-1,300 ps in the whole period.
+The same flow on the unit before the three register moves above gave 1,250,033 cells with two
+failing register paths, -70 ps from the increment register through the lane offset sum to the
+``kd_foe_phase`` offset port, and -3 ps through the CORDIC steps 14 and 15. It also listed the
+quadrant input of ``kd_foe_rotate`` through the turn and the clip to the saturation flag output
+(23 cells) as a port-to-port path.
 
 Verification
 ------------

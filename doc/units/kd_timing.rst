@@ -144,12 +144,16 @@ logic. For the same reason the loop takes the reacquire pulse and the delayed ne
 forms the restart itself, next to its own lock indicator, instead of taking a restart that
 ``kd_timing`` forms from the lock output.
 
-``kd_timing_loop`` was run alone through the synthesis and timing script of ``make synth``
-(``syn/synth.sh 128 DIR kd_timing_loop``) at ``P = 128`` in its present form, which gives its own
-ports the unit budget of 30 % and its weights submodule half the period. It has 5,834 cells
-with the weights, its worst register path has +684 ps (from ``loop_ki_shift``) and the weights
-+1,148 ps. The only path from an input straight to an output is the wire from the weights to
-``loop_farrow_weight``, with no cells. The unit has not been synthesized again.
+``make synth UNITS=kd_timing`` (P = 128, slow corner, before placement) gives 6,543,337 cells and
+no failing register path. The worst register path of the unit is +155 ps in ``kd_timing_loop``,
+from ``loop_ki_shift`` to a loop register through 24 cells. The detector follows with +179 ps in
+``kd_timing_ted`` (from a tree output) and every other module has at least +272 ps. Five paths
+run from a module input straight to an output, and each is a wire with no cell or one cell on it:
+the data input of ``kd_timing_farrow`` to its sample slices (-131 ps), the Farrow weight from the
+loop to the interpolator in ``kd_timing`` (-100 ps), the weights to ``loop_farrow_weight`` in
+``kd_timing_loop``, a resampler slice output to the ``kd_timing_resamp`` output and a bin to a
+detector pair in ``kd_timing_ted`` (-95 ps each). The loop alone, run earlier through the same script with its own
+ports at 30 % of the period, had 5,834 cells and +684 ps from ``loop_ki_shift``.
 
 Configuration
 -------------
