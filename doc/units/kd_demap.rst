@@ -149,8 +149,10 @@ lowest and highest 64), with random swap and conjugation. Every output bit match
 3,920 for the former slice with four multiplies, and a worst slack of +681 ps before placement at
 the slow corner. The script reports a module without submodules as not parsed, so these
 figures are read from its cell and timing reports. The slice holds 86 flops, where it held 144,
-and stage 2 holds 30 flops per symbol, where it held 60. The unit at P = 128 has not been
-synthesized again.
+and stage 2 holds 30 flops per symbol, where it held 60. ``make synth UNITS=kd_demap`` then gave
+951,563 cells for the unit at P = 128, a worst register path slack of +202 ps inside
+``kd_demap_symbol`` (from the scale input, where the slice port has half the period) and no
+path from a module input straight to an output.
 
 Output beat
 -----------
