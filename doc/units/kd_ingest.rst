@@ -367,54 +367,33 @@ outputs.
 Synthesis and timing
 --------------------
 
-``make synth`` (kd_ingest at P = 128, slow corner, before placement) gave 3,534,330 cells on the
-unit as it stood before the register moves under Configuration. One register path failed and two
-paths with logic on them ran from a port straight to a port:
+``make synth UNITS=kd_ingest`` (P = 128, slow corner, before placement) gives 3,483,741 cells and
+no failing register path.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Path
-     - Slack
-   * - ``kd_ingest_lane``
-     - AGC.TARGET input through the target product, the error, the shift and the clamp to the
-       gain accumulator
-     - -267 ps
-   * - ``kd_ingest_lane``
-     - DESKEW input through the clamp to the select of the ``kd_ingest_deskew`` multiplexers
-     - port to port, 7 cells
+     - Worst register path slack
+   * - ``kd_ingest_sample``
+     - +228 ps, from the taps input
    * - ``kd_ingest_iq``
-     - IQ_ENABLE input through the ``rho`` gate to the ``rho`` input of ``kd_ingest_iq_sample``
-     - port to port, 5 cells
-
-The same run listed port-to-port paths of no cells in ``kd_ingest``. They are parent wires, so we
-left them as they are.
-
-After the moves, the two slices were run alone at P = 128 through the script of ``make synth``
-(``syn/synth.sh 128 DIR MODULE``). The worst paths below start at a cut inside the slice, so they
-are held to the half period as in the unit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Worst slack
+     - +281 ps, from the I power sum output (22 cells)
+   * - ``kd_ingest_iq_sample``
+     - +297 ps
    * - ``kd_ingest_lane``
-     - 595,427
-     - +224 ps in ``kd_ingest_sample`` (taps input to a product register) and +532 ps in
-       ``kd_ingest_lane`` (DC sum output to the DC accumulator)
-   * - ``kd_ingest_iq``
-     - 467,002
-     - +258 ps in ``kd_ingest_iq`` (Q power sum output to the Q gain accumulator)
+     - +474 ps, from the DC sum output
+   * - every other module
+     - +507 ps and more
 
-Each run still lists one port-to-port path. In ``kd_ingest_lane`` a deskew sample goes to the
-window inputs of five interpolator slices through one fanout buffer (-131 ps), and in
-``kd_ingest_iq`` a square goes to its sum tree with no cell (-95 ps). Both are parent wires.
+Four paths run from a module input straight to an output. In ``kd_ingest_lane`` the interpolator
+taps go to the sample slices through three fanout buffers (-218 ps). The other three are wires
+with no cell (-95 ps each), from a lane to the I/Q slice in ``kd_ingest``, from a sample to its
+I/Q sample slice in ``kd_ingest_iq`` and from a sample to its monitor slice in
+``kd_ingest_monitor``. We left them as they are.
 
-A slice run alone gives its own ports 30 % of the period, not the half period they have in the
-unit, so these runs do not time the slice inputs as the unit does. We read the RTL instead.
-Every configuration input of the two slices now ends at a register after at most the DESKEW
-clamp, the target product or an enable multiplexer, except the interpolator taps, which go by
-wire to the sample slices. The unit as a whole has not been synthesized since the moves.
+The same flow on the unit before the register moves under Configuration gave 3,534,330 cells. The
+path from the AGC.TARGET input through the target product, the error, the shift and the clamp to
+the gain accumulator of ``kd_ingest_lane`` failed by 267 ps. The DESKEW input through the clamp
+to the select of the ``kd_ingest_deskew`` multiplexers (7 cells) and the IQ_ENABLE input through
+the ``rho`` gate to ``kd_ingest_iq_sample`` (5 cells) ran from a port straight to a port.
