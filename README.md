@@ -71,7 +71,7 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has given figures for three units so far.
+times it before placement; it has full figures for seven units (see its section).
 
 ## Layout
 
@@ -192,34 +192,43 @@ corner and 2,604 ps. The hierarchy is kept, copies of a module with the same bod
 each unique module is mapped once, and the cell count adds up every instance. Each unique module
 is timed on its own, with 30 % of the period outside a unit port, 50 % on each side of a cut
 between two modules and 10 % at a RAM pin. A path from a module input straight to a module output
-gets only what its two budgets leave, so it is listed apart and is neither a pass nor a fail.
+gets only what its two budgets leave, so it is listed apart and is neither a pass nor a fail. The
+modules are timed in openroad runs of about `TIMING_BATCH` cells and port flops each, so the peak
+memory follows the batch and not the unit.
 
-| Unit | Cells | Worst register path slack | Worst port-to-port path slack | Make target |
-|---|---|---|---|---|
-| kd_demap | 1,144,282 | +162 ps (kd_demap_symbol) | none | `make synth` |
-| kd_ctrl | 54,762 | +651 ps (kd_ctrl_seq) | -562 ps (kd_ctrl_counter, increment to next value) | `make synth` UNITS=kd_ctrl |
-| kd_timing, before its through paths were registered | 6,543,382 | +167 ps (kd_timing_loop) | -1,095 ps (kd_timing_loop, `loop_ki_shift` to `loop_out_sat`) | `make synth` UNITS=kd_timing |
-| kd_ingest, kd_foe, kd_frame | failed (stopped) | | | `make synth` |
-| kd_cdcomp, kd_mimo, kd_adapt, kd_cpr, kd_dgd | not run | | | `make synth` |
+| Unit | Cells | Worst register path slack | Worst port-to-port path slack | Run time, peak memory | Make target |
+|---|---|---|---|---|---|
+| kd_ingest | 3,483,741 | +228 ps (kd_ingest_sample) | -218 ps (kd_ingest_lane, interpolator taps to the sample slices through three buffers) | 259 s, 2.1 GB | `make synth UNITS=kd_ingest` |
+| kd_cdcomp | synthesis not finished in 1,800 s | | | 4.5 GB at the stop | `make synth UNITS=kd_cdcomp` |
+| kd_timing | 6,543,337 | +155 ps (kd_timing_loop) | -131 ps (kd_timing_farrow, data input to the sample slices through one cell) | 384 s, 2.7 GB | `make synth UNITS=kd_timing` |
+| kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -142 ps (one buffer between slices) | 826 s, 5.2 GB | `make synth UNITS=kd_mimo` |
+| kd_adapt | 2,904,833 | -314 ps (kd_adapt_cog_tap), 16 of 179 modules failing (known issues) | -1,154 ps (kd_adapt_tap, leak to the clamp flag) | 1,970 s, 3.7 GB | `make synth UNITS=kd_adapt` |
+| kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
+| kd_cpr | 10,004,557 | timing not finished in 1,800 s | | 8.2 GB | `make synth UNITS=kd_cpr` |
+| kd_frame | 6,522,605 | timing not finished | | over 10 GB in timing | `make synth UNITS=kd_frame` |
+| kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
+| kd_dgd | 45,169 | +308 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 74 s, 0.5 GB | `make synth UNITS=kd_dgd` |
+| kd_ctrl | 51,713 | +576 ps (kd_ctrl_seq) | -369 ps (kd_ctrl, staging lock through the APB decode to the counter clear) | 76 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-The runs were made on a shared machine while other builds ran. kd_ingest and kd_foe were killed
-when the machine ran out of memory, and kd_frame and kd_timing were stopped by hand, kd_timing
-after 101 minutes at 16 GB. A later kd_timing run, of its slice form, finished in 673 s with a
-peak of 2.9 GB. A second kd_foe run, mostly alone on the machine, was stopped after
-53 minutes, still before cell mapping. kd_ingest and kd_foe have since been split into slice
-modules (their unit notes list them) and have not been synthesized again. kd_mimo and kd_adapt
-are split the same way and have not been through `make synth` either. kd_ctrl's read word is registered in the APB setup phase, so its
-PADDR to PRDATA path is gone. The -562 ps path ran from a counter increment to its next value,
-which then went on to the read register. The read register now takes the counters and the
-acquisition times from their flops, so that path is gone too. Every STATUS and IRQ_STATUS bit
-now enters it from a flop as well, and kd_ctrl has not been synthesized again since. The kd_demap figure is from before each symbol lost two of its four
-multiplies. Its symbol slice alone now gives 3,298 cells and +681 ps, against 3,920 cells
-before, from runs of the same flow that the kd_demap note records. A kd_mimo symbol slice alone
-gave 83,902 cells and +886 ps, and kd_dgd at P = 16 gave 46,475 cells and +308 ps with a -164 ps port-to-port path from
-the square root through the CORDIC input select, from runs of the same flow outside `make synth`
-that the kd_mimo and kd_dgd notes record. That root now passes a register before the select, and
-the kd_dgd figures have not been measured again. The figures have no wires or placement, and a chain of
-logic through two modules shows as two port-to-port paths and is not proven either way.
+Each unit ran alone on the machine. The kd_ingest, kd_timing, kd_adapt, kd_foe, kd_demap, kd_dgd
+and kd_ctrl rows are from the present flow and RTL, except that kd_dgd has since taken the
+aligner settings (six flops and a small phase function). The kd_cdcomp, kd_mimo, kd_cpr and
+kd_frame rows are from earlier runs of the same RTL with a timing stage that put one copy of
+every unique module into a single wrapper and flattened it in Yosys, which is where kd_frame
+went past 10 GB and kd_cpr ran out of time. kd_cdcomp's bank select register came after its run,
+and kd_frame has since gained the pilot magnitude sum. None of the four has been run with the
+batched timing stage. The ten units with a cell count add up to 49,265,517 cells, without
+kd_cdcomp, so the total of the P = 128 design is not known.
+
+The paths that the design review named read as follows. The timing loop's worst path is
++155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
+through the loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. The capture read
+mux is a through path of +673 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
+register paths have +720 ps. kd_frame's four-input adds (kd_frame_detect_lane, +640 ps) and the
+CD coefficient generator (kd_cdcomp_coef, 129,630 cells, +617 ps) have figures only from runs of
+the same flow on those modules alone, which the kd_frame and kd_cdcomp notes record. The figures
+have no wires or placement, and a chain of logic through two modules shows as two port-to-port
+paths and is not proven either way.
 
 ## Known issues
 
@@ -285,8 +294,14 @@ Targets not measured or not met:
   CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
-- Synthesis and timing of every unit at P = 128: figures for kd_demap and kd_ctrl only (see the
-  table above).
+- Synthesis and timing of every unit at P = 128 is not complete (see its section, `make synth`).
+  kd_cdcomp's synthesis did not finish in 1,800 s, and kd_cpr and kd_frame have no timing figure.
+  kd_cdcomp's twiddles take about 250 distinct bodies through their angle parameter, each mapped
+  on its own. kd_adapt misses timing in 16 modules: the distance weighting of kd_adapt_cog_tap
+  (-133 to -314 ps, from the row centre through the distance subtract, the 5 x 24 multiply and
+  the sum of two weights) and the address select of kd_adapt_tap_read (-284 ps). Its kd_adapt_tap
+  bodies also have a through path of -1,154 ps from the leakage input to the clamp flag. These
+  paths have not been pipelined, because that moves stages inside the 44-clock tap-update delay.
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
@@ -350,28 +365,16 @@ Weaknesses and gaps:
   after LOCKED, the LLRs become meaningful.
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
-- A probe outside the suite (Yosys over the P = 16 build, each clocked module with its
-  unclocked children inlined, as `make synth` times it) found these modules with a path from
-  an input straight to an output, which `make synth` gives no budget and does not time whole:
-  `kd_foe_rotate` (`rotate_quadrant_s5` to `rotate_sat_s5`) and `kd_frame_agree` (its lock
-  state and settle inputs to `agree_frame_fail` and `agree_frame_loss`). kd_ctrl has such paths
-  only at its own APB ports (PSEL, PENABLE, PWRITE and PSTRB to PREADY, PSLVERR, PRDATA and
-  the tap window). `make synth` reports these as through paths with 40 % of the period, what
-  the two port budgets leave, and they have not been measured since the front end lost its
-  flops. No other module of the P = 16 build has one. The same probe found such paths in
-  `kd_cdcomp_coef`, `kd_cdcomp_bank` and `kd_timing_loop`, which are gone from the RTL: the bank
-  select is a register in `kd_cdcomp_scan` and the 2:1 choice sits in the bin slice ahead of
-  its first register, and the loop registers its saturation event and forms its own restart
-  (kd_cdcomp and kd_timing notes). The probe has not been run again. The select still runs
-  from the scan to the N bin slices over a buffered net of `kd_cdcomp`, with no other logic,
-  which `make synth` will list as a through path of `kd_cdcomp` between two cuts.
-- `make synth` of kd_timing met every register path but listed through paths in
-  `kd_timing_loop` (-1,095 ps, the saturation event), in `kd_timing` (-126 ps, the restart
-  formed from the loop's lock output), in `kd_timing_farrow` (-205 ps, the weights buffered out
-  to the slices), in `kd_timing_resamp` (-179 ps, the input word buffered out to the slices) and
-  in `kd_timing_ted` (-95 ps, a buffered wire with no cells). The first four are registered at
-  one end since (kd_timing note), and kd_timing has not been synthesized again. The detector
-  input still reaches its pair slices over a buffered net of `kd_timing_ted`.
+- A probe outside the suite (Yosys over the P = 16 build) found paths from a module input straight
+  to an output in `kd_foe_rotate`, `kd_frame_agree` and at kd_ctrl's APB ports, which `make synth`
+  reports as through paths and does not time whole. The probe has not been run since the register
+  changes. In `make synth` the worst through paths left are -369 ps in kd_ctrl, -218 ps in
+  kd_ingest, -131 ps in kd_timing, -100 ps in kd_foe and -95 ps in kd_dgd, the last two on wires
+  with no cell, whose two port budgets leave them nothing, and -1,154 ps in kd_adapt_tap.
+- Parameters that only name a position (the tap index of kd_adapt_gradient_tap, the angle of
+  the kd_cdcomp twiddles) keep modules of the same size from merging, which drives the synthesis
+  time of kd_adapt and kd_cdcomp. The two RAM widths of kd_adapt share one black box, so the
+  narrower RAM is timed with extra constant or open port flops.
 - The kd_dgd note's bound for near-singular tap sets (within 0.4 T at 5/3 T) is not a bound. A
   random draw read 2.34 T at 0.448 T. The aligner settings are paired with the taps up to four
   clocks early after a first confirmation.
