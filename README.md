@@ -71,7 +71,7 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has full figures for seven units (see its section).
+times it before placement; it has full figures for eight units (see its section).
 
 ## Layout
 
