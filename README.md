@@ -58,7 +58,9 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
   lock with hysteresis and a pilot-agreement check that refuses or drops a link whose pilots
   turn at random, swap and conjugation, coarse frequency offset and the initial quadrant.
 - Noise variance and SNR per polarization from the pilots, and the LLR scale from the noise
-  variance by a Newton reciprocal when LLR_SCALE_AUTO is set.
+  variance by a Newton reciprocal when LLR_SCALE_AUTO is set. The noise is the spread of the
+  pilots about their quadrant corners, held to at most 1/8 above the spread of the pilot
+  magnitude, so the phase search's own error is not counted as noise.
 - Acquisition sequencer (CD scan, timing, CMA, FOE, frame, then RDE, pilot-aided and DD) with
   its bounds, a convergence test on the equalizer output before training detection opens in
   CMA, reacquisition on timeout, loss of lock or LOS, and the time of every state in registers.
@@ -112,6 +114,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make loss` | the same-algorithm receiver and the bit-exact data path at 14.11 dB, at P = 128 and P = 16, with static taps |
+| `make snr_model` | the pilot noise estimates of the double-precision receiver at 8 to 20 dB, QPSK and 16QAM, P = 16 |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
@@ -154,8 +157,9 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.7e-3 to 2.8e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
-| SNR estimate, QPSK at 8 to 20 dB and 16QAM at 11 to 20 dB | QPSK 7.76 to 18.15 dB, 16QAM 9.25 to 18.44 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
-| LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.924 | 0.8 to 1.25 | `make test` (llr_auto) |
+| SNR estimate, QPSK and 16QAM at 8 to 20 dB | QPSK 7.75 to 18.15 dB, 16QAM 6.65 to 18.44 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
+| Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization | 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate | | `make snr_model` |
+| LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.901 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,876 to 2,003 clocks over the probes, DD mode with lock in 2,393 clocks at the first phase whose training is missed (14,464), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
@@ -169,7 +173,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
-| Noise estimate arithmetic, 200 superframes of pilots, 400 random and 32 limit cases (R past 2^21, W at and below 0) | every scale and SNR within 0.1 % plus one LSB below the formula, clamped at 0xFFFF | | `make test` (unit kd_frame_noise) |
+| Noise estimate arithmetic, 200 superframes of pilots (half with up to 20 degrees RMS phase error), 400 random and 36 limit cases, and kd_frame_pilot at the symbol clamp over 252 and 444 pilots | every scale and SNR within 0.1 % plus one LSB below the formula, sums exact over a superframe, saturated and not clean over 444 pilots | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 326 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
 | Timing loop at P = 16, QPSK at 9 dB from +20 ppm, 2^20 symbols per polarization, kd_timing unit bench | lock at clock 379, no loss of lock, sampling phase within 0.091 T/2 | lock within 512, no loss | `make test` (unit kd_timing low_snr) |
 | Timing loop at P = 128, QPSK at 9 dB from +20 ppm, 12,000 clocks, kd_timing unit bench | lock at clock 378, no loss of lock, sampling phase within 0.151 T/2 | | `make unit128` (kd_timing low_snr) |
@@ -261,15 +265,6 @@ Failing tests, kept in the suite:
   count against the kd_cpr model, so each slip was corrected where the note's rule places it. The
   test now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a pilot. It
   passes at P = 16 on seeds 1 to 3 and stays listed until it passes at P = 128.
-- `top16:snr_estimate` is inside its -2.0/+0.8 dB tolerance for QPSK from 8 to 20 dB and for
-  16QAM from 11 to 20 dB, but in 16QAM at 8 dB SNR_Y reads 5.72 dB (2.28 dB low, SNR_X 6.02 dB).
-  The estimate takes each pilot on the corner of its own quadrant, so pilots turned by a
-  phase-search slip no longer count as noise (16QAM read 4.66 and 5.90 dB at 11 dB before). In a
-  double-precision model of the two-stage phase search on AWGN alone (a probe run outside the
-  suite, 2^20 symbols), the search leaves 13 degrees RMS of phase error on the pilots at 8 dB, and
-  the estimate then reads 6.66 dB against 7.98 dB with the true phase, so the search accounts for
-  about 1.3 dB of the error. A radial estimate (the spread of the pilot magnitude) read 8.24 dB
-  there, but it needs a per-pilot magnitude in kd_frame_pilot and has not been built.
 - At P = 16 and 9 dB the kd_timing `low_snr` case passes on its seed, but in closed loops around
   the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
   indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
@@ -359,6 +354,10 @@ Weaknesses and gaps:
   random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
   it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
   2,048-clock CMA hold, so its acquisition differs from the design's.
+- `snr_estimate` passes on the suite's seed, but on seeds 2 to 5 the link loses superframe
+  lock in 16QAM at 8 dB through the kd_frame pilot check (traced on seed 2), so the registers keep
+  the 11 dB readings. The check's limit of 16 changes per 64 pilots was worked out for QPSK at
+  8 dB only. At seed 1 the 16QAM readings at 8 dB are 6.85 and 6.65 dB against a floor of 6.0 dB.
 - LOCKED is set before kd_frame's initial quadrant has reached the output, so one polarization
   can stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
   `timing_low_snr:qam` at P = 128, not traced). The interface specification does not say when,
@@ -380,9 +379,6 @@ Weaknesses and gaps:
   clocks early after a first confirmation.
 - foe_offset samples FOE_INC_MON every 256 clocks, so its 256 measured beats at P = 128 give one
   sample of the tracking error.
-- The pilot sums of the noise estimate can wrap when a window runs past its
-  superframe. kd_frame_noise then clamps its noise term at 0 and reads 0xFFFF, but the wrapped
-  sums are not detected where they are formed.
 - adapt_cog uses a DGD and PDL channel as a stand-in for a
   static detector bias, which gives a weak steer. Most top-level results are from one seed.
 - The mutant table holds 55 rows, 28 in control and 27 in data logic. Rows 2, 8 and 17 left it
