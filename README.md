@@ -114,7 +114,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make loss` | the same-algorithm receiver and the bit-exact data path at 14.11 dB, at P = 128 and P = 16, with static taps |
-| `make snr_model` | the pilot noise estimates of the double-precision receiver at 8 to 20 dB, QPSK and 16QAM, P = 16 |
+| `make snr_model` | the pilot noise estimates of the double-precision receiver at P = 16, QPSK at 8 and 11 dB and 16QAM at 8 to 20 dB |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
