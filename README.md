@@ -157,9 +157,9 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.7e-3 to 2.8e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
-| SNR estimate, QPSK and 16QAM at 8 to 20 dB | QPSK 7.75 to 18.15 dB, 16QAM 6.65 to 18.44 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
+| SNR estimate, QPSK and 16QAM at 8 to 20 dB | QPSK 7.78 to 18.85 dB, 16QAM 6.89 to 18.90 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
 | Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization | 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate | | `make snr_model` |
-| LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.901 | 0.8 to 1.25 | `make test` (llr_auto) |
+| LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.839 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,285 to 2,606 clocks (worst 2,606), no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,876 to 2,003 clocks over the probes, DD mode with lock in 2,393 clocks at the first phase whose training is missed (14,464), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
@@ -265,19 +265,6 @@ Failing tests, kept in the suite:
   count against the kd_cpr model, so each slip was corrected where the note's rule places it. The
   test now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a pilot. It
   passes at P = 16 on seeds 1 to 3 and stays listed until it passes at P = 128.
-- At P = 16 and 9 dB the kd_timing `low_snr` case passes on its seed, but in closed loops around
-  the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
-  indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
-  first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
-  used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
-  points, because that build has never run.
-- `top16:ber_16qam` at 14.11 dB (the P = 128 same-algorithm figure) read 1.117e-2 to
-  1.172e-2 on every seed whose timing loop locked at the root of tap shift 0 (seeds 1 and 4 to 8)
-  and 1.052e-2 and 1.097e-2 at the other root (seeds 2 and 3), with no chain mismatch, before the
-  reduced build's detector took its tapered partner bin. At that root the control word spread
-  about 2.5 times as far and the lock point sat off the best sampling phase. The P = 16
-  same-algorithm receiver itself reads about 1.09e-2 at 14.11 dB (`make loss`, verification
-  notes). The requirement is set at P = 128, which the accuracy tests measure.
 
 Targets not measured or not met:
 
@@ -358,6 +345,19 @@ Weaknesses and gaps:
   lock in 16QAM at 8 dB through the kd_frame pilot check (traced on seed 2), so the registers keep
   the 11 dB readings. The check's limit of 16 changes per 64 pilots was worked out for QPSK at
   8 dB only. At seed 1 the 16QAM readings at 8 dB are 6.85 and 6.65 dB against a floor of 6.0 dB.
+- `ber_16qam` passes at P = 16 on the suite's seed (1.055e-2 at 14.11 dB, the P = 128
+  same-algorithm figure). Before the reduced build's detector took its tapered partner bin, it
+  read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0
+  (seeds 1 and 4 to 8) and 1.052e-2 and 1.097e-2 at the other root (seeds 2 and 3), with no
+  chain mismatch. Other seeds have not been run since. The P = 16 same-algorithm receiver reads
+  about 1.09e-2 at 14.11 dB (`make loss`, verification notes), so the margin at P = 16 is small.
+  The requirement is set at P = 128, which the accuracy tests measure.
+- At P = 16 and 9 dB the kd_timing `low_snr` case passes on its seed, but in closed loops around
+  the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
+  indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
+  first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
+  used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
+  points, because that build has never run.
 - LOCKED is set before kd_frame's initial quadrant has reached the output, so one polarization
   can stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
   `timing_low_snr:qam` at P = 128, not traced). The interface specification does not say when,
