@@ -183,9 +183,9 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | The same with 16QAM at 14.11 dB, counted from two superframes after lock | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.005 to +0.017 symbols, BER 1.004e-2 | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,419 lines and 97.1 % of 5,015 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
-| Mutants (deliberate test bugs on copies of the tree), 54 of the 55 rows (all but the waived row 19) | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), row 42 survives under a waiver | every enabled row killed or proved equivalent, at most two waived | `make mutants` (its script, with those rows) |
-| CI command on a clean clone, 8 cores | 23 minutes | 30 minutes aimed, 120 at most | `.ci/run` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,495 lines and 97.1 % of 5,108 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
+| Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
+| CI command on a clean clone, 8 cores | 37 minutes 52 s, largest process 8.75 GB (the P = 128 top-level build) | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
 accuracy_adapt) were measured before the CMA hold and the 16QAM spread limit changed, and have
@@ -287,12 +287,9 @@ Targets not measured or not met:
     1.3e-2, with two slips corrected and none uncorrected.
 - The adaptive accuracy runs of `make seeds` acquire in 4,301 to 9,293 clocks with one to three
   reacquisitions at 14.39 dB, which adds to the acquisition line above.
-- The CI time with the nine newest P = 128 entries is estimated, not measured. Their
-  single runs here, two at a time on a shared 8-core machine, took 1,546 s in all without
-  phase_slip, from 55 s (adapt_same_pol) to 489 s (adapt_dgd, 29,835 clocks), and phase_slip
-  should take about 7,800 clocks, some 130 s. Spread over TOP_JOBS_128 = 8 runs at a time, that
-  adds about four minutes to the 23 minutes of the last CI command. adapt_dgd, now the longest
-  P = 128 entry, starts first, and no entry was moved to `make seeds`.
+- The CI command takes about 38 minutes, past its 30-minute aim. The P = 128 top-level build
+  alone takes about 20 minutes (11 of them in Verilator at 8.7 GB), and the P = 128 lint, slang
+  and the elaboration wait for it on the memory lock. No entry was moved to `make seeds`.
 
 Weaknesses and gaps:
 
