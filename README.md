@@ -182,7 +182,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Timing at P = 128 on static taps over 2^20 symbols per polarization, QPSK at 7.33 dB | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.041 to +0.017 symbols, BER 1.24e-2 | phase within +/-0.5 symbol, BER at most 2.0e-2 (twice theory) | `make test` (top128 timing_low_snr) |
 | The same with 16QAM at 14.11 dB, counted from two superframes after lock | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.005 to +0.017 symbols, BER 1.004e-2 | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Every LLR of smoke_qpsk, smoke_16qam and acq_time case 1 at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
+| Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,495 lines and 97.1 % of 5,108 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | CI command on a clean clone, 8 cores | 37 minutes 52 s, largest process 8.75 GB (the P = 128 top-level build) | 30 minutes aimed, 120 at most | `.ci/run` |
@@ -252,8 +252,8 @@ Failing tests, kept in the suite:
   240.7 to 240.9 ps under DD against 240 ps), and so does every reading at P = 128 (29.7 to
   30.0 ps under CMA and 29.8 ps under DD against 30 ps). The monitor used to read 16.2 ps at
   P = 128 because the taps alone hold the one-symbol row skew that the aligner undoes, so the
-  engine now takes the aligner settings with the taps (kd_dgd note). Single estimates on CMA taps scatter by about
-  0.007 T, so about one in fifty lies outside 0.025 T.
+  engine now takes the aligner settings with the taps (kd_dgd note). Single estimates on CMA taps
+  scatter by about 0.007 T, so about one in fifty lies outside 0.025 T.
 
 Targets not measured or not met:
 
@@ -293,7 +293,7 @@ Targets not measured or not met:
 
 Weaknesses and gaps:
 
-- The bit-exact chain check compares every LLR in the P = 16 tests and in three P = 128 tests.
+- The bit-exact chain check compares every LLR in the P = 16 tests and in four P = 128 tests.
   It takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is
   modelled in the chain from the kd_cdcomp note and is checked against the design in acq_time
   case 1 at P = 128.
@@ -330,7 +330,7 @@ Weaknesses and gaps:
 - `snr_estimate` passes on the suite's seed, but on seeds 2 to 5 the link loses superframe
   lock in 16QAM at 8 dB through the kd_frame pilot check (traced on seed 2), so the registers keep
   the 11 dB readings. The check's limit of 16 changes per 64 pilots was worked out for QPSK at
-  8 dB only. At seed 1 the 16QAM readings at 8 dB are 6.85 and 6.65 dB against a floor of 6.0 dB.
+  8 dB only. At seed 1 the 16QAM readings at 8 dB are 6.91 and 6.89 dB against a floor of 6.0 dB.
 - `ber_16qam` passes at P = 16 on the suite's seed (1.055e-2 at 14.11 dB, the P = 128
   same-algorithm figure). Before the reduced build's detector took its tapered partner bin, it
   read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0
