@@ -211,20 +211,22 @@ memory follows the batch and not the unit.
 | kd_adapt | 2,904,833 | -314 ps (kd_adapt_cog_tap), 16 of 179 modules failing (known issues) | -1,154 ps (kd_adapt_tap, leak to the clamp flag) | 1,970 s, 3.7 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
 | kd_cpr | 10,004,557 | timing not finished in 1,800 s | | 8.2 GB | `make synth UNITS=kd_cpr` |
-| kd_frame | 6,522,605 | timing not finished | | over 10 GB in timing | `make synth UNITS=kd_frame` |
+| kd_frame | 6,603,498 | timing not finished in 2,700 s (kd_frame_fine); the eight modules of the first batch pass, worst +180 ps (kd_frame_argmax_1) | | 2,701 s, 5.5 GB | `make synth UNITS=kd_frame` SYNTH_TIMEOUT=2700 |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,169 | +308 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 74 s, 0.5 GB | `make synth UNITS=kd_dgd` |
 | kd_ctrl | 51,713 | +576 ps (kd_ctrl_seq) | -369 ps (kd_ctrl, staging lock through the APB decode to the counter clear) | 76 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-Each unit ran alone on the machine. The kd_ingest, kd_timing, kd_adapt, kd_foe, kd_demap, kd_dgd
-and kd_ctrl rows are from the present flow and RTL, except that kd_dgd has since taken the
-aligner settings (six flops and a small phase function). The kd_cdcomp, kd_mimo, kd_cpr and
-kd_frame rows are from earlier runs of the same RTL with a timing stage that put one copy of
-every unique module into a single wrapper and flattened it in Yosys, which is where kd_frame
-went past 10 GB and kd_cpr ran out of time. kd_cdcomp's bank select register came after its run,
-and kd_frame has since gained the pilot magnitude sum. None of the four has been run with the
-batched timing stage. The ten units with a cell count add up to 49,265,517 cells, without
-kd_cdcomp, so the total of the P = 128 design is not known.
+Each unit ran alone on the machine. The kd_ingest, kd_timing, kd_adapt, kd_foe, kd_frame,
+kd_demap, kd_dgd and kd_ctrl rows are from the present flow and RTL, except that kd_dgd has since taken the
+aligner settings (six flops and a small phase function). The kd_cdcomp, kd_mimo and kd_cpr rows
+are from earlier runs of the same RTL with a timing stage that put one copy of every unique
+module into a single wrapper and flattened it in Yosys, where kd_cpr ran out of time.
+kd_cdcomp's bank select register came after its run. None of the three has been run with the
+batched timing stage. kd_frame synthesized in about 19 minutes at 3.3 GB, and its second timing
+batch, kd_frame_fine alone, was still running at 5.5 GB when the limit stopped it. kd_frame_fine
+holds 656,069 cells of its own outside its lane and metric slices, so it is the next module to
+split. The ten units with a cell count add up to 49,346,410 cells, without kd_cdcomp, so the
+total of the P = 128 design is not known.
 
 The paths that the design review named read as follows. The timing loop's worst path is
 +155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
@@ -232,7 +234,8 @@ through the loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. Th
 mux is a through path of +673 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
 register paths have +720 ps. kd_frame's four-input adds (kd_frame_detect_lane, +640 ps) and the
 CD coefficient generator (kd_cdcomp_coef, 129,630 cells, +617 ps) have figures only from runs of
-the same flow on those modules alone, which the kd_frame and kd_cdcomp notes record. The figures
+the same flow on those modules alone, which the kd_frame and kd_cdcomp notes record. In the
+kd_frame run, kd_frame_detect_lane reads +190 ps with the unit's budgets. The figures
 have no wires or placement, and a chain of logic through two modules shows as two port-to-port
 paths and is not proven either way.
 
@@ -266,7 +269,8 @@ Targets not measured or not met:
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
 - Synthesis and timing of every unit at P = 128 is not complete (see its section, `make synth`).
-  kd_cdcomp's synthesis did not finish in 1,800 s, and kd_cpr and kd_frame have no timing figure.
+  kd_cdcomp's synthesis did not finish in 1,800 s, and kd_cpr and kd_frame have no timing figure
+  (kd_frame_fine, 656,069 cells of its own, did not finish timing in 2,700 s).
   kd_cdcomp's twiddles take about 250 distinct bodies through their angle parameter, each mapped
   on its own. kd_adapt misses timing in 16 modules: the distance weighting of kd_adapt_cog_tap
   (-133 to -314 ps, from the row centre through the distance subtract, the 5 x 24 multiply and
