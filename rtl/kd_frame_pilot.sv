@@ -188,8 +188,8 @@ module kd_frame_pilot
   end
 
   // ACCUMULATION
-  // The window opens on the word with pilot 0 and closes on the word with pilot 251. The
-  // magnitude sum follows MAGNITUDE_DELAY clocks behind the others, and so does the result.
+  // The window opens on the word with pilot 0 and closes on the word with pilot 251. The sums
+  // follow MAGNITUDE_DELAY clocks behind the window, and so does the result.
   logic sum_add;
   logic sum_restart;
   logic window_done;
@@ -210,68 +210,69 @@ module kd_frame_pilot
       .window_all_clean(window_clean)
   );
 
-  logic [MAGNITUDE_DELAY-1:0] magnitude_add_pipe;
-  logic [MAGNITUDE_DELAY-1:0] magnitude_restart_pipe;
-  logic [MAGNITUDE_DELAY-1:0] done_pipe;
-  logic                       magnitude_add;
-  logic                       magnitude_restart;
+  // The corner and energy word sums wait for the magnitudes, so the three sums close together
+  // and all of them still hold the window when its done is seen. At P = 64 and above the next
+  // window opens fewer than MAGNITUDE_DELAY words after the last pilot.
+  logic [MAGNITUDE_DELAY-1:0]                             add_pipe;
+  logic [MAGNITUDE_DELAY-1:0]                             restart_pipe;
+  logic [MAGNITUDE_DELAY-1:0]                             done_pipe;
+  logic [MAGNITUDE_DELAY-1:0][NOISE_TERM_W+SLOT_W-1:0] corner_pipe;
+  logic [MAGNITUDE_DELAY-1:0][           NOISE_E_W-1:0] energy_pipe;
+  logic                                                   add;
+  logic                                                   restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      magnitude_add_pipe     <= '0;
-      magnitude_restart_pipe <= '0;
-      done_pipe              <= '0;
+      add_pipe     <= '0;
+      restart_pipe <= '0;
+      done_pipe    <= '0;
     end else begin
-      magnitude_add_pipe     <= {magnitude_add_pipe[MAGNITUDE_DELAY-2:0], sum_add};
-      magnitude_restart_pipe <= {magnitude_restart_pipe[MAGNITUDE_DELAY-2:0], sum_restart};
-      done_pipe              <= {done_pipe[MAGNITUDE_DELAY-2:0], window_done};
+      add_pipe     <= {add_pipe[MAGNITUDE_DELAY-2:0], sum_add};
+      restart_pipe <= {restart_pipe[MAGNITUDE_DELAY-2:0], sum_restart};
+      done_pipe    <= {done_pipe[MAGNITUDE_DELAY-2:0], window_done};
     end
   end
 
-  assign magnitude_add     = magnitude_add_pipe[MAGNITUDE_DELAY-1];
-  assign magnitude_restart = magnitude_restart_pipe[MAGNITUDE_DELAY-1];
+  always_ff @(posedge clk) begin
+    corner_pipe <= {corner_pipe[MAGNITUDE_DELAY-2:0], word_corner_s3};
+    energy_pipe <= {energy_pipe[MAGNITUDE_DELAY-2:0], word_energy_s3};
+  end
+
+  assign add     = add_pipe[MAGNITUDE_DELAY-1];
+  assign restart = restart_pipe[MAGNITUDE_DELAY-1];
 
   // SATURATING SUMS
   logic [NOISE_R_W:0] corner_next;
   logic [NOISE_E_W:0] energy_next;
   logic [NOISE_S_W:0] magnitude_next;
 
-  assign corner_next = (NOISE_R_W + 1)'(sum_restart ? '0 : pilot_frame_corner)
-      + (NOISE_R_W + 1)'(word_corner_s3);
-  assign energy_next = (NOISE_E_W + 1)'(sum_restart ? '0 : pilot_frame_energy)
-      + (NOISE_E_W + 1)'(word_energy_s3);
-  assign magnitude_next = (NOISE_S_W + 1)'(magnitude_restart ? '0 : pilot_frame_magnitude)
+  assign corner_next = (NOISE_R_W + 1)'(restart ? '0 : pilot_frame_corner)
+      + (NOISE_R_W + 1)'(corner_pipe[MAGNITUDE_DELAY-1]);
+  assign energy_next = (NOISE_E_W + 1)'(restart ? '0 : pilot_frame_energy)
+      + (NOISE_E_W + 1)'(energy_pipe[MAGNITUDE_DELAY-1]);
+  assign magnitude_next = (NOISE_S_W + 1)'(restart ? '0 : pilot_frame_magnitude)
       + (NOISE_S_W + 1)'(word_magnitude);
 
   always_ff @(posedge clk) begin
-    if (sum_add) begin
-      pilot_frame_corner <= corner_next[NOISE_R_W] ? '1 : corner_next[NOISE_R_W-1:0];
-      pilot_frame_energy <= energy_next[NOISE_E_W] ? '1 : energy_next[NOISE_E_W-1:0];
-    end
-    if (magnitude_add) begin
+    if (add) begin
+      pilot_frame_corner    <= corner_next[NOISE_R_W] ? '1 : corner_next[NOISE_R_W-1:0];
+      pilot_frame_energy    <= energy_next[NOISE_E_W] ? '1 : energy_next[NOISE_E_W-1:0];
       pilot_frame_magnitude <= magnitude_next[NOISE_S_W] ? '1 : magnitude_next[NOISE_S_W-1:0];
     end
   end
 
   logic sums_full;
-  logic magnitude_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sums_full      <= 1'b0;
-      magnitude_full <= 1'b0;
-    end else begin
-      if (sum_add) begin
-        sums_full <= (sums_full && !sum_restart) || corner_next[NOISE_R_W]
-            || energy_next[NOISE_E_W];
-      end
-      if (magnitude_add) begin
-        magnitude_full <= (magnitude_full && !magnitude_restart) || magnitude_next[NOISE_S_W];
-      end
+      sums_full <= 1'b0;
+    end else if (add) begin
+      sums_full <= (sums_full && !restart) || corner_next[NOISE_R_W] || energy_next[NOISE_E_W]
+          || magnitude_next[NOISE_S_W];
     end
   end
 
   assign pilot_frame_done  = done_pipe[MAGNITUDE_DELAY-1];
-  assign pilot_frame_clean = window_clean && !sums_full && !magnitude_full;
+  assign pilot_frame_clean = window_clean && !sums_full;
 
 endmodule
