@@ -316,8 +316,11 @@ Weaknesses and gaps:
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
   estimate is truncated. The second Newton step now takes a margin for it (kd_frame note), and the
-  kd_frame_noise unit test checks the bound, but the P = 128 kd_frame unit test has not been run
-  again.
+  kd_frame_noise unit test checks the bound. The P = 128 kd_frame unit test, built by hand
+  (`make build/unit128/kd_frame/Vtb`) and not part of `make test`, passes after the pilot sums
+  were made to close together (SNR 19.74 to 20.11 dB at 20 dB). It was not run on the tree before
+  that fix, where the corner and energy sums of the next window overwrote the finished ones at
+  P = 64 and above before the estimate read them.
 - CMA from the centre spike is slow when the timing loop settles at the lock point that puts the
   spike halfway between symbols. In probe runs of the same-algorithm receiver at 14.39 dB every
   one of seven seeds started there, near -1 dB SINR. After 1,220 clocks of CMA every seed still
