@@ -9,20 +9,25 @@ module kd_adapt_tap_read
     output kd_tap_t                                tap_rdata
 );
 
+  localparam int MAPPED = NPOL * NPOL * NTAP;
+
+  // ADDRESS MAP
+  // The taps sit in address order with zero above them, so the read is one balanced mux on the
+  // address bits rather than a compare per tap.
+  kd_tap_t [63:0] by_address;
+
+  always_comb begin
+    by_address = '0;
+    for (int address = 0; address < MAPPED; address++) begin
+      by_address[address] = taps[address/(NPOL*NTAP)][(address/NTAP)%NPOL][address%NTAP];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_rdata <= '0;
     end else begin
-      tap_rdata <= '0;
-      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-        for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
-          for (int tap = 0; tap < NTAP; tap++) begin
-            if (tap_addr == 6'((out_pol * NPOL + in_pol) * NTAP + tap)) begin
-              tap_rdata <= taps[out_pol][in_pol][tap];
-            end
-          end
-        end
-      end
+      tap_rdata <= by_address[tap_addr];
     end
   end
 
