@@ -34,6 +34,7 @@ module kd_adapt_cog
   // offset of a row is a valid equalizer and the timing detector cannot be held more than half a
   // T/2 sample away from its root.
   logic signed [DISTANCE_W-1:0] row_centre_q[NPOL];
+  logic signed [DISTANCE_W-1:0] row_centre_next[NPOL];
   logic signed [DISTANCE_W-1:0] centre_used_q[3:MEASURE_DEPTH][NPOL];
 
   // STAGES 1 TO 3: ONE SLICE PER TAP POSITION
@@ -43,12 +44,11 @@ module kd_adapt_cog
   logic [ROW_W-1:0] energy_c3[NTAP][NPOL];
 
   for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
-    kd_adapt_cog_tap #(
-        .TAP(tap)
-    ) u_tap (
-        .clk          (clk),
-        .taps         ({taps[1][1][tap], taps[1][0][tap], taps[0][1][tap], taps[0][0][tap]}),
-        .row_centre   (row_centre_q),
+    kd_adapt_cog_tap u_tap (
+        .clk            (clk),
+        .tap_offset     (DISTANCE_W'(tap - CENTRE)),
+        .taps           ({taps[1][1][tap], taps[1][0][tap], taps[0][1][tap], taps[0][0][tap]}),
+        .row_centre_next(row_centre_next),
         .weight_row_c3(weight_row_c3[tap]),
         .weight_all_c3(weight_all_c3[tap]),
         .weight_x_c3  (weight_x_c3[tap]),
@@ -122,24 +122,29 @@ module kd_adapt_cog
     end
   end
 
+  // The next centres also go to the tap slices, which take their distances a clock ahead.
+  always_comb begin
+    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+      logic signed [TRACK_W-1:0] twice;
+      logic signed [TRACK_W-1:0] energy;
+      logic signed [DISTANCE_W-1:0] centre;
+      twice = TRACK_W'(row_moment_c5[out_pol]) <<< 1;
+      energy = TRACK_W'(energy_c5[out_pol]);
+      centre = centre_used_q[MEASURE_DEPTH][out_pol];
+      if (twice > energy && centre < DISTANCE_W'(CENTRE_MAX)) begin
+        centre = centre + 1'b1;
+      end else if (twice < -energy && centre > DISTANCE_W'(-CENTRE_MAX)) begin
+        centre = centre - 1'b1;
+      end
+      row_centre_next[out_pol] = measured_q[MEASURE_DEPTH-1] ? centre : row_centre_q[out_pol];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_centre_q <= '{default: '0};
     end else if (measured_q[MEASURE_DEPTH-1]) begin
-      for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
-        logic signed [TRACK_W-1:0] twice;
-        logic signed [TRACK_W-1:0] energy;
-        logic signed [DISTANCE_W-1:0] centre;
-        twice = TRACK_W'(row_moment_c5[out_pol]) <<< 1;
-        energy = TRACK_W'(energy_c5[out_pol]);
-        centre = centre_used_q[MEASURE_DEPTH][out_pol];
-        if (twice > energy && centre < DISTANCE_W'(CENTRE_MAX)) begin
-          centre = centre + 1'b1;
-        end else if (twice < -energy && centre > DISTANCE_W'(-CENTRE_MAX)) begin
-          centre = centre - 1'b1;
-        end
-        row_centre_q[out_pol] <= centre;
-      end
+      row_centre_q <= row_centre_next;
     end
   end
 
