@@ -36,11 +36,12 @@ module kd_adapt_error
     end
   end
 
-  kd_known_t [STAGE_ERROR-1:12][NPOL-1:0][BLOCK-1:0] known_q;
+  // The symbol slices take the known symbols on from stage 34.
+  kd_known_t [33:12][NPOL-1:0][BLOCK-1:0] known_q;
 
   always_ff @(posedge clk) begin
     known_q[12] <= known_s11;
-    for (int stage = 13; stage < STAGE_ERROR; stage++) begin
+    for (int stage = 13; stage <= 33; stage++) begin
       known_q[stage] <= known_q[stage-1];
     end
   end
@@ -110,8 +111,7 @@ module kd_adapt_error
           .mode_s34       (word_mode_q[34].mode),
           .qam16_s34      (word_mode_q[34].qam16),
           .mode_s36       (word_mode_q[36].mode),
-          .known_s34      (known_q[34][pol][lane]),
-          .known_s36      (known_q[36][pol][lane].known),
+          .known_s33      (known_q[33][pol][lane]),
           .pilot_turn_s36 (pilot_turn_s36[pol]),
           .term_u_s34     (term_u_s34[pol][lane]),
           .term_v_s34     (term_v_s34[pol][lane]),
@@ -123,7 +123,7 @@ module kd_adapt_error
         .clk           (clk),
         .term_u_s34    (term_u_s34[pol]),
         .term_v_s34    (term_v_s34[pol]),
-        .pilot_s36     (word_mode_q[36].mode == ADAPT_PILOT),
+        .pilot_s35     (word_mode_q[35].mode == ADAPT_PILOT),
         .pilot_turn_s36(pilot_turn_s36[pol])
     );
   end

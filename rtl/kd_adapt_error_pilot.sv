@@ -6,7 +6,7 @@ module kd_adapt_error_pilot
     input  logic                           clk,
     input  logic signed [PILOT_TERM_W-1:0] term_u_s34    [BLOCK],
     input  logic signed [PILOT_TERM_W-1:0] term_v_s34    [BLOCK],
-    input  logic                           pilot_s36,
+    input  logic                           pilot_s35,
     output logic        [             1:0] pilot_turn_s36
 );
 
@@ -31,8 +31,10 @@ module kd_adapt_error_pilot
   // STAGE 35: BLOCK SUMS
   logic signed [SUM_W-1:0] pilot_u_s36;
   logic signed [SUM_W-1:0] pilot_v_s36;
+  logic                    pilot_s36;
 
   always_ff @(posedge clk) begin
+    pilot_s36 <= pilot_s35;
     pilot_u_s36 <= SUM_W'(pilot_u_s35[0]) + SUM_W'(pilot_u_s35[1]) + SUM_W'(pilot_u_s35[2])
         + SUM_W'(pilot_u_s35[3]);
     pilot_v_s36 <= SUM_W'(pilot_v_s35[0]) + SUM_W'(pilot_v_s35[1]) + SUM_W'(pilot_v_s35[2])

@@ -13,8 +13,7 @@ module kd_adapt_error_symbol
     input  kd_adapt_mode_e                    mode_s34,
     input  logic                              qam16_s34,
     input  kd_adapt_mode_e                    mode_s36,
-    input  kd_known_t                         known_s34,
-    input  logic                              known_s36,        // known flag only
+    input  kd_known_t                         known_s33,
     input  logic           [             1:0] pilot_turn_s36,
     output logic signed    [PILOT_TERM_W-1:0] term_u_s34,
     output logic signed    [PILOT_TERM_W-1:0] term_v_s34,
@@ -82,6 +81,8 @@ module kd_adapt_error_symbol
   endfunction
 
   // STAGE 31: CARRIER PHASE AND TABLE LOOKUP, SQUARES
+  kd_known_t                  known_s34;
+  logic                       known_flag_q      [35:36];
   logic        [         1:0] quadrant_q        [32:34];
   logic signed [  COEF_W-1:0] cos_q             [32:35];
   logic signed [  COEF_W-1:0] cos_sin_s32;
@@ -175,6 +176,7 @@ module kd_adapt_error_symbol
     sin_q[34]      <= sin_q[33];
     quadrant_q[34] <= quadrant_q[33];
     symbol_q[34]   <= symbol_q[33];
+    known_s34      <= known_s33;
   end
 
   // STAGE 34: DECISION IN THE CARRIER FRAME, KNOWN-SYMBOL TERMS, CMA PRODUCT
@@ -222,6 +224,7 @@ module kd_adapt_error_symbol
     cos_q[35]    <= cos_q[34];
     sin_q[35]    <= sin_q[34];
     symbol_q[35] <= symbol_q[34];
+    known_flag_q[35] <= known_s34.known;
   end
 
   // u and v are (Re c + Im c) / 2 and (Re c - Im c) / 2 of c = z conj(known).
@@ -263,6 +266,7 @@ module kd_adapt_error_symbol
     cma_error_s36.re <= clamp_error(32'(cma_re_s35 + 256) >>> 9);
     cma_error_s36.im <= clamp_error(32'(cma_im_s35 + 256) >>> 9);
     symbol_q[36] <= symbol_q[35];
+    known_flag_q[36] <= known_flag_q[35];
   end
 
   // STAGE 36: QUARTER TURN OF THE KNOWN SYMBOLS, ERROR
@@ -295,7 +299,7 @@ module kd_adapt_error_symbol
 
     if (mode_s36 == ADAPT_CMA || mode_s36 == ADAPT_RDE) begin
       error_s37 <= cma_error_s36;
-    end else if (mode_s36 == ADAPT_PILOT && !known_s36) begin
+    end else if (mode_s36 == ADAPT_PILOT && !known_flag_q[36]) begin
       error_s37 <= '0;
     end else begin
       error_s37.re <= clamp_error(32'(lms_re));
