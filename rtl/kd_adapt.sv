@@ -241,16 +241,15 @@ module kd_adapt
       .error_s37      (error_s37)
   );
 
-  // GRADIENT AND STEP
-  kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] delta_s43;
+  // GRADIENT
+  kd_grad_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] gradient_s42;
 
   kd_adapt_gradient u_gradient (
-      .clk       (clk),
-      .window_s37(window_s37),
-      .align_s37 (align_q[STAGE_ERROR]),
-      .error_s37 (error_s37),
-      .mu_s42    (ctl_q[STAGE_GRADIENT].mu),
-      .delta_s43 (delta_s43)
+      .clk         (clk),
+      .window_s37  (window_s37),
+      .align_s37   (align_q[STAGE_ERROR]),
+      .error_s37   (error_s37),
+      .gradient_s42(gradient_s42)
   );
 
   // SINGULARITY REQUESTS
@@ -311,8 +310,9 @@ module kd_adapt
       .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
       .seq_reload          (ctrl_all_seq.reacquire),
       .update_s43          (ctl_q[STAGE_UPDATE].run),
-      .update_delta_s43    (delta_s43),
-      .update_leak_s43     (ctl_q[STAGE_UPDATE].leak),
+      .update_gradient_s42 (gradient_s42),
+      .update_mu_s42       (ctl_q[STAGE_GRADIENT].mu),
+      .update_leak_s42     (ctl_q[STAGE_GRADIENT].leak),
       .reinit_take         (reinit_take),
       .reinit_offset       (mirror_offset),
       .adapt_ctrl_tap_rdata(adapt_ctrl_tap_rdata),

@@ -3,10 +3,10 @@ module kd_adapt_gradient_sample
   import kd_pkg::*;
   import kd_adapt_pkg::*;
 #(
-    parameter int INDEX = 0
+    localparam int CHOICES = 2 * ALIGN_MAX + 1  // window samples for offsets +2 down to -2
 ) (
     input  logic                      clk,
-    input  kd_smp_t     [ WINDOW-1:0] window_s37,
+    input  kd_smp_t     [CHOICES-1:0] window_s37,
     input  logic signed [ALIGN_W-1:0] align_s37,
     output logic signed [  SMP_W-1:0] sample_re_s38,
     output logic signed [    SMP_W:0] sample_sum_s38,  // re + im
@@ -17,11 +17,11 @@ module kd_adapt_gradient_sample
 
   always_comb begin
     case (align_s37)
-      ALIGN_W'(-2): sample = window_s37[INDEX+8];
-      ALIGN_W'(-1): sample = window_s37[INDEX+6];
-      ALIGN_W'(1):  sample = window_s37[INDEX+2];
-      ALIGN_W'(2):  sample = window_s37[INDEX];
-      default:      sample = window_s37[INDEX+4];
+      ALIGN_W'(-2): sample = window_s37[4];
+      ALIGN_W'(-1): sample = window_s37[3];
+      ALIGN_W'(1):  sample = window_s37[1];
+      ALIGN_W'(2):  sample = window_s37[0];
+      default:      sample = window_s37[2];
     endcase
   end
 

@@ -11,8 +11,9 @@ module kd_adapt_tap_store
     input  logic                                             ctrl_adapt_tap_load,
     input  logic                                             seq_reload,
     input  logic                                             update_s43,
-    input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   update_delta_s43,
-    input  logic        [ SHIFT_W-1:0]                       update_leak_s43,
+    input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   update_gradient_s42,
+    input  logic        [ SHIFT_W-1:0]                       update_mu_s42,
+    input  logic        [ SHIFT_W-1:0]                       update_leak_s42,
     input  logic                                             reinit_take,
     input  logic signed [OFFSET_W-1:0]                       reinit_offset,
     output kd_tap_t                                          adapt_ctrl_tap_rdata,
@@ -29,7 +30,6 @@ module kd_adapt_tap_store
   /* verilator lint_on UNUSEDSIGNAL */
   kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] taps;
   logic    [NPOL-1:0][NPOL-1:0][NTAP-1:0] clamp_flags;
-  kd_acc_t [    NPOL-1:0][NTAP-1:0]       mirror_row;
   logic                                   load_any;
   logic                                   reinit_apply;
 
@@ -38,19 +38,23 @@ module kd_adapt_tap_store
   assign load_any     = ctrl_adapt_tap_load || seq_reload;
   assign reinit_apply = reinit_take && !load_any;
 
-  // MIRROR
+  // MIRROR SOURCES
   // w_yy(t) = conj(w_xx(m)) and w_yx(t) = -conj(w_xy(m)) with m = 14 + 2n - t, so each Y-row
-  // tap comes from the X-row tap of the other input pol.
+  // tap reads the X-row tap of the other input pol. Entry k holds the source for n = k as a
+  // signed offset, or zero where m falls outside the row.
+  kd_tap_t [NPOL-1:0][NTAP-1:0][(1 << OFFSET_W)-1:0] mirror_source;
+
   for (genvar in_pol = 0; in_pol < NPOL; in_pol++) begin : g_mirror
     for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
-      kd_adapt_mirror #(
-          .TAP      (tap),
-          .NEGATE_RE(in_pol == 0)
-      ) u_mirror (
-          .source_row(taps[0][NPOL-1-in_pol]),
-          .offset    (reinit_offset),
-          .mirrored  (mirror_row[in_pol][tap])
-      );
+      for (genvar entry = 0; entry < (1 << OFFSET_W); entry++) begin : g_entry
+        localparam int OFFSET = (entry < (1 << (OFFSET_W - 1))) ? entry : entry - (1 << OFFSET_W);
+        localparam int SOURCE = 2 * CENTRE + 2 * OFFSET - tap;
+        if (SOURCE >= 0 && SOURCE < NTAP) begin : g_inside
+          assign mirror_source[in_pol][tap][entry] = taps[0][NPOL-1-in_pol][SOURCE];
+        end else begin : g_outside
+          assign mirror_source[in_pol][tap][entry] = '0;
+        end
+      end
     end
   end
 
@@ -59,23 +63,28 @@ module kd_adapt_tap_store
     for (genvar in_pol = 0; in_pol < NPOL; in_pol++) begin : g_in
       for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
         kd_adapt_tap #(
-            .ADDRESS((out_pol * NPOL + in_pol) * NTAP + tap),
-            .SPIKE  (out_pol == in_pol && tap == CENTRE)
+            .SPIKE (out_pol == in_pol && tap == CENTRE),
+            .MIRROR(out_pol != 0)
         ) u_tap (
-            .clk         (clk),
-            .rst_n       (rst_n),
-            .tap_write   (ctrl_adapt_tap_write),
-            .tap_addr    (ctrl_adapt_tap_addr),
-            .tap_wdata   (ctrl_adapt_tap_wdata),
-            .load        (load_any),
-            .reinit      (reinit_apply && out_pol != 0),
-            .reinit_value(mirror_row[in_pol][tap]),
-            .update      (update_s43),
-            .delta       (update_delta_s43[out_pol][in_pol][tap]),
-            .leak        (update_leak_s43),
-            .acc_q       (acc_q[out_pol][in_pol][tap]),
-            .tap         (taps[out_pol][in_pol][tap]),
-            .clamped     (clamp_flags[out_pol][in_pol][tap])
+            .clk             (clk),
+            .rst_n           (rst_n),
+            .tap_address     (6'((out_pol * NPOL + in_pol) * NTAP + tap)),
+            .tap_write       (ctrl_adapt_tap_write),
+            .tap_addr        (ctrl_adapt_tap_addr),
+            .tap_wdata       (ctrl_adapt_tap_wdata),
+            .tap_load        (ctrl_adapt_tap_load),
+            .reload          (seq_reload),
+            .reinit          (reinit_take),
+            .reinit_source   (mirror_source[in_pol][tap]),
+            .reinit_offset   (reinit_offset),
+            .reinit_negate_re(in_pol == 0),
+            .update          (update_s43),
+            .gradient_s42    (update_gradient_s42[out_pol][in_pol][tap]),
+            .mu_s42          (update_mu_s42),
+            .leak_s42        (update_leak_s42),
+            .acc_q           (acc_q[out_pol][in_pol][tap]),
+            .tap             (taps[out_pol][in_pol][tap]),
+            .clamped         (clamp_flags[out_pol][in_pol][tap])
         );
       end
     end
