@@ -256,6 +256,7 @@ module kd_adapt
   logic same_pol_q;
   logic same_pol_last_q;
   logic frame_request;
+  logic singular_s16;
   logic singular_request;
   logic reinit_take;
   logic restart;
@@ -269,13 +270,15 @@ module kd_adapt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      same_pol_q      <= 1'b0;
-      same_pol_last_q <= 1'b0;
-      holdoff_q       <= '0;
-      measure_s10     <= 1'b0;
+      same_pol_q       <= 1'b0;
+      same_pol_last_q  <= 1'b0;
+      singular_request <= 1'b0;
+      holdoff_q        <= '0;
+      measure_s10      <= 1'b0;
     end else begin
-      same_pol_q      <= frame_adapt_same_pol && !ctrl_all_seq.reacquire;
-      same_pol_last_q <= same_pol_q && !ctrl_all_seq.reacquire;
+      same_pol_q       <= frame_adapt_same_pol && !ctrl_all_seq.reacquire;
+      same_pol_last_q  <= same_pol_q && !ctrl_all_seq.reacquire;
+      singular_request <= singular_s16 && !restart;
       if (ctrl_all_seq.reacquire) begin
         holdoff_q <= '0;
       end else if (reinit_take) begin
@@ -289,12 +292,12 @@ module kd_adapt
   end
 
   kd_adapt_singular u_singular (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .symbol_s10      (symbol_s10),
-      .measure_s10     (measure_s10),
-      .restart         (restart),
-      .singular_request(singular_request)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .symbol_s10  (symbol_s10),
+      .measure_s10 (measure_s10),
+      .restart     (restart),
+      .singular_s16(singular_s16)
   );
 
   // TAP STORE

@@ -8,7 +8,7 @@ module kd_adapt_singular
     input  kd_sym_t     [NPOL-1:0][BLOCK-1:0]       symbol_s10,
     input  logic                                    measure_s10,
     input  logic                                    restart,
-    output logic                                    singular_request
+    output logic                                    singular_s16  // request before the restart
 );
 
   localparam int PRODUCT_W = 2 * (SYM_W - 4) + 1;
@@ -149,15 +149,17 @@ module kd_adapt_singular
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      final_valid_s15  <= 1'b0;
-      final_valid_s16  <= 1'b0;
-      singular_request <= 1'b0;
+      final_valid_s15 <= 1'b0;
+      final_valid_s16 <= 1'b0;
     end else begin
       final_valid_s15 <= final_valid_s14 && !restart;
       final_valid_s16 <= final_valid_s15 && !restart;
-      singular_request <= final_valid_s16 && !restart && energy_ok_s16
-          && correlation_s16 >= (SQUARE_W + 2)'(energy_product_s16);
     end
   end
+
+  // The request register sits with the reinit logic in the parent, so that the restart of its
+  // own cycle does not run through this module from input to output.
+  assign singular_s16 = final_valid_s16 && energy_ok_s16
+      && correlation_s16 >= (SQUARE_W + 2)'(energy_product_s16);
 
 endmodule
