@@ -391,12 +391,13 @@ element, so no variable part-select spans the word.
      - aligner offset and pre-adds of one row sample (``L + 37``)
    * - ``kd_adapt_gradient_tap``
      - 60
-     - three multiplies, adder tree and step shift of one tap (``L + 38`` to ``L + 42``)
+     - three multiplies and adder tree of one tap (``L + 38`` to ``L + 41``)
    * - ``kd_adapt_tap_store``, ``kd_adapt_tap``
      - 1, 60
-     - accumulator, shadow, leak, step and clamp of one tap (``L + 43``)
+     - step shift and leak part of one tap (``L + 42``), its accumulator, shadow, step and clamp
+       (``L + 43``)
    * - ``kd_adapt_mirror``
-     - 30
+     - 30, one in each Y-row tap
      - mirror select of one Y-row tap for a reinit
    * - ``kd_adapt_tap_read``
      - 1
@@ -407,6 +408,27 @@ element, so no variable part-select spans the word.
    * - ``kd_adapt_singular``, ``kd_adapt_singular_symbol``
      - 1, 16
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
+
+A slice that repeats per tap, sample or lane gets its position as wiring or as a constant input
+(the tap address, the tap offset from the centre), never as a parameter. Every copy then has the
+same body, and ``make synth`` maps and times it once. Only the reset value and the mirror of the
+Y row split ``kd_adapt_tap`` into four bodies.
+
+``make synth`` gives each side of a cut between two modules half the period, so no logic may run
+from an input of a module to one of its outputs, and logic from an input must finish in half a
+period. The registers therefore sit in the module that holds the logic after them:
+
+- ``kd_adapt_tap`` takes the step shift of the gradient and the leak part ``acc >>> lambda`` of
+  the next update in ``L + 42``. The leak part is taken from the value the accumulator will hold
+  in ``L + 43``, so the update and its clamp flag start from registers of the tap.
+- ``kd_adapt_cog_tap`` registers its row distances from the centres the rows will hold in the
+  next cycle, so its weights start from its own registers.
+- ``kd_adapt_error_symbol`` holds the known-symbol flags from ``L + 34`` on, and
+  ``kd_adapt_error_pilot`` its pilot-mode flag for ``L + 36``.
+- The singularity request is registered in ``kd_adapt``, next to the reinit decision that
+  restarts the measure in the same cycle.
+
+None of these moves changes a value or a cycle at the ports.
 
 The split changed no register and no stage, so the ports behave exactly as in the flat form. On
 the split form the unit test of ``make unit`` (with its bound checker) compares every cycle with
