@@ -114,25 +114,6 @@ module kd_adapt_tap
   assign load         = tap_load || reload;
   assign reinit_apply = MIRROR && reinit;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_q <= RESET_TAP;
-      acc_q    <= widen(RESET_TAP);
-    end else begin
-      if (tap_write && tap_addr == tap_address) begin
-        shadow_q <= tap_wdata;
-      end
-
-      if (load) begin
-        acc_q <= widen(shadow_q);
-      end else if (reinit_apply) begin
-        acc_q <= reinit_value;
-      end else if (update) begin
-        acc_q <= stepped;
-      end
-    end
-  end
-
   kd_acc_t acc_next;
 
   always_comb begin
@@ -143,6 +124,21 @@ module kd_adapt_tap
       acc_next = reinit_value;
     end else if (update) begin
       acc_next = stepped;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= RESET_TAP;
+      acc_q    <= widen(RESET_TAP);
+    end else begin
+      if (tap_write && tap_addr == tap_address) begin
+        shadow_q <= tap_wdata;
+      end
+
+      if (load || reinit_apply || update) begin
+        acc_q <= acc_next;
+      end
     end
   end
 
