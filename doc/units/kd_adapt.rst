@@ -409,10 +409,11 @@ element, so no variable part-select spans the word.
      - 1, 16
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
 
-A slice that repeats per tap, sample or lane gets its position as wiring or as a constant input
-(the tap address, the tap offset from the centre), never as a parameter. Every copy then has the
-same body, and ``make synth`` maps and times it once. Only the reset value and the mirror of the
-Y row split ``kd_adapt_tap`` into four bodies.
+The tap and gradient slices get their position as wiring or as a constant input (the tap
+address, the tap offset from the centre) rather than as a parameter. Every copy then has the same
+body, and ``make synth`` maps and times it once. Only the reset value and the mirror of the Y row
+split ``kd_adapt_tap`` into four bodies. The lane slices of ``kd_adapt_error_phase`` and
+``kd_adapt_known_lane`` still take their lane as a parameter, 16 bodies each.
 
 ``make synth`` gives each side of a cut between two modules half the period, so no logic may run
 from an input of a module to one of its outputs, and logic from an input must finish in half a
