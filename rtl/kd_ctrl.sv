@@ -82,6 +82,8 @@ module kd_ctrl
   kd_reg_kind_e                         apb_kind_q;
   logic                                 apb_tap_read;
   logic                                 apb_tap_read_q;
+  logic                                 apb_write_due;
+  kd_cmd_t                              apb_cmd_due;
   kd_cmd_t                              regs_cmd;
   logic                                 apb_regs_write;
   logic [                         15:0] apb_regs_addr;
@@ -116,15 +118,15 @@ module kd_ctrl
       .apb_kind_q                  (apb_kind_q),
       .apb_tap_read                (apb_tap_read),
       .apb_tap_read_q              (apb_tap_read_q),
+      .apb_write_due               (apb_write_due),
+      .apb_cmd_due                 (apb_cmd_due),
       .commit_apb_staging_locked   (staging_locked),
       .capture_apb_busy            (capture_busy),
       .commit_apb_tap_write_blocked(commit_apb_tap_write_blocked),
-      .apb_regs_write              (apb_regs_write),
       .apb_regs_addr               (apb_regs_addr),
       .apb_regs_wdata              (apb_regs_wdata),
       .apb_regs_read_load          (apb_regs_read_load),
       .regs_apb_rdata              (regs_apb_rdata),
-      .apb_cmd                     (regs_cmd),
       .ctrl_adapt_tap_write        (ctrl_adapt_tap_write),
       .ctrl_adapt_tap_addr         (ctrl_adapt_tap_addr),
       .ctrl_adapt_tap_wdata        (ctrl_adapt_tap_wdata),
@@ -150,6 +152,13 @@ module kd_ctrl
     end else begin
       apb_tap_read_q <= apb_tap_read;
     end
+  end
+
+  // The write strobe and the command word are not reset either, so that a write held in reset
+  // takes effect in the first clock after it. Every unit that they reach is in reset until then.
+  always_ff @(posedge clk) begin
+    apb_regs_write <= apb_write_due;
+    regs_cmd       <= apb_cmd_due;
   end
 
   // REGISTER FILE
@@ -294,7 +303,7 @@ module kd_ctrl
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_mode_16qam   (ctrl_all_cfg.mode_16qam),
-      .seq_converge_run (ctrl_all_seq.state == SEQ_CMA),
+      .seq_state        (ctrl_all_seq.state),
       .mimo_ctrl_data   (mimo_ctrl_data),
       .mimo_ctrl_clean  (mimo_ctrl_sb.valid && mimo_ctrl_sb.clean),
       .converge_seq_done(converge_seq_done)

@@ -18,11 +18,13 @@ module kd_ctrl_apb
     output logic [31:0] prdata,
     output logic        pslverr,
 
-    // Decode and tap read of the setup phase, registered by kd_ctrl for the access phase
+    // Decode, tap read and writes of the setup phase, registered by kd_ctrl for the access phase
     output kd_reg_kind_e apb_kind,
     input  kd_reg_kind_e apb_kind_q,
     output logic         apb_tap_read,
     input  logic         apb_tap_read_q,
+    output logic         apb_write_due,
+    output kd_cmd_t      apb_cmd_due,
 
     // Conditions that reject an access
     input logic commit_apb_staging_locked,
@@ -30,12 +32,10 @@ module kd_ctrl_apb
     input logic commit_apb_tap_write_blocked,
 
     // Register file
-    output logic        apb_regs_write,
     output logic [15:0] apb_regs_addr,
     output logic [31:0] apb_regs_wdata,
     output logic        apb_regs_read_load,
     input  logic [31:0] regs_apb_rdata,
-    output kd_cmd_t     apb_cmd,
 
     // Tap window
     output logic          ctrl_adapt_tap_write,
@@ -147,15 +147,20 @@ module kd_ctrl_apb
   end
 
   // REGISTER FILE
-  assign apb_regs_write = access && pwrite && !write_error
-                       && (kind_q == KIND_WO || kind_q == KIND_RW || kind_q == KIND_RW1C
-                           || kind_q == KIND_STAGED);
   assign apb_regs_addr = word_addr;
   assign apb_regs_wdata = pwdata;
   assign apb_regs_read_load = psel;
 
-  // COMMAND PULSES
-  assign apb_cmd = (apb_regs_write && word_addr == ADDR_CMD) ? pwdata[5:0] : '0;
+  // WRITES AND COMMAND PULSES
+  // A write is decoded in the clock before its access clock, which is the setup phase or a clock
+  // of an access held in reset, and kd_ctrl registers it. The register file and the commands are
+  // then driven from flops in the access clock, because a path from a unit flop through this
+  // decode to another unit would have no timing budget. A write to a staging register while the
+  // staging set is locked is refused in kd_ctrl_regs, which sees the lock of the access clock.
+  assign apb_write_due = psel && (!penable || !rst_n) && pwrite && pstrb == 4'hF
+                      && (kind == KIND_WO || kind == KIND_RW || kind == KIND_RW1C
+                          || kind == KIND_STAGED);
+  assign apb_cmd_due = (apb_write_due && word_addr == ADDR_CMD) ? pwdata[5:0] : '0;
 
   // TAP WINDOW
   assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind_q == KIND_TAP;

@@ -6,7 +6,7 @@ module kd_ctrl_converge
     input logic rst_n,
 
     input logic                      cfg_mode_16qam,
-    input logic                      seq_converge_run,  // high in CMA, low clears the test
+    input kd_seq_state_e             seq_state,
     input kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data,
     input logic                      mimo_ctrl_clean,
 
@@ -48,6 +48,9 @@ module kd_ctrl_converge
   mag_t [NPOL-1:0][LANES-1:0] re_s1;
   mag_t [NPOL-1:0][LANES-1:0] im_s1;
   logic [              4:1] clean_q;
+  logic                     seq_converge_run;  // high in CMA, low clears the test
+
+  assign seq_converge_run = seq_state == SEQ_CMA;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin

@@ -60,11 +60,11 @@ module kd_ctrl_regs
   logic [31:0] rdata_q;
 
   // STAGING REGISTERS
-  // Writes while the staging set is locked are refused by the front end.
+  // The front end answers a write while the staging set is locked with PSLVERR from the same lock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staging_q <= CFG_RESET;
-    end else if (apb_regs_write) begin
+    end else if (apb_regs_write && !staging_locked) begin
       case (apb_regs_addr)
         ADDR_MODE: begin
           staging_q.mode_16qam       <= apb_regs_wdata[0];

@@ -57,11 +57,22 @@ the first clock after it. A transfer without a setup phase breaks
 APB4 and is not served correctly.
 
 PREADY, PSLVERR and the gating of PRDATA depend on PSEL, PENABLE, PWRITE and PSTRB of the
-access clock, and so do the write strobes, the tap window writes and the command pulses. These
-few gates sit in ``kd_ctrl_apb``, which holds no flop (its two flops, the access type and the
-tap read of the setup phase, are in ``kd_ctrl``). Synthesis therefore inlines it into kd_ctrl
-and times these paths from the block ports, instead of cutting them at a module boundary where
+access clock, and so do the tap window writes. These few gates sit in ``kd_ctrl_apb``, which
+holds no flop (its flops are in ``kd_ctrl``). Synthesis therefore inlines it into kd_ctrl and
+times these paths from the block ports, instead of cutting them at a module boundary where
 they would get no budget.
+
+The register file write strobe and the command pulses come from flops. A write to a
+writable register with PSTRB = 4'hF is decoded in the clock before its access clock, which
+is the setup phase or a clock of an access phase held in reset, and registered together with
+the command bits of PWDATA. In the access clock both flops drive the register file and the
+command inputs of the commit, capture, counters and sequencer directly, so the effect is in
+the same clock as before. Decoding in the access clock would put the staging lock from
+``kd_ctrl_commit`` through the decode into the other modules, a path between two module
+boundaries with no budget. The staging lock is therefore applied inside ``kd_ctrl_regs``,
+which refuses a staging write in the clock that the front end answers it with PSLVERR. The two
+flops are not reset, for the same reason as the decode flops, and every module they reach is
+held in reset while they can be set.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
 both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
