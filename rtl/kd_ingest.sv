@@ -80,7 +80,7 @@ module kd_ingest
   // Each field changes when the marker word reaches the stage that uses it, so every word is
   // processed under one configuration. The enables are copied a stage early and the AGC target
   // and shift two stages early, because the slices register them again.
-  coef_t [NLANE-1:0][2*SKEW_SIDE:0] cfg_coef_s2;
+  coef_t [NLANE-1:0][2*SKEW_SIDE:0] cfg_coef_s1;
   logic                             cfg_dc_enable_s3;
   logic                             cfg_agc_enable_s4;
   logic                             cfg_iq_enable_s6;
@@ -96,13 +96,17 @@ module kd_ingest
     return value + SKEW_RANGE;
   endfunction
 
+  // The interpolator taps are registered in each lane, next to the slices that they fan out to.
+  always_comb begin
+    for (int lane = 0; lane < NLANE; lane++) begin
+      for (int tap = 0; tap < SKEW_TAPS; tap++) begin
+        cfg_coef_s1[lane][tap] = SKEW_COEF[skew_row(cfg_active.iq_skew[lane])][tap];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int lane = 0; lane < NLANE; lane++) begin
-        for (int tap = 0; tap < SKEW_TAPS; tap++) begin
-          cfg_coef_s2[lane][tap] <= SKEW_COEF[SKEW_RANGE][tap];
-        end
-      end
       cfg_dc_enable_s3     <= INGEST_CFG_RESET.dc_enable;
       cfg_agc_enable_s4    <= INGEST_CFG_RESET.agc_enable;
       cfg_iq_enable_s6     <= INGEST_CFG_RESET.iq_enable;
@@ -111,13 +115,6 @@ module kd_ingest
       cfg_agc_target_s11   <= INGEST_CFG_RESET.agc_target;
       cfg_agc_shift_s11    <= INGEST_CFG_RESET.agc_shift;
     end else begin
-      if (ingest_sb_q[1].commit) begin
-        for (int lane = 0; lane < NLANE; lane++) begin
-          for (int tap = 0; tap < SKEW_TAPS; tap++) begin
-            cfg_coef_s2[lane][tap] <= SKEW_COEF[skew_row(cfg_active.iq_skew[lane])][tap];
-          end
-        end
-      end
       if (ingest_sb_q[2].commit) cfg_dc_enable_s3 <= cfg_active.dc_enable;
       if (ingest_sb_q[3].commit) cfg_agc_enable_s4 <= cfg_active.agc_enable;
       if (ingest_sb_q[5].commit) cfg_iq_enable_s6 <= cfg_active.iq_enable;
@@ -216,7 +213,8 @@ module kd_ingest
         .ingest_prev_s1       (ingest_prev_s1[lane]),
         .ingest_commit_s0     (adc_ingest_sb.commit),
         .cfg_deskew           (ctrl_all_cfg.deskew[lane]),
-        .cfg_coef             (cfg_coef_s2[lane]),
+        .ingest_commit_s1     (ingest_sb_q[1].commit),
+        .cfg_coef             (cfg_coef_s1[lane]),
         .cfg_dc_enable        (cfg_dc_enable_s3),
         .cfg_agc_enable       (cfg_agc_enable_s4),
         .cfg_agc_target       (cfg_agc_target_s11),

@@ -2,6 +2,7 @@
 module kd_ingest_lane
   import kd_pkg::*;
   import kd_ingest_pkg::*;
+  import kd_ingest_skew_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -10,8 +11,9 @@ module kd_ingest_lane
     input kd_adc_t [HISTORY-1:0] ingest_prev_s1,  // end of the word before
 
     input logic                  ingest_commit_s0,
+    input logic                  ingest_commit_s1,
     input logic  [          4:0] cfg_deskew,      // pending word, taken with the marker
-    input coef_t [2*SKEW_SIDE:0] cfg_coef,        // word in stage 2
+    input coef_t [2*SKEW_SIDE:0] cfg_coef,        // active word, taken with the marker in stage 1
     input logic                  cfg_dc_enable,   // word in stage 3
     input logic                  cfg_agc_enable,  // word in stage 4
     input logic  [         15:0] cfg_agc_target,  // word in stage 11
@@ -77,6 +79,20 @@ module kd_ingest_lane
     );
   end
 
+  // INTERPOLATOR TAPS
+  // The taps are registered here, so their fan-out to the S slices starts at flops of the lane.
+  coef_t [TAPS-1:0] cfg_coef_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        cfg_coef_s2[tap] <= SKEW_COEF[SKEW_RANGE][tap];
+      end
+    end else if (ingest_commit_s1) begin
+      cfg_coef_s2 <= cfg_coef;
+    end
+  end
+
   // STAGES 3 TO 8: SAMPLE SLICES
   dc_acc_t                               dc_acc;
   gain_acc_t                             gain_acc;
@@ -90,7 +106,7 @@ module kd_ingest_lane
     kd_ingest_sample u_sample (
         .clk             (clk),
         .sample_window_s2(ingest_window_s2[n+:TAPS]),
-        .sample_coef_s2  (cfg_coef),
+        .sample_coef_s2  (cfg_coef_s2),
         .sample_dc_s4    (ingest_dc_s4),
         .sample_gain_s5  (gain_used_s5),
         .sample_level_s5 (ingest_level_s5[n]),

@@ -253,6 +253,8 @@ logic sits between a configuration input and a register or a slice port:
 
 * Each lane keeps its DESKEW as the multiplexer select, clamped when it is loaded with the
   marker. The unit's active copy has no DESKEW field.
+* Each lane registers its five interpolator taps, looked up from the active IQSKEW, when the
+  marker is in stage 1, so their fan-out to the S sample slices starts at flops of the lane.
 * Each lane registers ``S * AGC.TARGET`` and AGC.SHIFT from a stage 11 copy, and the error of
   the word power against the target in stage 13, so the gain update starts at registers.
 * The DC and gain in use in each lane, and the ``rho`` in use in each polarization, are
@@ -387,10 +389,17 @@ no failing register path.
      - +507 ps and more
 
 Four paths run from a module input straight to an output. In ``kd_ingest_lane`` the interpolator
-taps go to the sample slices through three fanout buffers (-218 ps). The other three are wires
+taps went to the sample slices through three fanout buffers (-218 ps). The other three are wires
 with no cell (-95 ps each), from a lane to the I/Q slice in ``kd_ingest``, from a sample to its
 I/Q sample slice in ``kd_ingest_iq`` and from a sample to its monitor slice in
 ``kd_ingest_monitor``. We left them as they are.
+
+The taps are now registered in the lane (see Configuration). ``make synth UNITS=kd_ingest_lane``
+on the lane alone gives 595,643 cells, +224 ps in ``kd_ingest_sample`` and +521 ps in the lane,
+in 68 s at 0.74 GB. Its one path from a module input straight to an output is a window sample of
+a ``kd_ingest_deskew`` slice to the five sample slices that read it, through one BUFx2 that the
+timing run inserts on the wire (-131 ps). We count that buffer as part of the wire and not as
+logic. The unit has not been run again with the new lane.
 
 The same flow on the unit before the register moves under Configuration gave 3,534,330 cells. The
 path from the AGC.TARGET input through the target product, the error, the shift and the clamp to
