@@ -651,12 +651,17 @@ from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HO
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
-     - proved, 43 s
+     - proved, 20 s
 
 The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
-the master keeps the APB4 phase order, with a setup phase before every access phase. The
+the master keeps the APB4 phase order, with a setup phase before every access phase and an
+access phase after every setup phase, also when the setup phase falls in the last reset clock
+or the access phase is held across a reset. The design needs the second half, because it
+registers writes and commands in the clock before the access. Without it the proof found a
+setup phase in the last reset clock that was never followed by its access and still wrote the
+staging set. The
 capture RAM and the convergence test are black boxes with free outputs, which keeps the model
 small and covers every value they could return. The property that PRDATA is zero outside a
 completed read fails within two steps when the read gating drops PWRITE, so the proof does

@@ -48,24 +48,23 @@ module kd_ctrl_commit_props
       in_flight_q <= 1'b0;
       locked_q    <= 1'b0;
       marker_q    <= 1'b0;
-      wait_q      <= 1'b0;
-      setup_q     <= 1'b0;
     end else begin
       checking_q  <= 1'b1;
       in_flight_q <= ctrl_ingest_commit || (in_flight_q && !demap_ctrl_commit_done);
       locked_q    <= staging_locked;
       marker_q    <= ctrl_ingest_commit;
-      wait_q      <= access && !pready;
-      setup_q     <= psel && !penable;
     end
   end
 
-  // Not reset, because a setup phase may fall in the last reset clock.
+  // Not reset, because a setup phase may fall in the last reset clock and an access phase may
+  // be held across a reset. The master continues either one after the release.
   logic        select_q;
   logic [15:0] select_addr_q;
   logic        select_write_q;
 
   always_ff @(posedge clk) begin
+    wait_q         <= access && !pready;
+    setup_q        <= psel && !penable;
     select_q       <= psel;
     select_addr_q  <= paddr;
     select_write_q <= pwrite;
