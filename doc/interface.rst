@@ -93,6 +93,9 @@ While the synchronized reset is asserted:
 - ``pready`` is low. An APB transfer that is in its access phase while the synchronized reset is
   asserted is held with wait states and completes in the first cycle after the release, with its
   normal effect. An access in the first cycle after the release completes with zero wait states.
+  The requester must follow every setup phase with its access phase, as APB4 requires, including
+  a setup phase in the last reset cycle, because a write takes effect in the cycle after its
+  setup phase.
 - ``clkctl_word`` is zero.
 
 After the release the first output beat that carries data is the one for the first accepted

@@ -54,7 +54,8 @@ the read select, because the commit, capture and sequencer next-state logic sits
 modules and the chain through two modules and the select would not be timed whole. The two
 flops are not reset, so that a setup phase in the last reset clock still serves an access in
 the first clock after it. A transfer without a setup phase breaks
-APB4 and is not served correctly.
+APB4 and is not served correctly. So does a setup phase without its access phase, because a
+write is decoded in its setup phase and takes effect in the next clock.
 
 PREADY, PSLVERR and the gating of PRDATA depend on PSEL, PENABLE, PWRITE and PSTRB of the
 access clock, and so do the tap window writes. These few gates sit in ``kd_ctrl_apb``, which
@@ -596,6 +597,43 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
      - 14, 14
    * - LLR.SCALE
      - 0x0100 (1.0)
+
+Synthesis and timing
+--------------------
+
+``make synth UNITS=kd_ctrl`` (P = 128, slow corner, before placement) gives 52,661 cells and no
+failing register path. The worst register path is +576 ps in ``kd_ctrl_seq``. It ran in 77 s
+at a peak of 0.84 GB.
+
+Every path between two submodule ports that crosses the kd_ctrl glue is a wire with no cell
+(-106 ps at worst, the sequencer state and MODE_16QAM to two modules each). The worst path from
+a module input straight to an output is -139 ps in ``kd_ctrl_counters``, where ``counter_clear``
+reaches the 12 counters through one BUFx8 that the timing run puts on the wire. We count that
+buffer as part of the wire. Every path with logic left in kd_ctrl starts or ends at a block
+port, which gives it the port budget at that end. The worst of them are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - capture busy to PRDATA
+     - +190 ps
+   * - staging lock to ``ctrl_adapt_tap_write``
+     - +270 ps
+   * - tap write block to PSLVERR
+     - +280 ps
+   * - capture read data valid to PREADY
+     - +337 ps
+   * - PSEL and PWDATA to the tap window outputs
+     - +873 ps and more
+
+Before the write strobe and the command pulses were registered, the staging lock ran through
+the decode to the command inputs of the commit, capture, counter and sequencer modules and to
+the register file (-369 ps), and the sequencer state ran through the CMA compare to
+``kd_ctrl_converge`` (-171 ps), each between two submodule ports. The read path from PADDR to
+PRDATA has started at the decode and read word flops since those were added, so reads need no
+wait state.
 
 Verification
 ------------

@@ -154,7 +154,10 @@ run from a module input straight to an output, and each is a wire with no cell o
 the data input of ``kd_timing_farrow`` to its sample slices (-131 ps), the Farrow weight from the
 loop to the interpolator in ``kd_timing`` (-100 ps), the weights to ``loop_farrow_weight`` in
 ``kd_timing_loop``, a resampler slice output to the ``kd_timing_resamp`` output and a bin to a
-detector pair in ``kd_timing_ted`` (-95 ps each). The loop alone, run earlier through the same script with its own
+detector pair in ``kd_timing_ted`` (-95 ps each). The one cell on the Farrow path is a BUFx2
+that the timing run's gain buffering puts on the wire from an input sample to the five slices
+that read it. We count it as part of the wire and not as logic, so the path is left unregistered,
+which keeps the interpolator depth. The loop alone, run earlier through the same script with its own
 ports at 30 % of the period, had 5,834 cells and +684 ps from ``loop_ki_shift``.
 
 Configuration

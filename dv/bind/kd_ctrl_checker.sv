@@ -27,6 +27,7 @@ module kd_ctrl_checker
     input kd_cfg_t                               regs_staging,
     input logic                                  capture_busy,
     input kd_cmd_t                               regs_cmd,
+    input logic                                  apb_regs_write,
     input kd_irq_t                               irq_status,
     input kd_irq_t                               irq_mask,
     input logic    [NUM_COUNTERS-1:0][CNT_W-1:0] counters
@@ -102,6 +103,14 @@ module kd_ctrl_checker
 
   apb_tap_write_no_error :
   assert property (ctrl_adapt_tap_write |-> pready && !pslverr);
+
+  // Writes and commands are registered from the setup phase, so they must land on a completed
+  // write transfer.
+  apb_regs_write_on_completed_write :
+  assert property (apb_regs_write |-> access && pready && pwrite);
+
+  apb_command_on_completed_write :
+  assert property (regs_cmd != '0 |-> access && pready && pwrite && !pslverr);
 
   // COMMIT ATOMICITY
   commit_cfg_changes_at_launch :
