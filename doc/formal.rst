@@ -40,7 +40,7 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - abc pdr
      - unbounded
      - pass
-     - 43 s, with the capture RAM and the CMA convergence test black-boxed
+     - 20 s, with the capture RAM and the CMA convergence test black-boxed
    * - ``kd_ctrl_seq_prove``
      - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, CMA hold 3
      - abc pdr
@@ -112,8 +112,9 @@ note. It shows that ``ctrl_all_cfg`` changes only in the clock the marker is lau
 while the marker is in flight, and carries the staging value of the last COMMIT. It assumes that
 ``demap_ctrl_commit_done`` follows a launch and that the APB4 master keeps the phase order. The
 capture RAM and the CMA convergence test are black boxes with free outputs, and the master
-is assumed to precede every access phase with its setup phase. The concurrent form of the same
-rules is in ``kd_ctrl_checker``.
+is assumed to precede every access phase with its setup phase and to follow every setup phase
+with its access phase, also across a reset release. The concurrent form of the same rules is in
+``kd_ctrl_checker``.
 
 Sequencer progress
 ------------------
