@@ -54,14 +54,26 @@ the read select, because the commit, capture and sequencer next-state logic sits
 modules and the chain through two modules and the select would not be timed whole. The two
 flops are not reset, so that a setup phase in the last reset clock still serves an access in
 the first clock after it. A transfer without a setup phase breaks
-APB4 and is not served correctly.
+APB4 and is not served correctly. So does a setup phase without its access phase, because a
+write is decoded in its setup phase and takes effect in the next clock.
 
 PREADY, PSLVERR and the gating of PRDATA depend on PSEL, PENABLE, PWRITE and PSTRB of the
-access clock, and so do the write strobes, the tap window writes and the command pulses. These
-few gates sit in ``kd_ctrl_apb``, which holds no flop (its two flops, the access type and the
-tap read of the setup phase, are in ``kd_ctrl``). Synthesis therefore inlines it into kd_ctrl
-and times these paths from the block ports, instead of cutting them at a module boundary where
+access clock, and so do the tap window writes. These few gates sit in ``kd_ctrl_apb``, which
+holds no flop (its flops are in ``kd_ctrl``). Synthesis therefore inlines it into kd_ctrl and
+times these paths from the block ports, instead of cutting them at a module boundary where
 they would get no budget.
+
+The register file write strobe and the command pulses come from flops. A write to a
+writable register with PSTRB = 4'hF is decoded in the clock before its access clock, which
+is the setup phase or a clock of an access phase held in reset, and registered together with
+the command bits of PWDATA. In the access clock both flops drive the register file and the
+command inputs of the commit, capture, counters and sequencer directly, so the effect is in
+the same clock as before. Decoding in the access clock would put the staging lock from
+``kd_ctrl_commit`` through the decode into the other modules, a path between two module
+boundaries with no budget. The staging lock is therefore applied inside ``kd_ctrl_regs``,
+which refuses a staging write in the clock that the front end answers it with PSLVERR. The two
+flops are not reset, for the same reason as the decode flops, and every module they reach is
+held in reset while they can be set.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
 both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
@@ -586,6 +598,43 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
    * - LLR.SCALE
      - 0x0100 (1.0)
 
+Synthesis and timing
+--------------------
+
+``make synth UNITS=kd_ctrl`` (P = 128, slow corner, before placement) gives 52,661 cells and no
+failing register path. The worst register path is +576 ps in ``kd_ctrl_seq``. It ran in 77 s
+at a peak of 0.84 GB.
+
+Every path between two submodule ports that crosses the kd_ctrl glue is a wire with no cell
+(-106 ps at worst, the sequencer state and MODE_16QAM to two modules each). The worst path from
+a module input straight to an output is -139 ps in ``kd_ctrl_counters``, where ``counter_clear``
+reaches the 12 counters through one BUFx8 that the timing run puts on the wire. We count that
+buffer as part of the wire. Every path with logic left in kd_ctrl starts or ends at a block
+port, which gives it the port budget at that end. The worst of them are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - capture busy to PRDATA
+     - +190 ps
+   * - staging lock to ``ctrl_adapt_tap_write``
+     - +270 ps
+   * - tap write block to PSLVERR
+     - +280 ps
+   * - capture read data valid to PREADY
+     - +337 ps
+   * - PSEL and PWDATA to the tap window outputs
+     - +873 ps and more
+
+Before the write strobe and the command pulses were registered, the staging lock ran through
+the decode to the command inputs of the commit, capture, counter and sequencer modules and to
+the register file (-369 ps), and the sequencer state ran through the CMA compare to
+``kd_ctrl_converge`` (-171 ps), each between two submodule ports. The read path from PADDR to
+PRDATA has started at the decode and read word flops since those were added, so reads need no
+wait state.
+
 Verification
 ------------
 
@@ -640,12 +689,17 @@ from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HO
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
-     - proved, 43 s
+     - proved, 20 s
 
 The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
-the master keeps the APB4 phase order, with a setup phase before every access phase. The
+the master keeps the APB4 phase order, with a setup phase before every access phase and an
+access phase after every setup phase, also when the setup phase falls in the last reset clock
+or the access phase is held across a reset. The design needs the second half, because it
+registers writes and commands in the clock before the access. Without it the proof found a
+setup phase in the last reset clock that was never followed by its access and still wrote the
+staging set. The
 capture RAM and the convergence test are black boxes with free outputs, which keeps the model
 small and covers every value they could return. The property that PRDATA is zero outside a
 completed read fails within two steps when the read gating drops PWRITE, so the proof does
