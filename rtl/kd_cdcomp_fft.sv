@@ -10,8 +10,6 @@ module kd_cdcomp_fft
     output kd_cdcomp_data_t [N-1:0] fft_data_out
 );
 
-  localparam int TABLE_POINTS = 256;
-
   kd_cdcomp_data_t [NSTAGE:0][N-1:0] stage_data;  // input of each stage, the last one is the result
   kd_cdcomp_data_t [NSTAGE-1:0][N-1:0] butterfly_data;
 
@@ -66,20 +64,47 @@ module kd_cdcomp_fft
     end
 
     // Twiddles W_SIZE^(offset*leg) between stages
+    // The products take the magnitudes of the first-octant angle and the sum gives them the order
+    // and signs of the twiddle, so synthesis maps a few dozen bodies and not one per angle.
     if (stage < NSTAGE - 1) begin : g_twiddle
       for (genvar point = 0; point < N; point++) begin : g_point
         localparam int OFFSET = (point % SIZE) % STRIDE;
         localparam int LEG = (point % SIZE) / STRIDE;
-        localparam int INDEX = (OFFSET * LEG * (TABLE_POINTS / SIZE)) % TABLE_POINTS;
+        localparam int INDEX = (OFFSET * LEG * (TWIDDLE_POINTS / SIZE)) % TWIDDLE_POINTS;
 
-        kd_cdcomp_twiddle #(
-            .INDEX  (INDEX),
-            .INVERSE(INVERSE)
-        ) u_twiddle (
-            .clk             (clk),
-            .twiddle_data_in (butterfly_data[stage][point]),
-            .twiddle_data_out(stage_data[stage+1][point])
-        );
+        if (INDEX % TWIDDLE_QUARTER == 0) begin : g_rotate
+          kd_cdcomp_twiddle_rotate #(
+              .TURNS(twiddle_turns(INDEX, INVERSE))
+          ) u_rotate (
+              .clk            (clk),
+              .rotate_data_in (butterfly_data[stage][point]),
+              .rotate_data_out(stage_data[stage+1][point])
+          );
+        end else begin : g_multiply
+          kd_cdcomp_product_t product_sum_data;
+
+          if (!twiddle_matches(INDEX, INVERSE)) begin : g_table_check
+            $error("kd_cdcomp twiddle %0d is not a signed copy of its first-octant angle", INDEX);
+          end
+
+          kd_cdcomp_twiddle_product #(
+              .ANGLE(twiddle_angle(INDEX))
+          ) u_product (
+              .clk             (clk),
+              .product_data_in (butterfly_data[stage][point]),
+              .product_data_out(product_sum_data)
+          );
+
+          kd_cdcomp_twiddle_sum #(
+              .SWAP           (twiddle_swap(INDEX)),
+              .COSINE_NEGATIVE(twiddle_cosine(INDEX) < 0),
+              .SINE_NEGATIVE  (twiddle_sine(INDEX, INVERSE) < 0)
+          ) u_sum (
+              .clk         (clk),
+              .sum_data_in (product_sum_data),
+              .sum_data_out(stage_data[stage+1][point])
+          );
+        end
       end
     end else begin : g_last
       assign stage_data[stage+1] = butterfly_data[stage];

@@ -2,8 +2,8 @@ rtl/kd_pkg.sv
 rtl/kd_seq_pkg.sv
 rtl/kd_regs_pkg.sv
 rtl/kd_adapt_pkg.sv
-rtl/kd_cdcomp_pkg.sv
 rtl/kd_cdcomp_table_pkg.sv
+rtl/kd_cdcomp_pkg.sv
 rtl/kd_cpr_pkg.sv
 rtl/kd_cpr_table_pkg.sv
 rtl/kd_foe_table_pkg.sv
@@ -42,7 +42,9 @@ rtl/kd_cdcomp_coef_lookup.sv
 rtl/kd_cdcomp_fft.sv
 rtl/kd_cdcomp_keep.sv
 rtl/kd_cdcomp_scan.sv
-rtl/kd_cdcomp_twiddle.sv
+rtl/kd_cdcomp_twiddle_product.sv
+rtl/kd_cdcomp_twiddle_rotate.sv
+rtl/kd_cdcomp_twiddle_sum.sv
 rtl/kd_cpr.sv
 rtl/kd_cpr_argmin.sv
 rtl/kd_cpr_coarse.sv
