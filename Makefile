@@ -26,6 +26,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 UNIT_TESTS := \
 	kd_ingest:default \
 	kd_cdcomp:default \
+	kd_cdcomp_twiddle:default \
 	kd_timing:all \
 	kd_timing:low_snr \
 	kd_mimo:default \

@@ -102,6 +102,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests_carrier.svh" -match "Bits 
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/kd_tb_tests_seeds.svh" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_adapt/tb_kd_adapt.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_cdcomp/tb_kd_cdcomp.sv" -match "Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_cdcomp_twiddle/tb_kd_cdcomp_twiddle.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_cpr/tb_kd_cpr.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_ctrl/tb_kd_ctrl.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/kd_demap/tb_kd_demap.sv" -match "Bits of *"
