@@ -471,14 +471,35 @@ hold 32 different bodies. The lanes also share the CD and bias registers, and a 
 would cut the multiply and the three-operand phase add away from them. ``kd_cdcomp_scan`` is
 control and holds no repeated datapath.
 
+The transforms are built from slices too. The butterflies (``kd_cdcomp_bfly4`` and
+``kd_cdcomp_bfly2``) take only the direction as a parameter. A twiddle of a whole number of
+quarter turns is ``kd_cdcomp_twiddle_rotate``, a swap and sign change in its two registers. Every
+other twiddle is cut at its product register into two slices:
+
+* ``kd_cdcomp_twiddle_product`` multiplies the sample by the cosine and sine of the first-octant
+  angle (1 to 32 in 1/256 turn) whose table entries have the same magnitudes as those of the
+  twiddle,
+* ``kd_cdcomp_twiddle_sum`` adds the four products in the order and with the signs of the
+  twiddle's own angle, rounds and registers the result.
+
+The table is rounded half away from zero, so the cosine and sine of every angle are the two
+magnitudes of its first-octant angle, possibly swapped, with signs. ``kd_cdcomp_fft`` checks this
+at elaboration for every twiddle. The products are exact and the sum keeps every bit up to the top
+of the result, so the result is bit for bit that of a multiply by the twiddle itself.
+
+At ``P = 128`` the four transforms hold 32 product bodies, 8 sum bodies, 3 rotation bodies and 2
+radix-4 bodies, against 253 twiddle bodies with one module per angle. With the two transforms, the
+other slices, the generator, the scan and the top, the unit has 54 unique modules.
+
 Some of the modules were run alone through the synthesis and timing script of ``make synth``
 (``syn/synth.sh 128 DIR MODULE``) at ``P = 128``, before placement at the slow corner. The
-script prints no summary for a module without submodules, so the figures are read from its
-``stat.txt`` and ``timing.txt``. A module run alone gives its own ports the unit budget of 30 %,
-so its slack is 521 ps better than that of the same module inside the unit, where its ports get
-half the period. Its submodules get the half period as usual. The unit as a whole has not been
-synthesized since the split. The rows below the first two are from the tree with the bank select
-in the scan and the bin slice.
+script prints no summary for a module without submodules or without cells of its own, so the
+figures are read from its ``stat.txt`` and ``timing.txt``. A module run alone gives its own ports
+the unit budget of 30 %, so its slack is 521 ps better than that of the same module inside the
+unit, where its ports get half the period. Its submodules get the half period as usual. The unit
+as a whole has not been synthesized since the slices were split off. The rows below the first
+two are from the tree with the bank select in the scan and the bin slice, and the last row is from
+the tree with the twiddle slices.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +532,17 @@ in the scan and the bin slice.
      - 129,630
      - +617 ps (a lookup slice)
      - -136 ps, a wire from a lookup slice to its bank slices with one buffer and no logic
+   * - ``kd_cdcomp_fft``, forward, with its 40 unique modules
+     - 1,549,182
+     - +395 ps (a product slice, from its data input), +462 ps in ``kd_cdcomp_bfly4``, +833 ps
+       in the sum slices
+     - -95 ps, a wire from a rotation slice to a butterfly with no cell
+
+The forward transform (``make synth UNITS=kd_cdcomp_fft``) ran in 174 s and in 200 s in two runs,
+about 76 s of it in Yosys at 0.6 GB and the rest in timing at a peak of 2.1 GB. Its 40 unique
+modules hold 55,932 cells together. A product slice has 800 to
+2,000 cells (the 45 degree one, whose two magnitudes are equal, is the smallest), a sum slice
+about 575, a radix-4 butterfly 2,080 and a rotation slice 68 to 102.
 
 The saturation flags of the output samples are reduced in the register after the keep slices
 (``OUT_STAGES`` is at least 5 at every ``P``). The flags of the bins are registers in the bin
@@ -743,6 +775,16 @@ cases have been run at ``P = 16`` only. The Verilator build takes about 20 s at
 ``P = 16`` and 4 to 6 minutes at ``P = 128`` on four jobs, and the runs take 0.2 s and 3 s. Across both CD changes the marker word and every later word match the new
 set to better than -42 dB, every earlier word matches the old set as well, and the other set
 leaves an error of -16 dB or more on every word, at ``P = 16`` and at ``P = 128``.
+
+The transforms at ``P = 16`` use only 4 of the 32 first-octant angles, so the twiddle slices
+have a testbench of their own (``dv/unit/kd_cdcomp_twiddle``, ``make test`` entry
+``kd_cdcomp_twiddle:default``). It builds the slices for each of the 256 table indices in both
+directions the way ``kd_cdcomp_fft`` builds them and compares every output with the exact product
+by the table entries of that index, rounded as given above, or with the exact rotation. It drives
+20,000 words, random ones and the range corners (most positive, most negative and -1), which
+gives 10,239,488 compared outputs with no error at ``P = 16`` (``DATA_W`` 16). A one-off build of
+the same testbench with the ``P = 64`` widths (``DATA_W`` 17, as at ``P = 128``) also gave no
+error.
 
 Known limits
 ------------
