@@ -267,13 +267,13 @@ module kd_cpr
 
   // SEARCH, UNWRAP AND ROTATION PER POLARIZATION
   kd_cpr_raw_t [NPOL-1:0][NBLOCK-1:0] raw_s15;
-  logic [NPOL-1:0] sat_s26;
-  logic [NPOL-1:0] slip_s19;
+  logic [NPOL-1:0] sat_s27;
+  logic [NPOL-1:0] slip_s20;
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     logic [NBLOCK-1:0][ANGLE_W-1:0] coarse_angle_s7;
     kd_phase_t [NBLOCK-1:0] phase_s18;
-    kd_phase_t [NBLOCK-1:0] corrected_s18;
+    kd_phase_t [NBLOCK-1:0] corrected_s20;
 
     kd_cpr_coarse u_coarse (
         .clk                 (clk),
@@ -312,17 +312,17 @@ module kd_cpr
         .slip_ref_map            (frame_cpr_ref_map),
         .slip_measure_s18        (slip_measure_s18),
         .slip_phase_s18          (phase_s18),
-        .slip_phase_corrected_s18(corrected_s18),
-        .slip_applied_s19        (slip_s19[pol])
+        .slip_phase_corrected_s20(corrected_s20),
+        .slip_applied_s20        (slip_s20[pol])
     );
 
     kd_cpr_rotate u_rotate (
         .clk              (clk),
-        .rotate_phase_s18 (corrected_s18),
+        .rotate_phase_s20 (corrected_s20),
         .rotate_symbol_s23(symbol_s23[pol]),
         .rotate_enable_s23(cfg_stage[23].enable),
         .rotate_symbol_s26(cpr_demap_data[pol]),
-        .rotate_sat_s26   (sat_s26[pol])
+        .rotate_sat_s27   (sat_s27[pol])
     );
   end
 
@@ -377,10 +377,21 @@ module kd_cpr
   always_comb begin
     cpr_ctrl_slips = '0;
     for (int pol = 0; pol < NPOL; pol++) begin
-      cpr_ctrl_slips = cpr_ctrl_slips + 8'(slip_s19[pol]);
+      cpr_ctrl_slips = cpr_ctrl_slips + 8'(slip_s20[pol]);
     end
   end
 
-  assign cpr_ctrl_sat = |sat_s26 && cpr_demap_sb.valid;
+  // The saturation flag comes one clock after its word.
+  logic valid_s27;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s27 <= 1'b0;
+    end else begin
+      valid_s27 <= cpr_demap_sb.valid;
+    end
+  end
+
+  assign cpr_ctrl_sat = |sat_s27 && valid_s27;
 
 endmodule

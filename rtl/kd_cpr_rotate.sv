@@ -5,11 +5,11 @@ module kd_cpr_rotate
   import kd_cpr_table_pkg::*;
 (
     input  logic                   clk,
-    input  kd_phase_t [NBLOCK-1:0] rotate_phase_s18,
+    input  kd_phase_t [NBLOCK-1:0] rotate_phase_s20,
     input  kd_sym_t   [     P-1:0] rotate_symbol_s23,
     input  logic                   rotate_enable_s23,
     output kd_sym_t   [     P-1:0] rotate_symbol_s26,
-    output logic                   rotate_sat_s26
+    output logic                   rotate_sat_s27
 );
 
   localparam int COEF_W = 12;
@@ -23,20 +23,16 @@ module kd_cpr_rotate
 
   // BLOCKS OF THE WORD
   // The last block of a word comes from the next batch, one clock after the others.
-  kd_phase_t [NBLOCK-1:0] phase_s19;
-  kd_phase_t [NBLOCK-1:0] phase_s20;
   kd_phase_t [NBLOCK-1:0] phase_s21;
   kd_phase_t [NBLOCK-1:0] phase_s22;
   kd_phase_t [NBLOCK-1:0] phase_s23;
 
   always_ff @(posedge clk) begin
-    phase_s19 <= rotate_phase_s18;
+    phase_s21 <= rotate_phase_s20;
     for (int block = 0; block < NBLOCK - 1; block++) begin
-      phase_s20[block] <= phase_s19[block+1];
+      phase_s22[block] <= phase_s21[block+1];
     end
-    phase_s20[NBLOCK-1] <= rotate_phase_s18[0];
-    phase_s21 <= phase_s20;
-    phase_s22 <= phase_s21;
+    phase_s22[NBLOCK-1] <= rotate_phase_s20[0];
     phase_s23 <= phase_s22;
   end
 
@@ -99,6 +95,10 @@ module kd_cpr_rotate
     );
   end
 
-  assign rotate_sat_s26 = |lane_sat_s26;
+  // SATURATION
+  // The OR over the lanes gets a register of its own, so no lane flag runs straight to a port.
+  always_ff @(posedge clk) begin
+    rotate_sat_s27 <= |lane_sat_s26;
+  end
 
 endmodule

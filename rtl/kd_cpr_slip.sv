@@ -13,8 +13,8 @@ module kd_cpr_slip
     input  logic          [       1:0] slip_ref_map,              // {swap, conj}
     input  logic                       slip_measure_s18,
     input  kd_phase_t     [NBLOCK-1:0] slip_phase_s18,
-    output kd_phase_t     [NBLOCK-1:0] slip_phase_corrected_s18,
-    output logic                       slip_applied_s19
+    output kd_phase_t     [NBLOCK-1:0] slip_phase_corrected_s20,
+    output logic                       slip_applied_s20
 );
 
   typedef logic [QUADRANT_W-1:0] quadrant_t;
@@ -45,6 +45,31 @@ module kd_cpr_slip
     );
   end
 
+  // STAGE 19: PILOTS AND PHASES OF THE BATCH
+  // The agreement chain takes more than half a clock, so it starts from registers of this
+  // module and not at its ports.
+  logic                                      measure_s19;
+  logic      [NENTRY-1:0]                    present_s19;
+  logic      [NENTRY-1:0][BLOCK_INDEX_W-1:0] position_s19;
+  quadrant_t [NENTRY-1:0]                    offset_s19;
+  kd_phase_t [NBLOCK-1:0]                    phase_s19;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measure_s19 <= 1'b0;
+      present_s19 <= '0;
+    end else begin
+      measure_s19 <= slip_measure_s18;
+      present_s19 <= present_s18;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    position_s19 <= position_s18;
+    offset_s19   <= offset_s18;
+    phase_s19    <= slip_phase_s18;
+  end
+
   // AGREEMENT OF TWO PILOTS
   // Entries are in block order, so a correction reaches the later pilots of the same batch.
   quadrant_t pilot_state;  // corrections applied so far
@@ -59,10 +84,10 @@ module kd_cpr_slip
     batch_turn = '0;
     applied = 1'b0;
     for (int entry = 0; entry < NENTRY; entry++) begin
-      if (slip_measure_s18 && present_s18[entry]) begin
-        automatic int block = block_of(position_s18[entry]);
+      if (measure_s19 && present_s19[entry]) begin
+        automatic int block = block_of(position_s19[entry]);
         automatic quadrant_t turn;
-        turn = offset_s18[entry] - slip_phase_s18[block][PHASE_W-1-:QUADRANT_W] - pilot_state -
+        turn = offset_s19[entry] - phase_s19[block][PHASE_W-1-:QUADRANT_W] - pilot_state -
             batch_turn;
         if (turn != '0 && turn == candidate_next) begin
           batch_turn = batch_turn + turn;
@@ -74,7 +99,7 @@ module kd_cpr_slip
       end
       turn_after[entry] = batch_turn;
     end
-    if (!slip_measure_s18) begin
+    if (!measure_s19) begin
       candidate_next = '0;
     end
   end
@@ -83,26 +108,25 @@ module kd_cpr_slip
     if (!rst_n) begin
       pilot_state      <= '0;
       candidate        <= '0;
-      slip_applied_s19 <= 1'b0;
+      slip_applied_s20 <= 1'b0;
     end else begin
       pilot_state      <= pilot_state + batch_turn;
       candidate        <= candidate_next;
-      slip_applied_s19 <= applied;
+      slip_applied_s20 <= applied;
     end
   end
 
-  // CORRECTED PHASES
+  // STAGE 20: CORRECTED PHASES
   // A correction starts with the first block after the pilot's block.
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int block = 0; block < NBLOCK; block++) begin
       automatic quadrant_t turn = pilot_state;
       for (int entry = 0; entry < NENTRY; entry++) begin
-        if (present_s18[entry] && int'(position_s18[entry]) < block) begin
+        if (present_s19[entry] && int'(position_s19[entry]) < block) begin
           turn = pilot_state + turn_after[entry];
         end
       end
-      slip_phase_corrected_s18[block] = slip_phase_s18[block] +
-          {turn, {(PHASE_W - QUADRANT_W) {1'b0}}};
+      slip_phase_corrected_s20[block] <= phase_s19[block] + {turn, {(PHASE_W - QUADRANT_W) {1'b0}}};
     end
   end
 

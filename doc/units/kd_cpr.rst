@@ -118,7 +118,7 @@ but neither ``r_last`` nor ``Q`` take its values. We take this decision once per
 
 ``Q`` is updated 17 clocks after the batch entered:
 ``Q <= Q + (held ? 0 : j_0 + ... + j_last) + (frame_cpr_quadrant_valid ? frame_cpr_quadrant : 0)``.
-The pilot corrections are kept apart from ``Q`` and added to ``q_i`` one clock later (see Pilot
+The pilot corrections are kept apart from ``Q`` and added to ``q_i`` two clocks later (see Pilot
 slip correction).
 
 A held batch still forms its phases from its own jumps, q_i = Q + j_0 + ... + j_i with the
@@ -171,7 +171,8 @@ The corrected symbol is
 saturated to [-4096, 4095]. The hardware uses three multiplies, ``k1 = c*(a+b)``,
 ``k2 = a*(d-c)``, ``k3 = b*(c+d)`` with ``c = cos`` and ``d = -sin``, and forms
 ``re = k1 - k3`` and ``im = k1 + k2`` before rounding. That is exact, so the result equals the
-formula above. A saturation in any symbol of a valid word sets ``cpr_ctrl_sat`` with that word.
+formula above. A saturation in any symbol of a valid word sets ``cpr_ctrl_sat`` one clock after
+that word leaves.
 It needs an input of magnitude above about 4,090, which the kd_mimo clamp never lets through.
 
 Pipeline
@@ -196,13 +197,40 @@ stage    work
 16       jumps, hold decision, early estimates, pilot coefficients
 17       prefix levels one and two, pilot rotations
 18       prefix level three, quadrant state, unwrapped phases, pilot references
-19       pilot agreement and corrected phases
-20       block phases of the word (its last block comes one clock later)
-21-23    phase delay
+19       pilots and unwrapped phases registered again
+20       pilot agreement and corrected phases
+21       block phases of the batch
+22       block phases of the word (its last block comes one clock later)
+23       phase delay
 24       coefficients, pre-add ``a+b``
 25       three multiplies
 26       round, saturate, output register
+27       saturation flag
 =======  ==================================================================
+
+The pilot agreement takes more than half a clock at P = 128, so it starts from the registers of
+stage 19 inside ``kd_cpr_slip`` and ends in its own registers. Every path from a module port
+then starts or ends at a register. The two stages came out of the phase delay, so the depth
+stays at 26. The saturation flag is the OR of every lane's flag, and it is registered once
+more at stage 27 for the same reason.
+
+Single-module synthesis at P = 128 (``make synth UNITS=kd_cpr_slip`` and
+``UNITS=kd_cpr_rotate``) gives the worst register path slack below. The in-unit column comes
+from a wrapper that was kept outside the repository and places the unwrap, the slip check and
+the rotation as ``kd_cpr`` does, so their ports get the budget of a cut between modules.
+
+==================  =========  =========  ======================================================
+module              alone      in unit    port to port in unit
+==================  =========  =========  ======================================================
+kd_cpr_slip         +1,199 ps  +1,174 ps  -106 ps (raw estimates to the pilot slices, no cell)
+kd_cpr_slip_pilot   +617 ps    +573 ps    none
+kd_cpr_rotate       +980 ps    +631 ps    -95 ps (symbols to the lanes, no cell)
+kd_cpr_rotate_lane  +371 ps    +371 ps    none
+==================  =========  =========  ======================================================
+
+The agreement chain now runs from a register to a register inside ``kd_cpr_slip``, so its
+slack is at least the module's +1,174 ps. The saturation OR reads +980 ps from the lane flags to
+its register. The two port-to-port paths are wires that fan out to the slices.
 
 The symbols wait in two register-file delays behind ``kd_ram_1r1w``: 8 words deep to stage 7
 (after a read register) and 16 words deep to stage 23. The fine search keeps the last 24
@@ -253,13 +281,14 @@ polarization.
      - quadrant prefix sum over the blocks of a batch
    * - ``kd_cpr_slip``
      - 1
-     - agreement of the pilots of a batch and the corrected block phases
+     - agreement of the pilots of a batch and the corrected block phases (stages 19 and 20)
    * - ``kd_cpr_slip_pilot``
      - max(1, P/64) + 1
      - coefficient, turn and quarter turn against the reference of one pilot (stages 16 to 18)
    * - ``kd_cpr_rotate``
      - 1
-     - block coefficients of the word
+     - block phases and coefficients of the word, and the saturation flag (stages 21 to 24
+       and 27)
    * - ``kd_cpr_rotate_lane``
      - P
      - pre-add, three multiplies, rounding and saturation of one lane (stages 24 to 26)
@@ -340,9 +369,10 @@ Entries of a batch. A pilot in block ``b`` of word ``n`` belongs to batch ``n`` 
 ``max(1, P/64)`` pilots, and they are taken in position order.
 
 Agreement. Each polarization has a 2-bit pilot quadrant state ``Qp`` and a 2-bit candidate
-``K`` (0 means none), and the unit has one ``armed`` bit. All of them reset to 0. In the clock
-18 clocks after the word of the batch entered, ``c`` starts at 0 and each pilot of the batch is
-taken in order:
+``K`` (0 means none), and the unit has one ``armed`` bit. All of them reset to 0. Whether a
+batch is measured is decided 18 clocks after its word entered (see below). In the next clock,
+19 clocks after the word entered, ``c`` starts at 0 and each pilot of the batch is taken in
+order:
 
 * its full quadrant is ``q = q_i + Qp + c``, with ``q_i`` the unwrap quadrant of its block,
 * when ``k`` is not 0 and equals ``K``, the correction ``k`` is applied (``c <= c + k``) and ``K``
@@ -355,11 +385,11 @@ In the same clock ``Qp <= Qp + c``. A correction therefore takes effect from the
 that starts after the second pilot, which keeps the depth at 26 and the total latency at 105. A
 later pilot of the same batch is measured with the corrected quadrant.
 
-No pilot is measured, and ``K`` becomes 0, when the batch is held, when ``armed`` is 0, or in a
-clock with ``frame_cpr_quadrant_valid`` high or in the clock after it. The pulse reaches ``Q``
-of the batches from 16 clocks before it on, so the batch measured in the next clock would still
-show the quadrant before the pulse. ``armed`` becomes 1 with the first
-``frame_cpr_quadrant_valid`` pulse and 0 with ``ctrl_all_seq.reacquire``, which also clears ``K``.
+No pilot is measured, and ``K`` becomes 0, when the batch is held, when ``armed`` is 0, or when
+its word entered 18 clocks before a clock with ``frame_cpr_quadrant_valid`` high or before the
+clock after it. The pulse reaches ``Q`` of the batches from 16 clocks before it on, so the batch
+decided in the next clock would still show the quadrant before the pulse. ``armed`` becomes 1
+with the first ``frame_cpr_quadrant_valid`` pulse and 0 with ``ctrl_all_seq.reacquire``, which also clears ``K``.
 Neither ``Q`` nor ``Qp`` is cleared by a reacquire, because the initial quadrant after the new lock
 is measured against their sum.
 The arming keeps the two mechanisms from correcting the same quarter turn twice. Before the
@@ -367,7 +397,8 @@ initial quadrant is known, the pilots right after the training would otherwise c
 while kd_frame is still measuring the same training.
 
 ``cpr_ctrl_slips`` is the number of corrections applied in a clock over both polarizations, at
-most one per polarization, and it is registered, so it shows one clock after the ``Q`` update.
+most one per polarization. It is registered, so a correction shows 20 clocks after the word of
+its batch entered, in the clock in which the new ``Qp`` is first used.
 
 Delay from a slip to its correction. A slip at symbol ``s`` turns every pilot from ``s`` on, so
 the first two pilots at or after ``s`` decide it, and the correction takes effect from the first
@@ -377,8 +408,8 @@ any lane of its block, so at most 143 symbols per polarization leave turned (``s
 after a pilot, the second pilot 127 symbols later at lane 0 of its block). Across the training
 the pilots at 16,320 and at 256 of the next superframe are 320 symbols apart, so a slip between
 them, which includes every slip inside the training, leaves at most 399 symbols turned. A pilot that noise puts into yet another quadrant adds 64 symbols. These
-bounds count symbols, so they are the same at P = 16 and P = 128. The decision is taken 18
-clocks after the word holding the second pilot entered, and 19 when that pilot is in the last
+bounds count symbols, so they are the same at P = 16 and P = 128. The decision is taken 19
+clocks after the word holding the second pilot entered, and 20 when that pilot is in the last
 block of its word, which at P = 16 is every pilot.
 
 Noise. A false correction needs two pilots in a row that both land in the same wrong quadrant.
@@ -494,6 +525,13 @@ After the pilot correction and the 16-clock early estimates were built, the unit
 (``make unit``, kd_cpr, seed 1, P = 16) repeated the scenarios of the table bit for bit against
 its model, including every early estimate, with rms errors within 0.003 rad of the table and a
 worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
+
+After the pilot agreement moved to stages 19 and 20 and the saturation flag to stage 27, the unit
+testbench (kd_cpr, tests default and search, seed 1, P = 16) and the bit-exact check of kd_cpr
+(seed 1, P = 16) matched their models bit for bit again, including ``cpr_ctrl_slips`` and
+``cpr_ctrl_sat``, which both models now show one clock later. The bit-exact check applied 111
+corrections and saturated 929 words, and a model left with the old slip timing fails it. These
+were not repeated at P = 128 or at the top level.
 
 The testbench also forces slips of a quarter and a half turn between pilots under each of the
 four reference maps, and turns every seventh pilot away from the slips a quarter off, which must

@@ -4,7 +4,7 @@ module kd_cpr_slip_checker
 (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  slip_measure_s18,
+    input logic                  measure_s19,
     input logic                  applied,
     input logic [QUADRANT_W-1:0] candidate,
     input logic [QUADRANT_W-1:0] candidate_next
@@ -17,11 +17,11 @@ module kd_cpr_slip_checker
 
   // PILOT AGREEMENT
   c_slip_applied :
-  cover property (slip_measure_s18 && applied);
+  cover property (measure_s19 && applied);
   c_pilot_disagreement_held :
-  cover property (slip_measure_s18 && !applied && candidate_next != '0);
+  cover property (measure_s19 && !applied && candidate_next != '0);
   c_pilot_disagreement_dropped :
-  cover property (slip_measure_s18 && !applied && candidate != '0 && candidate_next == '0);
+  cover property (measure_s19 && !applied && candidate != '0 && candidate_next == '0);
 
 endmodule
 

@@ -475,6 +475,9 @@ struct kd_bx_cpr_state {
   int armed;
   int quadrant_valid_before;
   int slips;  /* corrections of the last clock */
+  int slips_before;  /* corrections of the clock before, as the count shows them */
+  int sat_before;  /* saturation of the word that left in the last clock */
+  int sat_known_before;
   long long clock;
   cpr_word_t ring[CPR_RING];
 };
@@ -572,6 +575,7 @@ void kd_bx_cpr_init(kd_bx_cpr_t *unit, int p) {
   unit->p = p;
   unit->active_mode_16qam = 0;
   unit->active_cpr_enable = 1;
+  unit->sat_known_before = 1;
 }
 
 /* Blind phase search of the batch that enters with word `clock`. */
@@ -745,6 +749,7 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
   cpr_word_t *word = cpr_word(unit, now);
   cpr_word_t *leaving, *early;
   int pol, lane, block, clipped = 0;
+  int sat = 0, sat_known = 1;
 
   /* accept the word */
   if (in->sb.commit) {
@@ -760,7 +765,8 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
   word->freeze = in->freeze;
 
   cpr_search(unit, now);
-  out->slips = unit->slips;
+  out->slips = unit->slips_before;
+  unit->slips_before = unit->slips;
   cpr_pilots(unit, now - 18, in);
   cpr_unwrap(unit, now - 17, in);
 
@@ -799,11 +805,15 @@ void kd_bx_cpr_step(kd_bx_cpr_t *unit, const kd_bx_cpr_in_t *in, kd_bx_cpr_out_t
         }
       }
     }
-    out->sat = leaving->sb.valid && clipped;
-    out->sat_known = all_known || !leaving->sb.valid;
-  } else {
-    out->sat_known = 1;
+    sat = leaving->sb.valid && clipped;
+    sat_known = all_known || !leaving->sb.valid;
   }
+
+  /* the saturation flag shows one clock after its word */
+  out->sat = unit->sat_before;
+  out->sat_known = unit->sat_known_before;
+  unit->sat_before = sat;
+  unit->sat_known_before = sat_known;
 
   /* early estimates of every block of the word that entered 16 clocks ago */
   early = cpr_word(unit, now - 16);

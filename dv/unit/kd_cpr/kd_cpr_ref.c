@@ -53,7 +53,7 @@ static int pilot_quadrant[NPOL];
 static int candidate[NPOL];
 static int armed;
 static int quadrant_valid_before;
-static int slips_now, slips_out;
+static int slips_now, slips_before, slips_out;
 static int pilot_bits[NPOL][NPILOT];
 static cplx_t pending[NPOL][MAX_P];
 
@@ -306,7 +306,7 @@ void cpr_ref_reset(int symbols_per_clock) {
   memset(candidate, 0, sizeof(candidate));
   armed = 0;
   quadrant_valid_before = 0;
-  slips_now = slips_out = 0;
+  slips_now = slips_before = slips_out = 0;
   for (int pol = 0; pol < NPOL; pol++) {
     int state = pol ? 0x6B3C : 0x1D0F;
     for (int k = 0; k < NPILOT; k++) {
@@ -363,13 +363,14 @@ void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int
 
   search(now);
   if (known(now - HOLD_AT)) jumps(now - HOLD_AT, freeze);
-  slips_out = slips_now;
+  slips_out = slips_before;
+  slips_before = slips_now;
   pilots(now - PILOT_AT, quadrant_valid, reacquire);
   if (known(now - UNWRAP_AT)) slot(now - UNWRAP_AT)->ref_map = ref_map;
   unwrap(now - UNWRAP_AT, quadrant_valid, quadrant);
 }
 
-/* Corrections applied in the clock before, as the registered count shows them */
+/* Corrections of the batch measured two clocks before, as the count shows them */
 int cpr_ref_out_slips(void) { return slips_out; }
 
 /* Pilot bits c0 | c1 << 1 */
@@ -384,29 +385,30 @@ int cpr_ref_out_sb(void) {
   return w->valid | (clean << 1) | (w->tag << 2) | (w->commit << 3) | (w->pos_valid << 4) | (w->pos << 5);
 }
 
-int cpr_ref_out_phase(int pol, int block) {
-  long long index = now - DEPTH;
+static int phase_of(long long index, int pol, int block) {
   if (!known(index) || !known(index + 1)) return -1;
   return block < nblock - 1 ? slot(index)->phase[pol][block + 1] : slot(index + 1)->phase[pol][0];
 }
 
-static cplx_t out_symbol(int pol, int lane) {
-  long long index = now - DEPTH;
+int cpr_ref_out_phase(int pol, int block) { return phase_of(now - DEPTH, pol, block); }
+
+static cplx_t symbol_of(long long index, int pol, int lane) {
   cplx_t zero = {0, 0};
   if (!known(index)) return zero;
-  int phase = cpr_ref_out_phase(pol, lane / BLOCK);
+  int phase = phase_of(index, pol, lane / BLOCK);
   return correct(slot(index)->symbol[pol][lane], phase < 0 ? 0 : phase, slot(index)->enable);
 }
 
-int cpr_ref_out_re(int pol, int lane) { return out_symbol(pol, lane).re; }
-int cpr_ref_out_im(int pol, int lane) { return out_symbol(pol, lane).im; }
+int cpr_ref_out_re(int pol, int lane) { return symbol_of(now - DEPTH, pol, lane).re; }
+int cpr_ref_out_im(int pol, int lane) { return symbol_of(now - DEPTH, pol, lane).im; }
 
+/* Saturation of the word that left in the clock before */
 int cpr_ref_out_sat(void) {
-  long long index = now - DEPTH;
+  long long index = now - DEPTH - 1;
   if (!known(index) || !slot(index)->valid) return 0;
   saturation = 0;
   for (int pol = 0; pol < NPOL; pol++)
-    for (int lane = 0; lane < p; lane++) out_symbol(pol, lane);
+    for (int lane = 0; lane < p; lane++) symbol_of(index, pol, lane);
   return saturation;
 }
 
