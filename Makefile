@@ -161,15 +161,15 @@ accuracy: $(BUILD)/accuracy/accuracy_check
 	$(BUILD)/accuracy/accuracy_check --static
 	$(BUILD)/accuracy/accuracy_check $(ACCURACY_ADAPT)
 
-# Pilot noise estimates of the same receiver at P = 16 on AWGN with static taps and the frequency
-# loop held, 2^22 symbols per polarization at each point.
+# Pilot noise estimates and pilot turn counts of the same receiver at P = 16 on AWGN with static
+# taps and the frequency loop held, 2^22 symbols per polarization at each point.
 SNR_MODEL_POINTS := qpsk:8 qpsk:11 16qam:8 16qam:11 16qam:14 16qam:20
 
 snr_model: $(BUILD)/accuracy/accuracy_check
 	@for point in $(SNR_MODEL_POINTS); do \
 	  mode=$${point%%:*}; \
 	  $(BUILD)/accuracy/accuracy_check --static --foe-hold --p 16 --symbols 4194304 --snr \
-	    $$([ $$mode = qpsk ] && echo --qpsk) --esn0 $${point##*:} | grep '^RESULT snr'; \
+	    $$([ $$mode = qpsk ] && echo --qpsk) --esn0 $${point##*:} | grep -E '^RESULT (snr|turns)'; \
 	done
 
 $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)

@@ -19,6 +19,39 @@ static void usage(void) {
           "--snr prints the noise estimates of every superframe and their means.\n");
 }
 
+/* Pilot turns as the kd_frame pilot check sees them: the fraction of pilots off the common turn
+ * of their superframe, then for the changes and for the lone pilots the mean and largest count in
+ * a group and the groups above each limit from 4 to 40. */
+static void print_counts(const char *name, const long long *groups_by_count, long long groups) {
+  double total = 0.0;
+  int largest = 0;
+  int count;
+  int limit;
+  for (count = 0; count <= KD_RX_AGREE_GROUP; count++) {
+    total += (double)count * (double)groups_by_count[count];
+    if (groups_by_count[count]) largest = count;
+  }
+  printf(", %s mean %.2f largest %d, groups above", name, groups ? total / (double)groups : 0.0, largest);
+  for (limit = 4; limit <= 40; limit += 4) {
+    long long above = 0;
+    for (count = limit + 1; count <= KD_RX_AGREE_GROUP; count++) above += groups_by_count[count];
+    printf(" %d:%lld", limit, above);
+  }
+}
+
+static void print_turns(const kd_rx_config *config, const kd_rx_result *result) {
+  int q;
+  for (q = 0; q < 2; q++) {
+    printf("RESULT turns esn0=%.2f output %d: slip corrections of both outputs %lld, pilots %lld, off the common turn %.4f,"
+           " groups %lld", config->esn0_db, q, result->slips, result->turn_pilots[q],
+           result->turn_pilots[q] ? (double)result->turn_wrong[q] / (double)result->turn_pilots[q] : 0.0,
+           result->turn_groups[q]);
+    print_counts("changes", result->turn_changes[q], result->turn_groups[q]);
+    print_counts("lone pilots", result->turn_lone[q], result->turn_groups[q]);
+    printf("\n");
+  }
+}
+
 static int run(const kd_rx_config *config, kd_rx_result *result) {
   int failed = kd_rx_run(config, result);
   printf("Es/N0 %.3f dB: BER %.4e (%lld errors in %lld bits), acquired at clock %lld, %d reacquisitions, tap shift %d, %lld slips,"
@@ -37,6 +70,7 @@ static int run(const kd_rx_config *config, kd_rx_result *result) {
     for (kind = 0; kind < KD_RX_SNR_KINDS; kind++)
       printf(" %s=%.2f,%.2f", names[kind], result->snr_db[kind][0], result->snr_db[kind][1]);
     printf(" dB\n");
+    print_turns(config, result);
   }
   fflush(stdout);
   return failed;

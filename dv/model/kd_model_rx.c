@@ -254,6 +254,17 @@ typedef struct {
   int pilot_count[2];
   long long snr_frames;
   double snr_sum[KD_RX_SNR_KINDS][2];
+  int turn_last[2];
+  int turn_before[2];         /* turn of the pilot before the last */
+  int turn_run[2];            /* pilots in the group in progress */
+  int turn_seen[2];           /* pilots since the start, up to 2 */
+  int turn_group_changes[2];
+  int turn_group_lone[2];
+  long long turn_pilots[2];
+  long long turn_wrong[2];
+  long long turn_groups[2];
+  long long turn_changes[2][KD_RX_AGREE_GROUP + 1];
+  long long turn_lone[2][KD_RX_AGREE_GROUP + 1];
 
   /* training and pilot tables from the model */
   int train_bits[2][KD_TRAIN_HALF];
@@ -1330,6 +1341,43 @@ static double ratio_db(double signal, double noise, int mode_16qam) {
   return 10.0 * log10(rho);
 }
 
+/* PILOT TURNS
+ * The turn of a pilot is the quadrant of the phase-search output less that of its reference. A
+ * change is a turn that differs from the turn of the pilot before it, and a lone pilot one whose
+ * turn differs from the turns of the pilots on both sides of it, counted when the later one
+ * arrives. Both are counted in unbroken groups of 64 pilots across superframes. */
+static void pilot_turns(rx_t *rx, int q) {
+  int count[4] = {0, 0, 0, 0};
+  int turn[KD_NPILOT];
+  int common = 0;
+  int i;
+  for (i = 0; i < KD_NPILOT; i++) {
+    cplx c = rx->pilot_cpr[q][i];
+    turn[i] = mod4(quadrant_of(c.re, c.im) - quadrant_of_bits(rx->pilot_ref[q][i]));
+    count[turn[i]]++;
+  }
+  for (i = 1; i < 4; i++)
+    if (count[i] > count[common]) common = i;
+  rx->turn_pilots[q] += KD_NPILOT;
+  rx->turn_wrong[q] += KD_NPILOT - count[common];
+  for (i = 0; i < KD_NPILOT; i++) {
+    if (rx->turn_seen[q] >= 1 && turn[i] != rx->turn_last[q]) rx->turn_group_changes[q]++;
+    if (rx->turn_seen[q] >= 2 && rx->turn_last[q] != rx->turn_before[q] && rx->turn_last[q] != turn[i])
+      rx->turn_group_lone[q]++;
+    rx->turn_before[q] = rx->turn_last[q];
+    rx->turn_last[q] = turn[i];
+    if (rx->turn_seen[q] < 2) rx->turn_seen[q]++;
+    if (++rx->turn_run[q] == KD_RX_AGREE_GROUP) {
+      rx->turn_changes[q][rx->turn_group_changes[q]]++;
+      rx->turn_lone[q][rx->turn_group_lone[q]]++;
+      rx->turn_groups[q]++;
+      rx->turn_run[q] = 0;
+      rx->turn_group_changes[q] = 0;
+      rx->turn_group_lone[q] = 0;
+    }
+  }
+}
+
 static void noise_frame(rx_t *rx, int q) {
   const int k = KD_NPILOT;
   int qam = rx->cfg.mode_16qam;
@@ -1390,6 +1438,7 @@ static void noise_frame(rx_t *rx, int q) {
   db[KD_RX_SNR_KNOWN] = ratio_db(known_mean * known_mean, known_energy / k - known_mean * known_mean, qam);
   for (kind = 0; kind < KD_RX_SNR_KINDS; kind++) rx->snr_sum[kind][q] += db[kind];
   if (q == 1) rx->snr_frames++;
+  pilot_turns(rx, q);
   if (rx->cfg.snr_report)
     printf("snr output %d: combined %.2f corner %.2f radial %.2f spread %.2f moment %.2f known %.2f dB\n", q,
            db[KD_RX_SNR_COMBINED], db[KD_RX_SNR_CORNER], db[KD_RX_SNR_RADIAL], db[KD_RX_SNR_SPREAD], db[KD_RX_SNR_MOMENT],
@@ -1625,6 +1674,11 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
   memcpy(result->taps, rx->taps, sizeof(result->taps));
   memcpy(result->align, rx->align, sizeof(result->align));
   result->snr_frames = rx->snr_frames;
+  memcpy(result->turn_pilots, rx->turn_pilots, sizeof(result->turn_pilots));
+  memcpy(result->turn_wrong, rx->turn_wrong, sizeof(result->turn_wrong));
+  memcpy(result->turn_groups, rx->turn_groups, sizeof(result->turn_groups));
+  memcpy(result->turn_changes, rx->turn_changes, sizeof(result->turn_changes));
+  memcpy(result->turn_lone, rx->turn_lone, sizeof(result->turn_lone));
   for (pol = 0; pol < 2; pol++) {
     int kind;
     for (kind = 0; kind < KD_RX_SNR_KINDS; kind++)

@@ -37,6 +37,8 @@ typedef struct {
   int trace;
 } kd_rx_config;
 
+#define KD_RX_AGREE_GROUP 64
+
 /* Noise estimates on the pilots, in the order of kd_rx_result.snr_db */
 enum {
   KD_RX_SNR_COMBINED,
@@ -76,6 +78,12 @@ typedef struct {
   double word_rms;
   long long snr_frames;      /* superframes in the noise estimates */
   double snr_db[KD_RX_SNR_KINDS][2];  /* mean reading per phase-search output, data Es/N0 */
+  /* pilot turns at the phase-search output as the kd_frame pilot check counts them */
+  long long turn_pilots[2];
+  long long turn_wrong[2];   /* pilots off the most common turn of their superframe */
+  long long turn_groups[2];  /* groups of KD_RX_AGREE_GROUP pilots */
+  long long turn_changes[2][KD_RX_AGREE_GROUP + 1];  /* groups by their count of changes */
+  long long turn_lone[2][KD_RX_AGREE_GROUP + 1];     /* groups by their count of lone pilots */
 } kd_rx_result;
 
 void kd_rx_defaults(kd_rx_config *config);
