@@ -1121,7 +1121,7 @@ survives, keeps its id and fault, and takes the statement's current file, line a
 - Row 17 left the table when the kd_demap metric was rewritten. The level metric is now formed
   after scaling in ``kd_demap_symbol``, and the line it mutated (``: DIST_W'(INNER_EDGE) - size;``)
   is gone. Row 45 was drawn on kd_demap in its place.
-- Row 18 moved one line down in ``kd_frame.sv``.
+- Row 18 moved three lines down in ``kd_frame.sv``, to line 460.
 - Row 22 moved with the keep window into ``kd_cdcomp_keep.sv``.
 - Row 23 moved into ``kd_frame_fine_lane.sv``, where the product has lost its lane index.
 - Row 24 moved into ``kd_cdcomp_bank.sv``. The bin's ``write_here`` term became the

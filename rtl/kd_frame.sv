@@ -260,6 +260,7 @@ module kd_frame
   logic              cordic_start;
 
   // PILOT AGREEMENT
+  logic              cfg_mode_16qam;
   logic              agree_bad;
   logic              agree_miss;
   logic              agree_settled;
@@ -274,6 +275,7 @@ module kd_frame
       .frame_agree_locked    (lock_state == LOCK_LOCKED),
       .frame_agree_settle    (frame_foe_coarse_valid || frame_cpr_quadrant_valid),
       .frame_agree_reacquire (ctrl_all_seq.reacquire),
+      .frame_agree_qam       (cfg_mode_16qam),
       .frame_agree_present_s3(pilot_present[0]),
       .frame_agree_turn_s3   (pilot_turn),
       .frame_agree_clean_s3  (pilot_word_clean[0]),
@@ -515,7 +517,6 @@ module kd_frame
   // Pilots only, because the training symbols sit among corner points in 16QAM and see more ISI
   // than the data. A superframe counts only when the quadrant was set before its training and
   // lock held to its last pilot.
-  logic                                   cfg_mode_16qam;
   logic                                   train_ready;
   logic                                   noise_start;
   logic        [NPOL-1:0][ NOISE_R_W-1:0] known_corner;

@@ -69,7 +69,8 @@ package kd_frame_pkg;
 
   // PILOT AGREEMENT
   localparam int AGREE_GROUP = 64;  // pilots per verdict
-  localparam int AGREE_CHANGE_MAX = 16;  // turn changes a group of a right link may hold
+  localparam int AGREE_CHANGE_MAX = 16;  // turn changes a QPSK group of a right link may hold
+  localparam int AGREE_LONE_MAX = 15;  // lone pilots a 16QAM group of a right link may hold
   localparam int AGREE_SETTLE = 64;  // clocks from a coarse offset or quadrant to the CPR output
   localparam logic [15:0] SCALE_FACTOR = 16'd15876;  // 504^2 / 16
   localparam logic [15:0] SNR_QAM_FACTOR = 16'd36409;  // 5/9 in 0.16

@@ -182,13 +182,17 @@ confirmation on, the unit therefore also checks the pilots at the phase-search o
   output symbol and ``m_u`` that of its resolved reference ``u(s)`` (the reference of the noise
   estimate below). Quadrants count counter-clockwise from the first (0 for both signs positive,
   1 for a negative real part only, 2 for both negative, 3 for a negative imaginary part only).
-- A pilot is a change when its turn differs from the turn of the pilot before it on the same
-  output. A right link keeps one turn, whatever its quadrant, so the check needs no initial
-  quadrant and a slip costs one change.
+- In QPSK a pilot counts when it is a change, that is, when its turn differs from the turn of
+  the pilot before it on the same output. A right link keeps one turn, whatever its quadrant, so
+  the check needs no initial quadrant and a slip costs one change.
+- In 16QAM a pilot counts when it is lone, that is, when its turn differs from the turns of the
+  pilots on both sides of it on the same output. It is counted when the later of the two
+  arrives, in the group of that pilot. The modulation is the one of the configuration in use,
+  loaded with the commit marker.
 - The pilots are taken in groups of whole words. A group closes with the word that brings it to
   64 pilots or more, so at P = 128 a group can hold 65. A group is bad when either output has
-  more than 16 changes in it. The first pilot of a group is compared with the last pilot of the
-  group before, unless that group was dropped.
+  more than 16 changes (QPSK) or more than 15 lone pilots (16QAM) in it. The first pilots of a
+  group are compared with the last pilots of the group before, unless that group was dropped.
 - Groups count in CONFIRM and LOCKED, from 64 clocks after the last ``frame_foe_coarse_valid`` or
   ``frame_cpr_quadrant_valid`` pulse, so that the new offset and quadrant have reached the
   kd_cpr output. Before that, in any other state, and whenever a word with a pilot is not
@@ -196,18 +200,6 @@ confirmation on, the unit therefore also checks the pilots at the phase-search o
 - A bad group in CONFIRM fails the confirmation, exactly as a missed training does. In LOCKED
   the second bad group in a row loses lock, with ``frame_ctrl_lock_lost`` for one clock as on
   the fourth training miss. A good group clears the count, and so does leaving LOCKED.
-
-A right link changes turn on a pilot about twice as often as a pilot symbol is wrong, which is
-under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
-noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a
-wrong symbol position on about 75 %. A wrong link is therefore refused before lock, and a link
-that goes wrong in LOCKED is lost within three groups (12,288 symbols).
-
-The check needs a constant turn, so a frequency residual that kd_cpr follows costs nothing. The
-phase search takes one phase per block of 16 symbols, and a residual of w rad/symbol leaves at
-most 8 w inside a block (0.04 rad at 0.005 rad/symbol, the largest error of the coarse offset).
-A residual that nothing follows would be another matter, because the constellation then turns
-through the quadrant edges, where noise flips the turn of pilot after pilot.
 
 A failed confirmation or a loss of lock by the pilot check also drops the fine window in
 progress, together with its words still in the adder trees and the decision pipeline, and a fine
@@ -226,6 +218,89 @@ high in LOCKED only.
 ``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
 is a failed confirmation, the fourth miss, a loss by the pilot check or a reacquire. The sequencer ends CMA on it.
+
+Limits of the pilot check
+-------------------------
+
+A right link changes turn on a pilot about twice as often as a pilot symbol is wrong, which is
+under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
+noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a
+wrong symbol position on about 75 %. A wrong link is therefore refused before lock, and a link
+that goes wrong in LOCKED is lost within three groups (12,288 symbols).
+
+Changes do not work in 16QAM at low Es/N0. There the phase search slips many times per
+superframe, and kd_cpr turns the output back on the second pilot that agrees on the slip, so a
+slip turns two pilots and costs two changes. The double-precision receiver (``make snr_model``,
+P = 16, static taps, 2^22 symbols per polarization) gives these pilot figures at 8 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - QPSK
+     - 16QAM
+   * - slip corrections per superframe and output
+     - 0.06
+     - 16.0
+   * - pilots off the common turn of their superframe
+     - 1.4 %
+     - 14.0 and 14.5 %
+   * - changes per group, mean and largest of 1,008
+     - 1.75 and 1.81, 12
+     - 9.22 and 9.56, 23
+   * - groups with more than 16 changes
+     - 0
+     - 27 and 39 of 1,008
+   * - lone pilots per group, mean and largest of 1,008
+     - 0.88 and 0.91, 7
+     - 1.35 and 1.40, 9
+
+With changes, 2.7 and 3.9 % of the receiver's 16QAM groups are bad at 8 dB, so two bad groups
+in a row come about once per thousand groups, and the design's own pilots fare worse (below). A slip that kd_cpr turns back on the second pilot makes no lone pilot,
+because each of its two pilots shares its turn with the other. Lone pilots come from noise that
+folds a single pilot over an axis and from a phase error of the search that turns a single pilot
+past 45 degrees.
+
+The 16QAM limit follows from the lone-pilot probability. The receiver gives 0.022 per pilot at
+8 dB, the lowest Es/N0 at which the block must report the SNR. We take twice that, 0.045, to
+cover the larger phase error of the fixed-point search (its corner noise reads about 0.4 dB
+worse than the receiver's at 8 dB), and count the pilots as independent, so the lone pilots of a
+group of 64 are binomial. The limit is the smallest L for which more than L lone pilots in a
+group have a probability of 1e-7 or less, the figure that QPSK meets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - 13
+     - 14
+     - 15
+     - 16
+   * - P(more than L), p = 0.045
+     - 7.9e-7
+     - 1.2e-7
+     - 1.7e-8
+     - 2.3e-9
+
+So L = 15. A confirmation then fails by noise with a probability of about 7e-8 (four groups at
+most), and two bad groups in a row come about once in 3e15 groups. On a wrong symbol position the
+turns are random, so a pilot is lone with probability (3/4)^2 = 9/16, 36 per group on average,
+and 15 or fewer in a group have a probability of 9.4e-8. A wrong symbol position is therefore
+refused before lock and lost within three groups in 16QAM as in QPSK. A conjugated link is the
+weak case. It turns each pilot a quarter turn one way or the other, as its reference decides, so
+a pilot is lone with probability 1/4, 16 per group on average, and a group can pass.
+
+We counted changes and lone pilots offline from the pilot turns of the design, printed by a copy
+of the top16:snr_estimate testbench outside the suite, over its 16QAM stretch at 8 dB on seeds
+1 to 5 up to the loss of lock under the former check (56 groups per output in all). Between 16 and 21 % of the pilots were off the common turn, every
+output averaged 10.3 to 13.1 changes per group (at most 22) and 1.2 to 2.6 lone pilots (at most
+8). The design's lone-pilot rate of about 0.03 lies below the 0.045 taken for the limit.
+
+The check needs a constant turn, so a frequency residual that kd_cpr follows costs nothing. The
+phase search takes one phase per block of 16 symbols, and a residual of w rad/symbol leaves at
+most 8 w inside a block (0.04 rad at 0.005 rad/symbol, the largest error of the coarse offset).
+A residual that nothing follows would be another matter, because the constellation then turns
+through the quadrant edges, where noise flips the turn of pilot after pilot.
 
 Coarse frequency offset
 -----------------------
@@ -458,15 +533,36 @@ the 1.8 dB that the corner estimate loses in the design as well. Before the limi
 6.02 and 5.72 dB at 8 dB and 10.13 and 9.25 dB at 11 dB in 16QAM. The single readings at 8 dB lie
 0.5 and 0.7 dB below the mean of ``W``, which is within the scatter of one reading.
 
-On seeds 2 to 5 the same test lost superframe lock in 16QAM at 8 dB, so the registers kept the
-readings of 11 dB and the test failed. Seed 3 read 7.15 dB before the loss. Lock does not
-depend on the estimate, which feeds nothing upstream, so the design before the radial limit
-would have lost lock on these seeds as well (they were not run on it). On seed 2, signals of
-the unit printed from a copy of the testbench outside the suite showed the pilot check dropping
-lock: two bad groups in a row in LOCKED, then a bad group that failed the next confirmation.
-Its limit of 16 changes per group was worked out for QPSK at 8 dB above, and not for 16QAM at
-8 dB, where the search slips about 15 times per superframe and output in the double-precision
-receiver. Seeds 3 to 5 were not traced.
+On seeds 2 to 5 the same test used to lose superframe lock in 16QAM at 8 dB, so the registers
+kept the readings of 11 dB and the test failed. On each of them the same printed counts showed
+the pilot check dropping lock by two groups in a row with more than 16 changes, because it
+counted changes in 16QAM as well (see Limits of the pilot check).
+With lone pilots counted in 16QAM, the test passes on seeds 1 to 5 and holds lock at every
+point, with every reading inside the tolerance. At 8 dB it reads:
+
+.. list-table:: top16:snr_estimate at 8 dB, SNR_X and SNR_Y in dB
+   :header-rows: 1
+
+   * - seed
+     - QPSK
+     - 16QAM
+   * - 1
+     - 7.78, 7.87
+     - 6.91, 6.89
+   * - 2
+     - 7.93, 8.17
+     - 7.25, 7.07
+   * - 3
+     - 8.22, 8.78
+     - 7.33, 8.52
+   * - 4
+     - 8.04, 7.94
+     - 7.83, 6.92
+   * - 5
+     - 8.11, 7.99
+     - 7.98, 7.63
+
+The seed-1 figures differ from the table above, which was not run again.
 
 Same-polarization report
 ------------------------
@@ -564,7 +660,8 @@ Four modules were run alone through the synthesis and timing script of ``make sy
 prints no summary for a module without submodules, so the figures of the slices are read
 from its ``stat.txt`` and ``timing.txt``. A module run alone gives its ports 30 % of the period
 instead of the half period of a cut. The unit as a whole has not been synthesized since the
-split.
+split. ``kd_frame_agree`` was run before it took the 16QAM count of lone pilots, which adds a
+second compare per pilot and output in the same stage, and has not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +722,11 @@ channel that the testbench built, not from the design:
 - the same wrong links switched on in lock must lose it within three 65-pilot groups plus the
   training gap and the CPR delay (836 clocks at P = 16, 140 at P = 128),
 - a right link with a residual of +/-0.005 rad/symbol, which kd_cpr leaves as a sawtooth of
-  +/-0.04 rad over each block of 16 symbols, must lock and hold lock for six superframes.
+  +/-0.04 rad over each block of 16 symbols, must lock and hold lock for six superframes,
+- with 16QAM at 8 dB at the phase-search output, a right link that is turned by a quarter turn
+  over two pilots from every fourth pilot on, as slips that kd_cpr turns back (32 changes and no
+  lone pilot per group), must lock and hold lock for six superframes, and the three wrong links
+  above must be refused before lock and lost within the same bound in lock.
 
 ``dv/unit/kd_frame_noise/tb_kd_frame_noise.sv`` drives the arithmetic pipeline on its own with
 the sums of 200 superframes of pilots at 0 to 30 dB (half of them with up to 20 degrees RMS of
@@ -682,8 +783,19 @@ and after the last cancel, and no output is unknown.
    * - X on both outputs, same-polarization report
      - pass, 3 reports
      - pass, 2 reports
+   * - 16QAM, 8 dB at the phase-search output, slips over two pilots from every fourth pilot
+     - pass
+     - not run
+   * - 16QAM, 8 dB at the phase-search output, conjugated, one symbol late and T/2 links, before
+       lock and in lock
+     - pass, every confirmation refused, lock lost 562 clocks after each fault (bound 836)
+     - not run
 
-The P = 16 column was run again with the radial limit of the noise estimate, and the P = 128
-column was not. The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
+The P = 16 column was run again with the radial limit of the noise estimate and with the 16QAM
+pilot count, and the P = 128 column was not. With the former count of changes in 16QAM, the
+slip scenario never locked. In a copy of the testbench outside the suite that printed the
+counts, the wrong links in 16QAM gave 17 to 20 lone pilots per group conjugated, 13 to 27 at T/2
+and 22 to 47 one symbol late, against the limit of 15. The conjugated link therefore passes the
+check by a small margin, because its turns take only two values (see the limits above). The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
 noisy case. The test takes about 12 s to run at P = 16 and 20 s at P = 128. The test was also run from random initial state (``--x-initial unique`` with three
 seeds) at P = 16. It was not run in a four-state simulator.

@@ -77,6 +77,7 @@ module tb_kd_frame;
   fault_e cpr_fault;  // wrong link at the phase-search output
   longint fault_cycle;  // first word built with the fault
   real cpr_omega;  // frequency residual that kd_cpr follows block by block, rad per symbol
+  int cpr_slip_every;  // a slip that turns two pilots starts on every this many pilots, 0 for none
 
   // TRANSMITTER
   logic [3:0] data_bits[NPOL][];
@@ -414,6 +415,7 @@ module tb_kd_frame;
           begin
             real turned_re;
             real turned_im;
+            int  turn;
             real out_re;
             real out_im;
             out_re = re;
@@ -436,7 +438,17 @@ module tb_kd_frame;
                 default: ;
               endcase
             end
-            case (cpr_turn[out_pol])
+            // A slip of the phase search turns the output by a quarter turn until kd_cpr turns
+            // it back on the second agreeing pilot, so it covers two pilots and the data
+            // between them.
+            turn = cpr_turn[out_pol];
+            if (cpr_slip_every != 0 && sym >= TRAIN_LEN) begin
+              int pilot;
+              pilot = (sym - TRAIN_LEN + PILOT_SPACING / 2) / PILOT_SPACING;
+              if (pilot < NPILOT && pilot % cpr_slip_every < 2)
+                turn = (turn + ((pilot / cpr_slip_every) % 2 == 0 ? 1 : 3)) % 4;
+            end
+            case (turn)
               0: begin
                 turned_re = out_re;
                 turned_im = out_im;
@@ -832,19 +844,22 @@ module tb_kd_frame;
     fault_cycle = WATCHDOG;
   endtask
 
-  // A right link with the frequency residual of a settling loop must lock and hold lock. The
-  // phase search takes one phase per block of 16 symbols, so the residual leaves a sawtooth.
-  task automatic run_residual_test(input string name, input real residual);
+  // A right link must lock and hold lock with the frequency residual of a settling loop, which
+  // the phase search leaves as a sawtooth over each block of 16 symbols, and with slips that
+  // kd_cpr turns back on the second agreeing pilot.
+  task automatic run_hold_test(input string name, input real residual, input int slip_every);
     cpr_omega = residual;
+    cpr_slip_every = slip_every;
     acquire(name);
     repeat (6 * SF_WORDS) begin
       @(negedge clk);
       check(!frame_ctrl_lock_lost && frame_demap_locked, $sformatf(
-            "lock lost with %0.4f rad/symbol left at the phase-search output", residual));
+            "lock lost with %0.4f rad/symbol and a slip every %0d pilots", residual, slip_every));
     end
-    $display("RESULT %s: locked at cycle %0d and held six superframes with %0.4f rad/symbol",
-             name, acquired_cycle, residual);
+    $display("RESULT %s: locked at cycle %0d, held six superframes, %0.4f rad/symbol, slip every %0d",
+             name, acquired_cycle, residual, slip_every);
     cpr_omega = 0.0;
+    cpr_slip_every = 0;
   endtask
 
   task automatic clear_flags();
@@ -863,6 +878,7 @@ module tb_kd_frame;
     cpr_fault = FAULT_NONE;
     fault_cycle = WATCHDOG;
     cpr_omega = 0.0;
+    cpr_slip_every = 0;
     make_data();
     clear_flags();
 
@@ -982,8 +998,21 @@ module tb_kd_frame;
     run_wrong_before_lock("wrong_half", FAULT_HALF);
     run_wrong_in_lock("wrong_half_in_lock", FAULT_HALF);
     run_wrong_in_lock("wrong_shift_in_lock", FAULT_SHIFT);
-    run_residual_test("residual_plus", 0.005);
-    run_residual_test("residual_minus", -0.005);
+    run_hold_test("residual_plus", 0.005, 0);
+    run_hold_test("residual_minus", -0.005, 0);
+
+    // 16QAM at 8 dB at the phase-search output, where the check counts lone pilots. The slips
+    // start on every fourth pilot, which gives 32 changes in a group and no lone pilot.
+    mode_16qam = 1;
+    cpr_esn0_db = 8.0;
+    base = 64'd6543;
+    run_hold_test("qam_slips", 0.0, 4);
+    run_wrong_before_lock("qam_wrong_conj", FAULT_CONJ);
+    run_wrong_before_lock("qam_wrong_shift", FAULT_SHIFT);
+    run_wrong_before_lock("qam_wrong_half", FAULT_HALF);
+    run_wrong_in_lock("qam_wrong_conj_in_lock", FAULT_CONJ);
+    run_wrong_in_lock("qam_wrong_shift_in_lock", FAULT_SHIFT);
+    run_wrong_in_lock("qam_wrong_half_in_lock", FAULT_HALF);
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
