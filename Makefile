@@ -46,7 +46,7 @@ UNIT_TESTS_P128 := kd_timing:low_snr
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
 	invalid_words commit_in_flight apb_regs lane_skew iq_impairments zero_input timing_lock_time \
 	foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 foe_sweep phase_slip snr_estimate llr_auto \
-	qpsk_low_snr monitors frame_wrong_link
+	qpsk_low_snr monitors frame_wrong_link frame_wrong_link:qam
 TOP_TESTS_P128 := smoke_qpsk:chain smoke_16qam:chain cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
 	adapt_cog acq_zero_input acq_lock_loss adapt_dgd

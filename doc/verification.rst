@@ -331,11 +331,11 @@ Tests
        channel and not checked, because the scan metric is flat at P = 16. It is checked
        within 200 ps/nm at P = 128 by acq_time and acq_wrong_cd.
    * - frame_wrong_link
-     - QPSK at 30 dB, static bring-up. After lock the channel swaps the polarizations
-       (``sop_jump_deg`` 180), which the trainings alone would take four misses to notice. The
-       locked link must deliver wrong bits, and ``locked`` must fall within LATENCY plus three
-       groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the swap, the
-       bound of the kd_frame pilot check. The unit must then lock again within four
+     - QPSK at 30 dB, and 16QAM with ``:qam``, static bring-up. After lock the channel swaps the
+       polarizations (``sop_jump_deg`` 180), which the trainings alone would take four misses to
+       notice. The locked link must deliver wrong bits, and ``locked`` must fall within LATENCY
+       plus three groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the
+       swap, the bound of the kd_frame pilot check. The unit must then lock again within four
        superframes in manual mode, LOCK_LOSSES must count one, REACQS none, IRQ_STATUS must hold
        LOCK_LOST and LOCK_GAINED, and the link must be clean with the swap resolved.
    * - adapt_blind

@@ -1073,6 +1073,8 @@ task automatic test_frame_wrong_link();
   longint lost_at;
   logic [31:0] irq_status;
 
+  // 16QAM with +qam, where the pilot check counts lone pilots
+  mode_16qam = $test$plusargs("qam");
   carrier_bring_up(32'h0, locked);
   if (!locked) return;
   measure(SF_WORDS / 4);
