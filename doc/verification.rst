@@ -331,11 +331,11 @@ Tests
        channel and not checked, because the scan metric is flat at P = 16. It is checked
        within 200 ps/nm at P = 128 by acq_time and acq_wrong_cd.
    * - frame_wrong_link
-     - QPSK at 30 dB, static bring-up. After lock the channel swaps the polarizations
-       (``sop_jump_deg`` 180), which the trainings alone would take four misses to notice. The
-       locked link must deliver wrong bits, and ``locked`` must fall within LATENCY plus three
-       groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the swap, the
-       bound of the kd_frame pilot check. The unit must then lock again within four
+     - QPSK at 30 dB, and 16QAM with ``:qam``, static bring-up. After lock the channel swaps the
+       polarizations (``sop_jump_deg`` 180), which the trainings alone would take four misses to
+       notice. The locked link must deliver wrong bits, and ``locked`` must fall within LATENCY
+       plus three groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the
+       swap, the bound of the kd_frame pilot check. The unit must then lock again within four
        superframes in manual mode, LOCK_LOSSES must count one, REACQS none, IRQ_STATUS must hold
        LOCK_LOST and LOCK_GAINED, and the link must be clean with the swap resolved.
    * - adapt_blind
@@ -1121,7 +1121,7 @@ survives, keeps its id and fault, and takes the statement's current file, line a
 - Row 17 left the table when the kd_demap metric was rewritten. The level metric is now formed
   after scaling in ``kd_demap_symbol``, and the line it mutated (``: DIST_W'(INNER_EDGE) - size;``)
   is gone. Row 45 was drawn on kd_demap in its place.
-- Row 18 moved one line down in ``kd_frame.sv``.
+- Row 18 moved three lines down in ``kd_frame.sv``, to line 460.
 - Row 22 moved with the keep window into ``kd_cdcomp_keep.sv``.
 - Row 23 moved into ``kd_frame_fine_lane.sv``, where the product has lost its lane index.
 - Row 24 moved into ``kd_cdcomp_bank.sv``. The bin's ``write_here`` term became the
