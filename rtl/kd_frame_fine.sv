@@ -28,7 +28,6 @@ module kd_frame_fine
   localparam int TREE_STAGES = ($clog2(P) + 1) / 2;
   localparam int ARGMAX_STAGES = ($clog2(NMETRIC) + 1) / 2;
   localparam int COLUMNS = P + 2 * SPAN;  // lane minus candidate, shifted to 0..
-  localparam int ENERGY_TREE_W = FINE_ENERGY_IN_W + LANE_W;
 
   // DIFFERENTIAL PRODUCTS
   // Lane 0 takes lane P-1 of the previous word as its neighbour.
@@ -194,74 +193,87 @@ module kd_frame_fine
 
   assign control_a0 = control_rotate[ROTATE_STAGES-1];
 
-  // TERMS
-  logic signed [          DIFF_W-1:0] term_re    [NMETRIC] [P];
-  logic signed [          DIFF_W-1:0] term_im    [NMETRIC] [P];
-  logic signed [FINE_ENERGY_IN_W-1:0] term_energy[      P];
+  // REFERENCES
+  // The conjugate references step by -m, so their columns are negated once here and every
+  // candidate reads them.
+  logic [P-1:0][2*DIFF_W-1:0] data_a0;
+  logic [P-1:0][POWER_W-1:0] power_a0;
+  code_t [NREF-1:0][COLUMNS-1:0] column_a0;
 
-  for (genvar lane = 0; lane < P; lane++) begin : g_term
-    code_t [        1:0][ NCAND-1:0] codes;
-    logic  [NMETRIC-1:0][DIFF_W-1:0] lane_re;
-    logic  [NMETRIC-1:0][DIFF_W-1:0] lane_im;
-
-    for (genvar column = 0; column < NCAND; column++) begin : g_column
-      assign codes[0][column] = control_a0.column[0][lane+column];
-      assign codes[1][column] = control_a0.column[1][lane+column];
+  always_comb begin
+    for (int lane = 0; lane < P; lane++) begin
+      data_a0[lane]  = aligned_a0[lane][FINE_LANE_W-1:POWER_W];
+      power_a0[lane] = aligned_a0[lane][POWER_W-1:0];
     end
-
-    kd_frame_fine_term u_term (
-        .fine_term_data     (aligned_a0[lane]),
-        .fine_term_codes    (codes),
-        .fine_term_energy_on(control_a0.energy_lane[lane]),
-        .term_fine_re       (lane_re),
-        .term_fine_im       (lane_im),
-        .term_fine_energy   (term_energy[lane])
-    );
-
-    for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
-      assign term_re[metric][lane] = lane_re[metric];
-      assign term_im[metric][lane] = lane_im[metric];
+    for (int reference = 0; reference < NREF; reference++) begin
+      for (int column = 0; column < COLUMNS; column++) begin
+        code_t code;
+        code = control_a0.column[reference%2][column];
+        column_a0[reference][column] = (reference >= 2) ? {code[2], 2'(-code[1:0])} : code;
+      end
     end
   end
 
-  // LANE SUMS
-  logic signed [  FINE_TREE_W-1:0] word_re     [NMETRIC];
-  logic signed [  FINE_TREE_W-1:0] word_im     [NMETRIC];
-  logic signed [ENERGY_TREE_W-1:0] word_energy;
-
-  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
-    kd_frame_tree #(
-        .COUNT(P),
-        .IN_W (DIFF_W)
-    ) u_tree_re (
-        .clk     (clk),
-        .tree_in (term_re[metric]),
-        .tree_out(word_re[metric])
-    );
-
-    kd_frame_tree #(
-        .COUNT(P),
-        .IN_W (DIFF_W)
-    ) u_tree_im (
-        .clk     (clk),
-        .tree_in (term_im[metric]),
-        .tree_out(word_im[metric])
-    );
-  end
-
-  kd_frame_tree #(
-      .COUNT(P),
-      .IN_W (FINE_ENERGY_IN_W)
-  ) u_tree_energy (
-      .clk     (clk),
-      .tree_in (term_energy),
-      .tree_out(word_energy)
-  );
-
+  // METRICS
+  // Metric 4 d + r takes candidate d against reference r. Lane l of candidate d reads column
+  // l - d + 2*SPAN.
   logic [TREE_STAGES-1:0] active_tree;
   logic [TREE_STAGES-1:0] first_tree;
   logic [TREE_STAGES-1:0] last_tree;
   logic [TREE_STAGES-1:0] clean_tree;
+
+  typedef logic signed [FINE_SUM_W-1:0] sum_t;
+
+  sum_t [NMETRIC-1:0]                 sum_re;
+  sum_t [NMETRIC-1:0]                 sum_im;
+  logic [NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
+
+  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
+    localparam int CANDIDATE = metric / NREF;
+    localparam int REFERENCE = metric % NREF;
+    code_t [P-1:0] codes;
+    logic signed [FINE_TREE_W-1:0] word_re;
+    logic signed [FINE_TREE_W-1:0] word_im;
+
+    for (genvar lane = 0; lane < P; lane++) begin : g_lane
+      assign codes[lane] = column_a0[REFERENCE][lane+2*SPAN-CANDIDATE];
+    end
+
+    kd_frame_fine_word u_word (
+        .clk           (clk),
+        .fine_word_data(data_a0),
+        .fine_word_code(codes),
+        .word_fine_re  (word_re),
+        .word_fine_im  (word_im)
+    );
+
+    kd_frame_fine_metric u_metric (
+        .clk                     (clk),
+        .fine_metric_word_re     (word_re),
+        .fine_metric_word_im     (word_im),
+        .fine_metric_add         (active_tree[TREE_STAGES-1]),
+        .fine_metric_restart     (first_tree[TREE_STAGES-1]),
+        .metric_fine_sum_re      (sum_re[metric]),
+        .metric_fine_sum_im      (sum_im[metric]),
+        .metric_fine_magnitude_m2(magnitude_m2[metric])
+    );
+  end
+
+  // ENERGY
+  logic [FINE_ENERGY_W-1:0] sum_energy;
+
+  kd_frame_fine_energy u_energy (
+      .clk                (clk),
+      .fine_energy_power  (power_a0),
+      .fine_energy_on     (control_a0.energy_lane),
+      .fine_energy_add    (active_tree[TREE_STAGES-1]),
+      .fine_energy_restart(first_tree[TREE_STAGES-1]),
+      .energy_fine_sum    (sum_energy)
+  );
+
+  // WINDOW END
+  logic sum_clean;
+  logic sum_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,35 +288,6 @@ module kd_frame_fine
       first_tree  <= {first_tree[TREE_STAGES-2:0], control_a0.first};
       last_tree   <= {last_tree[TREE_STAGES-2:0], control_a0.last};
       clean_tree  <= {clean_tree[TREE_STAGES-2:0], control_a0.clean};
-    end
-  end
-
-  // ACCUMULATION
-  typedef logic signed [FINE_SUM_W-1:0] sum_t;
-
-  sum_t [      NMETRIC-1:0]                 sum_re;
-  sum_t [      NMETRIC-1:0]                 sum_im;
-  logic [      NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
-  logic [FINE_ENERGY_W-1:0]                 sum_energy;
-  logic                                     sum_clean;
-  logic                                     sum_done;
-
-  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_accumulate
-    kd_frame_fine_metric u_metric (
-        .clk                     (clk),
-        .fine_metric_word_re     (word_re[metric]),
-        .fine_metric_word_im     (word_im[metric]),
-        .fine_metric_add         (active_tree[TREE_STAGES-1]),
-        .fine_metric_restart     (first_tree[TREE_STAGES-1]),
-        .metric_fine_sum_re      (sum_re[metric]),
-        .metric_fine_sum_im      (sum_im[metric]),
-        .metric_fine_magnitude_m2(magnitude_m2[metric])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (active_tree[TREE_STAGES-1]) begin
-      sum_energy <= (first_tree[TREE_STAGES-1] ? '0 : sum_energy) + FINE_ENERGY_W'(word_energy);
     end
   end
 
