@@ -214,7 +214,7 @@ module kd_frame_fine
     end
   end
 
-  // METRICS
+  // CANDIDATES
   // Metric 4 d + r takes candidate d against reference r. Lane l of candidate d reads column
   // l - d + 2*SPAN.
   logic [TREE_STAGES-1:0] active_tree;
@@ -228,35 +228,37 @@ module kd_frame_fine
   sum_t [NMETRIC-1:0]                 sum_im;
   logic [NMETRIC-1:0][FINE_MAG_W-1:0] magnitude_m2;
 
-  for (genvar metric = 0; metric < NMETRIC; metric++) begin : g_metric
-    localparam int CANDIDATE = metric / NREF;
-    localparam int REFERENCE = metric % NREF;
-    code_t [P-1:0] codes;
-    logic signed [FINE_TREE_W-1:0] word_re;
-    logic signed [FINE_TREE_W-1:0] word_im;
+  for (genvar candidate = 0; candidate < NCAND; candidate++) begin : g_candidate
+    code_t [NREF-1:0][P-1:0] codes;
+    logic [NREF-1:0][FINE_TREE_W-1:0] word_re;
+    logic [NREF-1:0][FINE_TREE_W-1:0] word_im;
 
-    for (genvar lane = 0; lane < P; lane++) begin : g_lane
-      assign codes[lane] = column_a0[REFERENCE][lane+2*SPAN-CANDIDATE];
+    for (genvar reference = 0; reference < NREF; reference++) begin : g_reference
+      for (genvar lane = 0; lane < P; lane++) begin : g_lane
+        assign codes[reference][lane] = column_a0[reference][lane+2*SPAN-candidate];
+      end
     end
 
-    kd_frame_fine_word u_word (
-        .clk           (clk),
-        .fine_word_data(data_a0),
-        .fine_word_code(codes),
-        .word_fine_re  (word_re),
-        .word_fine_im  (word_im)
+    kd_frame_fine_candidate u_candidate (
+        .clk                (clk),
+        .fine_candidate_data(data_a0),
+        .fine_candidate_code(codes),
+        .candidate_fine_re  (word_re),
+        .candidate_fine_im  (word_im)
     );
 
-    kd_frame_fine_metric u_metric (
-        .clk                     (clk),
-        .fine_metric_word_re     (word_re),
-        .fine_metric_word_im     (word_im),
-        .fine_metric_add         (active_tree[TREE_STAGES-1]),
-        .fine_metric_restart     (first_tree[TREE_STAGES-1]),
-        .metric_fine_sum_re      (sum_re[metric]),
-        .metric_fine_sum_im      (sum_im[metric]),
-        .metric_fine_magnitude_m2(magnitude_m2[metric])
-    );
+    for (genvar reference = 0; reference < NREF; reference++) begin : g_metric
+      kd_frame_fine_metric u_metric (
+          .clk                     (clk),
+          .fine_metric_word_re     (word_re[reference]),
+          .fine_metric_word_im     (word_im[reference]),
+          .fine_metric_add         (active_tree[TREE_STAGES-1]),
+          .fine_metric_restart     (first_tree[TREE_STAGES-1]),
+          .metric_fine_sum_re      (sum_re[candidate*NREF+reference]),
+          .metric_fine_sum_im      (sum_im[candidate*NREF+reference]),
+          .metric_fine_magnitude_m2(magnitude_m2[candidate*NREF+reference])
+      );
+    end
   end
 
   // ENERGY

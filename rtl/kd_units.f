@@ -87,11 +87,10 @@ rtl/kd_frame_detect.sv
 rtl/kd_frame_detect_lane.sv
 rtl/kd_frame_detect_test.sv
 rtl/kd_frame_fine.sv
+rtl/kd_frame_fine_candidate.sv
 rtl/kd_frame_fine_energy.sv
 rtl/kd_frame_fine_lane.sv
 rtl/kd_frame_fine_metric.sv
-rtl/kd_frame_fine_term.sv
-rtl/kd_frame_fine_word.sv
 rtl/kd_frame_magnitude.sv
 rtl/kd_frame_noise.sv
 rtl/kd_frame_normalize.sv
