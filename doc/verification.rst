@@ -1129,6 +1129,8 @@ survives, keeps its id and fault, and takes the statement's current file, line a
   ``if (coef_bank_write && coef_bank_write_bank) begin``.
 - Rows 25 and 30 moved into ``kd_frame_fine_metric.sv``, on the accumulated sum and its
   magnitude, which now have one metric per instance.
+- Row 19 stayed in ``kd_frame_fine.sv`` and moved up with the decision when the terms and
+  lane trees of the fine search left that file for ``kd_frame_fine_candidate.sv``.
 
 Shares of the units built last
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -524,18 +524,34 @@ maps each of these once.
    * - ``kd_frame_fine_lane``
      - P
      - differential product and energy of one lane, and the same lane one word earlier
-   * - ``kd_frame_fine_term``
-     - P
-     - the 68 reference terms of one aligned lane (no register)
+   * - ``kd_frame_fine_candidate``
+     - 17
+     - the terms of one candidate offset against the four references on every aligned lane,
+       and their eight adder trees
    * - ``kd_frame_fine_metric``
      - 68
      - accumulation and ranking magnitude of one metric
+   * - ``kd_frame_fine_energy``
+     - 1
+     - training energy of the aligned lanes, its adder tree and the window sum
    * - ``kd_frame_quadrant_lane``
      - P
      - training correlation term of one lane at the phase-search output
    * - ``kd_frame_magnitude``
      - P/64 (one below P = 64)
      - rounded square root of one pilot energy
+
+The timing stage of ``make synth`` inlines a module without a clock into its parent, so the
+fine-search terms sit inside the clocked ``kd_frame_fine_candidate`` and not in
+``kd_frame_fine`` itself. One slice per candidate takes the aligned word once for all four
+references, so the word fans out 17 times and not 68. That matters because the timing stage
+gives every port bit of a cut instance a flop of its own. Within the slice the terms are a loop
+over the lanes and not a module each, because 68 P copies of a small module made the merge of
+identical copies in ``make synth`` take longer than the mapping of the whole search.
+``kd_frame_fine`` keeps the window control, the reference columns, the rotation and tree
+control, the argmax and the decision. The columns of the conjugate references are the X and Y
+columns with their steps negated, which ``kd_frame_fine`` forms once per column after the
+rotation stages, so every candidate slice takes plain steps.
 
 Each window update of the detector is two levels of two-input adds, with the sum of the two new
 terms and the sum of the two old terms formed side by side before their difference. No stage
@@ -563,8 +579,8 @@ Four modules were run alone through the synthesis and timing script of ``make sy
 (``syn/synth.sh 128 DIR MODULE``) at P = 128, before placement at the slow corner. The script
 prints no summary for a module without submodules, so the figures of the slices are read
 from its ``stat.txt`` and ``timing.txt``. A module run alone gives its ports 30 % of the period
-instead of the half period of a cut. The unit as a whole has not been synthesized since the
-split.
+instead of the half period of a cut. The unit as a whole has not been synthesized since
+``kd_frame_fine`` was split into candidate slices.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +601,50 @@ split.
      - 263
      - +1,222 ps (from the pilot flags), at least +701 ps against a cut, and no port-to-port
        path
+
+``make synth UNITS=kd_frame_fine`` at P = 128 maps ``kd_frame_fine`` with its slices in about
+9 minutes and times its nine unique modules in one batch. The whole run took 931 s with a
+peak of 1.98 GB, and no register path fails. Before the candidate slices, the timing stage held
+656,069 cells in ``kd_frame_fine``, most of them its inlined terms, and did not finish.
+
+.. list-table:: kd_frame_fine at P = 128, cells of each module once and slack before placement
+   :header-rows: 1
+
+   * - module
+     - cells
+     - worst register path
+     - worst port-to-port path
+   * - ``kd_frame_fine`` (own cells)
+     - 8,072
+     - +683 ps (from the argmax index)
+     - -142 ps (one cell from the rotation to the candidate slices)
+   * - ``kd_frame_fine_candidate``
+     - 44,248
+     - none (its registers are in the trees)
+     - -485 ps (aligned word through the terms to the trees)
+   * - ``kd_frame_fine_energy``
+     - 1,796
+     - +791 ps
+     - -166 ps (energy enable through the select to the tree)
+   * - ``kd_frame_rotate``
+     - 88,210
+     - +879 ps
+     - none
+   * - ``kd_frame_fine_lane``
+     - 1,159
+     - +218 ps
+     - none
+
+The run counts 2,162,774 cells for one ``kd_frame_fine`` with every instance. The terms of a
+candidate lie between the rotation register and the first two adder levels of the trees, so
+they show as port-to-port paths in two cuts. Their whole path (rotation register, one cell,
+terms, two adds) has not been timed in one piece.
+
+We checked the restructure against the previous ``kd_frame_fine`` in a side-by-side
+simulation at P = 16 and P = 32, with random words, trainings at random offsets, random arms
+and cancels, and every output and all 68 sums compared in every clock (five seeds at P = 16,
+three at P = 32, all 68 metrics winning over threshold). The comparison is not kept in the
+repository, because it holds a copy of the old module.
 
 Unit testbench
 --------------
