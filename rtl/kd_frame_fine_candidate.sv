@@ -10,7 +10,10 @@ module kd_frame_fine_candidate
     output logic [NREF-1:0][FINE_TREE_W-1:0] candidate_fine_im
 );
 
+  localparam int QUAD_W = DIFF_W + 2;  // sum of four terms
+
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [QUAD_W-1:0] diff_quad_t;
 
   // Reference step j^m removes as a multiply by j^-m.
   function automatic logic [2*DIFF_W-1:0] rotate_term(input diff_t re, input diff_t im,
@@ -45,21 +48,37 @@ module kd_frame_fine_candidate
       end
     end
 
+    // FIRST TWO LEVELS
+    // The first two adds of each tree are done here, on the terms, and registered, so the path
+    // from the aligned word ends at a register of this module and not at a port of the tree.
+    diff_quad_t quad_re[P/4];
+    diff_quad_t quad_im[P/4];
+
+    always_ff @(posedge clk) begin
+      for (int quad = 0; quad < P / 4; quad++) begin
+        quad_re[quad] <= (QUAD_W'(term_re[4*quad]) + QUAD_W'(term_re[4*quad+1]))
+            + (QUAD_W'(term_re[4*quad+2]) + QUAD_W'(term_re[4*quad+3]));
+        quad_im[quad] <= (QUAD_W'(term_im[4*quad]) + QUAD_W'(term_im[4*quad+1]))
+            + (QUAD_W'(term_im[4*quad+2]) + QUAD_W'(term_im[4*quad+3]));
+      end
+    end
+
+    // REMAINING LEVELS
     kd_frame_tree #(
-        .COUNT(P),
-        .IN_W (DIFF_W)
+        .COUNT(P / 4),
+        .IN_W (QUAD_W)
     ) u_tree_re (
         .clk     (clk),
-        .tree_in (term_re),
+        .tree_in (quad_re),
         .tree_out(candidate_fine_re[reference])
     );
 
     kd_frame_tree #(
-        .COUNT(P),
-        .IN_W (DIFF_W)
+        .COUNT(P / 4),
+        .IN_W (QUAD_W)
     ) u_tree_im (
         .clk     (clk),
-        .tree_in (term_im),
+        .tree_in (quad_im),
         .tree_out(candidate_fine_im[reference])
     );
   end

@@ -623,7 +623,7 @@ maps each of these once.
    * - ``kd_frame_fine_candidate``
      - 17
      - the terms of one candidate offset against the four references on every aligned lane,
-       and their eight adder trees
+       the first two adder levels of their eight trees, registered, and the remaining levels
    * - ``kd_frame_fine_metric``
      - 68
      - accumulation and ranking magnitude of one metric
@@ -733,10 +733,12 @@ peak of 1.98 GB, and no register path fails. Before the candidate slices, the ti
      - +218 ps
      - none
 
-The run counts 2,162,774 cells for one ``kd_frame_fine`` with every instance. The terms of a
-candidate lie between the rotation register and the first two adder levels of the trees, so
-they show as port-to-port paths in two cuts. Their whole path (rotation register, one cell,
-terms, two adds) has not been timed in one piece.
+The run counts 2,162,774 cells for one ``kd_frame_fine`` with every instance. In that run the
+terms of a candidate lay between the rotation register and the first two adder levels of the
+trees, which were a ``kd_frame_tree`` of their own, so they showed as a port-to-port path in
+the slice. The slice now forms the first two adder levels itself and registers them where the
+tree did, and the remaining levels are a ``kd_frame_tree`` of P/4 inputs with the same register
+levels, so every sum and its clock are unchanged and the terms end at a register of the slice.
 
 We checked the restructure against the previous ``kd_frame_fine`` in a side-by-side
 simulation at P = 16 and P = 32, with random words, trainings at random offsets, random arms
