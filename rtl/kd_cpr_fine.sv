@@ -22,15 +22,32 @@ module kd_cpr_fine
     end
   end
 
-  // COARSE ROTATIONS
-  // We repeat the coarse rotations here and select, because holding all eight rotated words
-  // through the coarse search costs more flops than the shift-add logic.
-  kd_cpr_rot_t [EXTENDED-1:0][NANGLE-1:0] recomputed;
+  // COARSE WINNERS PER SYMBOL
+  // Window b is symbols 16b to 16b+32 of the extended word, so a symbol lies in one to three
+  // windows. Each symbol is rotated once and selected with the angle of every block it serves,
+  // from the last such block down.
+  kd_cpr_rot_t [NBLOCK-1:0][CPR_WINDOW-1:0] selected_s8;
 
   for (genvar index = 0; index < EXTENDED; index++) begin : g_symbol
-    kd_cpr_coarse_rotations u_rotations (
-        .rotations_symbol (extended[index]),
-        .rotations_rotated(recomputed[index])
+    localparam int LAST = (index / BLOCK < NBLOCK) ? index / BLOCK : NBLOCK - 1;
+    localparam int FIRST = (index < CPR_WINDOW) ? 0 : (index - CPR_WINDOW + BLOCK) / BLOCK;
+    localparam int NWINDOW = LAST - FIRST + 1;
+
+    logic [NWINDOW-1:0][ANGLE_W-1:0] angle;
+    kd_cpr_rot_t [NWINDOW-1:0] rotated_s8;
+
+    for (genvar window = 0; window < NWINDOW; window++) begin : g_window
+      assign angle[window] = fine_coarse_angle_s7[LAST-window];
+      assign selected_s8[LAST-window][index-BLOCK*(LAST-window)] = rotated_s8[window];
+    end
+
+    kd_cpr_fine_select #(
+        .NWINDOW(NWINDOW)
+    ) u_select (
+        .clk                   (clk),
+        .select_symbol_s7      (extended[index]),
+        .select_coarse_angle_s7(angle),
+        .select_rotated_s8     (rotated_s8)
     );
   end
 
@@ -38,7 +55,7 @@ module kd_cpr_fine
   for (genvar block = 0; block < NBLOCK; block++) begin : g_block
     kd_cpr_fine_block u_block (
         .clk                  (clk),
-        .block_rotated_s7     (recomputed[BLOCK*block+CPR_WINDOW-1:BLOCK*block]),
+        .block_selected_s8    (selected_s8[block]),
         .block_coarse_angle_s7(fine_coarse_angle_s7[block]),
         .block_mode_16qam_s9  (fine_mode_16qam_s9),
         .block_raw_s15        (fine_raw_s15[block])

@@ -3,21 +3,12 @@ module kd_cpr_fine_block
   import kd_pkg::*;
   import kd_cpr_pkg::*;
 (
-    input  logic                                     clk,
-    input  kd_cpr_rot_t [CPR_WINDOW-1:0][NANGLE-1:0] block_rotated_s7,       // coarse rotations
-    input  logic        [   ANGLE_W-1:0]             block_coarse_angle_s7,
-    input  logic                                     block_mode_16qam_s9,
-    output kd_cpr_raw_t                              block_raw_s15
+    input  logic                         clk,
+    input  kd_cpr_rot_t [CPR_WINDOW-1:0] block_selected_s8,      // window at the coarse winner
+    input  logic        [   ANGLE_W-1:0] block_coarse_angle_s7,
+    input  logic                         block_mode_16qam_s9,
+    output kd_cpr_raw_t                  block_raw_s15
 );
-
-  // COARSE WINNER
-  kd_cpr_rot_t [CPR_WINDOW-1:0] selected_s8;
-
-  always_ff @(posedge clk) begin
-    for (int symbol = 0; symbol < CPR_WINDOW; symbol++) begin
-      selected_s8[symbol] <= block_rotated_s7[symbol][block_coarse_angle_s7];
-    end
-  end
 
   // SYMBOLS
   kd_cpr_dist_t [CPR_WINDOW-1:0][NANGLE-1:0] dist_s10;
@@ -27,7 +18,7 @@ module kd_cpr_fine_block
         .FINE(1'b1)
     ) u_symbol (
         .clk                 (clk),
-        .search_symbol_s0    (selected_s8[symbol]),
+        .search_symbol_s0    (block_selected_s8[symbol]),
         .search_mode_16qam_s1(block_mode_16qam_s9),
         .search_dist_s2      (dist_s10[symbol])
     );

@@ -50,6 +50,7 @@ rtl/kd_cpr_coarse_rotations.sv
 rtl/kd_cpr_coarse_window.sv
 rtl/kd_cpr_fine.sv
 rtl/kd_cpr_fine_block.sv
+rtl/kd_cpr_fine_select.sv
 rtl/kd_cpr_fine_window.sv
 rtl/kd_cpr_rotate.sv
 rtl/kd_cpr_rotate_lane.sv

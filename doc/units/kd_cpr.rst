@@ -239,12 +239,16 @@ polarization.
    * - ``kd_cpr_fine``
      - 1
      - fine search of the batch
+   * - ``kd_cpr_fine_select``
+     - P + 17
+     - eight coarse rotations of one symbol of the extended word and its selection at the coarse
+       winner of every block whose window holds it (stage 8)
    * - ``kd_cpr_coarse_rotations``
      - P + 17
-     - eight coarse rotations of one symbol of the extended word, without a register
+     - eight coarse rotations of one symbol, without a register
    * - ``kd_cpr_fine_block``
      - P/16
-     - winner select, coarse angle delay and argmin of one block (stages 8 to 15)
+     - coarse angle delay, fine window and argmin of one block (stages 9 to 15)
    * - ``kd_cpr_fine_window``
      - 1 per block
      - 33-term window metrics of one block (stages 11 to 13)
@@ -263,6 +267,16 @@ polarization.
    * - ``kd_cpr_rotate_lane``
      - P
      - pre-add, three multiplies, rounding and saturation of one lane (stages 24 to 26)
+
+The fine search selects per symbol, not per block. Symbol ``e`` of the extended word (lanes -24
+to P-8, so ``e = 0 .. P+16``) lies in the window of block ``b`` at position ``e - 16b`` for every
+``b`` with ``0 <= e - 16b <= 32``. That is one block near the ends of the extended word, two for
+most symbols and three for ``e = 16k`` with ``2 <= k <= P/16-1``. Its ``kd_cpr_fine_select``
+rotates it once and registers one selection per such block, so the fine search holds 33 P/16
+selections per polarization, one per window position of every block. The slice takes the number
+of its windows as a parameter, which gives it up to three bodies (three at P = 128, one at
+P = 16). Every module of the fine search that holds logic therefore has registers of its own,
+and ``kd_cpr_fine`` is wiring only.
 
 The split into slices changed no register and no stage, so the outputs are bit for bit those of
 the flat form, which the unit tests and the bit-exact checks below confirm.
