@@ -86,8 +86,8 @@ module kd_cpr
   logic [POINTER_W-1:0] write_pointer;
   logic [WORD_W-1:0] early_read;
   logic [WORD_W-1:0] late_read;
+  kd_sym_t [NPOL-1:0][P-1:0] symbol_s6;
   kd_sym_t [NPOL-1:0][P-1:0] symbol_s7;
-  kd_sym_t [NPOL-1:0][HISTORY-1:0] history_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,12 +110,43 @@ module kd_cpr
       .ram_rdata(early_read)
   );
 
+  assign symbol_s6 = early_read;
+
   always_ff @(posedge clk) begin
-    symbol_s7 <= early_read;
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int index = 0; index < HISTORY; index++) begin
-        history_s7[pol][index] <= (index + P < HISTORY) ? history_s7[pol][index+P] :
-            symbol_s7[pol][index+P-HISTORY];
+    symbol_s7 <= symbol_s6;
+  end
+
+  // HISTORY OF THE FINE SEARCH
+  // The fine search registers the extended word itself, so the 24 symbols before the word are
+  // handed over one clock early. At P = 16 they reach two words back, and the older ones wait
+  // here for a clock.
+  kd_sym_t [NPOL-1:0][HISTORY-1:0] history_s6;
+
+  if (HISTORY > P) begin : g_older
+    kd_sym_t [NPOL-1:0][HISTORY-P-1:0] older_s7;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int index = 0; index < HISTORY - P; index++) begin
+          older_s7[pol][index] <= history_s6[pol][index+P];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int index = 0; index < HISTORY; index++) begin
+          history_s6[pol][index] = (index + P < HISTORY) ? older_s7[pol][index] :
+              symbol_s7[pol][index+P-HISTORY];
+        end
+      end
+    end
+  end else begin : g_recent
+    always_comb begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        for (int index = 0; index < HISTORY; index++) begin
+          history_s6[pol][index] = symbol_s7[pol][index+P-HISTORY];
+        end
       end
     end
   end
@@ -278,16 +309,16 @@ module kd_cpr
     kd_cpr_coarse u_coarse (
         .clk                 (clk),
         .coarse_symbol_s0    (foe_cpr_data[pol]),
-        .coarse_mode_16qam_s1(cfg_stage[1].mode_16qam),
+        .coarse_mode_16qam_s0(cfg_input.mode_16qam),
         .coarse_angle_s7     (coarse_angle_s7)
     );
 
     kd_cpr_fine u_fine (
         .clk                 (clk),
-        .fine_symbol_s7      (symbol_s7[pol]),
-        .fine_history_s7     (history_s7[pol]),
+        .fine_symbol_s6      (symbol_s6[pol]),
+        .fine_history_s6     (history_s6[pol]),
         .fine_coarse_angle_s7(coarse_angle_s7),
-        .fine_mode_16qam_s9  (cfg_stage[9].mode_16qam),
+        .fine_mode_16qam_s8  (cfg_stage[8].mode_16qam),
         .fine_raw_s15        (raw_s15[pol])
     );
 

@@ -5,7 +5,7 @@ module kd_cpr_coarse
 (
     input  logic                              clk,
     input  kd_sym_t [     P-1:0]              coarse_symbol_s0,
-    input  logic                              coarse_mode_16qam_s1,
+    input  logic                              coarse_mode_16qam_s0,
     output logic    [NBLOCK-1:0][ANGLE_W-1:0] coarse_angle_s7
 );
 
@@ -18,7 +18,7 @@ module kd_cpr_coarse
     ) u_lane (
         .clk                 (clk),
         .search_symbol_s0    (widen(coarse_symbol_s0[lane])),
-        .search_mode_16qam_s1(coarse_mode_16qam_s1),
+        .search_mode_16qam_s0(coarse_mode_16qam_s0),
         .search_dist_s2      (dist_s2[lane])
     );
   end

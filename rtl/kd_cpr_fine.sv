@@ -4,28 +4,29 @@ module kd_cpr_fine
   import kd_cpr_pkg::*;
 (
     input  logic                                   clk,
-    input  kd_sym_t     [      P-1:0]              fine_symbol_s7,
-    input  kd_sym_t     [HISTORY-1:0]              fine_history_s7,
+    input  kd_sym_t     [      P-1:0]              fine_symbol_s6,
+    input  kd_sym_t     [HISTORY-1:0]              fine_history_s6,
     input  logic        [ NBLOCK-1:0][ANGLE_W-1:0] fine_coarse_angle_s7,
-    input  logic                                   fine_mode_16qam_s9,
+    input  logic                                   fine_mode_16qam_s8,
     output kd_cpr_raw_t [ NBLOCK-1:0]              fine_raw_s15
 );
 
   localparam int EXTENDED = P + BLOCK + 1;  // lanes -24 .. P-8 around the word
 
   // EXTENDED WORD
-  kd_sym_t [EXTENDED-1:0] extended;
+  kd_sym_t [EXTENDED-1:0] extended_s6;
 
   always_comb begin
     for (int index = 0; index < EXTENDED; index++) begin
-      extended[index] = (index < HISTORY) ? fine_history_s7[index] : fine_symbol_s7[index-HISTORY];
+      extended_s6[index] = (index < HISTORY) ? fine_history_s6[index] :
+          fine_symbol_s6[index-HISTORY];
     end
   end
 
   // COARSE WINNERS PER SYMBOL
   // Window b is symbols 16b to 16b+32 of the extended word, so a symbol lies in one to three
-  // windows. Each symbol is rotated once and selected with the angle of every block it serves,
-  // from the last such block down.
+  // windows. Each symbol is registered and rotated once and selected with the angle of every
+  // block it serves, from the last such block down.
   kd_cpr_rot_t [NBLOCK-1:0][CPR_WINDOW-1:0] selected_s8;
 
   for (genvar index = 0; index < EXTENDED; index++) begin : g_symbol
@@ -45,7 +46,7 @@ module kd_cpr_fine
         .NWINDOW(NWINDOW)
     ) u_select (
         .clk                   (clk),
-        .select_symbol_s7      (extended[index]),
+        .select_symbol_s6      (extended_s6[index]),
         .select_coarse_angle_s7(angle),
         .select_rotated_s8     (rotated_s8)
     );
@@ -57,7 +58,7 @@ module kd_cpr_fine
         .clk                  (clk),
         .block_selected_s8    (selected_s8[block]),
         .block_coarse_angle_s7(fine_coarse_angle_s7[block]),
-        .block_mode_16qam_s9  (fine_mode_16qam_s9),
+        .block_mode_16qam_s8  (fine_mode_16qam_s8),
         .block_raw_s15        (fine_raw_s15[block])
     );
   end

@@ -6,7 +6,7 @@ module kd_cpr_fine_block
     input  logic                         clk,
     input  kd_cpr_rot_t [CPR_WINDOW-1:0] block_selected_s8,      // window at the coarse winner
     input  logic        [   ANGLE_W-1:0] block_coarse_angle_s7,
-    input  logic                         block_mode_16qam_s9,
+    input  logic                         block_mode_16qam_s8,
     output kd_cpr_raw_t                  block_raw_s15
 );
 
@@ -19,7 +19,7 @@ module kd_cpr_fine_block
     ) u_symbol (
         .clk                 (clk),
         .search_symbol_s0    (block_selected_s8[symbol]),
-        .search_mode_16qam_s1(block_mode_16qam_s9),
+        .search_mode_16qam_s0(block_mode_16qam_s8),
         .search_dist_s2      (dist_s10[symbol])
     );
   end

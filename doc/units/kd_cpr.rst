@@ -206,8 +206,8 @@ stage    work
 
 The symbols wait in two register-file delays behind ``kd_ram_1r1w``: 8 words deep to stage 7
 (after a read register) and 16 words deep to stage 23. The fine search keeps the last 24
-symbols before the word in registers. The pilot symbols are picked at stage 1 and wait in
-registers.
+symbols before the word in registers, and each of its selection slices registers its own copy
+of its symbol at stage 7. The pilot symbols are picked at stage 1 and wait in registers.
 
 Structure
 ---------
@@ -241,8 +241,8 @@ polarization.
      - fine search of the batch
    * - ``kd_cpr_fine_select``
      - P + 17
-     - eight coarse rotations of one symbol of the extended word and its selection at the coarse
-       winner of every block whose window holds it (stage 8)
+     - one symbol of the extended word, its eight coarse rotations and its selection at the
+       coarse winner of every block whose window holds it (stages 7 and 8)
    * - ``kd_cpr_coarse_rotations``
      - P + 17
      - eight coarse rotations of one symbol, without a register
@@ -272,14 +272,23 @@ The fine search selects per symbol, not per block. Symbol ``e`` of the extended 
 to P-8, so ``e = 0 .. P+16``) lies in the window of block ``b`` at position ``e - 16b`` for every
 ``b`` with ``0 <= e - 16b <= 32``. That is one block near the ends of the extended word, two for
 most symbols and three for ``e = 16k`` with ``2 <= k <= P/16-1``. Its ``kd_cpr_fine_select``
-rotates it once and registers one selection per such block, so the fine search holds 33 P/16
-selections per polarization, one per window position of every block. The slice takes the number
-of its windows as a parameter, which gives it up to three bodies (three at P = 128, one at
-P = 16). Every module of the fine search that holds logic therefore has registers of its own,
-and ``kd_cpr_fine`` is wiring only.
+registers it, rotates it once and registers one selection per such block, so the fine search
+holds 33 P/16 selections per polarization, one per window position of every block. The slice
+takes the number of its windows as a parameter, which gives it up to three bodies (three at
+P = 128, one at P = 16).
 
-The split into slices changed no register and no stage, so the outputs are bit for bit those of
-the flat form, which the unit tests and the bit-exact checks below confirm.
+The slice takes its symbol at stage 6 and registers it itself, because the rotations and the
+select need more than the half period that synthesis budgets for a module input (about 1,400 ps
+of the 2,604 ps period). kd_cpr therefore hands the fine search the word straight from the read
+of the first delay and the 24 symbols before it one clock early. The slices' copy of the
+extended word replaces the 24-symbol history register of kd_cpr, so at P = 128 it adds 121
+symbols (3,146 flops) per polarization beside the stage 7 word that kd_cpr keeps for the second
+delay. For the same reason every ``kd_cpr_search_symbol`` registers its own copy of MODE_16QAM
+one stage before its distances, because the mode fans out to every distance. That adds one flop
+per instance (392 per polarization at P = 128). ``kd_cpr_fine`` itself is wiring only.
+
+The split into slices and these copies changed no stage and no value, so the outputs are bit for
+bit those of the flat form, which the unit tests and the bit-exact checks below confirm.
 
 Configuration, sideband and clean
 ---------------------------------
