@@ -122,32 +122,17 @@ module kd_cpr
   // here for a clock.
   kd_sym_t [NPOL-1:0][HISTORY-1:0] history_s6;
 
-  if (HISTORY > P) begin : g_older
-    kd_sym_t [NPOL-1:0][HISTORY-P-1:0] older_s7;
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_history
+    if (HISTORY > P) begin : g_older
+      kd_sym_t [HISTORY-P-1:0] older_s7;
 
-    always_ff @(posedge clk) begin
-      for (int pol = 0; pol < NPOL; pol++) begin
-        for (int index = 0; index < HISTORY - P; index++) begin
-          older_s7[pol][index] <= history_s6[pol][index+P];
-        end
+      always_ff @(posedge clk) begin
+        older_s7 <= history_s6[pol][HISTORY-1:P];
       end
-    end
 
-    always_comb begin
-      for (int pol = 0; pol < NPOL; pol++) begin
-        for (int index = 0; index < HISTORY; index++) begin
-          history_s6[pol][index] = (index + P < HISTORY) ? older_s7[pol][index] :
-              symbol_s7[pol][index+P-HISTORY];
-        end
-      end
-    end
-  end else begin : g_recent
-    always_comb begin
-      for (int pol = 0; pol < NPOL; pol++) begin
-        for (int index = 0; index < HISTORY; index++) begin
-          history_s6[pol][index] = symbol_s7[pol][index+P-HISTORY];
-        end
-      end
+      assign history_s6[pol] = {symbol_s7[pol], older_s7};
+    end else begin : g_recent
+      assign history_s6[pol] = symbol_s7[pol][P-1:P-HISTORY];
     end
   end
 
