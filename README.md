@@ -114,7 +114,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make theory` | double-precision model against Gray QPSK and 16QAM theory |
 | `make accuracy` | Es/N0 at which the same-algorithm double-precision receiver gives a DP-16QAM BER of 1.0e-2 |
 | `make loss` | the same-algorithm receiver and the bit-exact data path at 14.11 dB, at P = 128 and P = 16, with static taps |
-| `make snr_model` | the pilot noise estimates of the double-precision receiver at P = 16, QPSK at 8 and 11 dB and 16QAM at 8 to 20 dB |
+| `make snr_model` | the pilot noise estimates and pilot turn counts of the double-precision receiver at P = 16, QPSK at 8 and 11 dB and 16QAM at 8 to 20 dB |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
@@ -157,8 +157,9 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.7e-3 to 2.8e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
-| SNR estimate, QPSK and 16QAM at 8 to 20 dB | QPSK 7.78 to 18.85 dB, 16QAM 6.89 to 18.90 dB | -2.0 to +0.8 dB | `make test` (snr_estimate) |
+| SNR estimate, QPSK and 16QAM at 8 to 20 dB, seeds 1 to 5 | lock held at every point, QPSK 7.78 to 19.07 dB, 16QAM 6.89 to 19.12 dB; at 8 dB QPSK 7.78 to 8.78 dB and 16QAM 6.89 to 8.52 dB | -2.0 to +0.8 dB | `make top16 SEED=1` to `SEED=5` (snr_estimate) |
 | Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization | 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate | | `make snr_model` |
+| Pilot turns of the double-precision receiver at 8 dB, P = 16, per group of 64 pilots | 16QAM: 9.22 and 9.56 changes and 1.35 and 1.40 lone pilots (largest 23 and 9); QPSK: 1.75 and 1.81 changes, 0.88 and 0.91 lone pilots (largest 12 and 7) | | `make snr_model` |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.839 | 0.8 to 1.25 | `make test` (llr_auto) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,283 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
@@ -173,7 +174,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 29.7 to 30.0 ps under CMA, 29.8 ps under DD (settle check fails under CMA, known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
-| Wrong link in lock (polarizations swapped) | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link) |
+| Wrong link in lock (polarizations swapped), QPSK and 16QAM | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link, frame_wrong_link:qam) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Noise estimate arithmetic, 200 superframes of pilots (half with up to 20 degrees RMS phase error), 400 random and 36 limit cases, and kd_frame_pilot at the symbol clamp over 252 and 444 pilots | every scale and SNR within 0.1 % plus one LSB below the formula, sums exact over a superframe, saturated and not clean over 444 pilots | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 326 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
@@ -312,7 +313,12 @@ Weaknesses and gaps:
   P = 128 on the suite's seed. Other seeds have not been run. At 7.33 dB and P = 128, closed
   loops around the bit-exact models held lock in every run, but the first lock came after the
   512-clock TIMING bound in three of nine runs (kd_timing note).
-- The kd_frame pilot check's thresholds come from reasoning about error rates. At P = 128 a
+- The kd_frame pilot check counts turn changes in QPSK (limit 16 per 64 pilots, from reasoning
+  about error rates) and lone pilots, whose turn differs from both neighbours, in 16QAM (limit 15,
+  from a binomial model at twice the double-precision receiver's lone-pilot rate at 8 dB, kd_frame
+  note). Lone pilots cluster more than the model assumes (up to 8 in a group on the design's own
+  pilots, against means of 1.2 to 2.6). A conjugated 16QAM link gives 17 to 20 lone pilots per
+  group in the kd_frame unit test, so it is refused by a small margin. At P = 128 a
   confirmation counts only one pilot group. The kd_frame unit test's `qpsk_20db` case at P = 128
   read an output scale 0.01 LSB above the note's formula, because the mantissa of the noise
   estimate is truncated. The second Newton step now takes a margin for it (kd_frame note), and the
@@ -334,10 +340,11 @@ Weaknesses and gaps:
   random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
   it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
   2,048-clock CMA hold, so its acquisition differs from the design's.
-- `snr_estimate` passes on the suite's seed, but on seeds 2 to 5 the link loses superframe
-  lock in 16QAM at 8 dB through the kd_frame pilot check (traced on seed 2), so the registers keep
-  the 11 dB readings. The check's limit of 16 changes per 64 pilots was worked out for QPSK at
-  8 dB only. At seed 1 the 16QAM readings at 8 dB are 6.91 and 6.89 dB against a floor of 6.0 dB.
+- In 16QAM at 8 dB the phase search slips about 16 times per superframe and output, and kd_cpr
+  turns each back on the second agreeing pilot. The design's pilots change turn 10.3 to 13.1 times
+  per group of 64 against 9.2 and 9.6 in the double-precision receiver (`make snr_model`), which
+  used to drop lock on seeds 2 to 5 and is why the 16QAM check counts lone pilots. The cause of
+  the higher rate in the design has not been traced.
 - `ber_16qam` passes at P = 16 on the suite's seed (1.055e-2 at 14.11 dB, the P = 128
   same-algorithm figure). Before the reduced build's detector took its tapered partner bin, it
   read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0
