@@ -126,3 +126,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/bind/kd_ctrl_seq_props_checker.sv" -match
 // BOUND CHECKERS
 // The kd_cpr checker compares outputs with inputs one pipeline depth earlier.
 lint_off -rule TICKCOUNT -file "*dv/bind/kd_cpr_checker.sv"
+
+// RESET FROM THE CLOCK PROCESS
+// tb_kd_mimo drives the reset from its falling-edge process, which Verilator counts as a flop,
+// and kd_adapt takes it as an asynchronous reset. The warning appeared when the kd_adapt taps
+// took their registered leak part.
+lint_off -rule SYNCASYNCNET -file "*dv/unit/kd_mimo/tb_kd_mimo.sv"
