@@ -195,15 +195,37 @@ module kd_frame_pilot
   logic window_done;
   logic window_clean;
 
+  // WINDOW FLAGS
+  // The first clock of the window's flag delay is taken here, so the position compares end at a
+  // register of this module and not at a port of the window.
+  logic flag_active_q;
+  logic flag_first_q;
+  logic flag_last_q;
+  logic flag_clean_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_active_q <= 1'b0;
+      flag_first_q  <= 1'b0;
+      flag_last_q   <= 1'b0;
+      flag_clean_q  <= 1'b0;
+    end else begin
+      flag_active_q <= has_pilot;
+      flag_first_q  <= has_first;
+      flag_last_q   <= has_last;
+      flag_clean_q  <= cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold;
+    end
+  end
+
   kd_frame_window #(
-      .DELAY(3)
+      .DELAY(2)
   ) u_window (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_active   (has_pilot),
-      .window_first    (has_first),
-      .window_last     (has_last),
-      .window_clean    (cpr_pilot_sb.valid && cpr_pilot_sb.clean && !frame_pilot_hold),
+      .window_active   (flag_active_q),
+      .window_first    (flag_first_q),
+      .window_last     (flag_last_q),
+      .window_clean    (flag_clean_q),
       .window_add      (sum_add),
       .window_restart  (sum_restart),
       .window_done     (window_done),

@@ -97,15 +97,37 @@ module kd_frame_quadrant
   logic signed [QUAD_SUM_W-1:0] sum_re;
   logic signed [QUAD_SUM_W-1:0] sum_im;
 
+  // WINDOW FLAGS
+  // The first clock of the window's flag delay is taken here, so the position compares end at a
+  // register of this module and not at a port of the window.
+  logic flag_active_q;
+  logic flag_first_q;
+  logic flag_last_q;
+  logic flag_clean_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_active_q <= 1'b0;
+      flag_first_q  <= 1'b0;
+      flag_last_q   <= 1'b0;
+      flag_clean_q  <= 1'b0;
+    end else begin
+      flag_active_q <= |in_training;
+      flag_first_q  <= has_first;
+      flag_last_q   <= has_last;
+      flag_clean_q  <= cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold;
+    end
+  end
+
   kd_frame_window #(
-      .DELAY(1 + TREE_STAGES)
+      .DELAY(TREE_STAGES)
   ) u_window (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_active   (|in_training),
-      .window_first    (has_first),
-      .window_last     (has_last),
-      .window_clean    (cpr_quadrant_sb.valid && cpr_quadrant_sb.clean && !frame_quadrant_hold),
+      .window_active   (flag_active_q),
+      .window_first    (flag_first_q),
+      .window_last     (flag_last_q),
+      .window_clean    (flag_clean_q),
       .window_add      (sum_add),
       .window_restart  (sum_restart),
       .window_done     (sum_done),
