@@ -1,13 +1,21 @@
-# OpenROAD flow configuration for one unit at P = 16, chosen by UNIT
-UNIT ?= kd_demap
-SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+# OpenROAD flow configuration for one module of the P = 16 build, chosen by MODULE
+MODULE ?= kd_demap
+PARAMS ?=
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 ROOT := $(abspath $(SYN_DIR)/..)
 
+# Units are the modules that kd_top instantiates. Their ports get the budget of a unit port and
+# every other module the budget of a cut between two modules, as in make synth.
+UNIT_MODULES := $(shell sed -n 's/^  \(kd_[a-z0-9_]*\) u_.*/\1/p' $(ROOT)/rtl/kd_top.sv)
+export PORT_OUTSIDE_PERCENT = $(if $(filter $(MODULE),$(UNIT_MODULES)),30,50)
+
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)_p16
+export DESIGN_NAME = $(MODULE)
+export DESIGN_NICKNAME = $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))_p16
 export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(ROOT)/rtl/#p' $(ROOT)/rtl/kd_units.f)
 export VERILOG_DEFINES = -DKD_P=16
+export VERILOG_TOP_PARAMS = $(PARAMS)
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -23,3 +31,6 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.6
+
+# Worst slack per corner and the unrouted nets, for syn/pnr_report.sh
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
