@@ -1,6 +1,5 @@
 ROOT := $(abspath ..)
 BUILD ?= $(ROOT)/build/syn
-UNIT ?= kd_demap
 P ?= 128
 
 export TMPDIR ?= /tmp
@@ -16,8 +15,15 @@ synth:
 	@mkdir -p $(BUILD)
 	cd $(ROOT) && syn/synth.sh $(P) $(BUILD)/p$(P) $(UNITS)
 
-# One unit at P = 16 through the stock OpenROAD flow
+# One module of the P = 16 build through the stock OpenROAD flow, with PARAMS as its top-level
+# parameters ("NAME VALUE ..."), then the run's routing and corner timing from its reports
+MODULE ?= kd_demap
+PARAMS ?=
+JOBS ?= $(shell nproc)
+PNR_RUN = $(BUILD)/pnr_$(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))
+
 pnr:
-	@mkdir -p $(BUILD)/pnr_$(UNIT)
-	cd $(BUILD)/pnr_$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  UNIT=$(UNIT) NUM_CORES=$$(nproc) WORK_HOME=$(BUILD)/pnr_$(UNIT)
+	@mkdir -p $(PNR_RUN)
+	cd $(PNR_RUN) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  MODULE=$(MODULE) PARAMS='$(PARAMS)' NUM_CORES=$(JOBS) WORK_HOME=$(PNR_RUN)
+	$(ROOT)/syn/pnr_report.sh $(PNR_RUN)
