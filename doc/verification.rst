@@ -1319,6 +1319,60 @@ alone, because ``-CFLAGS`` would also apply to the generated C++. The three prog
 other two). ``model_check.c`` takes ``rtl/kd_seq_pkg.sv`` as its argument, and
 ``accuracy_check --help`` lists the options of the accuracy search.
 
+Layout
+------
+
+``make pnr MODULE=name`` takes one module of the P = 16 build through the stock OpenROAD flow on
+ASAP7, from ``syn/config.mk`` and ``syn/constraints.sdc``. Any module with a ``clk`` port can be
+the top, whether a unit or one of its slices, and ``PARAMS="NAME VALUE"`` sets the parameters of
+a slice that takes them. Each run has its own folder, ``build/syn/pnr_<module>``, and
+``JOBS`` sets the flow's core count.
+
+.. list-table:: Layout constraints
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock
+     - ``clk``, 2,604 ps (384 MHz)
+   * - Corners
+     - WC (slow) and BC (fast), setup and hold at both
+   * - Maximum input and output delay
+     - 30 % of the period at a unit port, 50 % at the port of any other module
+   * - Minimum input delay
+     - 20 ps, a register outside with no logic after it
+   * - Minimum output delay
+     - -35 ps, the hold of a register outside at the fast corner
+   * - Exception
+     - ``rst_in_n`` of ``kd_reset_sync`` is not timed, because it is asynchronous to ``clk``
+
+The port budgets are those of ``make synth``, so a module that passes there meets the same
+boundary in layout. Inside a unit, ``rst_n`` comes from the last register of the reset
+synchronizer and is timed like any other input once the flow has buffered it.
+
+After the flow, ``syn/pnr_report.sh`` reads the run's own reports and prints one line with the
+cell count, the routed nets, the nets left open, the router's DRC count and the worst setup and
+hold slack at WC and BC. The nets and the DRC count come from the detailed router's metrics and
+the cells from those of the final report. The corner figures come from a short hook
+(``syn/pnr_corners.tcl``) that the final report step runs after its own timing, because the
+flow's own figures give only the worst slack over both corners. The script fails when a report
+or a figure is missing, when a DRC or an open net remains, or when any slack is negative.
+
+Units that stay under about 60,000 cells at P = 16 get one run each, because about 60,000 cells
+take 18 GB in the flow. A larger unit is laid out as its repeated slices, each in a run of its
+own, and a slice with several parameter sets gets one run per set. The README lists the runs
+with their cell counts and results.
+
+Two kinds of module have no run that can pass yet:
+
+- The rest of a unit that is split, meaning the logic between its slices. Its run would take
+  the slices as the abstracts of their own runs, but the flow's reader keeps the header
+  parameters of a black-boxed slice, and its hierarchy check then fails against the abstract's
+  library cell. We tried this with kd_demap and kd_demap_symbol as far as synthesis.
+- Any module that holds a RAM wrapper (kd_ctrl_capture, kd_frame_detect, kd_adapt_error,
+  kd_adapt_window and kd_cpr). Every array behind the wrappers is past the flow's 4,096-bit
+  limit, and the wrappers do not yet map to the PDK's RAM macros.
+
 Not yet checked
 ---------------
 
