@@ -1369,9 +1369,10 @@ Two kinds of module have no run that can pass yet:
   the slices as the abstracts of their own runs, but the flow's reader keeps the header
   parameters of a black-boxed slice, and its hierarchy check then fails against the abstract's
   library cell. We tried this with kd_demap and kd_demap_symbol as far as synthesis.
-- Any module that holds a RAM wrapper (kd_ctrl_capture, kd_frame_detect, kd_adapt_error,
-  kd_adapt_window and kd_cpr). Every array behind the wrappers is past the flow's 4,096-bit
-  limit, and the wrappers do not yet map to the PDK's RAM macros.
+- Any module that holds a RAM wrapper with an array past the flow's 4,096-bit limit, because
+  the wrappers do not yet map to the PDK's RAM macros. At P = 16 these are kd_ctrl_capture
+  (256 x 832), kd_frame_detect (32 x 192), kd_adapt_error (32 x 832) and kd_adapt_window
+  (64 x 2,120). The arrays of kd_cpr were not measured at P = 16.
 
 Not yet checked
 ---------------
