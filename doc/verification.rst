@@ -1363,6 +1363,62 @@ take 18 GB in the flow. A larger unit is laid out as its repeated slices, each i
 own, and a slice with several parameter sets gets one run per set. The README lists the runs
 with their cell counts and results.
 
+The planned runs follow. The cell counts are from ``make synth P=16 UNITS=<unit>`` before the
+latest kd_frame and kd_cpr changes, and a run is the highest module whose total stays under
+60,000 cells. Only kd_demap_symbol has been laid out.
+
+.. list-table:: Planned layout runs at P = 16
+   :header-rows: 1
+
+   * - Unit
+     - Cells at P = 16
+     - Runs (cells)
+     - Own logic with no run yet (cells)
+   * - kd_ingest
+     - 468,752
+     - kd_ingest_iq (58,535), kd_ingest_monitor (30,493), kd_ingest_sample (3,446), kd_ingest_sum in two bodies (1,213 and 2,410), kd_ingest_deskew (201)
+     - kd_ingest (5,093), kd_ingest_lane (1,657)
+   * - kd_cdcomp
+     - 671,571
+     - kd_cdcomp_coef (58,041), kd_cdcomp_bin (7,498), kd_cdcomp_scan (1,644), kd_cdcomp_keep (240), bfly4 in two bodies (2,113 to 2,130), bfly2 in two (513 to 562), four twiddle product bodies (695 to 1,598), four twiddle sum bodies (540 to 554), three twiddle rotate bodies (64 to 96)
+     - kd_cdcomp (11,254) and the wiring of the transforms
+   * - kd_timing
+     - 868,254
+     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745), kd_timing_farrow_sample (4,918), kd_timing_ted_tree (3,928), three kd_sb_pipe bodies (77 to 381)
+     - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
+   * - kd_adapt
+     - 2,915,130
+     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and its RAM), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
+     - kd_adapt (1,878), kd_adapt_cog (13,752), kd_adapt_singular (11,678), kd_adapt_gradient (3,464), kd_adapt_error (2,453 and its RAM), kd_adapt_tap_store (34)
+   * - kd_foe
+     - 359,281
+     - kd_frame_cordic_pipe (9,438), kd_foe_detect_term (6,703), kd_foe_rotate (3,405), kd_foe_detect_sum (2,719), kd_foe_phase (1,024)
+     - kd_foe (4,475), kd_foe_detect (90)
+   * - kd_frame
+     - 1,009,075
+     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521), kd_frame_fine_lane (1,147), kd_frame_fine_metric (1,045), kd_frame_agree (210), kd_frame_quantize (55)
+     - kd_frame (2,374), kd_frame_fine (8,819), kd_frame_detect (1,660 and its RAM)
+   * - kd_demap
+     - 119,448
+     - kd_demap_symbol (3,434), laid out
+     - kd_demap (9,560)
+   * - kd_dgd
+     - 45,368
+     - kd_dgd whole
+     - none
+   * - kd_ctrl
+     - 30,496
+     - kd_ctrl whole, with the capture RAM
+     - none
+   * - kd_mimo
+     - not synthesized at P = 16
+     - kd_mimo_symbol (about 68,400, estimated from the P = 128 run), kd_mimo_sample, kd_mimo_align
+     - kd_mimo
+   * - kd_cpr
+     - not synthesized at P = 16
+     - kd_cpr_search_symbol, kd_cpr_fine_select, kd_cpr_slip, kd_cpr_rotate_lane, kd_cpr_fine_window, kd_cpr_coarse_window, kd_cpr_argmin, kd_cpr_unwrap
+     - kd_cpr and its RAMs, kd_cpr_fine_block, kd_cpr_coarse, kd_cpr_rotate
+
 Two kinds of module have no run that can pass yet:
 
 - The rest of a unit that is split, meaning the logic between its slices. Its run would take
