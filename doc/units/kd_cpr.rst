@@ -508,25 +508,26 @@ Phase error against the injected phase, seed 1 (Es/N0 20 dB for 16QAM except in 
 ================  ===============  ===========  ===============  ===========
 scenario          rms P=16 (rad)   worst P=16   rms P=128 (rad)  worst P=128
 ================  ===============  ===========  ===============  ===========
-qpsk_const        0.027            0.098        0.026            0.080
-qam_const         0.014            0.042        0.015            0.042
-qam_steps         0.014            0.044        0.015            0.059
-qpsk_steps        0.026            0.107        0.025            0.090
-qam_ramp_up       0.015            0.060        0.014            0.052
-qpsk_ramp_down    0.027            0.095        0.026            0.093
-qam_ramp_fast     0.015            0.057        0.015            0.059
-qam_gaps          0.014            0.051        0.014            0.046
-qam_los           0.014            0.049        0.014            0.050
-qam_14db          0.034            0.593        0.034            0.164
-qpsk_to_qam       0.019            0.084        0.026            0.096
+qpsk_const        0.027            0.098        0.026            0.099
+qam_const         0.014            0.042        0.014            0.042
+qam_steps         0.014            0.044        0.014            0.048
+qpsk_steps        0.026            0.107        0.026            0.090
+qam_ramp_up       0.015            0.060        0.014            0.053
+qpsk_ramp_down    0.027            0.095        0.026            0.108
+qam_ramp_fast     0.015            0.057        0.014            0.047
+qam_gaps          0.014            0.051        0.014            0.059
+qam_los           0.014            0.049        0.014            0.057
+qam_14db          0.034            0.593        0.033            0.177
+qpsk_to_qam       0.019            0.084        0.020            0.095
 ================  ===============  ===========  ===============  ===========
 
 No slip occurred, and no saturation outside the overload case. In 16QAM at 14 dB one block in
 4000 is off by about 0.6 rad and the next block is back on track. The P = 16 figures of that row
 are from seed 1 with the error clamp at 127. The others were measured with the clamp at 63, and
-seed 1 at P = 16 repeats them with the clamp at 127. Blocks whose window holds a step, a mode
-change or noise words are left out of these figures, though their data is still compared bit
-for bit.
+seed 1 at P = 16 repeats them with the clamp at 127. The P = 128 column comes from ``make
+unit128`` (kd_cpr:default, seed 1) with the scenario lengths and shifts given further below.
+Blocks whose window holds a step, a mode change or noise words are left out of these figures,
+though their data is still compared bit for bit.
 
 Training windows at P = 16, seeds 1 to 3 (84 windows per run):
 
@@ -547,7 +548,7 @@ mean power.
 After the pilot correction and the 16-clock early estimates were built, the unit testbench
 (``make unit``, kd_cpr, seed 1, P = 16) repeated the scenarios of the table bit for bit against
 its model, including every early estimate, with rms errors within 0.003 rad of the table and a
-worst block of 0.18 rad in qam_14db. The P = 128 column has not been repeated.
+worst block of 0.18 rad in qam_14db.
 
 After the pilot agreement moved to stages 19 and 20 and the saturation flag to stage 27, the unit
 testbench (kd_cpr, tests default and search, seed 1, P = 16) and the bit-exact check of kd_cpr
@@ -564,6 +565,36 @@ quarter turn off outside the time the rule above allows, and the training scenar
 pass. The testbench takes its initial quadrant from the output in every scenario, because the
 raw estimate of a block above pi/4 (0.9 rad on Y in pilot_slip_1) makes the first clean batch
 after reset jump from the reset value 0 of ``r_last``, which only the initial quadrant undoes.
+
+The testbench sets that initial quadrant 120 clocks after each reset, which is symbol 1,920 at
+P = 16 but symbol 7,680 at P = 64 and 15,360 at P = 128. The absolute quadrant check covers
+only what comes after it, so the scenarios keep their events behind it at every P:
+
+* The steps, the forced slips and the training move on by one superframe wherever they would
+  come before the initial quadrant. They keep their places against the pilots and the training.
+* The constant-phase scenarios and those with a freeze or a commit (qam_gaps, qam_los and
+  qpsk_to_qam) are given in words, so their events, which are placed in clocks, fall inside
+  them at every P.
+* The ramp of qam_gaps is set per clock. At 3e-4 rad per symbol its freeze of 20 clocks spans
+  0.77 rad at P = 128, which is close to pi/4 against the stored last estimate, and the first
+  batch after the hold turned 12 blocks a quarter off (see Limits). That run matched the model
+  bit for bit.
+
+At P = 16 the stimulus is the same as before. At P = 64 the first forced slip of pilot_slip_0
+used to come 3,680 symbols before the initial quadrant, which the testbench then measured
+across the slip and set a quarter turn off. The design matched its model bit for bit in that
+run, and once the initial quadrant had armed them, the pilots corrected the quarter turn as the
+rule above requires. The run failed only because the testbench saw blocks a quarter turn off
+with no slip to explain them. The same geometry left the training scenarios without a single
+window at P = 128, and put the freezes and the commit past the end of their scenarios at P = 64
+and P = 128.
+
+With these changes kd_cpr:default and kd_cpr:search pass at P = 16, 64 and 128 (seed 1). The
+design matches the model bit for bit, each slip scenario makes its 8 corrections with no block
+a quarter turn off outside the correction time, and each corner training run measures 84
+windows within its limit. The P = 64 testbench was built from a file list kept outside the repository,
+which is the P = 16 list with ``KD_P`` at 64. ``make unit128`` runs kd_cpr:default, which takes
+27 s after a build of about 8 minutes.
 
 At the top level at P = 128 (``make test``, top128:tracking, seed 1, 2^20 symbols per
 polarization of 16QAM at 13.903 dB with 500 kHz combined linewidth and static taps), the link

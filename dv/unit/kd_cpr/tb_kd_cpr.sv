@@ -56,6 +56,7 @@ module tb_kd_cpr;
   localparam int TRAINING = 256;
   localparam int WINDOW = 33;
   localparam real FINE_STEP = 2.0 * PI * 4.0 / 1024.0;
+  localparam int QUADRANT_CYCLE = 120;  // clock of the initial quadrant after each reset
 
   // DUT
   logic                               clk;
@@ -416,6 +417,16 @@ module tb_kd_cpr;
     longint position;
     position = frame_position(first_symbol - 8);
     return position >= 0 && position + WINDOW - 1 < TRAINING;
+  endfunction
+
+  // The initial quadrant must come before the first event that the absolute quadrant check
+  // covers, or it is measured across that event. Its clock is fixed, so at larger P the events
+  // move on by whole superframes, which keeps their places against the pilots and the training.
+  function automatic int after_quadrant(int first_symbol);
+    int shift;
+    shift = 0;
+    while (first_symbol + shift < QUADRANT_CYCLE * P) shift += SF_SYMBOLS;
+    return shift;
   endfunction
 
   // INPUT WORD
@@ -851,7 +862,7 @@ module tb_kd_cpr;
     sat_seen = 0;
     large_errors = 0;
     quadrant_done = 0;
-    quadrant_set_cycle = 120;
+    quadrant_set_cycle = QUADRANT_CYCLE;
     residual_words = 0;
     for (int pol = 0; pol < NPOL; pol++) begin
       residual_sum_re[pol] = 0.0;
@@ -1010,6 +1021,7 @@ module tb_kd_cpr;
   initial begin
     scenario_t s;
     string test_name;
+    int shift;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     // "search" runs every scenario but the pilot slips, "default" runs them all
     if (!$value$plusargs("test=%s", test_name)) test_name = "default";
@@ -1028,27 +1040,30 @@ module tb_kd_cpr;
     scenario = base("idle", 0, 0);
     repeat (4) @(negedge clk);
 
-    s = base("qpsk_const", 0, 8000);
+    // Scenarios without symbol events are given in words, so the absolute quadrant check and
+    // the events in clocks fall inside them at every P.
+    s = base("qpsk_const", 0, 500 * P);
     list.push_back(s);
 
-    s = base("qam_const", 1, 8000);
+    s = base("qam_const", 1, 500 * P);
     s.theta0 = 1.2;
     list.push_back(s);
 
     // steps across a quadrant edge, inside a block and on a word boundary
-    s = base("qam_steps", 1, 12000);
+    shift = after_quadrant(3 * 1024);
+    s = base("qam_steps", 1, 12000 + shift);
     s.theta0 = 1.35;
-    s.step_symbol = 4005;
+    s.step_symbol = 4005 + shift;
     s.step = 0.35;
-    s.step2_symbol = 8 * 1024;
+    s.step2_symbol = 8 * 1024 + shift;
     s.step2 = -0.6;
     list.push_back(s);
 
-    s = base("qpsk_steps", 0, 12000);
+    s = base("qpsk_steps", 0, 12000 + shift);
     s.theta0 = -0.2;
-    s.step_symbol = 3 * 1024;
+    s.step_symbol = 3 * 1024 + shift;
     s.step = 0.45;
-    s.step2_symbol = 7001;
+    s.step2_symbol = 7001 + shift;
     s.step2 = -0.55;
     list.push_back(s);
 
@@ -1067,15 +1082,17 @@ module tb_kd_cpr;
     list.push_back(s);
 
     // gaps, unclean words and a freeze on a ramp
-    s = base("qam_gaps", 1, 24000);
-    s.ramp = 3.0e-4;
+    // The ramp is set per clock, because a freeze of 20 clocks over 3e-4 rad per symbol at
+    // P = 128 moves the phase by more than the unwrap can follow across a hold.
+    s = base("qam_gaps", 1, 1500 * P);
+    s.ramp = 3.0e-4 * 16.0 / real'(P);
     s.invalid_every = 97;
     s.unclean_every = 61;
     s.freeze_from = 400;
     s.freeze_to = 420;
     list.push_back(s);
 
-    s = base("qam_los", 1, 16000);
+    s = base("qam_los", 1, 1000 * P);
     s.theta0 = 0.7;
     s.freeze_from = 300;
     s.freeze_to = 340;
@@ -1089,7 +1106,7 @@ module tb_kd_cpr;
     s.worst_limit = PI / 4.0;
     list.push_back(s);
 
-    s = base("qpsk_to_qam", 0, 12000);
+    s = base("qpsk_to_qam", 0, 750 * P);
     s.switch_cycle = 300;
     s.ramp = -2.0e-4;
     list.push_back(s);
@@ -1108,13 +1125,19 @@ module tb_kd_cpr;
     // Forced slips: steps of a quarter or half turn, alone or with a small extra angle, inside one
     // symbol. The search sees only the extra angle, so the unwrap keeps the old quadrant. Single
     // pilots a quarter off must not correct anything. Every reference map is covered.
+    shift = after_quadrant(4000);
     for (int map = 0; map < 4 && test_name != "search"; map++) begin
-      s = base($sformatf("pilot_slip_%0d", map), 0, 28000);
+      s = base($sformatf("pilot_slip_%0d", map), 0, 28000 + shift);
       s.esn0_qpsk_db = 12.0;
       s.theta0 = 0.2 + 0.3 * real'(map);
       s.accuracy = 0;
       s.ref_map = map;
-      s.slip_symbol = '{4000 + 37 * map, 9300 + 11 * map, 16399, 22000 + 5 * map};
+      s.slip_symbol = '{
+          4000 + 37 * map + shift,
+          9300 + 11 * map + shift,
+          16399 + shift,
+          22000 + 5 * map + shift
+      };
       s.slip_turn = '{PI / 2.0 + 0.2, -PI / 2.0, PI, -PI / 2.0 - 0.15};
       s.pilot_kick = 1;
       s.expected_slips = 8;
@@ -1134,11 +1157,12 @@ module tb_kd_cpr;
     // noise because the generator is rewound.
     foreach (training_phase[index]) begin
       logic [63:0] state;
-      s = base($sformatf("train_corner_%0d", index), 1, 13312);
+      shift = after_quadrant(2405);
+      s = base($sformatf("train_corner_%0d", index), 1, 13312 + shift);
       s.theta0 = training_phase[index];
       s.esn0_qam_db = training_esn0[index];
       s.known_level = 768;
-      s.known_first = 2405;
+      s.known_first = 2405 + shift;
       s.known_period = 4101;
       state = random_state;
       run(s);
