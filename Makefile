@@ -41,7 +41,7 @@ UNIT_TESTS := \
 	kd_ctrl:default
 
 # Unit tests of the shipped build. The testbench of each is built from rtl/kd_p128.f.
-UNIT_TESTS_P128 := kd_timing:low_snr
+UNIT_TESTS_P128 := kd_timing:low_snr kd_cpr:default
 
 # TOP-LEVEL TESTS
 TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic random_init \
