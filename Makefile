@@ -80,7 +80,7 @@ TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adap
 # MEMORY
 # A Verilator, slang or Yosys run over a whole P = 128 design takes up to 9 GB, and the P = 16
 # elaboration 6 GB, so these runs take one lock and go one at a time, which keeps a CI run on
-# 24 GB. The top-level P = 128 build asks for the lock first because the longest chain waits on it.
+# 24 GB. The P = 128 unit builds take it too (kd_cpr's takes 5.5 GB). The top-level P = 128 build asks for the lock first because the longest chain waits on it.
 BIG = flock $(BUILD)/.big
 BIG_128 = $(BIG)
 
@@ -235,7 +235,7 @@ unit: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(word 1,$(subst :, ,$(t)))/Vtb)
 # The P = 128 unit builds carry no coverage, and their names in KNOWN_FAIL start with unit128:.
 $(BUILD)/unit128/%/Vtb: $(RTL_DEPS) $(BIND_SRC) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p $(@D)
-	$(BACKGROUND) $(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p128.f \
+	$(BIG) $(BACKGROUND) $(VERILATOR) $(SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p128.f \
 		$(BIND_SRC) $(sort $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.c)) \
 		--top-module tb_$* > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
