@@ -73,7 +73,8 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
 
 A double-precision receiver in C runs the same algorithms as the RTL and gives the accuracy
 baseline (`make accuracy`). `make synth` synthesizes each unit hierarchically at P = 128 and
-times it before placement; it has full figures for eight units (see its section).
+times it before placement (see its section). `make pnr` lays out one module of the P = 16 build
+through the stock OpenROAD flow and reads back its routing and corner timing.
 
 ## Layout
 
@@ -118,7 +119,8 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
-| `make synth`, `make pnr` | hierarchical synthesis with pre-placement timing of every unit, and per-unit layout, outside CI |
+| `make synth` | hierarchical synthesis with pre-placement timing of every unit at P = 128, outside CI |
+| `make pnr MODULE=name [PARAMS="NAME VALUE"]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
 XFAIL, and do not fail the target.
@@ -168,6 +170,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,535 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | All-zero gap without reset at P = 128 | relock in 2,606 clocks | | `make test` (top128 acq_zero_input) |
 | Phase slips at P = 128, the same four bursts | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (top128 phase_slip:chain) |
+| kd_cpr unit test at P = 128, every scenario including forced pilot slips under the four reference maps and corner training | bit for bit against the model, 8 corrections per slip scenario, no block a quarter turn off outside the correction time, 84 training windows per run within limit | | `make unit128` (kd_cpr default) |
 | DGD engine against 300 random tap sets built from a known DGD, rows moved by whole symbols and undone by the aligner settings | worst error 0.0050 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4936 T and 1.4875 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.1 to 243.5 ps under CMA, 240.7 to 240.9 ps under DD (settle check fails under CMA, known issues) | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
@@ -175,6 +178,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 29.7 to 30.0 ps under CMA, 29.8 ps under DD (settle check fails under CMA, known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped), QPSK and 16QAM | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link, frame_wrong_link:qam) |
+| kd_cdcomp twiddle slices against the twiddle table, all 256 indices in both directions | 10,239,488 outputs, 0 errors | | `make test` (unit kd_cdcomp_twiddle) |
 | Blind CD scan time | 878 clocks | 1,024 clocks | `make test` (unit kd_cdcomp) |
 | Noise estimate arithmetic, 200 superframes of pilots (half with up to 20 degrees RMS phase error), 400 random and 36 limit cases, and kd_frame_pilot at the symbol clamp over 252 and 444 pilots | every scale and SNR within 0.1 % plus one LSB below the formula, sums exact over a superframe, saturated and not clean over 444 pilots | | `make test` (unit kd_frame_noise) |
 | Timing lock from reset | 326 clocks | 512 (sequencer bound) | `make test` (timing_lock_time) |
@@ -186,6 +190,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,495 lines and 97.1 % of 5,108 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
+| Layout of kd_demap_symbol at P = 16, 384 MHz, WC and BC corners | 4,241 cells, 4,061 nets routed and none open, 0 DRC, setup +205.4 ps (WC) and +788.7 ps (BC), hold +10.1 ps (WC) and +10.0 ps (BC), 8 min 37 s at 1.8 GB | every net routed, no DRC, no negative slack | `make pnr MODULE=kd_demap_symbol` |
 | CI command on a clean clone, 8 cores | 37 minutes 52 s, largest process 8.75 GB (the P = 128 top-level build) | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
@@ -198,47 +203,75 @@ not been run since (known issues).
 corner and 2,604 ps. The hierarchy is kept, copies of a module with the same body are merged so
 each unique module is mapped once, and the cell count adds up every instance. Each unique module
 is timed on its own, with 30 % of the period outside a unit port, 50 % on each side of a cut
-between two modules and 10 % at a RAM pin. A path from a module input straight to a module output
-gets only what its two budgets leave, so it is listed apart and is neither a pass nor a fail. The
-modules are timed in openroad runs of about `TIMING_BATCH` cells and port flops each, so the peak
-memory follows the batch and not the unit.
+between two modules and 10 % at a RAM pin. A module without a clock is timed inside its parent.
+A path from a module input straight to a module output gets only what its two budgets leave, so
+it is listed apart and is neither a pass nor a fail. The modules are timed in openroad runs of
+about `TIMING_BATCH` cells and port flops each, so the peak memory follows the batch and not the
+unit.
 
 | Unit | Cells | Worst register path slack | Worst port-to-port path slack | Run time, peak memory | Make target |
 |---|---|---|---|---|---|
-| kd_ingest | 3,483,741 | +228 ps (kd_ingest_sample) | -218 ps (kd_ingest_lane, interpolator taps to the sample slices through three buffers) | 259 s, 2.1 GB | `make synth UNITS=kd_ingest` |
-| kd_cdcomp | synthesis not finished in 1,800 s | | | 4.5 GB at the stop | `make synth UNITS=kd_cdcomp` |
-| kd_timing | 6,543,337 | +155 ps (kd_timing_loop) | -131 ps (kd_timing_farrow, data input to the sample slices through one cell) | 384 s, 2.7 GB | `make synth UNITS=kd_timing` |
+| kd_ingest | 3,602,809 | +217 ps (kd_ingest_sample) | -142 ps (kd_ingest_lane, one buffer from a deskew sample) | 318 s, 2.1 GB | `make synth UNITS=kd_ingest` |
+| kd_cdcomp | 8,618,742 | +394 ps (a twiddle product slice) | -205 ps (kd_cdcomp, the scan's bank select to the bin slices through three buffers) | 841 s, 3.5 GB | `make synth UNITS=kd_cdcomp` |
+| kd_timing | 6,543,337 | +155 ps (kd_timing_loop) | -131 ps (kd_timing_farrow, one buffer to the sample slices) | 384 s, 2.7 GB | `make synth UNITS=kd_timing` |
 | kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -142 ps (one buffer between slices) | 826 s, 5.2 GB | `make synth UNITS=kd_mimo` |
-| kd_adapt | 2,904,833 | -314 ps (kd_adapt_cog_tap), 16 of 179 modules failing (known issues) | -1,154 ps (kd_adapt_tap, leak to the clamp flag) | 1,970 s, 3.7 GB | `make synth UNITS=kd_adapt` |
+| kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
-| kd_cpr | 10,004,557 | timing not finished in 1,800 s | | 8.2 GB | `make synth UNITS=kd_cpr` |
-| kd_frame | 6,603,498 | timing not finished in 2,700 s (kd_frame_fine); the eight modules of the first batch pass, worst +180 ps (kd_frame_argmax_1) | | 2,701 s, 5.5 GB | `make synth UNITS=kd_frame` SYNTH_TIMEOUT=2700 |
+| kd_cpr | 10,114,932 | timing not finished (below); in single-module runs kd_cpr_fine_block reads -5 ps (kd_cpr_search_symbol, the fine rotation from its input) | | synthesis 801 s at 8.2 GB | `make synth UNITS=kd_cpr` |
+| kd_frame | 7,015,142 | +70 ps (kd_frame_detect_lane) | -287 ps (kd_frame, the pilot check's verdicts through six cells to the fine search's cancel) | 1,898 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
-| kd_dgd | 45,169 | +308 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 74 s, 0.5 GB | `make synth UNITS=kd_dgd` |
-| kd_ctrl | 51,713 | +576 ps (kd_ctrl_seq) | -369 ps (kd_ctrl, staging lock through the APB decode to the counter clear) | 76 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
+| kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
+| kd_ctrl | 52,661 | +576 ps (kd_ctrl_seq) | -139 ps (kd_ctrl_counters, one buffer on the counter clear) | 103 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-Each unit ran alone on the machine. The kd_ingest, kd_timing, kd_adapt, kd_foe, kd_frame,
-kd_demap, kd_dgd and kd_ctrl rows are from the present flow and RTL, except that kd_dgd has since taken the
-aligner settings (six flops and a small phase function). The kd_cdcomp, kd_mimo and kd_cpr rows
-are from earlier runs of the same RTL with a timing stage that put one copy of every unique
-module into a single wrapper and flattened it in Yosys, where kd_cpr ran out of time.
-kd_cdcomp's bank select register came after its run. None of the three has been run with the
-batched timing stage. kd_frame synthesized in about 19 minutes at 3.3 GB, and its second timing
-batch, kd_frame_fine alone, was still running at 5.5 GB when the limit stopped it. kd_frame_fine
-holds 656,069 cells of its own outside its lane and metric slices, so it is the next module to
-split. The ten units with a cell count add up to 49,346,410 cells, without kd_cdcomp, so the
-total of the P = 128 design is not known.
+The units ran one at a time from the present RTL, with two exceptions below. Other builds shared
+the machine at times, which changes the run times and not the figures. The kd_mimo row is
+from an earlier run of the same RTL with a timing stage that flattened one copy of every unique
+module in Yosys, and has not been run with the batched timing stage. The kd_frame row is from
+the tree before the window flags of kd_frame_pilot and kd_frame_quadrant took their first clock in
+the parent. In that run kd_frame_pilot had a port-to-port path of -816 ps (pilot positions
+through 18 cells to the window flags) and kd_frame_quadrant one of -784 ps (15 cells, the same
+pattern). Run alone after the change, kd_frame_pilot has none that fails (+398 ps) and
+kd_frame_quadrant has one of 19 cells from the sideband position to the lane reference bits, at
+-215 ps with the 30 % budget of a module run alone (`make synth UNITS="kd_frame_pilot
+kd_frame_quadrant"`), which leaves about 740 ps of logic with no budget inside kd_frame.
+The eleven units add up to 58,667,590 cells at P = 128, each unit counted once as kd_top
+instantiates it, with kd_mimo from its earlier run and kd_cpr without a timing figure.
+
+kd_cpr's timing stage puts all 19 of its unique modules in one batch with 257,507 port flops, and
+openroad had not finished reading and linking that wrapper after more than 25 minutes, when the
+run was stopped for other work. An earlier run of the same stage, before the fine search was
+split into clocked slices, had not finished its first batch after 30 minutes either. The kd_cpr
+modules were timed alone instead (`make synth UNITS=<module>`, 30 % of the period at the
+module's ports):
+
+| Module | Cells | Worst register path | Port-to-port |
+|---|---|---|---|
+| kd_cpr_slip | 10,558 | +1,199 ps (+1,174 ps with cut budgets in a wrapper with kd_cpr_unwrap and kd_cpr_rotate, outside the repository) | none with logic |
+| kd_cpr_rotate | 358,350 | +980 ps (+631 ps with cut budgets) | none with logic |
+| kd_cpr_fine_select, three windows | 6,458 | +1,208 ps | none |
+| kd_cpr_fine_block | 307,555 | -5 ps (kd_cpr_search_symbol, the fine rotation from its symbol input) | -95 ps (a wire) |
+| kd_cpr_search_symbol, coarse body | 9,713 | +427 ps | none |
+
+kd_cpr_search_symbol rotates straight from its module input, which inside kd_cpr gets half the
+period, so both of its bodies are expected to miss there (about -94 ps for the coarse body, by
+estimate). Moving its input register into the slice adds a stage to the phase search, and that
+has not been done.
+
+Every register path that was timed meets the period, and kd_cpr was not timed whole. The
+port-to-port paths left are wires or one to three
+buffers that the timing run places on a wire with a large fanout, except three with logic:
+kd_frame's cancel path (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
+kd_frame_fine_energy's enable select (two cells, -166 ps). Their whole paths, from the register
+before to the register after, have not been timed in one piece.
 
 The paths that the design review named read as follows. The timing loop's worst path is
 +155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
 through the loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. The capture read
 mux is a through path of +673 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
-register paths have +720 ps. kd_frame's four-input adds (kd_frame_detect_lane, +640 ps) and the
-CD coefficient generator (kd_cdcomp_coef, 129,630 cells, +617 ps) have figures only from runs of
-the same flow on those modules alone, which the kd_frame and kd_cdcomp notes record. In the
-kd_frame run, kd_frame_detect_lane reads +190 ps with the unit's budgets. The figures
-have no wires or placement, and a chain of logic through two modules shows as two port-to-port
-paths and is not proven either way.
+register paths have +720 ps. kd_frame's four-input adds sit in kd_frame_detect_lane, the worst
+module of the kd_frame run at +70 ps. The CD coefficient generator (kd_cdcomp_coef) passes inside
+the kd_cdcomp run, whose worst module is a twiddle product slice at +394 ps. The figures have no
+wires or placement.
 
 ## Known issues
 
@@ -269,15 +302,13 @@ Targets not measured or not met:
   CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
-- Synthesis and timing of every unit at P = 128 is not complete (see its section, `make synth`).
-  kd_cdcomp's synthesis did not finish in 1,800 s, and kd_cpr and kd_frame have no timing figure
-  (kd_frame_fine, 656,069 cells of its own, did not finish timing in 2,700 s).
-  kd_cdcomp's twiddles take about 250 distinct bodies through their angle parameter, each mapped
-  on its own. kd_adapt misses timing in 16 modules: the distance weighting of kd_adapt_cog_tap
-  (-133 to -314 ps, from the row centre through the distance subtract, the 5 x 24 multiply and
-  the sum of two weights) and the address select of kd_adapt_tap_read (-284 ps). Its kd_adapt_tap
-  bodies also have a through path of -1,154 ps from the leakage input to the clamp flag. These
-  paths have not been pipelined, because that moves stages inside the 44-clock tap-update delay.
+- Synthesis and timing at P = 128 is not complete (see its section, `make synth`). kd_cpr
+  synthesizes (10,114,932 cells) but its timing stage does not finish, and its
+  kd_cpr_search_symbol slices are expected to miss by about 0 to 100 ps inside the unit, because
+  they rotate straight from a module input. kd_mimo's figures are from the earlier timing stage.
+  kd_frame keeps three port-to-port paths with logic: the pilot check's verdicts to the fine
+  search's cancel (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
+  kd_frame_fine_energy's enable select (two cells).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
@@ -372,16 +403,18 @@ Weaknesses and gaps:
   after LOCKED, the LLRs become meaningful.
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
-- A probe outside the suite (Yosys over the P = 16 build) found paths from a module input straight
-  to an output in `kd_foe_rotate`, `kd_frame_agree` and at kd_ctrl's APB ports, which `make synth`
-  reports as through paths and does not time whole. The probe has not been run since the register
-  changes. In `make synth` the worst through paths left are -369 ps in kd_ctrl, -218 ps in
-  kd_ingest, -131 ps in kd_timing, -100 ps in kd_foe and -95 ps in kd_dgd, the last two on wires
-  with no cell, whose two port budgets leave them nothing, and -1,154 ps in kd_adapt_tap.
-- Parameters that only name a position (the tap index of kd_adapt_gradient_tap, the angle of
-  the kd_cdcomp twiddles) keep modules of the same size from merging, which drives the synthesis
-  time of kd_adapt and kd_cdcomp. The two RAM widths of kd_adapt share one black box, so the
-  narrower RAM is timed with extra constant or open port flops.
+- `make synth` times each module on its own, so a chain of logic through two modules shows as two
+  port-to-port paths and is not proven either way. Three such paths with logic are left in
+  kd_frame (see the synthesis section). The others are wires or buffers on a wire.
+- kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
+  applies it from flops in the access clock, so a requester must follow every setup phase with its
+  access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
+  held through reset acts in the first clock after it. The netlist test from X, which would show
+  whether they leave reset known, has not been run.
+- Parameters that only name a position keep modules of the same size from merging in synthesis:
+  the lane of kd_adapt_error_phase and kd_adapt_known_lane (16 bodies each). The two RAM widths
+  of kd_adapt share one black box, so the narrower RAM is timed with extra constant or open port
+  flops.
 - The kd_dgd note's bound for near-singular tap sets (within 0.4 T at 5/3 T) is not a bound. A
   random draw read 2.34 T at 0.448 T. The aligner settings are paired with the taps up to four
   clocks early after a first confirmation.
@@ -400,6 +433,16 @@ Weaknesses and gaps:
 - The testbench lint step of `make lint` elaborates each of the 23 testbench tops in a Verilator
   run of its own. It took 6 min 41 s and at most 1.55 GB (`tb_top`, 3 min 56 s) on a lightly
   loaded 8-core machine (`make lint`, third command).
+- Layout (`make pnr`) has run on one module, kd_demap_symbol at P = 16, which passes (results
+  table). No unit has been laid out, and no synthesized netlist has passed a top-level test. The
+  own logic of a unit that must be split cannot yet be laid out with its slices as abstracts,
+  because the flow's slang reader keeps a black-boxed slice's parameters and its hierarchy check
+  then fails (tried with kd_demap). kd_ram_sp and kd_ram_1r1w do not map to RAM macros in the
+  flow, and four RAMs of the P = 16 build are past its 4,096-bit limit for flops (kd_ctrl_capture,
+  kd_frame_detect, kd_adapt_error, kd_adapt_window), so no module holding them can pass layout
+  yet. kd_mimo_symbol is estimated at about 68,400 cells at P = 16 (the P = 128 unit over its
+  slices), past what one run on this machine takes. The run plan and the P = 16 cell counts are in
+  the verification notes.
 - The netlist test from X in Icarus has not been run.
 - The testbench lint waives rules on named files only, each with its reason in `dv/tb_lint.vlt`.
   Width changes are still waived per file for the top-level testbench and four of its test
