@@ -238,8 +238,8 @@ The eleven units add up to 58,667,590 cells at P = 128, each unit counted once a
 instantiates it, with kd_mimo from its earlier run and kd_cpr without a timing figure.
 
 kd_cpr's timing stage puts all 19 of its unique modules in one batch with 257,507 port flops, and
-openroad had not finished reading and linking that wrapper after more than 25 minutes, when the
-run was stopped for other work. An earlier run of the same stage, before the fine search was
+openroad had not finished reading and linking that wrapper in two tries of 13 and 16 minutes,
+each stopped to free the machine. An earlier run of the same stage, before the fine search was
 split into clocked slices, had not finished its first batch after 30 minutes either. The kd_cpr
 modules were timed alone instead (`make synth UNITS=<module>`, 30 % of the period at the
 module's ports):
