@@ -163,7 +163,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization | 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate | | `make snr_model` |
 | Pilot turns of the double-precision receiver at 8 dB, P = 16, per group of 64 pilots | 16QAM: 9.22 and 9.56 changes and 1.35 and 1.40 lone pilots (largest 23 and 9); QPSK: 1.75 and 1.81 changes, 0.88 and 0.91 lone pilots (largest 12 and 7) | | `make snr_model` |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.839 | 0.8 to 1.25 | `make test` (llr_auto) |
-| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.5e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
+| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.4e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,283 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,867 to 1,994 clocks over the probes, DD mode with lock in 2,384 clocks at the first phase whose training is missed (15,616), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
@@ -188,14 +188,12 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | The same with 16QAM at 14.11 dB, counted from two superframes after lock | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.005 to +0.017 symbols, BER 1.004e-2 | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.8 % of 4,495 lines and 97.1 % of 5,108 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.9 % of 4,596 lines and 97.3 % of 5,217 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Layout of kd_demap_symbol at P = 16, 384 MHz, WC and BC corners | 4,241 cells, 4,061 nets routed and none open, 0 DRC, setup +205.4 ps (WC) and +788.7 ps (BC), hold +10.1 ps (WC) and +10.0 ps (BC), 8 min 37 s at 1.8 GB | every net routed, no DRC, no negative slack | `make pnr MODULE=kd_demap_symbol` |
-| CI command on a clean clone, 8 cores | 37 minutes 52 s, largest process 8.75 GB (the P = 128 top-level build) | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 34 minutes 25 s, largest process 7.85 GB | 30 minutes aimed, 120 at most | `.ci/run` |
 
-The P = 128 rows that run the sequencer (sat_invariant, acq_time, acq_wrong_cd and
-accuracy_adapt) were measured before the CMA hold and the 16QAM spread limit changed, and have
-not been run since (known issues).
+The `make test` rows at P = 128 were read from the CI command's run of the present tree.
 
 ## Synthesis and timing at P = 128
 
@@ -323,9 +321,9 @@ Targets not measured or not met:
     1.3e-2, with two slips corrected and none uncorrected.
 - The adaptive accuracy runs of `make seeds` acquire in 4,301 to 9,293 clocks with one to three
   reacquisitions at 14.39 dB, which adds to the acquisition line above.
-- The CI command takes about 38 minutes, past its 30-minute aim. The P = 128 top-level build
-  alone takes about 20 minutes (11 of them in Verilator at 8.7 GB), and the P = 128 lint, slang
-  and the elaboration wait for it on the memory lock. No entry was moved to `make seeds`.
+- The CI command takes about 34 minutes, past its 30-minute aim. The P = 128 top-level build
+  alone takes about 20 minutes, and the P = 128 lint, slang, the elaboration and the P = 128 unit
+  builds wait for it on the memory lock. No entry was moved to `make seeds`.
 
 Weaknesses and gaps:
 
