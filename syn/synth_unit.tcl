@@ -149,5 +149,10 @@ hierarchy -top $unit
 opt_clean -purge
 expose -evert */c:*
 opt_clean
+
+# Every remaining assign gets a buffer. The timer's link walks all names of a net once for each
+# name, and kd_cpr's top, with thousands of port-to-port assigns, did not link in 16 minutes.
+# The buffers sit on feedthroughs and constants only and are left out of the cell figures.
+insbuf -buf BUFx2_ASAP7_75t_R A Y
 tee -q -o $out/ports.txt portlist *
 write_verilog -noattr -noexpr $out/timing.v
