@@ -212,19 +212,22 @@ unit.
 | kd_ingest | 3,602,809 | +217 ps (kd_ingest_sample) | -142 ps (kd_ingest_lane, one buffer from a deskew sample) | 318 s, 2.1 GB | `make synth UNITS=kd_ingest` |
 | kd_cdcomp | 8,618,742 | +394 ps (a twiddle product slice) | -205 ps (kd_cdcomp, the scan's bank select to the bin slices through three buffers) | 841 s, 3.5 GB | `make synth UNITS=kd_cdcomp` |
 | kd_timing | 6,543,337 | +155 ps (kd_timing_loop) | -131 ps (kd_timing_farrow, one buffer to the sample slices) | 384 s, 2.7 GB | `make synth UNITS=kd_timing` |
-| kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -142 ps (one buffer between slices) | 826 s, 5.2 GB | `make synth UNITS=kd_mimo` |
+| kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -167 ps (kd_mimo, two buffers from a sample slice to a symbol slice) | 328 s, 6.1 GB | `make synth UNITS=kd_mimo` |
 | kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
-| kd_cpr | 10,114,932 | timing not finished (below); in single-module runs kd_cpr_fine_block reads -5 ps (kd_cpr_search_symbol, the fine rotation from its input) | | synthesis 801 s at 8.2 GB | `make synth UNITS=kd_cpr` |
+| kd_cpr | 10,114,932 | -84 ps (kd_cpr_search_symbol, from its symbol input through 29 cells of the rotation) | -238 ps (kd_cpr_coarse, four buffers on the 16QAM mode) | 551 s, 8.2 GB | `make synth UNITS=kd_cpr` |
 | kd_frame | 7,015,142 | +70 ps (kd_frame_detect_lane) | -287 ps (kd_frame, the pilot check's verdicts through six cells to the fine search's cancel) | 1,898 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
 | kd_ctrl | 52,661 | +576 ps (kd_ctrl_seq) | -139 ps (kd_ctrl_counters, one buffer on the counter clear) | 103 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-The units ran one at a time from the present RTL, with two exceptions below. Other builds shared
-the machine at times, which changes the run times and not the figures. The kd_mimo row is
-from an earlier run of the same RTL with a timing stage that flattened one copy of every unique
-module in Yosys, and has not been run with the batched timing stage. The kd_frame row is from
+The units ran one at a time from the present RTL, with one exception below. Other builds shared
+the machine at times, which changes the run times and not the figures. In kd_cpr and kd_mimo the
+timing copy gives every assign a buffer, because openroad's link walks every name of a net once for
+each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two
+tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of
+the cell figures, and add one buffer to a port-to-port path. The other rows are from runs before
+that change. The kd_frame row is from
 the tree before the window flags of kd_frame_pilot and kd_frame_quadrant took their first clock in
 the parent. In that run kd_frame_pilot had a port-to-port path of -816 ps (pilot positions
 through 18 cells to the window flags) and kd_frame_quadrant one of -784 ps (15 cells, the same
@@ -233,30 +236,15 @@ kd_frame_quadrant has one of 19 cells from the sideband position to the lane ref
 -215 ps with the 30 % budget of a module run alone (`make synth UNITS="kd_frame_pilot
 kd_frame_quadrant"`), which leaves about 740 ps of logic with no budget inside kd_frame.
 The eleven units add up to 58,667,590 cells at P = 128, each unit counted once as kd_top
-instantiates it, with kd_mimo from its earlier run and kd_cpr without a timing figure.
-
-kd_cpr's timing stage puts all 19 of its unique modules in one batch with 257,507 port flops, and
-openroad had not finished reading and linking that wrapper in two tries of 13 and 16 minutes,
-each stopped to free the machine. An earlier run of the same stage, before the fine search was
-split into clocked slices, had not finished its first batch after 30 minutes either. The kd_cpr
-modules were timed alone instead (`make synth UNITS=<module>`, 30 % of the period at the
-module's ports):
-
-| Module | Cells | Worst register path | Port-to-port |
-|---|---|---|---|
-| kd_cpr_slip | 10,558 | +1,199 ps (+1,174 ps with cut budgets in a wrapper with kd_cpr_unwrap and kd_cpr_rotate, outside the repository) | none with logic |
-| kd_cpr_rotate | 358,350 | +980 ps (+631 ps with cut budgets) | none with logic |
-| kd_cpr_fine_select, three windows | 6,458 | +1,208 ps | none |
-| kd_cpr_fine_block | 307,555 | -5 ps (kd_cpr_search_symbol, the fine rotation from its symbol input) | -95 ps (a wire) |
-| kd_cpr_search_symbol, coarse body | 9,713 | +427 ps | none |
+instantiates it.
 
 kd_cpr_search_symbol rotates straight from its module input, which inside kd_cpr gets half the
-period, so both of its bodies are expected to miss there (about -94 ps for the coarse body, by
-estimate). Moving its input register into the slice adds a stage to the phase search, and that
-has not been done.
+period, so both of its bodies miss there (-84 and -73 ps). Every other kd_cpr module passes, the
+closest being kd_cpr_rotate_lane at +392 ps. Moving the input register into the slice adds a
+stage to the phase search, and that has not been done.
 
-Every register path that was timed meets the period, and kd_cpr was not timed whole. The
-port-to-port paths left are wires or one to three
+Every other register path meets the period. The
+port-to-port paths left are wires or one to four
 buffers that the timing run places on a wire with a large fanout, except three with logic:
 kd_frame's cancel path (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
 kd_frame_fine_energy's enable select (two cells, -166 ps). Their whole paths, from the register
@@ -300,11 +288,9 @@ Targets not measured or not met:
   CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
-- Synthesis and timing at P = 128 is not complete (see its section, `make synth`). kd_cpr
-  synthesizes (10,114,932 cells) but its timing stage does not finish, and its
-  kd_cpr_search_symbol slices are expected to miss by about 0 to 100 ps inside the unit, because
-  they rotate straight from a module input. kd_mimo's figures are from the earlier timing stage.
-  kd_frame keeps three port-to-port paths with logic: the pilot check's verdicts to the fine
+- Synthesis and timing at P = 128 is not closed (see its section, `make synth`). The two
+  kd_cpr_search_symbol bodies miss by 84 and 73 ps inside kd_cpr, because they rotate straight
+  from a module input. kd_frame keeps three port-to-port paths with logic: the pilot check's verdicts to the fine
   search's cancel (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
   kd_frame_fine_energy's enable select (two cells).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
