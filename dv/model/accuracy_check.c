@@ -13,10 +13,14 @@ static void usage(void) {
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
           "                      [--known-phase] [--snr]\n"
+          "                      [--dgd-t SYMBOLS] [--sop THETA,PHI] [--tap-change CLOCKS]\n"
+          "                      [--gear CMA_WORDS,MU_CMA_TRACK]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
           "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n"
-          "--snr prints the noise estimates of every superframe and their means.\n");
+          "--snr prints the noise estimates of every superframe and their means.\n"
+          "--gear sets the CMA words before the gear shift (0 for none) and the CMA step after it.\n"
+          "--tap-change prints the relative change of the taps over every span of CLOCKS clocks.\n");
 }
 
 /* Pilot turns as the kd_frame pilot check sees them: the fraction of pilots off the common turn
@@ -82,6 +86,7 @@ int main(int argc, char **argv) {
   kd_rx_result result;
   double theory;
   double fo_ghz = 0.0;
+  double dgd_t = 0.0;
   int search = 1;
   int arg;
 
@@ -123,12 +128,29 @@ int main(int argc, char **argv) {
     }
     else if (value && !strcmp(key, "--settle")) { config.settle_words = atoi(value); arg++; }
     else if (value && !strcmp(key, "--profile")) { config.profile_words = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--gear")) {
+      if (sscanf(value, "%d,%d", &config.cma_gear, &config.mu_cma_track) != 2) {
+        usage();
+        return 2;
+      }
+      arg++;
+    }
+    else if (value && !strcmp(key, "--tap-change")) { config.tap_change_clocks = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--dgd-t")) { dgd_t = atof(value); arg++; }
+    else if (value && !strcmp(key, "--sop")) {
+      if (sscanf(value, "%lf,%lf", &config.sop_theta_deg, &config.sop_phi_deg) != 2) {
+        usage();
+        return 2;
+      }
+      arg++;
+    }
     else {
       usage();
       return 2;
     }
   }
   config.fo_hz = fo_ghz * 1e9 * config.p / 128.0;
+  config.dgd_ps = dgd_t * 1.0e12 / (config.p * 384.0e6);
   theory = kd_model_esn0_for_ber(config.mode_16qam, target);
   printf("DP-%s, P %d, %lld symbols per polarization, offset %.2f GHz, %s taps, theory %.3f dB for %.1e\n",
          config.mode_16qam ? "16QAM" : "QPSK", config.p, config.symbols, fo_ghz,

@@ -51,6 +51,8 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 #define RX_MU_RDE 4
 #define RX_MU_PILOT 2
 #define RX_MU_DD 3
+#define RX_MU_CMA_TRACK 8
+#define RX_CMA_GEAR 4096
 #define RX_LEAK_SHIFT 15
 #define RX_COG_SHIFT 8
 #define RX_COG_LIMIT 8388608.0
@@ -187,11 +189,14 @@ typedef struct {
   int align_word[RX_WORD_RING][2];
   int mode_word[RX_WORD_RING];
   int run_word[RX_WORD_RING];
+  int gear_word[RX_WORD_RING];
+  long long cma_words;        /* CMA words that adapted since the last reload of the taps */
   double pending[RX_PENDING][2][2][KD_NTAP][2];
   int pending_valid[RX_PENDING];
   double cog;
   int row_centre[2];          /* COG centre of each output row, in taps from tap 7 */
   int adapt_enable;
+  double change_taps[2][2][KD_NTAP][2];  /* rounded taps at the start of the tap-change span */
 
   /* foe */
   double phi0;                /* NCO steps */
@@ -284,6 +289,8 @@ void kd_rx_defaults(kd_rx_config *config) {
   config->mu_shift[MODE_RDE] = RX_MU_RDE;
   config->mu_shift[MODE_PILOT] = RX_MU_PILOT;
   config->mu_shift[MODE_DD] = RX_MU_DD;
+  config->mu_cma_track = RX_MU_CMA_TRACK;
+  config->cma_gear = RX_CMA_GEAR;
   config->leak_shift = RX_LEAK_SHIFT;
   config->cog_shift = RX_COG_SHIFT;
 }
@@ -368,6 +375,7 @@ static void cd_coefficients(rx_t *rx) {
 }
 
 static void centre_spike(rx_t *rx) {
+  rx->cma_words = 0;
   memset(rx->taps, 0, sizeof(rx->taps));
   rx->taps[0][0][KD_TAP_CENTRE][0] = 1024.0;
   rx->taps[1][1][KD_TAP_CENTRE][0] = 1024.0;
@@ -951,7 +959,8 @@ static void adapt_apply(rx_t *rx, long long w) {
 
   if (source < 0 || !rx->pending_valid[slot]) return;
   rx->pending_valid[slot] = 0;
-  step = ldexp(1.0, -(rx->cfg.mu_shift[rx->mode_word[source & (RX_WORD_RING - 1)]] + 14));
+  step = ldexp(1.0, -(rx->gear_word[source & (RX_WORD_RING - 1)] ? rx->cfg.mu_cma_track
+                                                                  : rx->cfg.mu_shift[rx->mode_word[source & (RX_WORD_RING - 1)]]) - 14);
   for (r = 0; r < 2; r++)
     for (c = 0; c < 2; c++)
       for (t = 0; t < KD_NTAP; t++) {
@@ -1326,6 +1335,47 @@ static void trace_link(const rx_t *rx, long long w) {
   }
 }
 
+/* TAP CHANGE
+ * The testbench's settle measure on the taps as they read over the register port: the RMS
+ * difference of two sets a span apart against the RMS of the older set. The second figure is what
+ * is left once each output row's common complex gain is fitted away, so a row that only turns or
+ * scales as a whole adds to the first figure and not to the second. */
+static void tap_change(rx_t *rx, long long w) {
+  double total = 0.0;
+  double diff = 0.0;
+  double residual = 0.0;
+  int r;
+  int c;
+  int t;
+  int k;
+  for (r = 0; r < 2; r++) {
+    cplx cross = {0.0, 0.0};
+    double power = 0.0;
+    cplx gain;
+    for (c = 0; c < 2; c++)
+      for (t = 0; t < KD_NTAP; t++) {
+        cplx old_tap = {rx->change_taps[r][c][t][0], rx->change_taps[r][c][t][1]};
+        cplx new_tap = {floor(rx->taps[r][c][t][0]), floor(rx->taps[r][c][t][1])};
+        cross = cadd(cross, cmulc(new_tap, old_tap));
+        power += cabs2(old_tap);
+      }
+    gain = power > 0.0 ? cscale(cross, 1.0 / power) : cross;
+    for (c = 0; c < 2; c++)
+      for (t = 0; t < KD_NTAP; t++) {
+        cplx old_tap = {rx->change_taps[r][c][t][0], rx->change_taps[r][c][t][1]};
+        cplx new_tap = {floor(rx->taps[r][c][t][0]), floor(rx->taps[r][c][t][1])};
+        diff += cabs2(csub(new_tap, old_tap));
+        residual += cabs2(csub(new_tap, cmul(gain, old_tap)));
+        total += cabs2(old_tap);
+      }
+  }
+  if (w > 0 && total > 0.0)
+    printf("tap change %lld: mode %d, %.4f over %d clocks, %.4f without the row gains, cog %.1f, centres %d %d\n", w,
+           rx->mode_word[w & (RX_WORD_RING - 1)], sqrt(diff / total), rx->cfg.tap_change_clocks, sqrt(residual / total),
+           rx->cog / 512.0, rx->row_centre[0], rx->row_centre[1]);
+  for (k = 0; k < 2 * 2 * KD_NTAP * 2; k++) (&rx->change_taps[0][0][0][0])[k] = floor((&rx->taps[0][0][0][0])[k]);
+}
+
 /* NOISE ESTIMATE
  * Estimates of one superframe's 252 pilots as data Es/N0 in dB: the design's (the corner noise
  * held to at most RX_RADIAL_MARGIN times four times the radial noise), the corner sums alone,
@@ -1597,7 +1647,10 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
 
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
+    rx->gear_word[w & (RX_WORD_RING - 1)] = 0;
     if (rx->mode_word[w & (RX_WORD_RING - 1)] == MODE_CMA && rx->run_word[w & (RX_WORD_RING - 1)]) {
+      rx->gear_word[w & (RX_WORD_RING - 1)] = rx->cfg.cma_gear > 0 && rx->cma_words >= rx->cfg.cma_gear;
+      rx->cma_words++;
       memcpy(result->cma_taps, rx->taps, sizeof(result->cma_taps));
       memcpy(result->cma_align, rx->align, sizeof(result->cma_align));
     }
@@ -1613,6 +1666,7 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     }
     sequencer(rx, w);
     if (config->trace > 1) trace_link(rx, w);
+    if (config->tap_change_clocks > 0 && w % config->tap_change_clocks == 0) tap_change(rx, w);
 
     /* count from the phase-search output of word w - 1 */
     if (rx->count_start < 0 && rx->done_clock >= 0 && w >= rx->done_clock + rx->cfg.settle_words) {

@@ -23,6 +23,8 @@ typedef struct {
   int foe_hold;         /* 1: MODE.FOE_TRACK_ENABLE off, the increment stays at the coarse load */
   int settle_words;     /* words between acquisition and the BER count */
   int mu_shift[4];      /* ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD */
+  int mu_cma_track;     /* ADAPT.MU_CMA_TRACK, the CMA step after the gear shift */
+  int cma_gear;         /* CMA words before the gear shift, 0 for none */
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
@@ -34,6 +36,7 @@ typedef struct {
   int round_taps;       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
   int known_phase;      /* 1 with static taps, no offset and no phase: the count bypasses FOE and CPR */
   int snr_report;       /* 1: print the noise estimates of every superframe */
+  int tap_change_clocks; /* print the relative change of the rounded taps over every such span, 0 for none */
   int trace;
 } kd_rx_config;
 
