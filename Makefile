@@ -58,7 +58,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 \
-	top16:adapt_dgd top128:adapt_dgd
+	top128:adapt_dgd
 
 TEST_TIMEOUT ?= 2400
 

@@ -48,6 +48,7 @@ module kd_adapt
     logic adapt_enable;
     logic qam16;
     logic [SHIFT_W-1:0] mu_cma;
+    logic [SHIFT_W-1:0] mu_cma_track;
     logic [SHIFT_W-1:0] mu_rde;
     logic [SHIFT_W-1:0] mu_pilot;
     logic [SHIFT_W-1:0] mu_dd;
@@ -63,6 +64,7 @@ module kd_adapt
     fields.adapt_enable      = cfg.adapt_enable;
     fields.qam16             = cfg.mode_16qam;
     fields.mu_cma            = cfg.adapt_mu_cma;
+    fields.mu_cma_track      = cfg.adapt_mu_cma_track;
     fields.mu_rde            = cfg.adapt_mu_rde;
     fields.mu_pilot          = cfg.adapt_mu_pilot;
     fields.mu_dd             = cfg.adapt_mu_dd;
@@ -134,6 +136,7 @@ module kd_adapt
   logic [BLOCK_W-1:0] block_s9;
   logic run_s9;
   logic running;
+  logic cma_geared;
 
   assign mode_s9 = word_cfg.force_mode_enable ? word_cfg.force_mode : ctrl_all_seq.adapt_mode;
   assign block_s9 = (NBLOCK > 1) ? block_q - BLOCK_W'(STAGE_MIMO) : '0;
@@ -143,7 +146,7 @@ module kd_adapt
 
   always_comb begin
     case (mode_s9)
-      ADAPT_CMA:   mu_s9 = word_cfg.mu_cma;
+      ADAPT_CMA:   mu_s9 = cma_geared ? word_cfg.mu_cma_track : word_cfg.mu_cma;
       ADAPT_RDE:   mu_s9 = word_cfg.mu_rde;
       ADAPT_PILOT: mu_s9 = word_cfg.mu_pilot;
       default:     mu_s9 = word_cfg.mu_dd;
@@ -288,6 +291,23 @@ module kd_adapt
       end
       measure_s10 <= mimo_adapt_sb.valid && mimo_adapt_sb.clean && !ctrl_all_seq.freeze
           && holdoff_q == '0 && !restart;
+    end
+  end
+
+  // CMA GEAR SHIFT
+  // CMA words counted since the taps were last reloaded or reinitialized. A sequencer pass that
+  // meets the acquisition target never reaches the gear, so the shift only acts on a long CMA run.
+  logic [CMA_GEAR_W-1:0] cma_words_q;
+
+  assign cma_geared = cma_words_q == CMA_GEAR_W'(CMA_GEAR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cma_words_q <= '0;
+    end else if (ctrl_all_seq.reacquire || ctrl_adapt_tap_load || reinit_take) begin
+      cma_words_q <= '0;
+    end else if (run_s9 && mode_s9 == ADAPT_CMA && !cma_geared) begin
+      cma_words_q <= cma_words_q + 1'b1;
     end
   end
 

@@ -21,6 +21,8 @@ package kd_adapt_pkg;
   localparam int ACC_FRAC = 14;  // accumulator bits below the tap LSB
   localparam int ACC_W = TAP_W + ACC_FRAC;
   localparam int SHIFT_W = 4;
+  localparam int CMA_GEAR = 4096;  // CMA words before MU_CMA_TRACK replaces MU_CMA
+  localparam int CMA_GEAR_W = $clog2(CMA_GEAR + 1);
   localparam int INDEX_W = 10;  // carrier phase, 2*pi = 1024
   localparam int LEVEL_W = 3;  // decision level in units of 256
   localparam int ENERGY_W = 26;  // energy of one tap over a row

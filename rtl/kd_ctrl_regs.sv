@@ -104,14 +104,15 @@ module kd_ctrl_regs
           staging_q.timing_ki_shift <= apb_regs_wdata[7:4];
         end
         ADDR_ADAPT: begin
-          staging_q.adapt_mu_cma     <= apb_regs_wdata[3:0];
-          staging_q.adapt_mu_rde     <= apb_regs_wdata[7:4];
-          staging_q.adapt_mu_pilot   <= apb_regs_wdata[11:8];
-          staging_q.adapt_mu_dd      <= apb_regs_wdata[15:12];
-          staging_q.adapt_leak_shift <= apb_regs_wdata[19:16];
-          staging_q.adapt_cog_shift  <= apb_regs_wdata[23:20];
-          staging_q.adapt_force_mode <= kd_adapt_mode_e'(apb_regs_wdata[25:24]);
-          staging_q.adapt_force      <= apb_regs_wdata[26];
+          staging_q.adapt_mu_cma       <= apb_regs_wdata[3:0];
+          staging_q.adapt_mu_rde       <= apb_regs_wdata[7:4];
+          staging_q.adapt_mu_pilot     <= apb_regs_wdata[11:8];
+          staging_q.adapt_mu_dd        <= apb_regs_wdata[15:12];
+          staging_q.adapt_leak_shift   <= apb_regs_wdata[19:16];
+          staging_q.adapt_cog_shift    <= apb_regs_wdata[23:20];
+          staging_q.adapt_force_mode   <= kd_adapt_mode_e'(apb_regs_wdata[25:24]);
+          staging_q.adapt_force        <= apb_regs_wdata[26];
+          staging_q.adapt_mu_cma_track <= apb_regs_wdata[31:28];
         end
         ADDR_FOE: staging_q.foe_inc <= apb_regs_wdata[23:0];
         ADDR_FOE_LOOP: begin
@@ -213,6 +214,7 @@ module kd_ctrl_regs
       ADDR_LOS: read_word = {staging_q.los_count, staging_q.los_threshold};
       ADDR_TIMING: read_word[7:0] = {staging_q.timing_ki_shift, staging_q.timing_kp_shift};
       ADDR_ADAPT: begin
+        read_word[31:28] = staging_q.adapt_mu_cma_track;
         read_word[26:0] = {
           staging_q.adapt_force,
           staging_q.adapt_force_mode,

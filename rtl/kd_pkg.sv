@@ -155,6 +155,7 @@ package kd_pkg;
     logic [3:0] timing_ki_shift;
     // ADAPT register, step sizes and rates as right shifts
     logic [3:0] adapt_mu_cma;
+    logic [3:0] adapt_mu_cma_track;  // CMA step after the gear shift
     logic [3:0] adapt_mu_rde;
     logic [3:0] adapt_mu_pilot;
     logic [3:0] adapt_mu_dd;

@@ -151,6 +151,7 @@ package kd_regs_pkg;
   localparam logic [3:0] TIMING_KP_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd7 : 4'd6;
   localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd10 : 4'd8;
   localparam logic [3:0] ADAPT_MU_CMA_RESET = 4'd4;
+  localparam logic [3:0] ADAPT_MU_CMA_TRACK_RESET = 4'd8;
   localparam logic [3:0] ADAPT_MU_RDE_RESET = 4'd4;
   localparam logic [3:0] ADAPT_MU_PILOT_RESET = 4'd2;
   localparam logic [3:0] ADAPT_MU_DD_RESET = 4'd3;
@@ -159,7 +160,8 @@ package kd_regs_pkg;
   // Whole-register reset word, for the testbenches.
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [31:0] ADAPT_RESET = {
-    5'd0,
+    ADAPT_MU_CMA_TRACK_RESET,
+    1'b0,
     1'b0,
     2'(ADAPT_CMA),
     ADAPT_COG_SHIFT_RESET,
@@ -197,6 +199,7 @@ package kd_regs_pkg;
       timing_kp_shift: TIMING_KP_SHIFT_RESET,
       timing_ki_shift: TIMING_KI_SHIFT_RESET,
       adapt_mu_cma: ADAPT_MU_CMA_RESET,
+      adapt_mu_cma_track: ADAPT_MU_CMA_TRACK_RESET,
       adapt_mu_rde: ADAPT_MU_RDE_RESET,
       adapt_mu_pilot: ADAPT_MU_PILOT_RESET,
       adapt_mu_dd: ADAPT_MU_DD_RESET,

@@ -198,7 +198,9 @@
 #define KD_ADAPT_FORCE_MODE_SHIFT 24
 #define KD_ADAPT_FORCE_MODE_MASK  0x03000000u
 #define KD_ADAPT_FORCE            (1u << 26)
-#define KD_ADAPT_RESET            0x008F3244u
+#define KD_ADAPT_MU_CMA_TRACK_SHIFT 28
+#define KD_ADAPT_MU_CMA_TRACK_MASK  0xF0000000u
+#define KD_ADAPT_RESET            0x808F3244u
 
 /* FOE, signed NCO increment per symbol */
 #define KD_FOE_INC_SHIFT        0

@@ -91,8 +91,8 @@ Everything that decides the fate of a word is taken in ``L + 9`` from the word's
 active copy and ``ctrl_all_seq`` in that cycle, and travels with the word:
 
 - mode: ``adapt_force ? adapt_force_mode : ctrl_all_seq.adapt_mode``,
-- MODE_16QAM, the step shift ``mu`` of that mode (MU_CMA, MU_RDE, MU_PILOT or MU_DD) and
-  LEAK_SHIFT,
+- MODE_16QAM, the step shift ``mu`` of that mode (MU_CMA, MU_RDE, MU_PILOT or MU_DD, with
+  MU_CMA_TRACK in place of MU_CMA past the gear shift below) and LEAK_SHIFT,
 - ``pos`` and ``pos_valid``, and ``frame_adapt_ref_map``,
 - the run bit, ``valid AND clean AND ADAPT_ENABLE AND adapt_run AND NOT freeze``. For the pilot
   mode ``pos_valid`` must also be 1.
@@ -295,10 +295,66 @@ P. In pilot mode one symbol in 64 carries an error outside the training, so the 
 larger. A training pass of 16 clocks at P = 16 moves a row by about a quarter of its error,
 because all of its gradients were formed on the set in use before it.
 
+MU_CMA_TRACK (reset 8) is the CMA step after the gear shift below. Its time constant is about
+1,250 clocks in 16QAM and 2,048 in QPSK.
+
 Leakage removes ``acc >>> lambda`` on every update. Against the gradient of a converged row it
 leaves a gain error of ``2^(mu + 4 - lambda) / g``, which is 0.4 % (0.03 dB) for DD and QPSK CMA
 at the reset values, and it pulls taps that the signal does not constrain (the response of the
 T/2 taps outside the signal band) towards zero with a time constant of 2^lambda updates.
+
+CMA gear shift
+~~~~~~~~~~~~~~
+
+CMA on 16QAM never reaches a zero error, because the symbols lie on three rings and the error
+pushes each one towards the single modulus R2. That self-noise makes a converged set wander at
+the acquisition step. After a long CMA run the step therefore drops to MU_CMA_TRACK.
+
+A counter takes every word whose mode is CMA and whose run bit is 1 in ``L + 9``. It is reset to
+0 by the reset, a reacquire, a software load (``ctrl_adapt_tap_load``) and a taken reinit, in
+the cycle of the event, and it holds at 4,096. A word decided while the counter is at 4,096 in
+``L + 9`` carries MU_CMA_TRACK as its ``mu``, and every other CMA word carries MU_CMA. Words
+already in flight keep the step they were given.
+
+The count equals the 4,096 clocks of the acquisition target, so a sequencer pass that meets the
+target never reaches it and acquisition runs at MU_CMA throughout. The shift acts on CMA held by
+FORCE or in manual mode, and on a pass that has overrun the target. After a reinit the Y row
+adapts at MU_CMA again.
+
+We measured the tap motion with the same-algorithm receiver (``accuracy_check --tap-change``) at
+P = 16 on the channel of the top-level adapt_dgd test (16QAM at 30 dB, 1.475 T of DGD), with CMA
+held and the change of the set over 1,024 clocks measured as that test measures it. The table
+gives the mean over 17 spans from clock 6,144 on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - change per 1,024 clocks
+   * - 16QAM, MU_CMA 4, no gear (the design before the gear shift)
+     - 6.0 %
+   * - the same at 60 dB
+     - 6.0 %
+   * - the same without the COG steer
+     - 6.0 %
+   * - the same without leakage
+     - 5.2 %
+   * - QPSK, MU_CMA 4, with and without leakage
+     - 2.0 %, 0.75 %
+   * - 16QAM, MU_CMA 5, 6, 7 and 8 throughout
+     - 4.0 %, 2.8 %, 2.4 %, 2.5 %
+   * - 16QAM, gear to MU_CMA_TRACK 7 or 8 after 4,096 words
+     - 2.0 %, 1.8 %
+   * - the same without leakage
+     - 1.2 %, 0.7 %
+
+The motion does not change with the noise or the steer and falls by about the square root of
+two per step halving, which makes it CMA self-noise. At the small steps the leakage adds most of
+what is left, and that part is the slow settling of taps that only the leakage holds. With the
+gear and LEAK_SHIFT 15 the change falls from 2.2 % at 6,144 clocks to 1.2 % at 40,960, and
+with LEAK_SHIFT 13 it falls to 1.0 % by 25,000 clocks. Past about 20,000 clocks of CMA in 16QAM the COG steer walks to its clamp and
+single spans then reach 4 %, which the gear shift does not address. The figures are the same at
+P = 128 and for other SOPs.
 
 Pipeline and update delay
 -------------------------

@@ -593,6 +593,8 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
      - 7, 10
    * - ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD, LEAK_SHIFT
      - 4, 4, 2, 3, 15
+   * - ADAPT.MU_CMA_TRACK
+     - 8
    * - FOE_LOOP.KP_SHIFT, FOE_LOOP.KI_SHIFT
      - 14, 14
    * - LLR.SCALE

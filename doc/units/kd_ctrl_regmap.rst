@@ -398,6 +398,12 @@ Other staging registers
      - RWS
      - 0, 0
      - with FORCE set, FORCE_MODE (0 CMA, 1 RDE, 2 PILOT, 3 DD) replaces the sequencer's mode
+   * - ADAPT (0x011C)
+     - MU_CMA_TRACK
+     - 31:28
+     - RWS
+     - 8
+     - CMA step after the gear shift (kd_adapt note, "CMA gear shift")
    * - FOE (0x0120)
      - INC
      - 23:0
@@ -418,7 +424,7 @@ Other staging registers
      - unsigned LLR scale, 1.0 = 0x0100
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x008F3244, FOE_LOOP 0x000000EE, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors

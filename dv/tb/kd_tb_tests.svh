@@ -864,7 +864,7 @@ task automatic test_apb_regs();
           32'h0000_00FF,
           "TIMING"
       },
-      '{ADDR_ADAPT, ADAPT_RESET, 32'h07FF_FFFF, "ADAPT"},
+      '{ADDR_ADAPT, ADAPT_RESET, 32'hF7FF_FFFF, "ADAPT"},
       '{ADDR_FOE, 32'h0, 32'h00FF_FFFF, "FOE"},
       '{ADDR_FOE_LOOP, {24'h0, FOE_KI_SHIFT_RESET, FOE_KP_SHIFT_RESET}, 32'h0000_00FF, "FOE_LOOP"},
       '{ADDR_LLR, {16'h0, LLR_SCALE_RESET}, 32'h0000_FFFF, "LLR"}

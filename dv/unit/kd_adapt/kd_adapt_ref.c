@@ -35,7 +35,7 @@ extern "C" {
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
 
 typedef struct {
-  int adapt_enable, mode_16qam, mu[4], leak_shift, cog_shift, force_mode, force;
+  int adapt_enable, mode_16qam, mu[4], leak_shift, cog_shift, force_mode, force, mu_cma_track;
 } ref_cfg_t;
 
 /* everything on the input ports in one cycle, and what the unit derives in that cycle */
@@ -64,7 +64,11 @@ typedef struct {
   int centre_used[REF_NPOL];
 } ref_slot_t;
 
-static const int ref_cfg_reset[10] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0};
+static const int ref_cfg_reset[11] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0, 8};
+
+/* CMA words before MU_CMA_TRACK takes over from MU_CMA */
+#define REF_CMA_GEAR 4096
+static int ref_cma_words, ref_geared_words;
 
 static int ref_p = 16;
 static int ref_nblock = 1;
@@ -167,6 +171,8 @@ void adapt_ref_reset(int p) {
   ref_active.cog_shift = ref_cfg_reset[7];
   ref_active.force_mode = ref_cfg_reset[8];
   ref_active.force = ref_cfg_reset[9];
+  ref_active.mu_cma_track = ref_cfg_reset[10];
+  ref_cma_words = 0;
   memset(ref_shadow_re, 0, sizeof ref_shadow_re);
   memset(ref_shadow_im, 0, sizeof ref_shadow_im);
   ref_shadow_re[REF_CENTRE] = 1024;
@@ -228,7 +234,8 @@ void adapt_ref_side(int foe_phase, int foe_inc, int cpr_valid, int same_pol, int
 }
 
 void adapt_ref_config(int adapt_enable, int mode_16qam, int mu_cma, int mu_rde, int mu_pilot,
-                      int mu_dd, int leak_shift, int cog_shift, int force_mode, int forced) {
+                      int mu_dd, int leak_shift, int cog_shift, int force_mode, int forced,
+                      int mu_cma_track) {
   ref_in.cfg.adapt_enable = adapt_enable;
   ref_in.cfg.mode_16qam = mode_16qam;
   ref_in.cfg.mu[0] = mu_cma;
@@ -239,6 +246,7 @@ void adapt_ref_config(int adapt_enable, int mode_16qam, int mu_cma, int mu_rde, 
   ref_in.cfg.cog_shift = cog_shift;
   ref_in.cfg.force_mode = force_mode;
   ref_in.cfg.force = forced;
+  ref_in.cfg.mu_cma_track = mu_cma_track;
 }
 
 void adapt_ref_sequencer(int freeze, int reacquire, int adapt_run, int adapt_mode) {
@@ -482,7 +490,7 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   long long c = ref_cycle;
   ref_slot_t *now = ref_slot(c);
   ref_cfg_t cfg;
-  int update = 0, reinit = 0, request, load, sat = 0;
+  int update = 0, reinit = 0, request, load, sat = 0, cma_word = 0;
   long long grad_re[REF_TAPS], grad_im[REF_TAPS];
   int taps_re[REF_TAPS], taps_im[REF_TAPS];
 
@@ -503,9 +511,12 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     word->mode = mode;
     word->mode_16qam = cfg.mode_16qam;
     word->mu = cfg.mu[mode];
+    if (mode == MODE_CMA && ref_cma_words >= REF_CMA_GEAR) word->mu = cfg.mu_cma_track;
     word->leak = cfg.leak_shift;
     word->run = now->sym_valid && now->sym_clean && cfg.adapt_enable && now->adapt_run &&
                 !now->freeze && (mode != MODE_PILOT || now->sym_pos_valid);
+    cma_word = word->run && mode == MODE_CMA;
+    if (cma_word && ref_cma_words >= REF_CMA_GEAR) ref_geared_words++;
     word->canceled = 0;
   }
 
@@ -664,6 +675,10 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     }
   }
 
+  /* CMA words since the last load, reacquire or reinit */
+  if (load || reinit) ref_cma_words = 0;
+  else if (cma_word && ref_cma_words < REF_CMA_GEAR) ref_cma_words++;
+
   /* hold-off and the frame edge */
   ref_hold_off = reinit ? REF_HOLD_OFF : now->reacquire ? 0 : ref_hold_off > 0 ? ref_hold_off - 1 : 0;
   ref_frame_request = !now->reacquire && now->same_pol && !ref_same_pol_last;
@@ -707,6 +722,7 @@ int adapt_ref_count(int which) {
     case 6: return ref_clamped_updates;
     case 7: return ref_cancelled_words;
     case 8: return ref_centre_steps;
+    case 10: return ref_geared_words;
     default: return ref_cog_clamps;
   }
 }

@@ -124,7 +124,8 @@ module tb_kd_adapt;
     input int leak_shift,
     input int cog_shift,
     input int force_mode,
-    input int forced
+    input int forced,
+    input int mu_cma_track
   );
   import "DPI-C" function void adapt_ref_sequencer(
     input int freeze,
@@ -551,7 +552,8 @@ module tb_kd_adapt;
                      int'(cfg_next.adapt_mu_cma), int'(cfg_next.adapt_mu_rde),
                      int'(cfg_next.adapt_mu_pilot), int'(cfg_next.adapt_mu_dd),
                      int'(cfg_next.adapt_leak_shift), int'(cfg_next.adapt_cog_shift),
-                     int'(cfg_next.adapt_force_mode), int'(cfg_next.adapt_force));
+                     int'(cfg_next.adapt_force_mode), int'(cfg_next.adapt_force),
+                     int'(cfg_next.adapt_mu_cma_track));
     ctrl_all_seq = seq_next;
     ctrl_all_seq.reacquire = reacquire_next;
     adapt_ref_sequencer(int'(seq_next.freeze), int'(reacquire_next), int'(seq_next.adapt_run),
@@ -1010,6 +1012,21 @@ module tb_kd_adapt;
     spike_load();
     run(100);
 
+    // CMA past the gear shift, then restarted by a reinit and by a software load
+    phase("CMA gear shift");
+    isolate();
+    cfg_next.adapt_mu_cma_track = 4'd9;
+    commit_next = 1'b1;
+    run(4400);
+    same_pol_next = 1'b1;
+    run(1);
+    same_pol_next = 1'b0;
+    run(4400);
+    load_taps();
+    run(300);
+    cfg_next.adapt_mu_cma_track = kd_regs_pkg::ADAPT_MU_CMA_TRACK_RESET;
+    commit_next = 1'b1;
+
     // Reset in mid-traffic with a write and a load in the first cycle after it
     phase("reset in mid-traffic");
     op_write = 1'b1;
@@ -1046,7 +1063,8 @@ module tb_kd_adapt;
              adapt_ref_count(4), adapt_ref_count(5));
     $display("model: %0d clamped updates, %0d words cancelled by reacquire", adapt_ref_count(6),
              adapt_ref_count(7));
-    $display("model: %0d row centre steps, %0d COG clamps", adapt_ref_count(8), adapt_ref_count(9));
+    $display("model: %0d row centre steps, %0d COG clamps, %0d CMA words past the gear shift",
+             adapt_ref_count(8), adapt_ref_count(9), adapt_ref_count(10));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
              compared_cycles, tap_mismatch_cycles, load_pulses, sw_loads);
     $display("%0d reinit pulses, %0d saturation cycles, %0d cycles with a non-zero COG",
@@ -1059,6 +1077,7 @@ module tb_kd_adapt;
     if (adapt_ref_count(7) == 0) report("no word cancelled by a reacquire");
     if (cog_nonzero == 0) report("COG never moved");
     if (adapt_ref_count(8) == 0) report("no COG row centre step");
+    if (adapt_ref_count(10) == 0) report("CMA never reached the gear shift");
     if (delays_measured != 4) report("update delay not measured in every mode");
 
     for (int kind = 0; kind < NKIND; kind++) begin

@@ -37,7 +37,7 @@ module tb_kd_ctrl;
       32'h000F_FFFF,
       32'hFFFF_FFFF,
       32'h0000_00FF,
-      32'h07FF_FFFF,
+      32'hF7FF_FFFF,
       32'h00FF_FFFF,
       32'h0000_00FF,
       32'h0000_FFFF
@@ -50,7 +50,7 @@ module tb_kd_ctrl;
       32'h000A_1000,
       32'h0100_0040,
       (kd_pkg::P <= 16) ? 32'h0000_00A7 : 32'h0000_0086,
-      32'h008F_3244,
+      32'h808F_3244,
       32'h0000_0000,
       32'h0000_00EE,
       32'h0000_0100
@@ -302,41 +302,42 @@ module tb_kd_ctrl;
 
   function automatic kd_cfg_t cfg_from_regs(input logic [31:0] regs[NUM_STAGED]);
     kd_cfg_t cfg;
-    cfg.mode_16qam       = regs[0][0];
-    cfg.seq_enable       = regs[0][1];
-    cfg.cd_scan_enable   = regs[0][2];
-    cfg.timing_enable    = regs[0][3];
-    cfg.adapt_enable     = regs[0][4];
-    cfg.foe_track_enable = regs[0][5];
-    cfg.cpr_enable       = regs[0][6];
-    cfg.llr_scale_auto   = regs[0][7];
-    cfg.capture_at_cpr   = regs[0][8];
-    cfg.dc_enable        = regs[0][9];
-    cfg.agc_enable       = regs[0][10];
-    cfg.iq_enable        = regs[0][11];
-    cfg.cd_value         = regs[1][15:0];
+    cfg.mode_16qam         = regs[0][0];
+    cfg.seq_enable         = regs[0][1];
+    cfg.cd_scan_enable     = regs[0][2];
+    cfg.timing_enable      = regs[0][3];
+    cfg.adapt_enable       = regs[0][4];
+    cfg.foe_track_enable   = regs[0][5];
+    cfg.cpr_enable         = regs[0][6];
+    cfg.llr_scale_auto     = regs[0][7];
+    cfg.capture_at_cpr     = regs[0][8];
+    cfg.dc_enable          = regs[0][9];
+    cfg.agc_enable         = regs[0][10];
+    cfg.iq_enable          = regs[0][11];
+    cfg.cd_value           = regs[1][15:0];
     for (int lane = 0; lane < 4; lane++) begin
       cfg.deskew[lane]  = regs[2][8*lane+:5];
       cfg.iq_skew[lane] = regs[3][8*lane+:7];
     end
-    cfg.agc_target       = regs[4][15:0];
-    cfg.agc_shift        = regs[4][19:16];
-    cfg.los_threshold    = regs[5][15:0];
-    cfg.los_count        = regs[5][31:16];
-    cfg.timing_kp_shift  = regs[6][3:0];
-    cfg.timing_ki_shift  = regs[6][7:4];
-    cfg.adapt_mu_cma     = regs[7][3:0];
-    cfg.adapt_mu_rde     = regs[7][7:4];
-    cfg.adapt_mu_pilot   = regs[7][11:8];
-    cfg.adapt_mu_dd      = regs[7][15:12];
-    cfg.adapt_leak_shift = regs[7][19:16];
-    cfg.adapt_cog_shift  = regs[7][23:20];
-    cfg.adapt_force_mode = kd_adapt_mode_e'(regs[7][25:24]);
-    cfg.adapt_force      = regs[7][26];
-    cfg.foe_inc          = regs[8][23:0];
-    cfg.foe_kp_shift     = regs[9][3:0];
-    cfg.foe_ki_shift     = regs[9][7:4];
-    cfg.llr_scale        = regs[10][15:0];
+    cfg.agc_target         = regs[4][15:0];
+    cfg.agc_shift          = regs[4][19:16];
+    cfg.los_threshold      = regs[5][15:0];
+    cfg.los_count          = regs[5][31:16];
+    cfg.timing_kp_shift    = regs[6][3:0];
+    cfg.timing_ki_shift    = regs[6][7:4];
+    cfg.adapt_mu_cma       = regs[7][3:0];
+    cfg.adapt_mu_rde       = regs[7][7:4];
+    cfg.adapt_mu_pilot     = regs[7][11:8];
+    cfg.adapt_mu_dd        = regs[7][15:12];
+    cfg.adapt_leak_shift   = regs[7][19:16];
+    cfg.adapt_cog_shift    = regs[7][23:20];
+    cfg.adapt_force_mode   = kd_adapt_mode_e'(regs[7][25:24]);
+    cfg.adapt_force        = regs[7][26];
+    cfg.adapt_mu_cma_track = regs[7][31:28];
+    cfg.foe_inc            = regs[8][23:0];
+    cfg.foe_kp_shift       = regs[9][3:0];
+    cfg.foe_ki_shift       = regs[9][7:4];
+    cfg.llr_scale          = regs[10][15:0];
     return cfg;
   endfunction
 
