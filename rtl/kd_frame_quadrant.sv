@@ -51,19 +51,33 @@ module kd_frame_quadrant
     end
   end
 
+  // LANE INPUT REGISTERS
+  // The terms are formed behind these flops, so the position decode ends at a register of this
+  // module and not at a lane port.
+  kd_sym_t [P-1:0] symbol_q1;
+  logic [2*P-1:0] reference_bits_q1;
+  logic [P-1:0] in_training_q1;
+  logic conj_q1;
+
+  always_ff @(posedge clk) begin
+    symbol_q1         <= cpr_quadrant_data;
+    reference_bits_q1 <= reference_bits;
+    in_training_q1    <= in_training;
+    conj_q1           <= frame_quadrant_conj;
+  end
+
   // TERMS
   logic signed [TERM_W-1:0] term_re_q1[P];
   logic signed [TERM_W-1:0] term_im_q1[P];
 
   for (genvar lane = 0; lane < P; lane++) begin : g_lane
     kd_frame_quadrant_lane u_lane (
-        .clk                   (clk),
-        .cpr_lane_symbol       (cpr_quadrant_data[lane]),
-        .quadrant_lane_bits    (reference_bits[2*lane+:2]),
-        .quadrant_lane_training(in_training[lane]),
-        .quadrant_lane_conj    (frame_quadrant_conj),
-        .lane_quadrant_re_q1   (term_re_q1[lane]),
-        .lane_quadrant_im_q1   (term_im_q1[lane])
+        .quadrant_lane_symbol_q1  (symbol_q1[lane]),
+        .quadrant_lane_bits_q1    (reference_bits_q1[2*lane+:2]),
+        .quadrant_lane_training_q1(in_training_q1[lane]),
+        .quadrant_lane_conj_q1    (conj_q1),
+        .lane_quadrant_re_q1      (term_re_q1[lane]),
+        .lane_quadrant_im_q1      (term_im_q1[lane])
     );
   end
 
