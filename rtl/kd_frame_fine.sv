@@ -266,6 +266,7 @@ module kd_frame_fine
 
   kd_frame_fine_energy u_energy (
       .clk                (clk),
+      .rst_n              (rst_n),
       .fine_energy_power  (power_a0),
       .fine_energy_on     (control_a0.energy_lane),
       .fine_energy_add    (active_tree[TREE_STAGES-1]),
