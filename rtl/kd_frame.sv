@@ -448,7 +448,17 @@ module kd_frame
     end
   end
 
-  assign fine_cancel = ctrl_all_seq.reacquire || agree_fail || agree_loss;
+  // FINE CANCEL
+  // Registered so that the verdict gates end at a flop of this module. kd_frame_fine drops its
+  // window a clock later than the failure, and a result of that window can still leave it in that
+  // clock, but the unit is in SEARCH by then and ignores it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_cancel <= 1'b0;
+    end else begin
+      fine_cancel <= ctrl_all_seq.reacquire || agree_fail || agree_loss;
+    end
+  end
 
   // COARSE OFFSET
   logic                          cordic_done;
