@@ -668,8 +668,25 @@ two per word.
 group before it in LOCKED, and the end of the settling hold-off. kd_frame applies the lock state,
 a new coarse offset or quadrant and the reacquire of the same clock, so the lock decision sees
 the same failure and loss in the same clock as before, and no path runs from an input of the
-slice straight to an output. The failure and loss still reach the cancel input of
-``kd_frame_fine`` through a few gates in kd_frame, between two slice ports.
+slice straight to an output. The cancel of ``kd_frame_fine`` is formed from the same terms and
+the reacquire, and it is registered in kd_frame, so no gate sits between the two slice ports.
+``kd_frame_fine`` therefore drops its window one clock after the failure. A result of that window
+can still leave the fine search in that clock, but it reaches the unit in SEARCH, where it is
+ignored.
+
+``kd_frame_quadrant`` registers the symbols, the reference bits decoded from the sideband
+position, the training mask and the conjugation at its input. Each ``kd_frame_quadrant_lane``
+has no clock and forms its terms behind those flops, so the position decode ends at a register
+and the terms still reach the trees one clock after the symbols enter the module.
+``kd_frame_fine_energy`` registers its lane select ahead of its tree and delays the add and
+restart to match. The energy sum closes one clock after the metric sums, and the decision copies
+it six clocks later, so the result does not change.
+
+We compared every output of the unit and the initial-quadrant results clock by clock with the
+design before these three registers were added, in the kd_frame unit test at P = 16 with seeds 1
+to 3 (157,652 clocks each). They were identical in every clock. The fine cancel came one clock
+later, and no fine result left the fine search in a cancel clock in those runs. The comparison is
+not kept in the repository.
 
 Four modules were run alone through the synthesis and timing script of ``make synth``
 (``syn/synth.sh 128 DIR MODULE``) at P = 128, before placement at the slow corner. The script
@@ -723,7 +740,7 @@ peak of 1.98 GB, and no register path fails. Before the candidate slices, the ti
    * - ``kd_frame_fine_energy``
      - 1,796
      - +791 ps
-     - -166 ps (energy enable through the select to the tree)
+     - -166 ps (energy enable through the select to the tree, before the select was registered)
    * - ``kd_frame_rotate``
      - 88,210
      - +879 ps
@@ -745,6 +762,28 @@ simulation at P = 16 and P = 32, with random words, trainings at random offsets,
 and cancels, and every output and all 68 sums compared in every clock (five seeds at P = 16,
 three at P = 32, all 68 metrics winning over threshold). The comparison is not kept in the
 repository, because it holds a copy of the old module.
+
+With the registers above, ``kd_frame_quadrant`` and ``kd_frame_fine_energy`` were run alone at
+P = 128 (``make synth UNITS=kd_frame_quadrant`` and ``make synth UNITS=kd_frame_fine_energy``),
+with 30 % of the period at the module's ports and the half period at the cuts to its trees and
+window. Neither has a path from an input straight to an output. The cancel path sits in kd_frame
+itself and is timed only in a run of the whole unit, which has not been made with it.
+
+.. list-table:: Modules run alone at P = 128 after the registers
+   :header-rows: 1
+
+   * - module
+     - cells with its submodules
+     - worst register path
+     - peak memory
+   * - ``kd_frame_quadrant``
+     - 77,189
+     - +593 ps (input flops through the lane terms to a tree), trees +651 ps, window +1,136 ps
+     - 561 MB
+   * - ``kd_frame_fine_energy``
+     - 12,433 (3,333 of its own)
+     - +659 ps (the tree), +871 ps in its own cells
+     - 270 MB
 
 Unit testbench
 --------------
