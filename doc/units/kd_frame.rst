@@ -763,11 +763,10 @@ and cancels, and every output and all 68 sums compared in every clock (five seed
 three at P = 32, all 68 metrics winning over threshold). The comparison is not kept in the
 repository, because it holds a copy of the old module.
 
-With the registers above, ``kd_frame_quadrant`` and ``kd_frame_fine_energy`` were run alone at
-P = 128 (``make synth UNITS=kd_frame_quadrant`` and ``make synth UNITS=kd_frame_fine_energy``),
-with 30 % of the period at the module's ports and the half period at the cuts to its trees and
-window. Neither has a path from an input straight to an output. The cancel path sits in kd_frame
-itself and is timed only in a run of the whole unit, which has not been made with it.
+With the registers above, ``kd_frame_quadrant``, ``kd_frame_fine_energy`` and ``kd_frame_fine``
+were run alone at P = 128 (``make synth UNITS=<module>``), with 30 % of the period at the module's
+ports and the half period at the cuts inside it. The cancel path sits in kd_frame itself and is
+timed only in a run of the whole unit, which has not been made with it.
 
 .. list-table:: Modules run alone at P = 128 after the registers
    :header-rows: 1
@@ -775,15 +774,24 @@ itself and is timed only in a run of the whole unit, which has not been made wit
    * - module
      - cells with its submodules
      - worst register path
-     - peak memory
+     - worst port-to-port path
+     - time, peak memory
    * - ``kd_frame_quadrant``
      - 77,189
      - +593 ps (input flops through the lane terms to a tree), trees +651 ps, window +1,136 ps
-     - 561 MB
+     - none
+     - 46 s, 561 MB
    * - ``kd_frame_fine_energy``
      - 12,433 (3,333 of its own)
      - +659 ps (the tree), +871 ps in its own cells
-     - 270 MB
+     - none
+     - 12 s, 270 MB
+   * - ``kd_frame_fine``
+     - 2,236,706
+     - +218 ps (``kd_frame_fine_lane``), ``kd_frame_fine_energy`` +871 ps
+     - -142 ps (one buffer from the rotation to the candidate slices), -95 ps in
+       ``kd_frame_fine_candidate`` (a wire), none in ``kd_frame_fine_energy``
+     - 748 s, 2,118 MB
 
 Unit testbench
 --------------
