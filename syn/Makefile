@@ -4,7 +4,7 @@ P ?= 128
 
 export TMPDIR ?= /tmp
 
-.PHONY: synth pnr
+.PHONY: synth pnr netlist
 
 # Hierarchical synthesis and pre-placement timing of every unit at the slow corner, one unit at
 # a time. SYNTH_TIMEOUT (seconds) stops a unit that runs longer and reports it as failed.
@@ -20,10 +20,22 @@ synth:
 MODULE ?= kd_demap
 PARAMS ?=
 JOBS ?= $(shell nproc)
-PNR_RUN = $(BUILD)/pnr_$(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))
+RUN_NAME = $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))
+PNR_RUN = $(BUILD)/pnr_$(RUN_NAME)
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk MODULE=$(MODULE) \
+	PARAMS='$(PARAMS)' NUM_CORES=$(JOBS)
 
 pnr:
 	@mkdir -p $(PNR_RUN)
-	cd $(PNR_RUN) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  MODULE=$(MODULE) PARAMS='$(PARAMS)' NUM_CORES=$(JOBS) WORK_HOME=$(PNR_RUN)
+	cd $(PNR_RUN) && $(FLOW) WORK_HOME=$(PNR_RUN)
 	$(ROOT)/syn/pnr_report.sh $(PNR_RUN)
+
+# The same module through the flow's yosys step alone, for the netlist tests. The RAM wrappers
+# stay black boxes, as their macros would, and simulate with their behavioural models. The target
+# stops there because the flow's next step rejects the parameters that a black box keeps.
+NETLIST_RUN = $(BUILD)/netlist_$(RUN_NAME)
+
+netlist:
+	@mkdir -p $(NETLIST_RUN)
+	cd $(NETLIST_RUN) && $(FLOW) WORK_HOME=$(NETLIST_RUN) SYNTH_BLACKBOXES='kd_ram_sp kd_ram_1r1w' \
+	  $(NETLIST_RUN)/results/asap7/$(RUN_NAME)_p16/base/1_2_yosys.v
