@@ -1,0 +1,33 @@
+  // CLOCK AND RESET
+  // Every register of the netlist starts at X. rst_n is low from time 0 and the clock runs
+  // through the reset, so registers without a reset can load known values from idle inputs.
+  localparam int HALF_PERIOD_PS = 1302;
+  localparam int RESET_CLOCKS = 8;
+  localparam int IDLE_CLOCKS = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   checks = 0;
+
+  always #(HALF_PERIOD_PS) clk = ~clk;
+
+  // Outputs are checked in the middle of every clock after the release.
+  always @(negedge clk) begin
+    if (rst_n) check_outputs("after reset");
+  end
+
+  // SEQUENCE
+  initial begin
+    repeat (RESET_CLOCKS) @(posedge clk);
+    @(negedge clk);
+    check_outputs("in reset");
+    rst_n = 1'b1;
+    repeat (IDLE_CLOCKS) @(posedge clk);
+    exercise();
+    @(negedge clk);
+    $display("RESULT netlist_x %0d checks, %0d unknown", checks, errors);
+    if (errors != 0 || checks < IDLE_CLOCKS) $fatal(1, "control output unknown");
+    $display("TEST PASSED");
+    $finish;
+  end
