@@ -844,7 +844,13 @@ module tb_kd_ctrl;
       if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
 
       // UPDATE: SEQUENCER AND MISCELLANEOUS
+`ifdef KD_NETLIST
+      // The synthesized netlist keeps the verdict only in its flop, which resets through the
+      // preset of an inverting cell, so QN holds the inverse.
+      m_converged = !u_dut.\u_converge.converge_seq_done$_DFFE_PN0P_ .QN;
+`else
       m_converged = u_dut.converge_seq_done;
+`endif
       model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
       m_commit_done_prev     = commit_done;
