@@ -1,8 +1,10 @@
   // CLOCK AND RESET
   // Every register of the netlist starts at X. rst_n is low from time 0 and the clock runs
-  // through the reset, so registers without a reset can load known values from idle inputs.
+  // through the reset, so registers without a reset can load known values from idle inputs. The
+  // reset synchronizer guarantees a unit only two rising edges in reset, and the test gives it
+  // no more.
   localparam int HALF_PERIOD_PS = 1302;
-  localparam int RESET_CLOCKS = 8;
+  localparam int RESET_CLOCKS = 2;
   localparam int IDLE_CLOCKS = 64;
 
   logic clk = 1'b0;
