@@ -1430,9 +1430,140 @@ Two kinds of module have no run that can pass yet:
   (256 x 832), kd_frame_detect (32 x 192), kd_adapt_error (32 x 832) and kd_adapt_window
   (64 x 2,120). The arrays of kd_cpr were not measured at P = 16.
 
+Netlist tests
+-------------
+
+The whole design is far past what Verilator and Icarus take as a netlist, so we test the
+synthesized netlist of one unit at a time at P = 16, and no netlist has run a top-level test.
+``make netlist UNIT=<unit>`` runs outside CI and fails when any step cannot run:
+
+#. The unit goes through the flow's yosys step alone, with ``syn/config.mk``, into
+   ``build/syn/netlist_<unit>``. The RAM wrappers stay black boxes, as their macros would, and
+   both simulators take their behavioural models in their place.
+#. Icarus starts the netlist from X with the PDK's cell models (``*RVT*.v`` and ``empty.v`` of
+   the flow's ASAP7 platform).
+#. Verilator runs the unit's own testbench from ``dv/unit/<unit>`` on the netlist, with every
+   test of the unit in ``UNIT_TESTS`` and ``SEED`` (1 by default).
+#. When ``make pnr`` has left a routed netlist (``6_final.v``) in ``build/syn/pnr_<unit>``, steps
+   2 and 3 run on it as well.
+
+The flow's step after yosys reads the netlist into OpenROAD, and its reader rejects the parameters
+that every black box keeps (kd_ctrl failed there). The target therefore stops at the yosys netlist.
+The black box also passes ``ADDR_W``, a localparam of the wrapper, as an override that neither
+simulator accepts, so ``dv/netlist/run.sh`` deletes that line from its copy of the netlist.
+
+X test
+~~~~~~
+
+``dv/netlist/tb_x_<unit>.sv`` holds ``rst_n`` low from time 0 for two rising clock edges with every
+input at an idle value, which is the least that the reset synchronizer gives a unit. It then
+releases the reset, waits 64 clocks and exercises the unit briefly. No register has an initial
+value. The control outputs are checked for X and Z at the end of the reset and in every clock after
+it.
+
+.. list-table:: Outputs of the X test
+   :header-rows: 1
+
+   * - Unit
+     - Checked
+     - Not checked
+     - After the idle clocks
+   * - kd_dgd
+     - ``dgd_ctrl_value``, which is reset and reads 0 until the first run ends
+     - none
+     - one estimate on the idle taps, because the tap snapshot and the arithmetic registers
+       have no reset
+   * - kd_ctrl
+     - ``pready``, ``pslverr``, ``irq``, ``prdata`` (zero outside the access phase of a read),
+       the pending set ``ctrl_all_cfg``, the sequencer outputs ``ctrl_all_seq``,
+       ``ctrl_ingest_commit``, ``ctrl_adapt_tap_write`` and ``ctrl_adapt_tap_load``
+     - ``ctrl_adapt_tap_addr`` and ``ctrl_adapt_tap_wdata``, which follow PADDR and PWDATA and
+       mean nothing without the write strobe
+     - a read of every register address of the map and of the first tap, each of which must
+       complete in its access phase. The capture window is left out because its RAM is not
+       reset.
+
+Most of the state of kd_ctrl reaches no output while the inputs are idle, and the reads make it
+visible. We checked that the test fails on scratch copies of the netlists in which one register
+has lost its reset (its RESETN or SETN pin tied high):
+
+.. list-table:: X test with one reset removed
+   :header-rows: 1
+
+   * - Register
+     - Result
+   * - kd_dgd, each of its 61 reset flops in turn
+     - fails for 28, the 16 bits of ``dgd_ctrl_value`` (X in reset and until the estimate ends)
+       and 12 of the 13 state bits (X from the release). Passes for the other 33 (counters,
+       valid bits, the pending start and one state bit).
+   * - kd_ctrl, 40 of its 1,167 reset flops drawn at random
+     - fails for 33, passes for 7 (sums and mean of the convergence test, a sequencer timer bit
+       and the marker flop)
+   * - kd_ctrl ``ctrl_all_cfg[5]`` of the pending set
+     - fails in reset
+   * - kd_ctrl ``irq_status[2]``, ``irq_mask[0]``, ``regs_staging[7]``, bit 5 of the CLIPS
+       counter and bit 4 of ``acq_total``
+     - fails at the read of its register
+   * - kd_ctrl ``state[0]`` of the sequencer and bit 3 of the commit's superframe timer
+     - passes
+
+A register passes without its own reset when the logic around it, held in reset, loads it with
+a known value in the first clocks (the sequencer state returns to IDLE because SEQ_ENABLE is 0).
+Because the test gives the unit no more clocks in reset than the block does, such a register
+also leaves reset known in the block. A register whose X reaches no output and no register read
+passes as well. The superframe timer is one, because its X would show only at the first commit
+before lock, which the test does not issue.
+
+Unit tests on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In Verilator 5.052 the PDK's table models of the flops compile but do not act as registers. In a
+chain of two reset flops the second one took the first one's new value in the same edge, and the
+kd_dgd netlist built on them read the centre spike as 2.5 T. On a trial tap set the same netlist
+read 608 in Icarus with the PDK models, as the RTL does. ``dv/netlist/kd_netlist_cells.sv``
+therefore holds models of the two flop cells that synthesis uses (``DFFASRHQNx1`` and ``DFFHQx4``),
+written from their liberty functions. The file comes ahead of the PDK files, and Verilator keeps
+the first of two modules with one name. ``run.sh`` fails on a netlist with any other flop cell. The
+combinational cells are the PDK's own, built from gate primitives. The PDK files are read from the
+flow's platform and are neither edited nor copied.
+
+Only a bound checker that sees nothing but the unit's ports can follow a netlist. That is
+``kd_dgd_checker`` today (``NETLIST_CHECKERS`` in the Makefile). The kd_ctrl testbench takes the
+sequencer's convergence verdict from inside the unit, and built with ``KD_NETLIST`` it reads the
+output of that register's flop in the netlist.
+
+.. list-table:: Netlist runs at P = 16
+   :header-rows: 1
+
+   * - Unit
+     - Cells from yosys
+     - X test
+     - Unit test on the netlist
+     - Run with ``JOBS=2``
+   * - kd_dgd
+     - 53,515
+     - pass, 895 checks
+     - ``kd_dgd:default`` passes with every figure of the RTL run at seed 1 (kd_dgd note), and
+       ``kd_dgd_checker`` bound
+     - 4 min 43 s, at most 1.0 GB (yosys 1 min 48 s)
+   * - kd_ctrl
+     - 30,129 and the capture RAM
+     - pass, 248 checks
+     - ``kd_ctrl:default`` passes with 38,932 checked transfers. The count follows the random
+       stimulus, which differs from the RTL run of the same seed (39,461). Seeds 2 and 3 pass
+       as well (run by hand).
+     - 3 min 49 s, at most 0.66 GB (yosys 1 min 45 s)
+
+The cell counts come from the flow's own yosys and abc scripts, so they differ from the
+``make synth`` counts of the layout plan. Neither unit has a routed netlist. The units other
+than kd_dgd and kd_ctrl have not been tried, and the cell models carry no delays, so these runs
+say nothing about timing.
+
 Not yet checked
 ---------------
 
+- A top-level test on a netlist, a routed netlist of any unit, and the netlists of the units
+  other than kd_dgd and kd_ctrl.
 - The bit-exact chain check at P = 128 beyond the runs listed under "Bit-exact chain", which
   leave out DD adaptation, the automatic LLR scale, invalid words and resets in mid-traffic.
 - The paths the bit-exact chain leaves out: the automatic LLR scale. kd_frame, kd_adapt and
