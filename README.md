@@ -47,7 +47,8 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
   leakage, a centre-of-gravity steer to the timing loop measured per row, and singularity
   detection with a Y-row reinit mirrored about the X row's centroid. Blind CMA from the centre
   spike converges with a random SOP, 2 dB PDL and 30 ps DGD, and DD tracks 500 krad/s of SOP
-  rotation. The tap-update delay is 44 clocks in every mode.
+  rotation. After 4,096 CMA words the CMA step drops to ADAPT.MU_CMA_TRACK, so a long CMA run
+  holds its taps still. The tap-update delay is 44 clocks in every mode.
 - 24-bit NCO derotation, loaded with the coarse offset from the training and then tracked by a
   third-order fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz
   and through a sweep across the range.
@@ -119,6 +120,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
+| `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, and the same on its routed netlist when `make pnr` has left one, outside CI |
 | `make synth` | hierarchical synthesis with pre-placement timing of every unit at P = 128, outside CI |
 | `make pnr MODULE=name [PARAMS="NAME VALUE"]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, outside CI |
 
@@ -191,6 +193,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.9 % of 4,596 lines and 97.3 % of 5,217 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Layout of kd_demap_symbol at P = 16, 384 MHz, WC and BC corners | 4,241 cells, 4,061 nets routed and none open, 0 DRC, setup +205.4 ps (WC) and +788.7 ps (BC), hold +10.1 ps (WC) and +10.0 ps (BC), 8 min 37 s at 1.8 GB | every net routed, no DRC, no negative slack | `make pnr MODULE=kd_demap_symbol` |
+| Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
+| Synthesized netlist of kd_ctrl at P = 16 (30,129 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes (38,932 checked transfers) | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | CI command on a clean clone, 8 cores | 34 minutes 25 s, largest process 7.85 GB | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The `make test` rows at P = 128 were read from the CI command's run of the present tree.
@@ -393,8 +397,8 @@ Weaknesses and gaps:
 - kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
   applies it from flops in the access clock, so a requester must follow every setup phase with its
   access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
-  held through reset acts in the first clock after it. The netlist test from X, which would show
-  whether they leave reset known, has not been run.
+  held through reset acts in the first clock after it. With the bus idle through reset, the kd_ctrl netlist
+  leaves reset with every control output and register read known (`make netlist UNIT=kd_ctrl`).
 - Parameters that only name a position keep modules of the same size from merging in synthesis:
   the lane of kd_adapt_error_phase and kd_adapt_known_lane (16 bodies each). The two RAM widths
   of kd_adapt share one black box, so the narrower RAM is timed with extra constant or open port
@@ -427,7 +431,14 @@ Weaknesses and gaps:
   yet. kd_mimo_symbol is estimated at about 68,400 cells at P = 16 (the P = 128 unit over its
   slices), past what one run on this machine takes. The run plan and the P = 16 cell counts are in
   the verification notes.
-- The netlist test from X in Icarus has not been run.
+- No netlist has run a top-level test, because the whole design is far past what Verilator and
+  Icarus take as a netlist. The kd_dgd and kd_ctrl netlists at P = 16 pass the X test and their
+  own unit tests (`make netlist`). The other units have not been tried, and neither of the two
+  has a routed netlist. The X test sees only what reaches an output or a kd_ctrl register read,
+  so a register without a reset whose X stays inside passes. In Verilator the netlists run on
+  our own models of the two flop cells that synthesis uses, because the PDK's table models do not
+  act as registers there (verification notes). The kd_ctrl unit test checked 38,932 transfers on
+  the netlist and 39,461 on the RTL with the same seed, which has not been traced.
 - The testbench lint waives rules on named files only, each with its reason in `dv/tb_lint.vlt`.
   Width changes are still waived per file for the top-level testbench and four of its test
   includes and for the kd_cpr, kd_ctrl, kd_frame and kd_timing unit testbenches. Partly read
