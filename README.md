@@ -220,26 +220,20 @@ unit.
 | kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
 | kd_cpr | 10,114,932 | -84 ps (kd_cpr_search_symbol, from its symbol input through 29 cells of the rotation) | -238 ps (kd_cpr_coarse, four buffers on the 16QAM mode) | 551 s, 8.2 GB | `make synth UNITS=kd_cpr` |
-| kd_frame | 7,015,142 | +70 ps (kd_frame_detect_lane) | -287 ps (kd_frame, the pilot check's verdicts through six cells to the fine search's cancel) | 1,898 s, 2.9 GB | `make synth UNITS=kd_frame` |
+| kd_frame | 7,018,589 | +70 ps (kd_frame_detect_lane) | -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices) | 1,284 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
 | kd_ctrl | 52,661 | +576 ps (kd_ctrl_seq) | -139 ps (kd_ctrl_counters, one buffer on the counter clear) | 103 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-The units ran one at a time from the present RTL, with one exception below. Other builds shared
-the machine at times, which changes the run times and not the figures. In kd_cpr and kd_mimo the
-timing copy gives every assign a buffer, because openroad's link walks every name of a net once for
-each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two
-tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of
-the cell figures, and add one buffer to a port-to-port path. The other rows are from runs before
-that change. The kd_frame row is from
-the tree before the window flags of kd_frame_pilot and kd_frame_quadrant took their first clock in
-the parent. In that run kd_frame_pilot had a port-to-port path of -816 ps (pilot positions
-through 18 cells to the window flags) and kd_frame_quadrant one of -784 ps (15 cells, the same
-pattern). Run alone after the change, kd_frame_pilot has none that fails (+398 ps) and
-kd_frame_quadrant has one of 19 cells from the sideband position to the lane reference bits, at
--215 ps with the 30 % budget of a module run alone (`make synth UNITS="kd_frame_pilot
-kd_frame_quadrant"`), which leaves about 740 ps of logic with no budget inside kd_frame.
-The eleven units add up to 58,667,590 cells at P = 128, each unit counted once as kd_top
+The units ran one at a time from the present RTL. Other builds shared the machine at times, which
+changes the run times and not the figures. In kd_cpr, kd_mimo and kd_frame the timing copy gives
+every assign a buffer, because openroad's link walks every name of a net once for each of its
+names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two tries of 13
+and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of the cell
+figures, and add one buffer to a port-to-port path. The other rows are from runs before that
+change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs and
+kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
+buffers. The eleven units add up to 58,671,037 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
 kd_cpr_search_symbol rotates straight from its module input, which inside kd_cpr gets half the
@@ -247,12 +241,8 @@ period, so both of its bodies miss there (-84 and -73 ps). Every other kd_cpr mo
 closest being kd_cpr_rotate_lane at +392 ps. Moving the input register into the slice adds a
 stage to the phase search, and that has not been done.
 
-Every other register path meets the period. The
-port-to-port paths left are wires or one to four
-buffers that the timing run places on a wire with a large fanout, except three with logic:
-kd_frame's cancel path (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
-kd_frame_fine_energy's enable select (two cells, -166 ps). Their whole paths, from the register
-before to the register after, have not been timed in one piece.
+Every other register path meets the period. The port-to-port paths left are wires or one to
+four buffers that the timing run places on a wire with a large fanout.
 
 The paths that the design review named read as follows. The timing loop's worst path is
 +155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
@@ -294,9 +284,7 @@ Targets not measured or not met:
   suite, because acq_time also requires an error-free link.
 - Synthesis and timing at P = 128 is not closed (see its section, `make synth`). The two
   kd_cpr_search_symbol bodies miss by 84 and 73 ps inside kd_cpr, because they rotate straight
-  from a module input. kd_frame keeps three port-to-port paths with logic: the pilot check's verdicts to the fine
-  search's cancel (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
-  kd_frame_fine_energy's enable select (two cells).
+  from a module input.
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
@@ -392,8 +380,8 @@ Weaknesses and gaps:
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
 - `make synth` times each module on its own, so a chain of logic through two modules shows as two
-  port-to-port paths and is not proven either way. Three such paths with logic are left in
-  kd_frame (see the synthesis section). The others are wires or buffers on a wire.
+  port-to-port paths and is not proven either way. Every such path left is a wire or buffers on
+  a wire (see the synthesis section).
 - kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
   applies it from flops in the access clock, so a requester must follow every setup phase with its
   access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
