@@ -141,7 +141,7 @@ Phase-search selection
 ----------------------
 
 ``kd_cpr_argmin`` is the three-level winner selection that both search stages instantiate. The
-proof takes all eight 18-bit window metrics free and asserts that the index leaving two clocks
+proof takes all eight 21-bit window metrics free and asserts that the index leaving one clock
 later points to a smallest metric and that no lower index holds the same value, which is the tie
 rule in the Winner selection section of the kd_cpr note. The module has no parameter, so the
 proof covers both stages at every P.

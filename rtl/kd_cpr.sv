@@ -294,7 +294,7 @@ module kd_cpr
     kd_cpr_coarse u_coarse (
         .clk                 (clk),
         .coarse_symbol_s0    (foe_cpr_data[pol]),
-        .coarse_mode_16qam_s0(cfg_input.mode_16qam),
+        .coarse_mode_16qam_s1(cfg_stage[1].mode_16qam),
         .coarse_angle_s7     (coarse_angle_s7)
     );
 

@@ -4,7 +4,7 @@ module kd_cpr_argmin
 (
     input  logic                         clk,
     input  kd_cpr_metric_t [ NANGLE-1:0] argmin_metric_s0,
-    output logic           [ANGLE_W-1:0] argmin_index_s2
+    output logic           [ANGLE_W-1:0] argmin_index_s1
 );
 
   // LEVELS ONE AND TWO
@@ -43,8 +43,8 @@ module kd_cpr_argmin
   end
 
   // LEVEL THREE
-  always_ff @(posedge clk) begin
-    argmin_index_s2 <= (metric_s1[1] < metric_s1[0]) ? index_s1[1] : index_s1[0];
-  end
+  // One compare is left, so the index leaves without a register and the user registers it with
+  // its own logic.
+  assign argmin_index_s1 = (metric_s1[1] < metric_s1[0]) ? index_s1[1] : index_s1[0];
 
 endmodule

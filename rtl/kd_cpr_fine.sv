@@ -23,11 +23,11 @@ module kd_cpr_fine
     end
   end
 
-  // COARSE WINNERS PER SYMBOL
+  // SYMBOLS
   // Window b is symbols 16b to 16b+32 of the extended word, so a symbol lies in one to three
-  // windows. Each symbol is registered and rotated once and selected with the angle of every
-  // block it serves, from the last such block down.
-  kd_cpr_rot_t [NBLOCK-1:0][CPR_WINDOW-1:0] selected_s8;
+  // windows. Each symbol is registered and rotated once, selected with the angle of every block
+  // it serves, from the last such block down, and measured at the fine offsets once per block.
+  kd_cpr_dist_t [NBLOCK-1:0][CPR_WINDOW-1:0][NANGLE-1:0] dist_s10;
 
   for (genvar index = 0; index < EXTENDED; index++) begin : g_symbol
     localparam int LAST = (index / BLOCK < NBLOCK) ? index / BLOCK : NBLOCK - 1;
@@ -35,11 +35,11 @@ module kd_cpr_fine
     localparam int NWINDOW = LAST - FIRST + 1;
 
     logic [NWINDOW-1:0][ANGLE_W-1:0] angle;
-    kd_cpr_rot_t [NWINDOW-1:0] rotated_s8;
+    kd_cpr_dist_t [NWINDOW-1:0][NANGLE-1:0] symbol_dist_s10;
 
     for (genvar window = 0; window < NWINDOW; window++) begin : g_window
       assign angle[window] = fine_coarse_angle_s7[LAST-window];
-      assign selected_s8[LAST-window][index-BLOCK*(LAST-window)] = rotated_s8[window];
+      assign dist_s10[LAST-window][index-BLOCK*(LAST-window)] = symbol_dist_s10[window];
     end
 
     kd_cpr_fine_select #(
@@ -48,7 +48,8 @@ module kd_cpr_fine
         .clk                   (clk),
         .select_symbol_s6      (extended_s6[index]),
         .select_coarse_angle_s7(angle),
-        .select_rotated_s8     (rotated_s8)
+        .select_mode_16qam_s8  (fine_mode_16qam_s8),
+        .select_dist_s10       (symbol_dist_s10)
     );
   end
 
@@ -56,9 +57,8 @@ module kd_cpr_fine
   for (genvar block = 0; block < NBLOCK; block++) begin : g_block
     kd_cpr_fine_block u_block (
         .clk                  (clk),
-        .block_selected_s8    (selected_s8[block]),
+        .block_dist_s10       (dist_s10[block]),
         .block_coarse_angle_s7(fine_coarse_angle_s7[block]),
-        .block_mode_16qam_s8  (fine_mode_16qam_s8),
         .block_raw_s15        (fine_raw_s15[block])
     );
   end

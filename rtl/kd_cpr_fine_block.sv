@@ -3,33 +3,18 @@ module kd_cpr_fine_block
   import kd_pkg::*;
   import kd_cpr_pkg::*;
 (
-    input  logic                         clk,
-    input  kd_cpr_rot_t [CPR_WINDOW-1:0] block_selected_s8,      // window at the coarse winner
-    input  logic        [   ANGLE_W-1:0] block_coarse_angle_s7,
-    input  logic                         block_mode_16qam_s8,
-    output kd_cpr_raw_t                  block_raw_s15
+    input  logic                                      clk,
+    input  kd_cpr_dist_t [CPR_WINDOW-1:0][NANGLE-1:0] block_dist_s10,
+    input  logic         [   ANGLE_W-1:0]             block_coarse_angle_s7,
+    output kd_cpr_raw_t                               block_raw_s15
 );
-
-  // SYMBOLS
-  kd_cpr_dist_t [CPR_WINDOW-1:0][NANGLE-1:0] dist_s10;
-
-  for (genvar symbol = 0; symbol < CPR_WINDOW; symbol++) begin : g_symbol
-    kd_cpr_search_symbol #(
-        .FINE(1'b1)
-    ) u_symbol (
-        .clk                 (clk),
-        .search_symbol_s0    (block_selected_s8[symbol]),
-        .search_mode_16qam_s0(block_mode_16qam_s8),
-        .search_dist_s2      (dist_s10[symbol])
-    );
-  end
 
   // WINDOW
   kd_cpr_metric_t [NANGLE-1:0] window_s13;
 
   kd_cpr_fine_window u_window (
       .clk              (clk),
-      .window_dist_s10  (dist_s10),
+      .window_dist_s10  (block_dist_s10),
       .window_metric_s13(window_s13)
   );
 
@@ -56,13 +41,18 @@ module kd_cpr_fine_block
 
   // ARGMIN
   // The estimate 32c + 4f + 2 of 1024 is the concatenation of the two winners.
+  logic [ANGLE_W-1:0] fine_s14;
   logic [ANGLE_W-1:0] fine_s15;
 
   kd_cpr_argmin u_argmin (
       .clk             (clk),
       .argmin_metric_s0(window_s13),
-      .argmin_index_s2 (fine_s15)
+      .argmin_index_s1 (fine_s14)
   );
+
+  always_ff @(posedge clk) begin
+    fine_s15 <= fine_s14;
+  end
 
   assign block_raw_s15 = {coarse_s15, fine_s15, 2'b10};
 

@@ -183,17 +183,19 @@ A word on the input ports in clock ``t`` is in stage ``k`` in clock ``t+k``.
 =======  ==================================================================
 stage    work
 =======  ==================================================================
-1        coarse rotations of the word, eight angles
-2        distances
-3        sums of four
-4        octets, and pairs of octets (pair 0 takes the previous word's last octet)
-5        window sums, two pairs and one single symbol
-6-7      coarse argmin, two levels then one
-8        coarse rotation of the window symbols again, select the winner
+1        word registered in the coarse lane slices
+2        coarse rotations of the word, eight angles
+3        distances
+4        sums of four
+5        octets, and pairs of octets (pair 0 takes the previous word's last octet)
+6        window sums, two pairs and one single symbol
+7        coarse argmin, two levels
+8        last coarse argmin level, coarse rotation of the window symbols again, select the winner
 9        fine rotations, eight offsets
 10       distances
 11-13    33-term window sums, two levels per stage
-14-15    fine argmin, raw estimates
+14       fine argmin, two levels
+15       last fine argmin level, raw estimates
 16       jumps, hold decision, early estimates, pilot coefficients
 17       prefix levels one and two, pilot rotations
 18       prefix level three, quadrant state, unwrapped phases, pilot references
@@ -213,6 +215,15 @@ stage 19 inside ``kd_cpr_slip`` and ends in its own registers. Every path from a
 then starts or ends at a register. The two stages came out of the phase delay, so the depth
 stays at 26. The saturation flag is the OR of every lane's flag, and it is registered once
 more at stage 27 for the same reason.
+
+Each search rotation starts from a register in its own module, because a rotation takes more
+than the half period that synthesis budgets for a module input. The coarse lane slice
+therefore registers its symbol at stage 1, which would put the coarse winners one stage late.
+We take that stage back at the end of the coarse search. The last argmin level is a single
+compare, so ``kd_cpr_argmin`` lets its index leave without a register, and the coarse winner
+drives the fine select in the same clock as the coarse rotations of the window symbols (stage
+8). The fine rotations sit behind the select register in the same slice. The coarse winners, the
+raw estimates and every output therefore keep their clocks.
 
 Single-module synthesis at P = 128 (``make synth UNITS=kd_cpr_slip`` and
 ``UNITS=kd_cpr_rotate``) gives the worst register path slack below. The in-unit column comes
@@ -255,28 +266,29 @@ polarization.
      - 1
      - coarse search of the word
    * - ``kd_cpr_search_symbol``
-     - P coarse, 33 P/16 fine
-     - eight rotations of one symbol and their distances, with the coarse angles (stages 1 and
-       2) or the fine offsets (stages 9 and 10)
+     - P
+     - one symbol of the word, its eight coarse rotations and their distances (stages 1 to 3)
    * - ``kd_cpr_coarse_window``
      - 1
-     - sums of four, octets, pairs and window metrics across the lanes (stages 3 to 5)
+     - sums of four, octets, pairs and window metrics across the lanes (stages 4 to 6)
    * - ``kd_cpr_argmin``
      - 2 P/16
-     - smallest of eight metrics, in both searches
+     - smallest of eight metrics, in both searches, with the last level unregistered (stages 7
+       and 8, 14 and 15)
    * - ``kd_cpr_fine``
      - 1
      - fine search of the batch
    * - ``kd_cpr_fine_select``
      - P + 17
-     - one symbol of the extended word, its eight coarse rotations and its selection at the
-       coarse winner of every block whose window holds it (stages 7 and 8)
+     - one symbol of the extended word, its eight coarse rotations, its selection at the
+       coarse winner of every block whose window holds it, and the fine rotations and distances
+       of every selection (stages 7 to 10)
    * - ``kd_cpr_coarse_rotations``
      - P + 17
      - eight coarse rotations of one symbol, without a register
    * - ``kd_cpr_fine_block``
      - P/16
-     - coarse angle delay, fine window and argmin of one block (stages 9 to 15)
+     - coarse angle delay, fine window and argmin of one block (stages 8 to 15)
    * - ``kd_cpr_fine_window``
      - 1 per block
      - 33-term window metrics of one block (stages 11 to 13)
@@ -303,7 +315,8 @@ to P-8, so ``e = 0 .. P+16``) lies in the window of block ``b`` at position ``e 
 most symbols and three for ``e = 16k`` with ``2 <= k <= P/16-1``. Its ``kd_cpr_fine_select``
 registers it, rotates it once and registers one selection per such block, so the fine search
 holds 33 P/16 selections per polarization, one per window position of every block. The slice
-takes the number of its windows as a parameter, which gives it up to three bodies (three at
+then rotates each selection by the eight fine offsets and hands their distances to the block.
+It takes the number of its windows as a parameter, which gives it up to three bodies (three at
 P = 128, one at P = 16).
 
 The slice takes its symbol at stage 6 and registers it itself, because the rotations and the
@@ -312,9 +325,10 @@ of the 2,604 ps period). kd_cpr therefore hands the fine search the word straigh
 of the first delay and the 24 symbols before it one clock early. The slices' copy of the
 extended word replaces the 24-symbol history register of kd_cpr, so at P = 128 it adds 121
 symbols (3,146 flops) per polarization beside the stage 7 word that kd_cpr keeps for the second
-delay. For the same reason every ``kd_cpr_search_symbol`` registers its own copy of MODE_16QAM
-one stage before its distances, because the mode fans out to every distance. That adds one flop
-per instance (392 per polarization at P = 128). ``kd_cpr_fine`` itself is wiring only.
+delay. For the same reason every ``kd_cpr_search_symbol`` and every ``kd_cpr_fine_select``
+registers its own copy of MODE_16QAM one stage before its distances, because the mode fans out
+to every distance. That adds one flop per slice (273 per polarization at P = 128).
+``kd_cpr_fine`` itself is wiring only.
 
 The split into slices and these copies changed no stage and no value, so the outputs are bit for
 bit those of the flat form, which the unit tests and the bit-exact checks below confirm.

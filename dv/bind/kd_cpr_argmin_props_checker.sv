@@ -3,7 +3,7 @@ module kd_cpr_argmin_props_checker
 (
     input logic                         clk,
     input kd_cpr_metric_t [ NANGLE-1:0] argmin_metric_s0,
-    input logic           [ANGLE_W-1:0] argmin_index_s2
+    input logic           [ANGLE_W-1:0] argmin_index_s1
 );
 
   default clocking @(posedge clk);
@@ -20,8 +20,8 @@ module kd_cpr_argmin_props_checker
 
   // SELECTION
   a_selects_first_minimum :
-  assert property (##2 first_minimum($past(argmin_metric_s0, 2), argmin_index_s2))
-  else $error("argmin index %0d is not the lowest index of a smallest metric", argmin_index_s2);
+  assert property (##1 first_minimum($past(argmin_metric_s0), argmin_index_s1))
+  else $error("argmin index %0d is not the lowest index of a smallest metric", argmin_index_s1);
 
   c_tie :
   cover property (argmin_metric_s0[0] == argmin_metric_s0[1]);

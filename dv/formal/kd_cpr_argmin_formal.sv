@@ -3,20 +3,18 @@ module kd_cpr_argmin_formal
 (
     input logic                         clk,
     input kd_cpr_metric_t [ NANGLE-1:0] argmin_metric_s0,
-    input logic           [ANGLE_W-1:0] argmin_index_s2
+    input logic           [ANGLE_W-1:0] argmin_index_s1
 );
 
   // REFERENCE
   kd_cpr_metric_t [NANGLE-1:0] metric_s1;
-  kd_cpr_metric_t [NANGLE-1:0] metric_s2;
-  logic [1:0] filled_q;
+  logic filled_q;
 
-  initial filled_q = '0;
+  initial filled_q = 1'b0;
 
   always @(posedge clk) begin
     metric_s1 <= argmin_metric_s0;
-    metric_s2 <= metric_s1;
-    filled_q  <= {filled_q[0], 1'b1};
+    filled_q  <= 1'b1;
   end
 
   // The winner is a smallest metric, and no lower index holds the same value.
@@ -31,8 +29,8 @@ module kd_cpr_argmin_formal
 
   // SELECTION
   always_comb begin
-    if (filled_q[1]) begin
-      selects_first_minimum : assert (first_minimum(metric_s2, argmin_index_s2));
+    if (filled_q) begin
+      selects_first_minimum : assert (first_minimum(metric_s1, argmin_index_s1));
     end
   end
 

@@ -16,7 +16,7 @@ module tb_kd_cpr_argmin;
   kd_cpr_argmin u_argmin (
       .clk             (clk),
       .argmin_metric_s0(metric),
-      .argmin_index_s2 ()
+      .argmin_index_s1 ()
   );
 
   // STIMULUS
