@@ -223,7 +223,10 @@ We take that stage back at the end of the coarse search. The last argmin level i
 compare, so ``kd_cpr_argmin`` lets its index leave without a register, and the coarse winner
 drives the fine select in the same clock as the coarse rotations of the window symbols (stage
 8). The fine rotations sit behind the select register in the same slice. The coarse winners, the
-raw estimates and every output therefore keep their clocks.
+raw estimates and every output therefore keep their clocks. A bench kept outside the repository
+ran the search before and after this change side by side on the same random symbols, angles and
+mode changes for 40,000 clocks at P = 32 and at P = 64, and every coarse winner and raw estimate
+was equal.
 
 Single-module synthesis at P = 128 (``make synth UNITS=kd_cpr_slip`` and
 ``UNITS=kd_cpr_rotate``) gives the worst register path slack below. The in-unit column comes
@@ -242,6 +245,33 @@ kd_cpr_rotate_lane  +371 ps    +371 ps    none
 The agreement chain now runs from a register to a register inside ``kd_cpr_slip``, so its
 slack is at least the module's +1,174 ps. The saturation OR reads +980 ps from the lane flags to
 its register. The two port-to-port paths are wires that fan out to the slices.
+
+The search was timed in two runs at P = 128, ``make synth UNITS=kd_cpr_coarse`` and ``make synth
+UNITS=kd_cpr_fine``. Inside them every slice, window and argmin port is a cut between modules,
+as it is inside ``kd_cpr``, so these figures stand for the unit. The table gives the worst path
+of each kind at the slow corner and the cells of each module without its submodules.
+
+=======================  ================  =============  ==============  ==============
+module                   cells             register to    input to        register to
+                                           register       register        output
+=======================  ================  =============  ==============  ==============
+kd_cpr_search_symbol     9,913             +1,099 ps      +1,215 ps       +1,174 ps
+kd_cpr_coarse_window     83,690            +1,949 ps      +600 ps         +1,174 ps
+kd_cpr_argmin            899               none           +403 ps         +693 ps
+kd_cpr_fine_select       9,063 to 26,654   +1,086 ps      +920 ps         +1,174 ps
+kd_cpr_coarse_rotations  5,250             in its parent  in its parent   in its parent
+kd_cpr_fine_window       18,901            +1,983 ps      +723 ps         +1,174 ps
+kd_cpr_fine_block        29                +2,485 ps      +1,208 ps       +1,174 ps
+=======================  ================  =============  ==============  ==============
+
+The coarse search of one polarization is 1,359,746 cells and the fine search 3,293,406. The runs
+took 115 s and 203 s and peaked at 1,053 MB and 2,259 MB. ``kd_cpr_argmin`` is in both runs, and
+the table gives the worse of the two. Its input-to-register path is the first two levels, and
+its register-to-output path is the last level on its way to the fine select. The
+input-to-register path of ``kd_cpr_fine_select`` is that coarse winner on its way to the select
+register, in the one-window body. The port-to-port paths left are wires on which the timing run
+places one buffer for a large fanout, at a slack of -129 ps. Before the slice input register,
+``kd_cpr_fine_block`` alone read a slack of -5 ps on the fine rotation from its symbol input.
 
 The symbols wait in two register-file delays behind ``kd_ram_1r1w``: 8 words deep to stage 7
 (after a read register) and 16 words deep to stage 23. The fine search keeps the last 24
