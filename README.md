@@ -219,7 +219,7 @@ unit.
 | kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -167 ps (kd_mimo, two buffers from a sample slice to a symbol slice) | 328 s, 6.1 GB | `make synth UNITS=kd_mimo` |
 | kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
-| kd_cpr | 10,114,932 | -84 ps (kd_cpr_search_symbol, from its symbol input through 29 cells of the rotation) | -238 ps (kd_cpr_coarse, four buffers on the 16QAM mode) | 551 s, 8.2 GB | `make synth UNITS=kd_cpr` |
+| kd_cpr | 10,054,439 | +392 ps (kd_cpr_rotate_lane) | -238 ps (kd_cpr_coarse and kd_cpr_fine, four buffers on a broadcast) | 552 s, 6.3 GB | `make synth UNITS=kd_cpr` |
 | kd_frame | 7,018,589 | +70 ps (kd_frame_detect_lane) | -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices) | 1,284 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
@@ -233,15 +233,18 @@ and 16 minutes. Those buffers sit on feedthroughs and constants only, are left o
 figures, and add one buffer to a port-to-port path. The other rows are from runs before that
 change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs and
 kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
-buffers. The eleven units add up to 58,671,037 cells at P = 128, each unit counted once as kd_top
+buffers. The eleven units add up to 58,610,544 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
-kd_cpr_search_symbol rotates straight from its module input, which inside kd_cpr gets half the
-period, so both of its bodies miss there (-84 and -73 ps). Every other kd_cpr module passes, the
-closest being kd_cpr_rotate_lane at +392 ps. Moving the input register into the slice adds a
-stage to the phase search, and that has not been done.
+Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
+the coarse lane slice, registers its symbol, and the fine rotations sit in kd_cpr_fine_select
+behind its select register. The last coarse argmin level leaves without a register and the fine
+select takes it in the same clock, so kd_cpr stays 26 clocks deep, the early estimates stay at 16
+clocks and every output is unchanged. That path crosses the wiring modules kd_cpr_coarse and
+kd_cpr_fine and is timed in three parts (+693 ps in kd_cpr_argmin against half the period, four
+buffers, and +920 ps into kd_cpr_fine_select against the other half), not in one piece.
 
-Every other register path meets the period. The port-to-port paths left are wires or one to
+Every register path of the eleven units meets the period. The port-to-port paths left are wires or one to
 four buffers that the timing run places on a wire with a large fanout.
 
 The paths that the design review named read as follows. The timing loop's worst path is
@@ -282,9 +285,6 @@ Targets not measured or not met:
   CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
-- Synthesis and timing at P = 128 is not closed (see its section, `make synth`). The two
-  kd_cpr_search_symbol bodies miss by 84 and 73 ps inside kd_cpr, because they rotate straight
-  from a module input.
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
