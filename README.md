@@ -241,8 +241,9 @@ the coarse lane slice, registers its symbol, and the fine rotations sit in kd_cp
 behind its select register. The last coarse argmin level leaves without a register and the fine
 select takes it in the same clock, so kd_cpr stays 26 clocks deep, the early estimates stay at 16
 clocks and every output is unchanged. That path crosses the wiring modules kd_cpr_coarse and
-kd_cpr_fine and is timed in three parts (+693 ps in kd_cpr_argmin against half the period, four
-buffers, and +920 ps into kd_cpr_fine_select against the other half), not in one piece.
+kd_cpr_fine and is timed in three parts, not in one piece: +693 ps in kd_cpr_argmin against half
+the period, four buffers, and +920 ps into kd_cpr_fine_select against the other half (read from
+`make synth UNITS=kd_cpr_coarse` and `UNITS=kd_cpr_fine`).
 
 Every register path of the eleven units meets the period. The port-to-port paths left are wires or one to
 four buffers that the timing run places on a wire with a large fanout.
