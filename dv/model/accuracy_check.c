@@ -12,13 +12,16 @@ static void usage(void) {
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
-          "                      [--known-phase] [--snr]\n"
-          "                      [--dgd-t SYMBOLS] [--sop THETA,PHI] [--tap-change CLOCKS]\n"
+          "                      [--known-phase] [--snr] [--coarse-error RAD]\n"
+          "                      [--dgd-t SYMBOLS] [--sop THETA,PHI] [--sop-rate RAD_S] [--linewidth HZ]\n"
+          "                      [--tap-change CLOCKS]\n"
           "                      [--gear CMA_WORDS,MU_CMA_TRACK]\n"
           "Without --esn0 it searches for the Es/N0 at which the receiver gives a BER of 1.0e-2.\n"
           "--trace twice adds the loop state every 64 clocks and the MIMO SINR every 512.\n"
           "--profile prints the bit errors of each transmitted polarization per window of WORDS clocks.\n"
           "--snr prints the noise estimates of every superframe and their means.\n"
+          "--coarse-error adds RAD per symbol to the coarse offset when the frequency loop loads it.\n"
+          "--sop-rate and --linewidth turn the SOP and the carrier phase from the first word on.\n"
           "--gear sets the CMA words before the gear shift (0 for none) and the CMA step after it.\n"
           "--tap-change prints the relative change of the taps over every span of CLOCKS clocks.\n");
 }
@@ -102,6 +105,9 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--round-taps")) config.round_taps = 1;
     else if (!strcmp(key, "--known-phase")) config.known_phase = 1;
     else if (value && !strcmp(key, "--phase")) { config.phase_rad = atof(value); arg++; }
+    else if (value && !strcmp(key, "--coarse-error")) { config.coarse_error = atof(value); arg++; }
+    else if (value && !strcmp(key, "--sop-rate")) { config.sop_rate_rad_s = atof(value); arg++; }
+    else if (value && !strcmp(key, "--linewidth")) { config.linewidth_hz = atof(value); arg++; }
     else if (value && !strcmp(key, "--ted-trim")) { config.ted_trim = atof(value); arg++; }
     else if (value && !strcmp(key, "--timing")) {
       if (sscanf(value, "%d,%d", &config.timing_kp, &config.timing_ki) != 2) {

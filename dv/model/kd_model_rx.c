@@ -1129,7 +1129,7 @@ static void frame_confirm(rx_t *rx, long long w) {
     fr->stamp_word = w + 1;
     {
       cplx total = cadd(metric[0], metric[1]);
-      double increment = atan2(total.im, total.re) / RX_TWO_PI * RX_NCO_TURN;
+      double increment = (atan2(total.im, total.re) + rx->cfg.coarse_error) / RX_TWO_PI * RX_NCO_TURN;
       rx->load_word = w + RX_FOE_COARSE_LAG;
       rx->load_value = increment;
       if (rx->cfg.trace)
@@ -1590,6 +1590,8 @@ static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
   m->dgd_ps = config->dgd_ps;
   m->sop_theta_deg = config->sop_theta_deg;
   m->sop_phi_deg = config->sop_phi_deg;
+  m->sop_rate_rad_s = config->sop_rate_rad_s;
+  m->linewidth_hz = config->linewidth_hz;
   m->phase_rad = config->phase_rad;
   kd_model_init(m);
   rx->model = m;

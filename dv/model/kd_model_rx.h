@@ -17,6 +17,8 @@ typedef struct {
   double dgd_ps;        /* channel DGD */
   double sop_theta_deg; /* channel SOP on the Poincare sphere */
   double sop_phi_deg;
+  double sop_rate_rad_s; /* SOP rotation rate from the first word on */
+  double linewidth_hz;   /* combined laser linewidth */
   long long symbols;    /* symbols per polarization in the BER count */
   int static_taps;      /* 1: MMSE taps from the model, adaptation off, manual mode */
   int use_field;        /* 1: take the unquantized field instead of the ADC codes */
@@ -35,6 +37,7 @@ typedef struct {
   double ted_trim;      /* added to every timing detector word, 2^-16 of a T/2 sample */
   int round_taps;       /* 1: static taps rounded to integers and held in 12 bits, as loaded */
   int known_phase;      /* 1 with static taps, no offset and no phase: the count bypasses FOE and CPR */
+  double coarse_error;  /* added to the coarse offset at its load, rad/symbol */
   int snr_report;       /* 1: print the noise estimates of every superframe */
   int tap_change_clocks; /* print the relative change of the rounded taps over every such span, 0 for none */
   int trace;
