@@ -975,7 +975,9 @@ The diagnostic options of ``accuracy_check`` take one step out at a time: ``--kn
 the equalizer output itself, which with static taps that invert the channel and no offset is
 what an ideal phase recovery would give, ``--field`` leaves out the ADC, ``--round-taps`` loads
 the taps as 12-bit integers, ``--timing`` sets the loop gains and ``--ted-trim`` (also in
-``bitexact_ber``, through the COG input) moves the timing lock point. The runs below are at
+``bitexact_ber``, through the COG input) moves the timing lock point. ``--coarse-error`` moves
+the coarse frequency load by a fixed error, and ``--linewidth`` and ``--sop-rate`` add phase
+noise and SOP rotation from the first word on. The runs below are at
 14.11 dB without frequency tracking, as ber_16qam runs. At P = 128 they are means over seeds 1
 to 5 (1 to 3 where marked) over 2^20 symbols per polarization, and at P = 16 over 2^17.
 
@@ -1068,6 +1070,72 @@ about that much, so the root, not the count, decides the outcome.
 At 13.90 dB, where theory gives 1.0e-2, the same-algorithm receiver reads 1.145e-2 and the
 bit-exact path 1.158e-2 with tracking (P = 128, seed 1), so the accuracy target holds only
 against the same-algorithm baseline that the design review chose.
+
+Tracking and the SOP draw
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top128:tracking missed its 1.3e-2 on seeds 3 and 4 of ``make seeds`` and passed on seeds 1, 2
+and 5, with no uncorrected slip in any run. On seed 3 (``+trace``) the errors were spread
+evenly, 359 to 493 bit errors of both outputs per window of 4,096 symbols, with no burst. With
+``+sop_rate=0`` seeds 3 and 1 read 1.158e-2 and 1.162e-2, so the spread between seeds comes from
+the SOP rotation and not from the phase noise or the noise draw.
+
+The channel turns the SOP about the Stokes axis (1,1,1)/sqrt(3) after the random initial SOP of
+the seed, so the equalizer sees a rotation about that axis turned back by the initial SOP. The
+part of the axis along S1 only turns the two outputs in phase against each other, which the
+phase search follows at no cost. The rest mixes the outputs, and the LMS must follow it. The
+table gives that mixing part as the length of the axis component off S1, with the axis taken in
+the frame of the outputs. The BER rises with it, and the same-algorithm receiver shows the same
+order (``accuracy_check --esn0 14.11 --cma-hold 2048 --linewidth 500e3 --sop-rate 5e5 --sop
+THETA,PHI --seed N``). It acquires from reset under the rotation rather than from static taps,
+so it reads above the design.
+
+.. list-table:: Tracking at 14.11 dB, P = 128, 2^20 symbols per polarization
+   :header-rows: 1
+
+   * - Seed
+     - SOP theta, phi (degrees)
+     - Mixing part of the rotation
+     - Design BER
+     - Same-algorithm BER
+   * - 1
+     - 137.7, 239.2
+     - 0.28
+     - 1.179e-2
+     - 1.242e-2
+   * - 5
+     - 58.6, 8.6
+     - 0.51
+     - 1.231e-2
+     - 2.249e-2 (coarse load 1.31e-2 rad per symbol off, kd_foe note)
+   * - 2
+     - 25.9, 60.2
+     - 0.50
+     - 1.262e-2
+     - 1.345e-2
+   * - 3
+     - 82.6, 185.1
+     - 0.84
+     - 1.404e-2
+     - 1.450e-2
+   * - 4
+     - 91.3, 350.3
+     - 0.89
+     - 1.434e-2
+     - 1.511e-2
+   * - none
+     - 45, 180
+     - 1.00
+     - not run
+     - 1.615e-2 (noise of seed 1)
+
+With the noise of seed 1 and the SOP of seed 4 the same-algorithm receiver read 1.505e-2, and
+with the noise of seed 4 and the SOP of seed 1 it read 1.239e-2, so the SOP decides. Without
+rotation the SOP of seed 4 read 1.223e-2. The same algorithm therefore misses the tracking
+target once more than about three quarters of the rotation mixes the outputs, and the
+requirement does not restrict the orientation. One run without rotation (the SOP and noise of
+seed 3) loaded the coarse offset 1.80e-2 rad per symbol off, lost its Y output and read 0.248
+with 4,422 slip corrections. Its Y output has not been traced.
 
 Coverage
 --------

@@ -286,18 +286,81 @@ The slower loop was checked against what it must still do:
 
 - Acquisition does not wait for the loop. The sequencer leaves FOE on the coarse pulse, tracking
   is off until FRAME, and the coarse estimate loads ``freq`` directly.
-- The coarse estimate must lie within 0.005 rad per symbol of the offset (the kd_frame limit),
-  and the kd_frame unit test measured it within 7e-4 of a double-precision reference. 0.005 rad
-  per symbol is 13,350 NCO steps, far inside the +/-pi/4 range of the estimator, so the loop
-  pulls it in at every KI_SHIFT. At KI_SHIFT 14 the time constant is 32,768 clocks (85 us)
-  divided by the slope, so a residual of that size stays for the whole of a run of 2^20
-  symbols at P = 128 (8,192 clocks). In the double receiver on seed 2 the error rate rose by
-  10 to 25 % only while the increment was more than 6e-3 rad per symbol off.
+- The loop does not remove a coarse error within a run. Any error inside the +/-pi/4 range of
+  the estimator is pulled in at every KI_SHIFT, but at KI_SHIFT 14 the time constant is
+  32,768 clocks (85 us) divided by the slope, so the error stays for the whole of a run of
+  2^20 symbols at P = 128 (8,192 clocks). The accuracy therefore rests on the coarse estimate
+  (see the next section).
 - A linear sweep leaves no standing lag at any KI_SHIFT, because of the sweep integrator. Only
   the transient after the start of a sweep grows with ``2^KI_SHIFT``, so top16:foe_sweep
   commits KI_SHIFT 8.
 - top16:foe_offset at +/-2.5 GHz starts from the coarse load and must stay within 3e-3 rad per
   symbol, which the slower loop makes easier.
+
+Coarse offset error
+-------------------
+
+The kd_frame unit test holds the coarse estimate within 0.005 rad per symbol of a
+double-precision differential correlation of the same symbols, and within 0.05 rad per symbol
+of the true offset. The loop needs more than that. We moved the coarse load of the
+same-algorithm receiver by a fixed error (``accuracy_check --fo-ghz -2.5 --esn0 14.39
+--cma-hold 2048 --coarse-error E``) and counted 2^20 symbols per polarization at P = 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Coarse error E (rad/symbol)
+     - Seed 1 BER, slips
+     - Seed 2 BER, slips
+   * - 0
+     - 0.981e-2, 1
+     - 0.971e-2, 0
+   * - +0.005
+     - 1.060e-2, 5
+     - 1.028e-2, 1
+   * - +0.0075
+     - 1.133e-2, 6
+     - 1.101e-2, 5
+   * - +0.0105
+     - 1.318e-2, 22
+     - 1.260e-2, 10
+   * - -0.0105
+     - 1.134e-2, 5
+     - not run
+
+The accuracy target of 1.1e-2 therefore holds only while the coarse error stays below about
+0.006 rad per symbol (16,000 NCO steps). Without an added error, and with CMA holds of 1,920
+to 2,304 clocks that put the first confirmation on four successive trainings of seed 2, the
+receiver loaded the offset within 1.3e-3 rad per symbol.
+
+top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``) ran into this. Its
+increment was 1.03e-2 rad per symbol above the offset at the end of the first window of the
+count and 0.78e-2 at the end, a decay with a time constant of about 30,000 clocks, as above. It
+read a BER of 1.30e-2 with 17 slip corrections during the count (31 before it). The other four
+seeds at -2.5 GHz started the count between -2.6e-3 and -1e-4 rad per symbol and read 0.978e-2
+to 1.004e-2. The error was already present when tracking started at FRAME. Over the roughly 960
+updates up to the first window, the estimator scatter (about 0.3 rad per symbol per estimate)
+moves the increment by about 6e-4 rad per symbol rms at KI_SHIFT 14, and a drift of 1e-2 would
+need a mean estimate of 0.18 rad per symbol. The coarse load was therefore about 1.05e-2 rad per
+symbol (28,000 NCO steps) off, against the 1.3e-3 of the double-precision receiver on the same
+bits and noise.
+
+The same-algorithm receiver makes such loads too. With the 500 kHz linewidth of the tracking
+test at 0 Hz it loaded 1.31e-2 rad per symbol off with the SOP of tracking seed 5 and 500 krad/s
+rotation, and 1.80e-2 off with the SOP of seed 3 and no rotation (``--linewidth 500e3 --sop
+THETA,PHI [--sop-rate 5e5]``). The first run read 2.25e-2 with the increment still 1.06e-2 off
+at the end. The second also had a broken Y output and read 0.248. The large errors therefore
+come from the coarse algorithm at some equalizer states, not from the fixed-point path. Residual
+crosstalk from the other polarization during the training is one way to get them. On the
+training tables, crosstalk of -10 dB at the MIMO output moves the estimate by up to 1.4e-2 rad
+per symbol, -15 dB by up to 4.7e-3 and -20 dB by up to 1.7e-3, over every phase of the crosstalk
+and delays of -1 to +1 symbol. The design run has not been traced, because the testbench does
+not print ``frame_foe_coarse_inc``.
+
+A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
+same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319
+slip corrections. Removing 1e-2 rad per symbol to within 2e-3 from estimates that scatter by
+0.3 rad per symbol takes over 20,000 of them, which is longer than the count at any gain.
 
 Estimator
 ---------
