@@ -343,7 +343,11 @@ updates up to the first window, the estimator scatter (about 0.3 rad per symbol 
 moves the increment by about 6e-4 rad per symbol rms at KI_SHIFT 14, and a drift of 1e-2 would
 need a mean estimate of 0.18 rad per symbol. The coarse load was therefore about 1.05e-2 rad per
 symbol (28,000 NCO steps) off, against the 1.3e-3 of the double-precision receiver on the same
-bits and noise.
+bits and noise. The load depends on the state of the equalizer at the training. The same
+seed acquired at 20 dB (``+acq_esn0=20``, CMA for 1,686 clocks) started the count 1.2e-3 rad per
+symbol off and read 0.988e-2, and with CMA held for 2,048 clocks in manual mode
+(``+cma_hold=2048``) it started 5.8e-3 off and read 1.011e-2. In the failing run the convergence
+test ended CMA after 1,938 clocks.
 
 The same-algorithm receiver makes such loads too. With the 500 kHz linewidth of the tracking
 test at 0 Hz it loaded 1.31e-2 rad per symbol off with the SOP of tracking seed 5 and 500 krad/s
