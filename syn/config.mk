@@ -13,7 +13,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(MODULE)
 export DESIGN_NICKNAME = $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))_p16
 export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(ROOT)/rtl/#p' $(ROOT)/rtl/kd_units.f)
-export VERILOG_DEFINES = -DKD_P=16
+export VERILOG_DEFINES = -DKD_P=16 -DKD_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(PARAMS)
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
@@ -21,6 +21,13 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# RAM MACROS
+# KD_RAM_MACROS gives kd_ram_sp and kd_ram_1r1w their macro bodies, which only this flow builds.
+# The macro libraries have one corner, so they are timed as they are at WC and at BC.
+RAM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER = WC
 export CORNERS = WC BC
