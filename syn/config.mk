@@ -11,7 +11,8 @@ export PORT_OUTSIDE_PERCENT = $(if $(filter $(MODULE),$(UNIT_MODULES)),30,50)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(MODULE)
-export DESIGN_NICKNAME = $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))_p16
+# Expanded once, because the flow expands its variables for every command of every stage
+export DESIGN_NICKNAME := $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))_p16
 export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(ROOT)/rtl/#p' $(ROOT)/rtl/kd_units.f)
 export VERILOG_DEFINES = -DKD_P=16 -DKD_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(PARAMS)
