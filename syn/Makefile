@@ -16,14 +16,19 @@ synth:
 	cd $(ROOT) && syn/synth.sh $(P) $(BUILD)/p$(P) $(UNITS)
 
 # One module of the P = 16 build through the stock OpenROAD flow, with PARAMS as its top-level
-# parameters ("NAME VALUE ..."), then the run's routing and corner timing from its reports
+# parameters ("NAME VALUE ..."), then the run's routing and corner timing from its reports and,
+# for a run that passes, the abstract views that the rest of its unit takes with SLICES
 MODULE ?= kd_demap
 PARAMS ?=
+SLICES ?=
 JOBS ?= $(shell nproc)
-PNR_RUN = $(BUILD)/pnr_$(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))
+PNR_RUN = $(BUILD)/pnr_$(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))$(if $(SLICES),_rest)
+FLOW = cd $(PNR_RUN) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  MODULE=$(MODULE) PARAMS='$(PARAMS)' SLICES='$(SLICES)' BUILD=$(BUILD) NUM_CORES=$(JOBS) \
+  WORK_HOME=$(PNR_RUN)
 
 pnr:
 	@mkdir -p $(PNR_RUN)
-	cd $(PNR_RUN) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  MODULE=$(MODULE) PARAMS='$(PARAMS)' NUM_CORES=$(JOBS) WORK_HOME=$(PNR_RUN)
+	$(FLOW)
 	$(ROOT)/syn/pnr_report.sh $(PNR_RUN)
+	$(FLOW) generate_abstract

@@ -13,7 +13,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(MODULE)
 # Expanded once, because the flow expands its variables for every command of every stage
 export DESIGN_NICKNAME := $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))_p16
-export VERILOG_FILES = $(shell sed -n 's#^rtl/#$(ROOT)/rtl/#p' $(ROOT)/rtl/kd_units.f)
+export VERILOG_FILES = $(filter-out $(foreach slice,$(SLICES),%/$(slice).sv),\
+  $(shell sed -n 's#^rtl/#$(ROOT)/rtl/#p' $(ROOT)/rtl/kd_units.f))
 export VERILOG_DEFINES = -DKD_P=16 -DKD_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(PARAMS)
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000
@@ -30,10 +31,21 @@ RAM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x6
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# SLICES
+# The rest of a split unit takes the slices named in SLICES as the abstracts of their own runs in
+# the same BUILD. Their sources are left out, so the reader takes each one from its library cell
+# and passes it no parameters, which keeps the hierarchy check from failing on them.
+SLICES ?=
+BUILD ?= $(ROOT)/build/syn
+SLICE_VIEWS = $(foreach slice,$(SLICES),$(BUILD)/pnr_$(slice)/results/asap7/$(slice)_p16/base/$(slice))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(SLICE_VIEWS))
+export ADDITIONAL_GDS = $(foreach slice,$(SLICES),$(BUILD)/pnr_$(slice)/results/asap7/$(slice)_p16/base/6_final.gds)
+export LIB_FILES += $(addsuffix _WC.lib,$(SLICE_VIEWS))
+
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(SLICE_VIEWS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(SLICE_VIEWS))
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
