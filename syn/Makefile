@@ -31,4 +31,4 @@ pnr:
 	@mkdir -p $(PNR_RUN)
 	$(FLOW)
 	$(ROOT)/syn/pnr_report.sh $(PNR_RUN)
-	$(FLOW) generate_abstract
+	$(FLOW) do-generate_abstract
