@@ -23,94 +23,52 @@ module kd_ram_1r1w #(
   if (MACRO_BODY) begin : g_macro
 `ifdef KD_RAM_MACROS
     // MACRO TILES
-    // fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to 64 and fakeregfile_128x64
-    // above, tiled in width and depth. The macros have no simulation model, so this body is
-    // built only by the layout flow.
-    localparam int MACRO_DEPTH = DEPTH <= 32 ? 32 : DEPTH <= 64 ? 64 : 128;
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int MACRO_W = MACRO_DEPTH == 32 ? 46 : 64;
+    // fakeregfile_64x64, tiled in width and depth, with the write mask tied high. The macros
+    // have no simulation model, so this body is built only by the layout flow.
+    localparam int MACRO_DEPTH = 64;
+    localparam int MACRO_ADDR_W = 6;
+    localparam int MACRO_W = 64;
     localparam int COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
     logic [ROW_W+MACRO_ADDR_W-1:0]                           write_wide;
     logic [ROW_W+MACRO_ADDR_W-1:0]                           read_wide;
-    logic [             ROW_W-1:0]                           write_row;
-    logic [             ROW_W-1:0]                           read_row;
+    logic [             ROW_W-1:0]                           read_row_q;  // row on rdata_out
     logic [           COLUMNS-1:0][MACRO_W-1:0]              wdata_tiles;
     logic [              ROWS-1:0][COLUMNS-1:0][MACRO_W-1:0] rdata_tiles;
 
     assign write_wide  = (ROW_W + MACRO_ADDR_W)'(ram_waddr);
     assign read_wide   = (ROW_W + MACRO_ADDR_W)'(ram_raddr);
-    assign write_row   = write_wide[MACRO_ADDR_W+:ROW_W];
-    assign read_row    = read_wide[MACRO_ADDR_W+:ROW_W];
     assign wdata_tiles = (COLUMNS * MACRO_W)'(ram_wdata);
 
-    for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
-      logic row_write;
-      logic row_read;
-
-      assign row_write = ram_write && write_row == ROW_W'(row_index);
-      assign row_read  = ram_read && read_row == ROW_W'(row_index);
-
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_DEPTH == 32) begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write),
-              .waddr_in (write_wide[MACRO_ADDR_W-1:0]),
-              .wdata_in (wdata_tiles[column]),
-              .wmask_in ({MACRO_W{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (read_wide[MACRO_ADDR_W-1:0]),
-              .rdata_out(rdata_tiles[row_index][column])
-          );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write),
-              .waddr_in (write_wide[MACRO_ADDR_W-1:0]),
-              .wdata_in (wdata_tiles[column]),
-              .wmask_in ({MACRO_W{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (read_wide[MACRO_ADDR_W-1:0]),
-              .rdata_out(rdata_tiles[row_index][column])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write),
-              .waddr_in (write_wide[MACRO_ADDR_W-1:0]),
-              .wdata_in (wdata_tiles[column]),
-              .wmask_in ({MACRO_W{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (read_wide[MACRO_ADDR_W-1:0]),
-              .rdata_out(rdata_tiles[row_index][column])
-          );
-        end
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (ram_write && write_wide[MACRO_ADDR_W+:ROW_W] == ROW_W'(row)),
+            .waddr_in (write_wide[MACRO_ADDR_W-1:0]),
+            .wdata_in (wdata_tiles[column]),
+            .wmask_in ({MACRO_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (ram_read && read_wide[MACRO_ADDR_W+:ROW_W] == ROW_W'(row)),
+            .raddr_in (read_wide[MACRO_ADDR_W-1:0]),
+            .rdata_out(rdata_tiles[row][column])
+        );
       end
     end
 
-    // READ ROW
+    // READ DATA
     // The macros do not promise to hold rdata_out after an idle clock, or to return the old
     // word when one address is read and written together. Every user reads each clock at a
     // fixed distance behind the write.
-    if (ROWS > 1) begin : g_read_row
-      logic [ROW_W-1:0] read_row_q;
-
-      always_ff @(posedge clk) begin
-        if (ram_read) begin
-          read_row_q <= read_row;
-        end
+    always_ff @(posedge clk) begin
+      if (ram_read) begin
+        read_row_q <= read_wide[MACRO_ADDR_W+:ROW_W];
       end
-
-      assign ram_rdata = WIDTH'(rdata_tiles[read_row_q]);
-    end else begin : g_one_row
-      assign ram_rdata = WIDTH'(rdata_tiles[0]);
     end
+
+    assign ram_rdata = WIDTH'(rdata_tiles[read_row_q]);
 `endif
   end else begin : g_model
     // BEHAVIOURAL MODEL

@@ -22,70 +22,46 @@ module kd_ram_sp #(
   if (MACRO_BODY) begin : g_macro
 `ifdef KD_RAM_MACROS
     // MACRO TILES
-    // fakeram7_64x256 up to 64 words, fakeram7_256x256 above, tiled in width and depth. The
-    // macros have no simulation model, so this body is built only by the layout flow.
-    localparam int MACRO_DEPTH = DEPTH <= 64 ? 64 : 256;
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    // fakeram7_256x256, tiled in width and depth. The macros have no simulation model, so this
+    // body is built only by the layout flow.
+    localparam int MACRO_DEPTH = 256;
+    localparam int MACRO_ADDR_W = 8;
     localparam int MACRO_W = 256;
     localparam int COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
     logic [ROW_W+MACRO_ADDR_W-1:0]                           addr_wide;
-    logic [      MACRO_ADDR_W-1:0]                           macro_addr;
-    logic [             ROW_W-1:0]                           row;
+    logic [             ROW_W-1:0]                           read_row_q;  // row on rd_out
     logic [           COLUMNS-1:0][MACRO_W-1:0]              wdata_tiles;
     logic [              ROWS-1:0][COLUMNS-1:0][MACRO_W-1:0] rdata_tiles;
 
     assign addr_wide   = (ROW_W + MACRO_ADDR_W)'(ram_addr);
-    assign macro_addr  = addr_wide[MACRO_ADDR_W-1:0];
-    assign row         = addr_wide[MACRO_ADDR_W+:ROW_W];
     assign wdata_tiles = (COLUMNS * MACRO_W)'(ram_wdata);
 
-    for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
-      logic row_en;
-
-      assign row_en = ram_en && row == ROW_W'(row_index);
-
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_DEPTH == 64) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (ram_write),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_tiles[column]),
-              .rd_out (rdata_tiles[row_index][column])
-          );
-        end else begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (ram_write),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_tiles[column]),
-              .rd_out (rdata_tiles[row_index][column])
-          );
-        end
+        fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .ce_in  (ram_en && addr_wide[MACRO_ADDR_W+:ROW_W] == ROW_W'(row)),
+            .we_in  (ram_write),
+            .addr_in(addr_wide[MACRO_ADDR_W-1:0]),
+            .wd_in  (wdata_tiles[column]),
+            .rd_out (rdata_tiles[row][column])
+        );
       end
     end
 
-    // READ ROW
+    // READ DATA
     // The macros do not promise to hold rd_out after a write or an idle clock, so read data
     // is valid only in the clock after a read, which is how every user takes it.
-    if (ROWS > 1) begin : g_read_row
-      logic [ROW_W-1:0] read_row_q;
-
-      always_ff @(posedge clk) begin
-        if (ram_en && !ram_write) begin
-          read_row_q <= row;
-        end
+    always_ff @(posedge clk) begin
+      if (ram_en && !ram_write) begin
+        read_row_q <= addr_wide[MACRO_ADDR_W+:ROW_W];
       end
-
-      assign ram_rdata = WIDTH'(rdata_tiles[read_row_q]);
-    end else begin : g_one_row
-      assign ram_rdata = WIDTH'(rdata_tiles[0]);
     end
+
+    assign ram_rdata = WIDTH'(rdata_tiles[read_row_q]);
 `endif
   end else begin : g_model
     // BEHAVIOURAL MODEL

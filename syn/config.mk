@@ -27,7 +27,7 @@ export ADDER_MAP_FILE =
 # RAM MACROS
 # KD_RAM_MACROS gives kd_ram_sp and kd_ram_1r1w their macro bodies, which only this flow builds.
 # The macro libraries have one corner, so they are timed as they are at WC and at BC.
-RAM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+RAM_MACROS = fakeram7_256x256 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
