@@ -1358,6 +1358,61 @@ the cells from those of the final report. The corner figures come from a short h
 flow's own figures give only the worst slack over both corners. The script fails when a report
 or a figure is missing, when a DRC or an open net remains, or when any slack is negative.
 
+RAM macros
+~~~~~~~~~~
+
+In the layout flow the RAM wrappers are built from the PDK's RAM macros. ``syn/config.mk``
+defines ``KD_RAM_MACROS``, which gives ``kd_ram_sp`` and ``kd_ram_1r1w`` their macro bodies, and
+adds the macros' LEF and liberty files. Every other build (simulation, lint, elaboration and
+``make synth``) compiles the behavioural body, so the tests see only that body. The macros have
+no usable simulation models, and the macro body is never simulated. An array of at most 4,096
+bits stays in flops in every build.
+
+``kd_ram_sp`` is built from ``fakeram7_256x256`` and ``kd_ram_1r1w`` from
+``fakeregfile_64x64``, each tiled in width and in depth, with the unused bits of the last column
+tied to zero. The single-port macro has ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in`` and
+``rd_out`` and no write mask, like the wrapper. The register file has its own ``wclk`` and
+``rclk``, which both take ``clk``, and a ``wmask_in``, which the wrapper ties high. With depth
+tiling the address bits above the macro's own select the enabled row, and the row of a read is
+registered to select the read data in the next clock. One macro per wrapper keeps the body short.
+The smaller macros of the PDK would save area on the shallow arrays (kd_cpr's 8-word delay uses
+an eighth of each register file).
+
+The macro body differs from the behavioural one in two cases that no user reaches:
+
+- It does not hold read data after a write or an idle clock. Every user takes read data in the
+  clock after its read.
+- A register-file read of the address being written in the same clock is not defined. Every
+  ``kd_ram_1r1w`` user reads at a fixed distance behind the write.
+
+The tiling was compared with the behavioural body in a simulation outside the repository, with
+pin-level stand-ins for the macros, over the arrays of the P = 16 build and deeper ones. It read
+62,764 words with no difference, and 7,987 differences when the read row was taken from the
+write address. The macro liberty files have one corner, so the macros are timed with the same
+figures at WC and BC.
+
+.. list-table:: Arrays past 4,096 bits at P = 16
+   :header-rows: 1
+
+   * - Module
+     - Array (words x bits)
+     - Macros
+   * - kd_ctrl_capture
+     - 256 x 832
+     - 4 ``fakeram7_256x256``
+   * - kd_adapt_window
+     - 64 x 2,120
+     - 34 ``fakeregfile_64x64``
+   * - kd_adapt_error
+     - 32 x 832
+     - 13 ``fakeregfile_64x64``
+   * - kd_frame_detect, each output
+     - 32 x 192 (the 16 x 192 delay stays in flops)
+     - 3 ``fakeregfile_64x64``
+   * - kd_cpr
+     - 8 x 832 and 16 x 832
+     - 13 ``fakeregfile_64x64`` each
+
 Units that stay under about 60,000 cells at P = 16 get one run each, because about 60,000 cells
 take 18 GB in the flow. A larger unit is laid out as its repeated slices, each in a run of its
 own, and a slice with several parameter sets gets one run per set. The README lists the runs
@@ -1365,7 +1420,9 @@ with their cell counts and results.
 
 The planned runs follow. The cell counts are from ``make synth P=16 UNITS=<unit>`` before the
 latest kd_frame and kd_cpr changes, and a run is the highest module whose total stays under
-60,000 cells. Only kd_demap_symbol has been laid out.
+60,000 cells. The runs marked "laid out" pass, and the README lists their figures. The slices of
+kd_ingest, kd_cdcomp, kd_timing and kd_foe were taken smallest first, one body of each module
+before the other bodies.
 
 .. list-table:: Planned layout runs at P = 16
    :header-rows: 1
@@ -1376,23 +1433,23 @@ latest kd_frame and kd_cpr changes, and a run is the highest module whose total 
      - Own logic with no run yet (cells)
    * - kd_ingest
      - 468,752
-     - kd_ingest_iq (58,535), kd_ingest_monitor (30,493), kd_ingest_sample (3,446), kd_ingest_sum in two bodies (1,213 and 2,410), kd_ingest_deskew (201)
+     - kd_ingest_iq (58,535), kd_ingest_monitor (30,493), kd_ingest_sample (3,446, laid out), kd_ingest_sum in two bodies (1,213 and 2,410, the power body laid out), kd_ingest_deskew (201, laid out)
      - kd_ingest (5,093), kd_ingest_lane (1,657)
    * - kd_cdcomp
      - 671,571
-     - kd_cdcomp_coef (58,041), kd_cdcomp_bin (7,498), kd_cdcomp_scan (1,644), kd_cdcomp_keep (240), bfly4 in two bodies (2,113 to 2,130), bfly2 in two (513 to 562), four twiddle product bodies (695 to 1,598), four twiddle sum bodies (540 to 554), three twiddle rotate bodies (64 to 96)
+     - kd_cdcomp_coef (58,041), kd_cdcomp_bin (7,498), kd_cdcomp_scan (1,644, laid out), kd_cdcomp_keep (240, laid out), bfly4 in two bodies (2,113 to 2,130, the forward body laid out), bfly2 in two (513 to 562, the forward body laid out), four twiddle product bodies (695 to 1,598, ANGLE 8 laid out), four twiddle sum bodies (540 to 554, one laid out), three twiddle rotate bodies (64 to 96, TURNS 0 laid out)
      - kd_cdcomp (11,254) and the wiring of the transforms
    * - kd_timing
      - 868,254
-     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745), kd_timing_farrow_sample (4,918), kd_timing_ted_tree (3,928), three kd_sb_pipe bodies (77 to 381)
+     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745), kd_timing_farrow_sample (4,918, laid out), kd_timing_ted_tree (3,928, fails hold at its ports), three kd_sb_pipe bodies (77 to 381, DEPTH 2 laid out)
      - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
    * - kd_adapt
      - 2,915,130
-     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and its RAM), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
+     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and 34 RAM macros, fails hold at its ports), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
      - kd_adapt (1,878), kd_adapt_cog (13,752), kd_adapt_singular (11,678), kd_adapt_gradient (3,464), kd_adapt_error (2,453 and its RAM), kd_adapt_tap_store (34)
    * - kd_foe
      - 359,281
-     - kd_frame_cordic_pipe (9,438), kd_foe_detect_term (6,703), kd_foe_rotate (3,405), kd_foe_detect_sum (2,719), kd_foe_phase (1,024)
+     - kd_frame_cordic_pipe (9,438), kd_foe_detect_term (6,703), kd_foe_rotate (3,405, laid out), kd_foe_detect_sum (2,719, laid out), kd_foe_phase (1,024, laid out)
      - kd_foe (4,475), kd_foe_detect (90)
    * - kd_frame
      - 1,009,075
@@ -1401,14 +1458,14 @@ latest kd_frame and kd_cpr changes, and a run is the highest module whose total 
    * - kd_demap
      - 119,448
      - kd_demap_symbol (3,434), laid out
-     - kd_demap (9,560)
+     - kd_demap (9,560, synthesized with the slice abstracts)
    * - kd_dgd
      - 45,368
      - kd_dgd whole
      - none
    * - kd_ctrl
      - 30,496
-     - kd_ctrl whole, with the capture RAM
+     - kd_ctrl whole, with the capture RAM (kd_ctrl_capture alone, 3,348 cells and 4 RAM macros, fails hold at its ports)
      - none
    * - kd_mimo
      - not synthesized at P = 16
@@ -1419,16 +1476,67 @@ latest kd_frame and kd_cpr changes, and a run is the highest module whose total 
      - kd_cpr_search_symbol, kd_cpr_fine_select, kd_cpr_slip, kd_cpr_rotate_lane, kd_cpr_fine_window, kd_cpr_coarse_window, kd_cpr_argmin, kd_cpr_unwrap
      - kd_cpr and its RAMs, kd_cpr_fine_block, kd_cpr_coarse, kd_cpr_rotate
 
-Two kinds of module have no run that can pass yet:
+The slices with parameters take these sets in the P = 16 build. Those of the transforms come
+from an elaboration of kd_cdcomp_fft and the others from the parents' RTL. A run takes one set,
+for example ``make pnr MODULE=kd_cdcomp_twiddle_product PARAMS="ANGLE 8"``.
 
-- The rest of a unit that is split, meaning the logic between its slices. Its run would take
-  the slices as the abstracts of their own runs, but the flow's reader keeps the header
-  parameters of a black-boxed slice, and its hierarchy check then fails against the abstract's
-  library cell. We tried this with kd_demap and kd_demap_symbol as far as synthesis.
-- Any module that holds a RAM wrapper with an array past the flow's 4,096-bit limit, because
-  the wrappers do not yet map to the PDK's RAM macros. At P = 16 these are kd_ctrl_capture
-  (256 x 832), kd_frame_detect (32 x 192), kd_adapt_error (32 x 832) and kd_adapt_window
-  (64 x 2,120). The arrays of kd_cpr were not measured at P = 16.
+.. list-table:: Slice parameter sets at P = 16
+   :header-rows: 1
+
+   * - Module
+     - Sets
+   * - kd_ingest_sum
+     - COUNT 20 and STAGES 5, with IN_W 23 and OUT_W 28 (cross sums) or IN_W 20 and OUT_W 25 (power sums)
+   * - kd_cdcomp_bfly4, kd_cdcomp_bfly2
+     - INVERSE 0 and 1
+   * - kd_cdcomp_twiddle_product
+     - ANGLE 8, 16, 24 and 32
+   * - kd_cdcomp_twiddle_sum
+     - all eight sets of SWAP, COSINE_NEGATIVE and SINE_NEGATIVE, which synthesis merges into four bodies
+   * - kd_cdcomp_twiddle_rotate
+     - TURNS 0, 1 and 3
+   * - kd_timing_resamp_sample
+     - PHASE 0 to 3
+   * - kd_sb_pipe in kd_timing
+     - DEPTH 10, 4 and 2
+
+Rest of a split unit
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr MODULE=<unit> SLICES="<slice> ..."`` lays out the logic of a unit between its slices,
+in ``build/syn/pnr_<unit>_rest``. Every run that passes ends by writing its abstract views (LEF
+and one timing model per corner), and the rest takes the named slices from those views in the
+same ``BUILD``. The slices' sources are left out of the reader's file list, so the reader takes
+each slice from its library cell and passes it no parameters. With the sources read, the reader
+keeps the header parameters of a black-boxed slice and the hierarchy check fails against the
+library cell. A slice that has several parameter sets cannot be taken this way, because every instance
+would get the one abstract.
+
+For kd_demap with ``SLICES=kd_demap_symbol`` the flow's synthesis now passes, with 9,884 cells of
+its own and the 32 ``kd_demap_symbol`` abstracts (16,500 µm² in all). Its layout has not
+run, so the floorplan, the power grid over the abstracts and the merged layout are not yet
+checked.
+
+Open points
+~~~~~~~~~~~
+
+- A run whose clock tree is long fails hold at its ports. The minimum input delay of 20 ps is
+  taken from an ideal clock at the port, while the registers and macros inside see the propagated
+  clock after the tree. kd_ctrl_capture and kd_adapt_window, the two smallest modules with RAM
+  macros, stop in clock tree synthesis (both run with an earlier form of the wrappers that chose
+  the same macros for them). In kd_adapt_window the clock reaches the flops 193 ps and the macros
+  275 ps after the port at BC. The worst hold slack before repair is -260 ps in kd_ctrl_capture (a
+  macro data pin) and -338 ps in kd_adapt_window (a flop after a port), and the flow's hold repair
+  stops at its buffer limit with -225 and -293 ps left. kd_timing_ted_tree (no RAM) stops there
+  too, at -120 ps before repair and -75 ps after 825 buffers. The failing paths run from a port
+  through at most one mux or adder to a macro or flop, or end at the reset pin of a flop, so no
+  change of the RTL can fix them. A register outside the module is clocked by the same tree, so
+  the port delays should be taken relative to the clock at a register inside (``-reference_pin``)
+  or carry the tree's latency. That change moves every port budget and has not been made. The
+  smaller runs pass because the repair can buffer every input.
+- ``kd_mimo_symbol`` is estimated at about 68,400 cells at P = 16, past what one run takes.
+- The units with parameter sets in their slices (kd_cdcomp, kd_timing, kd_ingest) need a way to
+  take each body as its own abstract before their rest can be laid out.
 
 Not yet checked
 ---------------
