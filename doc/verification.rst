@@ -1441,7 +1441,7 @@ before the other bodies.
      - kd_cdcomp (11,254) and the wiring of the transforms
    * - kd_timing
      - 868,254
-     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745), kd_timing_farrow_sample (4,918, laid out), kd_timing_ted_tree (3,928, fails hold at its ports), three kd_sb_pipe bodies (77 to 381, DEPTH 2 laid out)
+     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745, laid out), kd_timing_farrow_sample (4,918, laid out), kd_timing_ted_tree (3,928, fails hold at its ports), three kd_sb_pipe bodies (77 to 381, DEPTH 2 laid out)
      - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
    * - kd_adapt
      - 2,915,130
