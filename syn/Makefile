@@ -16,23 +16,26 @@ synth:
 	cd $(ROOT) && syn/synth.sh $(P) $(BUILD)/p$(P) $(UNITS)
 
 # One module of the P = 16 build through the stock OpenROAD flow, with PARAMS as its top-level
-# parameters ("NAME VALUE ..."), then the run's routing and corner timing from its reports
+# parameters ("NAME VALUE ..."), then the run's routing and corner timing from its reports and,
+# for a run that passes, the abstract views that the rest of its unit takes with SLICES
 MODULE ?= kd_demap
 PARAMS ?=
+SLICES ?=
 JOBS ?= $(shell nproc)
 RUN_NAME = $(MODULE)$(if $(PARAMS),_$(shell echo '$(PARAMS)' | tr ' ' _))
-PNR_RUN = $(BUILD)/pnr_$(RUN_NAME)
+PNR_RUN = $(BUILD)/pnr_$(RUN_NAME)$(if $(SLICES),_rest)
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk MODULE=$(MODULE) \
-	PARAMS='$(PARAMS)' NUM_CORES=$(JOBS)
+	PARAMS='$(PARAMS)' SLICES='$(SLICES)' BUILD=$(BUILD) NUM_CORES=$(JOBS)
 
 pnr:
 	@mkdir -p $(PNR_RUN)
 	cd $(PNR_RUN) && $(FLOW) WORK_HOME=$(PNR_RUN)
 	$(ROOT)/syn/pnr_report.sh $(PNR_RUN)
+	cd $(PNR_RUN) && $(FLOW) WORK_HOME=$(PNR_RUN) do-generate_abstract
 
 # The same module through the flow's yosys step alone, for the netlist tests. The RAM wrappers
-# stay black boxes, as their macros would, and simulate with their behavioural models. The target
-# stops there because the flow's next step rejects the parameters that a black box keeps.
+# stay black boxes and simulate with their behavioural models. The target stops there because
+# the flow's next step rejects the parameters that a black box keeps.
 NETLIST_RUN = $(BUILD)/netlist_$(RUN_NAME)
 
 netlist:
