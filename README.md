@@ -192,7 +192,6 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.9 % of 4,596 lines and 97.3 % of 5,217 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
-| Layout of kd_demap_symbol at P = 16, 384 MHz, WC and BC corners | 4,241 cells, 4,061 nets routed and none open, 0 DRC, setup +205.4 ps (WC) and +788.7 ps (BC), hold +10.1 ps (WC) and +10.0 ps (BC), 8 min 37 s at 1.8 GB | every net routed, no DRC, no negative slack | `make pnr MODULE=kd_demap_symbol` |
 | Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (30,129 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes (38,932 checked transfers) | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | CI command on a clean clone, 8 cores | 34 minutes 25 s, largest process 7.85 GB | 30 minutes aimed, 120 at most | `.ci/run` |
@@ -256,6 +255,40 @@ register paths have +720 ps. kd_frame's four-input adds sit in kd_frame_detect_l
 module of the kd_frame run at +70 ps. The CD coefficient generator (kd_cdcomp_coef) passes inside
 the kd_cdcomp run, whose worst module is a twiddle product slice at +394 ps. The figures have no
 wires or placement.
+
+## Layout at P = 16
+
+`make pnr MODULE=<module> [PARAMS="..."]` takes one module of the P = 16 build through the stock
+OpenROAD flow on ASAP7 at 2,604 ps (384 MHz), with separate minimum and maximum delays on every
+port (verification notes, Layout). No unit is laid out whole yet, so the runs so far are slice
+bodies of kd_ingest, kd_cdcomp, kd_timing, kd_foe and kd_demap. Every row below has every net
+routed, no net open and no router DRC violation. Cells and die area are from the flow's final
+report, the time is the sum of its stage times and the memory is that of its largest stage. The
+machine was loaded by other runs.
+
+| Module | PARAMS | Cells | Die area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Time, peak |
+|---|---|---|---|---|---|---|
+| kd_ingest_deskew | | 441 | 86 | +887.6 / +1,117.4 | +5.6 / +11.9 | 103 s, 1.1 GB |
+| kd_ingest_sum | COUNT 20 IN_W 20 OUT_W 25 STAGES 5 | 3,183 | 849 | +448.4 / +906.7 | +6.2 / +7.4 | 233 s, 1.7 GB |
+| kd_ingest_sample | | 4,982 | 1,273 | +320.9 / +852.8 | +7.0 / +11.5 | 359 s, 1.9 GB |
+| kd_cdcomp_keep | | 429 | 104 | +978.5 / +1,150.8 | +4.4 / +15.0 | 87 s, 1.0 GB |
+| kd_cdcomp_twiddle_rotate | TURNS 0 | 315 | 78 | +1,073.3 / +1,198.4 | +8.7 / +14.7 | 102 s, 1.0 GB |
+| kd_cdcomp_bfly2 | INVERSE 0 | 654 | 179 | +861.4 / +1,103.7 | +11.3 / +12.7 | 110 s, 1.1 GB |
+| kd_cdcomp_twiddle_sum | SWAP 0 COSINE_NEGATIVE 0 SINE_NEGATIVE 0 | 925 | 226 | +795.9 / +1,072.4 | +16.6 / +15.6 | 166 s, 2.9 GB |
+| kd_cdcomp_twiddle_product | ANGLE 8 | 2,381 | 630 | +312.2 / +849.8 | +15.3 / +11.8 | 254 s, 1.6 GB |
+| kd_cdcomp_bfly4 | INVERSE 0 | 2,062 | 548 | +484.3 / +924.5 | +8.5 / +13.9 | 183 s, 1.4 GB |
+| kd_cdcomp_scan | | 2,253 | 565 | +581.5 / +993.3 | +1.5 / +3.8 | 237 s, 1.6 GB |
+| kd_sb_pipe | DEPTH 2 | 264 | 66 | +1,084.5 / +1,203.1 | +18.7 / +17.4 | 86 s, 1.0 GB |
+| kd_timing_farrow_sample | | 8,386 | 2,093 | +103.0 / +745.7 | +32.7 / +18.8 | 591 s, 2.6 GB |
+| kd_timing_loop | | 8,059 | 1,938 | +135.0 / +765.7 | +18.3 / +12.1 | 679 s, 3.5 GB |
+| kd_foe_phase | | 1,484 | 395 | +993.9 / +1,161.2 | +5.9 / +10.5 | 366 s, 1.5 GB |
+| kd_foe_detect_sum | | 3,995 | 995 | +549.5 / +961.1 | +3.5 / +5.3 | 275 s, 1.8 GB |
+| kd_foe_rotate | | 4,921 | 1,261 | +46.6 / +719.5 | +6.0 / +7.8 | 358 s, 1.9 GB |
+| kd_demap_symbol | | 4,241 | 1,054 | +205.4 / +788.7 | +10.1 / +10.0 | 340 s, 1.8 GB |
+
+Three runs stop in clock tree synthesis on hold at their ports and are not in the table:
+kd_ctrl_capture and kd_adapt_window, the smallest modules with RAM macros, at -225 and -293 ps
+after repair, and kd_timing_ted_tree at -75 ps (known issues).
 
 ## Known issues
 
@@ -410,16 +443,25 @@ Weaknesses and gaps:
 - The testbench lint step of `make lint` elaborates each of the 23 testbench tops in a Verilator
   run of its own. It took 6 min 41 s and at most 1.55 GB (`tb_top`, 3 min 56 s) on a lightly
   loaded 8-core machine (`make lint`, third command).
-- Layout (`make pnr`) has run on one module, kd_demap_symbol at P = 16, which passes (results
-  table). No unit has been laid out, and no synthesized netlist has passed a top-level test. The
-  own logic of a unit that must be split cannot yet be laid out with its slices as abstracts,
-  because the flow's slang reader keeps a black-boxed slice's parameters and its hierarchy check
-  then fails (tried with kd_demap). kd_ram_sp and kd_ram_1r1w do not map to RAM macros in the
-  flow, and four RAMs of the P = 16 build are past its 4,096-bit limit for flops (kd_ctrl_capture,
-  kd_frame_detect, kd_adapt_error, kd_adapt_window), so no module holding them can pass layout
-  yet. kd_mimo_symbol is estimated at about 68,400 cells at P = 16 (the P = 128 unit over its
-  slices), past what one run on this machine takes. The run plan and the P = 16 cell counts are in
-  the verification notes.
+- Layout (`make pnr`) has run on 17 slice bodies of kd_ingest, kd_cdcomp, kd_timing, kd_foe and
+  kd_demap at P = 16, and all of them pass (layout section). No unit has been laid out whole, the
+  other parameter sets of the parameterised slices have not been run, and kd_adapt, kd_cpr,
+  kd_frame, kd_mimo, kd_dgd and kd_ctrl have no layout run at all. The run plan is in the
+  verification notes.
+- kd_ctrl_capture, kd_adapt_window and kd_timing_ted_tree stop in clock tree synthesis on hold at
+  their ports (-225, -293 and -75 ps after the flow's repair reaches its buffer limit). The SDC's
+  20 ps minimum input delay is taken from an ideal clock at the port, while their clock trees are
+  190 to 275 ps deep, so the check loses the whole tree delay. The fix is in the SDC's port model
+  (delays taken against the clock tree's latency), which moves every port budget and has not been
+  made.
+- The RAM wrappers build from the ASAP7 RAM macros (`fakeram7_256x256`, `fakeregfile_64x64`,
+  tiled) in `make pnr` only. Every other build and every test uses their behavioural models,
+  because the macros have no usable simulation models, so the macro body is never simulated. The
+  macro libraries have one corner and are timed as they are at WC and BC.
+- `make pnr SLICES=` lays out the rest of a split unit with its slices as abstract views. kd_demap's
+  rest synthesizes that way (9,884 cells and 32 kd_demap_symbol abstracts) but has not been laid
+  out. A slice with several parameter sets cannot be taken as an abstract yet. kd_mimo_symbol is
+  estimated at about 68,400 cells at P = 16, past what one run on this machine takes.
 - No netlist has run a top-level test, because the whole design is far past what Verilator and
   Icarus take as a netlist. The kd_dgd and kd_ctrl netlists at P = 16 pass the X test and their
   own unit tests (`make netlist`). The other units have not been tried, and neither of the two
