@@ -122,7 +122,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
 | `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, and the same on its routed netlist when `make pnr` has left one, outside CI |
 | `make synth` | hierarchical synthesis with pre-placement timing of every unit at P = 128, outside CI |
-| `make pnr MODULE=name [PARAMS="NAME VALUE"]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, outside CI |
+| `make pnr MODULE=name [PARAMS="NAME VALUE"] [SLICES="slice ..."]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, with the RAM wrappers on ASAP7 RAM macros and the named slices as the abstract views of their own runs, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, then its own abstract views, outside CI |
 
 Tests that fail today are listed in `KNOWN_FAIL` in the Makefile and below. They run, report
 XFAIL, and do not fail the target.
