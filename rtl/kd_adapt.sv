@@ -6,7 +6,7 @@ module kd_adapt
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  kd_smp_t     [  NPOL-1:0][    T2-1:0]           timing_adapt_data,
-    // Only the gradient window reads the samples, and the MIMO output carries the clean bit.
+    // The start measure reads only the valid and clean bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kd_sb_t                                         timing_adapt_sb,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -252,6 +252,23 @@ module kd_adapt
       .gradient_s42(gradient_s42)
   );
 
+  // START SPIKE
+  // The timing loop may settle with the centre tap between symbols. The start load then moves
+  // the shadow set one tap towards tap 0, onto the parity that carries the symbol centres.
+  logic start_shift;
+  logic start_move;
+
+  kd_adapt_start u_start (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .timing_adapt_data(timing_adapt_data),
+      .timing_adapt_sb  (timing_adapt_sb),
+      .start_pick       (ctrl_all_seq.start_pick),
+      .start_shift      (start_shift)
+  );
+
+  assign start_move = ctrl_all_seq.start_load && start_shift && active_q.adapt_enable;
+
   // SINGULARITY REQUESTS
   logic same_pol_q;
   logic same_pol_last_q;
@@ -265,7 +282,7 @@ module kd_adapt
 
   assign frame_request = same_pol_q && !same_pol_last_q;
   assign reinit_take = (frame_request || singular_request) && active_q.adapt_enable && running
-      && holdoff_q == '0 && !ctrl_adapt_tap_load && !ctrl_all_seq.reacquire;
+      && holdoff_q == '0 && !ctrl_adapt_tap_load && !ctrl_all_seq.reacquire && !start_move;
   assign restart = reinit_take || ctrl_all_seq.reacquire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,6 +329,7 @@ module kd_adapt
       .ctrl_adapt_tap_wdata(ctrl_adapt_tap_wdata),
       .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
       .seq_reload          (ctrl_all_seq.reacquire),
+      .start_move          (start_move),
       .update_s43          (ctl_q[STAGE_UPDATE].run),
       .update_gradient_s42 (gradient_s42),
       .update_mu_s42       (ctl_q[STAGE_GRADIENT].mu),

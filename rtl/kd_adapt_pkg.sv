@@ -28,6 +28,9 @@ package kd_adapt_pkg;
   localparam int COG_ACC_W = 25;
   localparam int COG_DROP = 9;  // COG output is the accumulator without its low bits
   localparam int OFFSET_W = 4;  // mirror centre offset, -6 .. 6
+  localparam int START_PAIRS = 16;  // T/2 sample pairs per word in the start measure
+  localparam int START_DROP = 2;  // sample LSBs dropped before the start measure squares
+  localparam int START_SUM_W = 32;
   localparam int PILOT_TERM_W = SYM_W + 1;  // known-symbol term of one lane
 
   // STAGES

@@ -14,6 +14,8 @@ module kd_adapt_tap
     input  kd_tap_t                              tap_wdata,
     input  logic                                 tap_load,
     input  logic                                 reload,
+    input  logic                                 move,
+    input  kd_tap_t                              move_source,  // shadow of the next tap
     // An X-row tap has no reinit, so it leaves the reinit inputs unread.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                 reinit,
@@ -26,6 +28,7 @@ module kd_adapt_tap
     input  logic        [         SHIFT_W-1:0]   mu_s42,
     input  logic        [         SHIFT_W-1:0]   leak_s42,
     output kd_acc_t                              acc_q,
+    output kd_tap_t                              shadow,
     output kd_tap_t                              tap,
     output logic                                 clamped
 );
@@ -106,7 +109,7 @@ module kd_adapt_tap
 
   // ACCUMULATOR AND SHADOW
   // A write to the shadow in a load cycle is not part of that load.
-  // A load or reacquire drops the reinit and the update of its cycle.
+  // A load, reacquire or start move drops the reinit and the update of its cycle.
   kd_tap_t shadow_q;
   logic    load;
   logic    reinit_apply;
@@ -120,6 +123,8 @@ module kd_adapt_tap
     acc_next = acc_q;
     if (load) begin
       acc_next = widen(shadow_q);
+    end else if (move) begin
+      acc_next = widen(move_source);
     end else if (reinit_apply) begin
       acc_next = reinit_value;
     end else if (update) begin
@@ -136,7 +141,7 @@ module kd_adapt_tap
         shadow_q <= tap_wdata;
       end
 
-      if (load || reinit_apply || update) begin
+      if (load || move || reinit_apply || update) begin
         acc_q <= acc_next;
       end
     end
@@ -146,6 +151,8 @@ module kd_adapt_tap
   always_ff @(posedge clk) begin
     leak_part_q <= leak_part(acc_next, leak_s42);
   end
+
+  assign shadow = shadow_q;
 
   assign tap.re = acc_q.re[ACC_W-1:ACC_FRAC];
   assign tap.im = acc_q.im[ACC_W-1:ACC_FRAC];

@@ -10,6 +10,7 @@ module kd_adapt_tap_store
     input  kd_tap_t                                          ctrl_adapt_tap_wdata,
     input  logic                                             ctrl_adapt_tap_load,
     input  logic                                             seq_reload,
+    input  logic                                             start_move,
     input  logic                                             update_s43,
     input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   update_gradient_s42,
     input  logic        [ SHIFT_W-1:0]                       update_mu_s42,
@@ -29,13 +30,15 @@ module kd_adapt_tap_store
   kd_acc_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] acc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] taps;
+  kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] shadows;
   logic    [NPOL-1:0][NPOL-1:0][NTAP-1:0] clamp_flags;
   logic                                   load_any;
   logic                                   reinit_apply;
 
-  // A load or reacquire takes the whole shadow and drops the update and reinit of its cycle.
-  // A reinit rewrites the Y row from the X row as it stands, and the X row still takes its update.
-  assign load_any     = ctrl_adapt_tap_load || seq_reload;
+  // A load, reacquire or start move takes the whole shadow and drops the update and reinit of its
+  // cycle. A reinit rewrites the Y row from the X row as it stands, and the X row still takes its
+  // update.
+  assign load_any     = ctrl_adapt_tap_load || seq_reload || start_move;
   assign reinit_apply = reinit_take && !load_any;
 
   // MIRROR SOURCES
@@ -58,6 +61,20 @@ module kd_adapt_tap_store
     end
   end
 
+  // MOVE SOURCES
+  // A start move takes every tap from the shadow of the next one, so the set moves one tap
+  // towards tap 0 and the last tap is cleared.
+  kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] move_source;
+
+  for (genvar out_pol = 0; out_pol < NPOL; out_pol++) begin : g_move_out
+    for (genvar in_pol = 0; in_pol < NPOL; in_pol++) begin : g_move_in
+      assign move_source[out_pol][in_pol][NTAP-1] = '0;
+      for (genvar tap = 0; tap < NTAP - 1; tap++) begin : g_move_tap
+        assign move_source[out_pol][in_pol][tap] = shadows[out_pol][in_pol][tap+1];
+      end
+    end
+  end
+
   // TAPS
   for (genvar out_pol = 0; out_pol < NPOL; out_pol++) begin : g_out
     for (genvar in_pol = 0; in_pol < NPOL; in_pol++) begin : g_in
@@ -74,6 +91,8 @@ module kd_adapt_tap_store
             .tap_wdata       (ctrl_adapt_tap_wdata),
             .tap_load        (ctrl_adapt_tap_load),
             .reload          (seq_reload),
+            .move            (start_move),
+            .move_source     (move_source[out_pol][in_pol][tap]),
             .reinit          (reinit_take),
             .reinit_source   (mirror_source[in_pol][tap]),
             .reinit_offset   (reinit_offset),
@@ -83,6 +102,7 @@ module kd_adapt_tap_store
             .mu_s42          (update_mu_s42),
             .leak_s42        (update_leak_s42),
             .acc_q           (acc_q[out_pol][in_pol][tap]),
+            .shadow          (shadows[out_pol][in_pol][tap]),
             .tap             (taps[out_pol][in_pol][tap]),
             .clamped         (clamp_flags[out_pol][in_pol][tap])
         );

@@ -71,6 +71,8 @@ module kd_ctrl_seq
       scan_forced: 1'b0,
       timing_track: 1'b1,
       adapt_run: 1'b1,
+      start_pick: 1'b0,
+      start_load: 1'b0,
       adapt_mode: ADAPT_CMA,
       foe_track: 1'b1,
       frame_search: 1'b1,
@@ -229,8 +231,12 @@ module kd_ctrl_seq
         seq_next.frame_search = 1'b0;
       end
       // Training detection opens once CMA has separated the outputs, so the coarse offset is
-      // taken from outputs that carry one polarization each.
+      // taken from outputs that carry one polarization each. CMA holds its taps while kd_adapt
+      // picks the start spike.
       SEQ_CMA: begin
+        seq_next.start_pick   = timer_next < TIMER_W'(START_CLOCKS);
+        seq_next.start_load   = timer_next == TIMER_W'(START_LOAD);
+        seq_next.adapt_run    = timer_next >= TIMER_W'(START_RUN);
         seq_next.foe_track    = 1'b0;
         seq_next.frame_search = converge_seq_done || timer_next >= TIMER_W'(CMA_HOLD);
       end

@@ -51,6 +51,14 @@ package kd_pkg;
   localparam int PILOT_SPACING = 64;
   localparam int NPILOT = (SF_SYMBOLS - TRAIN_LEN) / PILOT_SPACING;
 
+  // CMA START
+  // CMA state times of the spike measure, the start load and the first word that adapts. The
+  // measure in kd_adapt needs four clocks after its last word, and a word that adapts must have
+  // been filtered by the loaded set.
+  localparam int START_CLOCKS = 64;
+  localparam int START_LOAD = START_CLOCKS + 4;
+  localparam int START_RUN = START_LOAD + 12;
+
   // PIPELINE DEPTHS
   // Each unit pads to its own figure, so the path depth is one constant at every P.
   localparam int INGEST_DEPTH = 12;
@@ -180,6 +188,8 @@ package kd_pkg;
     logic scan_forced;  // scan result in use although CD_SCAN_ENABLE is 0 (timeout retry)
     logic timing_track;
     logic adapt_run;
+    logic start_pick;  // measure the T/2 parity of the CMA start spike
+    logic start_load;  // one-clock pulse, move the spike if the measure asks for it
     kd_adapt_mode_e adapt_mode;
     logic foe_track;
     logic frame_search;

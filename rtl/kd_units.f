@@ -28,6 +28,7 @@ rtl/kd_adapt_known_lane.sv
 rtl/kd_adapt_mirror.sv
 rtl/kd_adapt_singular.sv
 rtl/kd_adapt_singular_symbol.sv
+rtl/kd_adapt_start.sv
 rtl/kd_adapt_tap.sv
 rtl/kd_adapt_tap_read.sv
 rtl/kd_adapt_tap_store.sv

@@ -408,6 +408,10 @@ element, so no variable part-select spans the word.
    * - ``kd_adapt_singular``, ``kd_adapt_singular_symbol``
      - 1, 16
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
+   * - ``kd_adapt_start``
+     - 1
+     - start measure, pair powers (``L``), word sums (``L + 1``, ``L + 2``), window sums
+       (``L + 3``) and the verdict (``L + 4``)
 
 The tap and gradient slices get their position as wiring or as a constant input (the tap
 address, the tap offset from the centre) rather than as a parameter. Every copy then has the same
@@ -450,6 +454,9 @@ Events that change the accumulators, by priority, in one cycle ``c``:
    * - ``ctrl_all_seq.reacquire`` or ``ctrl_adapt_tap_load``
      - every tap from the shadow set as it stood in ``c``, fraction bits 0; an update and a
        reinit of the same cycle are lost
+   * - start move (see below)
+     - every tap ``t`` from shadow tap ``t + 1`` of its row as it stood in ``c``, tap 14 zero,
+       fraction bits 0; an update and a reinit of the same cycle are lost
    * - reinit taken
      - Y row from the mirror of the X row in use in ``c``; the X row takes its update of ``c``
        if there is one
@@ -470,6 +477,55 @@ raises it.
   stay as they are until a load or reacquire.
 - A reacquire also clears the COG accumulator, the singularity window, the hold-off and the
   edge detector of ``frame_adapt_same_pol``.
+
+Start spike
+-----------
+
+The timing detector settles at one of two lock points a T/2 sample apart. At one of them the
+centre tap samples the symbol centres, and at the other it samples halfway between symbols,
+where the centre spike gives an output SINR near -1 dB. CMA leaves that symmetric start slowly
+(about 1,700 clocks at 14.4 dB Es/N0), while a spike one tap away starts near the
+signal's own SINR. At the start of CMA we therefore measure which T/2 parity carries the symbol
+centres and move the start set onto it.
+
+The measure uses the ripple of the received power at the symbol rate. The summed power of both
+polarizations is largest at the symbol centres, whatever the SOP or the frequency offset. In
+the same-algorithm receiver at 14.39 dB Es/N0 with AWGN only, the odd parity read 1.11 to 1.13
+times the even one where the spike sat between symbols (P = 128, seeds 1 to 3) and 0.89 to 0.90
+where it sat on them (P = 16, seeds 1 to 3). With about a symbol of DGD the two principal
+states put their centres on the same parity and the ripple still points to it. Near 1.5
+symbols of DGD the ripple fades, and then neither parity is better.
+
+In every cycle ``L`` with ``ctrl_all_seq.start_pick`` high, the word on ``timing_adapt_data``
+is measured when its ``valid`` and ``clean`` bits are set, and counts as zero otherwise. With
+``x_c[i]`` its samples and ``v' = v >>> 2`` per component:
+
+.. code-block:: text
+
+   E = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k]|^2         (even, the centre-tap parity)
+   O = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k + 1]|^2     (odd)
+
+Sample ``2k`` is on the parity of tap 7 for every output lane and aligner setting. The first
+cycle of a run of ``start_pick`` (high, and low in the cycle before or the first cycle after
+reset) replaces the two window sums by its ``E`` and ``O``, and every later cycle of the run
+adds them. The sums are 32 bits and saturate.
+
+A start load is ``ctrl_all_seq.start_load`` high in cycle ``c``. It takes the window sums as
+they stood after the words of cycles up to ``c - 5``. It moves the set when ``O > E`` and
+ADAPT_ENABLE of the active copy (before any load in that cycle) is 1. The move loads every
+accumulator from the shadow tap one position higher in its row, so a centre spike lands on tap
+6, and clears tap 14. Otherwise the start load has no effect. A software load or a reacquire in
+the same cycle wins over the move, and a reinit request in that cycle is dropped. The move
+raises ``adapt_mimo_taps_load`` in ``c + 1`` like any load, does not touch the shadow, and
+leaves the COG accumulator, the row centres and the singularity window as they are.
+
+The sequencer holds ``adapt_run`` low while it measures, gives the start load four clocks after
+the last measured word and raises ``adapt_run`` twelve clocks after the load, so no word
+filtered by the old set updates the moved one (kd_ctrl note). The window sums do not clear on a
+reacquire, because the next run of ``start_pick`` replaces them.
+
+The move goes towards tap 0 only. Both neighbours of tap 7 sit on the symbol centres, and the
+COG row centre follows the spike to -1 within a few clocks.
 
 Centre of gravity
 -----------------
@@ -619,7 +675,7 @@ Ports
      - singularity report, aligner settings, known-symbol map
    * - ``ctrl_all_cfg``, ``ctrl_all_seq``
      - in
-     - pending configuration and sequencer control
+     - pending configuration and sequencer control, with the start measure and the start load
    * - ``ctrl_adapt_tap_*``, ``adapt_ctrl_tap_rdata``
      - in, out
      - register port of the tap store
@@ -637,7 +693,8 @@ Reset
 -----
 
 The accumulators, shadow, active configuration, run bits of every pipeline stage, COG
-accumulator, row centres, singularity window, hold-off and block index are reset. Data registers
+accumulator, row centres, singularity window, hold-off, block index, start window sums and
+start verdict are reset. Data registers
 and the two delay lines are not, and every value read from them is gated by a run bit that is
 reset. The row centres wait five clocks after reset for the first measured set.
 
@@ -649,14 +706,16 @@ taps: the run condition of each word at the MIMO output with its own copy of the
 and block index, the block phase valid bit 22 clocks later, and the reacquire pulses that drop
 words in flight. It asserts that
 
-- ``adapt_mimo_taps_load`` is high exactly after a load or reacquire command, with a reinit
-  pulse, or 44 clocks after the input cycle of a word that updates, which holds the update delay
+- ``adapt_mimo_taps_load`` is high exactly after a load or reacquire command or a start move,
+  with a reinit pulse, or 44 clocks after the input cycle of a word that updates, which holds the update delay
   constant (a static check keeps it at most 48),
 - the taps change only with the load pulse, a load or reacquire hands over the shadow set, and
   no tap of a set made by an update or a reinit reaches -2048 (software may load -2048),
 - a reinit pulse lasts one clock, comes with a load pulse, is at least 33 clocks after the last
   one unless a reacquire came between, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
   the mirror of the previous X row about an even centre offset,
+- a start load moves the shadow set one tap exactly when the checker's own window sums, taken
+  from ``timing_adapt_data``, give ``O > E`` and ADAPT_ENABLE is 1,
 - a saturation event comes only with an update, the COG steer moves only six clocks after an
   update or after a reacquire,
 - read data is the set in use at the address of the cycle before, and no output is unknown.

@@ -371,7 +371,7 @@ Outputs by state
      - 0
    * - CMA
      - 1
-     - 1
+     - see below
      - CMA
      - 0
      - see below
@@ -394,6 +394,13 @@ Outputs by state
      - 1
      - 1
 
+CMA opens with the choice of the start spike (kd_adapt note). ``start_pick`` is 1 for CMA state
+times 0 to START_CLOCKS - 1 = 63, ``start_load`` is 1 at state time START_LOAD = 68 only, and
+``adapt_run`` is 0 up to state time START_RUN - 1 = 79 and 1 from START_RUN = 80 on. kd_adapt
+needs the four clocks between the last measured word and the load to finish its measure, and
+the twelve after it keep every word filtered by the old set out of the update. Both fields are
+0 in every other state. A CMA visit that ends before state time 68 gives no start load.
+
 In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
 reaches CMA_HOLD = 1920 - 64 = 1856 clocks, whichever comes first, and stays 1 from then on. The
 detection that ends CMA is therefore taken on outputs that CMA has already separated, and the
@@ -409,7 +416,8 @@ The remaining fields are the same in both modes:
 * ``reacquire`` is high for one clock at every reacquisition, and in the clock after a
   REACQUIRE command;
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
-* ``scan_forced`` is described under reacquisition.
+* ``scan_forced`` is described under reacquisition;
+* ``start_pick`` and ``start_load`` are 0 outside CMA.
 
 CMA convergence test
 ~~~~~~~~~~~~~~~~~~~~
@@ -442,14 +450,23 @@ windows of 512 values per polarization with the four LSBs dropped. At 14.4 dB on
 passes for one polarization about 95 % of the time at LIMIT 17, against about 62 % at 16. With the lower limit a converged 16QAM link
 at the accuracy Es/N0 often waited for the hold.
 
-The hold is long because of the timing loop. It settles at one of two points T/2 apart, and at
-one of them the centre spike samples halfway between symbols, where the output SINR is about
--1 dB. CMA must then move the response by half a symbol, and it leaves that start slowly
-because the start is symmetric. In probe runs of the same-algorithm receiver at 14.39 dB
+The hold was made long because of the timing loop. It settles at one of two points T/2 apart,
+and at one of them the centre spike samples halfway between symbols, where the output SINR is
+about -1 dB. CMA must then move the response by half a symbol, and it leaves that start slowly
+because the start is symmetric. The start spike is now chosen by the parity measure at the
+head of CMA, so this case no longer arises where the power ripple is clear. The hold is kept
+for starts where it is not (DGD near 1.5 symbols) and for outputs that converge below the
+convergence test's limit. The probe runs below are from before the start measure. In probe runs of the same-algorithm receiver at 14.39 dB
 (seeds 1 to 7, the SINR of both outputs sampled every 512 clocks), every seed started at -0.4
 to -1.4 dB, and one output or both were still below 10 dB 1,220 clocks into CMA. At 1,730
 clocks both outputs were above 11.5 dB on six seeds, and on seed 7 one output read 9.4 dB.
 With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA.
+
+With the start measure in the same-algorithm receiver (``--trace --trace``, CMA held 2,048
+clocks, 14.39 dB, 0 Hz), every one of seeds 1 to 7 at P = 128 moved the spike to tap 6, and
+both outputs read 13.2 to 13.7 dB at clock 500, 133 clocks after the start load, against -0.4
+to -1.4 dB with the centre spike. At P = 16, where the loop settles with the centre tap on the
+symbols, seeds 1 to 8 kept tap 7 and read 12.9 to 13.6 dB at the same clock.
 
 With the old hold of 832 clocks the detection opened near 0 dB. The same-algorithm receiver
 then locked on seed 1 with a wrong coarse offset and a BER of 0.46, and in the design the first attempt

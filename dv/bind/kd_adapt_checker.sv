@@ -145,16 +145,84 @@ module kd_adapt_checker
 
   assign update_load = pending_q[MIMO_TO_LOAD].run;
 
+  // START MOVE
+  // Powers of the even and the odd T/2 samples of the first pairs of each word, summed over a
+  // start window. The verdict that a start load reads covers the words up to five clocks before.
+  localparam int START_PAIRS = kd_adapt_pkg::START_PAIRS;
+  localparam int START_DROP = kd_adapt_pkg::START_DROP;
+  localparam int START_VERDICT_LAG = 4;
+
+  function automatic longint parity_power(int parity);
+    longint total = 0;
+    for (int pair = 0; pair < START_PAIRS; pair++) begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        kd_smp_t sample;
+        int re;
+        int im;
+        sample = timing_adapt_data[pol][2*pair+parity];
+        re = int'(sample.re) >>> START_DROP;
+        im = int'(sample.im) >>> START_DROP;
+        total += longint'(re * re + im * im);
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic longint saturate_sum(longint value);
+    return value > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : value;
+  endfunction
+
+  longint start_sum_q[2];
+  logic start_pick_last_q;
+  logic start_odd_more;
+  logic [START_VERDICT_LAG:1] start_verdict_q;
+  logic start_move_model;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_sum_q       <= '{0, 0};
+      start_pick_last_q <= 1'b0;
+      start_verdict_q   <= '0;
+    end else begin
+      start_pick_last_q <= ctrl_all_seq.start_pick;
+      start_verdict_q   <= {start_verdict_q[START_VERDICT_LAG-1:1], start_odd_more};
+      if (ctrl_all_seq.start_pick) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          longint word;
+          word = (timing_adapt_sb.valid && timing_adapt_sb.clean) ? parity_power(parity) : 0;
+          start_sum_q[parity] <= start_pick_last_q ? saturate_sum(start_sum_q[parity] + word)
+              : word;
+        end
+      end
+    end
+  end
+
+  assign start_odd_more = start_sum_q[1] > start_sum_q[0];
+  assign start_move_model = ctrl_all_seq.start_load && start_verdict_q[START_VERDICT_LAG]
+      && cfg_model_q.enable;
+
+  function automatic kd_tap_t [TAP_COUNT-1:0] moved(kd_tap_t [TAP_COUNT-1:0] taps);
+    kd_tap_t [TAP_COUNT-1:0] result;
+    for (int row = 0; row < NPOL * NPOL; row++) begin
+      for (int tap = 0; tap < NTAP; tap++) begin
+        result[row*NTAP+tap] = tap + 1 < NTAP ? taps[row*NTAP+tap+1] : '0;
+      end
+    end
+    return result;
+  endfunction
+
   // UPDATE DELAY AND WHOLE-SET HANDOFF
   a_load_sources :
   assert property (run_started |-> adapt_mimo_taps_load == ($past(
       ctrl_adapt_tap_load
   ) || $past(
       ctrl_all_seq.reacquire
+  ) || $past(
+      start_move_model
   ) || adapt_ctrl_reinit || update_load))
   else
     $error(
-        "kd_adapt: load pulse does not same a load, a reinit or a word %0d clocks after kd_mimo took its taps",
+        "kd_adapt: load pulse does not match a load, a start move, a reinit or a word %0d clocks after kd_mimo took its taps",
         kd_adapt_pkg::UPDATE_DELAY
     );
 
@@ -167,9 +235,14 @@ module kd_adapt_checker
                    |-> taps_flat == $past(shadow_model))
   else $error("kd_adapt: a load or reacquire did not hand over the shadow set");
 
+  a_start_moves_shadow :
+  assert property (run_started && $past(start_move_model) && !$past(ctrl_adapt_tap_load)
+                   && !$past(ctrl_all_seq.reacquire) |-> taps_flat == moved($past(shadow_model)))
+  else $error("kd_adapt: a start move did not hand over the shadow set one tap earlier");
+
   // Software may load -2048, so the range rule holds for sets made by an update or a reinit.
-  // A set is new in the clock of its load pulse and came from the shadow when a load or
-  // reacquire command was given in the clock before.
+  // A set is new in the clock of its load pulse and came from the shadow when a load, reacquire
+  // or start move was given in the clock before.
   logic shadow_command_q;
   logic set_from_shadow_q;
   logic set_from_shadow;
@@ -181,7 +254,7 @@ module kd_adapt_checker
       shadow_command_q  <= 1'b0;
       set_from_shadow_q <= 1'b1;
     end else begin
-      shadow_command_q  <= ctrl_adapt_tap_load || ctrl_all_seq.reacquire;
+      shadow_command_q  <= ctrl_adapt_tap_load || ctrl_all_seq.reacquire || start_move_model;
       set_from_shadow_q <= set_from_shadow;
     end
   end
@@ -260,6 +333,8 @@ module kd_adapt_checker
       ctrl_adapt_tap_load
   ) && !$past(
       ctrl_all_seq.reacquire
+  ) && !$past(
+      start_move_model
   ) && $past(
       cfg_model_q.enable && ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze
   ))

@@ -31,6 +31,10 @@ extern "C" {
 #define REF_CENTRE_LIMIT 7
 #define REF_MIRROR_MEASURE 6
 #define REF_DECISION_DELAY 8
+#define REF_START_PAIRS 16
+#define REF_START_DROP 2
+#define REF_START_LAG 5    /* a start load reads the window words up to this many cycles back */
+#define REF_START_LIMIT 0xFFFFFFFFLL
 
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
 
@@ -53,6 +57,8 @@ typedef struct {
   int ref_map;
   ref_cfg_t cfg;
   int freeze, reacquire, adapt_run, adapt_mode;
+  int start_pick, start_load;
+  int start_odd_more;  /* odd parity ahead in the start sums after this cycle's word */
 
   /* fate of the word whose L is this slot, fixed in L + 9 */
   int block;
@@ -100,10 +106,15 @@ static int ref_same_pol_last;
 static int ref_frame_request;
 static long long ref_decision_at;  /* request cycle of a singular window, -1 for none */
 
+/* START MEASURE */
+static long long ref_start_sum[2];
+static int ref_start_pick_last;
+
 /* counters for the testbench */
 static int ref_update_count, ref_reinit_count, ref_frame_requests, ref_measure_requests;
 static int ref_singular_windows, ref_windows, ref_clamped_updates, ref_cancelled_words;
 static int ref_centre_steps, ref_cog_clamps;
+static int ref_start_moves;
 
 /* ARITHMETIC */
 static long long ref_floor_div(long long value, long long divisor) {
@@ -152,6 +163,43 @@ static void ref_empty_window(void) {
   ref_window_count = 0;
 }
 
+/* Power of the even (parity 0) or odd T/2 samples among the first pairs of the word */
+static long long ref_start_power(const ref_slot_t *slot, int parity) {
+  long long total = 0;
+  for (int pair = 0; pair < REF_START_PAIRS; pair++) {
+    for (int pol = 0; pol < REF_NPOL; pol++) {
+      long long re = ref_shift(slot->t2_re[pol][2 * pair + parity], REF_START_DROP);
+      long long im = ref_shift(slot->t2_im[pol][2 * pair + parity], REF_START_DROP);
+      total += re * re + im * im;
+    }
+  }
+  return total;
+}
+
+static void ref_start_measure(ref_slot_t *now) {
+  if (now->start_pick) {
+    for (int parity = 0; parity < 2; parity++) {
+      long long word = now->t2_valid && now->t2_clean ? ref_start_power(now, parity) : 0;
+      long long sum = ref_start_pick_last ? ref_start_sum[parity] + word : word;
+      ref_start_sum[parity] = sum > REF_START_LIMIT ? REF_START_LIMIT : sum;
+    }
+  }
+  ref_start_pick_last = now->start_pick;
+  now->start_odd_more = ref_start_sum[1] > ref_start_sum[0];
+}
+
+/* The set moves one tap towards tap 0 and the last tap of every row clears. */
+static void ref_move_shadow(void) {
+  for (int row = 0; row < REF_NPOL * REF_NPOL; row++) {
+    for (int tap = 0; tap < REF_NTAP; tap++) {
+      int index = row * REF_NTAP + tap;
+      int source = tap + 1 < REF_NTAP ? index + 1 : -1;
+      ref_acc_re[index] = source < 0 ? 0 : (long long)ref_shadow_re[source] * (1LL << REF_FRACTION);
+      ref_acc_im[index] = source < 0 ? 0 : (long long)ref_shadow_im[source] * (1LL << REF_FRACTION);
+    }
+  }
+}
+
 void adapt_ref_reset(int p) {
   const double pi = 3.14159265358979323846;
   ref_p = p;
@@ -181,6 +229,8 @@ void adapt_ref_reset(int p) {
   ref_same_pol_last = 0;
   ref_frame_request = 0;
   ref_decision_at = -1;
+  ref_start_sum[0] = ref_start_sum[1] = 0;
+  ref_start_pick_last = 0;
   ref_prbs15(0x4E37, 128, ref_train[0]);
   ref_prbs15(0x2A5A, 128, ref_train[1]);
   ref_prbs15(0x1D0F, 252, ref_pilot[0]);
@@ -239,6 +289,11 @@ void adapt_ref_config(int adapt_enable, int mode_16qam, int mu_cma, int mu_rde, 
   ref_in.cfg.cog_shift = cog_shift;
   ref_in.cfg.force_mode = force_mode;
   ref_in.cfg.force = forced;
+}
+
+void adapt_ref_start(int start_pick, int start_load) {
+  ref_in.start_pick = start_pick;
+  ref_in.start_load = start_load;
 }
 
 void adapt_ref_sequencer(int freeze, int reacquire, int adapt_run, int adapt_mode) {
@@ -482,7 +537,8 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   long long c = ref_cycle;
   ref_slot_t *now = ref_slot(c);
   ref_cfg_t cfg;
-  int update = 0, reinit = 0, request, load, sat = 0;
+  int update = 0, reinit = 0, request, load, move, sat = 0;
+  int enable_before = ref_active.adapt_enable;
   long long grad_re[REF_TAPS], grad_im[REF_TAPS];
   int taps_re[REF_TAPS], taps_im[REF_TAPS];
 
@@ -519,6 +575,9 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     }
   }
 
+  /* start measure of the word of this cycle */
+  ref_start_measure(now);
+
   /* set in use and its measure */
   for (int index = 0; index < REF_TAPS; index++) {
     taps_re[index] = ref_tap_re(index);
@@ -554,18 +613,24 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   if (ref_frame_request) ref_frame_requests++;
   if (ref_decision_at == c) ref_measure_requests++;
   load = tap_load || now->reacquire;
-  reinit = request && cfg.adapt_enable && now->adapt_run && !now->freeze && !load &&
+  move = now->start_load && enable_before && c >= REF_START_LAG &&
+         ref_slot(c - REF_START_LAG)->start_odd_more;
+  reinit = request && cfg.adapt_enable && now->adapt_run && !now->freeze && !load && !move &&
            ref_hold_off == 0;
   if (request) {
     printf("model: reinit request in cycle %lld from %s, %s\n", c,
            ref_frame_request ? "the frame report" : "the output measure",
-           reinit ? "taken" : load ? "dropped by a load or reacquire"
+           reinit ? "taken" : load || move ? "dropped by a load, reacquire or start move"
            : ref_hold_off ? "dropped in the hold-off" : "dropped, adaptation held");
   }
 
   /* accumulators, by priority */
   if (load) {
     ref_load_shadow();
+    update = 0;
+  } else if (move) {
+    ref_move_shadow();
+    ref_start_moves++;
     update = 0;
   } else {
     if (update) {
@@ -675,7 +740,7 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     ref_shadow_im[tap_addr] = tap_im;
   }
 
-  ref_load_out = load || update || reinit;
+  ref_load_out = load || move || update || reinit;
   ref_reinit_out = reinit;
   ref_sat_out = sat;
   ref_from_update[(c + 1) % REF_RING] = update;
@@ -707,7 +772,8 @@ int adapt_ref_count(int which) {
     case 6: return ref_clamped_updates;
     case 7: return ref_cancelled_words;
     case 8: return ref_centre_steps;
-    default: return ref_cog_clamps;
+    case 9: return ref_cog_clamps;
+    default: return ref_start_moves;
   }
 }
 

@@ -132,6 +132,10 @@ module tb_kd_adapt;
     input int adapt_run,
     input int adapt_mode
   );
+  import "DPI-C" function void adapt_ref_start(
+    input int start_pick,
+    input int start_load
+  );
   import "DPI-C" function void adapt_ref_clock(
     input int tap_write,
     input int tap_addr,
@@ -556,6 +560,7 @@ module tb_kd_adapt;
     ctrl_all_seq.reacquire = reacquire_next;
     adapt_ref_sequencer(int'(seq_next.freeze), int'(reacquire_next), int'(seq_next.adapt_run),
                         int'(seq_next.adapt_mode));
+    adapt_ref_start(int'(seq_next.start_pick), int'(seq_next.start_load));
 
     ctrl_adapt_tap_write = op_write;
     ctrl_adapt_tap_addr = op_write || op_load ? 6'(op_addr) : 6'(env_urand(64));
@@ -639,6 +644,20 @@ module tb_kd_adapt;
   task automatic spike_load();
     for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, spike_tap(addr));
     load_taps();
+  endtask
+
+  // A start measure of some clocks, then the start load after a wait, with a software load in
+  // the same clock when asked. The verdict and the move come from the model.
+  task automatic start_window(int pick_clocks, int wait_clocks, bit with_load);
+    seq_next.start_pick = 1'b1;
+    run(pick_clocks);
+    seq_next.start_pick = 1'b0;
+    run(wait_clocks);
+    seq_next.start_load = 1'b1;
+    op_load = with_load;
+    @(posedge clk);
+    seq_next.start_load = 1'b0;
+    run(20);
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1039,6 +1058,45 @@ module tb_kd_adapt;
                     mode >= 2 ? CLEAN_TO_FIRST_PHASE : CLEAN_TO_FIRST_WORD);
     end
 
+    // Start spike: windows on both sample parities (a channel delay of one T/2 sample turns
+    // the verdict), short waits that cut the last words off the verdict, invalid words, a
+    // software load in the start load clock, a reacquire in a window, and adaptation off.
+    phase("start spike");
+    set_mode(1'b0, ADAPT_CMA);
+    commit_next = 1'b1;
+    run(10);
+    seq_next.adapt_run = 1'b0;
+    for (int window = 0; window < 8; window++) begin
+      env_channel(0, 250, 25000, -15000, 15, window % 2, window % 2, 0);
+      invalid_percent = window >= 4 ? 10 : 0;
+      run(30);
+      start_window(16 + 8 * window, window < 6 ? 4 : window - 5, 1'b0);
+      spike_load();
+      run(5);
+    end
+    invalid_percent = 0;
+    env_channel(0, 250, 25000, -15000, 15, 1, 1, 0);
+    run(30);
+    start_window(64, 4, 1'b1);
+    seq_next.start_pick = 1'b1;
+    run(30);
+    reacquire_next = 1'b1;
+    run(10);
+    seq_next.start_pick = 1'b0;
+    run(10);
+    start_window(64, 4, 1'b0);
+    spike_load();
+    cfg_next.adapt_enable = 1'b0;
+    commit_next = 1'b1;
+    run(20);
+    start_window(64, 4, 1'b0);
+    cfg_next.adapt_enable = 1'b1;
+    commit_next = 1'b1;
+    seq_next.adapt_run = 1'b1;
+    env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
+    spike_load();
+    run(100);
+
     // Coverage of the checks themselves
     phase("summary");
     $display("model: %0d updates, %0d reinits (%0d frame and %0d measure requests), %0d of %0d windows singular",
@@ -1046,7 +1104,8 @@ module tb_kd_adapt;
              adapt_ref_count(4), adapt_ref_count(5));
     $display("model: %0d clamped updates, %0d words cancelled by reacquire", adapt_ref_count(6),
              adapt_ref_count(7));
-    $display("model: %0d row centre steps, %0d COG clamps", adapt_ref_count(8), adapt_ref_count(9));
+    $display("model: %0d row centre steps, %0d COG clamps, %0d start moves", adapt_ref_count(8),
+             adapt_ref_count(9), adapt_ref_count(10));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
              compared_cycles, tap_mismatch_cycles, load_pulses, sw_loads);
     $display("%0d reinit pulses, %0d saturation cycles, %0d cycles with a non-zero COG",
@@ -1060,6 +1119,7 @@ module tb_kd_adapt;
     if (cog_nonzero == 0) report("COG never moved");
     if (adapt_ref_count(8) == 0) report("no COG row centre step");
     if (delays_measured != 4) report("update delay not measured in every mode");
+    if (adapt_ref_count(10) == 0 || adapt_ref_count(10) >= 9) report("start loads all moved or none did");
 
     for (int kind = 0; kind < NKIND; kind++) begin
       if (kind_count[kind] != 0)

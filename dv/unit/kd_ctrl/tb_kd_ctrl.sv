@@ -71,6 +71,9 @@ module tb_kd_ctrl;
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
   localparam int CMA_HOLD = 1920 - 64;
+  localparam int CMA_PICK_END = 64;  // start measure, start load and first adapting clock
+  localparam int CMA_LOAD_AT = 68;
+  localparam int CMA_RUN_FROM = 80;
   localparam int CONVERGE_WINDOW = 64;
 
   // 0x033C is reserved. It is decoded as read-only and its model counter never counts.
@@ -640,7 +643,12 @@ module tb_kd_ctrl;
     out.adapt_run     = next inside {SEQ_IDLE, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
     out.frame_search  = next inside {SEQ_IDLE, SEQ_FOE, SEQ_FRAME, SEQ_DD};
-    if (next == SEQ_CMA) out.frame_search = m_converged || time_next >= CMA_HOLD;
+    if (next == SEQ_CMA) begin
+      out.frame_search = m_converged || time_next >= CMA_HOLD;
+      out.start_pick   = time_next < CMA_PICK_END;
+      out.start_load   = time_next == CMA_LOAD_AT;
+      out.adapt_run    = time_next >= CMA_RUN_FROM;
+    end
     if (next == SEQ_DD) begin
       if (time_next >= PILOT_UNTIL) out.adapt_mode = ADAPT_DD;
       else if (cfg.mode_16qam && time_next < RDE_CLOCKS) out.adapt_mode = ADAPT_RDE;

@@ -468,9 +468,10 @@ module tb_kd_mimo;
 
     ctrl_all_cfg = random_bits() [$bits(kd_cfg_t)-1:0];
     ctrl_all_seq = random_bits() [$bits(kd_seq_t)-1:0];
-    // The taps must stay static here, so adaptation and reacquire stay off.
+    // The taps must stay static here, so adaptation, reacquire and the start move stay off.
     ctrl_all_cfg.adapt_enable = 1'b0;
     ctrl_all_seq.reacquire = 1'b0;
+    ctrl_all_seq.start_load = 1'b0;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < P; lane++) begin
         mimo_adapt_data[pol][lane] = random_bits() [$bits(kd_sym_t)-1:0];
