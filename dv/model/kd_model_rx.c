@@ -34,6 +34,14 @@
 #define RX_FOE_COARSE_LAG 14
 #define RX_UPDATE_DELAY 44
 
+/* CMA START
+ * Clocks of the start measure at the head of CMA, the clock of the start load and the first
+ * clock that adapts, as the sequencer gives them. */
+#define RX_START_CLOCKS 64
+#define RX_START_LOAD 68
+#define RX_START_RUN 80
+#define RX_START_PAIRS 16
+
 /* NOISE ESTIMATE */
 #define RX_RADIAL_MARGIN 1.125
 
@@ -191,6 +199,8 @@ typedef struct {
   int pending_valid[RX_PENDING];
   double cog;
   int row_centre[2];          /* COG centre of each output row, in taps from tap 7 */
+  double start_power[2];      /* start measure, power on the spike's T/2 parity and on the other */
+  int start_shift;            /* spike moved one tap earlier by the last start load */
   int adapt_enable;
 
   /* foe */
@@ -371,6 +381,38 @@ static void centre_spike(rx_t *rx) {
   memset(rx->taps, 0, sizeof(rx->taps));
   rx->taps[0][0][KD_TAP_CENTRE][0] = 1024.0;
   rx->taps[1][1][KD_TAP_CENTRE][0] = 1024.0;
+  rx->start_power[0] = rx->start_power[1] = 0.0;
+}
+
+/* CMA START
+ * The timing loop settles with the T/2 samples on the symbol grid, but either parity may carry
+ * the symbol centres. The centres hold more power than the points between symbols, so the
+ * spike moves one tap earlier when its own parity holds less. */
+static cplx half_at(const rx_t *rx, int pol, long long index);
+
+static void start_measure(rx_t *rx, long long w) {
+  int pair;
+  int pol;
+  for (pair = 0; pair < RX_START_PAIRS; pair++)
+    for (pol = 0; pol < 2; pol++) {
+      long long index = 2LL * rx->p * w + 2 * pair;
+      rx->start_power[0] += cabs2(half_at(rx, pol, index));
+      rx->start_power[1] += cabs2(half_at(rx, pol, index + 1));
+    }
+}
+
+static void start_load(rx_t *rx) {
+  double ratio = rx->start_power[0] > 0.0 ? rx->start_power[1] / rx->start_power[0] : 0.0;
+  rx->start_shift = rx->start_power[1] > rx->start_power[0];
+  centre_spike(rx);
+  if (rx->start_shift) {
+    rx->taps[0][0][KD_TAP_CENTRE][0] = 0.0;
+    rx->taps[1][1][KD_TAP_CENTRE][0] = 0.0;
+    rx->taps[0][0][KD_TAP_CENTRE - 1][0] = 1024.0;
+    rx->taps[1][1][KD_TAP_CENTRE - 1][0] = 1024.0;
+  }
+  if (rx->cfg.trace)
+    printf("adapt: start spike on tap %d, odd to even power %.3f\n", KD_TAP_CENTRE - rx->start_shift, ratio);
 }
 
 static void static_taps(rx_t *rx) {
@@ -1595,8 +1637,11 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     front_end(rx, w);
     mimo(rx, w);
 
+    if (rx->seq == SEQ_CMA && rx->seq_time < RX_START_CLOCKS) start_measure(rx, w);
+    if (rx->seq == SEQ_CMA && rx->seq_time == RX_START_LOAD) start_load(rx);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
-    rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING;
+    rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING &&
+                                           !(rx->seq == SEQ_CMA && rx->seq_time < RX_START_RUN);
     if (rx->mode_word[w & (RX_WORD_RING - 1)] == MODE_CMA && rx->run_word[w & (RX_WORD_RING - 1)]) {
       memcpy(result->cma_taps, rx->taps, sizeof(result->cma_taps));
       memcpy(result->cma_align, rx->align, sizeof(result->cma_align));
