@@ -387,6 +387,16 @@ Tests
        CD_IN_USE must lie within 200 ps/nm of the channel (the tolerance of the monitor accuracy
        table of the interface specification), with ``+chain`` CD_SCAN_RESULT must equal the
        result of the chain's scan model, and the link must be clean over four superframes.
+   * - acq_accuracy (P = 128)
+     - The four corners of acq_time (cases 0 to 3, their seeds, superframe phases, 30 ps DGD
+       and random SOP) in 16QAM at the Es/N0 of accuracy_adapt (14.35 dB), each from reset
+       with the sequencer and the CD scan on, or one corner with ``+case=``. The DD-mode time is
+       taken as in acq_time and must be at most 4,096 clocks in every corner, and the ACQ_*
+       registers must agree with the polled log. The link is not judged, because the accuracy
+       tests measure the BER. It prints one ``RESULT acq_accuracy`` line per corner and a last
+       one with the worst time and the most reacquisitions. A P = 16 build runs it as a smoke
+       check on the channel of acq_zero_input (no CD, an eighth of the offset), where it must
+       only reach DD with lock within 16,384 clocks plus eight superframes.
    * - acq_wrong_cd (P = 128)
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
@@ -407,7 +417,7 @@ Tests
        is printed with the result.
    * - accuracy_adapt (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
-       same-algorithm receiver with adaptation (14.39 dB, below). The sequencer runs from reset
+       same-algorithm receiver with adaptation (14.35 dB, below). The sequencer runs from reset
        as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
        CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
        clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
@@ -732,6 +742,8 @@ It departs from the design where the accuracy run does not need the feature:
   LOS and the capture path are not modelled either.
 - Timeouts and a loss of lock restart at TIMING with the centre spike, or with the static taps
   moved by one T/2 sample in manual mode, as the static bring-up does.
+- CMA opens with the start measure of the kd_adapt note on the T/2 samples in double
+  precision, without the dropped LSBs, and holds adaptation for the same 80 clocks.
 - ``--cma-hold`` keeps the sequencer in CMA, with the frame search off, for that many clocks.
   The adaptive figure below needs it (see the limits at the end of this section).
 
@@ -749,15 +761,17 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
    * - Manual mode, static MMSE taps, adaptation off (the configuration of the accuracy tests)
      - 14.11 dB
      - +0.21 dB
-   * - Sequencer, adaptation from the centre spike at the reset value of ADAPT (MU 4, 4, 2, 3,
-       LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the configuration of
-       accuracy_adapt)
-     - 14.39 dB
-     - +0.49 dB
+   * - Sequencer, adaptation from the start spike of the kd_adapt note at the reset value of
+       ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the
+       configuration of accuracy_adapt)
+     - 14.35 dB
+     - +0.44 dB
 
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
-static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.390 dB with
-9.99e-3. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
+static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.346 dB with
+9.97e-3. Before the start measure the adaptive search started CMA from the centre spike, which
+sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
+name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
 14.544 dB. At 14.544 dB and KI_SHIFT 12, seed 1 was the worst of the three we ran: seeds 2 and 3 read 0.932e-2 and
 0.894e-2 at 14.544 dB, and +2.5 GHz reads 0.940e-2 (seed 1) and 0.879e-2 (seed 2). The hold

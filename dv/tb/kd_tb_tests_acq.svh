@@ -714,6 +714,71 @@ task automatic test_acq_time();
   test_checked = 1'b1;
 endtask
 
+// Acquisition with the CD scan on at the Es/N0 of the adaptive accuracy test, at the four
+// corners of CD and offset of the case table in 16QAM. Only the time is judged, because the
+// accuracy tests measure the BER. The target holds at P = 128. A reduced build takes the
+// channel of seq_bring_up, because its scan metric is flat, and there it only has to acquire.
+task automatic test_acq_accuracy();
+  int first;
+  int last;
+  int judged;
+  longint worst;
+  longint most_reacqs;
+
+  if ($value$plusargs("case=%d", first)) last = first;
+  else begin
+    first = 0;
+    last  = 3;
+  end
+  worst       = 0;
+  most_reacqs = 0;
+  judged      = 0;
+  for (int index = first; index <= last; index++) begin
+    acq_case_t setting;
+    bit done;
+    longint reacqs;
+    longint register_total;
+    longint dd_mode;
+
+    setting = acq_case(index);
+    setting.qam  = 1'b1;
+    setting.esn0 = ACCURACY_ADAPT_ESN0_DB;
+    if (P < 128) begin
+      setting.cd = 0.0;
+      setting.fo = setting.fo / 8.0;
+    end
+    acq_setup(setting);
+    configure_model();
+    reset_dut(16);
+    reg_write(ADDR_CD, 32'h0);
+    reg_write(ADDR_LLR, llr_scale_16qam(setting.esn0));
+    seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+    seq_poll(P < 128 ? 4 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS : 2 * ACQ_TARGET_CLOCKS, done);
+    show_seq_log();
+    read_counter(ADDR_REACQS, reacqs);
+    if (reacqs > most_reacqs) most_reacqs = reacqs;
+    if (!done) begin
+      $display("RESULT acq_accuracy case=%0d acq_dd_lock_clocks=-1 reacqs=%0d", index, reacqs);
+      tb_error($sformatf("case %0d: no DD with lock at %0.2f dB", index, setting.esn0));
+      continue;
+    end
+    show_state_times(reacqs == 0, 1'b1);
+    read_counter(ADDR_ACQ_TOTAL, register_total);
+    dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+    if (dd_mode > worst) worst = dd_mode;
+    judged++;
+    $display("RESULT acq_accuracy case=%0d acq_dd_lock_clocks=%0d target=%0d reacqs=%0d", index,
+             dd_mode, ACQ_TARGET_CLOCKS, reacqs);
+    if (P == 128 && dd_mode > ACQ_TARGET_CLOCKS)
+      tb_error($sformatf("case %0d: DD mode with lock after %0d clocks, target %0d", index,
+                         dd_mode, ACQ_TARGET_CLOCKS));
+  end
+  $display("RESULT acq_accuracy worst_dd_lock_clocks=%0d most_reacqs=%0d acquired=%0d of %0d%s",
+           worst, most_reacqs, judged, last - first + 1,
+           P == 128 ? "" : " (the target is judged at P = 128 only)");
+  test_checked = judged == last - first + 1;
+endtask
+
 // CD register of the wrong sign with the scan off. The sequencer must time out, force the scan
 // and lock; a later commit of an unrelated field must leave the scan result in use.
 task automatic test_acq_wrong_cd();
@@ -953,6 +1018,7 @@ task automatic run_acq_test(input string name, output bit found);
     "adapt_sop_track": test_adapt_sop_track();
     "adapt_cog": test_adapt_cog();
     "acq_time": test_acq_time();
+    "acq_accuracy": test_acq_accuracy();
     "acq_wrong_cd": test_acq_wrong_cd();
     "acq_zero_input": test_acq_zero_input();
     "acq_lock_loss": test_acq_lock_loss();
