@@ -82,13 +82,18 @@ module kd_adapt_start
 
   always_ff @(posedge clk) begin
     for (int parity = 0; parity < 2; parity++) begin
+      logic [WORD_W-1:0] word;
+      word = '0;
       for (int group = 0; group < GROUPS; group++) begin
-        group_q[parity][group] <= GROUP_W'(pair_q[parity][4*group])
-            + GROUP_W'(pair_q[parity][4*group+1]) + GROUP_W'(pair_q[parity][4*group+2])
-            + GROUP_W'(pair_q[parity][4*group+3]);
+        logic [GROUP_W-1:0] group_sum;
+        group_sum = '0;
+        for (int member = 0; member < 4; member++) begin
+          group_sum += GROUP_W'(pair_q[parity][4*group+member]);
+        end
+        group_q[parity][group] <= group_sum;
+        word += WORD_W'(group_q[parity][group]);
       end
-      word_q[parity] <= WORD_W'(group_q[parity][0]) + WORD_W'(group_q[parity][1])
-          + WORD_W'(group_q[parity][2]) + WORD_W'(group_q[parity][3]);
+      word_q[parity] <= word;
     end
   end
 
