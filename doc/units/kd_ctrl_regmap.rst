@@ -576,7 +576,10 @@ Windows
 The tap index is i = (out_pol · 2 + in_pol) · 15 + tap. Tap writes go to the shadow set in
 kd_adapt and CMD.TAP_LOAD hands the whole shadow set to the equalizer. Tap reads return the
 set in use. Both sets reset to a centre spike, 0x400 (1.0) on tap 7 of XX and YY (indices
-7 and 52), and zero elsewhere. The capture index is j = 2 · symbol +
+7 and 52), and zero elsewhere. In sequencer mode with ADAPT_ENABLE at 1, the start of CMA can
+hand the equalizer the shadow set moved one tap towards tap 0 (the spike on tap 6), as the
+start-spike section of the kd_adapt note describes. The shadow set itself is not changed. The
+capture index is j = 2 · symbol +
 pol, where symbol 0 is the first captured symbol.
 
 Collisions and ordering
