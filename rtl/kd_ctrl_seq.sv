@@ -11,7 +11,10 @@ module kd_ctrl_seq
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
     parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
-    parameter int PILOT_END     = DD_BOUND / 2     // DD state time where PILOT gives way to DD
+    parameter int PILOT_END     = DD_BOUND / 2,    // DD state time where PILOT gives way to DD
+    parameter int PICK_END      = START_CLOCKS,    // CMA state times of the start spike choice
+    parameter int LOAD_AT       = START_LOAD,
+    parameter int RUN_FROM      = START_RUN
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +56,7 @@ module kd_ctrl_seq
   };
 
   function automatic int max_bound();
-    int result = 0;
+    int result = RUN_FROM;
     foreach (BOUNDS[index]) begin
       if (BOUNDS[index] > result) result = BOUNDS[index];
     end
@@ -234,9 +237,9 @@ module kd_ctrl_seq
       // taken from outputs that carry one polarization each. CMA holds its taps while kd_adapt
       // picks the start spike.
       SEQ_CMA: begin
-        seq_next.start_pick   = timer_next < TIMER_W'(START_CLOCKS);
-        seq_next.start_load   = timer_next == TIMER_W'(START_LOAD);
-        seq_next.adapt_run    = timer_next >= TIMER_W'(START_RUN);
+        seq_next.start_pick   = timer_next < TIMER_W'(PICK_END);
+        seq_next.start_load   = timer_next == TIMER_W'(LOAD_AT);
+        seq_next.adapt_run    = timer_next >= TIMER_W'(RUN_FROM);
         seq_next.foe_track    = 1'b0;
         seq_next.frame_search = converge_seq_done || timer_next >= TIMER_W'(CMA_HOLD);
       end

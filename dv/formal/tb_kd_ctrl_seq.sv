@@ -36,7 +36,10 @@ module tb_kd_ctrl_seq;
       .CMA_HOLD     (25),
       .FOE_BOUND    (20),
       .FRAME_BOUND  (20),
-      .DD_BOUND     (32)
+      .DD_BOUND     (32),
+      .PICK_END     (4),
+      .LOAD_AT      (8),
+      .RUN_FROM     (12)
   ) u_seq (
       .clk                   (clk),
       .rst_n                 (rst_n),
