@@ -743,7 +743,7 @@ It departs from the design where the accuracy run does not need the feature:
 - Timeouts and a loss of lock restart at TIMING with the centre spike, or with the static taps
   moved by one T/2 sample in manual mode, as the static bring-up does.
 - CMA opens with the start measure of the kd_adapt note on the T/2 samples in double
-  precision, without the dropped LSBs, and holds adaptation for the same 80 clocks.
+  precision, without the dropped LSBs, and holds adaptation for the same 81 clocks.
 - ``--cma-hold`` keeps the sequencer in CMA, with the frame search off, for that many clocks.
   The adaptive figure below needs it (see the limits at the end of this section).
 

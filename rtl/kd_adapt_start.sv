@@ -47,8 +47,8 @@ module kd_adapt_start
   logic pick_last_q;
   logic first;
   logic take;
-  logic [3:1] take_q;
-  logic [3:1] first_q;
+  logic [4:1] take_q;
+  logic [4:1] first_q;
 
   assign first = start_pick && !pick_last_q;
   assign take  = start_pick && timing_adapt_sb.valid && timing_adapt_sb.clean;
@@ -60,8 +60,18 @@ module kd_adapt_start
       first_q     <= '0;
     end else begin
       pick_last_q <= start_pick;
-      take_q      <= {take_q[2:1], take};
-      first_q     <= {first_q[2:1], first};
+      take_q      <= {take_q[3:1], take};
+      first_q     <= {first_q[3:1], first};
+    end
+  end
+
+  // MEASURED SAMPLES
+  // Registered before the squares, so no multiply starts at a module input.
+  kd_smp_t [NPOL-1:0][2*START_PAIRS-1:0] sample_q;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      sample_q[pol] <= timing_adapt_data[pol][2*START_PAIRS-1:0];
     end
   end
 
@@ -71,8 +81,8 @@ module kd_adapt_start
 
   always_ff @(posedge clk) begin
     for (int pair = 0; pair < START_PAIRS; pair++) begin
-      pair_q[0][pair] <= power(timing_adapt_data[0][2*pair], timing_adapt_data[1][2*pair]);
-      pair_q[1][pair] <= power(timing_adapt_data[0][2*pair+1], timing_adapt_data[1][2*pair+1]);
+      pair_q[0][pair] <= power(sample_q[0][2*pair], sample_q[1][2*pair]);
+      pair_q[1][pair] <= power(sample_q[0][2*pair+1], sample_q[1][2*pair+1]);
     end
   end
 
@@ -107,9 +117,9 @@ module kd_adapt_start
       start_shift <= 1'b0;
     end else begin
       for (int parity = 0; parity < 2; parity++) begin
-        if (first_q[3]) begin
-          sum_q[parity] <= take_q[3] ? START_SUM_W'(word_q[parity]) : '0;
-        end else if (take_q[3]) begin
+        if (first_q[4]) begin
+          sum_q[parity] <= take_q[4] ? START_SUM_W'(word_q[parity]) : '0;
+        end else if (take_q[4]) begin
           sum_q[parity] <= saturate(sum_q[parity], word_q[parity]);
         end
       end

@@ -53,10 +53,10 @@ package kd_pkg;
 
   // CMA START
   // CMA state times of the spike measure, the start load and the first word that adapts. The
-  // measure in kd_adapt needs four clocks after its last word, and a word that adapts must have
+  // measure in kd_adapt needs five clocks after its last word, and a word that adapts must have
   // been filtered by the loaded set.
   localparam int START_CLOCKS = 64;
-  localparam int START_LOAD = START_CLOCKS + 4;
+  localparam int START_LOAD = START_CLOCKS + 5;
   localparam int START_RUN = START_LOAD + 12;
 
   // PIPELINE DEPTHS

@@ -410,8 +410,8 @@ element, so no variable part-select spans the word.
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
    * - ``kd_adapt_start``
      - 1
-     - start measure, pair powers (``L``), word sums (``L + 1``, ``L + 2``), window sums
-       (``L + 3``) and the verdict (``L + 4``)
+     - start measure, samples registered (``L``), pair powers (``L + 1``), word sums
+       (``L + 2``, ``L + 3``), window sums (``L + 4``) and the verdict (``L + 5``)
 
 The tap and gradient slices get their position as wiring or as a constant input (the tap
 address, the tap offset from the centre) rather than as a parameter. Every copy then has the same
@@ -511,7 +511,7 @@ reset) replaces the two window sums by its ``E`` and ``O``, and every later cycl
 adds them. The sums are 32 bits and saturate.
 
 A start load is ``ctrl_all_seq.start_load`` high in cycle ``c``. It takes the window sums as
-they stood after the words of cycles up to ``c - 5``. It moves the set when ``O > E`` and
+they stood after the words of cycles up to ``c - 6``. It moves the set when ``O > E`` and
 ADAPT_ENABLE of the active copy (before any load in that cycle) is 1. The move loads every
 accumulator from the shadow tap one position higher in its row, so a centre spike lands on tap
 6, and clears tap 14. Otherwise the start load has no effect. A software load or a reacquire in
@@ -519,7 +519,7 @@ the same cycle wins over the move, and a reinit request in that cycle is dropped
 raises ``adapt_mimo_taps_load`` in ``c + 1`` like any load, does not touch the shadow, and
 leaves the COG accumulator, the row centres and the singularity window as they are.
 
-The sequencer holds ``adapt_run`` low while it measures, gives the start load four clocks after
+The sequencer holds ``adapt_run`` low while it measures, gives the start load five clocks after
 the last measured word and raises ``adapt_run`` twelve clocks after the load, so no word
 filtered by the old set updates the moved one (kd_ctrl note). The window sums do not clear on a
 reacquire, because the next run of ``start_pick`` replaces them.

@@ -395,11 +395,11 @@ Outputs by state
      - 1
 
 CMA opens with the choice of the start spike (kd_adapt note). ``start_pick`` is 1 for CMA state
-times 0 to START_CLOCKS - 1 = 63, ``start_load`` is 1 at state time START_LOAD = 68 only, and
-``adapt_run`` is 0 up to state time START_RUN - 1 = 79 and 1 from START_RUN = 80 on. kd_adapt
-needs the four clocks between the last measured word and the load to finish its measure, and
+times 0 to START_CLOCKS - 1 = 63, ``start_load`` is 1 at state time START_LOAD = 69 only, and
+``adapt_run`` is 0 up to state time START_RUN - 1 = 80 and 1 from START_RUN = 81 on. kd_adapt
+needs the five clocks between the last measured word and the load to finish its measure, and
 the twelve after it keep every word filtered by the old set out of the update. Both fields are
-0 in every other state. A CMA visit that ends before state time 68 gives no start load.
+0 in every other state. A CMA visit that ends before state time 69 gives no start load.
 
 In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
 reaches CMA_HOLD = 1920 - 64 = 1856 clocks, whichever comes first, and stays 1 from then on. The

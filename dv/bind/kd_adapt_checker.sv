@@ -147,10 +147,10 @@ module kd_adapt_checker
 
   // START MOVE
   // Powers of the even and the odd T/2 samples of the first pairs of each word, summed over a
-  // start window. The verdict that a start load reads covers the words up to five clocks before.
+  // start window. The verdict that a start load reads covers the words up to six clocks before.
   localparam int START_PAIRS = kd_adapt_pkg::START_PAIRS;
   localparam int START_DROP = kd_adapt_pkg::START_DROP;
-  localparam int START_VERDICT_LAG = 4;
+  localparam int START_VERDICT_LAG = 5;
 
   function automatic longint parity_power(int parity);
     longint total = 0;

@@ -38,8 +38,8 @@
  * Clocks of the start measure at the head of CMA, the clock of the start load and the first
  * clock that adapts, as the sequencer gives them. */
 #define RX_START_CLOCKS 64
-#define RX_START_LOAD 68
-#define RX_START_RUN 80
+#define RX_START_LOAD 69
+#define RX_START_RUN 81
 #define RX_START_PAIRS 16
 
 /* NOISE ESTIMATE */

@@ -33,7 +33,7 @@ extern "C" {
 #define REF_DECISION_DELAY 8
 #define REF_START_PAIRS 16
 #define REF_START_DROP 2
-#define REF_START_LAG 5    /* a start load reads the window words up to this many cycles back */
+#define REF_START_LAG 6    /* a start load reads the window words up to this many cycles back */
 #define REF_START_LIMIT 0xFFFFFFFFLL
 
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };

@@ -72,8 +72,8 @@ module tb_kd_ctrl;
   localparam int PILOT_UNTIL = 128;
   localparam int CMA_HOLD = 1920 - 64;
   localparam int CMA_PICK_END = 64;  // start measure, start load and first adapting clock
-  localparam int CMA_LOAD_AT = 68;
-  localparam int CMA_RUN_FROM = 80;
+  localparam int CMA_LOAD_AT = 69;
+  localparam int CMA_RUN_FROM = 81;
   localparam int CONVERGE_WINDOW = 64;
 
   // 0x033C is reserved. It is decoded as read-only and its model counter never counts.
