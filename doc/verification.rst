@@ -389,7 +389,7 @@ Tests
        result of the chain's scan model, and the link must be clean over four superframes.
    * - acq_accuracy (P = 128)
      - The four corners of acq_time (cases 0 to 3, their seeds, superframe phases, 30 ps DGD
-       and random SOP) in 16QAM at the Es/N0 of accuracy_adapt (14.35 dB), each from reset
+       and random SOP) in 16QAM at the Es/N0 of accuracy_adapt (14.34 dB), each from reset
        with the sequencer and the CD scan on, or one corner with ``+case=``. The DD-mode time is
        taken as in acq_time and must be at most 4,096 clocks in every corner, and the ACQ_*
        registers must agree with the polled log. The link is not judged, because the accuracy
@@ -417,7 +417,7 @@ Tests
        is printed with the result.
    * - accuracy_adapt (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
-       same-algorithm receiver with adaptation (14.35 dB, below). The sequencer runs from reset
+       same-algorithm receiver with adaptation (14.34 dB, below). The sequencer runs from reset
        as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
        CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
        clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
@@ -764,12 +764,12 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
    * - Sequencer, adaptation from the start spike of the kd_adapt note at the reset value of
        ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the
        configuration of accuracy_adapt)
-     - 14.35 dB
+     - 14.34 dB
      - +0.44 dB
 
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
-static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.346 dB with
-9.97e-3. Before the start measure the adaptive search started CMA from the centre spike, which
+static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.341 dB with
+1.000e-2. Before the start measure the adaptive search started CMA from the centre spike, which
 sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
 name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and

@@ -490,9 +490,9 @@ centres and move the start set onto it.
 
 The measure uses the ripple of the received power at the symbol rate. The summed power of both
 polarizations is largest at the symbol centres, whatever the SOP or the frequency offset. In
-the same-algorithm receiver at 14.39 dB Es/N0 with AWGN only, the odd parity read 1.11 to 1.13
-times the even one where the spike sat between symbols (P = 128, seeds 1 to 3) and 0.89 to 0.90
-where it sat on them (P = 16, seeds 1 to 3). With about a symbol of DGD the two principal
+the same-algorithm receiver at 14.39 dB Es/N0 with AWGN only, the odd parity read 1.10 to 1.13
+times the even one where the spike sat between symbols (P = 128, seeds 1 to 7) and 0.88 to 0.91
+where it sat on them (P = 16, seeds 1 to 8). With about a symbol of DGD the two principal
 states put their centres on the same parity and the ripple still points to it. Near 1.5
 symbols of DGD the ripple fades, and then neither parity is better.
 

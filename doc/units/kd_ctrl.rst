@@ -464,15 +464,16 @@ With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA
 
 With the start measure in the same-algorithm receiver (``--trace --trace``, CMA held 2,048
 clocks, 14.39 dB, 0 Hz), every one of seeds 1 to 7 at P = 128 moved the spike to tap 6, and
-both outputs read 13.2 to 13.7 dB at clock 500, 133 clocks after the start load, against -0.4
-to -1.4 dB with the centre spike. At P = 16, where the loop settles with the centre tap on the
-symbols, seeds 1 to 8 kept tap 7 and read 12.9 to 13.6 dB at the same clock.
+both outputs read 13.2 to 13.7 dB at clock 500, 119 to 132 clocks after the start load,
+against -0.4 to -1.4 dB with the centre spike. At P = 16, where the loop settles with the
+centre tap on the symbols, seeds 1 to 8 kept tap 7 and read 12.9 to 13.6 dB at the same
+clock.
 
 A short hold stands in for an early pass of the convergence test. With CMA held for 256 or 512
 clocks at 14.35 dB (P = 128, seeds 1 to 7, 2^16 symbols per polarization), the receiver that
 starts from the centre spike either reacquired one to six times or locked with a BER near 0.46
 on every seed, and never gave a usable link. With the start measure it acquired on every seed
-with no reacquisition, at clock 1,155 or 1,411, and read 1.12e-2 to 1.21e-2 over the symbols
+with no reacquisition, at clock 1,155 or 1,411, and read 1.12e-2 to 1.20e-2 over the symbols
 that follow. The design leaves the hold early only on a pass of its convergence test, so
 CMA_HOLD stays at 1,856 clocks as the fallback, and the accuracy figure keeps its 2,048.
 
