@@ -47,7 +47,8 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
   leakage, a centre-of-gravity steer to the timing loop measured per row, and singularity
   detection with a Y-row reinit mirrored about the X row's centroid. Blind CMA from the centre
   spike converges with a random SOP, 2 dB PDL and 30 ps DGD, and DD tracks 500 krad/s of SOP
-  rotation. The tap-update delay is 44 clocks in every mode.
+  rotation. After 4,096 CMA words the CMA step drops to ADAPT.MU_CMA_TRACK, so a long CMA run
+  holds its taps still. The tap-update delay is 44 clocks in every mode.
 - 24-bit NCO derotation, loaded with the coarse offset from the training and then tracked by a
   third-order fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz
   and through a sweep across the range.
@@ -119,6 +120,7 @@ of lint in the command, so the P = 128 build takes the lock first.
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
+| `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, and the same on its routed netlist when `make pnr` has left one, outside CI |
 | `make synth` | hierarchical synthesis with pre-placement timing of every unit at P = 128, outside CI |
 | `make pnr MODULE=name [PARAMS="NAME VALUE"]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, outside CI |
 
@@ -191,6 +193,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.9 % of 4,596 lines and 97.3 % of 5,217 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Layout of kd_demap_symbol at P = 16, 384 MHz, WC and BC corners | 4,241 cells, 4,061 nets routed and none open, 0 DRC, setup +205.4 ps (WC) and +788.7 ps (BC), hold +10.1 ps (WC) and +10.0 ps (BC), 8 min 37 s at 1.8 GB | every net routed, no DRC, no negative slack | `make pnr MODULE=kd_demap_symbol` |
+| Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
+| Synthesized netlist of kd_ctrl at P = 16 (30,129 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes (38,932 checked transfers) | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | CI command on a clean clone, 8 cores | 34 minutes 25 s, largest process 7.85 GB | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The `make test` rows at P = 128 were read from the CI command's run of the present tree.
@@ -215,40 +219,34 @@ unit.
 | kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -167 ps (kd_mimo, two buffers from a sample slice to a symbol slice) | 328 s, 6.1 GB | `make synth UNITS=kd_mimo` |
 | kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
-| kd_cpr | 10,114,932 | -84 ps (kd_cpr_search_symbol, from its symbol input through 29 cells of the rotation) | -238 ps (kd_cpr_coarse, four buffers on the 16QAM mode) | 551 s, 8.2 GB | `make synth UNITS=kd_cpr` |
-| kd_frame | 7,015,142 | +70 ps (kd_frame_detect_lane) | -287 ps (kd_frame, the pilot check's verdicts through six cells to the fine search's cancel) | 1,898 s, 2.9 GB | `make synth UNITS=kd_frame` |
+| kd_cpr | 10,054,439 | +392 ps (kd_cpr_rotate_lane) | -238 ps (kd_cpr_coarse and kd_cpr_fine, four buffers on a broadcast) | 552 s, 6.3 GB | `make synth UNITS=kd_cpr` |
+| kd_frame | 7,018,589 | +70 ps (kd_frame_detect_lane) | -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices) | 1,284 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
 | kd_ctrl | 52,661 | +576 ps (kd_ctrl_seq) | -139 ps (kd_ctrl_counters, one buffer on the counter clear) | 103 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
 
-The units ran one at a time from the present RTL, with one exception below. Other builds shared
-the machine at times, which changes the run times and not the figures. In kd_cpr and kd_mimo the
-timing copy gives every assign a buffer, because openroad's link walks every name of a net once for
-each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two
-tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of
-the cell figures, and add one buffer to a port-to-port path. The other rows are from runs before
-that change. The kd_frame row is from
-the tree before the window flags of kd_frame_pilot and kd_frame_quadrant took their first clock in
-the parent. In that run kd_frame_pilot had a port-to-port path of -816 ps (pilot positions
-through 18 cells to the window flags) and kd_frame_quadrant one of -784 ps (15 cells, the same
-pattern). Run alone after the change, kd_frame_pilot has none that fails (+398 ps) and
-kd_frame_quadrant has one of 19 cells from the sideband position to the lane reference bits, at
--215 ps with the 30 % budget of a module run alone (`make synth UNITS="kd_frame_pilot
-kd_frame_quadrant"`), which leaves about 740 ps of logic with no budget inside kd_frame.
-The eleven units add up to 58,667,590 cells at P = 128, each unit counted once as kd_top
+The units ran one at a time from the present RTL. Other builds shared the machine at times, which
+changes the run times and not the figures. In kd_cpr, kd_mimo and kd_frame the timing copy gives
+every assign a buffer, because openroad's link walks every name of a net once for each of its
+names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two tries of 13
+and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of the cell
+figures, and add one buffer to a port-to-port path. The other rows are from runs before that
+change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs and
+kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
+buffers. The eleven units add up to 58,610,544 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
-kd_cpr_search_symbol rotates straight from its module input, which inside kd_cpr gets half the
-period, so both of its bodies miss there (-84 and -73 ps). Every other kd_cpr module passes, the
-closest being kd_cpr_rotate_lane at +392 ps. Moving the input register into the slice adds a
-stage to the phase search, and that has not been done.
+Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
+the coarse lane slice, registers its symbol, and the fine rotations sit in kd_cpr_fine_select
+behind its select register. The last coarse argmin level leaves without a register and the fine
+select takes it in the same clock, so kd_cpr stays 26 clocks deep, the early estimates stay at 16
+clocks and every output is unchanged. That path crosses the wiring modules kd_cpr_coarse and
+kd_cpr_fine and is timed in three parts, not in one piece: +693 ps in kd_cpr_argmin against half
+the period, four buffers, and +920 ps into kd_cpr_fine_select against the other half (read from
+`make synth UNITS=kd_cpr_coarse` and `UNITS=kd_cpr_fine`).
 
-Every other register path meets the period. The
-port-to-port paths left are wires or one to four
-buffers that the timing run places on a wire with a large fanout, except three with logic:
-kd_frame's cancel path (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
-kd_frame_fine_energy's enable select (two cells, -166 ps). Their whole paths, from the register
-before to the register after, have not been timed in one piece.
+Every register path of the eleven units meets the period. The port-to-port paths left are wires or one to
+four buffers that the timing run places on a wire with a large fanout.
 
 The paths that the design review named read as follows. The timing loop's worst path is
 +155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
@@ -288,11 +286,6 @@ Targets not measured or not met:
   CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
   reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
   suite, because acq_time also requires an error-free link.
-- Synthesis and timing at P = 128 is not closed (see its section, `make synth`). The two
-  kd_cpr_search_symbol bodies miss by 84 and 73 ps inside kd_cpr, because they rotate straight
-  from a module input. kd_frame keeps three port-to-port paths with logic: the pilot check's verdicts to the fine
-  search's cancel (six cells), kd_frame_quadrant's lane reference bits (19 cells) and
-  kd_frame_fine_energy's enable select (two cells).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
@@ -388,13 +381,13 @@ Weaknesses and gaps:
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors,
   counters and acquisition times) as it was in the clock before the access (register map).
 - `make synth` times each module on its own, so a chain of logic through two modules shows as two
-  port-to-port paths and is not proven either way. Three such paths with logic are left in
-  kd_frame (see the synthesis section). The others are wires or buffers on a wire.
+  port-to-port paths and is not proven either way. Every such path left is a wire or buffers on
+  a wire (see the synthesis section).
 - kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
   applies it from flops in the access clock, so a requester must follow every setup phase with its
   access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
-  held through reset acts in the first clock after it. The netlist test from X, which would show
-  whether they leave reset known, has not been run.
+  held through reset acts in the first clock after it. With the bus idle through reset, the kd_ctrl netlist
+  leaves reset with every control output and register read known (`make netlist UNIT=kd_ctrl`).
 - Parameters that only name a position keep modules of the same size from merging in synthesis:
   the lane of kd_adapt_error_phase and kd_adapt_known_lane (16 bodies each). The two RAM widths
   of kd_adapt share one black box, so the narrower RAM is timed with extra constant or open port
@@ -427,7 +420,14 @@ Weaknesses and gaps:
   yet. kd_mimo_symbol is estimated at about 68,400 cells at P = 16 (the P = 128 unit over its
   slices), past what one run on this machine takes. The run plan and the P = 16 cell counts are in
   the verification notes.
-- The netlist test from X in Icarus has not been run.
+- No netlist has run a top-level test, because the whole design is far past what Verilator and
+  Icarus take as a netlist. The kd_dgd and kd_ctrl netlists at P = 16 pass the X test and their
+  own unit tests (`make netlist`). The other units have not been tried, and neither of the two
+  has a routed netlist. The X test sees only what reaches an output or a kd_ctrl register read,
+  so a register without a reset whose X stays inside passes. In Verilator the netlists run on
+  our own models of the two flop cells that synthesis uses, because the PDK's table models do not
+  act as registers there (verification notes). The kd_ctrl unit test checked 38,932 transfers on
+  the netlist and 39,461 on the RTL with the same seed, which has not been traced.
 - The testbench lint waives rules on named files only, each with its reason in `dv/tb_lint.vlt`.
   Width changes are still waived per file for the top-level testbench and four of its test
   includes and for the kd_cpr, kd_ctrl, kd_frame and kd_timing unit testbenches. Partly read
