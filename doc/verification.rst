@@ -396,7 +396,9 @@ Tests
        tests measure the BER. It prints one ``RESULT acq_accuracy`` line per corner and a last
        one with the worst time and the most reacquisitions. A P = 16 build runs it as a smoke
        check on the channel of acq_zero_input (no CD, an eighth of the offset), where it must
-       only reach DD with lock within 16,384 clocks plus eight superframes.
+       only reach DD with lock within 16,384 clocks plus eight superframes. There, on seeds 1 to
+       3, one or two of the four corners reacquire once after FOE runs into its bound following
+       an early CMA exit, with the same times on the tree before the start measure.
    * - acq_wrong_cd (P = 128)
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
