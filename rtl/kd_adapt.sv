@@ -259,6 +259,7 @@ module kd_adapt
   // The timing loop may settle with the centre tap between symbols. The start load then moves
   // the shadow set one tap towards tap 0, onto the parity that carries the symbol centres.
   logic start_shift;
+  logic start_load;
   logic start_move;
 
   kd_adapt_start u_start (
@@ -270,7 +271,11 @@ module kd_adapt
       .start_shift      (start_shift)
   );
 
-  assign start_move = ctrl_all_seq.start_load && start_shift && active_q.adapt_enable;
+  // The verdict register is combined only inside the tap store, so no logic sits between the
+  // two submodules. A start load acts only while adaptation is held, which keeps it apart from a
+  // reinit.
+  assign start_load = ctrl_all_seq.start_load && active_q.adapt_enable && !running;
+  assign start_move = start_load && start_shift;
 
   // SINGULARITY REQUESTS
   logic same_pol_q;
@@ -285,7 +290,7 @@ module kd_adapt
 
   assign frame_request = same_pol_q && !same_pol_last_q;
   assign reinit_take = (frame_request || singular_request) && active_q.adapt_enable && running
-      && holdoff_q == '0 && !ctrl_adapt_tap_load && !ctrl_all_seq.reacquire && !start_move;
+      && holdoff_q == '0 && !ctrl_adapt_tap_load && !ctrl_all_seq.reacquire;
   assign restart = reinit_take || ctrl_all_seq.reacquire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,7 +354,8 @@ module kd_adapt
       .ctrl_adapt_tap_wdata(ctrl_adapt_tap_wdata),
       .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
       .seq_reload          (ctrl_all_seq.reacquire),
-      .start_move          (start_move),
+      .start_load          (start_load),
+      .start_shift         (start_shift),
       .update_s43          (ctl_q[STAGE_UPDATE].run),
       .update_gradient_s42 (gradient_s42),
       .update_mu_s42       (ctl_q[STAGE_GRADIENT].mu),

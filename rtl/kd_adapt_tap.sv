@@ -14,7 +14,8 @@ module kd_adapt_tap
     input  kd_tap_t                              tap_wdata,
     input  logic                                 tap_load,
     input  logic                                 reload,
-    input  logic                                 move,
+    input  logic                                 move_load,
+    input  logic                                 move_shift,
     input  kd_tap_t                              move_source,  // shadow of the next tap
     // An X-row tap has no reinit, so it leaves the reinit inputs unread.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -112,9 +113,11 @@ module kd_adapt_tap
   // A load, reacquire or start move drops the reinit and the update of its cycle.
   kd_tap_t shadow_q;
   logic    load;
+  logic    move;
   logic    reinit_apply;
 
   assign load         = tap_load || reload;
+  assign move         = move_load && move_shift;
   assign reinit_apply = MIRROR && reinit;
 
   kd_acc_t acc_next;

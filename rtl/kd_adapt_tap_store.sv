@@ -10,7 +10,8 @@ module kd_adapt_tap_store
     input  kd_tap_t                                          ctrl_adapt_tap_wdata,
     input  logic                                             ctrl_adapt_tap_load,
     input  logic                                             seq_reload,
-    input  logic                                             start_move,
+    input  logic                                             start_load,
+    input  logic                                             start_shift,
     input  logic                                             update_s43,
     input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   update_gradient_s42,
     input  logic        [ SHIFT_W-1:0]                       update_mu_s42,
@@ -33,11 +34,13 @@ module kd_adapt_tap_store
   kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] shadows;
   logic    [NPOL-1:0][NPOL-1:0][NTAP-1:0] clamp_flags;
   logic                                   load_any;
+  logic                                   start_move;
   logic                                   reinit_apply;
 
   // A load, reacquire or start move takes the whole shadow and drops the update and reinit of its
   // cycle. A reinit rewrites the Y row from the X row as it stands, and the X row still takes its
   // update.
+  assign start_move   = start_load && start_shift;
   assign load_any     = ctrl_adapt_tap_load || seq_reload || start_move;
   assign reinit_apply = reinit_take && !load_any;
 
@@ -91,7 +94,8 @@ module kd_adapt_tap_store
             .tap_wdata       (ctrl_adapt_tap_wdata),
             .tap_load        (ctrl_adapt_tap_load),
             .reload          (seq_reload),
-            .move            (start_move),
+            .move_load       (start_load),
+            .move_shift      (start_shift),
             .move_source     (move_source[out_pol][in_pol][tap]),
             .reinit          (reinit_take),
             .reinit_source   (mirror_source[in_pol][tap]),

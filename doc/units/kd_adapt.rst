@@ -567,11 +567,14 @@ reset) replaces the two window sums by its ``E`` and ``O``, and every later cycl
 adds them. The sums are 32 bits and saturate.
 
 A start load is ``ctrl_all_seq.start_load`` high in cycle ``c``. It takes the window sums as
-they stood after the words of cycles up to ``c - 6``. It moves the set when ``O > E`` and
-ADAPT_ENABLE of the active copy (before any load in that cycle) is 1. The move loads every
+they stood after the words of cycles up to ``c - 6``. It moves the set when ``O > E``,
+ADAPT_ENABLE of the active copy (before any load in that cycle) is 1 and adaptation is held
+(``adapt_run`` low or ``freeze`` high). The move loads every
 accumulator from the shadow tap one position higher in its row, so a centre spike lands on tap
 6, and clears tap 14. Otherwise the start load has no effect. A software load or a reacquire in
-the same cycle wins over the move, and a reinit request in that cycle is dropped. The move
+the same cycle wins over the move. A reinit is taken only while adaptation runs, so it never
+meets a move. The verdict register and the start load meet only inside the tap store and the
+taps, so no logic sits between two submodules. The move
 raises ``adapt_mimo_taps_load`` in ``c + 1`` like any load, does not touch the shadow, and
 leaves the COG accumulator, the row centres and the singularity window as they are.
 

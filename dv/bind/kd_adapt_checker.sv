@@ -199,7 +199,7 @@ module kd_adapt_checker
 
   assign start_odd_more = start_sum_q[1] > start_sum_q[0];
   assign start_move_model = ctrl_all_seq.start_load && start_verdict_q[START_VERDICT_LAG]
-      && cfg_model_q.enable;
+      && cfg_model_q.enable && !(ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze);
 
   function automatic kd_tap_t [TAP_COUNT-1:0] moved(kd_tap_t [TAP_COUNT-1:0] taps);
     kd_tap_t [TAP_COUNT-1:0] result;

@@ -624,8 +624,8 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   if (ref_frame_request) ref_frame_requests++;
   if (ref_decision_at == c) ref_measure_requests++;
   load = tap_load || now->reacquire;
-  move = now->start_load && enable_before && c >= REF_START_LAG &&
-         ref_slot(c - REF_START_LAG)->start_odd_more;
+  move = now->start_load && enable_before && !(now->adapt_run && !now->freeze) &&
+         c >= REF_START_LAG && ref_slot(c - REF_START_LAG)->start_odd_more;
   reinit = request && cfg.adapt_enable && now->adapt_run && !now->freeze && !load && !move &&
            ref_hold_off == 0;
   if (request) {

@@ -1077,7 +1077,8 @@ module tb_kd_adapt;
 
     // Start spike: windows on both sample parities (a channel delay of one T/2 sample turns
     // the verdict), short waits that cut the last words off the verdict, invalid words, a
-    // software load in the start load clock, a reacquire in a window, and adaptation off.
+    // software load in the start load clock, a reacquire in a window, adaptation off and a start
+    // load while adaptation runs.
     phase("start spike");
     set_mode(1'b0, ADAPT_CMA);
     commit_next = 1'b1;
@@ -1110,6 +1111,9 @@ module tb_kd_adapt;
     cfg_next.adapt_enable = 1'b1;
     commit_next = 1'b1;
     seq_next.adapt_run = 1'b1;
+    run(20);
+    spike_load();
+    start_window(64, 4, 1'b0);
     env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
     spike_load();
     run(100);
