@@ -780,7 +780,7 @@ words in flight. It asserts that
   one unless a reacquire came between, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
   the mirror of the previous X row about an even centre offset,
 - a start load moves the shadow set one tap exactly when the checker's own window sums, taken
-  from ``timing_adapt_data``, give ``O > E`` and ADAPT_ENABLE is 1,
+  from ``timing_adapt_data``, give ``O > E``, ADAPT_ENABLE is 1 and adaptation is held,
 - a saturation event comes only with an update, the COG steer moves only six clocks after an
   update or after a reacquire,
 - read data is the set in use at the address of the cycle before, and no output is unknown.
