@@ -6,7 +6,7 @@ module kd_adapt
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  kd_smp_t     [  NPOL-1:0][    T2-1:0]           timing_adapt_data,
-    // Only the gradient window reads the samples, and the MIMO output carries the clean bit.
+    // The start measure reads only the valid and clean bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kd_sb_t                                         timing_adapt_sb,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -255,6 +255,28 @@ module kd_adapt
       .gradient_s42(gradient_s42)
   );
 
+  // START SPIKE
+  // The timing loop may settle with the centre tap between symbols. The start load then moves
+  // the shadow set one tap towards tap 0, onto the parity that carries the symbol centres.
+  logic start_shift;
+  logic start_load;
+  logic start_move;
+
+  kd_adapt_start u_start (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .timing_adapt_data(timing_adapt_data),
+      .timing_adapt_sb  (timing_adapt_sb),
+      .start_pick       (ctrl_all_seq.start_pick),
+      .start_shift      (start_shift)
+  );
+
+  // The verdict register is combined only inside the tap store, so no logic sits between the
+  // two submodules. A start load acts only while adaptation is held, which keeps it apart from a
+  // reinit.
+  assign start_load = ctrl_all_seq.start_load && active_q.adapt_enable && !running;
+  assign start_move = start_load && start_shift;
+
   // SINGULARITY REQUESTS
   logic same_pol_q;
   logic same_pol_last_q;
@@ -304,7 +326,7 @@ module kd_adapt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cma_words_q <= '0;
-    end else if (ctrl_all_seq.reacquire || ctrl_adapt_tap_load || reinit_take) begin
+    end else if (ctrl_all_seq.reacquire || ctrl_adapt_tap_load || start_move || reinit_take) begin
       cma_words_q <= '0;
     end else if (run_s9 && mode_s9 == ADAPT_CMA && !cma_geared) begin
       cma_words_q <= cma_words_q + 1'b1;
@@ -332,6 +354,8 @@ module kd_adapt
       .ctrl_adapt_tap_wdata(ctrl_adapt_tap_wdata),
       .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
       .seq_reload          (ctrl_all_seq.reacquire),
+      .start_load          (start_load),
+      .start_shift         (start_shift),
       .update_s43          (ctl_q[STAGE_UPDATE].run),
       .update_gradient_s42 (gradient_s42),
       .update_mu_s42       (ctl_q[STAGE_GRADIENT].mu),
