@@ -57,8 +57,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 \
-	top128:adapt_dgd
+KNOWN_FAIL := top128:accuracy:fo_ghz=2.5
 
 TEST_TIMEOUT ?= 2400
 
