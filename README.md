@@ -48,7 +48,9 @@ Built and tested at the top level at P = 16, and at P = 128 in the tests that th
   detection with a Y-row reinit mirrored about the X row's centroid. Blind CMA from the centre
   spike converges with a random SOP, 2 dB PDL and 30 ps DGD, and DD tracks 500 krad/s of SOP
   rotation. After 4,096 CMA words the CMA step drops to ADAPT.MU_CMA_TRACK, so a long CMA run
-  holds its taps still. The tap-update delay is 44 clocks in every mode.
+  holds its taps still. CMA starts from the centre spike, or from the spike on tap 6 where the timing loop has settled
+  with tap 7 between symbols, chosen by the power of the two T/2 parities in the first 64 clocks
+  of CMA. The tap-update delay is 44 clocks in every mode.
 - 24-bit NCO derotation, loaded with the coarse offset from the training and then tracked by a
   third-order fine loop on a fourth-power differential-phase estimator, at +2.5 and -2.5 GHz
   and through a sweep across the range.
@@ -137,7 +139,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
-| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.39 dB adapting from the centre spike with the sequencer | | `make accuracy` |
+| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.34 dB adapting from the start spike with the sequencer | | `make accuracy` |
 | Loss split at 14.11 dB, P = 128, 2^20 symbols per polarization, seeds 1 to 5 | ideal 0.870e-2, same algorithm with known phase 0.917e-2, with the phase search 0.995e-2, bit-exact data path 1.009e-2 (1.013e-2 with frequency tracking) | 1.1e-2 | `make loss` |
 | RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.005e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
 | RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 9.82e-3 at 0 Hz, 9.90e-3 at +2.5 GHz, acquired in 2,381 and 2,765 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
@@ -152,12 +154,13 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | COG steer under DGD and PDL | tap centre 7.002 (spread 0.006), steer -104 (spread 19), Farrow phase peak 21 of 512 | settles, no clamp | `make test` (adapt_cog) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
 | Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00025 and 0.00193 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
-| Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 2 and 3 | DD mode with lock in 1,899 to 2,443 clocks with no reacquisition in seven runs, and 7,339 clocks after two in case 1 at seed 2 (known issues) | 4,096 | `make seeds` (SEEDS="2 3") |
-| CD register of the wrong sign at P = 128, seeds 2 and 3 | DD with lock in 2,510 and 2,765 clocks, one reacquisition each | | `make seeds` (SEEDS="2 3") |
-| Adaptive accuracy at P = 128 at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | worst BER 1.064e-2 (0 Hz, seed 3) | 1.1e-2 | `make seeds` (SEEDS="2 3") |
-| Tracking at P = 128, seeds 2 and 3 | BER 1.264e-2 and 1.407e-2 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` (SEEDS="2 3") |
-| Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 2 and 3 | worst increment error at lock 0.00205 rad per symbol, clean link | 0.003 rad per symbol | `make seeds` (SEEDS="2 3") |
-| Both equalizer outputs on one polarization at P = 128, seeds 2 and 3 | pass | | `make seeds` (SEEDS="2 3") |
+| Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 1 to 5 | DD mode with lock in 1,899 to 3,371 clocks, no reacquisition in 20 runs | 4,096 | `make seeds` |
+| Acquisition at P = 128 with the scan on at the accuracy Es/N0 (16QAM, 14.34 dB), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5 | DD mode with lock in at most 3,434 clocks, one reacquisition in 20 runs (seed 4) | 4,096 | `make seeds` (acq_accuracy) |
+| CD register of the wrong sign at P = 128, seeds 1 to 5 | DD with lock in 2,636 to 3,020 clocks, one reacquisition each | | `make seeds` |
+| Adaptive accuracy at P = 128 at 0, +2.5 and -2.5 GHz, sequencer from reset, seeds 1 to 5 | worst BER 1.0349e-2 (+2.5 GHz, seed 4), DD with lock in 1,229 clocks and no reacquisition in 15 runs | 1.1e-2 | `make seeds` |
+| Tracking at P = 128, seeds 1 to 5 | BER 1.179e-2 to 1.434e-2, above the target on seeds 3 and 4 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` |
+| Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 1 to 5 | worst increment error at lock 0.00205 rad per symbol, clean link | 0.003 rad per symbol | `make seeds` |
+| All-zero gap without reset, phase slips and both outputs on one polarization at P = 128, seeds 1 to 5 | relock in at most 2,606 clocks, every phase-slip and same-polarization run passes | | `make seeds` |
 | Frequency sweep of 5 GHz | worst error 0.0130 rad per symbol, 0 bit errors | 0.0155 | `make test` (foe_sweep) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | QPSK at 9.18 dB, three seeds and a drop from 30 dB | BER 2.7e-3 to 2.8e-3, no wrong window on a locked link | | `make test` (qpsk_low_snr) |
@@ -175,7 +178,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | kd_cpr unit test at P = 128, every scenario including forced pilot slips under the four reference maps and corner training | bit for bit against the model, 8 corrections per slip scenario, no block a quarter turn off outside the correction time, 84 training windows per run within limit | | `make unit128` (kd_cpr default) |
 | DGD engine against 300 random tap sets built from a known DGD, rows moved by whole symbols and undone by the aligner settings | worst error 0.0050 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4936 T and 1.4875 T | 0.025 T | `make test` (unit kd_dgd) |
-| DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.1 to 243.5 ps under CMA, 240.7 to 240.9 ps under DD (settle check fails under CMA, known issues) | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
+| DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.5 to 241.9 ps under CMA, 240.8 to 241.0 ps under DD, settle check met on seeds 1 to 4 | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
 | DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 29.7 to 30.0 ps under CMA, 29.8 ps under DD (settle check fails under CMA, known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
@@ -298,47 +301,46 @@ Failing tests, kept in the suite:
   The same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to
   1.64e-2 over seeds), because the static taps do not take up the image of the roll-off edge.
   With adaptation, `top128:accuracy_adapt:fo_ghz=2.5` passes.
-- `top16:adapt_dgd` and `top128:adapt_dgd` fail the test's own settle check under CMA. The case
-  is 16QAM at 30 dB with 1.475 T of DGD (30 ps at P = 128) and a random SOP, blind CMA from the
-  reset spike and then DD forced. Under CMA the 16QAM taps change by 5 % (P = 128) to 12 %
-  (P = 16) per 1,024 clocks against the test's 2 %, in the RTL and in the double-precision
-  receiver alike. At P = 16 every DGD reading lies within 0.025 T (241.1 to 243.5 ps under CMA and
-  240.7 to 240.9 ps under DD against 240 ps), and so does every reading at P = 128 (29.7 to
-  30.0 ps under CMA and 29.8 ps under DD against 30 ps). The monitor used to read 16.2 ps at
-  P = 128 because the taps alone hold the one-symbol row skew that the aligner undoes, so the
-  engine now takes the aligner settings with the taps (kd_dgd note). Single estimates on CMA taps
-  scatter by about 0.007 T, so about one in fifty lies outside 0.025 T.
 
 Targets not measured or not met:
 
+- `make seeds`: tracking on seeds 3 and 4 reads 1.404e-2 and 1.434e-2 against 1.3e-2, with no
+  uncorrected slip. The BER rises with the part of the SOP rotation that mixes the two outputs
+  (0.84 and 0.89 of it there, against 0.28 to 0.51 on the passing seeds), and without rotation the
+  same seeds read 1.16e-2. The same-algorithm receiver misses in the same order and reads
+  1.615e-2 when the whole rotation mixes the outputs (`accuracy_check --linewidth 500e3 --sop-rate
+  5e5 --sop 45,180`, verification notes). So the tracking target is not met at the worst SOP
+  orientation, which the test's random SOP reaches only on some seeds. No test runs the worst
+  orientation.
 - Accuracy: the static and adaptive tests pass at 0 Hz on the suite's seed, and the adaptive test
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value,
   seed 2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset
   of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
-- Acquisition at the accuracy Es/N0 at P = 128 is measured on the suite's seed only, with the
-  CD register at 0 and the scan off (accuracy_adapt, 2,381 and 2,765 clocks with no
-  reacquisition at 0 and +2.5 GHz). Acquisition with the scan on at 14.39 dB has no test in the
-  suite, because acq_time also requires an error-free link.
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
-- `make seeds` ran in part, at seeds 2 and 3 in place of 1 to 5, so the `make seeds` rows of the
-  results table are over those two seeds, and seed 1 of each entry is its `make test` run. acq_zero_input and
-  phase_slip were left out because their tests were corrected after the model was built. Seeds
-  4 and 5 have not been run. Two runs missed a target:
-  - acq_time case 1 at seed 2 (16QAM at 30 dB, -1,600 ps/nm, -2.5 GHz, 30 ps DGD, SOP theta 94.2
-    and phi 111.5 degrees, superframe phase 4,096) reached DD with lock after 7,339 clocks against
-    4,096. FRAME ran into its 192-clock bound twice, and each timeout restarted at CD_SCAN. The
-    third attempt locked with no bit error after it.
-  - tracking at seed 3 (SOP theta 82.6 and phi 185.1 degrees) read a BER of 1.407e-2 against
-    1.3e-2, with two slips corrected and none uncorrected.
-- The adaptive accuracy runs of `make seeds` acquire in 4,301 to 9,293 clocks with one to three
-  reacquisitions at 14.39 dB, which adds to the acquisition line above.
+- The `make seeds` rows come from a run on the tree before the last change to the start move of
+  kd_adapt, which made its verdict meet the taps only inside the tap store (for timing, with the
+  same start). The top-level tests of `make test` ran on the present tree. On the tree before the
+  start move, accuracy_adapt at -2.5 GHz on seed 2 read 1.298e-2, because kd_frame's coarse offset
+  load was about 1.05e-2 rad per symbol off after CMA ended at 1,938 clocks, and the frequency
+  loop takes out only a quarter of that within the count (kd_foe note). With the start move it
+  reads 1.006e-2. The origin of such a load in the design has not been traced, and the
+  same-algorithm receiver also loads 1.3e-2 to 1.8e-2 rad per symbol off on some SOP draws.
+- At P = 16, acq_accuracy reacquires once in one or two of its four corners per seed after FOE
+  runs into its bound following an early CMA exit, also on the tree before the start move (not
+  traced). At P = 128 one of its 20 runs reacquired once.
 - The CI command takes about 34 minutes, past its 30-minute aim. The P = 128 top-level build
   alone takes about 20 minutes, and the P = 128 lint, slang, the elaboration and the P = 128 unit
   builds wait for it on the memory lock. No entry was moved to `make seeds`.
 
 Weaknesses and gaps:
 
+- `adapt_dgd` meets its CMA settle check (2 % per 1,024 clocks) only since the CMA gear shift,
+  and at P = 16 only at the 9th to 12th of its 16 reads, at 1.83 to 1.99 %. What is left is the
+  slow settling of taps that only the leakage holds (kd_adapt note). After the gear, MU_CMA_TRACK 8
+  gives a time constant of about 1,250 clocks in 16QAM, too slow to follow fast SOP changes in a
+  long CMA run, and after about 20,000 clocks of 16QAM CMA the COG steer walks to its clamp in the
+  same-algorithm receiver.
 - The bit-exact chain check compares every LLR in the P = 16 tests and in four P = 128 tests.
   It takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is
   modelled in the chain from the kd_cdcomp note and is checked against the design in acq_time
@@ -368,15 +370,10 @@ Weaknesses and gaps:
   were made to close together (SNR 19.74 to 20.11 dB at 20 dB). It was not run on the tree before
   that fix, where the corner and energy sums of the next window overwrote the finished ones at
   P = 64 and above before the estimate read them.
-- CMA from the centre spike is slow when the timing loop settles at the lock point that puts the
-  spike halfway between symbols. In probe runs of the same-algorithm receiver at 14.39 dB every
-  one of seven seeds started there, near -1 dB SINR. After 1,220 clocks of CMA every seed still
-  had an output below 10 dB, and after 1,730 one seed still had an output at 9.4 dB. The
-  sequencer's 1,856-clock CMA hold covers that, but by the estimate in the kd_ctrl note it leaves
-  only about 500 clocks of the 4,096 when the scan is on and the convergence test does not pass
-  first. A spike
-  one tap earlier read 13.2 dB after 200 clocks in the same start, so choosing the spike by the
-  lock point would shorten CMA there. That has not been built.
+- The start spike follows the power ripple of the two T/2 parities. Near 1.5 symbols of DGD the
+  ripple fades and the choice is arbitrary, and CMA then ran up to 1,622 clocks in acq_accuracy
+  (case 3, seed 3). The spike only ever moves towards tap 0, and no top-level test checks the
+  verdict directly.
 - The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on
   random symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes
   it and CMA waits for the hold. The same-algorithm receiver has no convergence test and runs a
