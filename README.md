@@ -219,23 +219,23 @@ unit.
 | kd_cdcomp | 8,618,742 | +394 ps (a twiddle product slice) | -205 ps (kd_cdcomp, the scan's bank select to the bin slices through three buffers) | 841 s, 3.5 GB | `make synth UNITS=kd_cdcomp` |
 | kd_timing | 6,543,337 | +155 ps (kd_timing_loop) | -131 ps (kd_timing_farrow, one buffer to the sample slices) | 384 s, 2.7 GB | `make synth UNITS=kd_timing` |
 | kd_mimo | 17,513,012 | +242 ps (kd_mimo_symbol) | -167 ps (kd_mimo, two buffers from a sample slice to a symbol slice) | 328 s, 6.1 GB | `make synth UNITS=kd_mimo` |
-| kd_adapt | 2,965,358 | +105 ps (kd_adapt_cog_tap) | -211 ps (kd_adapt_gradient, the aligner setting to the sample slices through three buffers) | 1,197 s, 3.0 GB | `make synth UNITS=kd_adapt` |
+| kd_adapt | 2,993,839 | +105 ps (kd_adapt_cog_tap) | -236 ps (kd_adapt_gradient, the aligner setting to the sample slices through four buffers) | 320 s, 2.4 GB | `make synth UNITS=kd_adapt` |
 | kd_foe | 1,244,987 | +195 ps (kd_foe) | -100 ps (kd_foe, a wire with a fanout of two) | 116 s, 0.8 GB | `make synth UNITS=kd_foe` |
 | kd_cpr | 10,054,439 | +392 ps (kd_cpr_rotate_lane) | -238 ps (kd_cpr_coarse and kd_cpr_fine, four buffers on a broadcast) | 552 s, 6.3 GB | `make synth UNITS=kd_cpr` |
 | kd_frame | 7,018,589 | +70 ps (kd_frame_detect_lane) | -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices) | 1,284 s, 2.9 GB | `make synth UNITS=kd_frame` |
 | kd_demap | 951,563 | +202 ps (kd_demap_symbol) | none | 345 s, 2.8 GB | `make synth UNITS=kd_demap` |
 | kd_dgd | 45,047 | +272 ps (kd_dgd_cordic) | -95 ps (kd_dgd, a wire) | 66 s, 0.5 GB | `make synth UNITS=kd_dgd` |
-| kd_ctrl | 52,661 | +576 ps (kd_ctrl_seq) | -139 ps (kd_ctrl_counters, one buffer on the counter clear) | 103 s, 0.8 GB | `make synth UNITS=kd_ctrl` |
+| kd_ctrl | 52,587 | +551 ps (kd_ctrl_seq) | -164 ps (kd_ctrl_counters, two buffers on the counter clear) | 54 s, 0.9 GB | `make synth UNITS=kd_ctrl` |
 
 The units ran one at a time from the present RTL. Other builds shared the machine at times, which
-changes the run times and not the figures. In kd_cpr, kd_mimo and kd_frame the timing copy gives
+changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the timing copy gives
 every assign a buffer, because openroad's link walks every name of a net once for each of its
 names and did not get through kd_cpr's top (thousands of port-to-port assigns) in two tries of 13
 and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out of the cell
 figures, and add one buffer to a port-to-port path. The other rows are from runs before that
 change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs and
 kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
-buffers. The eleven units add up to 58,610,544 cells at P = 128, each unit counted once as kd_top
+buffers. The eleven units add up to 58,638,951 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
 Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
