@@ -253,7 +253,7 @@ four buffers that the timing run places on a wire with a large fanout.
 The paths that the design review named read as follows. The timing loop's worst path is
 +155 ps, from `loop_ki_shift` through 24 cells, and the report does not show whether it runs
 through the loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. The capture read
-mux is a through path of +673 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
+mux is a through path of +667 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
 register paths have +720 ps. kd_frame's four-input adds sit in kd_frame_detect_lane, the worst
 module of the kd_frame run at +70 ps. The CD coefficient generator (kd_cdcomp_coef) passes inside
 the kd_cdcomp run, whose worst module is a twiddle product slice at +394 ps. The figures have no
