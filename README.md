@@ -142,7 +142,8 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.34 dB adapting from the start spike with the sequencer | | `make accuracy` |
 | Loss split at 14.11 dB, P = 128, 2^20 symbols per polarization, seeds 1 to 5 | ideal 0.870e-2, same algorithm with known phase 0.917e-2, with the phase search 0.995e-2, bit-exact data path 1.009e-2 (1.013e-2 with frequency tracking) | 1.1e-2 | `make loss` |
 | RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.005e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| RTL BER at P = 128 at the adaptive figure, sequencer from reset, 2^20 symbols per polarization | 9.82e-3 at 0 Hz, 9.90e-3 at +2.5 GHz, acquired in 2,381 and 2,765 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 1.019e-2 at 0 Hz, 1.017e-2 at +2.5 GHz, DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| Acquisition at P = 128 with the scan on at the adaptive accuracy Es/N0, 16QAM, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners | DD mode with lock in 2,186 to 2,635 clocks, no reacquisition | 4,096 | `make test` (top128 acq_accuracy) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | QPSK and 16QAM at 30 dB, static taps | 0 bit errors, saturation counters 0, at P = 16 and P = 128 | | `make test` (smoke_qpsk, smoke_16qam) |
 | Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew | clean link, IQ penalty 0.105 dB | 0.5 dB | `make test` (lane_skew, iq_impairments) |
@@ -168,9 +169,9 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization | 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate | | `make snr_model` |
 | Pilot turns of the double-precision receiver at 8 dB, P = 16, per group of 64 pilots | 16QAM: 9.22 and 9.56 changes and 1.35 and 1.40 lone pilots (largest 23 and 9); QPSK: 1.75 and 1.81 changes, 0.88 and 0.91 lone pilots (largest 12 and 7) | | `make snr_model` |
 | LLR statistics under the automatic scale, QPSK at 8 dB | calibration 0.839 | 0.8 to 1.25 | `make test` (llr_auto) |
-| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 7.4e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,283 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
-| Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,867 to 1,994 clocks over the probes, DD mode with lock in 2,384 clocks at the first phase whose training is missed (15,616), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
+| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 8.05e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,285 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions | CMA exit at 1,972 to 2,227 clocks over the probes, DD mode with lock in 2,617 clocks at the worst phase (2,176), no reacquisition | 4,096 | `make test` (top128 acq_time:case=0:worst_phase) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
 | Acquisition with the sequencer at P = 16, all-zero gap and forced loss | relock in 4,535 and 3,707 clocks | | `make test` (acq_zero_input, acq_lock_loss) |
 | All-zero gap without reset at P = 128 | relock in 2,606 clocks | | `make test` (top128 acq_zero_input) |
@@ -180,7 +181,7 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD | 1.4936 T and 1.4875 T | 0.025 T | `make test` (unit kd_dgd) |
 | DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP | 241.5 to 241.9 ps under CMA, 240.8 to 241.0 ps under DD, settle check met on seeds 1 to 4 | 0.025 T (4.1 ps) | `make test` (adapt_dgd) |
 | DGD monitor on the static taps of a one-symbol DGD | 162.5 ps against 162.8 ps | 0.025 T (4.1 ps) | `make test` (monitors) |
-| DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 29.7 to 30.0 ps under CMA, 29.8 ps under DD (settle check fails under CMA, known issues) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
+| DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP | 29.7 to 29.8 ps under CMA and under DD, settle check met at the 12th read (1.95 %) | 0.025 T (0.51 ps) | `make test` (top128 adapt_dgd) |
 | FOE_INC_MON at +1 GHz, KI_SHIFT 10 | 0.00001 rad per symbol off | 0.00294 (interface specification) | `make test` (monitors) |
 | Wrong link in lock (polarizations swapped), QPSK and 16QAM | lock lost 627 clocks after the swap, relock 2,447 clocks later | 921 clocks | `make test` (frame_wrong_link, frame_wrong_link:qam) |
 | kd_cdcomp twiddle slices against the twiddle table, all 256 indices in both directions | 10,239,488 outputs, 0 errors | | `make test` (unit kd_cdcomp_twiddle) |
@@ -193,11 +194,11 @@ Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1
 | The same with 16QAM at 14.11 dB, counted from two superframes after lock | TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.005 to +0.017 symbols, BER 1.004e-2 | BER at most 1.1e-2 | `make test` (top128 timing_low_snr:qam) |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models | 0 mismatches | 0 | `make test` (top128 entries with `chain`) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 97.9 % of 4,596 lines and 97.3 % of 5,217 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,694 lines and 97.3 % of 5,325 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (30,129 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes (38,932 checked transfers) | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
-| CI command on a clean clone, 8 cores | 34 minutes 25 s, largest process 7.85 GB | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 33 minutes 5 s, largest process 6.7 GB | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The `make test` rows at P = 128 were read from the CI command's run of the present tree.
 
@@ -329,14 +330,14 @@ Targets not measured or not met:
 - At P = 16, acq_accuracy reacquires once in one or two of its four corners per seed after FOE
   runs into its bound following an early CMA exit, also on the tree before the start move (not
   traced). At P = 128 one of its 20 runs reacquired once.
-- The CI command takes about 34 minutes, past its 30-minute aim. The P = 128 top-level build
+- The CI command takes about 33 minutes, past its 30-minute aim. The P = 128 top-level build
   alone takes about 20 minutes, and the P = 128 lint, slang, the elaboration and the P = 128 unit
   builds wait for it on the memory lock. No entry was moved to `make seeds`.
 
 Weaknesses and gaps:
 
 - `adapt_dgd` meets its CMA settle check (2 % per 1,024 clocks) only since the CMA gear shift,
-  and at P = 16 only at the 9th to 12th of its 16 reads, at 1.83 to 1.99 %. What is left is the
+  and only at the 9th to 12th of its 16 reads, at 1.83 to 1.99 % at P = 16 and 1.95 % at P = 128. What is left is the
   slow settling of taps that only the leakage holds (kd_adapt note). After the gear, MU_CMA_TRACK 8
   gives a time constant of about 1,250 clocks in 16QAM, too slow to follow fast SOP changes in a
   long CMA run, and after about 20,000 clocks of 16QAM CMA the COG steer walks to its clamp in the
