@@ -1,7 +1,7 @@
-/^=== .* ===$/ { module = $2; order[++modules] = module; own[module] = 0; next }
+/^=== design hierarchy ===$/ { module = ""; next }
+/^=== .* ===$/ { module = $2; own[module] = 0; next }
 module != "" && $NF == "cells" && !(module in counted) { own[module] = $1; counted[module] = 1; next }
 module != "" && NF == 3 && $2 == "-" { child[module, ++children[module]] = $3; count[module, children[module]] = $1 }
-/design hierarchy/ { module = "" }
 function total(name,   sum, i) {
   if (name in done) return done[name]
   sum = own[name]
