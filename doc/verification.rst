@@ -1379,8 +1379,9 @@ a directory after the table was edited during the run. Their reruns gave the res
 Results
 -------
 
-Measured figures and the state of every test are kept in the README, each with the make target
-that produced it.
+The README holds the headline figure of every target and the known issues, each figure with the
+make target that produced it. The other figures are under Results in detail, and the known issues
+are explained under Open points and weaknesses.
 
 Running
 -------
@@ -1768,3 +1769,536 @@ Not yet checked
   adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
+
+CI command
+----------
+
+The test command is ``make -j$(nproc) formal mutants test lint elab coverage``. Formal and the
+mutants come first in the command so that they start at once. Lint, elaboration, the unit builds
+and the mutants run at a lower priority, and the top-level builds and runs take the cores they
+need. The P = 128 top-level build, the P = 128 lint and slang and the P = 16 elaboration take 6 to
+9 GB each, so they hold a lock and run one at a time. The tests come ahead of lint in the command,
+so the P = 128 build takes the lock first.
+
+The CI command takes about 33 minutes, past its 30-minute aim. The P = 128 top-level build alone
+takes about 20 minutes, and the P = 128 lint, slang, the elaboration and the P = 128 unit builds
+wait for it on the memory lock. No entry was moved to ``make seeds``.
+
+Synthesis at P = 128
+--------------------
+
+``make synth`` synthesizes every unit at P = 128 on ASAP7 and times it before placement at the
+slow corner and 2,604 ps. The hierarchy is kept, copies of a module with the same body are merged
+so each unique module is mapped once, and the cell count adds up every instance. Each unique
+module is timed on its own, with 30 % of the period outside a unit port, 50 % on each side of a
+cut between two modules and 10 % at a RAM pin. A module without a clock is timed inside its
+parent. A path from a module input straight to a module output gets only what its two budgets
+leave, so it is listed apart and is neither a pass nor a fail. The modules are timed in openroad
+runs of about ``TIMING_BATCH`` cells and port flops each, so the peak memory follows the batch and
+not the unit.
+
+.. list-table:: Synthesis and pre-placement timing at P = 128
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst register path slack
+     - Worst port-to-port path slack
+     - Run time, peak memory
+     - Make target
+   * - kd_ingest
+     - 3,602,809
+     - +217 ps (kd_ingest_sample)
+     - -142 ps (kd_ingest_lane, one buffer from a deskew sample)
+     - 318 s, 2.1 GB
+     - ``make synth UNITS=kd_ingest``
+   * - kd_cdcomp
+     - 8,618,742
+     - +394 ps (a twiddle product slice)
+     - -205 ps (kd_cdcomp, the scan's bank select to the bin slices through three buffers)
+     - 841 s, 3.5 GB
+     - ``make synth UNITS=kd_cdcomp``
+   * - kd_timing
+     - 6,543,337
+     - +155 ps (kd_timing_loop)
+     - -131 ps (kd_timing_farrow, one buffer to the sample slices)
+     - 384 s, 2.7 GB
+     - ``make synth UNITS=kd_timing``
+   * - kd_mimo
+     - 17,513,012
+     - +242 ps (kd_mimo_symbol)
+     - -167 ps (kd_mimo, two buffers from a sample slice to a symbol slice)
+     - 328 s, 6.1 GB
+     - ``make synth UNITS=kd_mimo``
+   * - kd_adapt
+     - 2,993,839
+     - +105 ps (kd_adapt_cog_tap)
+     - -236 ps (kd_adapt_gradient, the aligner setting to the sample slices through four buffers)
+     - 320 s, 2.4 GB
+     - ``make synth UNITS=kd_adapt``
+   * - kd_foe
+     - 1,244,987
+     - +195 ps (kd_foe)
+     - -100 ps (kd_foe, a wire with a fanout of two)
+     - 116 s, 0.8 GB
+     - ``make synth UNITS=kd_foe``
+   * - kd_cpr
+     - 10,054,439
+     - +392 ps (kd_cpr_rotate_lane)
+     - -238 ps (kd_cpr_coarse and kd_cpr_fine, four buffers on a broadcast)
+     - 552 s, 6.3 GB
+     - ``make synth UNITS=kd_cpr``
+   * - kd_frame
+     - 7,018,589
+     - +70 ps (kd_frame_detect_lane)
+     - -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices)
+     - 1,284 s, 2.9 GB
+     - ``make synth UNITS=kd_frame``
+   * - kd_demap
+     - 951,563
+     - +202 ps (kd_demap_symbol)
+     - none
+     - 345 s, 2.8 GB
+     - ``make synth UNITS=kd_demap``
+   * - kd_dgd
+     - 45,047
+     - +272 ps (kd_dgd_cordic)
+     - -95 ps (kd_dgd, a wire)
+     - 66 s, 0.5 GB
+     - ``make synth UNITS=kd_dgd``
+   * - kd_ctrl
+     - 52,587
+     - +551 ps (kd_ctrl_seq)
+     - -164 ps (kd_ctrl_counters, two buffers on the counter clear)
+     - 54 s, 0.9 GB
+     - ``make synth UNITS=kd_ctrl``
+
+The units ran one at a time from the present RTL. Other builds shared the machine at times, which
+changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
+timing copy gives every assign a buffer, because openroad's link walks every name of a net once
+for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in
+two tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants only, are left out
+of the cell figures, and add one buffer to a port-to-port path. The other rows are from runs
+before that change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs
+and kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
+buffers. The eleven units add up to 58,638,951 cells at P = 128, each unit counted once as kd_top
+instantiates it.
+
+Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
+the coarse lane slice, registers its symbol, and the fine rotations sit in kd_cpr_fine_select
+behind its select register. The last coarse argmin level leaves without a register and the fine
+select takes it in the same clock, so kd_cpr stays 26 clocks deep, the early estimates stay at 16
+clocks and every output is unchanged. That path crosses the wiring modules kd_cpr_coarse and
+kd_cpr_fine and is timed in three parts, not in one piece: +693 ps in kd_cpr_argmin against half
+the period, four buffers, and +920 ps into kd_cpr_fine_select against the other half (read from
+``make synth UNITS=kd_cpr_coarse`` and ``UNITS=kd_cpr_fine``).
+
+Every register path of the eleven units meets the period. The port-to-port paths left are wires or
+one to four buffers that the timing run places on a wire with a large fanout.
+
+The paths that the design review named read as follows. The timing loop's worst path is +155 ps,
+from ``loop_ki_shift`` through 24 cells, and the report does not show whether it runs through the
+loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. The capture read mux is a
+through path of +667 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
+register paths have +720 ps. kd_frame's four-input adds sit in kd_frame_detect_lane, the worst
+module of the kd_frame run at +70 ps. The CD coefficient generator (kd_cdcomp_coef) passes inside
+the kd_cdcomp run, whose worst module is a twiddle product slice at +394 ps. The figures have no
+wires or placement.
+
+Two limits of the method remain:
+
+- Each module is timed on its own, so a chain of logic through two modules shows as two
+  port-to-port paths and is not proven either way. Every such path left is a wire or buffers on a
+  wire.
+- Parameters that only name a position keep modules of the same size from merging: the lane of
+  kd_adapt_error_phase and kd_adapt_known_lane (16 bodies each). The two RAM widths of kd_adapt
+  share one black box, so the narrower RAM is timed with extra constant or open port flops.
+
+Results in detail
+-----------------
+
+The README gives the headline figure of every target. The figures below complete them, at P = 16
+unless stated and on seed 1, each with the make target that measured it. The ``make test`` rows at
+P = 128 were read from the CI command's run of the present tree.
+
+.. list-table:: Figures not in the README
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Requirement
+     - Make target
+   * - Loss split at 14.11 dB, P = 128, 2^20 symbols per polarization, seeds 1 to 5
+     - ideal 0.870e-2, same algorithm with known phase 0.917e-2, with the phase search 0.995e-2, bit-exact data path 1.009e-2 (1.013e-2 with frequency tracking)
+     - 1.1e-2
+     - ``make loss``
+   * - QPSK and 16QAM at 30 dB, static taps
+     - 0 bit errors, saturation counters 0, at P = 16 and P = 128
+     -
+     - ``make test`` (smoke_qpsk, smoke_16qam)
+   * - Lane skew of +8 and -8 samples, DC, I/Q gain and phase imbalance and I/Q skew
+     - clean link, IQ penalty 0.105 dB
+     - 0.5 dB
+     - ``make test`` (lane_skew, iq_impairments)
+   * - QPSK at 9.18 dB, three seeds and a drop from 30 dB
+     - BER 2.7e-3 to 2.8e-3, no wrong window on a locked link
+     -
+     - ``make test`` (qpsk_low_snr)
+   * - LLR statistics under the automatic scale, QPSK at 8 dB
+     - calibration 0.839
+     - 0.8 to 1.25
+     - ``make test`` (llr_auto)
+   * - Acquisition at P = 128 with the scan on at the adaptive accuracy Es/N0, 16QAM, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners
+     - DD mode with lock in 2,186 to 2,635 clocks, no reacquisition
+     - 4,096
+     - ``make test`` (top128 acq_accuracy)
+   * - Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions
+     - CMA exit at 1,972 to 2,227 clocks over the probes, DD mode with lock in 2,617 clocks at the worst phase (2,176), no reacquisition
+     - 4,096
+     - ``make test`` (top128 acq_time:case=0:worst_phase)
+   * - Acquisition with the sequencer at P = 16, all-zero gap and forced loss
+     - relock in 4,535 and 3,707 clocks
+     -
+     - ``make test`` (acq_zero_input, acq_lock_loss)
+   * - All-zero gap without reset at P = 128
+     - relock in 2,606 clocks
+     -
+     - ``make test`` (top128 acq_zero_input)
+   * - Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 1 to 5
+     - DD mode with lock in 1,899 to 3,371 clocks, no reacquisition in 20 runs
+     - 4,096
+     - ``make seeds``
+   * - Acquisition at P = 128 with the scan on at the accuracy Es/N0 (16QAM, 14.34 dB), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
+     - DD mode with lock in at most 3,434 clocks, one reacquisition in 20 runs (seed 4)
+     - 4,096
+     - ``make seeds`` (acq_accuracy)
+   * - CD register of the wrong sign at P = 128, seeds 1 to 5
+     - DD with lock in 2,636 to 3,020 clocks, one reacquisition each
+     -
+     - ``make seeds``
+   * - Adaptive accuracy at P = 128 at 0, +2.5 and -2.5 GHz, sequencer from reset, seeds 1 to 5
+     - worst BER 1.0349e-2 (+2.5 GHz, seed 4), DD with lock in 1,229 clocks and no reacquisition in 15 runs
+     - 1.1e-2
+     - ``make seeds``
+   * - Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 1 to 5
+     - worst increment error at lock 0.00205 rad per symbol, clean link
+     - 0.003 rad per symbol
+     - ``make seeds``
+   * - All-zero gap without reset, phase slips and both outputs on one polarization at P = 128, seeds 1 to 5
+     - relock in at most 2,606 clocks, every phase-slip and same-polarization run passes
+     -
+     - ``make seeds``
+   * - Blind CMA from the centre spike, random SOP, 2 dB PDL, 30 ps DGD
+     - clean link after RDE and DD
+     -
+     - ``make test`` (adapt_blind)
+   * - X and Y one and two symbols apart
+     - clean link under DD
+     -
+     - ``make test`` (adapt_align)
+   * - DD tracking of 500 krad/s SOP rotation
+     - clean link, 3.33 rad turned
+     -
+     - ``make test`` (adapt_sop_track)
+   * - COG steer under DGD and PDL
+     - tap centre 7.002 (spread 0.006), steer -104 (spread 19), Farrow phase peak 21 of 512
+     - settles, no clamp
+     - ``make test`` (adapt_cog)
+   * - Frequency sweep of 5 GHz
+     - worst error 0.0130 rad per symbol, 0 bit errors
+     - 0.0155
+     - ``make test`` (foe_sweep)
+   * - FOE_INC_MON at +1 GHz, KI_SHIFT 10
+     - 0.00001 rad per symbol off
+     - 0.00294 (interface specification)
+     - ``make test`` (monitors)
+   * - Phase slips at P = 128, the same four bursts
+     - errors end exactly at the due point, two slips counted per burst, 0 chain mismatches
+     - within the kd_cpr note's bound
+     - ``make test`` (top128 phase_slip:chain)
+   * - kd_cpr unit test at P = 128, every scenario including forced pilot slips under the four reference maps and corner training
+     - bit for bit against the model, 8 corrections per slip scenario, no block a quarter turn off outside the correction time, 84 training windows per run within limit
+     -
+     - ``make unit128`` (kd_cpr default)
+   * - SNR estimate, QPSK and 16QAM at 8 to 20 dB, seeds 1 to 5
+     - lock held at every point, QPSK 7.78 to 19.07 dB, 16QAM 6.89 to 19.12 dB; at 8 dB QPSK 7.78 to 8.78 dB and 16QAM 6.89 to 8.52 dB
+     - -2.0 to +0.8 dB
+     - ``make top16 SEED=1`` to ``SEED=5`` (snr_estimate)
+   * - Pilot noise estimates of the double-precision receiver, P = 16, static taps, 2^22 symbols per polarization
+     - 16QAM at 8 dB: corner 6.55, radial 8.05, design 7.49 dB; elsewhere the design within 0.01 dB of the corner estimate
+     -
+     - ``make snr_model``
+   * - Pilot turns of the double-precision receiver at 8 dB, P = 16, per group of 64 pilots
+     - 16QAM: 9.22 and 9.56 changes and 1.35 and 1.40 lone pilots (largest 23 and 9); QPSK: 1.75 and 1.81 changes, 0.88 and 0.91 lone pilots (largest 12 and 7)
+     -
+     - ``make snr_model``
+   * - Wrong link in lock (polarizations swapped), QPSK and 16QAM
+     - lock lost 627 clocks after the swap, relock 2,447 clocks later
+     - 921 clocks
+     - ``make test`` (frame_wrong_link, frame_wrong_link:qam)
+   * - Noise estimate arithmetic, 200 superframes of pilots (half with up to 20 degrees RMS phase error), 400 random and 36 limit cases, and kd_frame_pilot at the symbol clamp over 252 and 444 pilots
+     - every scale and SNR within 0.1 % plus one LSB below the formula, sums exact over a superframe, saturated and not clean over 444 pilots
+     -
+     - ``make test`` (unit kd_frame_noise)
+   * - DGD engine against 300 random tap sets built from a known DGD, rows moved by whole symbols and undone by the aligner settings
+     - worst error 0.0050 T
+     - 0.025 T
+     - ``make test`` (unit kd_dgd)
+   * - DGD engine on the double-precision receiver's taps adapted on 1.475 T, under CMA and DD
+     - 1.4936 T and 1.4875 T
+     - 0.025 T
+     - ``make test`` (unit kd_dgd)
+   * - DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP
+     - 241.5 to 241.9 ps under CMA, 240.8 to 241.0 ps under DD, settle check met on seeds 1 to 4
+     - 0.025 T (4.1 ps)
+     - ``make test`` (adapt_dgd)
+   * - DGD monitor on the static taps of a one-symbol DGD
+     - 162.5 ps against 162.8 ps
+     - 0.025 T (4.1 ps)
+     - ``make test`` (monitors)
+   * - DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP
+     - 29.7 to 29.8 ps under CMA and under DD, settle check met at the 12th read (1.95 %)
+     - 0.025 T (0.51 ps)
+     - ``make test`` (top128 adapt_dgd)
+   * - Timing lock from reset
+     - 326 clocks
+     - 512 (sequencer bound)
+     - ``make test`` (timing_lock_time)
+   * - Timing loop at P = 16, QPSK at 9 dB from +20 ppm, 2^20 symbols per polarization, kd_timing unit bench
+     - lock at clock 379, no loss of lock, sampling phase within 0.091 T/2
+     - lock within 512, no loss
+     - ``make test`` (unit kd_timing low_snr)
+   * - Timing loop at P = 128, QPSK at 9 dB from +20 ppm, 12,000 clocks, kd_timing unit bench
+     - lock at clock 378, no loss of lock, sampling phase within 0.151 T/2
+     -
+     - ``make unit128`` (kd_timing low_snr)
+   * - Timing at P = 128 on static taps over 2^20 symbols per polarization, QPSK at 7.33 dB
+     - TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.041 to +0.017 symbols, BER 1.24e-2
+     - phase within +/-0.5 symbol, BER at most 2.0e-2 (twice theory)
+     - ``make test`` (top128 timing_low_snr)
+   * - The same with 16QAM at 14.11 dB, counted from two superframes after lock
+     - TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.005 to +0.017 symbols, BER 1.004e-2
+     - BER at most 1.1e-2
+     - ``make test`` (top128 timing_low_snr:qam)
+   * - kd_cdcomp twiddle slices against the twiddle table, all 256 indices in both directions
+     - 10,239,488 outputs, 0 errors
+     -
+     - ``make test`` (unit kd_cdcomp_twiddle)
+   * - Blind CD scan time
+     - 878 clocks
+     - 1,024 clocks
+     - ``make test`` (unit kd_cdcomp)
+   * - Every LLR of smoke_qpsk, smoke_16qam, acq_time case 1 and phase_slip at P = 128 against the chained bit-exact models
+     - 0 mismatches
+     - 0
+     - ``make test`` (top128 entries with ``chain``)
+
+Open points and weaknesses
+--------------------------
+
+Each known issue of the README has one line there and its explanation here. Failing tests stay in
+the suite and in ``KNOWN_FAIL``.
+
+Accuracy and tracking
+~~~~~~~~~~~~~~~~~~~~~
+
+- ``top128:accuracy:fo_ghz=2.5`` reads a BER of 1.45e-2 against 1.1e-2 with static MMSE taps. The
+  same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to 1.64e-2
+  over seeds), because the static taps do not take up the image of the roll-off edge. With
+  adaptation, ``top128:accuracy_adapt:fo_ghz=2.5`` passes.
+- Tracking on seeds 3 and 4 of ``make seeds`` reads 1.404e-2 and 1.434e-2 against 1.3e-2, with no
+  uncorrected slip. The BER rises with the part of the SOP rotation that mixes the two outputs
+  (0.84 and 0.89 of it there, against 0.28 to 0.51 on the passing seeds), and without rotation the
+  same seeds read 1.16e-2. The same-algorithm receiver misses in the same order and reads 1.615e-2
+  when the whole rotation mixes the outputs (``accuracy_check --linewidth 500e3 --sop-rate 5e5
+  --sop 45,180``, see Tracking and the SOP draw). The tracking target is therefore not met at the
+  worst SOP orientation, which the test's random SOP reaches only on some seeds. No test runs the
+  worst orientation.
+- The static and adaptive accuracy tests pass at 0 Hz on the suite's seed, and the adaptive test
+  passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value, seed
+  2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset value
+  of 14 that seed reads 1.03e-2 at 14.12 dB. Other seeds have not been run at 14.
+- ``ber_16qam`` passes at P = 16 on the suite's seed (1.055e-2 at 14.11 dB, the P = 128
+  same-algorithm figure). Before the reduced build's detector took its tapered partner bin, it
+  read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0
+  (seeds 1 and 4 to 8) and 1.052e-2 and 1.097e-2 at the other root (seeds 2 and 3), with no chain
+  mismatch. Other seeds have not been run since. The P = 16 same-algorithm receiver reads about
+  1.09e-2 at 14.11 dB (``make loss``), so the margin at P = 16 is small. The requirement is set at
+  P = 128, which the accuracy tests measure.
+- ``timing_low_snr:qam`` at P = 128 read 1.114e-2 while its count began on the superframe that
+  carries the lock, against 1.006e-2 for ``accuracy:fo_ghz=0`` with the same stimulus in the same
+  run. The static BER tests now count from two superframes after lock, as the models do, and it
+  reads 1.004e-2. The lock transient is outside every BER figure (see LOCKED under Frame and phase
+  search).
+
+Acquisition
+~~~~~~~~~~~
+
+- The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
+  run at their fixed phases.
+- The ``make seeds`` rows come from a run on the tree before the last change to the start move of
+  kd_adapt, which made its verdict meet the taps only inside the tap store (for timing, with the
+  same start). The top-level tests of ``make test`` ran on the present tree. On the tree before
+  the start move, accuracy_adapt at -2.5 GHz on seed 2 read 1.298e-2, because kd_frame's coarse
+  offset load was about 1.05e-2 rad per symbol off after CMA ended at 1,938 clocks, and the
+  frequency loop takes out only a quarter of that within the count (kd_foe note). With the start
+  move it reads 1.006e-2. The origin of such a load in the design has not been traced, and the
+  same-algorithm receiver also loads 1.3e-2 to 1.8e-2 rad per symbol off on some SOP draws.
+- At P = 16, acq_accuracy reacquires once in one or two of its four corners per seed after FOE
+  runs into its bound following an early CMA exit, also on the tree before the start move (not
+  traced). At P = 128 one of its 20 runs reacquired once.
+- The start spike follows the power ripple of the two T/2 parities. Near 1.5 symbols of DGD the
+  ripple fades and the choice is arbitrary, and CMA then ran up to 1,622 clocks in acq_accuracy
+  (case 3, seed 3). The spike only ever moves towards tap 0, and no top-level test checks the
+  verdict directly.
+- The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on random
+  symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes it and CMA
+  waits for the hold. The same-algorithm receiver has no convergence test and runs a 2,048-clock
+  CMA hold, so its acquisition differs from the design's.
+
+Adaptation and monitors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``adapt_dgd`` meets its CMA settle check (2 % per 1,024 clocks) only since the CMA gear shift,
+  and only at the 9th to 12th of its 16 reads, at 1.83 to 1.99 % at P = 16 and 1.95 % at
+  P = 128. What is left is the slow settling of taps that only the leakage holds (kd_adapt note).
+  After the gear, MU_CMA_TRACK 8 gives a time constant of about 1,250 clocks in 16QAM, too slow
+  to follow fast SOP changes in a long CMA run, and after about 20,000 clocks of 16QAM CMA the COG
+  steer walks to its clamp in the same-algorithm receiver.
+- The kd_dgd note's bound for near-singular tap sets (within 0.4 T at 5/3 T) is not a bound. A
+  random draw read 2.34 T at 0.448 T. The aligner settings are paired with the taps up to four
+  clocks early after a first confirmation.
+- foe_offset samples FOE_INC_MON every 256 clocks, so its 256 measured beats at P = 128 give one
+  sample of the tracking error.
+- adapt_cog uses a DGD and PDL channel as a stand-in for a static detector bias, which gives a
+  weak steer. Most top-level results are from one seed.
+
+CD scan and timing loop
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
+  metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
+  -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
+- At P = 128 the timing loop was seen to lose lock near clock 9,000 to 10,000 at 9 dB in probe
+  runs. The cause was the kd_timing unit bench's transmitter, which ran out of symbols after 2^20
+  of them. With the transmitter continued, seeds 21 (the one ``make unit128`` runs) and 1 held
+  lock over 12,000 clocks at 9 dB. At the Es/N0 of a 1.0e-2 BER (QPSK at 7.33 dB, 16QAM at
+  14.11 dB) ``timing_low_snr`` held TIMING_LOCKED at every poll over 2^20 symbols per polarization
+  at P = 128 on the suite's seed. Other seeds have not been run. At 7.33 dB and P = 128, closed
+  loops around the bit-exact models held lock in every run, but the first lock came after the
+  512-clock TIMING bound in three of nine runs (kd_timing note).
+- At P = 16 and 9 dB the kd_timing ``low_snr`` case passes on its seed, but in closed loops around
+  the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
+  indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
+  first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
+  used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
+  points, because that build has never run.
+
+Frame and phase search
+~~~~~~~~~~~~~~~~~~~~~~
+
+- The kd_frame pilot check counts turn changes in QPSK (limit 16 per 64 pilots, from reasoning
+  about error rates) and lone pilots, whose turn differs from both neighbours, in 16QAM (limit 15,
+  from a binomial model at twice the double-precision receiver's lone-pilot rate at 8 dB, kd_frame
+  note). Lone pilots cluster more than the model assumes (up to 8 in a group on the design's own
+  pilots, against means of 1.2 to 2.6). A conjugated 16QAM link gives 17 to 20 lone pilots per
+  group in the kd_frame unit test, so it is refused by a small margin. At P = 128 a confirmation
+  counts only one pilot group.
+- The kd_frame unit test's ``qpsk_20db`` case at P = 128 read an output scale 0.01 LSB above the
+  note's formula, because the mantissa of the noise estimate is truncated. The second Newton step
+  now takes a margin for it (kd_frame note), and the kd_frame_noise unit test checks the bound.
+  The P = 128 kd_frame unit test, built by hand (``make build/unit128/kd_frame/Vtb``) and not part
+  of ``make test``, passes after the pilot sums were made to close together (SNR 19.74 to
+  20.11 dB at 20 dB). It was not run on the tree before that fix, where the corner and energy sums
+  of the next window overwrote the finished ones at P = 64 and above before the estimate read them.
+- In 16QAM at 8 dB the phase search slips about 16 times per superframe and output, and kd_cpr
+  turns each back on the second agreeing pilot. The design's pilots change turn 10.3 to 13.1 times
+  per group of 64 against 9.2 and 9.6 in the double-precision receiver (``make snr_model``), which
+  used to drop lock on seeds 2 to 5 and is why the 16QAM check counts lone pilots. The cause of the
+  higher rate in the design has not been traced.
+- ``phase_slip`` took the span of wrong bits per output beat, which at P = 128 holds 128 symbols
+  and two pilots, so it failed there on the test's own accounting, and every burst landed on a
+  pilot. It now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a
+  pilot, and at P = 128 it runs with the chain check on kd_cpr's corrections.
+- LOCKED is set before kd_frame's initial quadrant has reached the output, so one polarization can
+  stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
+  ``timing_low_snr:qam`` at P = 128, not traced). The interface specification does not say when,
+  after LOCKED, the LLRs become meaningful.
+
+Registers and control
+~~~~~~~~~~~~~~~~~~~~~
+
+- The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors, counters
+  and acquisition times) as it was in the clock before the access (register map).
+- kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
+  applies it from flops in the access clock, so a requester must follow every setup phase with its
+  access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
+  held through reset acts in the first clock after it. With the bus idle through reset, the
+  kd_ctrl netlist leaves reset with every control output and register read known
+  (``make netlist UNIT=kd_ctrl``).
+
+Layout and netlists
+~~~~~~~~~~~~~~~~~~~
+
+- Layout (``make pnr``) has run on 17 slice bodies of kd_ingest, kd_cdcomp, kd_timing, kd_foe and
+  kd_demap at P = 16, and all of them pass (README). No unit has been laid out whole, the other
+  parameter sets of the parameterised slices have not been run, and kd_adapt, kd_cpr, kd_frame,
+  kd_mimo, kd_dgd and kd_ctrl have no layout run at all. The run plan is under Layout.
+- kd_ctrl_capture, kd_adapt_window and kd_timing_ted_tree stop in clock tree synthesis on hold at
+  their ports (-225, -293 and -75 ps after the flow's repair reaches its buffer limit). The SDC's
+  20 ps minimum input delay is taken from an ideal clock at the port, while their clock trees are
+  190 to 275 ps deep, so the check loses the whole tree delay. The fix is in the SDC's port model
+  (delays taken against the clock tree's latency), which moves every port budget and has not been
+  made. The paths are under Open points in Layout.
+- The RAM wrappers build from the ASAP7 RAM macros (``fakeram7_256x256``,
+  ``fakeregfile_64x64``, tiled) in ``make pnr`` only. Every other build and every test uses their
+  behavioural models, because the macros have no usable simulation models, so the macro body is
+  never simulated. The macro libraries have one corner and are timed as they are at WC and BC
+  (see RAM macros).
+- ``make pnr SLICES=`` lays out the rest of a split unit with its slices as abstract views.
+  kd_demap's rest synthesizes that way (9,884 cells and 32 kd_demap_symbol abstracts) but has not
+  been laid out. A slice with several parameter sets cannot be taken as an abstract yet.
+  kd_mimo_symbol is estimated at about 68,400 cells at P = 16, past what one run on this machine
+  takes.
+- No netlist has run a top-level test, because the whole design is far past what Verilator and
+  Icarus take as a netlist. The kd_dgd and kd_ctrl netlists at P = 16 pass the X test and their
+  own unit tests (``make netlist``). The other units have not been tried, and neither of the two
+  has a routed netlist. The X test sees only what reaches an output or a kd_ctrl register read,
+  so a register without a reset whose X stays inside passes. In Verilator the netlists run on our
+  own models of the two flop cells that synthesis uses, because the PDK's table models do not act
+  as registers there (see Unit tests on the netlist). The kd_ctrl unit test checked 38,932
+  transfers on the netlist and 39,461 on the RTL with the same seed, which has not been traced.
+
+Testbench and flow
+~~~~~~~~~~~~~~~~~~
+
+- The bit-exact chain check compares every LLR in the P = 16 tests and in four P = 128 tests. It
+  takes the outputs of kd_frame, kd_adapt and kd_ctrl from the design. The CD scan is modelled in
+  the chain from the kd_cdcomp note and is checked against the design in acq_time case 1 at
+  P = 128.
+- The mutant table holds 55 rows, 28 in control and 27 in data logic. Rows 2, 8 and 17 left it
+  because their lines are gone, and rows 18, 22 to 25 and 30 follow their statements into the
+  kd_cdcomp and kd_frame slice modules (see Rows that moved or left). Rows 32, 49, 53 and 54 are
+  proved equivalent with eqy at P = 16. Rows 19 and 42 are waived, which is the most allowed, and
+  neither is proved (reasons in the table).
+- ``make mutants`` fails before building anything if a row's line no longer holds its old text.
+- Coverage leaves out the unit tests of ``KNOWN_FAIL``, because a failing test stops before it
+  writes its data. The P = 16 top-level tests of ``KNOWN_FAIL`` are left out for the same reason.
+- The testbench lint step of ``make lint`` elaborates each of the 23 testbench tops in a Verilator
+  run of its own. It took 6 min 41 s and at most 1.55 GB (``tb_top``, 3 min 56 s) on a lightly
+  loaded 8-core machine (``make lint``, third command).
+- The testbench lint waives rules on named files only, each with its reason in
+  ``dv/tb_lint.vlt``. Width changes are still waived per file for the top-level testbench and four
+  of its test includes and for the kd_cpr, kd_ctrl, kd_frame and kd_timing unit testbenches.
+  Partly read variables are waived only as 'Bits of' messages, so a variable that is never read is
+  reported.
+- Verilator 5.052, elaborating several tops in one run, gives a module that one top uses with
+  default parameters and another with its own the default parameters below it in both. The
+  testbench lint therefore runs once per top, and ``kd_cpr_unwrap_props_checker`` fails if its
+  BLOCKS differs from that of the instance it is bound to. The simulation builds elaborate one top
+  each and check every block (a scratch fault in block 2 was caught). SymbiYosys reads the bind
+  through slang with the BLOCKS of each task.
+- Some unit testbenches leave outputs unchecked: kd_frame's ``frame_cpr_ref_map``, kd_cdcomp's
+  ``cdcomp_timing_bins_new``, and kd_adapt's COG, reinit and saturation outputs in the kd_mimo
+  testbench. ``adapt_blind`` does not judge its CMA and RDE error counts, and under RDE it checks
+  about four beats.
