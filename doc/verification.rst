@@ -2128,8 +2128,8 @@ Accuracy and tracking
 - ``timing_low_snr:qam`` at P = 128 read 1.114e-2 while its count began on the superframe that
   carries the lock, against 1.006e-2 for ``accuracy:fo_ghz=0`` with the same stimulus in the same
   run. The static BER tests now count from two superframes after lock, as the models do, and it
-  reads 1.004e-2. The lock transient is outside every BER figure (see the LOCKED entry under Frame and phase
-  search).
+  reads 1.004e-2. The lock transient is outside every BER figure (see the LOCKED entry under
+  Frame and phase search).
 
 Acquisition
 ~~~~~~~~~~~
