@@ -307,17 +307,18 @@ pnr:
 
 # NETLIST TESTS, OUTSIDE CI
 # The unit at P = 16 from the flow's yosys step, and its routed netlist when make pnr has left one.
-# Each is started from X in Icarus and then runs the unit's own tests in Verilator. Only the
-# checkers listed here see nothing but the unit's ports, and the others probe RTL signals.
+# Each is started from X in Icarus and then runs the unit's own tests in Verilator, whose
+# transcripts must match those of the RTL testbench run with the same seed. Only the checkers
+# listed here see nothing but the unit's ports, and the others probe RTL signals.
 UNIT ?= kd_dgd
 NETLIST_CHECKERS := dv/bind/kd_dgd_checker.sv
 NETLIST_SYN = $(abspath $(BUILD))/syn
 NETLIST_TEST = SIM_FLAGS="$(SIM_FLAGS)" SEED=$(SEED) dv/netlist/run.sh $(UNIT)
 NETLIST_ARGS = $(TEST_TIMEOUT) "$(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(UNIT_TESTS)))" \
-	"$(filter %/$(UNIT)_checker.sv,$(NETLIST_CHECKERS))"
+	"$(filter %/$(UNIT)_checker.sv,$(NETLIST_CHECKERS))" $(BUILD)/unit/$(UNIT)/Vtb
 NETLIST_FINAL = $(NETLIST_SYN)/pnr_$(UNIT)/results/asap7/$(UNIT)_p16/base/6_final.v
 
-netlist:
+netlist: $(BUILD)/unit/$(UNIT)/Vtb
 	$(MAKE) -C syn netlist MODULE=$(UNIT) BUILD=$(NETLIST_SYN) JOBS=$(BUILD_JOBS)
 	$(NETLIST_TEST) $(NETLIST_SYN)/netlist_$(UNIT)/results/asap7/$(UNIT)_p16/base/1_2_yosys.v \
 		$(BUILD)/netlist/$(UNIT)/synth $(NETLIST_ARGS)

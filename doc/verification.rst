@@ -1636,13 +1636,17 @@ synthesized netlist of one unit at a time at P = 16, and no netlist has run a to
    the flow's ASAP7 platform).
 #. Verilator runs the unit's own testbench from ``dv/unit/<unit>`` on the netlist, with every
    test of the unit in ``UNIT_TESTS`` and ``SEED`` (1 by default).
+#. The same tests run on the unit's RTL testbench (``build/unit/<unit>/Vtb``) with the same seed.
+   The two transcripts must match line for line, apart from the simulator's closing report, so
+   a netlist that passes its checks with a different transfer count or figure still fails.
 #. When ``make pnr`` has left a routed netlist (``6_final.v``) in ``build/syn/pnr_<unit>``, steps
-   2 and 3 run on it as well.
+   2 to 4 run on it as well.
 
 The flow's step after yosys reads the netlist into OpenROAD, and its reader rejects the parameters
 that every black box keeps (kd_ctrl failed there). The target therefore stops at the yosys netlist.
-The black box also passes ``ADDR_W``, a localparam of the wrapper, as an override that neither
-simulator accepts, so ``dv/netlist/run.sh`` deletes that line from its copy of the netlist.
+The black box also passes the wrapper's localparams and genvars as overrides that neither
+simulator accepts, so ``dv/netlist/run.sh`` keeps only ``WIDTH`` and ``DEPTH`` on it in its copy
+of the netlist.
 
 X test
 ~~~~~~

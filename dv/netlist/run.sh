@@ -1,17 +1,25 @@
 #!/usr/bin/env bash
 # Tests one synthesized or routed netlist of a unit at P = 16.
-# usage: dv/netlist/run.sh UNIT NETLIST OUT TIMEOUT_S "TESTS" "CHECKERS"
+# usage: dv/netlist/run.sh UNIT NETLIST OUT TIMEOUT_S "TESTS" "CHECKERS" RTL_VTB
 # SIM_FLAGS holds the Verilator flags of the unit builds, and SEED the seed of the unit tests.
+# RTL_VTB is the unit testbench built on the RTL, which runs every test with the same seed.
 set -u -o pipefail
-unit=$1 netlist=$2 out=$3 limit=$4 tests=$5 checkers=$6
+unit=$1 netlist=$2 out=$3 limit=$4 tests=$5 checkers=$6 rtl_vtb=$7
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells"/empty.v)
 mkdir -p "$out"
 
 # NETLIST
-# A black-boxed RAM wrapper keeps its localparam ADDR_W as an override, which no simulator takes.
+# A black-boxed RAM wrapper keeps its localparams and genvars as overrides, which no simulator
+# takes, so only WIDTH and DEPTH are left on it.
 [ -s "$netlist" ] || { echo "netlist: $netlist missing"; exit 1; }
-sed '/^ *\.ADDR_W(/d' "$netlist" > "$out/netlist.v"
+awk '
+  /^ *kd_ram_(sp|1r1w) #\($/ { print; keep = ""; inside = 1; next }
+  inside && /^ *\) / { print keep; print; inside = 0; next }
+  inside && /^ *\.(WIDTH|DEPTH)\(/ { sub(/,$/, ""); keep = keep (keep == "" ? "" : ",\n") $0; next }
+  inside { next }
+  { print }
+' "$netlist" > "$out/netlist.v"
 rams=()
 for ram in kd_ram_sp kd_ram_1r1w; do
   if grep -q "^ *$ram #(" "$out/netlist.v"; then rams+=("rtl/$ram.sv"); fi
@@ -37,9 +45,20 @@ verilator $SIM_FLAGS -Wno-SPECIFYIGN -Wno-MODDUP --timescale 1ps/1ps +define+KD_
   dv/netlist/kd_netlist_cells.sv "$out/netlist.v" "${rams[@]}" "${models[@]}" $checkers \
   $(ls "dv/unit/$unit"/*.sv "dv/unit/$unit"/*.c 2>/dev/null) --top-module "tb_$unit" \
   > "$out/build.log" 2>&1 || { tail -n 40 "$out/build.log"; exit 1; }
+[ -x "$rtl_vtb" ] || { echo "netlist: no RTL testbench $rtl_vtb"; exit 1; }
 fail=0
 for test in $tests; do
   dv/run_test.sh "netlist:$unit:$test" "$out/$test.log" 0 "$limit" "$out/Vtb" +test="$test" \
     +seed="${SEED:-1}" || fail=1
+  dv/run_test.sh "rtl:$unit:$test" "$out/rtl_$test.log" 0 "$limit" "$rtl_vtb" +test="$test" \
+    +seed="${SEED:-1}" +verilator+coverage+file+"$out/rtl_$test.dat" || fail=1
+
+  # Both transcripts must match line for line, apart from the simulator's closing report.
+  if ! diff <(grep -v '^- ' "$out/rtl_$test.log") <(grep -v '^- ' "$out/$test.log") \
+      > "$out/$test.diff"; then
+    echo "netlist: $unit:$test transcript differs from the RTL run, seed ${SEED:-1}"
+    head -n 20 "$out/$test.diff"
+    fail=1
+  fi
 done
 exit $fail

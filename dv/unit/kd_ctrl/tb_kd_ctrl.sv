@@ -200,10 +200,23 @@ module tb_kd_ctrl;
   // noise at 14.4 dB Es/N0, 5 16QAM with a quarter of its power from the other polarization
   int mimo_shape = 0;
 
+  // The symbol process draws from a generator of its own (xorshift32), so the stimulus does not
+  // depend on the order in which the simulator resumes it and the test sequence in one time
+  // step. That order differs between builds, and on one shared $urandom stream the RTL and the
+  // netlist ran different register traffic from one seed.
+  int unsigned data_state = 32'h1;
+
+  function automatic int unsigned data_random();
+    data_state ^= data_state << 13;
+    data_state ^= data_state >> 17;
+    data_state ^= data_state << 5;
+    return data_state;
+  endfunction
+
   // Sum of twelve uniform draws, zero mean and a standard deviation of 1024
   function automatic int gaussian();
     int sum = 0;
-    for (int draw = 0; draw < 12; draw++) sum += $urandom_range(1023);
+    for (int draw = 0; draw < 12; draw++) sum += int'(data_random() % 1024);
     return sum - 6138;
   endfunction
 
@@ -212,17 +225,17 @@ module tb_kd_ctrl;
     kd_sym_t symbol;
     int re;
     int im;
-    re = level[$urandom_range(3)];
-    im = level[$urandom_range(3)];
+    re = level[data_random() % 4];
+    im = level[data_random() % 4];
     if (shape == 2) begin
       // the second 16QAM symbol at a quarter turn, both scaled by 1/sqrt(2)
-      int re2 = level[$urandom_range(3)];
-      int im2 = level[$urandom_range(3)];
+      int re2 = level[data_random() % 4];
+      int im2 = level[data_random() % 4];
       re = (re - im2) * 181 / 256;
       im = (im + re2) * 181 / 256;
     end else if (shape == 5) begin
-      int re2 = level[$urandom_range(3)];
-      int im2 = level[$urandom_range(3)];
+      int re2 = level[data_random() % 4];
+      int im2 = level[data_random() % 4];
       re = (re * 222 - im2 * 128) / 256;
       im = (im * 222 + re2 * 128) / 256;
     end else if (shape == 4) begin
@@ -260,8 +273,8 @@ module tb_kd_ctrl;
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int lane = 0; lane < P; lane++) begin
         if (mimo_shape != 0) mimo_ctrl_data[pol][lane] = shaped_symbol(mimo_shape);
-        else mimo_ctrl_data[pol][lane] = random_data ? 24'($urandom) : '0;
-        cpr_ctrl_data[pol][lane]  = random_data ? 24'($urandom) : '0;
+        else mimo_ctrl_data[pol][lane] = random_data ? 24'(data_random()) : '0;
+        cpr_ctrl_data[pol][lane] = random_data ? 24'(data_random()) : '0;
       end
     end
   end
@@ -1974,6 +1987,7 @@ module tb_kd_ctrl;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "default";
     void'($urandom(seed));
+    data_state = 32'(seed) * 32'h9E37_79B9 | 32'h1;
     $display("kd_ctrl unit test, P = %0d, seed %0d, test %s", P, seed, test_name);
 
     apply_reset();
