@@ -90,12 +90,12 @@ While the synchronized reset is asserted:
 - ``m_axis_tvalid`` is low and ``m_axis_tuser`` is zero.
 - ADC words are ignored. A word is accepted only in a clock in which the synchronized reset is
   released, which is the second rising edge of ``clk`` after ``rst_n`` rises.
-- ``pready`` is low. An APB transfer that is in its access phase while the synchronized reset is
-  asserted is held with wait states and completes in the first cycle after the release, with its
-  normal effect. An access in the first cycle after the release completes with zero wait states.
-  The requester must follow every setup phase with its access phase, as APB4 requires, including
-  a setup phase in the last reset cycle, because a write takes effect in the cycle after its
-  setup phase.
+- ``pready`` is low, and nothing of an APB transfer is taken. A transfer whose setup phase
+  falls in reset is served from its access phase alone. Its first access cycle after the
+  release is a wait state, and it completes in the second cycle after the release with its
+  normal effect. This holds for an access phase held across the reset as well. A transfer whose
+  setup phase is in the first cycle after the release, or later, completes with zero wait
+  states.
 - ``clkctl_word`` is zero.
 
 After the release the first output beat that carries data is the one for the first accepted

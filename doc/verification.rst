@@ -234,10 +234,11 @@ Tests
    * - reset_mid_traffic
      - After lock, ``rst_n`` is pulsed alone in mid-traffic twice. The first time a write to
        IRQ_MASK has its access phase while the synchronized reset is still asserted, and it must
-       complete with exactly one wait state, in the first clock after the release, with its
-       effect. The second time a read of ID has its access phase in the first clock after the
-       release and must complete with zero wait states. MODE must read its reset value. The link
-       is brought up again and must show the same latency and a clean BER.
+       complete with exactly two wait states, in the second clock after the release, with its
+       effect. The second time a read of ID has its setup phase in the last reset clock and its
+       access phase in the first clock after the release, and must complete with exactly one
+       wait state. MODE must read its reset value. The link is brought up again and must show
+       the same latency and a clean BER.
    * - random_init
      - Run with ``+verilator+rand+reset+2``. Every register starts from a random value, reset
        falls before the first clock edge so that every asynchronous reset sees an edge, and
@@ -1681,7 +1682,8 @@ it.
 
 Most of the state of kd_ctrl reaches no output while the inputs are idle, and the reads make it
 visible. We checked that the test fails on scratch copies of the netlists in which one register
-has lost its reset (its RESETN or SETN pin tied high):
+has lost its reset (its RESETN or SETN pin tied high). These netlists predate the reset of the
+kd_ctrl APB flops and of the kd_dgd pipeline fields:
 
 .. list-table:: X test with one reset removed
    :header-rows: 1
@@ -1743,17 +1745,24 @@ output of that register's flop in the netlist.
        ``kd_dgd_checker`` bound
      - 4 min 43 s, at most 1.0 GB (yosys 1 min 48 s)
    * - kd_ctrl
-     - 30,129 and the capture RAM
+     - 30,020 and the capture RAM
      - pass, 248 checks
-     - ``kd_ctrl:default`` passes with 38,932 checked transfers. The count follows the random
-       stimulus, which differs from the RTL run of the same seed (39,461). Seeds 2 and 3 pass
-       as well (run by hand).
-     - 3 min 49 s, at most 0.66 GB (yosys 1 min 45 s)
+     - ``kd_ctrl:default`` passes with 38,942 checked transfers, and its transcript matches the
+       RTL run of seed 1 line for line
+     - yosys 4 min 9 s on a loaded machine, the whole target not timed
 
 The cell counts come from the flow's own yosys and abc scripts, so they differ from the
 ``make synth`` counts of the layout plan. Neither unit has a routed netlist. The units other
 than kd_dgd and kd_ctrl have not been tried, and the cell models carry no delays, so these runs
-say nothing about timing.
+say nothing about timing. The kd_dgd row is from before the transcript comparison and before
+its MAC and DFT pipeline fields were reset, and its netlist has not been built since.
+
+Before the comparison was added, the kd_ctrl netlist passed with 38,932 checked transfers
+against 39,461 on the RTL. The testbench caused it, not the netlist. Its symbol process and its
+test sequence drew from one ``$urandom`` stream in the same time step, so the register traffic
+followed the order in which Verilator resumed the two processes, and that order changed with
+the build. With the symbol process on its own generator, the old netlist and the old RTL both
+gave 38,937.
 
 Not yet checked
 ---------------

@@ -80,8 +80,7 @@ module kd_ctrl
   // block ports and does not cut the paths from PSEL, PENABLE and PWRITE at its boundary.
   kd_reg_kind_e                         apb_kind;
   kd_reg_kind_e                         apb_kind_q;
-  logic                                 apb_tap_read;
-  logic                                 apb_tap_read_q;
+  logic                                 apb_decode_valid_q;  // PSEL in the clock before, out of reset
   logic                                 apb_write_due;
   kd_cmd_t                              apb_cmd_due;
   kd_cmd_t                              regs_cmd;
@@ -104,7 +103,6 @@ module kd_ctrl
   logic                                 capture_finished;
 
   kd_ctrl_apb u_apb (
-      .rst_n                       (rst_n),
       .psel                        (psel),
       .penable                     (penable),
       .pwrite                      (pwrite),
@@ -116,8 +114,7 @@ module kd_ctrl
       .pslverr                     (pslverr),
       .apb_kind                    (apb_kind),
       .apb_kind_q                  (apb_kind_q),
-      .apb_tap_read                (apb_tap_read),
-      .apb_tap_read_q              (apb_tap_read_q),
+      .apb_decode_valid_q          (apb_decode_valid_q),
       .apb_write_due               (apb_write_due),
       .apb_cmd_due                 (apb_cmd_due),
       .commit_apb_staging_locked   (staging_locked),
@@ -138,27 +135,22 @@ module kd_ctrl
   );
 
   // APB4 keeps PADDR stable from the setup phase to the end of the access, so the decode is
-  // taken in every clock with PSEL and used in the access phase. It is not reset, so that a
-  // setup phase in the last reset clock is decoded for an access in the first clock after it.
-  always_ff @(posedge clk) begin
-    if (psel) begin
-      apb_kind_q <= apb_kind;
-    end
-  end
-
+  // taken in every clock with PSEL and used in the clock after. A setup phase that fell in reset
+  // left nothing here, and the front end then spends one wait state decoding the access phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_tap_read_q <= 1'b0;
+      apb_kind_q         <= KIND_NONE;
+      apb_decode_valid_q <= 1'b0;
+      apb_regs_write     <= 1'b0;
+      regs_cmd           <= '0;
     end else begin
-      apb_tap_read_q <= apb_tap_read;
+      if (psel) begin
+        apb_kind_q <= apb_kind;
+      end
+      apb_decode_valid_q <= psel;
+      apb_regs_write     <= apb_write_due;
+      regs_cmd           <= apb_cmd_due;
     end
-  end
-
-  // The write strobe and the command word are not reset either, so that a write held in reset
-  // takes effect in the first clock after it. Every unit that they reach is in reset until then.
-  always_ff @(posedge clk) begin
-    apb_regs_write <= apb_write_due;
-    regs_cmd       <= apb_cmd_due;
   end
 
   // REGISTER FILE

@@ -3,8 +3,6 @@ module kd_ctrl_apb
   import kd_pkg::*;
   import kd_regs_pkg::*;
 (
-    input logic rst_n,
-
     // APB4
     input  logic        psel,
     input  logic        penable,
@@ -18,11 +16,10 @@ module kd_ctrl_apb
     output logic [31:0] prdata,
     output logic        pslverr,
 
-    // Decode, tap read and writes of the setup phase, registered by kd_ctrl for the access phase
+    // Decode and writes of the clock before the access clock, registered by kd_ctrl
     output kd_reg_kind_e apb_kind,
     input  kd_reg_kind_e apb_kind_q,
-    output logic         apb_tap_read,
-    input  logic         apb_tap_read_q,
+    input  logic         apb_decode_valid_q,
     output logic         apb_write_due,
     output kd_cmd_t      apb_cmd_due,
 
@@ -50,8 +47,8 @@ module kd_ctrl_apb
     input  logic                                 capture_apb_rdata_valid
 );
 
-  kd_reg_kind_e        kind;  // decoded from PADDR, used in the setup phase
-  kd_reg_kind_e        kind_q;  // the same, registered for the access phase
+  kd_reg_kind_e        kind;  // decoded from PADDR in the current clock
+  kd_reg_kind_e        kind_q;  // the same, from the clock before
   logic         [15:0] word_addr;
   logic                setup;
   logic                access;
@@ -59,6 +56,7 @@ module kd_ctrl_apb
   logic                write_error;
   logic                error;
   logic                ready;
+  logic                complete;
 
   // DECODE
   assign word_addr = {paddr[15:2], 2'b00};
@@ -97,7 +95,7 @@ module kd_ctrl_apb
 
   // PHASES AND ERRORS
   assign setup = psel && !penable;
-  assign access = psel && penable && rst_n;
+  assign access = psel && penable;
 
   assign read_error = (kind_q == KIND_NONE) || (kind_q == KIND_CAPTURE && capture_apb_busy);
 
@@ -110,31 +108,27 @@ module kd_ctrl_apb
 
   assign error = pwrite ? write_error : read_error;
 
-  // Window reads take data that was addressed in the cycle before, which is normally the setup
-  // phase. Straight after reset, or when a capture held the RAM in that cycle, one wait state
-  // is inserted instead.
-  assign apb_tap_read = psel && !pwrite && kind == KIND_TAP;
-
+  // WAIT STATES
+  // An access phase whose setup phase fell in reset finds no decode, read word or tap data of its
+  // own, so it waits one clock while they are taken from the access phase. The capture RAM adds
+  // one more when the capture held its port in the clock before.
   always_comb begin
-    ready = 1'b1;
-    if (!pwrite && !error) begin
-      if (kind_q == KIND_TAP) begin
-        ready = apb_tap_read_q;
-      end else if (kind_q == KIND_CAPTURE) begin
-        ready = capture_apb_rdata_valid;
-      end
+    ready = apb_decode_valid_q;
+    if (!pwrite && !error && kind_q == KIND_CAPTURE) begin
+      ready = apb_decode_valid_q && capture_apb_rdata_valid;
     end
   end
 
-  assign pready  = access && ready;
-  assign pslverr = access && ready && error;
+  assign complete = access && ready;
+  assign pready   = complete;
+  assign pslverr  = complete && error;
 
   // READ RETURN
   // Every source is a flop: the register word from the setup phase, the tap store and the
   // capture RAM from their read ports.
   always_comb begin
     prdata = '0;
-    if (access && ready && !pwrite && !error) begin
+    if (complete && !pwrite && !error) begin
       case (kind_q)
         KIND_TAP: begin
           prdata[11:0]  = adapt_ctrl_tap_rdata.re;
@@ -152,18 +146,18 @@ module kd_ctrl_apb
   assign apb_regs_read_load = psel;
 
   // WRITES AND COMMAND PULSES
-  // A write is decoded in the clock before its access clock, which is the setup phase or a clock
-  // of an access held in reset, and kd_ctrl registers it. The register file and the commands are
-  // then driven from flops in the access clock, because a path from a unit flop through this
+  // A write is decoded in the clock before the clock that completes it, which is the setup phase
+  // or the wait state, and kd_ctrl registers it. The register file and the commands are then
+  // driven from flops in the completing clock, because a path from a unit flop through this
   // decode to another unit would have no timing budget. A write to a staging register while the
   // staging set is locked is refused in kd_ctrl_regs, which sees the lock of the access clock.
-  assign apb_write_due = psel && (!penable || !rst_n) && pwrite && pstrb == 4'hF
+  assign apb_write_due = psel && !(penable && apb_decode_valid_q) && pwrite && pstrb == 4'hF
                       && (kind == KIND_WO || kind == KIND_RW || kind == KIND_RW1C
                           || kind == KIND_STAGED);
   assign apb_cmd_due = (apb_write_due && word_addr == ADDR_CMD) ? pwdata[5:0] : '0;
 
   // TAP WINDOW
-  assign ctrl_adapt_tap_write = access && pwrite && !write_error && kind_q == KIND_TAP;
+  assign ctrl_adapt_tap_write = complete && pwrite && !write_error && kind_q == KIND_TAP;
   assign ctrl_adapt_tap_addr = psel ? paddr[7:2] : '0;
   assign ctrl_adapt_tap_wdata.re = pwdata[11:0];
   assign ctrl_adapt_tap_wdata.im = pwdata[27:16];

@@ -260,10 +260,10 @@ module kd_ctrl_regs
     endcase
   end
 
-  // Not reset, so that a setup phase in the last reset clock still gives the word of an access
-  // in the first clock after it.
-  always_ff @(posedge clk) begin
-    if (apb_regs_read_load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (apb_regs_read_load) begin
       rdata_q <= read_word;
     end
   end

@@ -14,8 +14,8 @@ The unit is split into files by function:
    * - file
      - contents
    * - ``kd_ctrl.sv``
-     - top, interrupt event decode, the registered access type and tap read of the APB setup
-       phase
+     - top, interrupt event decode, the APB flops (access type, decode flag, write strobe and
+       command word)
    * - ``kd_ctrl_apb.sv``
      - address decode, error response, wait states, command pulses, read return, tap window
        (no flops)
@@ -37,25 +37,21 @@ The unit is split into files by function:
 APB port
 --------
 
-Every transfer completes with zero wait states: PREADY is high in the access phase and low
-in every other cycle. While ``rst_n`` is low PREADY stays low, so a master holding an access
-phase across a reset waits for it. PADDR[1:0] and PPROT are ignored. PRDATA is zero except
-in the access phase of a read that completes without an error.
+A transfer normally completes with zero wait states: PREADY is high in the access phase and
+low in every other cycle. While ``rst_n`` is low PREADY stays low, so a master holding an
+access phase across a reset waits for it. PADDR[1:0] and PPROT are ignored. PRDATA is zero
+except in the access phase of a read that completes without an error.
 
 PRDATA comes from flops. In every clock with PSEL high, the address is decoded into an access
-type that is registered for the access phase, and the register word at PADDR is selected and
+type that is registered for the next clock, and the register word at PADDR is selected and
 registered as well. APB4 keeps PADDR and PWRITE stable from the setup phase to the end of the
 transfer, so in the access phase both flops hold the decode and the word of the current
 transfer. Every source of the word is a flop: IRQ_STATUS, the commit, capture and sequencer
 state, the counters and the acquisition times inside kd_ctrl, and the monitors and STATUS
 bits that come from the units' own output flops. A read therefore shows hardware state as it
-was in the setup clock, one clock older than the access. We take no next-state value into
-the read select, because the commit, capture and sequencer next-state logic sits in other
-modules and the chain through two modules and the select would not be timed whole. The two
-flops are not reset, so that a setup phase in the last reset clock still serves an access in
-the first clock after it. A transfer without a setup phase breaks
-APB4 and is not served correctly. So does a setup phase without its access phase, because a
-write is decoded in its setup phase and takes effect in the next clock.
+was one clock before the completing clock. We take no next-state value into the read select,
+because the commit, capture and sequencer next-state logic sits in other modules and the
+chain through two modules and the select would not be timed whole.
 
 PREADY, PSLVERR and the gating of PRDATA depend on PSEL, PENABLE, PWRITE and PSTRB of the
 access clock, and so do the tap window writes. These few gates sit in ``kd_ctrl_apb``, which
@@ -64,23 +60,30 @@ times these paths from the block ports, instead of cutting them at a module boun
 they would get no budget.
 
 The register file write strobe and the command pulses come from flops. A write to a
-writable register with PSTRB = 4'hF is decoded in the clock before its access clock, which
-is the setup phase or a clock of an access phase held in reset, and registered together with
-the command bits of PWDATA. In the access clock both flops drive the register file and the
-command inputs of the commit, capture, counters and sequencer directly, so the effect is in
-the same clock as before. Decoding in the access clock would put the staging lock from
+writable register with PSTRB = 4'hF is decoded in the clock before the clock that completes
+it and registered together with the command bits of PWDATA. In the completing clock both
+flops drive the register file and the command inputs of the commit, capture, counters and
+sequencer directly. Decoding in the completing clock would put the staging lock from
 ``kd_ctrl_commit`` through the decode into the other modules, a path between two module
 boundaries with no budget. The staging lock is therefore applied inside ``kd_ctrl_regs``,
-which refuses a staging write in the clock that the front end answers it with PSLVERR. The two
-flops are not reset, for the same reason as the decode flops, and every module they reach is
-held in reset while they can be set.
+which refuses a staging write in the clock that the front end answers it with PSLVERR.
 
 The tap store and the capture RAM both return data one clock after their address. We drive
-both addresses from PADDR during the setup phase as well as the access phase (APB4 keeps
-PADDR stable across the two), so the data is ready when the access phase arrives and no wait
-state is needed. One wait state is inserted in two rare cases, when the setup phase of a
-window read fell in reset and when the capture wrote its last word in the setup phase and
-held the RAM port. PSLVERR and PREADY still come together in the final access cycle.
+both addresses from PADDR during the setup phase as well as the access phase, so the data is
+ready when the access phase arrives and no wait state is needed.
+
+Every APB flop (the decode, the read word, the write strobe and the command word) has the
+asynchronous reset. A setup phase that falls in reset therefore leaves nothing behind, and a
+flag set in every clock with PSEL out of reset tells the front end whether the flops belong to
+the current transfer. When it is low in an access phase, the front end inserts one wait state.
+In that clock PADDR, PWRITE and PWDATA are decoded again, the read word is selected and the
+tap and capture addresses are driven, and the transfer completes in the next clock with its
+normal response and effect. This serves a setup phase in the last reset clock and an access
+phase held across a reset alike. A setup phase that the master abandons in reset has no
+effect. One wait state is also inserted when the capture wrote its last word in the clock
+before the access phase and held the RAM port. PSLVERR and PREADY always come together in
+the completing clock. A transfer without a setup phase breaks APB4 and is not served
+correctly.
 
 A write that gets PSLVERR has no effect on any register, command, tap or counter. The
 error cases are:
@@ -626,12 +629,26 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
    * - LLR.SCALE
      - 0x0100 (1.0)
 
+Reset
+-----
+
+Every flop of kd_ctrl that holds control state has the asynchronous reset, the APB flops
+included. Two groups have none, and both are data:
+
+* the magnitudes, powers and window sums of the convergence test and its stored spread and
+  limit (``kd_ctrl_converge``). The verdict flop is reset, and it reads them only after a whole
+  window of clean words, which the reset ``clean_q`` pipeline and the window counter track;
+* the contents of the capture RAM and its read data. A read after reset waits for
+  ``read_valid_q``, which is reset.
+
 Synthesis and timing
 --------------------
 
 ``make synth UNITS=kd_ctrl`` (P = 128, slow corner, before placement) gives 52,661 cells and no
 failing register path. The worst register path is +576 ps in ``kd_ctrl_seq``. It ran in 77 s
-at a peak of 0.84 GB.
+at a peak of 0.84 GB. These figures were taken before the APB flops had their reset and the
+wait state after reset was added, and have not been taken again. The change adds no logic
+level to a register path, and PREADY now depends on one flop in place of the reset input.
 
 Every path between two submodule ports that crosses the kd_ctrl glue is a wire with no cell
 (-106 ps at worst, the sequencer state and MODE_16QAM to two modules each). The worst path from
@@ -677,8 +694,18 @@ saturation (through CLIPS at 0xFFFF per clock) and clear-wins, hardware set agai
 software clear, commits at several frame offsets and before lock, a commit held behind a
 commit in flight (configuration A then B, never a mix), a COMMIT in the clock the marker
 leaves, the tap window, captures at both tap points, the one-shot trigger and rearm, reads that
-meet the end of a capture, an access in the first clock after reset and a reset in the middle of
-a transfer.
+meet the end of a capture and a reset in the middle of a transfer. After reset they cover a
+register read, a tap read, a capture read and a REACQUIRE command whose setup phase falls in
+the last reset clock, a staging write held in its access phase across a reset, and a write set
+up in reset and then abandoned. Each of the first five takes one wait state and has its
+effect once, and the last has none. The model expects PREADY low in an access clock that
+follows a clock without PSEL or in reset.
+
+The symbol stand-in draws from a generator of its own, seeded from the test seed. With the
+shared ``$urandom`` stream, the test sequence and the symbol process both drew in the clock
+edge in which they resume, in whichever order the simulator chose. That order changes between
+builds, so the RTL and the netlist ran different register traffic from one seed (39,461 and
+38,932 checked transfers) while both passed.
 
 The model holds its own copy of the sequencer, written from the section above, and compares
 ``ctrl_all_seq``, STATUS and the acquisition times in every clock. The unit reports are driven
@@ -696,7 +723,7 @@ by the sequencer tests:
   reacquisition, and a COMMIT during CD_SCAN;
 * ``scan_start`` in manual mode on a commit that turns the scan on and on REACQUIRE, and
   SEQ_ENABLE turned off in the middle of an acquisition;
-* a reset in CMA with a STATUS read in the first clock after it.
+* a reset in CMA with a STATUS read set up in the last reset clock.
 
 The convergence test is driven with its own symbols (ideal 16QAM, 16QAM with the two
 polarizations mixed at equal power, ideal QPSK and zeros). Ideal symbols of the mode must end
@@ -717,18 +744,17 @@ from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HO
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16
-     - proved, 20 s
+     - proved, 30 s with the reset APB flops
 
 The formal properties in ``dv/formal/kd_ctrl_commit_props.sv`` are the commit-atomicity and
 APB rules of the checker written as one-expression assertions over helper registers. The
 proof starts in reset and assumes only that the marker leaves after it was launched and that
 the master keeps the APB4 phase order, with a setup phase before every access phase and an
-access phase after every setup phase, also when the setup phase falls in the last reset clock
-or the access phase is held across a reset. The design needs the second half, because it
-registers writes and commands in the clock before the access. Without it the proof found a
-setup phase in the last reset clock that was never followed by its access and still wrote the
-staging set. The
-capture RAM and the convergence test are black boxes with free outputs, which keeps the model
+access phase after every setup phase out of reset. A setup phase or a held access phase in
+reset may be abandoned, which the design must survive because it takes nothing in reset. The
+wait state after reset is checked both ways: an access phase that follows a clock with PSEL
+out of reset completes at once (for registers), and one that does not never completes in its
+first clock. The capture RAM and the convergence test are black boxes with free outputs, which keeps the model
 small and covers every value they could return. The property that PRDATA is zero outside a
 completed read fails within two steps when the read gating drops PWRITE, so the proof does
 reach the read path.

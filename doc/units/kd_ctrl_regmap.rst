@@ -3,7 +3,7 @@ Register map
 
 The registers sit on an APB4 port clocked by ``clk`` and reset by ``rst_n``. Addresses are
 byte addresses of 32-bit words, and PADDR[1:0] is ignored. Every transfer completes in its
-first access clock (PREADY high), apart from the two window-read cases given under
+first access clock (PREADY high), apart from the two wait-state cases given under
 "Collisions and ordering". While ``rst_n`` is low PREADY is low. PPROT is ignored.
 
 Access types used below:
@@ -608,7 +608,8 @@ Collisions and ordering
   restarts, and later reads get PSLVERR until it completes.
 * Loss of lock during a capture: ignored. After any completed capture the loss-of-lock trigger
   stays disarmed until CMD.CAPTURE_REARM. A rearm in the clock a capture completes wins.
-* Window read whose setup clock was in reset: one wait state.
+* Any transfer whose setup clock was in reset: one wait state, then the normal response and
+  effect.
 * CMD.REACQUIRE in the clock a sequencer timeout, loss of lock or LOS return fires: one
   ``reacquire`` pulse, REACQS counts one, SCAN_FORCED is cleared (the command wins over the
   set by the timeout) and the sequencer restarts at CD_SCAN, or at TIMING when

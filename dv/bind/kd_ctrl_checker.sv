@@ -87,7 +87,11 @@ module kd_ctrl_checker
   assert property (access && pready && !pwrite |-> !$isunknown(prdata));
 
   apb_register_zero_wait :
-  assert property (access && !window_read |-> pready);
+  assert property (access && $past(psel && rst_n) && !window_read |-> pready);
+
+  // A setup phase in reset is not taken, so its access phase waits one clock.
+  apb_wait_after_reset :
+  assert property (access && !$past(psel && rst_n) |-> !pready);
 
   apb_window_one_wait :
   assert property (access && !pready |=> pready);
@@ -104,7 +108,7 @@ module kd_ctrl_checker
   apb_tap_write_no_error :
   assert property (ctrl_adapt_tap_write |-> pready && !pslverr);
 
-  // Writes and commands are registered from the setup phase, so they must land on a completed
+  // Writes and commands are registered in the clock before, so they must land on a completed
   // write transfer.
   apb_regs_write_on_completed_write :
   assert property (apb_regs_write |-> access && pready && pwrite);

@@ -30,6 +30,7 @@ module kd_ctrl_commit_props
   logic    marker_q;
   logic    wait_q;  // previous clock was an access phase without PREADY
   logic    setup_q;
+  logic    selected_q;
   logic    write_q;
   logic [15:0] addr_q;
   kd_cfg_t cfg_q;
@@ -48,23 +49,27 @@ module kd_ctrl_commit_props
       in_flight_q <= 1'b0;
       locked_q    <= 1'b0;
       marker_q    <= 1'b0;
+      wait_q      <= 1'b0;
+      setup_q     <= 1'b0;
+      selected_q  <= 1'b0;
     end else begin
       checking_q  <= 1'b1;
       in_flight_q <= ctrl_ingest_commit || (in_flight_q && !demap_ctrl_commit_done);
       locked_q    <= staging_locked;
       marker_q    <= ctrl_ingest_commit;
+      wait_q      <= access && !pready;
+      setup_q     <= psel && !penable;
+      selected_q  <= psel;
     end
   end
 
   // Not reset, because a setup phase may fall in the last reset clock and an access phase may
-  // be held across a reset. The master continues either one after the release.
+  // be held across a reset.
   logic        select_q;
   logic [15:0] select_addr_q;
   logic        select_write_q;
 
   always_ff @(posedge clk) begin
-    wait_q         <= access && !pready;
-    setup_q        <= psel && !penable;
     select_q       <= psel;
     select_addr_q  <= paddr;
     select_write_q <= pwrite;
@@ -94,7 +99,8 @@ module kd_ctrl_commit_props
   assume property (@(posedge clk) !first_q || !rst_n);
 
   // The marker leaves the last unit only after it was launched, and the master keeps the
-  // APB4 phase order with a stable address.
+  // APB4 phase order with a stable address. A setup phase or a wait state in reset need not be
+  // followed by its access phase.
   done_after_launch :
   assume property (@(posedge clk) !rst_n || !demap_ctrl_commit_done || in_flight_q);
 
@@ -157,7 +163,11 @@ module kd_ctrl_commit_props
   assert property (@(posedge clk) prdata == '0 || (access && pready && !pwrite && !pslverr));
 
   register_zero_wait :
-  assert property (@(posedge clk) !rst_n || !access || (!pwrite && window) || pready);
+  assert property (@(posedge clk)
+    !rst_n || !access || (!pwrite && window) || !selected_q || pready);
+
+  wait_after_reset :
+  assert property (@(posedge clk) !access || selected_q || !pready);
 
   window_one_wait :
   assert property (@(posedge clk) !rst_n || !checking_q || !wait_q || !access || pready);

@@ -591,15 +591,16 @@ task automatic test_reset_mid_traffic();
   expect_clean_link(SF_WORDS / 2 * P);
 
   // Reset alone in mid-traffic, with a write whose access phase meets the synchronizer. It
-  // must wait and complete in the first clock after the release.
+  // must wait through the reset and one more clock, and complete in the second clock after the
+  // release.
   repeat (37) @(posedge clk);
   rst_n <= 1'b0;
   repeat (9) @(posedge clk);
   rst_n <= 1'b1;
   apb_transfer(1'b1, ADDR_IRQ_MASK, 32'h0000_0005, 4'hF, 3'b000, unused, error);
-  if (error || apb_last_wait_states != 1)
+  if (error || apb_last_wait_states != 2)
     tb_error($sformatf(
-             "write held over the release: PSLVERR %0b, %0d wait states, expected 0 and 1",
+             "write held over the release: PSLVERR %0b, %0d wait states, expected 0 and 2",
              error,
              apb_last_wait_states
              ));
@@ -607,14 +608,15 @@ task automatic test_reset_mid_traffic();
   reg_expect(ADDR_MODE, mode_reset_word(), 32'h0000_0FFF, "MODE after reset");
   reg_write(ADDR_IRQ_MASK, 32'h0);
 
-  // Second reset, access phase in the first clock after the release: zero wait states.
+  // Second reset, setup phase in the last reset clock and access phase in the first clock after
+  // the release: one wait state.
   repeat (53) @(posedge clk);
   rst_n <= 1'b0;
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
   @(posedge clk);
   apb_transfer(1'b0, ADDR_ID, 32'h0, 4'h0, 3'b000, data, error);
-  if (error || data !== ID_VALUE || apb_last_wait_states != 0)
+  if (error || data !== ID_VALUE || apb_last_wait_states != 1)
     tb_error($sformatf(
              "read in the first clock after the release: 0x%08h, PSLVERR %0b, %0d wait states",
              data,

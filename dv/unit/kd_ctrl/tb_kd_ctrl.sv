@@ -381,7 +381,7 @@ module tb_kd_ctrl;
   bit m_cap_source;
   int m_cap_index;
   kd_sym_t [NPOL-1:0][P-1:0] m_cap_buffer[CAP_WORDS];
-  bit m_prev_tap_read;
+  bit m_prev_select;  // PSEL in the clock before, out of reset
   bit m_prev_cap_read;
   bit m_los_prev;
   // Completion pulses, which reach IRQ_STATUS one clock after the event
@@ -424,7 +424,7 @@ module tb_kd_ctrl;
     m_cap_at_cpr       = 1'b0;
     m_cap_source       = 1'b0;
     m_cap_index        = 0;
-    m_prev_tap_read    = 1'b0;
+    m_prev_select      = 1'b0;
     m_prev_cap_read    = 1'b0;
     m_los_prev         = 1'b0;
     m_commit_done_prev = 1'b0;
@@ -710,7 +710,7 @@ module tb_kd_ctrl;
       kind         = kind_of(paddr);
       access       = psel && penable;
       expect_ready = 1'b1;
-      if (access && !pwrite && kind == K_TAP && !m_prev_tap_read) expect_ready = 1'b0;
+      if (access && !m_prev_select) expect_ready = 1'b0;
       if (access && !pwrite && kind == K_CAPTURE && !m_cap_busy && !m_prev_cap_read) begin
         expect_ready = 1'b0;
       end
@@ -877,7 +877,7 @@ module tb_kd_ctrl;
       m_los_prev             = ingest_ctrl_los;
       m_commit_done_prev     = commit_done;
       m_cap_finished_prev    = capture_last && !capture_start;
-      m_prev_tap_read        = psel && !pwrite && kind == K_TAP;
+      m_prev_select          = psel;
     end
     m_units_prev = unit_view();
   end
@@ -911,20 +911,8 @@ module tb_kd_ctrl;
   logic apb_error;
   int apb_waits;
 
-  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
-                            input logic [3:0] strobe);
-    @(posedge clk);
-    #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = address;
-    pwdata  = data;
-    pstrb   = strobe;
-    pprot   = 3'($urandom);
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+  // Waits for PREADY in the access phase, keeps the results and returns the bus to idle
+  task automatic finish_access(input logic [15:0] address);
     apb_waits = 0;
     forever begin
       @(negedge clk);
@@ -941,6 +929,28 @@ module tb_kd_ctrl;
     paddr   = 16'($urandom);
     pwdata  = $urandom;
     pwrite  = 1'($urandom);
+  endtask
+
+  task automatic drive_setup(input bit write, input logic [15:0] address, input logic [31:0] data,
+                             input logic [3:0] strobe);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = strobe;
+    pprot   = 3'($urandom);
+  endtask
+
+  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe);
+    @(posedge clk);
+    #1;
+    drive_setup(write, address, data, strobe);
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    finish_access(address);
   endtask
 
   task automatic write_reg(input logic [15:0] address, input logic [31:0] data,
@@ -974,26 +984,25 @@ module tb_kd_ctrl;
     end
   endtask
 
-  // Called in a reset clock: the setup phase falls in it and the access phase in the first clock
-  // after reset.
-  task automatic read_as_reset_ends(input logic [15:0] address, output logic [31:0] data,
-                                    output logic ready);
+  // Called in a reset clock: the setup phase falls in it and the access phase starts in the
+  // first clock after reset. Leaves the data, PSLVERR and wait states in the apb_* results.
+  task automatic access_as_reset_ends(input bit write, input logic [15:0] address,
+                                      input logic [31:0] data = '0);
     #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = address;
+    drive_setup(write, address, data, 4'hF);
     @(posedge clk);
     #1;
     rst_n   = 1'b1;
     penable = 1'b1;
-    @(negedge clk);
-    ready = pready;
-    data  = prdata;
+    finish_access(address);
+  endtask
+
+  // Asserts reset just after an edge and returns two edges later, with reset still low
+  task automatic enter_reset();
     @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic idle(input int clocks);
@@ -1423,20 +1432,12 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_reset_cases();
-    logic [31:0] data;
-    logic ready;
-    int waits;
     $display("test: reset in a transfer and first access after reset");
 
     // Reset arrives in the access phase of a staging write
     @(posedge clk);
     #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = A_CD;
-    pwdata  = 32'h0000_1234;
-    pstrb   = 4'hF;
+    drive_setup(1'b1, A_CD, 32'h0000_1234, 4'hF);
     @(posedge clk);
     #1;
     penable = 1'b1;
@@ -1450,63 +1451,54 @@ module tb_kd_ctrl;
     penable = 1'b0;
     repeat (3) @(posedge clk);
 
-    // Setup in the last reset clock, access in the first clock after it
-    read_as_reset_ends(A_CD, data, ready);
-    if (ready !== 1'b1 || data !== 32'h0) fail("first register read after reset");
+    // Setup in the last reset clock, access from the first clock after it
+    access_as_reset_ends(1'b0, A_CD);
+    if (apb_waits != 1 || apb_error !== 1'b0 || apb_rdata !== 32'h0) begin
+      fail($sformatf("first register read after reset: %0d waits, 0x%08h", apb_waits, apb_rdata));
+    end
+
+    // A staging write held in its access phase across a reset completes after the release,
+    // once, with its effect
+    @(posedge clk);
+    #1;
+    drive_setup(1'b1, A_CD, 32'h0000_0456, 4'hF);
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    access_as_reset_ends(1'b1, A_CD, 32'h0000_0456);
+    if (apb_waits != 1 || apb_error !== 1'b0) fail("write held across reset");
+    expect_reg(A_CD, 32'h0000_0456);
+
+    // A command whose setup phase falls in reset acts once, in its completing clock
+    enter_reset();
+    access_as_reset_ends(1'b1, A_CMD, 32'h0000_0002);
+    if (apb_waits != 1 || apb_error !== 1'b0) fail("command after reset");
+    idle(2);
+    expect_reg(A_REACQS, 32'h1);
+
+    // A setup phase in reset that the master abandons leaves nothing behind
+    enter_reset();
+    #1;
+    drive_setup(1'b1, A_IRQ_MASK, 32'h0000_00FF, 4'hF);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    psel  = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(A_IRQ_MASK, '0);
 
     // Tap read with its setup in reset takes one wait state
-    @(posedge clk);
-    #2;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = A_TAP + 16'd8;
-    @(posedge clk);
-    #1;
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    waits   = 0;
-    forever begin
-      @(negedge clk);
-      if (pready) break;
-      waits++;
-      if (waits > 4) $fatal(1, "tap read after reset never completed");
-    end
-    if (waits != 1) fail($sformatf("tap read after reset took %0d wait states", waits));
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    enter_reset();
+    access_as_reset_ends(1'b0, A_TAP + 16'd8);
+    if (apb_waits != 1) fail($sformatf("tap read after reset took %0d wait states", apb_waits));
 
     // The same for the capture window, whose contents survive the reset
-    @(posedge clk);
-    #2;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = A_CAPTURE + 16'h0F0C;
-    @(posedge clk);
-    #1;
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    waits   = 0;
-    forever begin
-      @(negedge clk);
-      if (pready) break;
-      waits++;
-      if (waits > 4) $fatal(1, "capture read after reset never completed");
-    end
-    if (waits != 1) fail($sformatf("capture read after reset took %0d wait states", waits));
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    enter_reset();
+    access_as_reset_ends(1'b0, A_CAPTURE + 16'h0F0C);
+    if (apb_waits != 1) fail($sformatf("capture read after reset took %0d wait states", apb_waits));
 
     // Writes in the first clock after reset
     apply_reset();
@@ -1891,21 +1883,16 @@ module tb_kd_ctrl;
   endtask
 
   task automatic test_seq_reset();
-    logic [31:0] data;
-    logic ready;
     $display("test: reset in mid-acquisition");
     set_reports(1'b1, 1'b0, 1'b0);
     commit_mode(MODE_SEQ);
     wait_state(SEQ_CMA, 8);
     idle(100);
 
-    // Setup in the last reset clock, STATUS read in the first clock after it
-    @(posedge clk);
-    #2;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    read_as_reset_ends(A_STATUS, data, ready);
-    if (ready !== 1'b1 || data[14:9] !== '0) fail("first STATUS read after reset");
+    // Setup in the last reset clock, STATUS read from the first clock after it
+    enter_reset();
+    access_as_reset_ends(1'b0, A_STATUS);
+    if (apb_waits != 1 || apb_rdata[14:9] !== '0) fail("first STATUS read after reset");
     expect_reg(A_ACQ_TOTAL, '0);
     expect_reg(A_ACQ_CD_SCAN + 16'h8, '0);
     expect_state(SEQ_IDLE);
