@@ -109,9 +109,19 @@ module kd_demap
   logic       [NPOL-1:0][      P-1:0][NDIM-1:0] demap_outer_s2;
   logic       [NPOL-1:0][SCALE_W-1:0]           demap_scale_s2;
   logic                                         demap_mode_16qam_s2;
+  logic                                         demap_mode_16qam_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_mode_16qam_s2 <= 1'b0;
+      demap_mode_16qam_s3 <= 1'b0;
+    end else begin
+      demap_mode_16qam_s2 <= cfg_mode_16qam;
+      demap_mode_16qam_s3 <= demap_mode_16qam_s2;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    demap_mode_16qam_s2 <= cfg_mode_16qam;
     for (int pol = 0; pol < NPOL; pol++) begin
       demap_scale_s2[pol] <= cfg_scale_auto ? demap_frame_scale_s1[pol] : cfg_scale;
       for (int lane = 0; lane < P; lane++) begin
@@ -131,10 +141,8 @@ module kd_demap
   // rounding constant, and the inner one also the +1 that turns ~a into -a.
   logic [NPOL-1:0][SUM_W-1:0] demap_outer_offset_s3;
   logic [NPOL-1:0][SUM_W-1:0] demap_inner_offset_s3;
-  logic                       demap_mode_16qam_s3;
 
   always_ff @(posedge clk) begin
-    demap_mode_16qam_s3 <= demap_mode_16qam_s2;
     for (int pol = 0; pol < NPOL; pol++) begin
       automatic
       logic [EDGE_PRODUCT_W-1:0]

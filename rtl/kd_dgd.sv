@@ -428,12 +428,24 @@ module kd_dgd
     end
     y_re_m1 <= port_operand[1].re;
     y_im_m1 <= port_operand[1].im;
-    op_m1   <= step.op;
-    dest_m1 <= step.dest;
-    op_m2   <= op_m1;
-    dest_m2 <= dest_m1;
-    op_m3   <= op_m2;
-    dest_m3 <= dest_m2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_m1   <= OP_LOAD;
+      dest_m1 <= DEST_NONE;
+      op_m2   <= OP_LOAD;
+      dest_m2 <= DEST_NONE;
+      op_m3   <= OP_LOAD;
+      dest_m3 <= DEST_NONE;
+    end else begin
+      op_m1   <= step.op;
+      dest_m1 <= step.dest;
+      op_m2   <= op_m1;
+      dest_m2 <= dest_m1;
+      op_m3   <= op_m2;
+      dest_m3 <= dest_m2;
+    end
   end
 
   // four products, alone in their stage

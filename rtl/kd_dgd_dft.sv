@@ -153,10 +153,28 @@ module kd_dgd_dft
       valid_d1 <= 1'b0;
       valid_d2 <= 1'b0;
       valid_d3 <= 1'b0;
+      first_d1 <= 1'b0;
+      entry_d1 <= '0;
+      pass_d1  <= '0;
+      first_d2 <= 1'b0;
+      entry_d2 <= '0;
+      pass_d2  <= '0;
+      first_d3 <= 1'b0;
+      entry_d3 <= '0;
+      pass_d3  <= '0;
     end else begin
       valid_d1 <= dgd_dft_issue;
       valid_d2 <= valid_d1;
       valid_d3 <= valid_d2;
+      first_d1 <= dft_tap_q == '0;
+      entry_d1 <= dft_entry_q;
+      pass_d1  <= dft_pass_q;
+      first_d2 <= first_d1;
+      entry_d2 <= entry_d1;
+      pass_d2  <= pass_d1;
+      first_d3 <= first_d2;
+      entry_d3 <= entry_d2;
+      pass_d3  <= pass_d2;
     end
   end
 
@@ -169,15 +187,6 @@ module kd_dgd_dft
     tap_d1   <= snapshot_q[dft_entry_q][dft_tap_q];
     cos_d1   <= twiddle_cos(dft_phase_q);
     sin_d1   <= twiddle_cos(phase_add(dft_phase_q, TWIDDLE_INDEX_W'(CIRCLE * 3 / 4)));
-    first_d1 <= dft_tap_q == '0;
-    entry_d1 <= dft_entry_q;
-    pass_d1  <= dft_pass_q;
-    first_d2 <= first_d1;
-    entry_d2 <= entry_d1;
-    pass_d2  <= pass_d1;
-    first_d3 <= first_d2;
-    entry_d3 <= entry_d2;
-    pass_d3  <= pass_d2;
   end
 
   // four products, alone in their stage

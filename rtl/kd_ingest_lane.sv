@@ -122,12 +122,22 @@ module kd_ingest_lane
   logic ingest_agc_enable_s5;
   logic ingest_agc_enable_s6;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_dc_enable_s4  <= INGEST_CFG_RESET.dc_enable;
+      ingest_dc_enable_s5  <= INGEST_CFG_RESET.dc_enable;
+      ingest_agc_enable_s5 <= INGEST_CFG_RESET.agc_enable;
+      ingest_agc_enable_s6 <= INGEST_CFG_RESET.agc_enable;
+    end else begin
+      ingest_dc_enable_s4  <= cfg_dc_enable;
+      ingest_dc_enable_s5  <= ingest_dc_enable_s4;
+      ingest_agc_enable_s5 <= cfg_agc_enable;
+      ingest_agc_enable_s6 <= ingest_agc_enable_s5;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    ingest_dc_enable_s4  <= cfg_dc_enable;
-    ingest_dc_enable_s5  <= ingest_dc_enable_s4;
-    ingest_agc_enable_s5 <= cfg_agc_enable;
-    ingest_agc_enable_s6 <= ingest_agc_enable_s5;
-    ingest_sat_s7        <= |ingest_sample_sat_s6;
+    ingest_sat_s7 <= |ingest_sample_sat_s6;
   end
 
   // DC ESTIMATE

@@ -558,6 +558,11 @@ saturated sample or the bins leaving in that cycle had a saturated bin, counting
 whose clean bit is set. Unclean words can carry unknown history after reset, and gating them
 keeps the event known. For in-range inputs (RMS 64 LSB) neither output saturates.
 
+The saturation flags are therefore data and have no reset. So are bank 1, which is read only
+after a fill has written it because the bank select resets to bank 0, and the generator's CD
+copy, bias and phase registers, which are loaded in the clock after a start and only then
+advanced while the reset fill flag is set.
+
 Checker
 -------
 

@@ -35,7 +35,8 @@ Configuration
 The unit keeps an active copy of MODE.MODE_16QAM, MODE.LLR_SCALE_AUTO and LLR.SCALE. It loads
 the copy from the pending set in the cycle when ``cpr_demap_sb.commit`` is high at its input, and
 the copy is first used in stage 2. The marker word is therefore the first word demapped under the
-new values. The reset values are QPSK, register scale, and LLR.SCALE = 0x0100.
+new values. The reset values are QPSK, register scale, and LLR.SCALE = 0x0100. The stage 2 and
+3 copies of MODE_16QAM are reset to QPSK as well.
 
 Swap and conjugation
 --------------------

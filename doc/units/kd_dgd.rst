@@ -302,8 +302,11 @@ Reset
 -----
 
 The sequencer, the pending start, the pipeline valid bits and ``dgd_ctrl_value`` are reset, and
-the register reads 0 until the first run ends. The snapshot of the taps and the aligner settings
-and the arithmetic registers are not reset, and a reset during a run drops the run.
+the register reads 0 until the first run ends. The operation and destination of every step in
+the MAC pipeline, and the first-tap flag, entry and pass that travel down the DFT pipeline, are
+reset with the valid bits beside them. The snapshot of the taps and the aligner settings and the
+arithmetic registers are not reset, because they are data that a run loads before it reads
+them, and a reset during a run drops the run.
 
 Verification
 ------------

@@ -264,6 +264,10 @@ logic sits between a configuration input and a register or a slice port:
 None of these changes the cycle in which a committed field applies, so the bit-exact model is
 unchanged.
 
+Every stage copy of an enable is reset to the register reset value, like the active copy. The
+per-word saturation flags and clip counts have no reset. They travel with their word like its
+samples, and the unit's outputs count them only on a valid word.
+
 Loss of signal
 --------------
 
