@@ -53,6 +53,10 @@ Sideband
 
 Every data register has a sideband register beside it (``kd_sb_t``). Sideband registers are
 reset and data registers are not, so nothing unknown reaches a loop or the output after reset.
+Per-word flags that travel with the data (saturation, clip counts) count as data and are read
+only with the reset valid or clean bit of their word. The RAM wrappers have no reset, because
+their contents, read data and the row select of a tiled read are data of the words or symbols
+stored in them. TDATA of the output register is data beside the reset TVALID and TUSER.
 
 .. list-table::
    :header-rows: 1

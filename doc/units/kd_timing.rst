@@ -139,7 +139,9 @@ The window sum, the normalizations, the determinant, the CORDIC and the metric w
 correlations at every P and stay in ``kd_timing_ted``.
 
 Each slice registers its own saturation flag. The OR of the 4P flags of each kind is the only
-logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``. ``kd_timing_loop`` registers
+logic ahead of the ``timing_ctrl_sat`` register in ``kd_timing``. The slice flags have no reset,
+like the samples they belong to, and count only with the reset valid bit of their word. The
+zero flag and exponent of the detector's normalization are data of the same kind. ``kd_timing_loop`` registers
 its own event as well, because the integrator clamp only counts when the write is not dropped,
 and without the register the restart, freeze, stop and shift inputs would reach its port through
 logic. For the same reason the loop takes the reacquire pulse and the delayed new-set flag and
