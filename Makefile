@@ -96,11 +96,12 @@ all: lint elab test
 # The testbench lint elaborates each testbench top in a run of its own, with the waivers and their
 # reasons in dv/tb_lint.vlt. When one run elaborates several tops, Verilator can give a module that
 # one top uses with its default parameters and another with its own the default parameters below
-# it in both, so the tops are not elaborated together.
+# it in both, so the tops are not elaborated together. The netlist X testbenches carry the 1 ps
+# timescale that Icarus needs, so every top is linted with that default, as the top-level build is.
 TB_LINT_SRC = dv/tb_lint.vlt $(BIND_SRC) $(TB_SRC) $(sort $(wildcard dv/unit/*/tb_*.sv)) \
-	$(sort $(wildcard dv/bitexact/tb_bx_*.sv dv/formal/*.sv))
+	$(sort $(wildcard dv/bitexact/tb_bx_*.sv dv/formal/*.sv dv/netlist/tb_x_*.sv))
 TB_LINT_TOPS = tb_top $(basename $(notdir $(sort $(wildcard dv/unit/*/tb_*.sv) \
-	$(wildcard dv/bitexact/tb_bx_*.sv dv/formal/tb_*.sv))))
+	$(wildcard dv/bitexact/tb_bx_*.sv dv/formal/tb_*.sv dv/netlist/tb_x_*.sv))))
 
 lint:
 	@mkdir -p $(BUILD)/lint
@@ -108,8 +109,8 @@ lint:
 	$(BACKGROUND) $(VERILATOR) --lint-only -Wall -f rtl/kd_p16.f --top-module kd_top
 	@fail=0; for top in $(TB_LINT_TOPS); do \
 	  echo "testbench lint $$top"; \
-	  $(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing -Idv/tb -Idv/model -Idv/bitexact \
-	    -f rtl/kd_p16.f $(TB_LINT_SRC) --top-module $$top || fail=1; \
+	  $(BACKGROUND) $(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps -Idv/tb -Idv/model \
+	    -Idv/bitexact -Idv/netlist -f rtl/kd_p16.f $(TB_LINT_SRC) --top-module $$top || fail=1; \
 	done; exit $$fail
 	$(BIG) slang -q -f rtl/kd_p128.f --top kd_top
 	slang -q -f rtl/kd_p16.f --top kd_top

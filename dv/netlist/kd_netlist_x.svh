@@ -7,12 +7,18 @@
   localparam int RESET_CLOCKS = 2;
   localparam int IDLE_CLOCKS = 64;
 
-  logic clk = 1'b0;
+  logic clk;
+  // The netlist resets asynchronously, and the checks below sample the same reset on the clock.
+  // verilator lint_off SYNCASYNCNET
   logic rst_n = 1'b0;
+  // verilator lint_on SYNCASYNCNET
   int   errors = 0;
   int   checks = 0;
 
-  always #(HALF_PERIOD_PS) clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD_PS) clk = ~clk;
+  end
 
   // Outputs are checked in the middle of every clock after the release.
   always @(negedge clk) begin

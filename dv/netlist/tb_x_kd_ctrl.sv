@@ -56,6 +56,10 @@ module tb_x_kd_ctrl;
   wire                            ctrl_ingest_commit;
   wire                            ctrl_adapt_tap_write;
   wire                            ctrl_adapt_tap_load;
+  // verilator lint_off UNUSEDSIGNAL
+  wire     [ 5:0]                 ctrl_adapt_tap_addr;  // follow PADDR and PWDATA, not checked
+  wire     [$bits(kd_tap_t)-1:0]  ctrl_adapt_tap_wdata;
+  // verilator lint_on UNUSEDSIGNAL
 
   // READS
   // Every register address of the map and the first tap. The capture window is left out,
@@ -115,10 +119,6 @@ module tb_x_kd_ctrl;
     check_one(phase, "ctrl_adapt_tap_load", 256'(ctrl_adapt_tap_load));
   endtask
 
-  kd_ctrl dut (
-      .ctrl_adapt_tap_addr (),
-      .ctrl_adapt_tap_wdata(),
-      .*
-  );
+  kd_ctrl dut (.*);
 
 endmodule
