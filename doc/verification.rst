@@ -1749,7 +1749,8 @@ output of that register's flop in the netlist.
      - pass, 248 checks
      - ``kd_ctrl:default`` passes with 38,942 checked transfers, and its transcript matches the
        RTL run of seed 1 line for line
-     - yosys 4 min 9 s on a loaded machine, the whole target not timed
+     - 2 min 11 s with the yosys step already done, at most 0.66 GB (yosys 4 min 9 s on a
+       loaded machine)
 
 The cell counts come from the flow's own yosys and abc scripts, so they differ from the
 ``make synth`` counts of the layout plan. Neither unit has a routed netlist. The units other

@@ -124,7 +124,7 @@ module kd_ctrl_apb
   assign pslverr  = complete && error;
 
   // READ RETURN
-  // Every source is a flop: the register word from the setup phase, the tap store and the
+  // Every source is a flop: the register word from the clock before, the tap store and the
   // capture RAM from their read ports.
   always_comb begin
     prdata = '0;
