@@ -293,6 +293,7 @@ module kd_cpr
 
     kd_cpr_coarse u_coarse (
         .clk                 (clk),
+        .rst_n               (rst_n),
         .coarse_symbol_s0    (foe_cpr_data[pol]),
         .coarse_mode_16qam_s1(cfg_stage[1].mode_16qam),
         .coarse_angle_s7     (coarse_angle_s7)
@@ -300,6 +301,7 @@ module kd_cpr
 
     kd_cpr_fine u_fine (
         .clk                 (clk),
+        .rst_n               (rst_n),
         .fine_symbol_s6      (symbol_s6[pol]),
         .fine_history_s6     (history_s6[pol]),
         .fine_coarse_angle_s7(coarse_angle_s7),

@@ -4,6 +4,7 @@ module kd_cpr_coarse
   import kd_cpr_pkg::*;
 (
     input  logic                              clk,
+    input  logic                              rst_n,
     input  kd_sym_t [     P-1:0]              coarse_symbol_s0,
     input  logic                              coarse_mode_16qam_s1,
     output logic    [NBLOCK-1:0][ANGLE_W-1:0] coarse_angle_s7
@@ -15,6 +16,7 @@ module kd_cpr_coarse
   for (genvar lane = 0; lane < P; lane++) begin : g_lane
     kd_cpr_search_symbol u_lane (
         .clk                 (clk),
+        .rst_n               (rst_n),
         .search_symbol_s0    (widen(coarse_symbol_s0[lane])),
         .search_mode_16qam_s1(coarse_mode_16qam_s1),
         .search_dist_s3      (dist_s3[lane])

@@ -4,6 +4,7 @@ module kd_cpr_fine
   import kd_cpr_pkg::*;
 (
     input  logic                                   clk,
+    input  logic                                   rst_n,
     input  kd_sym_t     [      P-1:0]              fine_symbol_s6,
     input  kd_sym_t     [HISTORY-1:0]              fine_history_s6,
     input  logic        [ NBLOCK-1:0][ANGLE_W-1:0] fine_coarse_angle_s7,
@@ -46,6 +47,7 @@ module kd_cpr_fine
         .NWINDOW(NWINDOW)
     ) u_select (
         .clk                   (clk),
+        .rst_n                 (rst_n),
         .select_symbol_s6      (extended_s6[index]),
         .select_coarse_angle_s7(angle),
         .select_mode_16qam_s8  (fine_mode_16qam_s8),

@@ -6,6 +6,7 @@ module kd_cpr_fine_select
     parameter int NWINDOW = 3  // windows that hold the symbol
 ) (
     input  logic                                    clk,
+    input  logic                                    rst_n,
     input  kd_sym_t                                 select_symbol_s6,
     input  logic         [NWINDOW-1:0][ANGLE_W-1:0] select_coarse_angle_s7,
     input  logic                                    select_mode_16qam_s8,
@@ -48,8 +49,15 @@ module kd_cpr_fine_select
   kd_cpr_rot_t [NWINDOW-1:0][NANGLE-1:0] fine_s9;
   logic mode_16qam_s9;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_16qam_s9 <= 1'b0;
+    end else begin
+      mode_16qam_s9 <= select_mode_16qam_s8;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    mode_16qam_s9 <= select_mode_16qam_s8;
     for (int window = 0; window < NWINDOW; window++) begin
       for (int angle = 0; angle < NANGLE; angle++) begin
         fine_s9[window][angle] <= rotate_fine(selected_s8[window], angle);

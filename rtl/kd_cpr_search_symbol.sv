@@ -4,6 +4,7 @@ module kd_cpr_search_symbol
   import kd_cpr_pkg::*;
 (
     input  logic                      clk,
+    input  logic                      rst_n,
     input  kd_cpr_rot_t               search_symbol_s0,
     input  logic                      search_mode_16qam_s1,
     output kd_cpr_dist_t [NANGLE-1:0] search_dist_s3
@@ -23,8 +24,15 @@ module kd_cpr_search_symbol
   kd_cpr_rot_t [NANGLE-1:0] rotated_s2;
   logic mode_16qam_s2;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_16qam_s2 <= 1'b0;
+    end else begin
+      mode_16qam_s2 <= search_mode_16qam_s1;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    mode_16qam_s2 <= search_mode_16qam_s1;
     for (int angle = 0; angle < NANGLE; angle++) begin
       rotated_s2[angle] <= rotate_coarse(symbol_s1, angle);
     end

@@ -184,9 +184,9 @@ module kd_dgd_dft
   logic signed [TWIDDLE_W-1:0] sin_d1;
 
   always_ff @(posedge clk) begin
-    tap_d1   <= snapshot_q[dft_entry_q][dft_tap_q];
-    cos_d1   <= twiddle_cos(dft_phase_q);
-    sin_d1   <= twiddle_cos(phase_add(dft_phase_q, TWIDDLE_INDEX_W'(CIRCLE * 3 / 4)));
+    tap_d1 <= snapshot_q[dft_entry_q][dft_tap_q];
+    cos_d1 <= twiddle_cos(dft_phase_q);
+    sin_d1 <= twiddle_cos(phase_add(dft_phase_q, TWIDDLE_INDEX_W'(CIRCLE * 3 / 4)));
   end
 
   // four products, alone in their stage

@@ -369,12 +369,10 @@ Configuration, sideband and clean
 The active MODE_16QAM and CPR_ENABLE (reset 0 and 1) are loaded from ``ctrl_all_cfg`` when the
 input sideband carries the commit marker, and the marked word is the first one processed with the
 new values. Each word carries its own copy through the pipeline. The copies in the sideband
-stages are reset. The coarse search and fine select slices each register one more copy of
-MODE_16QAM beside their rotations, because it fans out to every distance there. These two have
-no reset and no reset port, since they hold the word's own mode like its samples. They differ
-from the reset stage copy only in the first clock after reset, when no valid word is in the
-stage. Saturation flags, pilot positions and pilot offsets are data of the same kind and are
-read only with the reset valid and present bits beside them.
+stages are reset, and so are the extra copies of MODE_16QAM that the coarse search and fine
+select slices register beside their rotations, where it fans out to every distance.
+Saturation flags, pilot positions and pilot offsets have no reset. They are data of their word
+and are read only with the reset valid and present bits beside them.
 
 The sideband is delayed by exactly 26 clocks. The output ``clean`` is the AND of the clean bits
 of the previous, the own and the next word, because the first window of a word reaches 8 (24 at
