@@ -55,6 +55,7 @@ int kd_model_configure(kd_model_t *m, const char *key, double value) {
   else if (!strcmp(key, "tap_design")) m->tap_design = (int)value;
   else if (!strcmp(key, "blank")) m->blank = value != 0.0;
   else if (!strcmp(key, "sop_jump_deg")) m->sop_jump_deg = value;
+  else if (!strcmp(key, "sop_axis")) m->sop_axis = (int)value;
   else {
     for (lane = 0; lane < 4; lane++) {
       if (!strcmp(key, dc_keys[lane])) {

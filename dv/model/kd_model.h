@@ -36,6 +36,8 @@ extern "C" {
  *   tap_design      0 matched filter, 1 MMSE equalizer of 15 taps
  *   blank           1 makes every following ADC word all zero (loss of signal)
  *   sop_jump_deg    extra SOP rotation about the S2 axis (180 swaps X and Y)
+ *   sop_axis        axis of the SOP rotation: 0 (1,1,1)/sqrt(3) of the channel frame, 1 to 3
+ *                   S1 to S3 of the transmitted polarizations (2 and 3 mix X and Y fully)
  * esn0_db, fo_hz, fo_rate_hz_s, linewidth_hz, phase_rad, adc_rms, blank, sop_rate_rad_s and
  * sop_jump_deg may also change while the model runs, and burst_rad only acts then. The carrier
  * phase stays continuous when the offset or the sweep changes, and a new SOP rate continues

@@ -115,20 +115,69 @@ void kd_carrier_burst(kd_model_t *m) {
 }
 
 /* SOP ROTATION
- * Rotation by theta about the Stokes axis (1,1,1)/sqrt(3), U = cos(theta/2) I - j sin(theta/2) n.sigma
- * with sigma1 = diag(1,-1), sigma2 = [0 1; 1 0], sigma3 = [0 -j; j 0]. */
-static void sop_matrix(double theta, kd_cplx u[2][2]) {
+ * Rotation by theta about a Stokes axis n, U = cos(theta/2) I - j sin(theta/2) n.sigma
+ * with sigma1 = diag(1,-1), sigma2 = [0 1; 1 0], sigma3 = [0 -j; j 0]. With sop_axis 0 the axis
+ * is (1,1,1)/sqrt(3) of the channel frame. With sop_axis k of 1 to 3 it is Sk of the frame of
+ * the transmitted polarizations, U = R0 V R0^H with V the rotation about Sk and R0 the initial
+ * SOP, so the equalizer, which inverts R0, sees V itself. S2 or S3 mixes X and Y over the whole
+ * rotation and S1 only turns their phases. */
+static void sop_matrix(const kd_model_t *m, double theta, kd_cplx u[2][2]) {
   const double axis = 0.57735026918962576;
   double c = cos(0.5 * theta);
   double s = sin(0.5 * theta);
-  u[0][0].re = c;
-  u[0][0].im = -s * axis;
-  u[0][1].re = -s * axis;
-  u[0][1].im = -s * axis;
-  u[1][0].re = s * axis;
-  u[1][0].im = -s * axis;
-  u[1][1].re = c;
-  u[1][1].im = s * axis;
+  kd_cplx v[2][2];
+  kd_cplx rv[2][2];
+  int row;
+  int col;
+
+  if (m->sop_axis == 0) {
+    u[0][0].re = c;
+    u[0][0].im = -s * axis;
+    u[0][1].re = -s * axis;
+    u[0][1].im = -s * axis;
+    u[1][0].re = s * axis;
+    u[1][0].im = -s * axis;
+    u[1][1].re = c;
+    u[1][1].im = s * axis;
+    return;
+  }
+
+  memset(v, 0, sizeof(v));
+  v[0][0].re = c;
+  v[1][1].re = c;
+  if (m->sop_axis == 1) {
+    v[0][0].im = -s;
+    v[1][1].im = s;
+  } else if (m->sop_axis == 2) {
+    v[0][1].im = -s;
+    v[1][0].im = -s;
+  } else {
+    v[0][1].re = -s;
+    v[1][0].re = s;
+  }
+
+  for (row = 0; row < 2; row++)
+    for (col = 0; col < 2; col++) {
+      kd_cplx t0 = cmul(m->sop_init[row][0], v[0][col]);
+      kd_cplx t1 = cmul(m->sop_init[row][1], v[1][col]);
+      rv[row][col].re = t0.re + t1.re;
+      rv[row][col].im = t0.im + t1.im;
+    }
+
+  /* times R0^H */
+  for (row = 0; row < 2; row++)
+    for (col = 0; col < 2; col++) {
+      kd_cplx h0 = m->sop_init[col][0];
+      kd_cplx h1 = m->sop_init[col][1];
+      kd_cplx t0;
+      kd_cplx t1;
+      h0.im = -h0.im;
+      h1.im = -h1.im;
+      t0 = cmul(rv[row][0], h0);
+      t1 = cmul(rv[row][1], h1);
+      u[row][col].re = t0.re + t1.re;
+      u[row][col].im = t0.im + t1.im;
+    }
 }
 
 static void rotate(const kd_cplx u[2][2], kd_cplx v[2]) {
@@ -173,7 +222,7 @@ static void apply_time_varying(kd_model_t *m, long long n, kd_cplx in[2]) {
   out[1] = in[1];
   if (m->sop_rate_t != 0.0 || m->sop_angle_base != 0.0) {
     kd_cplx u[2][2];
-    sop_matrix(sop_angle(m, n), u);
+    sop_matrix(m, sop_angle(m, n), u);
     rotate(u, out);
   }
   if (m->sop_jump_on) rotate(m->sop_jump, out);
@@ -190,6 +239,11 @@ void kd_channel_init(kd_model_t *m) {
   double rho = pow(10.0, -m->pdl_db / 10.0);
   double kd_s2 = KD_PI * KD_LAMBDA * KD_LAMBDA / KD_LIGHT * m->cd_ps_nm * 1e-3;
   int k;
+
+  if (m->sop_axis < 0 || m->sop_axis > 3) {
+    fprintf(stderr, "kd_channel_init: sop_axis %d is not 0 to 3\n", m->sop_axis);
+    abort();
+  }
 
   /* initial SOP maps X to the Stokes point (theta, phi) */
   m->sop_init[0][0].re = cos(0.5 * theta);

@@ -62,6 +62,7 @@ typedef struct {
   int tap_design;           /* 0 matched filter, 1 MMSE */
   int blank;
   double sop_jump_deg;
+  int sop_axis;             /* 0 (1,1,1) of the channel, 1 to 3 Sk of the outputs */
 
   /* derived, in symbol periods T */
   double symbol_rate;
