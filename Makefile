@@ -55,9 +55,10 @@ TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy
+TOP_TESTS_P128 += tracking:worst tracking:worst:reverse
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top128:accuracy:fo_ghz=2.5
+KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:tracking:worst
 
 TEST_TIMEOUT ?= 2400
 
@@ -72,7 +73,7 @@ TOP_JOBS_128 ?= $(JOBS)
 TOP_JOBS_16 ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 BACKGROUND := nice -n 10
 TOP_FIRST_128 := adapt_dgd acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam acq_wrong_cd \
-	acq_accuracy sat_invariant accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 tracking accuracy:fo_ghz=0 cd_qpsk:cd=1600 \
+	acq_accuracy sat_invariant accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 tracking tracking:worst tracking:worst:reverse accuracy:fo_ghz=0 cd_qpsk:cd=1600 \
 	cd_qpsk:cd=-1600 acq_time:case=0 smoke_qpsk:chain smoke_16qam:chain accuracy:fo_ghz=2.5 acq_time:case=2
 TOP_FIRST_16 := qpsk_low_snr snr_estimate lane_skew iq_impairments llr_auto adapt_cog
 
@@ -87,7 +88,7 @@ BIG_128 = $(BIG)
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy loss snr_model dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy loss loss_tracking snr_model dgd_cases unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr netlist clean
 
 all: lint elab test
@@ -188,6 +189,28 @@ loss: $(BUILD)/accuracy/accuracy_check $(BUILD)/accuracy/bitexact_ber
 	$(BUILD)/accuracy/accuracy_check --static --foe-hold --p 16 --esn0 $(LOSS_ESN0) --symbols 131072
 	$(BUILD)/accuracy/bitexact_ber --p 16 --esn0 $(LOSS_ESN0) --symbols 131072
 
+# LOSS SPLIT OF TRACKING, OUTSIDE CI
+# Neither impairment, 500 kHz linewidth alone, 500 krad/s rotation alone and both, at 14.11 dB
+# over 2^20 symbols per polarization, with a rotation that mixes the two outputs over its whole
+# turn. The same-algorithm receiver acquires from reset under them with the SOP at 45, 180
+# degrees, whose X is normal to the (1,1,1) rotation axis, on LOSS_TRACKING_SEEDS. The design
+# runs the three impaired cases as tracking:worst on seed 1, with KNOWN_FAIL as in top128.
+LOSS_TRACKING_SEEDS ?= 1 2 3 4 5
+LOSS_TRACKING_CASES := none: linewidth:--linewidth=500e3 rotation:--sop-rate=5e5 \
+	both:--linewidth=500e3,--sop-rate=5e5
+LOSS_TRACKING_TOP := tracking:worst:sop_rate=0 tracking:worst:linewidth=0 tracking:worst
+
+loss_tracking: $(BUILD)/accuracy/accuracy_check $(BUILD)/top128/Vtb
+	@set -o pipefail; for point in $(LOSS_TRACKING_CASES); do \
+	  for seed in $(LOSS_TRACKING_SEEDS); do \
+	    printf '%-10s seed %s: ' $${point%%:*} $$seed; \
+	    $(BUILD)/accuracy/accuracy_check --esn0 $(LOSS_ESN0) $(ACCURACY_ADAPT) --sop 45,180 --seed $$seed \
+	      $$(echo $${point#*:} | tr ',=' '  ') | grep '^Es/N0' || exit 1; \
+	  done; \
+	done
+	TOP_JOBS=$(TOP_JOBS_128) dv/run_top.sh top128 $(BUILD)/top128 $(TEST_TIMEOUT) 1 "$(KNOWN_FAIL)" \
+		"$(LOSS_TRACKING_TOP)" $(TOP_ARGS_128)
+
 $(BUILD)/accuracy/bitexact_ber: dv/model/bitexact_ber.c $(MODEL_SRC) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/bitexact_ber.c $(MODEL_SRC) -lm
@@ -265,7 +288,7 @@ test: top128 top16 theory unit unit128 bitexact
 # figure of every entry. A seed that fails stays in the summary and fails the target.
 SEEDS ?= 1 2 3 4 5
 TOP_JOBS_SEEDS ?= 4
-SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:fo_ghz=-2.5 tracking \
+SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:fo_ghz=-2.5 tracking tracking:worst \
 	acq_zero_input acq_wrong_cd acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 \
 	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy
 SEED_FIGURES := acq_time=acq_dd_lock_clocks,reacqs acq_accuracy=worst_dd_lock_clocks,most_reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \

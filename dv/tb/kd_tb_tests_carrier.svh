@@ -778,22 +778,34 @@ endfunction
 // (ACCURACY_ESN0_DB, 0.21 dB above the theoretical 1e-2 point). The static bring-up is followed by forced DD adaptation, which must
 // follow the SOP. Every run of wrong windows of 4,096 symbols is a slip that the pilots did not
 // correct, because a corrected one turns at most 384 symbols.
+// By default the rotation axis is (1,1,1)/sqrt(3) after the random SOP of the seed, so only part
+// of it mixes the two outputs. +worst turns about S2 of the transmitted polarizations instead,
+// which mixes them over the whole rotation, and +reverse turns the rotation back halfway. The
+// reversal is judged on lock and slips only, and its BER is printed.
 task automatic test_tracking();
   bit locked;
+  bit worst;
+  bit reverse;
   longint symbols;
   longint slips;
   real ber;
   real sop_rate;
+  real linewidth;
   mode_16qam = 1'b1;
+  worst = $test$plusargs("worst");
+  reverse = $test$plusargs("reverse");
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
   if (!$value$plusargs("sop_rate=%f", sop_rate)) sop_rate = 5.0e5;
-  kd_model_set("linewidth_hz", 500.0e3);
+  if (!$value$plusargs("linewidth=%f", linewidth)) linewidth = 500.0e3;
+  kd_model_set("linewidth_hz", linewidth);
+  kd_model_set("sop_axis", worst ? 2.0 : 0.0);
   acq_random_sop(seed + 200);
   check_erasures = 1'b0;
-  $display("Es/N0 %0.3f dB, 500 kHz linewidth, %0.0f rad/s SOP rotation, %0d symbols per polarization",
-           esn0_db, sop_rate, symbols);
+  $display("Es/N0 %0.3f dB, %0.0f Hz linewidth, %0.0f rad/s SOP rotation about %s%s, %0d symbols per polarization",
+           esn0_db, linewidth, sop_rate, worst ? "S2 of the outputs" : "(1,1,1)/sqrt(3)",
+           reverse ? ", reversed halfway" : "", symbols);
   llr_scale_word = llr_scale_16qam(esn0_db);
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
@@ -801,17 +813,26 @@ task automatic test_tracking();
   acq_commit(acq_mode(1'b0, 1'b0, 1'b1, 1'b1), acq_adapt(1'b1, ADAPT_DD));
   reg_write(ADDR_CMD, 32'h8);
   kd_model_set("sop_rate_rad_s", sop_rate);
-  observe_link("tracking", symbols / P, 4096 / P);
+  fork
+    observe_link("tracking", symbols / P, 4096 / P);
+    if (reverse) begin
+      repeat (symbols / P / 2) @(posedge clk);
+      kd_model_set("sop_rate_rad_s", -sop_rate);
+      $display("[%0t] SOP rotation reversed", $time);
+    end
+  join
+
   read_counter(ADDR_SLIPS, slips);
   ber = observed_ber();
   $display(
-      "RESULT tracking ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_slips=%0d (%0d errors, %0d erasures, %0d bits, %0d windows, %0d lock losses)",
-      ber, slips, wrong_runs, bit_errors, erasures, data_bits, windows_seen, lock_losses);
+      "RESULT tracking axis=%s reverse=%0b ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_slips=%0d (%0d errors, %0d erasures, %0d bits, %0d windows, %0d lock losses)",
+      worst ? "worst" : "random", reverse, ber, slips, wrong_runs, bit_errors, erasures, data_bits,
+      windows_seen, lock_losses);
   if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
   if (wrong_runs != 0) tb_error($sformatf("%0d cycle slips stayed uncorrected", wrong_runs));
   if (data_bits < symbols * 2 * 4 * 9 / 10)
     tb_error($sformatf("only %0d data bits checked", data_bits));
-  if (ber > 1.3e-2) tb_error($sformatf("BER %0.4e above the 1.3e-2 target", ber));
+  if (!reverse && ber > 1.3e-2) tb_error($sformatf("BER %0.4e above the 1.3e-2 target", ber));
   if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
   expect_no_saturation();
   test_checked = data_bits > 0;
