@@ -194,11 +194,12 @@ loss: $(BUILD)/accuracy/accuracy_check $(BUILD)/accuracy/bitexact_ber
 # over 2^20 symbols per polarization, with a rotation that mixes the two outputs over its whole
 # turn. The same-algorithm receiver acquires from reset under them with the SOP at 45, 180
 # degrees, whose X is normal to the (1,1,1) rotation axis, on LOSS_TRACKING_SEEDS. The design
-# runs the three impaired cases as tracking:worst on seed 1, with KNOWN_FAIL as in top128.
+# runs the four cases as tracking:worst on seed 1, with KNOWN_FAIL as in top128.
 LOSS_TRACKING_SEEDS ?= 1 2 3 4 5
 LOSS_TRACKING_CASES := none: linewidth:--linewidth=500e3 rotation:--sop-rate=5e5 \
 	both:--linewidth=500e3,--sop-rate=5e5
-LOSS_TRACKING_TOP := tracking:worst:sop_rate=0 tracking:worst:linewidth=0 tracking:worst
+LOSS_TRACKING_TOP := tracking:worst:sop_rate=0:linewidth=0 tracking:worst:sop_rate=0 tracking:worst:linewidth=0 \
+	tracking:worst
 
 loss_tracking: $(BUILD)/accuracy/accuracy_check $(BUILD)/top128/Vtb
 	@set -o pipefail; for point in $(LOSS_TRACKING_CASES); do \

@@ -407,7 +407,8 @@ Tests
      - 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy
        target, 2^20 symbols per polarization, static bring-up and then forced DD adaptation. BER
        at most 1.3e-2, no loss of lock and no run of wrong windows of 4,096 symbols (an
-       uncorrected slip).
+       uncorrected slip). ``+worst`` and ``+reverse`` select the worst rotation axis and a
+       reversal halfway (below).
    * - accuracy (P = 128)
      - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the same-algorithm receiver
        (14.11 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
@@ -435,6 +436,62 @@ Tests
        one clip in 10^4 samples). Every SAT counter is read every 256 clocks for 8,192 clocks and
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
+
+Tracking at the worst SOP orientation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracking BER follows the part of the SOP rotation that mixes the two outputs (Tracking and
+the SOP draw, below), and the requirement does not restrict the orientation. With ``+worst`` the
+tracking test sets the channel's ``sop_axis`` to 2, so the SOP turns about S2 of the transmitted
+polarizations after the random initial SOP of the seed. The whole rotation then mixes the
+outputs on every seed. Stimulus and checks are otherwise those of the tracking test.
+
+With ``+reverse`` as well, the rotation rate steps from +500 to -500 krad/s after half the count
+(4,096 clocks at P = 128) and the SOP turns back along the same circle. No requirement covers a
+reversal, so this run is judged on lock and slips only: no loss of lock, no uncorrected slip, no
+flag error and no saturation. Its BER is printed.
+
+``+linewidth=`` (Hz, default 500e3) and ``+sop_rate=`` (rad/s, default 5e5) take one impairment
+out for the loss split below.
+
+.. list-table:: Tracking at the worst orientation, P = 128, seed 1, 2^20 symbols per polarization
+   :header-rows: 1
+
+   * - Entry
+     - BER
+     - Slips corrected
+     - Uncorrected slips
+     - Verdict
+   * - top128 tracking (random draw, for reference)
+     - 1.179e-2
+     - 0
+     - 0
+     - pass
+   * - top128 tracking:worst
+     - 1.529e-2
+     - 3
+     - 0
+     - fail, in KNOWN_FAIL
+   * - top128 tracking:worst:reverse
+     - 1.509e-2 (not judged)
+     - 2
+     - 0
+     - pass
+
+tracking:worst misses the 1.3e-2 target and stays in KNOWN_FAIL until the tracking loss is
+recovered. ``make seeds`` runs tracking and tracking:worst on seeds 1 to 5. The figures here come
+from single runs of the entries on the P = 128 binary with the plusargs that top128 and make
+seeds give them, and neither whole target was run. Over seeds 1 to 5 tracking:worst read 1.529e-2, 1.526e-2, 1.539e-2, 1.514e-2 and
+1.536e-2, each with 2 to 5 slips corrected, none uncorrected and no loss of lock. With the axis
+fixed in the frame of the outputs, the random initial SOP hardly moves the BER. The worst figure
+is 1.539e-2 on seed 3, 18 % above the target. tracking:worst:reverse held lock with no
+uncorrected slip on the same five seeds, reading 1.509e-2 to 1.541e-2 with 0 to 6 slips
+corrected, so it is not in KNOWN_FAIL. Its BER matches that of tracking:worst within the seed
+spread, so the reversal costs nothing that the whole-run count can show.
+
+Each of these runs takes 72 to 87 s of CPU time for 12,563 clocks. tracking:worst on seed 1
+took 79 s of wall time in ``make seeds``, and the same runs took up to 344 s while the machine
+was loaded to about 23 runnable processes on 8 cores.
 
 Bound checker
 -------------
@@ -593,6 +650,13 @@ of 0.55 Rs, so the block length can follow the CD span. Each grid point is then 
 the rotating SOP ``U(t) = cos(w t / 2) I - j sin(w t / 2) (s1 sigma1 + s2 sigma2 + s3 sigma3)``,
 a rotation at rate w about the Stokes axis (1, 1, 1)/sqrt(3), and by the PDL, which attenuates Y
 against X and keeps the total power. With no CD and no DGD the filter is skipped.
+
+The key ``sop_axis`` moves the rotation axis into the frame of the transmitted polarizations,
+which is the frame of the equalizer outputs once the taps invert R0. With ``sop_axis`` k of 1 to
+3 the channel applies ``R0 V(t) R0^H`` in place of ``U(t)``, with V(t) the rotation about Sk, so
+the outputs see V(t) itself whatever the initial SOP. S1 only turns the phases of X and Y
+against each other, while S2 and S3 mix them over the whole turn. The default 0 keeps the fixed
+axis above. Without DGD the frame change is exact.
 
 At each sampling time t the field is interpolated from the grid with a six-point Lagrange
 polynomial, rotated by the frequency offset, the Wiener phase noise (variance 2 pi dv dt between
@@ -1086,6 +1150,51 @@ about that much, so the root, not the count, decides the outcome.
 At 13.90 dB, where theory gives 1.0e-2, the same-algorithm receiver reads 1.145e-2 and the
 bit-exact path 1.158e-2 with tracking (P = 128, seed 1), so the accuracy target holds only
 against the same-algorithm baseline that the design review chose.
+
+Loss split of tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make loss_tracking`` takes the tracking impairments one at a time at 14.11 dB over 2^20
+symbols per polarization, with the rotation at the worst orientation. The same-algorithm
+receiver runs in the ``make accuracy`` adaptive configuration (acquisition from reset, CMA held
+for 2,048 clocks) with the SOP at theta 45, phi 180 degrees, on seeds 1 to 5. That SOP puts X
+on the great circle normal to the (1,1,1) axis, so the fixed axis lies in the S2-S3 plane of the
+outputs and the receiver needs no new option. The design runs tracking:worst on seed 1 with
+``+sop_rate=0`` for the linewidth alone, ``+linewidth=0`` for the rotation alone and both
+for neither.
+
+.. list-table:: Tracking loss at 14.11 dB, worst orientation, P = 128
+   :header-rows: 1
+
+   * - Impairment
+     - Same algorithm, mean of seeds 1 to 5
+     - Same algorithm, seed 1
+     - Design, seed 1
+   * - none
+     - 1.178e-2 (1.164e-2 to 1.194e-2)
+     - 1.174e-2
+     - 1.142e-2
+   * - 500 kHz linewidth
+     - 1.189e-2 (1.180e-2 to 1.203e-2)
+     - 1.203e-2
+     - 1.162e-2
+   * - 500 krad/s rotation
+     - 1.529e-2 (1.504e-2 to 1.560e-2)
+     - 1.534e-2
+     - 1.510e-2
+   * - both
+     - 1.567e-2 (1.534e-2 to 1.597e-2)
+     - 1.534e-2
+     - 1.529e-2
+
+The linewidth costs 1 to 2 % of the BER in both receivers. The rotation costs about 30 %, and
+the two add to within the seed spread. The miss at the worst orientation therefore comes from
+following the SOP, not from the phase noise. The design reads at or below the same algorithm in
+every case it was run in. It starts DD from static taps, while the receiver acquires from reset. The
+same-algorithm figure of seed 1 with both impairments reads 1.534e-2 here, against 1.615e-2 in
+the table below. The cause of that difference has not been looked into. The design part takes
+four P = 128 runs of about 80 s of CPU time each. The target fails while a design run outside
+KNOWN_FAIL misses 1.3e-2, and the rotation alone does today.
 
 Tracking and the SOP draw
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -791,9 +791,12 @@ task automatic test_tracking();
   real ber;
   real sop_rate;
   real linewidth;
+  string axis;
   mode_16qam = 1'b1;
   worst = $test$plusargs("worst");
   reverse = $test$plusargs("reverse");
+  if (worst) axis = "worst";
+  else axis = "random";
   if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
@@ -803,9 +806,8 @@ task automatic test_tracking();
   kd_model_set("sop_axis", worst ? 2.0 : 0.0);
   acq_random_sop(seed + 200);
   check_erasures = 1'b0;
-  $display("Es/N0 %0.3f dB, %0.0f Hz linewidth, %0.0f rad/s SOP rotation about %s%s, %0d symbols per polarization",
-           esn0_db, linewidth, sop_rate, worst ? "S2 of the outputs" : "(1,1,1)/sqrt(3)",
-           reverse ? ", reversed halfway" : "", symbols);
+  $display("Es/N0 %0.3f dB, %0.0f Hz linewidth, %0.0f rad/s SOP rotation, %s axis, reversal %0b, %0d symbols per polarization",
+           esn0_db, linewidth, sop_rate, axis, reverse, symbols);
   llr_scale_word = llr_scale_16qam(esn0_db);
   carrier_bring_up(MODE_FOE_TRACK, locked);
   if (!locked) return;
@@ -826,7 +828,7 @@ task automatic test_tracking();
   ber = observed_ber();
   $display(
       "RESULT tracking axis=%s reverse=%0b ber=%0.4e target=1.3e-2 slips_corrected=%0d uncorrected_slips=%0d (%0d errors, %0d erasures, %0d bits, %0d windows, %0d lock losses)",
-      worst ? "worst" : "random", reverse, ber, slips, wrong_runs, bit_errors, erasures, data_bits,
+      axis, reverse, ber, slips, wrong_runs, bit_errors, erasures, data_bits,
       windows_seen, lock_losses);
   if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
   if (wrong_runs != 0) tb_error($sformatf("%0d cycle slips stayed uncorrected", wrong_runs));
