@@ -14,6 +14,11 @@ package kd_cpr_pkg;
   localparam int NENTRY = NSLOT + 1;  // pilot candidates of one batch
   localparam int BLOCK_INDEX_W = (NBLOCK > 1) ? $clog2(NBLOCK) : 1;
 
+  // Clocks from a frame_cpr_quadrant_valid pulse to the first output word that has the initial
+  // quadrant on every block. The last block of a word takes its phase from the next batch, so a
+  // word of one block is served a clock earlier.
+  localparam int QUADRANT_DEPTH = (NBLOCK > 1) ? 10 : 9;
+
   // WIDTHS
   localparam int ROT_W = SYM_W;  // rotated symbol component, inside the word by the MIMO clamp
   localparam int PRODUCT_W = 26;

@@ -58,7 +58,8 @@ module kd_ctrl
     input logic frame_ctrl_detected,
     input logic frame_foe_coarse_valid,
     input logic frame_ctrl_lock_lost,
-    input logic frame_ctrl_lock_gained,
+    input logic lock_ctrl_locked,
+    input logic lock_ctrl_gained,
     input logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr,
     input logic demap_ctrl_commit_done,
 
@@ -189,7 +190,7 @@ module kd_ctrl
       .commit_pending         (commit_pending),
       .staging_locked         (staging_locked),
       .ingest_ctrl_los        (ingest_ctrl_los),
-      .frame_ctrl_locked      (frame_ctrl_locked),
+      .lock_ctrl_locked       (lock_ctrl_locked),
       .timing_ctrl_locked     (timing_ctrl_locked),
       .capture_busy           (capture_busy),
       .capture_done           (capture_done),
@@ -227,7 +228,7 @@ module kd_ctrl
   always_comb begin
     irq_set.los = ingest_ctrl_los && !los_q;
     irq_set.lock_lost = frame_ctrl_lock_lost;
-    irq_set.lock_gained = frame_ctrl_lock_gained;
+    irq_set.lock_gained = lock_ctrl_gained;
     irq_set.reacq = seq_reacquire;
     irq_set.capture_done = capture_finished;
     irq_set.slip = cpr_ctrl_slips != '0;

@@ -21,7 +21,7 @@ module kd_ctrl_regs
     input logic          commit_pending,
     input logic          staging_locked,
     input logic          ingest_ctrl_los,
-    input logic          frame_ctrl_locked,
+    input logic          lock_ctrl_locked,
     input logic          timing_ctrl_locked,
     input logic          capture_busy,
     input logic          capture_done,
@@ -159,7 +159,7 @@ module kd_ctrl_regs
     status_word[STATUS_COMMIT_PENDING] = commit_pending;
     status_word[STATUS_STAGING_LOCKED] = staging_locked;
     status_word[STATUS_LOS] = ingest_ctrl_los;
-    status_word[STATUS_LOCKED] = frame_ctrl_locked;
+    status_word[STATUS_LOCKED] = lock_ctrl_locked;
     status_word[STATUS_TIMING_LOCKED] = timing_ctrl_locked;
     status_word[STATUS_CAPTURE_BUSY] = capture_busy;
     status_word[STATUS_CAPTURE_DONE] = capture_done;

@@ -235,11 +235,14 @@ module kd_top
   logic                           frame_demap_swap;
   logic                           frame_demap_conj;
   logic [NPOL-1:0][SCALE_W-1:0]   frame_demap_scale;
-  logic                           frame_demap_locked;
+  logic                           frame_lock_locked;
   logic                           frame_ctrl_detected;
   logic                           frame_adapt_same_pol;
   logic                           frame_ctrl_lock_lost;
+  // The interrupt follows the lock at the output, so the gain pulse of kd_frame is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           frame_ctrl_lock_gained;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NPOL-1:0][SNR_W-1:0]     frame_ctrl_snr;
 
   kd_frame u_frame (
@@ -262,13 +265,18 @@ module kd_top
     .frame_demap_swap         (frame_demap_swap),
     .frame_demap_conj         (frame_demap_conj),
     .frame_demap_scale        (frame_demap_scale),
-    .frame_demap_locked       (frame_demap_locked),
+    .frame_demap_locked       (frame_lock_locked),
     .frame_adapt_same_pol     (frame_adapt_same_pol),
     .frame_ctrl_lock_lost     (frame_ctrl_lock_lost),
     .frame_ctrl_lock_gained   (frame_ctrl_lock_gained),
     .frame_ctrl_detected      (frame_ctrl_detected),
     .frame_ctrl_snr           (frame_ctrl_snr)
   );
+
+  // OUTPUT LOCK
+  logic lock_demap_locked;
+  logic lock_ctrl_locked;
+  logic lock_ctrl_gained;
 
   // DEMAPPER
   logic                                       demap_out_tvalid;
@@ -285,11 +293,22 @@ module kd_top
     .frame_demap_swap       (frame_demap_swap),
     .frame_demap_conj       (frame_demap_conj),
     .frame_demap_scale      (frame_demap_scale),
-    .frame_demap_locked     (frame_demap_locked),
+    .frame_demap_locked     (lock_demap_locked),
     .demap_out_tvalid       (demap_out_tvalid),
     .demap_out_tdata        (demap_out_tdata),
     .demap_out_tuser        (demap_out_tuser),
     .demap_ctrl_commit_done (demap_ctrl_commit_done)
+  );
+
+  kd_lock u_lock (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .frame_lock_locked         (frame_lock_locked),
+    .frame_lock_quadrant_valid (frame_cpr_quadrant_valid),
+    .lock_demap_locked         (lock_demap_locked),
+    .demap_lock_locked         (demap_out_tuser[2*P]),
+    .lock_ctrl_locked          (lock_ctrl_locked),
+    .lock_ctrl_gained          (lock_ctrl_gained)
   );
 
   // ADAPTATION AND TAP STORE
@@ -380,11 +399,12 @@ module kd_top
     .cpr_ctrl_sb                (cpr_demap_sb),
     .cpr_ctrl_slips             (cpr_ctrl_slips),
     .cpr_ctrl_sat               (cpr_ctrl_sat),
-    .frame_ctrl_locked          (frame_demap_locked),
+    .frame_ctrl_locked          (frame_lock_locked),
     .frame_ctrl_detected        (frame_ctrl_detected),
     .frame_foe_coarse_valid     (frame_foe_coarse_valid),
     .frame_ctrl_lock_lost       (frame_ctrl_lock_lost),
-    .frame_ctrl_lock_gained     (frame_ctrl_lock_gained),
+    .lock_ctrl_locked           (lock_ctrl_locked),
+    .lock_ctrl_gained           (lock_ctrl_gained),
     .frame_ctrl_snr             (frame_ctrl_snr),
     .demap_ctrl_commit_done     (demap_ctrl_commit_done),
     .ctrl_adapt_tap_write       (ctrl_adapt_tap_write),

@@ -115,6 +115,7 @@ rtl/kd_ingest_monitor.sv
 rtl/kd_ingest_monitor_sample.sv
 rtl/kd_ingest_sample.sv
 rtl/kd_ingest_sum.sv
+rtl/kd_lock.sv
 rtl/kd_mimo.sv
 rtl/kd_mimo_align.sv
 rtl/kd_mimo_sample.sv

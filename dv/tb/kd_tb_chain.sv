@@ -493,7 +493,7 @@ bind kd_top kd_tb_chain u_chain (
     .frame_demap_swap        (frame_demap_swap),
     .frame_demap_conj        (frame_demap_conj),
     .frame_demap_scale       (frame_demap_scale),
-    .frame_demap_locked      (frame_demap_locked),
+    .frame_demap_locked      (lock_demap_locked),
     .frame_foe_coarse_inc    (frame_foe_coarse_inc),
     .frame_foe_coarse_valid  (frame_foe_coarse_valid),
     .foe_ctrl_inc            (foe_ctrl_inc),

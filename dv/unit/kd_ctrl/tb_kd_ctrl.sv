@@ -152,7 +152,8 @@ module tb_kd_ctrl;
   logic frame_ctrl_detected = 1'b0;
   logic frame_foe_coarse_valid = 1'b0;
   logic frame_ctrl_lock_lost = 1'b0;
-  logic frame_ctrl_lock_gained = 1'b0;
+  logic lock_ctrl_locked = 1'b0;
+  logic lock_ctrl_gained = 1'b0;
   logic [NPOL-1:0][SNR_W-1:0] frame_ctrl_snr = '0;
   logic demap_ctrl_commit_done;
   logic ctrl_adapt_tap_write;
@@ -449,7 +450,7 @@ module tb_kd_ctrl;
   // Unit ports that a register read shows, as they were in the clock before the access
   typedef struct {
     logic los;
-    logic frame_locked;
+    logic out_locked;
     logic timing_locked;
     logic scan_busy;
     logic [15:0] cd_in_use;
@@ -466,7 +467,7 @@ module tb_kd_ctrl;
   function automatic unit_view_t unit_view();
     unit_view_t view;
     view.los           = ingest_ctrl_los;
-    view.frame_locked  = frame_ctrl_locked;
+    view.out_locked    = lock_ctrl_locked;
     view.timing_locked = timing_ctrl_locked;
     view.scan_busy     = cdcomp_ctrl_scan_busy;
     view.cd_in_use     = cdcomp_ctrl_cd_in_use;
@@ -492,7 +493,7 @@ module tb_kd_ctrl;
       m_cap_done,
       m_cap_busy,
       units.timing_locked,
-      units.frame_locked,
+      units.out_locked,
       units.los,
       (m_commit == C_WAIT) || m_held,
       m_commit != C_IDLE
@@ -772,7 +773,7 @@ module tb_kd_ctrl;
       irq_set = '0;
       irq_set[0] = ingest_ctrl_los && !m_los_prev;
       irq_set[1] = frame_ctrl_lock_lost;
-      irq_set[2] = frame_ctrl_lock_gained;
+      irq_set[2] = lock_ctrl_gained;
       irq_set[3] = m_seq.reacquire;
       irq_set[4] = m_cap_finished_prev;
       irq_set[5] = cpr_ctrl_slips != 0;
@@ -1070,12 +1071,12 @@ module tb_kd_ctrl;
     @(posedge clk);
     #1;
     frame_ctrl_lock_lost   = 1'b1;
-    frame_ctrl_lock_gained = 1'b1;
+    lock_ctrl_gained       = 1'b1;
     cpr_ctrl_slips         = 8'd3;
     @(posedge clk);
     #1;
     frame_ctrl_lock_lost   = 1'b0;
-    frame_ctrl_lock_gained = 1'b0;
+    lock_ctrl_gained       = 1'b0;
     cpr_ctrl_slips         = 8'd0;
     expect_reg(A_IRQ_STATUS, 32'h0000_0026);
     if (irq !== 1'b1) fail("irq low with LOCK_LOST unmasked");
@@ -1092,10 +1093,10 @@ module tb_kd_ctrl;
         @(posedge clk);
         @(posedge clk);
         #1;
-        frame_ctrl_lock_gained = 1'b1;
+        lock_ctrl_gained = 1'b1;
         @(posedge clk);
         #1;
-        frame_ctrl_lock_gained = 1'b0;
+        lock_ctrl_gained = 1'b0;
       end
     join
     expect_reg(A_IRQ_STATUS, 32'h0000_0004);
@@ -1528,6 +1529,7 @@ module tb_kd_ctrl;
     timing_ctrl_clkctl      = -16'sd5;
     timing_ctrl_locked      = 1'b1;
     frame_ctrl_locked       = 1'b1;
+    lock_ctrl_locked        = 1'b1;
     cdcomp_ctrl_scan_busy   = 1'b1;
     ingest_ctrl_los         = 1'b1;
     pos_valid_drive         = 1'b1;
@@ -1542,6 +1544,7 @@ module tb_kd_ctrl;
     ingest_ctrl_los       = 1'b0;
     timing_ctrl_locked    = 1'b0;
     frame_ctrl_locked     = 1'b0;
+    lock_ctrl_locked      = 1'b0;
     cdcomp_ctrl_scan_busy = 1'b0;
     write_reg(A_IRQ_STATUS, 32'h0000_00FF);
   endtask
