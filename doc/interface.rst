@@ -183,13 +183,47 @@ given in the kd_demap unit note.
      - Lane j holds a training or pilot symbol
    * - ``2P``
      - ``locked``
-     - Superframe lock, the flags and LLRs are meaningful
+     - Superframe lock, with every setting of that lock applied to this word
    * - ``2P+1``
      - ``tag``
      - The tag of the ADC word of L clocks earlier
 
 The flags describe polarization X. Both polarizations share the superframe timing after the
 symbol aligner, so the flags hold for Y as well.
+
+Lock indication
+---------------
+
+Lock brings several settings into the path: the symbol aligner, the coarse frequency offset, the
+polarization swap and conjugation, and the initial quadrant of the phase search. The initial
+quadrant comes last, because kd_frame measures it on the first clean training that reaches the
+phase-search output after lock. Until it is applied, a polarization can be turned by a multiple
+of 90 degrees, which makes about half of its bits wrong.
+
+We therefore hold the ``locked`` bit low until the first word that carries every one of these
+settings. The rules are:
+
+- The first beat with ``locked`` high after a lock is the first beat whose word carries the
+  initial quadrant on every symbol of both polarizations. Every earlier beat leaves with
+  ``locked`` low.
+- From that beat on, every beat has ``locked`` high until lock ends. The LLRs of every clean beat
+  with ``locked`` high are meaningful.
+- Lock ends when kd_frame loses lock (the fourth missed training or the second bad pilot group in
+  a row) or on a reacquisition. ``locked`` is low from the first word that reaches kd_demap after
+  that clock. The words already past that point, at most 6 beats, still leave with ``locked``
+  high. A link that goes bad is only found after its trainings or pilots fail, so beats before a
+  loss of lock can carry errors.
+- With MODE.LLR_SCALE_AUTO at 1, the scale that was in use before lock (0x0100 after reset) stays
+  until the first noise estimate of the new lock takes effect at a superframe start. The signs of
+  the LLRs do not depend on the scale.
+
+STATUS.LOCKED reads the ``locked`` bit of the beat on the output port in the same clock, so it
+rises and falls with the stream. IRQ_STATUS.LOCK_GAINED is set in the clock STATUS.LOCKED rises.
+IRQ_STATUS.LOCK_LOST and the LOCK_LOSSES counter are set when kd_frame loses lock, which is 5
+clocks before STATUS.LOCKED falls. A reacquisition clears lock without LOCK_LOST.
+
+The sequencer works from kd_frame's own lock, which comes before the output lock, so SEQ_STATE
+can read DD before STATUS.LOCKED rises.
 
 Latency
 -------

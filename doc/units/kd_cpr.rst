@@ -139,7 +139,9 @@ output of a polarization looks like the reference times ``j^k``, kd_frame drives
 ``Q`` in that clock, which turns the following output by ``(-j)^k``. The value is added, not
 loaded, because kd_frame cannot know ``Q``, ``Qp`` or the raw estimate of the block it measured. A pulse
 in clock ``X`` changes every batch that entered in clock ``X-16`` or later, so the first fully
-corrected output word leaves in clock ``X+10``. The pulse must therefore last exactly one clock
+corrected output word leaves in clock ``X+10``. At P = 16 a word has one block, which takes its
+phase from the next batch, so the word that entered in clock ``X-17`` is the first and leaves in
+clock ``X+9``. ``QUADRANT_DEPTH`` in ``kd_cpr_pkg`` holds this figure for the lock at the output. The pulse must therefore last exactly one clock
 per correction. The first pulse after a reset or a reacquire also arms the pilot slip correction.
 
 Output rotation

@@ -189,7 +189,7 @@ IRQ_STATUS bits set on these events, each sampled once per clock:
    * - LOCK_LOST
      - ``frame_ctrl_lock_lost`` is high
    * - LOCK_GAINED
-     - ``frame_ctrl_lock_gained`` is high
+     - ``lock_ctrl_gained`` is high
    * - REACQ
      - ``ctrl_all_seq.reacquire`` is high
    * - CAPTURE_DONE
@@ -315,7 +315,7 @@ The sequencer reads these unit reports:
      - pulse, the net kd_foe also reads
    * - ``frame_ctrl_locked``
      - kd_frame (``frame_demap_locked``)
-     - level, superframe lock
+     - level, superframe lock, ahead of the output lock
    * - ``ingest_ctrl_los``
      - kd_ingest
      - level

@@ -142,7 +142,8 @@ STATUS (0x000C)
      - 3
      - RO
      - input
-     - superframe lock from kd_frame
+     - superframe lock as the output stream shows it, equal to the ``locked`` bit of the beat on
+       the port in the same clock
    * - TIMING_LOCKED
      - 4
      - RO
@@ -205,12 +206,12 @@ IRQ_STATUS (0x0010) and IRQ_MASK (0x0014)
      - 1
      - RW1C / RW
      - 0 / 0
-     - kd_frame loses lock
+     - kd_frame loses lock, 5 clocks before STATUS.LOCKED falls
    * - LOCK_GAINED
      - 2
      - RW1C / RW
      - 0 / 0
-     - kd_frame gains lock
+     - STATUS.LOCKED rises (the bit reads 1 from that clock)
    * - REACQ
      - 3
      - RW1C / RW

@@ -27,7 +27,9 @@ Pipeline
      - erasure, TDATA, TUSER, TVALID and the commit flag
 
 ``frame_demap_swap``, ``frame_demap_conj``, ``frame_demap_scale`` and ``frame_demap_locked`` are
-taken in the cycle when the word is at the unit input and travel with it.
+taken in the cycle when the word is at the unit input and travel with it. In kd_top the lock
+input comes from kd_lock, which holds kd_frame's lock low until the initial quadrant of kd_cpr
+reaches the word (kd_frame note, section Lock at the output).
 
 Configuration
 -------------

@@ -213,7 +213,8 @@ next confirmation would fail again.
 A pulse on ``ctrl_all_seq.reacquire`` sends the unit to SEARCH from any state in the next clock,
 clears the lock, the position and the aligner, and drops any window in progress. It does not
 pulse ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_demap_locked`` is
-high in LOCKED only.
+high in LOCKED only. The sequencer takes it as it is, and kd_lock gates it before it reaches
+kd_demap and STATUS (see Lock at the output).
 
 ``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
@@ -327,6 +328,27 @@ otherwise 1 for ``Im Q >= 0`` and 3 for ``Im Q < 0``. Quadrant q means the train
 turned by ``q * 90`` degrees, so kd_cpr adds q to its quadrant state. The first result after
 lock that is clean on both outputs is driven on ``frame_cpr_quadrant`` with a one-clock
 ``frame_cpr_quadrant_valid``.
+
+Lock at the output
+------------------
+
+Lock is declared on a training at the MIMO output, and the quadrant is measured on that training
+or a later one at the phase-search output, so a polarization can stay turned for some words after
+``frame_demap_locked`` rises. kd_lock, a small module in kd_top beside the path, keeps those words
+out of the lock that the stream and the registers show.
+
+- ``frame_cpr_quadrant_valid`` is delayed by ``QUADRANT_DEPTH`` clocks (10, or 9 at P = 16),
+  the time kd_cpr takes to put the quadrant on every block of an output word.
+- The lock at the kd_demap input rises when the delayed pulse arrives while
+  ``frame_demap_locked`` is high, and stays high with it. It falls in the clock
+  ``frame_demap_locked`` falls, and the next lock waits for its own pulse.
+- kd_demap carries this lock with the word as the TUSER ``locked`` bit. kd_lock registers the bit
+  as it leaves kd_demap, which gives STATUS.LOCKED the value on the port, and forms the
+  LOCK_GAINED event in the clock before it rises.
+
+Nothing is added to the data path, and the latency stays 105 clocks. The bound checker
+``dv/bind/kd_lock_checker.sv`` holds the rise on the word that left kd_cpr ``QUADRANT_DEPTH``
+clocks after the pulse, the fall with ``frame_demap_locked``, and STATUS.LOCKED against the port.
 
 Noise and SNR estimate
 ----------------------
