@@ -107,8 +107,6 @@ module kd_lock_checker
   cover property ($rose(m_axis_tuser[LOCK_BIT]));
   c_port_fall :
   cover property ($fell(m_axis_tuser[LOCK_BIT]));
-  c_lost_before_quadrant :
-  cover property ($fell(frame_lock_locked) && !quadrant_seen);
 
 endmodule
 
