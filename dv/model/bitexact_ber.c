@@ -37,7 +37,9 @@ static void usage(void) {
   fprintf(stderr,
           "usage: bitexact_ber [--p P] [--esn0 DB] [--symbols N] [--seed N] [--settle CLOCKS]\n"
           "                    [--scale WORD] [--tap-shift N] [--foe-track] [--timing KP,KI]\n"
-          "                    [--phase RAD] [--ted-trim LSB] [--qpsk]\n");
+          "                    [--phase RAD] [--ted-trim LSB] [--qpsk] [--tap-esn0 DB]\n"
+          "--tap-esn0 sets the static taps and the channel up to the count for DB, and the channel\n"
+          "then steps to --esn0, as in top16:snr_estimate.\n");
 }
 
 static void step(int commit) {
@@ -78,6 +80,9 @@ int main(int argc, char **argv) {
   double esn0_db = 14.11;
   long long symbols = 1LL << 17;
   int seed = 1;
+  double tap_esn0_db = -1.0;
+  long long pilots[2] = {0, 0}, pilots_off[2] = {0, 0}, changes[2] = {0, 0}, lone[2] = {0, 0};
+  int turn_before[2][2] = {{-1, -1}, {-1, -1}};
   int settle = 1200;
   int scale = -1;
   int tap_shift = 0;
@@ -106,6 +111,7 @@ int main(int argc, char **argv) {
     else if (value && !strcmp(key, "--esn0")) { esn0_db = atof(value); arg++; }
     else if (value && !strcmp(key, "--symbols")) { symbols = atoll(value); arg++; }
     else if (value && !strcmp(key, "--seed")) { seed = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--tap-esn0")) { tap_esn0_db = atof(value); arg++; }
     else if (value && !strcmp(key, "--settle")) { settle = atoi(value); arg++; }
     else if (value && !strcmp(key, "--scale")) { scale = (int)strtol(value, NULL, 0); arg++; }
     else if (value && !strcmp(key, "--tap-shift")) { tap_shift = atoi(value); arg++; }
@@ -130,7 +136,7 @@ int main(int argc, char **argv) {
   kd_model_set("p", p);
   kd_model_set("mode_16qam", mode_16qam);
   kd_model_set("seed", seed);
-  kd_model_set("esn0_db", esn0_db);
+  kd_model_set("esn0_db", tap_esn0_db >= 0.0 ? tap_esn0_db : esn0_db);
   kd_model_set("cd_ps_nm", 0.0);
   kd_model_set("clock_ppm", 20.0);
   kd_model_set("clock_phase", 0.3);
@@ -252,6 +258,7 @@ int main(int argc, char **argv) {
     }
   }
   slips_start = status[20];
+  kd_model_set("esn0_db", esn0_db);
 
   /* count data symbols by their transmitted position */
   while (counted < symbols) {
@@ -270,6 +277,19 @@ int main(int argc, char **argv) {
     for (lane = 0; lane < p; lane++) {
       long long cpr_index = (clock_now - 1) * p + lane - (delay - 5LL * p);
       int cpr_pos = kd_model_tx_pos(cpr_index);
+      /* pilot turns as the kd_frame pilot check counts them */
+      if (cpr_pos >= 256 && cpr_pos % 64 == 0)
+        for (pol = 0; pol < 2; pol++) {
+          int sent = kd_model_tx_bits(pol, cpr_index);
+          int turn = (quadrant_of(cpr[2 * (pol * p + lane)], cpr[2 * (pol * p + lane) + 1]) - quadrant_of_bits(sent) + 4) % 4;
+          pilots[pol]++;
+          if (turn != 0) pilots_off[pol]++;
+          if (turn_before[pol][0] >= 0 && turn != turn_before[pol][0]) changes[pol]++;
+          if (turn_before[pol][1] >= 0 && turn_before[pol][0] != turn_before[pol][1] && turn_before[pol][0] != turn)
+            lone[pol]++;
+          turn_before[pol][1] = turn_before[pol][0];
+          turn_before[pol][0] = turn;
+        }
       if (cpr_pos >= 256 && cpr_pos % 64 != 0)
         for (pol = 0; pol < 2; pol++) {
           int sent = kd_model_tx_bits(pol, cpr_index);
@@ -326,5 +346,9 @@ int main(int argc, char **argv) {
          sqrt(mu_square / steps - (mu_sum / steps) * (mu_sum / steps)), word_sum / steps,
          sqrt(word_square / steps - (word_sum / steps) * (word_sum / steps)), flag_errors,
          status[20] - (int)slips_start, scale);
+  for (pol = 0; pol < 2; pol++)
+    printf("RESULT bitexact_turns output %d: pilots %lld, off the initial turn %.4f, changes per 64 pilots %.2f,"
+           " lone pilots per 64 %.2f\n", pol, pilots[pol], pilots[pol] ? (double)pilots_off[pol] / pilots[pol] : 0.0,
+           pilots[pol] ? 64.0 * changes[pol] / pilots[pol] : 0.0, pilots[pol] ? 64.0 * lone[pol] / pilots[pol] : 0.0);
   return flag_errors != 0;
 }
