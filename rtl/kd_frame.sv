@@ -94,6 +94,9 @@ module kd_frame
   // PER-OUTPUT SEARCH
   logic        [NPOL-1:0]                 peak;
   pos_t        [NPOL-1:0]                 peak_start;
+  pos_t        [NPOL-1:0]                 halves_end;
+  logic signed [SQUARE_IN_W-1:0] halves_re     [NPOL];
+  logic signed [SQUARE_IN_W-1:0] halves_im     [NPOL];
   logic        [NPOL-1:0]                 fine_arm;
   logic                                   fine_cancel;
   pos_t        [NPOL-1:0]                 fine_centre;
@@ -121,14 +124,17 @@ module kd_frame
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     kd_frame_detect u_detect (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .frame_detect_zq_s1    (zq_s1[pol]),
-        .frame_detect_live_s1  (live_s1),
-        .frame_detect_clean_s1 (clean_s1),
-        .frame_detect_stream_s1(stream_s1),
-        .detect_frame_peak     (peak[pol]),
-        .detect_frame_start    (peak_start[pol])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .frame_detect_zq_s1     (zq_s1[pol]),
+        .frame_detect_live_s1   (live_s1),
+        .frame_detect_clean_s1  (clean_s1),
+        .frame_detect_stream_s1 (stream_s1),
+        .frame_detect_halves_end(halves_end[pol]),
+        .detect_frame_peak      (peak[pol]),
+        .detect_frame_start     (peak_start[pol]),
+        .detect_frame_halves_re (halves_re[pol]),
+        .detect_frame_halves_im (halves_im[pol])
     );
 
     kd_frame_fine u_fine (
@@ -461,34 +467,84 @@ module kd_frame
   end
 
   // COARSE OFFSET
+  // The differential correlation gives the phase step over +/-pi but moves with the crosstalk
+  // of an equalizer that has not settled. The halves window gives 128 steps modulo 2*pi, and a
+  // static equalizer repeats the training with period 128 whatever it mixes, so that angle
+  // carries no such bias. The step picks the turn of the halves angle, which holds while the
+  // step is within pi/128 of the offset. Both angles take the one CORDIC on successive clocks.
+  localparam int HALF_SHIFT = $clog2(TRAIN_HALF);
+
+  typedef logic [NCO_W-1:0] angle_t;
+
+  logic                          cordic_halves;
   logic                          cordic_done;
   logic signed [      NCO_W-1:0] cordic_angle;
   logic signed [CORDIC_IN_W-1:0] cordic_re;
   logic signed [CORDIC_IN_W-1:0] cordic_im;
+  logic                          step_valid;
+  angle_t                        step_angle;
+  logic                          residual_valid;
+  angle_t                        residual;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halves_end <= '0;
+    end else begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        halves_end[pol] <= fine_centre[pol] + pos_t'(TRAIN_LEN - 1);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    cordic_re <= CORDIC_IN_W'(fine_metric_re[0]) + CORDIC_IN_W'(fine_metric_re[1]);
-    cordic_im <= CORDIC_IN_W'(fine_metric_im[0]) + CORDIC_IN_W'(fine_metric_im[1]);
+    if (cordic_start) begin
+      cordic_re <= CORDIC_IN_W'(halves_re[0]) + CORDIC_IN_W'(halves_re[1]);
+      cordic_im <= CORDIC_IN_W'(halves_im[0]) + CORDIC_IN_W'(halves_im[1]);
+    end else begin
+      cordic_re <= CORDIC_IN_W'(fine_metric_re[0]) + CORDIC_IN_W'(fine_metric_re[1]);
+      cordic_im <= CORDIC_IN_W'(fine_metric_im[0]) + CORDIC_IN_W'(fine_metric_im[1]);
+    end
   end
 
   kd_frame_cordic u_cordic (
       .clk               (clk),
       .rst_n             (rst_n),
-      .frame_cordic_start(cordic_start),
+      .frame_cordic_start(cordic_start || cordic_halves),
       .frame_cordic_re   (cordic_re),
       .frame_cordic_im   (cordic_im),
       .cordic_frame_done (cordic_done),
       .cordic_frame_angle(cordic_angle)
   );
 
+  // Step angle first, halves angle on the next clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_halves  <= 1'b0;
+      step_valid     <= 1'b0;
+      step_angle     <= '0;
+      residual_valid <= 1'b0;
+      residual       <= '0;
+    end else begin
+      cordic_halves  <= cordic_start;
+      step_valid     <= cordic_done && !step_valid;
+      residual_valid <= cordic_done && step_valid;
+      if (cordic_done && !step_valid) begin
+        step_angle <= cordic_angle;
+      end
+      if (cordic_done && step_valid) begin
+        residual <= cordic_angle - (step_angle << HALF_SHIFT);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_foe_coarse_inc   <= '0;
       frame_foe_coarse_valid <= 1'b0;
     end else begin
-      frame_foe_coarse_valid <= cordic_done && !ctrl_all_seq.reacquire;
-      if (cordic_done) begin
-        frame_foe_coarse_inc <= cordic_angle;
+      frame_foe_coarse_valid <= residual_valid && !ctrl_all_seq.reacquire;
+      if (residual_valid) begin
+        frame_foe_coarse_inc <= step_angle + angle_t'($signed(residual) >>> HALF_SHIFT);
       end
     end
   end

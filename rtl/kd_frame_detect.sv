@@ -7,12 +7,15 @@ module kd_frame_detect
     input logic rst_n,
 
     input kd_frame_zq_t [       P-1:0] frame_detect_zq_s1,
-    input logic                        frame_detect_live_s1,   // first word after reset on
+    input logic                        frame_detect_live_s1,    // first word after reset on
     input logic                        frame_detect_clean_s1,
-    input logic         [SF_POS_W-1:0] frame_detect_stream_s1, // stream position of lane 0
+    input logic         [SF_POS_W-1:0] frame_detect_stream_s1,  // stream position of lane 0
+    input logic         [SF_POS_W-1:0] frame_detect_halves_end, // window end kept for the offset
 
-    output logic                detect_frame_peak,  // one clock
-    output logic [SF_POS_W-1:0] detect_frame_start  // stream position of training symbol 0
+    output logic                          detect_frame_peak,       // one clock
+    output logic        [   SF_POS_W-1:0] detect_frame_start,      // stream position of symbol 0
+    output logic signed [SQUARE_IN_W-1:0] detect_frame_halves_re,  // window at halves_end >>> 5
+    output logic signed [SQUARE_IN_W-1:0] detect_frame_halves_im
 );
 
   localparam int WORD_W = P * 2 * ZQ_W;
@@ -223,9 +226,31 @@ module kd_frame_detect
     end
   end
 
+  // HALVES PICK
+  // One lane of one word per superframe, where the window ends at halves_end.
+  logic [P-1:0] pick_w0;
+  logic         pick_word_w0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_w0      <= '0;
+      pick_word_w0 <= 1'b0;
+    end else begin
+      pick_word_w0 <= stream_track[TRACK_STAGES-1][SF_POS_W-1:LANE_W]
+          == frame_detect_halves_end[SF_POS_W-1:LANE_W];
+      for (int lane = 0; lane < P; lane++) begin
+        pick_w0[lane] <= stream_track[TRACK_STAGES-1][SF_POS_W-1:LANE_W]
+            == frame_detect_halves_end[SF_POS_W-1:LANE_W]
+            && frame_detect_halves_end[LANE_W-1:0] == LANE_W'(lane);
+      end
+    end
+  end
+
   // POSITION TESTS
-  logic [P-1:0]                  over_w2;
-  logic [P-1:0][MAGNITUDE_W-1:0] magnitude_w2;
+  logic        [          P-1:0]                  over_w2;
+  logic        [          P-1:0][MAGNITUDE_W-1:0] magnitude_w2;
+  logic signed [SQUARE_IN_W-1:0]                  pick_re_w1   [P];
+  logic signed [SQUARE_IN_W-1:0]                  pick_im_w1   [P];
 
   for (genvar lane = 0; lane < P; lane++) begin : g_test
     kd_frame_detect_test u_test (
@@ -238,9 +263,55 @@ module kd_frame_detect
         .detect_test_prefix_im    (prefix_im[lane]),
         .detect_test_prefix_energy(prefix_energy[lane]),
         .detect_test_clean_w1     (clean_w1),
+        .detect_test_pick_w0      (pick_w0[lane]),
         .test_detect_over_w2      (over_w2[lane]),
-        .test_detect_magnitude_w2 (magnitude_w2[lane])
+        .test_detect_magnitude_w2 (magnitude_w2[lane]),
+        .test_detect_pick_re_w1   (pick_re_w1[lane]),
+        .test_detect_pick_im_w1   (pick_im_w1[lane])
     );
+  end
+
+  // HALVES WINDOW
+  // Every lane but the picked one is zero, so the tree sum is the picked window and needs no
+  // extra width.
+  localparam int PICK_STAGES = ($clog2(P) + 1) / 2;
+
+  logic signed [SQUARE_IN_W-1:0] pick_re_tree;
+  logic signed [SQUARE_IN_W-1:0] pick_im_tree;
+  logic        [  PICK_STAGES:0] pick_track;
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (SQUARE_IN_W),
+      .OUT_W(SQUARE_IN_W)
+  ) u_pick_re (
+      .clk     (clk),
+      .tree_in (pick_re_w1),
+      .tree_out(pick_re_tree)
+  );
+
+  kd_frame_tree #(
+      .COUNT(P),
+      .IN_W (SQUARE_IN_W),
+      .OUT_W(SQUARE_IN_W)
+  ) u_pick_im (
+      .clk     (clk),
+      .tree_in (pick_im_w1),
+      .tree_out(pick_im_tree)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_track             <= '0;
+      detect_frame_halves_re <= '0;
+      detect_frame_halves_im <= '0;
+    end else begin
+      pick_track <= {pick_track[PICK_STAGES-1:0], pick_word_w0};
+      if (pick_track[PICK_STAGES]) begin
+        detect_frame_halves_re <= pick_re_tree;
+        detect_frame_halves_im <= pick_im_tree;
+      end
+    end
   end
 
   // BEST LANE OF THE WORD

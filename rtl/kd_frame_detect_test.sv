@@ -11,8 +11,11 @@ module kd_frame_detect_test
     input  logic signed [   WINDOW_W-1:0] detect_test_prefix_im,
     input  logic signed [   WINDOW_W-1:0] detect_test_prefix_energy,
     input  logic                          detect_test_clean_w1,
+    input  logic                          detect_test_pick_w0,        // window kept for the offset
     output logic                          test_detect_over_w2,
-    output logic        [MAGNITUDE_W-1:0] test_detect_magnitude_w2
+    output logic        [MAGNITUDE_W-1:0] test_detect_magnitude_w2,
+    output logic signed [SQUARE_IN_W-1:0] test_detect_pick_re_w1,     // zero unless picked
+    output logic signed [SQUARE_IN_W-1:0] test_detect_pick_im_w1
 );
 
   typedef logic signed [WINDOW_W-1:0] window_t;
@@ -36,20 +39,27 @@ module kd_frame_detect_test
   end
 
   // SQUARES
-  square_t square_re_w1;
-  square_t square_im_w1;
-  square_t square_energy_w1;
+  square_in_t re_w0;
+  square_in_t im_w0;
+  energy_in_t energy_w0;
+  square_t    square_re_w1;
+  square_t    square_im_w1;
+  square_t    square_energy_w1;
+
+  assign re_w0     = square_in_t'(window_re_w0 >>> SQUARE_SHIFT);
+  assign im_w0     = square_in_t'(window_im_w0 >>> SQUARE_SHIFT);
+  assign energy_w0 = window_energy_w0[SQUARE_SHIFT+:SQUARE_IN_W];
 
   always_ff @(posedge clk) begin
-    square_in_t re;
-    square_in_t im;
-    energy_in_t energy;
-    re     = square_in_t'(window_re_w0 >>> SQUARE_SHIFT);
-    im     = square_in_t'(window_im_w0 >>> SQUARE_SHIFT);
-    energy = window_energy_w0[SQUARE_SHIFT+:SQUARE_IN_W];
-    square_re_w1     <= square_t'(re * re);
-    square_im_w1     <= square_t'(im * im);
-    square_energy_w1 <= square_t'(energy * energy);
+    square_re_w1     <= square_t'(re_w0 * re_w0);
+    square_im_w1     <= square_t'(im_w0 * im_w0);
+    square_energy_w1 <= square_t'(energy_w0 * energy_w0);
+  end
+
+  // PICKED WINDOW
+  always_ff @(posedge clk) begin
+    test_detect_pick_re_w1 <= detect_test_pick_w0 ? re_w0 : '0;
+    test_detect_pick_im_w1 <= detect_test_pick_w0 ? im_w0 : '0;
   end
 
   // THRESHOLD

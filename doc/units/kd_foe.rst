@@ -300,9 +300,9 @@ The slower loop was checked against what it must still do:
 Coarse offset error
 -------------------
 
-The kd_frame unit test holds the coarse estimate within 0.005 rad per symbol of a
-double-precision differential correlation of the same symbols, and within 0.05 rad per symbol
-of the true offset. The loop needs more than that. We moved the coarse load of the
+The kd_frame unit test holds the coarse estimate within 0.001 rad per symbol of the same
+estimate formed in double precision from the same symbols, and within 0.003 rad per symbol of
+the true offset, with -10 dB crosstalk in one scenario. We moved the coarse load of the
 same-algorithm receiver by a fixed error (``accuracy_check --fo-ghz -2.5 --esn0 14.39
 --cma-hold 2048 --coarse-error E``) and counted 2^20 symbols per polarization at P = 128.
 
@@ -349,17 +349,47 @@ symbol off and read 0.988e-2, and with CMA held for 2,048 clocks in manual mode
 (``+cma_hold=2048``) it started 5.8e-3 off and read 1.011e-2. In the failing run the convergence
 test ended CMA after 1,938 clocks.
 
-The same-algorithm receiver makes such loads too. With the 500 kHz linewidth of the tracking
-test at 0 Hz it loaded 1.31e-2 rad per symbol off with the SOP of tracking seed 5 and 500 krad/s
-rotation, and 1.80e-2 off with the SOP of seed 3 and no rotation (``--linewidth 500e3 --sop
-THETA,PHI [--sop-rate 5e5]``). The first run read 2.25e-2 with the increment still 1.06e-2 off
-at the end. The second also had a broken Y output and read 0.248. The large errors therefore
-come from the coarse algorithm at some equalizer states, not from the fixed-point path. Residual
-crosstalk from the other polarization during the training is one way to get them. On the
+The same-algorithm receiver made such loads too, with the differential correlation alone. With
+the 500 kHz linewidth of the tracking test at 0 Hz it once loaded 1.31e-2 rad per symbol off
+with the SOP of tracking seed 5 and 1.80e-2 off with that of seed 3. The receiver of the
+present tree no longer repeats these two draws (0.8e-3 and 1.1e-3), but a sweep over random
+SOPs does (below). The large errors come from the coarse algorithm at some equalizer states, not
+from the fixed-point path.
+
+We traced them in that receiver. Every load more than 3e-3 rad per symbol off came with an SOP
+within 4 degrees of theta = 90 on the Poincare sphere, where both polarizations arrive with
+equal power and CMA leaves the most crosstalk at the training. The differential correlation
+of an output that still carries the other polarization picks up the steps of the other training
+table and the cross terms between the tables, which do not average out over 255 symbols. On the
 training tables, crosstalk of -10 dB at the MIMO output moves the estimate by up to 1.4e-2 rad
 per symbol, -15 dB by up to 4.7e-3 and -20 dB by up to 1.7e-3, over every phase of the crosstalk
-and delays of -1 to +1 symbol. The design run has not been traced, because the testbench does
+and delays of -1 to +1 symbol. The correlation of the second training half with the first has
+no such bias, because a static equalizer repeats the training with period 128 whatever it mixes.
+kd_frame now takes the fine part of the estimate from that correlation (see the kd_frame note,
+Coarse frequency offset). The design run above has not been traced, because the testbench does
 not print ``frame_foe_coarse_inc``.
+
+Two draws of the sweep (``accuracy_check --esn0 14.39 --symbols 1048576 --trace``) show the
+effect, with the load error and the BER at P = 128:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - differential correlation alone
+     - with the halves
+   * - ``--seed 549 --fo-ghz 0 --cma-hold 800 --linewidth 500e3 --sop 86.2398,332.1781``
+     - 6.86e-3 off, BER 1.098e-2, 8 slips
+     - 2.8e-4 off, BER 1.002e-2, 1 slip
+   * - ``--seed 331 --fo-ghz -2.5 --cma-hold 1200 --sop 90.8796,310.4854``
+     - 1.68e-2 off
+     - 4.2e-5 off
+
+The second draw also leaves the Y output of the equalizer broken (MER about 3 dB, BER near 0.2
+with either load), which is a weakness of the adaptation and not of the load. Over 591 draws
+the rms load error fell from 1.5e-3 to 7.7e-5 rad per symbol without phase noise and from
+1.1e-3 to 5.6e-4 with 500 kHz linewidth, and the largest from 1.68e-2 to 1.9e-3. The table is
+in the kd_frame note.
 
 A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
 same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319

@@ -296,6 +296,38 @@ of the top16:snr_estimate testbench outside the suite, over its 16QAM stretch at
 output averaged 10.3 to 13.1 changes per group (at most 22) and 1.2 to 2.6 lone pilots (at most
 8). The design's lone-pilot rate of about 0.03 lies below the 0.045 taken for the limit.
 
+The higher turn rate of the design comes from the test, not from the fixed-point phase search.
+top16:snr_estimate loads its static taps once at 20 dB and then steps the channel down to 8 dB.
+The static taps are designed for the Es/N0 at which they are loaded, and the ingest gain
+control lowers its gain by about 8 % as the noise grows, so at 8 dB the constellation reaches
+kd_cpr about 8 % below the grid that the phase search measures against. The bit-exact data path
+(``bitexact_ber``, built by ``make loss``, P = 16, 16QAM at 8 dB, 2^18 symbols per
+polarization, seeds 2 and 3) shows this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taps and channel up to the count
+     - off the initial turn
+     - changes per 64 pilots
+     - lone pilots per 64
+   * - 8 dB (``--esn0 8``), seed 1 and 2^19 symbols
+     - 13.2 and 13.8 %
+     - 8.98 and 9.12
+     - 1.25 and 1.28
+   * - 11 dB (``--tap-esn0 11``)
+     - 14.6 to 15.6 %
+     - 9.66 to 10.01
+     - 1.28 to 1.75
+   * - 20 dB (``--tap-esn0 20``)
+     - 16.7 to 17.8 %
+     - 10.75 to 11.77
+     - 1.55 to 2.15
+
+With taps for 8 dB the bit-exact path gives the figures of the double-precision receiver, and
+with taps for 20 dB it gives those of the design in the test. The count over the design stretch
+also ended at a loss of lock, so it holds the two bad groups that caused each loss.
+
 The check needs a constant turn, so a frequency residual that kd_cpr follows costs nothing. The
 phase search takes one phase per block of 16 symbols, and a residual of w rad/symbol leaves at
 most 8 w inside a block (0.04 rad at 0.005 rad/symbol, the largest error of the coarse offset).
@@ -305,16 +337,73 @@ through the quadrant edges, where noise flips the turn of pilot after pilot.
 Coarse frequency offset
 -----------------------
 
-At a good first confirmation the two winning metrics are summed (21 bits) and turned into an
-angle by an 18-step vectoring CORDIC, two steps per stage. A vector in the left half plane is
-first turned by pi. Step i turns by ``atan(2^-i)``, taken from a table in NCO units
-(2*pi = 2^24), towards the positive real axis. The result is the per-symbol phase advance of
-the MIMO output, ``inc = angle / (2 pi) * 2^24``, and leaves on ``frame_foe_coarse_inc`` with
-a one-clock ``frame_foe_coarse_valid``, 12 clocks after the decision. kd_foe removes this phase
-(it multiplies by ``exp(-j 2 pi phase / 2^24)``). The range is +/-pi per symbol. The step error
-of the CORDIC is below 20 NCO units, far below the noise of the estimate. The half-plane turn and
-the steps run in ``kd_frame_cordic_pipe``, which kd_foe shares. Every stage register is inside
-it, so the two dependent adds of a stage get the whole period.
+The offset is taken at a good first confirmation from two correlations of the same training:
+
+- The step ``a1`` is the angle of the sum of the two winning fine metrics (21 bits). It is the
+  phase advance per symbol over +/-pi.
+- The halves angle ``a128`` is the angle of ``Hx + Hy``, where ``H`` is the detector window of
+  one output at the position ``c + 255`` of its own fine search (``c`` is the expected start),
+  that is ``sum zq(n) conj(zq(n-128))`` over the second training half, shifted right by 5 as for
+  the threshold test (15 bits each). It is 128 times the phase advance, modulo 2*pi.
+
+Both angles come from one 18-step vectoring CORDIC, two steps per stage, on successive clocks.
+A vector in the left half plane is first turned by pi, and step i turns by ``atan(2^-i)`` from a
+table in NCO units (2*pi = 2^24) towards the positive real axis. With the angles in NCO units
+and 24-bit wrap-around,
+
+``r = a128 - (a1 << 7)`` and ``inc = a1 + (r >>> 7)``,
+
+where ``r`` is read as a signed 24-bit value. The increment leaves on ``frame_foe_coarse_inc``
+with a one-clock ``frame_foe_coarse_valid``, 14 clocks after the decision. kd_foe removes this
+phase (it multiplies by ``exp(-j 2 pi phase / 2^24)``). The range is +/-pi per symbol. The
+half-plane turn and the steps run in ``kd_frame_cordic_pipe``, which kd_foe shares. Every stage
+register is inside it, so the two dependent adds of a stage get the whole period. The two adds of
+``r`` and ``inc`` take a stage each.
+
+We use the halves because the step alone is biased while the equalizer still mixes the
+polarizations. An output ``a x + b y`` correlated against the steps of ``x`` adds the steps of
+``y`` and the cross terms of the two training tables, which do not average out over 255
+symbols, so the angle moves with the phase of ``b`` against ``a``. On the training tables,
+crosstalk of -10 dB moves the step by up to 1.4e-2 rad/symbol, -15 dB by up to 4.7e-3 and
+-20 dB by up to 1.7e-3. A static equalizer repeats the training with period 128 whatever it
+mixes, so ``z(n) conj(z(n-128))`` is ``|z(n)|^2`` turned by 128 steps and the halves angle has
+no such bias. Its noise is also lower, because it spans 128 symbols. The step still picks the
+turn of the halves angle, so the estimate is right as long as the step lies within pi/128
+(0.0245 rad/symbol) of the offset. The largest step error we have seen in the same-algorithm
+receiver is 1.68e-2.
+
+The window at ``c + 255`` is exact for a start ``c``. When the start is off by ``d`` symbols
+(the coarse start of the detector, before the fine search), ``d`` of the 128 terms pair data
+with training, which adds about ``sqrt(d) / 128`` rad of noise to ``a128``, or 1e-4 rad/symbol
+at ``d = 2``. The window lies inside the fine window, so a clean fine result means a clean
+window. Each ``kd_frame_detect_test`` slice keeps its window when its lane and word are picked,
+and a ``kd_frame_tree`` of P inputs forms the picked value, because every other input is zero.
+The value is held until the next superframe. It must be in place before the fine decision,
+which it is because the fine window runs 8 symbols further and the fine pipeline is deeper than
+the detector. A value from an earlier superframe would put the load far off the reference, and
+the kd_frame unit test at P = 16 matches the reference on every load. At P = 128 this has not
+been run.
+
+Results of the same-algorithm receiver (``accuracy_check --trace``, P = 128, 16QAM at
+14.39 dB, CMA held 800, 1,200 or 2,048 clocks, offsets 0 and +/-2.5 GHz, one seed and one SOP
+drawn uniformly on the Poincare sphere per run):
+
+.. list-table:: Coarse load error in rad/symbol
+   :header-rows: 1
+
+   * - Runs
+     - step alone, rms and largest
+     - with the halves, rms and largest
+   * - 294 without phase noise
+     - 1.5e-3, 1.68e-2
+     - 7.7e-5, 3.0e-4
+   * - 297 with 500 kHz linewidth
+     - 1.1e-3, 6.9e-3
+     - 5.6e-4, 1.9e-3
+
+With 500 kHz linewidth the halves angle carries the phase walk over 128 symbols (about 0.09 rad
+rms), which sets its floor. Every load error above 3e-3 of the step alone came with an SOP
+within 4 degrees of theta = 90 on the sphere, where both polarizations arrive with equal power.
 
 Initial quadrant
 ----------------
@@ -809,8 +898,10 @@ channel that the testbench built, not from the design:
   outputs, which also checks the start and known-symbol flags derived from it,
 - the first confirmation must follow the second training and lock the third,
 - swap, conjugation, reference map and quadrant must match the channel,
-- the coarse offset must lie within 0.005 rad/symbol of a double-precision differential
-  correlation of the same noisy symbols, and within 0.05 rad/symbol of the true offset,
+- the coarse offset must lie within 0.001 rad/symbol of the same estimate formed in double
+  precision from the same noisy symbols (the differential correlation of the training and the
+  correlation of its halves), and within 0.003 rad/symbol of the true offset, also with the
+  other polarization leaking into each output at -10 dB in the 16QAM scenario,
 - three corrupted trainings must not lose lock, four counted misses with a not-clean corrupted
   training between them must lose it within a superframe of the fourth miss, and reacquire
   must drop lock at once without ``lock_lost``,
@@ -872,7 +963,7 @@ and after the last cancel, and no output is unknown.
    * - QPSK, 12 dB, +0.2 rad/symbol, swap and conj, Y one symbol ahead, loss and reacquire
      - pass
      - pass
-   * - 16QAM, 18 dB, -0.3 rad/symbol, conj, Y two symbols behind
+   * - 16QAM, 18 dB, -0.3 rad/symbol, conj, Y two symbols behind, -10 dB crosstalk until lock
      - pass
      - pass
    * - QPSK noiseless, coarse start one symbol early
@@ -906,6 +997,11 @@ pilot count, and the P = 128 column was not. With the former count of changes in
 slip scenario never locked. In a copy of the testbench outside the suite that printed the
 counts, the wrong links in 16QAM gave 17 to 20 lone pilots per group conjugated, 13 to 27 at T/2
 and 22 to 47 one symbol late, against the limit of 15. The conjugated link therefore passes the
-check by a small margin, because its turns take only two values (see the limits above). The coarse offset came within 0.0007 rad/symbol of the double-precision reference in every
-noisy case. The test takes about 12 s to run at P = 16 and 20 s at P = 128. The test was also run from random initial state (``--x-initial unique`` with three
+check by a small margin, because its turns take only two values (see the limits above).
+
+With the halves in the coarse offset the P = 16 run (seed 1) gave 39 loads within 5.4e-5
+rad/symbol of the double-precision reference and within 3.0e-4 of the true offset. The
+differential correlation alone, formed in double precision on the same symbols, was up to
+3.7e-3 off the true offset, and with the -10 dB crosstalk of the 16QAM scenario it was 1.1e-3
+off where the load was 1e-6 off. The P = 128 column predates this change. The test takes about 12 s to run at P = 16 and 20 s at P = 128. The test was also run from random initial state (``--x-initial unique`` with three
 seeds) at P = 16. It was not run in a four-state simulator.

@@ -144,6 +144,7 @@ typedef struct {
   long long peak_pos[2];
   long long ignore_until[2];
   long long expect_pol[2];    /* expected training start of the fine search, per output */
+  cplx halves[2];             /* half correlation at the expected start, per output */
   int misses;
   long long origin;
   int pos_valid;
@@ -1135,6 +1136,26 @@ static void fine_search(const rx_t *rx, int r, long long c, int *best_delta, int
   *over = sqrt(cabs2(*best_metric)) >= energy / 2.0;
 }
 
+/* Correlation of the second training half with the first, taken at the expected start. A
+ * static equalizer repeats the training with period 128 whatever its crosstalk, so the angle is
+ * 128 times the phase step with no bias from the mixing. */
+static cplx half_correlation(const rx_t *rx, int r, long long c) {
+  cplx sum = {0.0, 0.0};
+  long long s;
+  for (s = c + KD_TRAIN_HALF; s < c + KD_TRAIN_LEN; s++)
+    sum = cadd(sum, cmulc(rx->mimo_out[r][s & (RX_SYMBOL_RING - 1)], rx->mimo_out[r][(s - KD_TRAIN_HALF) & (RX_SYMBOL_RING - 1)]));
+  return sum;
+}
+
+/* Coarse phase step: the differential correlation gives the step over +/-pi, and the half
+ * correlation gives 128 steps modulo 2 pi, which sets the fine part. */
+static double coarse_step(cplx metric, cplx halves) {
+  double step = atan2(metric.im, metric.re);
+  double residual = atan2(halves.im, halves.re) - KD_TRAIN_HALF * step;
+  residual -= RX_TWO_PI * floor(residual / RX_TWO_PI + 0.5);
+  return step + residual / KD_TRAIN_HALF;
+}
+
 static void frame_confirm(rx_t *rx, long long w) {
   frame_t *fr = &rx->frame;
   int delta[2];
@@ -1147,7 +1168,10 @@ static void frame_confirm(rx_t *rx, long long w) {
   if (fr->state == FRAME_SEARCH) return;
   for (r = 0; r < 2; r++)
     if ((long long)rx->p * (w + 1) - 1 < fr->expect_pol[r] + 8 + KD_TRAIN_LEN) return;
-  for (r = 0; r < 2; r++) fine_search(rx, r, fr->expect_pol[r], &delta[r], &ref[r], &metric[r], &over[r]);
+  for (r = 0; r < 2; r++) {
+    fine_search(rx, r, fr->expect_pol[r], &delta[r], &ref[r], &metric[r], &over[r]);
+    fr->halves[r] = half_correlation(rx, r, fr->expect_pol[r]);
+  }
   if (rx->cfg.trace)
     printf("frame: fine search at %lld %lld: delta %d %d, reference %d %d, over %d %d, |M| %.3g %.3g\n", fr->expect_pol[0],
            fr->expect_pol[1], delta[0], delta[1], ref[0], ref[1], over[0], over[1], sqrt(cabs2(metric[0])), sqrt(cabs2(metric[1])));
@@ -1171,12 +1195,14 @@ static void frame_confirm(rx_t *rx, long long w) {
     fr->stamp_word = w + 1;
     {
       cplx total = cadd(metric[0], metric[1]);
-      double increment = (atan2(total.im, total.re) + rx->cfg.coarse_error) / RX_TWO_PI * RX_NCO_TURN;
+      cplx halves = cadd(fr->halves[0], fr->halves[1]);
+      double increment = (coarse_step(total, halves) + rx->cfg.coarse_error) / RX_TWO_PI * RX_NCO_TURN;
       rx->load_word = w + RX_FOE_COARSE_LAG;
       rx->load_value = increment;
       if (rx->cfg.trace)
-        printf("frame: first confirmation at clock %lld, start %lld, skew %lld, swap %d conj %d, coarse %.0f steps\n", w,
-               fr->origin, skew, fr->swap, fr->conj, increment);
+        printf("frame: first confirmation at clock %lld, start %lld, skew %lld, swap %d conj %d, coarse %.0f steps,"
+               " %.3e rad/symbol off\n", w, fr->origin, skew, fr->swap, fr->conj, increment,
+               RX_TWO_PI * (increment / RX_NCO_TURN - rx->model->fo_hz / rx->model->symbol_rate));
     }
     fr->state = FRAME_CONFIRM;
   } else {

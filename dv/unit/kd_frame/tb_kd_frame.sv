@@ -65,6 +65,8 @@ module tb_kd_frame;
   int swap;
   int conj;
   int skew_y;  // Y output runs this many symbols ahead
+  real leak;  // amplitude of the other polarization on each MIMO output
+  real leak_phase;
   int quadrant[NPOL];
   int early;  // symbols before each training that repeat the end of the first half
   longint base;  // transmitted index of stream symbol 0
@@ -104,6 +106,17 @@ module tb_kd_frame;
     level = mode_16qam ? 768.0 : 512.0;
     re = c0 ? -level : level;
     im = c1 ? -level : level;
+  endfunction
+
+  // Phase step from the differential correlation, with its fine part from the halves
+  function automatic real coarse_step(input real step_re, input real step_im, input real half_re,
+                                      input real half_im);
+    real step;
+    real residual;
+    step = $atan2(step_im, step_re);
+    residual = $atan2(half_im, half_re) - real'(TRAIN_HALF) * step;
+    residual = residual - 2.0 * PI * $floor(residual / (2.0 * PI) + 0.5);
+    return step + residual / real'(TRAIN_HALF);
   endfunction
 
   function automatic bit is_training(input longint index);
@@ -190,6 +203,10 @@ module tb_kd_frame;
   real last_im[NPOL];
   real ref_re[MAX_SF];  // double-precision differential correlation
   real ref_im[MAX_SF];
+  real halves_re[MAX_SF];  // second training half against the first
+  real halves_im[MAX_SF];
+  real first_re[NPOL][TRAIN_HALF];
+  real first_im[NPOL][TRAIN_HALF];
   int train_ends;  // trainings completed on output X
   longint train_end_sf;
   longint pos_checks;
@@ -324,6 +341,8 @@ module tb_kd_frame;
     for (int index = 0; index < MAX_SF; index++) begin
       ref_re[index] = 0.0;
       ref_im[index] = 0.0;
+      halves_re[index] = 0.0;
+      halves_im[index] = 0.0;
     end
     for (int pol = 0; pol < NPOL; pol++) begin
       last_re[pol] = 0.0;
@@ -479,7 +498,15 @@ module tb_kd_frame;
             noise_account(out_pol, index, cpr_word[out_pol][lane]);
           end
 
-          // Channel: carrier phase, offset and noise
+          // Channel: crosstalk, carrier phase, offset and noise
+          if (leak != 0.0) begin
+            real other_re;
+            real other_im;
+            tx_symbol(source ^ 1, index, other_re, other_im);
+            if (conj) other_im = -other_im;
+            re = re + leak * (other_re * $cos(leak_phase) - other_im * $sin(leak_phase));
+            im = im + leak * (other_re * $sin(leak_phase) + other_im * $cos(leak_phase));
+          end
           angle = omega * real'(stream_index) + phase[out_pol];
           rx_re = re * $cos(angle) - im * $sin(angle) + sigma * gauss();
           rx_im = re * $sin(angle) + im * $cos(angle) + sigma * gauss();
@@ -501,6 +528,17 @@ module tb_kd_frame;
             ref_sin = $sin(-PI / 2.0 * step);
             ref_re[index/SF_SYMBOLS] += diff_re * ref_cos - diff_im * ref_sin;
             ref_im[index/SF_SYMBOLS] += diff_re * ref_sin + diff_im * ref_cos;
+          end
+          if (sym < TRAIN_HALF && is_training(index)) begin
+            first_re[out_pol][sym] = rx_re;
+            first_im[out_pol][sym] = rx_im;
+          end else if (sym < TRAIN_LEN && is_training(index)) begin
+            real early_re;
+            real early_im;
+            early_re = first_re[out_pol][sym-TRAIN_HALF];
+            early_im = first_im[out_pol][sym-TRAIN_HALF];
+            halves_re[index/SF_SYMBOLS] += rx_re * early_re + rx_im * early_im;
+            halves_im[index/SF_SYMBOLS] += rx_im * early_re - rx_re * early_im;
           end
           last_re[out_pol] = rx_re;
           last_im[out_pol] = rx_im;
@@ -629,14 +667,15 @@ module tb_kd_frame;
       sf = train_end_sf;
       measured = real'(frame_foe_coarse_inc) * 2.0 * PI / 16777216.0;
       expected = omega;
-      reference = $atan2(ref_im[sf], ref_re[sf]);
+      reference = coarse_step(ref_re[sf], ref_im[sf], halves_re[sf], halves_im[sf]);
       error_true = measured - expected;
       error_reference = measured - reference;
-      $display("RESULT coarse offset: %0.5f rad/symbol, double reference %0.5f, true %0.5f",
-               measured, reference, expected);
-      check(error_reference < 0.005 && error_reference > -0.005, $sformatf(
+      $display("RESULT coarse offset: %0.6f rad/symbol, double reference %0.6f, true %0.6f, %s",
+               measured, reference, expected, $sformatf("differential correlation alone %0.6f",
+                                                        $atan2(ref_im[sf], ref_re[sf])));
+      check(error_reference < 0.001 && error_reference > -0.001, $sformatf(
             "coarse offset %0.5f is off the double reference %0.5f", measured, reference));
-      check(error_true < 0.05 && error_true > -0.05, $sformatf(
+      check(error_true < 0.003 && error_true > -0.003, $sformatf(
             "coarse offset %0.5f is off the true %0.5f", measured, expected));
       coarse_seen++;
     end
@@ -879,6 +918,8 @@ module tb_kd_frame;
     fault_cycle = WATCHDOG;
     cpr_omega = 0.0;
     cpr_slip_every = 0;
+    leak = 0.0;
+    leak_phase = 0.0;
     make_data();
     clear_flags();
 
@@ -928,7 +969,12 @@ module tb_kd_frame;
     base = 64'd7777;
     cpr_gain = 1.05;
     cpr_esn0_db = 16.0;
+    // Crosstalk of -10 dB, as from an equalizer that has not settled, which moves the
+    // differential correlation alone by up to 0.014 rad/symbol.
+    leak = 0.316;
+    leak_phase = 1.0;
     acquire("qam16_conj");
+    leak = 0.0;
     run_noise_test("qam16_conj", 4);
     $display("RESULT qam16_conj: %0d positions checked", pos_checks);
 
