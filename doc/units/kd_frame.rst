@@ -219,6 +219,34 @@ high in LOCKED only.
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
 is a failed confirmation, the fourth miss, a loss by the pilot check or a reacquire. The sequencer ends CMA on it.
 
+Stale state at the sequencer launch
+-----------------------------------
+
+Launching the sequencer from manual mode gives no reacquire pulse, so the unit keeps whatever
+state it reached in manual mode, where ``frame_search`` is 1. When the sequencer reaches CMA
+in FINE, CONFIRM or LOCKED, ``frame_ctrl_detected`` is already high, and CMA ends as soon as
+``frame_search`` rises. This looks like an early pass of the convergence test. FOE then waits
+for ``frame_foe_coarse_valid``, which the unit gives only at a first confirmation out of FINE,
+so FOE runs to its bound and the sequencer reacquires. After the reacquire pulse the unit
+starts from SEARCH and the acquisition completes.
+
+This is the reacquisition of top16:acq_accuracy. We traced case 2 on seed 2
+(``+test=acq_accuracy +seed=2 +case=2``) with a monitor on the unit in a build outside the
+suite. The unit paired the training about 600 clocks after reset, before the launch, confirmed
+it during CD_SCAN and was in CONFIRM when CMA began. CMA ended after 264 clocks, the unit locked
+during FOE without a coarse pulse, and FOE ended on its bound. The second attempt started from
+SEARCH and acquired. The other reacquiring cases of seeds 1 and 2 were not traced, but they fit
+the same sequence. They all left CMA after 264 to 582 clocks and FOE after 1,086 or 1,089, where
+every successful FOE took 1,038 to 1,041.
+
+The test shows it only at P = 16. There it runs without CD, so the scan leaves the trainings
+intact, and four missed trainings take 4,096 clocks, more than CD_SCAN and TIMING together. At
+P = 128 the scan over +/-1,600 ps/nm breaks the trainings for most of its 1,024 clocks (eight
+superframes), and the unit is back in SEARCH before CMA. By the same reasoning, a link with
+little CD that is launched at P = 128 after manual operation would reacquire once as well. The
+remedy is a reacquire pulse at the launch, or a unit that leaves FINE, CONFIRM and LOCKED while
+``frame_search`` is 0. Neither is made yet, because both change the lock behaviour at the ports.
+
 Limits of the pilot check
 -------------------------
 
