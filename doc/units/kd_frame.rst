@@ -318,6 +318,21 @@ refused before lock and lost within three groups in 16QAM as in QPSK. A conjugat
 weak case. It turns each pilot a quarter turn one way or the other, as its reference decides, so
 a pilot is lone with probability 1/4, 16 per group on average, and a group can pass.
 
+Without noise the turns of a conjugated link follow from the pilot tables alone, because the
+turn is one value for a reference in quadrant 0 or 2 and the other for quadrant 1 or 3. We
+counted the lone pilots of every group start in the superframe from the tables of the model
+(a program outside the repository). Output X gives 9 to 23 per group (17.5 on average) and
+output Y 9 to 20 (15.8), so one output alone passes at 63 and 89 of the 252 starts. A group is
+bad when either output is over the limit, and both pass together at only 16 starts. The groups
+of a run advance by 64 pilots, so they visit 63 of the starts, and of those 3 to 6 pass. None
+of these cycles holds two passing groups in a row, and none goes more than two groups without
+two bad groups in a row. A noiseless conjugated
+link is therefore refused by any confirmation that counts two groups or more, and lost within
+three groups in lock. At P = 128, where a confirmation counts one group, it passes a
+confirmation at 3 to 6 of 63 group positions and is then lost in LOCKED within three groups.
+Noise at 8 dB adds about 1.4 lone pilots per group and output (the right link above), which
+moves these counts by a few at most.
+
 We counted changes and lone pilots offline from the pilot turns of the design, printed by a copy
 of the top16:snr_estimate testbench outside the suite, over its 16QAM stretch at 8 dB on seeds
 1 to 5 up to the loss of lock under the former check (56 groups per output in all). Between 16 and 21 % of the pilots were off the common turn, every
