@@ -228,20 +228,21 @@ module kd_frame_detect
 
   // HALVES PICK
   // One lane of one word per superframe, where the window ends at halves_end.
+  logic         pick_word;
   logic [P-1:0] pick_w0;
   logic         pick_word_w0;
+
+  assign pick_word = stream_track[TRACK_STAGES-1][SF_POS_W-1:LANE_W]
+      == frame_detect_halves_end[SF_POS_W-1:LANE_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_w0      <= '0;
       pick_word_w0 <= 1'b0;
     end else begin
-      pick_word_w0 <= stream_track[TRACK_STAGES-1][SF_POS_W-1:LANE_W]
-          == frame_detect_halves_end[SF_POS_W-1:LANE_W];
+      pick_word_w0 <= pick_word;
       for (int lane = 0; lane < P; lane++) begin
-        pick_w0[lane] <= stream_track[TRACK_STAGES-1][SF_POS_W-1:LANE_W]
-            == frame_detect_halves_end[SF_POS_W-1:LANE_W]
-            && frame_detect_halves_end[LANE_W-1:0] == LANE_W'(lane);
+        pick_w0[lane] <= pick_word && frame_detect_halves_end[LANE_W-1:0] == LANE_W'(lane);
       end
     end
   end

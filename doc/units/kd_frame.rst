@@ -445,7 +445,8 @@ drawn uniformly on the Poincare sphere per run):
      - 5.6e-4, 1.9e-3
 
 With 500 kHz linewidth the halves angle carries the phase walk over 128 symbols (about 0.09 rad
-rms), which sets its floor. Every load error above 3e-3 of the step alone came with an SOP
+rms), which sets its floor. The accuracy baseline of the same receiver (``make accuracy``) moved
+from 14.110 to 14.098 dB with static taps and from 14.341 to 14.338 dB with adaptation. Every load error above 3e-3 of the step alone came with an SOP
 within 4 degrees of theta = 90 on the sphere, where both polarizations arrive with equal power.
 
 Initial quadrant
