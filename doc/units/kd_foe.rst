@@ -360,16 +360,15 @@ We traced them in that receiver. Every load more than 3e-3 rad per symbol off ca
 within 4 degrees of theta = 90 on the Poincare sphere, where both polarizations arrive with
 equal power and CMA leaves the most crosstalk at the training. The differential correlation
 of an output that still carries the other polarization picks up the steps of the other training
-table and the cross terms between the tables, which do not average out over 255 symbols. On the
-training tables, crosstalk of -10 dB at the MIMO output moves the estimate by up to 1.4e-2 rad
-per symbol, -15 dB by up to 4.7e-3 and -20 dB by up to 1.7e-3, over every phase of the crosstalk
-and delays of -1 to +1 symbol. The correlation of the second training half with the first has
-no such bias, because a static equalizer repeats the training with period 128 whatever it mixes.
+table and the cross terms between the tables, which do not average out over 255 symbols. The
+kd_frame note gives the size of this bias. The correlation of the second training half with
+the first has none, because a static equalizer repeats the training with period 128 whatever it
+mixes.
 kd_frame now takes the fine part of the estimate from that correlation (see the kd_frame note,
 Coarse frequency offset). The design run above has not been traced, because the testbench does
 not print ``frame_foe_coarse_inc``.
 
-Two draws of the sweep (``accuracy_check --esn0 14.39 --symbols 1048576 --trace``) show the
+Draws of the sweep (``accuracy_check --esn0 14.39 --symbols 1048576 --trace``) show the
 effect, with the load error and the BER at P = 128:
 
 .. list-table::
@@ -381,15 +380,16 @@ effect, with the load error and the BER at P = 128:
    * - ``--seed 549 --fo-ghz 0 --cma-hold 800 --linewidth 500e3 --sop 86.2398,332.1781``
      - 6.86e-3 off, BER 1.098e-2, 8 slips
      - 2.8e-4 off, BER 1.002e-2, 1 slip
+   * - ``--seed 549 --fo-ghz -2.5 --cma-hold 800 --sop 86.2398,332.1781``
+     - 3.98e-3 off, BER 1.012e-2
+     - 9.0e-5 off, BER 0.973e-2
    * - ``--seed 331 --fo-ghz -2.5 --cma-hold 1200 --sop 90.8796,310.4854``
      - 1.68e-2 off
      - 4.2e-5 off
 
-The second draw also leaves the Y output of the equalizer broken (MER about 3 dB, BER near 0.2
-with either load), which is a weakness of the adaptation and not of the load. Over 591 draws
-the rms load error fell from 1.5e-3 to 7.7e-5 rad per symbol without phase noise and from
-1.1e-3 to 5.6e-4 with 500 kHz linewidth, and the largest from 1.68e-2 to 1.9e-3. The table is
-in the kd_frame note.
+The last draw also leaves the Y output of the equalizer broken (MER about 3 dB, BER near 0.2
+with either load), which is a weakness of the adaptation and not of the load. The load errors
+over 591 such draws are in the kd_frame note.
 
 A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
 same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319

@@ -408,7 +408,7 @@ polarizations. An output ``a x + b y`` correlated against the steps of ``x`` add
 ``y`` and the cross terms of the two training tables, which do not average out over 255
 symbols, so the angle moves with the phase of ``b`` against ``a``. On the training tables,
 crosstalk of -10 dB moves the step by up to 1.4e-2 rad/symbol, -15 dB by up to 4.7e-3 and
--20 dB by up to 1.7e-3. A static equalizer repeats the training with period 128 whatever it
+-20 dB by up to 1.7e-3, over every phase of the crosstalk and delays of -1 to +1 symbol. A static equalizer repeats the training with period 128 whatever it
 mixes, so ``z(n) conj(z(n-128))`` is ``|z(n)|^2`` turned by 128 steps and the halves angle has
 no such bias. Its noise is also lower, because it spans 128 symbols. The step still picks the
 turn of the halves angle, so the estimate is right as long as the step lies within pi/128
@@ -445,9 +445,9 @@ drawn uniformly on the Poincare sphere per run):
      - 5.6e-4, 1.9e-3
 
 With 500 kHz linewidth the halves angle carries the phase walk over 128 symbols (about 0.09 rad
-rms), which sets its floor. The accuracy baseline of the same receiver (``make accuracy``) moved
-from 14.110 to 14.098 dB with static taps and from 14.341 to 14.338 dB with adaptation. Every load error above 3e-3 of the step alone came with an SOP
-within 4 degrees of theta = 90 on the sphere, where both polarizations arrive with equal power.
+rms), which sets its floor. The kd_foe note traces the large errors of the step alone. The
+accuracy baseline of the same receiver (``make accuracy``) moved from 14.110 to 14.098 dB
+with static taps and from 14.341 to 14.338 dB with adaptation.
 
 Initial quadrant
 ----------------
