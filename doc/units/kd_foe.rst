@@ -389,7 +389,8 @@ effect, with the load error and the BER at P = 128:
 
 The last draw also leaves the Y output of the equalizer broken (MER about 3 dB, BER near 0.2
 with either load), which is a weakness of the adaptation and not of the load. The load errors
-over 591 such draws are in the kd_frame note.
+over 591 such draws are in the kd_frame note. On the design with the halves, top16:foe_offset
+(seed 1) read the increment 6e-5 rad per symbol off at lock at +2.5 GHz and 3e-5 at -2.5 GHz.
 
 A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
 same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319
