@@ -391,6 +391,11 @@ The last draw also leaves the Y output of the equalizer broken (MER about 3 dB, 
 with either load), which is a weakness of the adaptation and not of the load. The load errors
 over 591 such draws are in the kd_frame note. On the design with the halves, top16:foe_offset
 (seed 1) read the increment 6e-5 rad per symbol off at lock at +2.5 GHz and 3e-5 at -2.5 GHz.
+top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``) now starts the count
+with the increment less than 1e-4 rad per symbol off, stays within 8e-4 of the offset over the
+count and reads a BER of 1.004e-2 with no slip correction during the count (one before it). DD
+with lock came after 1,229 clocks with no reacquisition. The start move also changed this run
+since the failing one above, so the two runs differ in more than the coarse load.
 
 A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
 same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319
