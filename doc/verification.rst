@@ -2156,7 +2156,7 @@ P = 128 were read from the CI command's run of the present tree.
      -
      - ``make snr_model``
    * - Wrong link in lock (polarizations swapped), QPSK and 16QAM
-     - lock lost 627 clocks after the swap, relock 2,447 clocks later
+     - lock lost 627 clocks after the swap, relock 2,474 clocks later
      - 921 clocks
      - ``make test`` (frame_wrong_link, frame_wrong_link:qam)
    * - Noise estimate arithmetic, 200 superframes of pilots (half with up to 20 degrees RMS phase error), 400 random and 36 limit cases, and kd_frame_pilot at the symbol clamp over 252 and 444 pilots
@@ -2229,14 +2229,13 @@ Accuracy and tracking
   same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to 1.64e-2
   over seeds), because the static taps do not take up the image of the roll-off edge. With
   adaptation, ``top128:accuracy_adapt:fo_ghz=2.5`` passes.
-- Tracking on seeds 3 and 4 of ``make seeds`` reads 1.404e-2 and 1.434e-2 against 1.3e-2, with no
-  uncorrected slip. The BER rises with the part of the SOP rotation that mixes the two outputs
-  (0.84 and 0.89 of it there, against 0.28 to 0.51 on the passing seeds), and without rotation the
-  same seeds read 1.16e-2. The same-algorithm receiver misses in the same order and reads 1.615e-2
-  when the whole rotation mixes the outputs (``accuracy_check --linewidth 500e3 --sop-rate 5e5
-  --sop 45,180``, see Tracking and the SOP draw). The tracking target is therefore not met at the
-  worst SOP orientation, which the test's random SOP reaches only on some seeds. No test runs the
-  worst orientation.
+- With the first-order update, tracking on seeds 3 and 4 of ``make seeds`` read 1.404e-2 and
+  1.434e-2 against 1.3e-2, with no uncorrected slip. The BER rises with the part of the SOP
+  rotation that mixes the two outputs (0.84 and 0.89 of it there, against 0.28 to 0.51 on the
+  passing seeds), and without rotation the same seeds read 1.16e-2 (see Tracking and the SOP
+  draw). ``top128:tracking:worst`` turns the SOP about S2 of the outputs, so the whole rotation
+  mixes them, and reads 1.514e-2 to 1.539e-2 over seeds 1 to 5 on the first-order design (see
+  Tracking at the worst SOP orientation and Loss split of tracking).
 - The static and adaptive accuracy tests pass at 0 Hz on the suite's seed, and the adaptive test
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value, seed
   2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset value
@@ -2265,11 +2264,22 @@ Acquisition
   the start move, accuracy_adapt at -2.5 GHz on seed 2 read 1.298e-2, because kd_frame's coarse
   offset load was about 1.05e-2 rad per symbol off after CMA ended at 1,938 clocks, and the
   frequency loop takes out only a quarter of that within the count (kd_foe note). With the start
-  move it reads 1.006e-2. The origin of such a load in the design has not been traced, and the
-  same-algorithm receiver also loads 1.3e-2 to 1.8e-2 rad per symbol off on some SOP draws.
-- At P = 16, acq_accuracy reacquires once in one or two of its four corners per seed after FOE
-  runs into its bound following an early CMA exit, also on the tree before the start move (not
-  traced). At P = 128 one of its 20 runs reacquired once.
+  move it reads 1.006e-2. The cause was the training's differential correlation, which picks up
+  the other polarization's training while CMA still mixes the outputs. The coarse offset now takes
+  its fine part from the correlation of the two training halves (kd_frame note), which brings the
+  largest load error over 591 SOP draws of the same-algorithm receiver from 1.68e-2 to 1.9e-3 rad
+  per symbol. The result is right only while the differential correlation is within
+  0.0245 rad per symbol of the offset, and the largest error of that correlation seen in the model
+  is 1.68e-2.
+- At P = 16, acq_accuracy reacquired once in one or two of its four corners per seed after FOE
+  ran into its bound following an early CMA exit. Launching the sequencer from manual mode sent
+  no reacquire, so kd_frame kept the state it reached before the launch and reported detection
+  at once (kd_frame note). Only the reduced build showed it, because that test runs with no CD
+  there and the scan leaves the trainings intact. At P = 128 one of its 20 runs reacquired once.
+- In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
+  output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
+  SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
+  not depend on the coarse load. The design has not been run on that draw.
 - The start spike follows the power ripple of the two T/2 parities. Near 1.5 symbols of DGD the
   ripple fades and the choice is arbitrary, and CMA then ran up to 1,622 clocks in acq_accuracy
   (case 3, seed 3). The spike only ever moves towards tap 0, and no top-level test checks the
@@ -2337,28 +2347,33 @@ Frame and phase search
 - In 16QAM at 8 dB the phase search slips about 16 times per superframe and output, and kd_cpr
   turns each back on the second agreeing pilot. The design's pilots change turn 10.3 to 13.1 times
   per group of 64 against 9.2 and 9.6 in the double-precision receiver (``make snr_model``), which
-  used to drop lock on seeds 2 to 5 and is why the 16QAM check counts lone pilots. The cause of the
-  higher rate in the design has not been traced.
+  used to drop lock on seeds 2 to 5 and is why the 16QAM check counts lone pilots. The higher rate
+  comes from the test and not from the phase search: snr_estimate loads its static taps for 20 dB
+  and then steps to 8 dB, so the constellation reaches kd_cpr about 8 % below the grid. The
+  bit-exact data path gives 10.75 to 11.77 changes with taps for 20 dB and 8.98 and 9.12 with taps
+  for 8 dB (kd_frame note).
+- A conjugated 16QAM link passes a pilot group for both outputs at 16 of the 252 starts, and no
+  two passing groups are adjacent (kd_frame note). It is refused by any confirmation that counts
+  two groups and lost within three groups once locked, but at P = 128 a confirmation counts one
+  group, so such a link can pass CONFIRM at about 5 to 10 % of alignments before it is lost.
 - ``phase_slip`` took the span of wrong bits per output beat, which at P = 128 holds 128 symbols
   and two pilots, so it failed there on the test's own accounting, and every burst landed on a
   pilot. It now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a
   pilot, and at P = 128 it runs with the chain check on kd_cpr's corrections.
-- LOCKED is set before kd_frame's initial quadrant has reached the output, so one polarization can
-  stay turned by half a turn for about 34 clocks after lock (seen as extra errors in
-  ``timing_low_snr:qam`` at P = 128, not traced). The interface specification does not say when,
-  after LOCKED, the LLRs become meaningful.
+- LOCKED falls on the first word that reaches kd_demap after kd_frame drops lock, so up to six
+  beats that were already past that point leave with LOCKED high (interface specification, Lock
+  indication). LOCKED rises on the first word that carries the initial quadrant, and no test
+  drops lock between kd_frame's lock and that word, which only the bound checker covers.
 
 Registers and control
 ~~~~~~~~~~~~~~~~~~~~~
 
 - The register read returns every hardware-set register (STATUS, IRQ_STATUS, monitors, counters
   and acquisition times) as it was in the clock before the access (register map).
-- kd_ctrl decodes a register write and a command in the setup phase of the APB transfer and
-  applies it from flops in the access clock, so a requester must follow every setup phase with its
-  access, as APB4 requires. The write strobe and command flops are not reset, so that a transfer
-  held through reset acts in the first clock after it. With the bus idle through reset, the
-  kd_ctrl netlist leaves reset with every control output and register read known
-  (``make netlist UNIT=kd_ctrl``).
+- kd_ctrl registers every APB decode, read word, write strobe and command in the clock before the
+  transfer completes, and every one of these flops is reset. A transfer whose setup phase falls in
+  reset, or whose access phase is held across it, gets one wait state after the release
+  (interface specification, Clock and reset).
 
 Layout and netlists
 ~~~~~~~~~~~~~~~~~~~
@@ -2389,8 +2404,9 @@ Layout and netlists
   has a routed netlist. The X test sees only what reaches an output or a kd_ctrl register read,
   so a register without a reset whose X stays inside passes. In Verilator the netlists run on our
   own models of the two flop cells that synthesis uses, because the PDK's table models do not act
-  as registers there (see Unit tests on the netlist). The kd_ctrl unit test checked 38,932
-  transfers on the netlist and 39,461 on the RTL with the same seed, which has not been traced.
+  as registers there (see Unit tests on the netlist). ``make netlist`` fails when a netlist
+  transcript differs from the RTL run of the same seed. The earlier 38,932 transfers on the
+  netlist against 39,461 on the RTL came from a testbench race on a shared ``$urandom`` stream.
 
 Testbench and flow
 ~~~~~~~~~~~~~~~~~~

@@ -83,8 +83,9 @@ memory lock (verification notes, CI command).
 | `make snr_model` | the pilot noise estimates and pilot turn counts of the double-precision receiver at P = 16, QPSK at 8 and 11 dB and 16QAM at 8 to 20 dB |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
+| `make loss_tracking` | the same-algorithm receiver and the P = 128 design at 14.11 dB under tracking at the worst SOP orientation: linewidth alone, rotation alone and both, outside CI |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
-| `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, and the same on its routed netlist when `make pnr` has left one, outside CI |
+| `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, compared line by line with the RTL run of the same seed, and the same on its routed netlist when `make pnr` has left one, outside CI |
 | `make synth` | hierarchical synthesis with pre-placement timing of every unit at P = 128, outside CI |
 | `make pnr MODULE=name [PARAMS="NAME VALUE"] [SLICES="slice ..."]` | one module of the P = 16 build through the stock OpenROAD flow on ASAP7, with the RAM wrappers on ASAP7 RAM macros and the named slices as the abstract views of their own runs, then its routed nets, DRC count and worst setup and hold slack at WC and BC, failing on any miss, then its own abstract views, outside CI |
 
@@ -105,6 +106,8 @@ figures are in the verification notes (Results in detail).
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,285 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | Tracking at P = 128, seeds 1 to 5 | BER 1.179e-2 to 1.434e-2, above the target on seeds 3 and 4 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` |
+| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.514e-2 to 1.539e-2 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst) |
+| The same with the rotation reversed halfway, seeds 1 to 5 | lock held, no uncorrected slip, BER 1.509e-2 to 1.541e-2 | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
@@ -121,7 +124,7 @@ figures are in the verification notes (Results in detail).
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,638,951 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
 | Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
-| Synthesized netlist of kd_ctrl at P = 16 (30,129 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes (38,932 checked transfers) | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
+| Synthesized netlist of kd_ctrl at P = 16 (30,020 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes with 38,942 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | CI command on a clean clone, 8 cores | 33 minutes 5 s, largest process 6.7 GB | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The `make test` rows at P = 128 were read from the CI command's run of the present tree. The
@@ -169,14 +172,16 @@ not fail the target. Each entry below names the section of the verification note
 Failing tests, kept in the suite:
 
 - `top128:accuracy:fo_ghz=2.5` reads 1.45e-2 against 1.1e-2, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
+- `top128:tracking:worst` reads 1.529e-2 against 1.3e-2 (1.514e-2 to 1.539e-2 over `make seeds`), because the first-order tap update lags a rotation that mixes the two outputs (Accuracy and tracking).
 
 Targets not measured or not met:
 
-- Tracking misses 1.3e-2 on seeds 3 and 4 of `make seeds` (1.404e-2 and 1.434e-2), because their SOP draws mix the two outputs most, and no test runs the worst orientation (Accuracy and tracking).
 - Accuracy passes with little margin, and only the suite's seed has been run at the FOE_LOOP.KI_SHIFT reset of 14 (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
 - The `make seeds` rows come from the tree before the last change to the start move of kd_adapt and have not been rerun (Acquisition).
-- acq_accuracy reacquires once in one or two corners per seed at P = 16, where FOE runs into its bound after an early CMA exit, and once in 20 runs at P = 128, for causes not traced (Acquisition).
+- acq_accuracy reacquired once in one or two corners per seed at P = 16, because launching the sequencer from manual mode sent no reacquire, and once in 20 runs at P = 128, not traced (Acquisition).
+- The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
+- Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, and the design has not been run on such a draw (Acquisition).
 - The CI command takes about 33 minutes against its 30-minute aim, because the large builds wait for the P = 128 build on the memory lock (CI command).
 
 Weaknesses and gaps:
@@ -188,15 +193,16 @@ Weaknesses and gaps:
 - The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin (Frame and phase search).
 - The start spike choice is arbitrary near 1.5 symbols of DGD, where the parity ripple fades, and no top-level test checks the verdict (Acquisition).
 - A converged 16QAM output rarely passes the convergence test below about 11 dB, so CMA waits for its hold (Acquisition).
-- The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, for a cause not traced (Frame and phase search).
+- The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, because snr_estimate keeps its taps for 20 dB (Frame and phase search).
+- A conjugated 16QAM link can pass one P = 128 confirmation at 5 to 10 % of pilot-group alignments before it is lost, because a confirmation there counts one group (Frame and phase search).
 - `ber_16qam` passes at P = 16 with a small margin, and other seeds have not been run since the tapered partner bin (Accuracy and tracking).
 - The kd_timing `low_snr` checks failed on three of 60 closed-loop seeds at P = 16 and 9 dB, and the P = 32 build has never run (CD scan and timing loop).
 - `timing_low_snr:qam` counted over the lock superframe, so the static BER tests now count from two superframes after lock (Accuracy and tracking).
 - `phase_slip` counted wrong bits per output beat and failed at P = 128 on its own accounting, so it now counts per symbol (Frame and phase search).
-- LOCKED is set up to about 34 clocks before the initial quadrant reaches the output, and the interface specification does not say when the LLRs become meaningful (Frame and phase search).
+- Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock, and no test drops lock before the initial quadrant reaches the output (Frame and phase search).
 - A register read returns every hardware-set register as it was in the clock before the access (Registers and control).
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
-- kd_ctrl needs every APB setup phase followed by its access, and its write strobe and command flops are not reset (Registers and control).
+- A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
 - Parameters that only name a position keep same-size modules from merging in synthesis, and one RAM black box times both kd_adapt RAM widths (Synthesis at P = 128).
 - The kd_dgd note's bound for near-singular tap sets is not a bound, because a random draw exceeded it (Adaptation and monitors).
 - foe_offset gives one sample of the tracking error at P = 128, because it reads FOE_INC_MON every 256 clocks (Adaptation and monitors).
