@@ -734,7 +734,8 @@ KI_SHIFT 10 at P = 16, 6 and 8 otherwise), and keeps the loop delays of the desi
      - the estimate of word w enters the increment of word w + 24, the coarse estimate the word
        14 clocks after the first confirmation
    * - Taps
-     - the gradient of word w enters the taps of word w + 44
+     - the gradient of word w enters the taps of word w + 44, and the tap rate it moves enters
+       the taps one word later
 
 It departs from the design where the accuracy run does not need the feature:
 
@@ -764,14 +765,15 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
      - 14.11 dB
      - +0.21 dB
    * - Sequencer, adaptation from the start spike of the kd_adapt note at the reset value of
-       ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8), CMA held for 2,048 clocks (the
-       configuration of accuracy_adapt)
+       ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8, RATE_SHIFT 12), CMA held for 2,048
+       clocks (the configuration of accuracy_adapt)
      - 14.34 dB
      - +0.44 dB
 
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
-static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.341 dB with
-1.000e-2. Before the start measure the adaptive search started CMA from the centre spike, which
+static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.338 dB with
+9.97e-3. With the first-order update (``--rate-shift 0``) the adaptive search ends at 14.341 dB
+with 1.000e-2, so the tap rate costs nothing on AWGN. Before the start measure the adaptive search started CMA from the centre spike, which
 sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
 name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
@@ -1090,68 +1092,112 @@ against the same-algorithm baseline that the design review chose.
 Tracking and the SOP draw
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-top128:tracking missed its 1.3e-2 on seeds 3 and 4 of ``make seeds`` and passed on seeds 1, 2
-and 5, with no uncorrected slip in any run. On seed 3 (``+trace``) the errors were spread
-evenly, 359 to 493 bit errors of both outputs per window of 4,096 symbols, with no burst. With
-``+sop_rate=0`` seeds 3 and 1 read 1.158e-2 and 1.162e-2, so the spread between seeds comes from
-the SOP rotation and not from the phase noise or the noise draw.
-
 The channel turns the SOP about the Stokes axis (1,1,1)/sqrt(3) after the random initial SOP of
 the seed, so the equalizer sees a rotation about that axis turned back by the initial SOP. The
 part of the axis along S1 only turns the two outputs in phase against each other, which the
-phase search follows at no cost. The rest mixes the outputs, and the LMS must follow it. The
-table gives that mixing part as the length of the axis component off S1, with the axis taken in
-the frame of the outputs. The BER rises with it, and the same-algorithm receiver shows the same
-order (``accuracy_check --esn0 14.11 --cma-hold 2048 --linewidth 500e3 --sop-rate 5e5 --sop
-THETA,PHI --seed N``). It acquires from reset under the rotation rather than from static taps,
-so it reads above the design.
+phase search follows at no cost. The rest mixes the outputs, and the tap update must follow it.
+The table gives that mixing part as the length of the axis component off S1, with the axis taken
+in the frame of the outputs. The orientation 45, 180 puts the whole rotation into the mixing
+part, which is the worst case.
 
-.. list-table:: Tracking at 14.11 dB, P = 128, 2^20 symbols per polarization
+With the first-order update, top128:tracking missed its 1.3e-2 on seeds 3 and 4 of ``make
+seeds`` and passed on seeds 1, 2 and 5, with no uncorrected slip in any run. On seed 3
+(``+trace``) the errors were spread evenly, with no burst, and with ``+sop_rate=0`` seeds 3 and 1
+read 1.158e-2 and 1.162e-2, so the spread between seeds came from the rotation. At 500 krad/s the
+Jones matrix turns by about 6.5e-4 rad per clock, and a first-order loop with a 128-clock time
+constant behind the 44-clock delay lags it by about 0.1 rad. A larger step cannot close that lag,
+because the DD loop already sits at ``k D`` = 0.69. The update now carries a tap rate (kd_adapt
+note), which leaves no steady lag on a rotation at constant rate.
+
+The same-algorithm receiver was run with ``accuracy_check --esn0 14.11 --cma-hold 2048
+--linewidth 500e3 --sop-rate 5e5 --sop THETA,PHI --seed N``, with ``--rate-shift 0`` for the
+first-order update and the reset RATE_SHIFT of 12 otherwise. It acquires from reset under the
+rotation rather than from static taps.
+
+.. list-table:: Tracking at 14.11 dB, P = 128, 2^20 symbols per polarization (target 1.3e-2)
    :header-rows: 1
 
    * - Seed
      - SOP theta, phi (degrees)
-     - Mixing part of the rotation
-     - Design BER
-     - Same-algorithm BER
+     - Mixing part
+     - Design BER, first order (``make seeds``)
+     - Same-algorithm BER, first order
+     - Same-algorithm BER, RATE_SHIFT 12
    * - 1
      - 137.7, 239.2
      - 0.28
      - 1.179e-2
-     - 1.242e-2
-   * - 5
-     - 58.6, 8.6
-     - 0.51
-     - 1.231e-2
-     - 2.249e-2 (coarse load 1.31e-2 rad per symbol off, kd_foe note)
+     - 1.229e-2
+     - 1.203e-2
    * - 2
      - 25.9, 60.2
      - 0.50
      - 1.262e-2
-     - 1.345e-2
+     - 1.287e-2
+     - 1.191e-2
+   * - 5
+     - 58.6, 8.6
+     - 0.51
+     - 1.231e-2
+     - 1.274e-2
+     - 1.168e-2
    * - 3
      - 82.6, 185.1
      - 0.84
      - 1.404e-2
-     - 1.450e-2
+     - 1.406e-2
+     - 1.141e-2
    * - 4
      - 91.3, 350.3
      - 0.89
      - 1.434e-2
-     - 1.511e-2
-   * - none
+     - 1.462e-2
+     - 1.149e-2
+   * - 1 to 5
      - 45, 180
      - 1.00
      - not run
-     - 1.615e-2 (noise of seed 1)
+     - 1.534e-2 to 1.597e-2
+     - 1.114e-2 to 1.173e-2
 
-With the noise of seed 1 and the SOP of seed 4 the same-algorithm receiver read 1.505e-2, and
-with the noise of seed 4 and the SOP of seed 1 it read 1.239e-2, so the SOP decides. Without
-rotation the SOP of seed 4 read 1.223e-2. The same algorithm therefore misses the tracking
-target once more than about three quarters of the rotation mixes the outputs, and the
-requirement does not restrict the orientation. One run without rotation (the SOP and noise of
-seed 3) loaded the coarse offset 1.80e-2 rad per symbol off, lost its Y output and read 0.248
-with 4,422 slip corrections. Its Y output has not been traced.
+At the worst orientation seed 1 reads 1.534e-2 with the first-order update and 1.132e-2 with the
+rate. Seed 1 splits the cost as follows:
+
+.. list-table:: Worst orientation, seed 1, 14.11 dB
+   :header-rows: 1
+
+   * - Channel
+     - First order
+     - RATE_SHIFT 12
+   * - rotation and linewidth
+     - 1.534e-2
+     - 1.132e-2
+   * - rotation alone
+     - 1.534e-2
+     - 1.120e-2
+   * - linewidth alone
+     - 1.203e-2
+     - 1.188e-2
+   * - neither
+     - 1.174e-2
+     - 1.161e-2
+
+The rotation costs nothing once the rate carries it, and the linewidth is left to the phase
+search as before.
+
+We chose the shift on the worst orientation at seed 1. RATE_SHIFT 9 is unstable (2.068e-2 with
+19 slip corrections), and 10, 11, 12, 13, 14 and 15 read 1.256e-2, 1.169e-2, 1.132e-2,
+1.143e-2, 1.223e-2 and 1.344e-2. The reset value of 12 sits one step inside the stable range on
+each side, which agrees with the loop analysis of the kd_adapt note. At 14.34 dB with the rate
+the receiver reads 9.94e-3 at 0 Hz, 1.007e-2 at +2.5 GHz and 9.88e-3 at -2.5 GHz, against
+1.001e-2, 1.002e-2 and 9.89e-3 without it. QPSK at 10 dB under the worst rotation reads 1.10e-3
+with the rate and 1.21e-3 without.
+
+The same-algorithm figures above were all taken on the present receiver. Earlier runs of the
+same commands read 1.615e-2 at the worst orientation and 2.249e-2 on seed 5 (a coarse load 1.31e-2
+rad per symbol off), and the difference has not been traced. One earlier run without rotation
+(the SOP and noise of seed 3) loaded the coarse offset 1.80e-2 rad per symbol off, lost its Y
+output and read 0.248 with 4,422 slip corrections. Its Y output has not been traced either.
 
 Coverage
 --------

@@ -62,6 +62,7 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 #define RX_MU_CMA_TRACK 8
 #define RX_CMA_GEAR 4096
 #define RX_LEAK_SHIFT 15
+#define RX_RATE_SHIFT 12
 #define RX_COG_SHIFT 8
 #define RX_COG_LIMIT 8388608.0
 #define RX_FOE_KP 14
@@ -199,6 +200,8 @@ typedef struct {
   int run_word[RX_WORD_RING];
   int gear_word[RX_WORD_RING];
   long long cma_words;        /* CMA words that adapted since the last reload of the taps */
+  double rate[2][2][KD_NTAP][2];   /* tap rate of the pilot and DD updates, tap LSB per update */
+  double rate_seen[2][2][KD_NTAP][2];  /* the rate as it stood one clock earlier, which an update adds */
   double pending[RX_PENDING][2][2][KD_NTAP][2];
   int pending_valid[RX_PENDING];
   double cog;
@@ -302,6 +305,7 @@ void kd_rx_defaults(kd_rx_config *config) {
   config->mu_cma_track = RX_MU_CMA_TRACK;
   config->cma_gear = RX_CMA_GEAR;
   config->leak_shift = RX_LEAK_SHIFT;
+  config->rate_shift = RX_RATE_SHIFT;
   config->cog_shift = RX_COG_SHIFT;
 }
 
@@ -384,8 +388,14 @@ static void cd_coefficients(rx_t *rx) {
   }
 }
 
+static void clear_rate(rx_t *rx) {
+  memset(rx->rate, 0, sizeof(rx->rate));
+  memset(rx->rate_seen, 0, sizeof(rx->rate_seen));
+}
+
 static void centre_spike(rx_t *rx) {
   rx->cma_words = 0;
+  clear_rate(rx);
   memset(rx->taps, 0, sizeof(rx->taps));
   rx->taps[0][0][KD_TAP_CENTRE][0] = 1024.0;
   rx->taps[1][1][KD_TAP_CENTRE][0] = 1024.0;
@@ -429,6 +439,7 @@ static void static_taps(rx_t *rx) {
   int tap;
   rx->model->tap_design = 1;
   rx->model->tap_shift = rx->tap_shift;
+  clear_rate(rx);
   for (out_pol = 0; out_pol < 2; out_pol++)
     for (in_pol = 0; in_pol < 2; in_pol++)
       for (tap = 0; tap < KD_NTAP; tap++) {
@@ -993,22 +1004,37 @@ static void adapt_apply(rx_t *rx, long long w) {
   int slot = (int)(w % RX_PENDING);
   long long source = w - RX_UPDATE_DELAY;
   double step;
+  double rate_step = 0.0;
   double leak = ldexp(1.0, -rx->cfg.leak_shift);
   double moment = 0.0;
+  double seen[2][2][KD_NTAP][2];
+  int mode;
   int r;
   int c;
   int t;
 
+  /* the update of word w adds the rate as it stood before the update of word w - 1 */
+  memcpy(seen, rx->rate_seen, sizeof(seen));
+  memcpy(rx->rate_seen, rx->rate, sizeof(rx->rate_seen));
+
   if (source < 0 || !rx->pending_valid[slot]) return;
   rx->pending_valid[slot] = 0;
-  step = ldexp(1.0, -(rx->gear_word[source & (RX_WORD_RING - 1)] ? rx->cfg.mu_cma_track
-                                                                  : rx->cfg.mu_shift[rx->mode_word[source & (RX_WORD_RING - 1)]]) - 14);
+  mode = rx->mode_word[source & (RX_WORD_RING - 1)];
+  step = ldexp(1.0, -(rx->gear_word[source & (RX_WORD_RING - 1)] ? rx->cfg.mu_cma_track : rx->cfg.mu_shift[mode]) - 14);
+  if ((mode == MODE_PILOT || mode == MODE_DD) && rx->cfg.rate_shift > 0) rate_step = ldexp(1.0, -rx->cfg.rate_shift - 14);
   for (r = 0; r < 2; r++)
     for (c = 0; c < 2; c++)
       for (t = 0; t < KD_NTAP; t++) {
         double *tap = rx->taps[r][c][t];
-        tap[0] += rx->pending[slot][r][c][t][0] * step - tap[0] * leak;
-        tap[1] += rx->pending[slot][r][c][t][1] * step - tap[1] * leak;
+        double *rate = rx->rate[r][c][t];
+        int k;
+        for (k = 0; k < 2; k++) {
+          double gradient = rx->pending[slot][r][c][t][k];
+          tap[k] += gradient * step - tap[k] * leak;
+          if (rate_step == 0.0) continue;
+          tap[k] += seen[r][c][t][k];
+          rate[k] += gradient * rate_step - rate[k] * leak;
+        }
       }
 
   /* centre of gravity of the updated set, each row against its own integer centre */
@@ -1692,6 +1718,8 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     if (rx->seq == SEQ_CMA && rx->seq_time < RX_START_CLOCKS) start_measure(rx, w);
     if (rx->seq == SEQ_CMA && rx->seq_time == RX_START_LOAD) start_load(rx);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
+    if (w > 0 && rx->mode_word[(w - 1) & (RX_WORD_RING - 1)] == MODE_CMA && rx->mode_word[w & (RX_WORD_RING - 1)] != MODE_CMA)
+      clear_rate(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING &&
                                            !(rx->seq == SEQ_CMA && rx->seq_time < RX_START_RUN);
     rx->gear_word[w & (RX_WORD_RING - 1)] = 0;
