@@ -765,15 +765,16 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
      - 14.11 dB
      - +0.21 dB
    * - Sequencer, adaptation from the start spike of the kd_adapt note at the reset value of
-       ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8, RATE_SHIFT 12), CMA held for 2,048
-       clocks (the configuration of accuracy_adapt)
-     - 14.34 dB
-     - +0.44 dB
+       ADAPT (MU 4, 4, 2, 3, LEAK_SHIFT 15, COG_SHIFT 8) and ADAPT_RATE (RATE_SHIFT 13,
+       RATE_LEAK 11), CMA held for 2,048 clocks (the configuration of accuracy_adapt)
+     - 14.32 dB
+     - +0.42 dB
 
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
-static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.338 dB with
-9.97e-3. With the first-order update (``--rate-shift 0``) the adaptive search ends at 14.341 dB
-with 1.000e-2, so the tap rate costs nothing on AWGN. Before the start measure the adaptive search started CMA from the centre spike, which
+static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.324 dB with
+1.003e-2. With the first-order update (``--rate-shift 0``) the adaptive search ends at 14.341 dB
+with 1.000e-2, which is where the accuracy_adapt tests stay. The tap rate therefore costs nothing
+on AWGN. Before the start measure the adaptive search started CMA from the centre spike, which
 sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
 name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
@@ -1111,8 +1112,8 @@ note), which leaves no steady lag on a rotation at constant rate.
 
 The same-algorithm receiver was run with ``accuracy_check --esn0 14.11 --cma-hold 2048
 --linewidth 500e3 --sop-rate 5e5 --sop THETA,PHI --seed N``, with ``--rate-shift 0`` for the
-first-order update and the reset RATE_SHIFT of 12 otherwise. It acquires from reset under the
-rotation rather than from static taps.
+first-order update and the reset ADAPT_RATE (RATE_SHIFT 13, RATE_LEAK 11) otherwise. It acquires
+from reset under the rotation rather than from static taps.
 
 .. list-table:: Tracking at 14.11 dB, P = 128, 2^20 symbols per polarization (target 1.3e-2)
    :header-rows: 1
@@ -1122,76 +1123,123 @@ rotation rather than from static taps.
      - Mixing part
      - Design BER, first order (``make seeds``)
      - Same-algorithm BER, first order
-     - Same-algorithm BER, RATE_SHIFT 12
+     - Same-algorithm BER, tap rate
    * - 1
      - 137.7, 239.2
      - 0.28
      - 1.179e-2
      - 1.229e-2
-     - 1.203e-2
+     - 1.204e-2
    * - 2
      - 25.9, 60.2
      - 0.50
      - 1.262e-2
      - 1.287e-2
-     - 1.191e-2
+     - 1.212e-2
    * - 5
      - 58.6, 8.6
      - 0.51
      - 1.231e-2
      - 1.274e-2
-     - 1.168e-2
+     - 1.193e-2
    * - 3
      - 82.6, 185.1
      - 0.84
      - 1.404e-2
      - 1.406e-2
-     - 1.141e-2
+     - 1.185e-2
    * - 4
      - 91.3, 350.3
      - 0.89
      - 1.434e-2
      - 1.462e-2
-     - 1.149e-2
+     - 1.196e-2
    * - 1 to 5
      - 45, 180
      - 1.00
      - not run
      - 1.534e-2 to 1.597e-2
-     - 1.114e-2 to 1.173e-2
+     - 1.176e-2 to 1.251e-2
 
-At the worst orientation seed 1 reads 1.534e-2 with the first-order update and 1.132e-2 with the
-rate. Seed 1 splits the cost as follows:
+At the worst orientation the tap rate reads 1.192e-2, 1.251e-2, 1.176e-2, 1.216e-2 and
+1.200e-2 on seeds 1 to 5. Seed 1 splits the cost as follows:
 
 .. list-table:: Worst orientation, seed 1, 14.11 dB
    :header-rows: 1
 
    * - Channel
      - First order
-     - RATE_SHIFT 12
+     - Tap rate
    * - rotation and linewidth
      - 1.534e-2
-     - 1.132e-2
+     - 1.192e-2
    * - rotation alone
      - 1.534e-2
-     - 1.120e-2
+     - 1.164e-2
    * - linewidth alone
      - 1.203e-2
-     - 1.188e-2
+     - 1.187e-2
    * - neither
      - 1.174e-2
-     - 1.161e-2
+     - 1.164e-2
 
 The rotation costs nothing once the rate carries it, and the linewidth is left to the phase
 search as before.
 
-We chose the shift on the worst orientation at seed 1. RATE_SHIFT 9 is unstable (2.068e-2 with
-19 slip corrections), and 10, 11, 12, 13, 14 and 15 read 1.256e-2, 1.169e-2, 1.132e-2,
-1.143e-2, 1.223e-2 and 1.344e-2. The reset value of 12 sits one step inside the stable range on
-each side, which agrees with the loop analysis of the kd_adapt note. At 14.34 dB with the rate
-the receiver reads 9.94e-3 at 0 Hz, 1.007e-2 at +2.5 GHz and 9.88e-3 at -2.5 GHz, against
-1.001e-2, 1.002e-2 and 9.89e-3 without it. QPSK at 10 dB under the worst rotation reads 1.10e-3
-with the rate and 1.21e-3 without.
+Choice of the gains
+^^^^^^^^^^^^^^^^^^^
+
+Our first setting leaked the rate with LEAK_SHIFT (2^-15) at RATE_SHIFT 12. It read 1.132e-2 at
+the worst orientation, but under DD the taps kept moving: top16 adapt_dgd saw 3.2 % to 6.8 %
+change per 1,024 clocks against its 2 % settling limit and failed. The same-algorithm receiver
+shows it on that test's channel (``accuracy_check --p 16 --esn0 30 --dgd-t 1.475 --sop
+147.5,39.3 --foe-hold --tap-change 1024``, the mean of the last eight spans). The common phase of
+each output row is not held by the signal, because the phase search takes it up, and the rate
+lets it drift at a steady speed. With frequency tracking on, the rate and the frequency loop
+also share the frequency offset in any split, which made the change about 40 %. A leak of the
+rate of its own, RATE_LEAK, pulls that drift back.
+
+.. list-table:: Rate gains against tracking and tap motion (same-algorithm receiver)
+   :header-rows: 1
+
+   * - RATE_SHIFT, RATE_LEAK
+     - Worst orientation, seed 1
+     - Worst orientation, worst of seeds 1 to 5
+     - Tap change per 1,024 clocks, adapt_dgd channel
+   * - 0 (first order)
+     - 1.534e-2
+     - 1.597e-2
+     - 1.08 %
+   * - 12, 15
+     - 1.132e-2
+     - 1.173e-2
+     - 6.59 %
+   * - 12, 10
+     - 1.189e-2
+     - 1.254e-2
+     - 1.53 %
+   * - 12, 11
+     - 1.156e-2
+     - 1.217e-2
+     - 2.52 %
+   * - 13, 11 (reset)
+     - 1.192e-2
+     - 1.251e-2
+     - 1.49 %
+   * - 13, 12
+     - 1.166e-2
+     - 1.239e-2
+     - 1.73 %
+
+With RATE_LEAK 11, RATE_SHIFT 9 is unstable (1.906e-2 with 13 slip corrections), and 10, 11,
+12, 14 and 15 read 1.235e-2, 1.170e-2, 1.156e-2, 1.270e-2 and 1.359e-2 at the worst
+orientation on seed 1. The reset pair keeps the tap motion on the adapt_dgd channel near the
+first-order figure and leaves a margin of about 4 % on the worst seed. That margin is small,
+and the design figure on the same orientation has not been measured yet.
+
+At 14.34 dB with the rate the receiver reads 9.91e-3 at 0 Hz, 9.90e-3 at +2.5 GHz and 9.80e-3 at
+-2.5 GHz, against 1.001e-2, 1.002e-2 and 9.89e-3 with the first-order update. QPSK at 10 dB
+under the worst rotation reads 1.11e-3 with the rate and 1.21e-3 without.
 
 The same-algorithm figures above were all taken on the present receiver. Earlier runs of the
 same commands read 1.615e-2 at the worst orientation and 2.249e-2 on seed 5 (a coarse load 1.31e-2

@@ -10,7 +10,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: accuracy_check [--esn0 DB] [--fo-ghz GHZ] [--symbols N] [--seed N] [--p P] [--static] [--qpsk]\n"
           "                      [--field] [--foe-hold] [--mu CMA,RDE,PILOT,DD] [--leak-shift N]\n"
-          "                      [--rate-shift N]\n"
+          "                      [--rate-shift N] [--rate-leak N]\n"
           "                      [--cog-shift N] [--cma-hold CLOCKS] [--settle WORDS] [--profile WORDS] [--trace]\n"
           "                      [--timing KP,KI] [--phase RAD] [--ted-trim LSB] [--round-taps]\n"
           "                      [--known-phase] [--snr] [--coarse-error RAD]\n"
@@ -24,7 +24,8 @@ static void usage(void) {
           "--coarse-error adds RAD per symbol to the coarse offset when the frequency loop loads it.\n"
           "--sop-rate and --linewidth turn the SOP and the carrier phase from the first word on.\n"
           "--gear sets the CMA words before the gear shift (0 for none) and the CMA step after it.\n"
-          "--rate-shift sets the shift of the tap rate of the pilot and DD updates, 0 for a first-order update.\n"
+          "--rate-shift sets the shift of the tap rate of the pilot and DD updates, 0 for a first-order update,\n"
+          "and --rate-leak the leak of that rate as a right shift.\n"
           "--tap-change prints the relative change of the taps over every span of CLOCKS clocks.\n");
 }
 
@@ -128,6 +129,8 @@ int main(int argc, char **argv) {
     else if (value && !strcmp(key, "--cma-hold")) { config.cma_hold = atoi(value); arg++; }
     else if (value && !strcmp(key, "--leak-shift")) { config.leak_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--rate-shift")) { config.rate_shift = atoi(value); arg++; }
+    else if (value && !strcmp(key, "--rate-leak")) { config.rate_leak = atoi(value); arg++; }
+    else if (!strcmp(key, "--rate-anchor")) config.rate_anchor = 1;
     else if (value && !strcmp(key, "--mu")) {
       if (sscanf(value, "%d,%d,%d,%d", &config.mu_shift[0], &config.mu_shift[1], &config.mu_shift[2], &config.mu_shift[3]) != 4) {
         usage();

@@ -62,7 +62,8 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 #define RX_MU_CMA_TRACK 8
 #define RX_CMA_GEAR 4096
 #define RX_LEAK_SHIFT 15
-#define RX_RATE_SHIFT 12
+#define RX_RATE_SHIFT 13
+#define RX_RATE_LEAK 11
 #define RX_COG_SHIFT 8
 #define RX_COG_LIMIT 8388608.0
 #define RX_FOE_KP 14
@@ -306,6 +307,7 @@ void kd_rx_defaults(kd_rx_config *config) {
   config->cma_gear = RX_CMA_GEAR;
   config->leak_shift = RX_LEAK_SHIFT;
   config->rate_shift = RX_RATE_SHIFT;
+  config->rate_leak = RX_RATE_LEAK;
   config->cog_shift = RX_COG_SHIFT;
 }
 
@@ -1006,6 +1008,7 @@ static void adapt_apply(rx_t *rx, long long w) {
   double step;
   double rate_step = 0.0;
   double leak = ldexp(1.0, -rx->cfg.leak_shift);
+  double rate_leak = ldexp(1.0, -rx->cfg.rate_leak);
   double moment = 0.0;
   double seen[2][2][KD_NTAP][2];
   int mode;
@@ -1033,9 +1036,30 @@ static void adapt_apply(rx_t *rx, long long w) {
           tap[k] += gradient * step - tap[k] * leak;
           if (rate_step == 0.0) continue;
           tap[k] += seen[r][c][t][k];
-          rate[k] += gradient * rate_step - rate[k] * leak;
+          rate[k] += gradient * rate_step - rate[k] * rate_leak;
         }
       }
+  if (rate_step != 0.0 && rx->cfg.rate_anchor)
+    for (r = 0; r < 2; r++) {
+      double turn = 0.0;
+      double energy = 0.0;
+      for (c = 0; c < 2; c++)
+        for (t = 0; t < KD_NTAP; t++) {
+          double *tap = rx->taps[r][c][t];
+          double *rate = rx->rate[r][c][t];
+          turn += tap[0] * rate[1] - tap[1] * rate[0];
+          energy += tap[0] * tap[0] + tap[1] * tap[1];
+        }
+      if (energy <= 0.0) continue;
+      turn /= energy;
+      for (c = 0; c < 2; c++)
+        for (t = 0; t < KD_NTAP; t++) {
+          double *tap = rx->taps[r][c][t];
+          double *rate = rx->rate[r][c][t];
+          rate[0] += turn * tap[1];
+          rate[1] -= turn * tap[0];
+        }
+    }
 
   /* centre of gravity of the updated set, each row against its own integer centre */
   for (r = 0; r < 2; r++) {

@@ -28,7 +28,9 @@ typedef struct {
   int mu_cma_track;     /* ADAPT.MU_CMA_TRACK, the CMA step after the gear shift */
   int cma_gear;         /* CMA words before the gear shift, 0 for none */
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
-  int rate_shift;       /* ADAPT.RATE_SHIFT, 0 for the first-order update */
+  int rate_shift;       /* ADAPT_RATE.RATE_SHIFT, 0 for the first-order update */
+  int rate_leak;        /* ADAPT_RATE.RATE_LEAK, the leak of the tap rate as a right shift */
+  int rate_anchor;      /* 1: the rate of each row loses its part along the row's own phase turn */
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
   int profile_words;    /* words per window of the printed error profile, 0 for none */
