@@ -204,3 +204,34 @@ Second review
      - The loss-of-lock trigger is one-shot. After any capture completes it is ignored until
        software re-arms it with CMD.CAPTURE_REARM.
      - kd_ctrl unit test (one-shot trigger and re-arm)
+
+Changes from measured misses
+----------------------------
+
+The case below was found by measurement, not by a review of the plan. The change has not yet
+had the independent review that the plan had.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 6 30 26
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - M1
+     - Tracking at 500 krad/s and 500 kHz at the SOP orientation whose rotation only mixes the
+       two outputs. The first-order tap update lags the rotation by about 0.1 rad, and a larger
+       step would make the 44-clock loop ring. ``make seeds`` missed 1.3e-2 on seeds 3 and 4
+       (1.404e-2, 1.434e-2), and the same-algorithm receiver read 1.534e-2 at the worst
+       orientation.
+     - high
+     - The pilot and DD updates carry a saturating rate per tap component that integrates the
+       gradient (ADAPT_RATE.RATE_SHIFT, reset 12, 0 for the first-order update). It is cleared
+       by loads, reacquires, start moves, reinits and the end of CMA. The update delay stays 44
+       clocks.
+     - ``accuracy_check`` at the worst orientation and the five seed orientations
+       (verification notes, section "Tracking and the SOP draw"), the kd_adapt unit test
+       (the taps, which carry the rates, compared with the model every cycle), top128 tracking
+       on ``make seeds``

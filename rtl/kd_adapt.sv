@@ -54,6 +54,8 @@ module kd_adapt
     logic [SHIFT_W-1:0] mu_dd;
     logic [SHIFT_W-1:0] leak_shift;
     logic [SHIFT_W-1:0] cog_shift;
+    logic [SHIFT_W-1:0] rate_shift;
+    logic [SHIFT_W-1:0] rate_leak;
     kd_adapt_mode_e force_mode;
     logic force_mode_enable;
   } active_cfg_t;
@@ -70,6 +72,8 @@ module kd_adapt
     fields.mu_dd             = cfg.adapt_mu_dd;
     fields.leak_shift        = cfg.adapt_leak_shift;
     fields.cog_shift         = cfg.adapt_cog_shift;
+    fields.rate_shift        = cfg.adapt_rate_shift;
+    fields.rate_leak         = cfg.adapt_rate_leak;
     fields.force_mode        = cfg.adapt_force_mode;
     fields.force_mode_enable = cfg.adapt_force;
     return fields;
@@ -168,6 +172,8 @@ module kd_adapt
           qam16: word_cfg.qam16,
           mu: mu_s9,
           leak: word_cfg.leak_shift,
+          rate: (mode_s9 == ADAPT_PILOT || mode_s9 == ADAPT_DD) ? word_cfg.rate_shift : '0,
+          rate_leak: word_cfg.rate_leak,
           block: block_s9
       };
       for (int stage = STAGE_MIMO + 2; stage <= STAGE_UPDATE; stage++) begin
@@ -316,6 +322,22 @@ module kd_adapt
     end
   end
 
+  // END OF CMA
+  // The first word decided outside CMA clears the tap rates one clock later, so pilot and DD
+  // adaptation always starts from a zero rate.
+  logic mode_cma_q;
+  logic rate_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_cma_q     <= 1'b0;
+      rate_restart_q <= 1'b0;
+    end else begin
+      mode_cma_q     <= mode_s9 == ADAPT_CMA;
+      rate_restart_q <= mode_cma_q && mode_s9 != ADAPT_CMA;
+    end
+  end
+
   // CMA GEAR SHIFT
   // CMA words counted since the taps were last reloaded or reinitialized. A sequencer pass that
   // meets the acquisition target never reaches the gear, so the shift only acts on a long CMA run.
@@ -347,27 +369,31 @@ module kd_adapt
   logic                       taps_updated;
 
   kd_adapt_tap_store u_tap_store (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_adapt_tap_write(ctrl_adapt_tap_write),
-      .ctrl_adapt_tap_addr (ctrl_adapt_tap_addr),
-      .ctrl_adapt_tap_wdata(ctrl_adapt_tap_wdata),
-      .ctrl_adapt_tap_load (ctrl_adapt_tap_load),
-      .seq_reload          (ctrl_all_seq.reacquire),
-      .start_load          (start_load),
-      .start_shift         (start_shift),
-      .update_s43          (ctl_q[STAGE_UPDATE].run),
-      .update_gradient_s42 (gradient_s42),
-      .update_mu_s42       (ctl_q[STAGE_GRADIENT].mu),
-      .update_leak_s42     (ctl_q[STAGE_GRADIENT].leak),
-      .reinit_take         (reinit_take),
-      .reinit_offset       (mirror_offset),
-      .adapt_ctrl_tap_rdata(adapt_ctrl_tap_rdata),
-      .adapt_mimo_taps     (adapt_mimo_taps),
-      .adapt_mimo_taps_load(adapt_mimo_taps_load),
-      .adapt_ctrl_reinit   (adapt_ctrl_reinit),
-      .adapt_ctrl_sat      (adapt_ctrl_sat),
-      .taps_updated        (taps_updated)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_adapt_tap_write (ctrl_adapt_tap_write),
+      .ctrl_adapt_tap_addr  (ctrl_adapt_tap_addr),
+      .ctrl_adapt_tap_wdata (ctrl_adapt_tap_wdata),
+      .ctrl_adapt_tap_load  (ctrl_adapt_tap_load),
+      .seq_reload           (ctrl_all_seq.reacquire),
+      .start_load           (start_load),
+      .start_shift          (start_shift),
+      .update_s43           (ctl_q[STAGE_UPDATE].run),
+      .update_gradient_s42  (gradient_s42),
+      .update_mu_s42        (ctl_q[STAGE_GRADIENT].mu),
+      .update_leak_s42      (ctl_q[STAGE_GRADIENT].leak),
+      .update_rate_shift_s42(ctl_q[STAGE_GRADIENT].rate),
+      .update_rate_leak_s42 (ctl_q[STAGE_GRADIENT].rate_leak),
+      .update_rate_s43      (ctl_q[STAGE_UPDATE].rate != '0),
+      .rate_restart         (rate_restart_q),
+      .reinit_take          (reinit_take),
+      .reinit_offset        (mirror_offset),
+      .adapt_ctrl_tap_rdata (adapt_ctrl_tap_rdata),
+      .adapt_mimo_taps      (adapt_mimo_taps),
+      .adapt_mimo_taps_load (adapt_mimo_taps_load),
+      .adapt_ctrl_reinit    (adapt_ctrl_reinit),
+      .adapt_ctrl_sat       (adapt_ctrl_sat),
+      .taps_updated         (taps_updated)
   );
 
   // CENTRE OF GRAVITY

@@ -20,6 +20,8 @@ package kd_adapt_pkg;
   localparam int GRAD_W = 27;
   localparam int ACC_FRAC = 14;  // accumulator bits below the tap LSB
   localparam int ACC_W = TAP_W + ACC_FRAC;
+  localparam int RATE_FRAC = 8;  // rate bits below the accumulator LSB
+  localparam int RATE_W = ACC_FRAC + RATE_FRAC + 3;  // +/-4 tap LSB per update
   localparam int SHIFT_W = 4;
   localparam int CMA_GEAR = 4096;  // CMA words before MU_CMA_TRACK replaces MU_CMA
   localparam int CMA_GEAR_W = $clog2(CMA_GEAR + 1);
@@ -64,6 +66,11 @@ package kd_adapt_pkg;
     logic signed [ACC_W-1:0] im;
   } kd_acc_t;
 
+  typedef struct packed {
+    logic signed [RATE_W-1:0] re;
+    logic signed [RATE_W-1:0] im;
+  } kd_rate_t;
+
   // Per-word control that travels from the MIMO output to the update.
   typedef struct packed {
     logic run;
@@ -71,6 +78,8 @@ package kd_adapt_pkg;
     logic qam16;
     logic [SHIFT_W-1:0] mu;
     logic [SHIFT_W-1:0] leak;
+    logic [SHIFT_W-1:0] rate;  // tap rate shift, 0 outside the pilot and DD modes
+    logic [SHIFT_W-1:0] rate_leak;
     logic [BLOCK_W-1:0] block;
   } kd_adapt_ctl_t;
 

@@ -3,46 +3,53 @@ module kd_adapt_tap_store
   import kd_pkg::*;
   import kd_adapt_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             ctrl_adapt_tap_write,
-    input  logic        [         5:0]                       ctrl_adapt_tap_addr,
-    input  kd_tap_t                                          ctrl_adapt_tap_wdata,
-    input  logic                                             ctrl_adapt_tap_load,
-    input  logic                                             seq_reload,
-    input  logic                                             start_load,
-    input  logic                                             start_shift,
-    input  logic                                             update_s43,
-    input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   update_gradient_s42,
-    input  logic        [ SHIFT_W-1:0]                       update_mu_s42,
-    input  logic        [ SHIFT_W-1:0]                       update_leak_s42,
-    input  logic                                             reinit_take,
-    input  logic signed [OFFSET_W-1:0]                       reinit_offset,
-    output kd_tap_t                                          adapt_ctrl_tap_rdata,
-    output kd_tap_t     [    NPOL-1:0][NPOL-1:0][NTAP-1:0]   adapt_mimo_taps,
-    output logic                                             adapt_mimo_taps_load,
-    output logic                                             adapt_ctrl_reinit,
-    output logic                                             adapt_ctrl_sat,
-    output logic                                             taps_updated
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           ctrl_adapt_tap_write,
+    input  logic        [         5:0]                     ctrl_adapt_tap_addr,
+    input  kd_tap_t                                        ctrl_adapt_tap_wdata,
+    input  logic                                           ctrl_adapt_tap_load,
+    input  logic                                           seq_reload,
+    input  logic                                           start_load,
+    input  logic                                           start_shift,
+    input  logic                                           update_s43,
+    input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0] update_gradient_s42,
+    input  logic        [ SHIFT_W-1:0]                     update_mu_s42,
+    input  logic        [ SHIFT_W-1:0]                     update_leak_s42,
+    input  logic        [ SHIFT_W-1:0]                     update_rate_shift_s42,
+    input  logic        [ SHIFT_W-1:0]                     update_rate_leak_s42,
+    input  logic                                           update_rate_s43,
+    input  logic                                           rate_restart,
+    input  logic                                           reinit_take,
+    input  logic signed [OFFSET_W-1:0]                     reinit_offset,
+    output kd_tap_t                                        adapt_ctrl_tap_rdata,
+    output kd_tap_t     [    NPOL-1:0][NPOL-1:0][NTAP-1:0] adapt_mimo_taps,
+    output logic                                           adapt_mimo_taps_load,
+    output logic                                           adapt_ctrl_reinit,
+    output logic                                           adapt_ctrl_sat,
+    output logic                                           taps_updated
 );
 
   // The accumulators are gathered here for the bound cover point of the leak.
   /* verilator lint_off UNUSEDSIGNAL */
-  kd_acc_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] acc_q;
+  kd_acc_t  [NPOL-1:0][NPOL-1:0][NTAP-1:0] acc_q;
+  kd_rate_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] rate_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] taps;
-  kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] shadows;
-  logic    [NPOL-1:0][NPOL-1:0][NTAP-1:0] clamp_flags;
-  logic                                   load_any;
-  logic                                   start_move;
-  logic                                   reinit_apply;
+  kd_tap_t  [NPOL-1:0][NPOL-1:0][NTAP-1:0] taps;
+  kd_tap_t  [NPOL-1:0][NPOL-1:0][NTAP-1:0] shadows;
+  logic     [NPOL-1:0][NPOL-1:0][NTAP-1:0] clamp_flags;
+  logic                                    load_any;
+  logic                                    start_move;
+  logic                                    reinit_apply;
+  logic                                    rate_clear;
 
   // A load, reacquire or start move takes the whole shadow and drops the update and reinit of its
   // cycle. A reinit rewrites the Y row from the X row as it stands, and the X row still takes its
-  // update.
+  // update. Each of them clears every tap rate, and so does the end of CMA.
   assign start_move   = start_load && start_shift;
   assign load_any     = ctrl_adapt_tap_load || seq_reload || start_move;
   assign reinit_apply = reinit_take && !load_any;
+  assign rate_clear   = load_any || reinit_apply || rate_restart;
 
   // MIRROR SOURCES
   // w_yy(t) = conj(w_xx(m)) and w_yx(t) = -conj(w_xy(m)) with m = 14 + 2n - t, so each Y-row
@@ -105,7 +112,12 @@ module kd_adapt_tap_store
             .gradient_s42    (update_gradient_s42[out_pol][in_pol][tap]),
             .mu_s42          (update_mu_s42),
             .leak_s42        (update_leak_s42),
+            .rate_shift_s42  (update_rate_shift_s42),
+            .rate_leak_s42   (update_rate_leak_s42),
+            .rate_update_s43 (update_rate_s43),
+            .rate_clear      (rate_clear),
             .acc_q           (acc_q[out_pol][in_pol][tap]),
+            .rate_q          (rate_q[out_pol][in_pol][tap]),
             .shadow          (shadows[out_pol][in_pol][tap]),
             .tap             (taps[out_pol][in_pol][tap]),
             .clamped         (clamp_flags[out_pol][in_pol][tap])

@@ -114,6 +114,10 @@ module kd_ctrl_regs
           staging_q.adapt_force        <= apb_regs_wdata[26];
           staging_q.adapt_mu_cma_track <= apb_regs_wdata[31:28];
         end
+        ADDR_ADAPT_RATE: begin
+          staging_q.adapt_rate_shift <= apb_regs_wdata[3:0];
+          staging_q.adapt_rate_leak  <= apb_regs_wdata[7:4];
+        end
         ADDR_FOE: staging_q.foe_inc <= apb_regs_wdata[23:0];
         ADDR_FOE_LOOP: begin
           staging_q.foe_kp_shift <= apb_regs_wdata[3:0];
@@ -226,6 +230,7 @@ module kd_ctrl_regs
           staging_q.adapt_mu_cma
         };
       end
+      ADDR_ADAPT_RATE: read_word[7:0] = {staging_q.adapt_rate_leak, staging_q.adapt_rate_shift};
       ADDR_FOE: read_word[23:0] = staging_q.foe_inc;
       ADDR_FOE_LOOP: read_word[7:0] = {staging_q.foe_ki_shift, staging_q.foe_kp_shift};
       ADDR_LLR: read_word[15:0] = staging_q.llr_scale;

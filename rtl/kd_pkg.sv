@@ -171,6 +171,9 @@ package kd_pkg;
     logic [3:0] adapt_cog_shift;
     kd_adapt_mode_e adapt_force_mode;
     logic adapt_force;  // adapt_force_mode overrides the sequencer's mode
+    // ADAPT_RATE register
+    logic [3:0] adapt_rate_shift;  // tap rate gain of the pilot and DD updates, 0 for none
+    logic [3:0] adapt_rate_leak;
     // FOE register
     logic signed [NCO_W-1:0] foe_inc;
     logic [3:0] foe_kp_shift;

@@ -26,6 +26,7 @@ package kd_regs_pkg;
   localparam logic [15:0] ADDR_FOE = 16'h0120;
   localparam logic [15:0] ADDR_FOE_LOOP = 16'h0124;
   localparam logic [15:0] ADDR_LLR = 16'h0128;
+  localparam logic [15:0] ADDR_ADAPT_RATE = 16'h012C;
 
   // MONITORS
   localparam logic [15:0] ADDR_CD_IN_USE = 16'h0200;
@@ -157,6 +158,8 @@ package kd_regs_pkg;
   localparam logic [3:0] ADAPT_MU_DD_RESET = 4'd3;
   localparam logic [3:0] ADAPT_LEAK_SHIFT_RESET = 4'd15;
   localparam logic [3:0] ADAPT_COG_SHIFT_RESET = 4'd8;
+  localparam logic [3:0] ADAPT_RATE_SHIFT_RESET = 4'd13;
+  localparam logic [3:0] ADAPT_RATE_LEAK_RESET = 4'd11;
   // Whole-register reset word, for the testbenches.
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [31:0] ADAPT_RESET = {
@@ -207,6 +210,8 @@ package kd_regs_pkg;
       adapt_cog_shift: ADAPT_COG_SHIFT_RESET,
       adapt_force_mode: ADAPT_CMA,
       adapt_force: 1'b0,
+      adapt_rate_shift: ADAPT_RATE_SHIFT_RESET,
+      adapt_rate_leak: ADAPT_RATE_LEAK_RESET,
       foe_inc: '0,
       foe_kp_shift: FOE_KP_SHIFT_RESET,
       foe_ki_shift: FOE_KI_SHIFT_RESET,

@@ -25,6 +25,7 @@
 #define KD_FOE                  0x0120u
 #define KD_FOE_LOOP             0x0124u
 #define KD_LLR                  0x0128u
+#define KD_ADAPT_RATE           0x012Cu
 
 /* MONITORS */
 #define KD_CD_IN_USE            0x0200u
@@ -201,6 +202,13 @@
 #define KD_ADAPT_MU_CMA_TRACK_SHIFT 28
 #define KD_ADAPT_MU_CMA_TRACK_MASK  0xF0000000u
 #define KD_ADAPT_RESET            0x808F3244u
+
+/* ADAPT_RATE, tap rate of the pilot and DD updates; RATE_SHIFT 0 gives a first-order update */
+#define KD_ADAPT_RATE_SHIFT_SHIFT 0
+#define KD_ADAPT_RATE_SHIFT_MASK  0x0000000Fu
+#define KD_ADAPT_RATE_LEAK_SHIFT  4
+#define KD_ADAPT_RATE_LEAK_MASK   0x000000F0u
+#define KD_ADAPT_RATE_RESET       0x000000BDu
 
 /* FOE, signed NCO increment per symbol */
 #define KD_FOE_INC_SHIFT        0

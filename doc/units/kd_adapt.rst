@@ -83,7 +83,7 @@ so the aligner offset moves the window index by two samples per symbol.
 Configuration and run condition
 -------------------------------
 
-The unit keeps an active copy of MODE_16QAM, ADAPT_ENABLE and every ADAPT field (reset values
+The unit keeps an active copy of MODE_16QAM, ADAPT_ENABLE and every ADAPT and ADAPT_RATE field (reset values
 from the register package). The copy is loaded from ``ctrl_all_cfg`` in the cycle in which
 ``mimo_adapt_sb.commit`` is high, and that word is the first one to use it.
 
@@ -93,6 +93,8 @@ active copy and ``ctrl_all_seq`` in that cycle, and travels with the word:
 - mode: ``adapt_force ? adapt_force_mode : ctrl_all_seq.adapt_mode``,
 - MODE_16QAM, the step shift ``mu`` of that mode (MU_CMA, MU_RDE, MU_PILOT or MU_DD, with
   MU_CMA_TRACK in place of MU_CMA past the gear shift below) and LEAK_SHIFT,
+- the rate shift ``rho``, which is ADAPT_RATE.RATE_SHIFT in the pilot and DD modes and 0 in CMA
+  and RDE, and the rate leak ``kappa = RATE_LEAK``,
 - ``pos`` and ``pos_valid``, and ``frame_adapt_ref_map``,
 - the run bit, ``valid AND clean AND ADAPT_ENABLE AND adapt_run AND NOT freeze``. For the pilot
   mode ``pos_valid`` must also be 1.
@@ -221,16 +223,26 @@ Each product is formed with three multiplies (``k1 = a (e.re + e.im)``, ``k2 = e
 ``k3 = e.re (a + b)`` for ``u = a + jb``, real part ``k1 - k2``, imaginary part ``k1 - k3``).
 That is exact, so a model may use the plain product in any order.
 
-Each component of each accumulator then takes, with ``mu`` and ``lambda = LEAK_SHIFT`` carried
-by the word:
+Each component of each accumulator then takes, with ``mu``, ``rho``, ``kappa`` and
+``lambda = LEAK_SHIFT`` carried by the word:
 
 .. code-block:: text
 
    delta = G >>> mu
-   acc   = clamp(acc - (acc >>> lambda) + delta, -2047 * 2^14, 2047 * 2^14 + 2^14 - 1)
+   acc   = clamp(acc - (acc >>> lambda) + delta + (v' >>> 8),
+                 -2047 * 2^14, 2047 * 2^14 + 2^14 - 1)
+   v     = clamp(v - (v >>> kappa) + ((G * 2^8) >>> rho), -(2^24 - 1), 2^24 - 1)    (rho > 0)
 
-Leakage is applied on every update, also when the gradient is zero. A clamp of any component sets
-``adapt_ctrl_sat`` for one clock, in the clock in which the new set is on the port.
+``v`` is the tap rate of that component, a 25-bit signed register with 8 bits below the
+accumulator LSB. ``v'`` is the rate as it stood in the cycle before the update, so one update
+adds the rate from before the update ahead of it. With ``rho`` = 0 the term ``v' >>> 8`` is 0
+and the rate holds, which is the first-order update. The term is also 0 when a rate clear (see
+the loads below) happened in the cycle before. The right-hand sides use the values before the
+update.
+
+Leakage is applied on every update, also when the gradient is zero. A clamp of any accumulator
+component sets ``adapt_ctrl_sat`` for one clock, in the clock in which the new set is on the
+port. A clamp of a rate is ordinary limiting and is not a saturation event.
 
 A gradient component is below 2^26 in magnitude, so with a step shift of 3 one update moves a
 tap by at most 512 LSB.
@@ -302,6 +314,103 @@ Leakage removes ``acc >>> lambda`` on every update. Against the gradient of a co
 leaves a gain error of ``2^(mu + 4 - lambda) / g``, which is 0.4 % (0.03 dB) for DD and QPSK CMA
 at the reset values, and it pulls taps that the signal does not constrain (the response of the
 T/2 taps outside the signal band) towards zero with a time constant of 2^lambda updates.
+
+Tap rate
+~~~~~~~~
+
+An SOP rotation at 500 krad/s on the Poincare sphere turns the Jones matrix by about 250 krad/s,
+or 6.5e-4 rad per clock. The first-order DD loop (time constant 128 clocks) lags such a ramp by
+its time constant plus the 44-clock delay, about 0.1 rad, and that lag mixes the two outputs. A
+larger step cannot close it, because ``k D`` is already 0.69. The pilot and DD updates therefore
+carry a second integrator per tap component, the rate ``v``, which integrates the gradient and
+is added to the tap on every update. Without a leak of the rate the loop is of type 2 and
+follows a steady ramp with no lag. The rate reaches the accumulator one clock later than the
+step, which keeps every input of the accumulator sum in registers of the tap.
+
+In normalized units the rate gain is ``b = 2^-(rho + 4)`` per update against the step
+``a = 2^-(mu + 4)``, so RATE_SHIFT 13 with MU_DD 3 gives ``b = a / 2^10``. We placed it with the
+roots of the loop with the 44-clock delay (no leak):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``b / a``
+     - slowest root, ``a`` = 1/128
+     - slowest root, ``a`` = 1/64
+     - slowest root, ``a`` = 1/32
+   * - 2^-6
+     - 1,115 clocks
+     - 4,246 clocks
+     - unstable
+   * - 2^-8
+     - 201 clocks
+     - 186 clocks
+     - 1,722 clocks
+   * - 2^-9
+     - 344 clocks
+     - 445 clocks
+     - 754 clocks
+   * - 2^-10
+     - 882 clocks
+     - 958 clocks
+     - 992 clocks
+
+``a`` = 1/128 is the DD loop at the reset MU_DD and 1/64 its fastest modes. From 2^-9 down the
+loop stays stable with four times the DD gain. Slow modes (small ``a``) are less damped.
+
+The rate has a leak of its own, ``v >>> kappa`` per update. Without it the common phase of each
+output row drifts at a steady speed, because the phase search takes up that phase and nothing
+holds it, and with frequency tracking on the rate and the frequency loop share the offset in any
+split. The taps then keep moving under DD (verification notes, section "Tracking and the SOP
+draw"). With the leak the rate follows only what the gradient keeps asking for.
+
+The leak means the loop is type 2 only over spans shorter than ``2^kappa`` updates. On a steady
+ramp it leaves ``1 / (1 + b / (a 2^-kappa))`` of the first-order lag, a third at the reset
+values. A rotation at constant rate does not move a tap along a ramp, though. The tap follows a
+sinusoid of 6.5e-4 rad per clock at 500 krad/s, and there the leak hardly matters. For the
+linear loop with ``a`` = 1/128 and the 44-clock delay, the tracking error at that frequency is
+
+.. list-table::
+   :header-rows: 1
+
+   * - update
+     - error, fraction of the tap motion
+   * - first order
+     - 8.3 %
+   * - RATE_SHIFT 13, no rate leak
+     - 4.8 %
+   * - RATE_SHIFT 13, RATE_LEAK 11 (reset)
+     - 4.3 %
+   * - RATE_SHIFT 12, RATE_LEAK 15
+     - 2.7 %
+
+so the reset pair halves the lag that mixes the outputs, within the same 44-clock delay, rather
+than removing it. The same-algorithm receiver puts the worst orientation at 1.192e-2 against
+1.534e-2 first order. RATE_SHIFT 9 is unstable there. The reset pair (13, 11) was chosen
+against both the tracking target and the tap motion on the adapt_dgd channel, and its margin
+on the worst seed is about 4 %. In pilot mode the rate integrates only the known symbols, so its
+gain there is small.
+
+A rate of 0.67 tap LSB per update carries a tap of 1024 at 500 krad/s. The clamp at
+``2^24 - 1`` is 4 tap LSB per update, which leaves room for full-scale taps and faster rotation.
+The rate saturates symmetrically and never wraps.
+
+Interaction with leakage. The accumulator leak (LEAK_SHIFT) is unchanged and acts on every
+update. On a constrained tap the rate takes up part of the pull of that leak. Taps that the
+signal does not constrain decay to zero as before, and the rate leak keeps the rate from
+integrating their gradient noise without bound. RATE_LEAK 0 empties the rate on every update,
+which with RATE_SHIFT above MU_DD is close to the first-order update.
+
+Interaction with the COG steer. The steer measures the taps in use, not the rates, and it moves
+the timing over thousands of updates. The taps follow a steered timing through both terms, and
+the rate removes their lag behind a steady timing drift. A row centre step and the steer
+accumulator are not touched by a rate clear.
+
+Clears. Every rate is cleared at the end of the cycle of a software load, a reacquire, a start
+move or a taken reinit, and in the cycle after the first word decided outside CMA (the mode in
+``L + 9`` is not CMA and was CMA in the cycle before, for example the entry to RDE or, in QPSK,
+to the pilot mode). The first update after a clear adds no rate. A reinit clears the rates of
+both rows, because the mirrored Y row starts afresh and the link is then being rebuilt anyway.
 
 CMA gear shift
 ~~~~~~~~~~~~~~
@@ -381,7 +490,7 @@ Pipeline and update delay
    * - L + 37 to L + 41
      - window select and pre-add, three multiplies, adder tree (two levels per stage)
    * - L + 42
-     - step shift
+     - step shift, rate added to the step, rate step shift
    * - L + 43
      - accumulators written at the end of the cycle
    * - L + 44
@@ -450,8 +559,8 @@ element, so no variable part-select spans the word.
      - three multiplies and adder tree of one tap (``L + 38`` to ``L + 41``)
    * - ``kd_adapt_tap_store``, ``kd_adapt_tap``
      - 1, 60
-     - step shift and leak part of one tap (``L + 42``), its accumulator, shadow, step and clamp
-       (``L + 43``)
+     - step shift, rate step, rate part and leak parts of one tap (``L + 42``), its
+       accumulator, rate, shadow, step and clamps (``L + 43``)
    * - ``kd_adapt_mirror``
      - 30, one in each Y-row tap
      - mirror select of one Y-row tap for a reinit
@@ -481,7 +590,12 @@ period. The registers therefore sit in the module that holds the logic after the
 
 - ``kd_adapt_tap`` takes the step shift of the gradient and the leak part ``acc >>> lambda`` of
   the next update in ``L + 42``. The leak part is taken from the value the accumulator will hold
-  in ``L + 43``, so the update and its clamp flag start from registers of the tap.
+  in ``L + 43``, so the update and its clamp flag start from registers of the tap. The rate step
+  (a shift of the gradient, limited to twice the rate range by a check of its top bits), the
+  rate part ``v' >>> 8`` and the rate leak part are registered in ``L + 42`` in the same way.
+  The accumulator sum in ``L + 43`` has four operands instead of three, which adds one
+  carry-save level ahead of the 29-bit add and its clamp. The rate sum is a 27-bit three-operand
+  add with its clamp and is shorter than the accumulator path. No multiplier is added.
 - ``kd_adapt_cog_tap`` registers its row distances from the centres the rows will hold in the
   next cycle, so its weights start from its own registers.
 - ``kd_adapt_error_symbol`` holds the known-symbol flags from ``L + 34`` on, and
@@ -517,7 +631,7 @@ Events that change the accumulators, by priority, in one cycle ``c``:
      - Y row from the mirror of the X row in use in ``c``; the X row takes its update of ``c``
        if there is one
    * - update
-     - every accumulator as given above
+     - every accumulator and, for a word with ``rho`` > 0, every rate as given above
 
 ``adapt_mimo_taps_load`` is high in ``c + 1`` after any of these, whether or not a value
 changed, and never otherwise. The set on ``adapt_mimo_taps`` changes only at the edge that
@@ -533,6 +647,8 @@ raises it.
   stay as they are until a load or reacquire.
 - A reacquire also clears the COG accumulator, the singularity window, the hold-off and the
   edge detector of ``frame_adapt_same_pol``.
+- A load, reacquire, start move or taken reinit in cycle ``c`` also clears every rate at the end
+  of ``c`` (tap rate above).
 
 Start spike
 -----------
@@ -757,7 +873,7 @@ Ports
 Reset
 -----
 
-The accumulators, shadow, active configuration, run bits of every pipeline stage, COG
+The accumulators, rates, shadow, active configuration, run bits of every pipeline stage, COG
 accumulator, row centres, singularity window, hold-off, block index, start window sums and
 start verdict are reset. Data registers
 and the two delay lines are not, and every value read from them is gated by a run bit that is
@@ -784,5 +900,11 @@ words in flight. It asserts that
 - a saturation event comes only with an update, the COG steer moves only six clocks after an
   update or after a reacquire,
 - read data is the set in use at the address of the cycle before, and no output is unknown.
+
+The rates are not visible at the ports, so the checker does not see them. The unit testbench
+compares every tap set with the bit-exact model, which carries the rates, and its "tap rate"
+phase drives them with an SOP step under DD, into their clamp with RATE_SHIFT 3, and through the
+clears at the end of CMA, by a software load and by a reacquire. The test fails unless rates
+moved, clamped and were cleared while moving, among them at least once at the end of CMA.
 
 The bit-exact model and the unit testbench are written separately from this note.

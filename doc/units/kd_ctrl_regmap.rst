@@ -422,9 +422,16 @@ Other staging registers
      - RWS
      - 0x0100
      - unsigned LLR scale, 1.0 = 0x0100
+   * - ADAPT_RATE (0x012C)
+     - RATE_SHIFT
+     - 3:0
+     - RWS
+     - 12
+     - tap rate gain of the pilot and DD updates as a right shift, 0 for a first-order update
+       (kd_adapt note, "Tap rate")
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100, ADAPT_RATE 0x0000000C. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors

@@ -60,11 +60,11 @@ module tb_x_kd_ctrl;
   // READS
   // Every register address of the map and the first tap. The capture window is left out,
   // because its RAM has no reset and may return X.
-  localparam int READS = 46;
+  localparam int READS = 47;
   localparam logic [16*READS-1:0] READ_ADDR = {
       16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0010, 16'h0014,
       16'h0100, 16'h0104, 16'h0108, 16'h010C, 16'h0110, 16'h0114, 16'h0118, 16'h011C, 16'h0120,
-      16'h0124, 16'h0128,
+      16'h0124, 16'h0128, 16'h012C,
       16'h0200, 16'h0204, 16'h0208, 16'h020C, 16'h0210, 16'h0214, 16'h0218, 16'h021C,
       16'h0240, 16'h0244, 16'h0248, 16'h024C, 16'h0250, 16'h0254, 16'h0258,
       16'h0300, 16'h0304, 16'h0308, 16'h030C, 16'h0310,

@@ -867,7 +867,13 @@ task automatic test_apb_regs();
       '{ADDR_ADAPT, ADAPT_RESET, 32'hF7FF_FFFF, "ADAPT"},
       '{ADDR_FOE, 32'h0, 32'h00FF_FFFF, "FOE"},
       '{ADDR_FOE_LOOP, {24'h0, FOE_KI_SHIFT_RESET, FOE_KP_SHIFT_RESET}, 32'h0000_00FF, "FOE_LOOP"},
-      '{ADDR_LLR, {16'h0, LLR_SCALE_RESET}, 32'h0000_FFFF, "LLR"}
+      '{ADDR_LLR, {16'h0, LLR_SCALE_RESET}, 32'h0000_FFFF, "LLR"},
+      '{
+          ADDR_ADAPT_RATE,
+          {24'h0, ADAPT_RATE_LEAK_RESET, ADAPT_RATE_SHIFT_RESET},
+          32'h0000_00FF,
+          "ADAPT_RATE"
+      }
   };
   foreach (staging[index])
     reg_expect(staging[index].addr, staging[index].value, staging[index].mask, staging[index].name);
@@ -932,7 +938,7 @@ task automatic test_apb_regs();
   unmapped = '{
       16'h0018,
       16'h00FC,
-      16'h012C,
+      16'h0130,
       16'h01FC,
       16'h0220,
       16'h0314,

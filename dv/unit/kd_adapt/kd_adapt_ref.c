@@ -16,6 +16,8 @@ extern "C" {
 #define REF_BLOCK 16
 #define REF_RING 64
 #define REF_FRACTION 14
+#define REF_RATE_FRACTION 8                 /* rate bits below the accumulator LSB */
+#define REF_RATE_LIMIT ((1LL << 24) - 1)    /* +/-4 tap LSB per update */
 #define REF_WINDOW_WORDS 64
 #define REF_HOLD_OFF 32
 
@@ -39,7 +41,7 @@ extern "C" {
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
 
 typedef struct {
-  int adapt_enable, mode_16qam, mu[4], leak_shift, cog_shift, force_mode, force, mu_cma_track;
+  int adapt_enable, mode_16qam, mu[4], leak_shift, cog_shift, force_mode, force, mu_cma_track, rate_shift, rate_leak;
 } ref_cfg_t;
 
 /* everything on the input ports in one cycle, and what the unit derives in that cycle */
@@ -62,7 +64,7 @@ typedef struct {
 
   /* fate of the word whose L is this slot, fixed in L + 9 */
   int block;
-  int run, mode, mode_16qam, mu, leak, canceled;
+  int run, mode, mode_16qam, mu, leak, rate, rate_leak, canceled;
 
   /* measure of the set in use in this cycle, and the row centres it is judged against */
   long long row_energy[REF_NPOL][REF_NTAP];
@@ -70,7 +72,7 @@ typedef struct {
   int centre_used[REF_NPOL];
 } ref_slot_t;
 
-static const int ref_cfg_reset[11] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0, 8};
+static const int ref_cfg_reset[13] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0, 8, 13, 11};
 
 /* CMA words before MU_CMA_TRACK takes over from MU_CMA */
 #define REF_CMA_GEAR 4096
@@ -92,6 +94,11 @@ static int ref_cos[256], ref_sin[256];
 /* TAP STORE */
 static int ref_shadow_re[REF_TAPS], ref_shadow_im[REF_TAPS];
 static long long ref_acc_re[REF_TAPS], ref_acc_im[REF_TAPS];
+/* tap rates now and as they stood in the cycle before, with the clear of that cycle */
+static long long ref_rate_re[REF_TAPS], ref_rate_im[REF_TAPS];
+static long long ref_rate_before_re[REF_TAPS], ref_rate_before_im[REF_TAPS];
+static int ref_rate_cleared_before;
+static int ref_mode_was_cma, ref_rate_restart;
 
 /* OUTPUTS */
 static int ref_rdata_re, ref_rdata_im;
@@ -119,6 +126,7 @@ static int ref_update_count, ref_reinit_count, ref_frame_requests, ref_measure_r
 static int ref_singular_windows, ref_windows, ref_clamped_updates, ref_cancelled_words;
 static int ref_centre_steps, ref_cog_clamps;
 static int ref_start_moves;
+static int ref_rate_updates, ref_rate_clears, ref_rate_restarts, ref_rate_clamps;
 
 /* ARITHMETIC */
 static long long ref_floor_div(long long value, long long divisor) {
@@ -220,7 +228,16 @@ void adapt_ref_reset(int p) {
   ref_active.force_mode = ref_cfg_reset[8];
   ref_active.force = ref_cfg_reset[9];
   ref_active.mu_cma_track = ref_cfg_reset[10];
+  ref_active.rate_shift = ref_cfg_reset[11];
+  ref_active.rate_leak = ref_cfg_reset[12];
   ref_cma_words = 0;
+  memset(ref_rate_re, 0, sizeof ref_rate_re);
+  memset(ref_rate_im, 0, sizeof ref_rate_im);
+  memset(ref_rate_before_re, 0, sizeof ref_rate_before_re);
+  memset(ref_rate_before_im, 0, sizeof ref_rate_before_im);
+  ref_rate_cleared_before = 0;
+  ref_mode_was_cma = 0;
+  ref_rate_restart = 0;
   memset(ref_shadow_re, 0, sizeof ref_shadow_re);
   memset(ref_shadow_im, 0, sizeof ref_shadow_im);
   ref_shadow_re[REF_CENTRE] = 1024;
@@ -285,7 +302,7 @@ void adapt_ref_side(int foe_phase, int foe_inc, int cpr_valid, int same_pol, int
 
 void adapt_ref_config(int adapt_enable, int mode_16qam, int mu_cma, int mu_rde, int mu_pilot,
                       int mu_dd, int leak_shift, int cog_shift, int force_mode, int forced,
-                      int mu_cma_track) {
+                      int mu_cma_track, int rate_shift, int rate_leak) {
   ref_in.cfg.adapt_enable = adapt_enable;
   ref_in.cfg.mode_16qam = mode_16qam;
   ref_in.cfg.mu[0] = mu_cma;
@@ -297,6 +314,8 @@ void adapt_ref_config(int adapt_enable, int mode_16qam, int mu_cma, int mu_rde, 
   ref_in.cfg.force_mode = force_mode;
   ref_in.cfg.force = forced;
   ref_in.cfg.mu_cma_track = mu_cma_track;
+  ref_in.cfg.rate_shift = rate_shift;
+  ref_in.cfg.rate_leak = rate_leak;
 }
 
 void adapt_ref_start(int start_pick, int start_load) {
@@ -545,7 +564,7 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   long long c = ref_cycle;
   ref_slot_t *now = ref_slot(c);
   ref_cfg_t cfg;
-  int update = 0, reinit = 0, request, load, move, sat = 0, cma_word = 0;
+  int update = 0, reinit = 0, request, load, move, sat = 0, cma_word = 0, mode_now, rate_clear;
   int enable_before = ref_active.adapt_enable;
   long long grad_re[REF_TAPS], grad_im[REF_TAPS];
   int taps_re[REF_TAPS], taps_im[REF_TAPS];
@@ -561,10 +580,13 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   ref_active = cfg;
 
   /* fate of the word of L = c - 9 */
+  mode_now = cfg.force ? cfg.force_mode : now->adapt_mode;
   if (c >= REF_AT_FATE) {
     ref_slot_t *word = ref_slot(c - REF_AT_FATE);
-    int mode = cfg.force ? cfg.force_mode : now->adapt_mode;
+    int mode = mode_now;
     word->mode = mode;
+    word->rate = mode == MODE_PILOT || mode == MODE_DD ? cfg.rate_shift : 0;
+    word->rate_leak = cfg.rate_leak;
     word->mode_16qam = cfg.mode_16qam;
     word->mu = cfg.mu[mode];
     if (mode == MODE_CMA && ref_cma_words >= REF_CMA_GEAR) word->mu = cfg.mu_cma_track;
@@ -654,6 +676,10 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
                             ref_shift(grad_re[index], slot->mu);
         long long next_im = ref_acc_im[index] - ref_shift(ref_acc_im[index], slot->leak) +
                             ref_shift(grad_im[index], slot->mu);
+        if (slot->rate && !ref_rate_cleared_before) {
+          next_re += ref_shift(ref_rate_before_re[index], REF_RATE_FRACTION);
+          next_im += ref_shift(ref_rate_before_im[index], REF_RATE_FRACTION);
+        }
         if (next_re < low || next_re > high || next_im < low || next_im > high) {
           if (!sat) {
             ref_clamp_index = index;
@@ -688,6 +714,37 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
       ref_reinit_count++;
     }
   }
+
+  /* tap rates: the rate of this cycle is what the update of the next cycle adds */
+  memcpy(ref_rate_before_re, ref_rate_re, sizeof ref_rate_re);
+  memcpy(ref_rate_before_im, ref_rate_im, sizeof ref_rate_im);
+  rate_clear = load || move || reinit || ref_rate_restart;
+  if (rate_clear) {
+    int moving = 0;
+    for (int index = 0; index < REF_TAPS; index++) moving |= ref_rate_re[index] != 0 || ref_rate_im[index] != 0;
+    ref_rate_clears += moving;
+    ref_rate_restarts += moving && ref_rate_restart && !load && !move && !reinit;
+    memset(ref_rate_re, 0, sizeof ref_rate_re);
+    memset(ref_rate_im, 0, sizeof ref_rate_im);
+  } else if (update && ref_slot(c - REF_AT_UPDATE)->rate) {
+    int shift = ref_slot(c - REF_AT_UPDATE)->rate;
+    int leak = ref_slot(c - REF_AT_UPDATE)->rate_leak;
+    int clamped = 0;
+    for (int index = 0; index < REF_TAPS; index++) {
+      long long next_re = ref_rate_re[index] - ref_shift(ref_rate_re[index], leak) +
+                          ref_shift(grad_re[index] * (1LL << REF_RATE_FRACTION), shift);
+      long long next_im = ref_rate_im[index] - ref_shift(ref_rate_im[index], leak) +
+                          ref_shift(grad_im[index] * (1LL << REF_RATE_FRACTION), shift);
+      ref_rate_re[index] = ref_clamp(next_re, -REF_RATE_LIMIT, REF_RATE_LIMIT);
+      ref_rate_im[index] = ref_clamp(next_im, -REF_RATE_LIMIT, REF_RATE_LIMIT);
+      clamped |= ref_rate_re[index] != next_re || ref_rate_im[index] != next_im;
+    }
+    ref_rate_updates++;
+    ref_rate_clamps += clamped;
+  }
+  ref_rate_cleared_before = rate_clear;
+  ref_rate_restart = ref_mode_was_cma && mode_now != MODE_CMA;
+  ref_mode_was_cma = mode_now == MODE_CMA;
 
   /* centre of gravity from the set of c - 5, against the row centres read in c - 3 */
   if (c >= REF_CENTRE_READ) {
@@ -789,6 +846,10 @@ int adapt_ref_count(int which) {
     case 8: return ref_centre_steps;
     case 10: return ref_geared_words;
     case 11: return ref_start_moves;
+    case 12: return ref_rate_updates;
+    case 13: return ref_rate_clears;
+    case 14: return ref_rate_restarts;
+    case 15: return ref_rate_clamps;
     default: return ref_cog_clamps;
   }
 }

@@ -125,7 +125,9 @@ module tb_kd_adapt;
     input int cog_shift,
     input int force_mode,
     input int forced,
-    input int mu_cma_track
+    input int mu_cma_track,
+    input int rate_shift,
+    input int rate_leak
   );
   import "DPI-C" function void adapt_ref_sequencer(
     input int freeze,
@@ -557,7 +559,8 @@ module tb_kd_adapt;
                      int'(cfg_next.adapt_mu_pilot), int'(cfg_next.adapt_mu_dd),
                      int'(cfg_next.adapt_leak_shift), int'(cfg_next.adapt_cog_shift),
                      int'(cfg_next.adapt_force_mode), int'(cfg_next.adapt_force),
-                     int'(cfg_next.adapt_mu_cma_track));
+                     int'(cfg_next.adapt_mu_cma_track), int'(cfg_next.adapt_rate_shift),
+                     int'(cfg_next.adapt_rate_leak));
     ctrl_all_seq = seq_next;
     ctrl_all_seq.reacquire = reacquire_next;
     adapt_ref_sequencer(int'(seq_next.freeze), int'(reacquire_next), int'(seq_next.adapt_run),
@@ -848,6 +851,27 @@ module tb_kd_adapt;
     if (stat_dispersion[0] / stat_symbols > 0.1 || stat_dispersion[1] / stat_symbols > 0.1)
       report("DD did not hold the QPSK dispersion below 0.1");
 
+    // Tap rates. A step of the SOP under DD moves them, a RATE_SHIFT of 3 makes the loop
+    // unstable and drives them into their clamp, and the end of CMA, a software load and a
+    // reacquire clear them.
+    phase("tap rate");
+    env_channel(0, 250, 27000, -15000, 15, 0, 0, 0);
+    run(400);
+    cfg_next.adapt_rate_shift = 4'd3;
+    commit_next = 1'b1;
+    run(300);
+    cfg_next.adapt_rate_shift = kd_regs_pkg::ADAPT_RATE_SHIFT_RESET;
+    set_mode(1'b1, ADAPT_CMA);
+    commit_next = 1'b1;
+    run(100);
+    set_mode(1'b1, ADAPT_DD);
+    commit_next = 1'b1;
+    run(300);
+    load_taps();
+    run(300);
+    reacquire_next = 1'b1;
+    run(100);
+
     // 16QAM: CMA, then RDE, DD and pilots through FORCE
     phase("16QAM CMA, RDE, DD and PILOT");
     isolate();
@@ -1128,6 +1152,8 @@ module tb_kd_adapt;
     $display("model: %0d row centre steps, %0d COG clamps, %0d CMA words past the gear shift",
              adapt_ref_count(8), adapt_ref_count(9), adapt_ref_count(10));
     $display("model: %0d start moves", adapt_ref_count(11));
+    $display("model: %0d rate updates, %0d clears of a moving rate (%0d at the end of CMA), %0d rate clamps",
+             adapt_ref_count(12), adapt_ref_count(13), adapt_ref_count(14), adapt_ref_count(15));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
              compared_cycles, tap_mismatch_cycles, load_pulses, sw_loads);
     $display("%0d reinit pulses, %0d saturation cycles, %0d cycles with a non-zero COG",
@@ -1143,6 +1169,10 @@ module tb_kd_adapt;
     if (adapt_ref_count(10) == 0) report("CMA never reached the gear shift");
     if (delays_measured != 4) report("update delay not measured in every mode");
     if (adapt_ref_count(11) == 0 || adapt_ref_count(11) >= 9) report("start loads all moved or none did");
+    if (adapt_ref_count(12) < 1000) report("too few updates moved a tap rate");
+    if (adapt_ref_count(13) < 3) report("too few clears of a moving tap rate");
+    if (adapt_ref_count(14) == 0) report("the end of CMA never cleared a moving tap rate");
+    if (adapt_ref_count(15) == 0) report("no tap rate clamp");
 
     for (int kind = 0; kind < NKIND; kind++) begin
       if (kind_count[kind] != 0)

@@ -19,6 +19,7 @@ module tb_kd_ctrl;
   localparam logic [15:0] A_MODE = 16'h0100;
   localparam logic [15:0] A_CD = 16'h0104;
   localparam logic [15:0] A_LLR = 16'h0128;
+  localparam logic [15:0] A_ADAPT_RATE = 16'h012C;
   localparam logic [15:0] A_CLIPS = 16'h030C;
   localparam logic [15:0] A_SLIPS = 16'h0300;
   localparam logic [15:0] A_REACQS = 16'h0308;
@@ -28,7 +29,7 @@ module tb_kd_ctrl;
   localparam logic [15:0] A_TAP = 16'h1000;
   localparam logic [15:0] A_CAPTURE = 16'h8000;
 
-  localparam int NUM_STAGED = 11;
+  localparam int NUM_STAGED = 12;
   localparam logic [31:0] STAGED_MASK[NUM_STAGED] = '{
       32'h0000_0FFF,
       32'h0000_FFFF,
@@ -40,7 +41,8 @@ module tb_kd_ctrl;
       32'hF7FF_FFFF,
       32'h00FF_FFFF,
       32'h0000_00FF,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'h0000_00FF
   };
   localparam logic [31:0] STAGED_RESET[NUM_STAGED] = '{
       32'h0000_0E48,
@@ -53,7 +55,8 @@ module tb_kd_ctrl;
       32'h808F_3244,
       32'h0000_0000,
       32'h0000_00EE,
-      32'h0000_0100
+      32'h0000_0100,
+      32'h0000_00BD
   };
 
   localparam logic [15:0] MONITOR_ADDR[8] = '{
@@ -292,7 +295,7 @@ module tb_kd_ctrl;
     if (word == A_CMD) return K_WO;
     if (word == A_IRQ_STATUS) return K_RW1C;
     if (word == A_IRQ_MASK) return K_RW;
-    if (word >= A_MODE && word <= A_LLR) return K_STAGED;
+    if (word >= A_MODE && word <= A_ADAPT_RATE) return K_STAGED;
     for (int index = 0; index < 8; index++) begin
       if (word == MONITOR_ADDR[index]) return K_RO;
     end
@@ -341,6 +344,8 @@ module tb_kd_ctrl;
     cfg.foe_kp_shift       = regs[9][3:0];
     cfg.foe_ki_shift       = regs[9][7:4];
     cfg.llr_scale          = regs[10][15:0];
+    cfg.adapt_rate_shift   = regs[11][3:0];
+    cfg.adapt_rate_leak    = regs[11][7:4];
     return cfg;
   endfunction
 
@@ -1106,7 +1111,7 @@ module tb_kd_ctrl;
   task automatic test_errors();
     $display("test: error responses");
     read_access(16'h0018, 1'b1);
-    read_access(16'h012C, 1'b1);
+    read_access(16'h0130, 1'b1);
     read_access(16'h0220, 1'b1);
     read_access(16'h0314, 1'b1);
     read_access(16'h0340, 1'b1);
