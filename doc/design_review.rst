@@ -227,11 +227,13 @@ had the independent review that the plan had.
        (1.404e-2, 1.434e-2), and the same-algorithm receiver read 1.534e-2 at the worst
        orientation.
      - high
-     - The pilot and DD updates carry a saturating rate per tap component that integrates the
-       gradient (ADAPT_RATE.RATE_SHIFT, reset 12, 0 for the first-order update). It is cleared
-       by loads, reacquires, start moves, reinits and the end of CMA. The update delay stays 44
-       clocks.
+     - The pilot and DD updates carry a saturating, leaking rate per tap component that
+       integrates the gradient (ADAPT_RATE, RATE_SHIFT 13 and RATE_LEAK 11 at reset,
+       RATE_SHIFT 0 for the first-order update). It is cleared by loads, reacquires, start
+       moves, reinits and the end of CMA. The update delay stays 44 clocks. It halves the lag
+       rather than removing it, and the same-algorithm receiver reads at most 1.251e-2 at the
+       worst orientation.
      - ``accuracy_check`` at the worst orientation and the five seed orientations
        (verification notes, section "Tracking and the SOP draw"), the kd_adapt unit test
-       (the taps, which carry the rates, compared with the model every cycle), top128 tracking
-       on ``make seeds``
+       (the taps, which carry the rates, compared with the model every cycle), top16
+       adapt_dgd for the tap motion under DD, top128 tracking on ``make seeds``

@@ -403,8 +403,11 @@ which with RATE_SHIFT above MU_DD is close to the first-order update.
 
 Interaction with the COG steer. The steer measures the taps in use, not the rates, and it moves
 the timing over thousands of updates. The taps follow a steered timing through both terms, and
-the rate removes their lag behind a steady timing drift. A row centre step and the steer
-accumulator are not touched by a rate clear.
+the rate shortens their lag behind a steady timing drift. A row centre step and the steer
+accumulator are not touched by a rate clear. The steer moves more with the rate: top16
+adapt_cog (seed 1) read a steer term of 130 with a spread of 113 and a centre of 7.007 (spread
+0.007), where the README gives -104 with a spread of 19 for the first-order update. The test
+passes, and the larger spread has not been traced.
 
 Clears. Every rate is cleared at the end of the cycle of a software load, a reacquire, a start
 move or a taken reinit, and in the cycle after the first word decided outside CMA (the mode in

@@ -426,12 +426,18 @@ Other staging registers
      - RATE_SHIFT
      - 3:0
      - RWS
-     - 12
+     - 13
      - tap rate gain of the pilot and DD updates as a right shift, 0 for a first-order update
        (kd_adapt note, "Tap rate")
+   * - ADAPT_RATE (0x012C)
+     - RATE_LEAK
+     - 7:4
+     - RWS
+     - 11
+     - leak of the tap rate as a right shift
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100, ADAPT_RATE 0x0000000C. Out-of-range
+TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100, ADAPT_RATE 0x000000BD. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors
