@@ -236,4 +236,5 @@ had the independent review that the plan had.
      - ``accuracy_check`` at the worst orientation and the five seed orientations
        (verification notes, section "Tracking and the SOP draw"), the kd_adapt unit test
        (the taps, which carry the rates, compared with the model every cycle), top16
-       adapt_dgd for the tap motion under DD, top128 tracking on ``make seeds``
+       adapt_dgd for the tap motion under DD, top128 tracking on seeds 1 to 5 (worst
+       1.218e-2, verification notes)

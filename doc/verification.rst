@@ -773,8 +773,11 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14). The
 static search ended at 14.110 dB with a BER of 1.001e-2 and the adaptive one at 14.324 dB with
 1.003e-2. With the first-order update (``--rate-shift 0``) the adaptive search ends at 14.341 dB
-with 1.000e-2, which is where the accuracy_adapt tests stay. The tap rate therefore costs nothing
-on AWGN. Before the start measure the adaptive search started CMA from the centre spike, which
+with 1.000e-2, and the accuracy_adapt tests stay at 14.34 dB. The tap rate therefore costs
+nothing on AWGN. In the design with the tap rate, accuracy_adapt on seed 1 at 14.34 dB
+(``build/top128/Vtb +test=accuracy_adapt +seed=1 +fo_ghz=<value>``) reads 9.943e-3 at 0 Hz,
+9.969e-3 at +2.5 GHz and 9.871e-3 at -2.5 GHz, each with DD and lock in 1,229 clocks and no
+reacquisition. Before the start measure the adaptive search started CMA from the centre spike, which
 sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
 name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
@@ -1121,45 +1124,56 @@ from reset under the rotation rather than from static taps.
    * - Seed
      - SOP theta, phi (degrees)
      - Mixing part
-     - Design BER, first order (``make seeds``)
-     - Same-algorithm BER, first order
-     - Same-algorithm BER, tap rate
+     - Design, first order (``make seeds``)
+     - Design, tap rate
+     - Same algorithm, first order
+     - Same algorithm, tap rate
    * - 1
      - 137.7, 239.2
      - 0.28
      - 1.179e-2
+     - 1.169e-2
      - 1.229e-2
      - 1.204e-2
    * - 2
      - 25.9, 60.2
      - 0.50
      - 1.262e-2
+     - 1.218e-2
      - 1.287e-2
      - 1.212e-2
    * - 5
      - 58.6, 8.6
      - 0.51
      - 1.231e-2
+     - 1.178e-2
      - 1.274e-2
      - 1.193e-2
    * - 3
      - 82.6, 185.1
      - 0.84
      - 1.404e-2
+     - 1.197e-2
      - 1.406e-2
      - 1.185e-2
    * - 4
      - 91.3, 350.3
      - 0.89
      - 1.434e-2
+     - 1.200e-2
      - 1.462e-2
      - 1.196e-2
    * - 1 to 5
      - 45, 180
      - 1.00
      - not run
+     - not run
      - 1.534e-2 to 1.597e-2
      - 1.176e-2 to 1.251e-2
+
+The design runs with the tap rate are ``build/top128/Vtb +test=tracking +seed=N`` on the reset
+ADAPT_RATE, with no uncorrected slip and no lock loss in any of them. The top-level test does
+not set the orientation, so the worst orientation has no design figure yet.
 
 At the worst orientation the tap rate reads 1.192e-2, 1.251e-2, 1.176e-2, 1.216e-2 and
 1.200e-2 on seeds 1 to 5. Seed 1 splits the cost as follows:
@@ -1234,8 +1248,11 @@ rate of its own, RATE_LEAK, pulls that drift back.
 With RATE_LEAK 11, RATE_SHIFT 9 is unstable (1.906e-2 with 13 slip corrections), and 10, 11,
 12, 14 and 15 read 1.235e-2, 1.170e-2, 1.156e-2, 1.270e-2 and 1.359e-2 at the worst
 orientation on seed 1. The reset pair keeps the tap motion on the adapt_dgd channel near the
-first-order figure and leaves a margin of about 4 % on the worst seed. That margin is small,
-and the design figure on the same orientation has not been measured yet.
+first-order figure and leaves a margin of about 4 % on the worst seed. That margin is small.
+In the design, top16 adapt_dgd passes with the reset pair, but its taps under DD still changed
+by 2.2 % to 8.0 % per 1,024 clocks and settled below the 2 % limit only on the 14th of its 16
+spans (1.69 %). At P = 128 (``build/top128/Vtb +test=adapt_dgd +seed=1``) it settled on the
+11th span (1.91 %). Its margin is thin at both sizes.
 
 At 14.34 dB with the rate the receiver reads 9.91e-3 at 0 Hz, 9.90e-3 at +2.5 GHz and 9.80e-3 at
 -2.5 GHz, against 1.001e-2, 1.002e-2 and 9.89e-3 with the first-order update. QPSK at 10 dB
