@@ -130,7 +130,6 @@ int main(int argc, char **argv) {
     else if (value && !strcmp(key, "--leak-shift")) { config.leak_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--rate-shift")) { config.rate_shift = atoi(value); arg++; }
     else if (value && !strcmp(key, "--rate-leak")) { config.rate_leak = atoi(value); arg++; }
-    else if (!strcmp(key, "--rate-anchor")) config.rate_anchor = 1;
     else if (value && !strcmp(key, "--mu")) {
       if (sscanf(value, "%d,%d,%d,%d", &config.mu_shift[0], &config.mu_shift[1], &config.mu_shift[2], &config.mu_shift[3]) != 4) {
         usage();

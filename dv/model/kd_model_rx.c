@@ -1039,27 +1039,6 @@ static void adapt_apply(rx_t *rx, long long w) {
           rate[k] += gradient * rate_step - rate[k] * rate_leak;
         }
       }
-  if (rate_step != 0.0 && rx->cfg.rate_anchor)
-    for (r = 0; r < 2; r++) {
-      double turn = 0.0;
-      double energy = 0.0;
-      for (c = 0; c < 2; c++)
-        for (t = 0; t < KD_NTAP; t++) {
-          double *tap = rx->taps[r][c][t];
-          double *rate = rx->rate[r][c][t];
-          turn += tap[0] * rate[1] - tap[1] * rate[0];
-          energy += tap[0] * tap[0] + tap[1] * tap[1];
-        }
-      if (energy <= 0.0) continue;
-      turn /= energy;
-      for (c = 0; c < 2; c++)
-        for (t = 0; t < KD_NTAP; t++) {
-          double *tap = rx->taps[r][c][t];
-          double *rate = rx->rate[r][c][t];
-          rate[0] += turn * tap[1];
-          rate[1] -= turn * tap[0];
-        }
-    }
 
   /* centre of gravity of the updated set, each row against its own integer centre */
   for (r = 0; r < 2; r++) {

@@ -30,7 +30,6 @@ typedef struct {
   int leak_shift;       /* ADAPT.LEAK_SHIFT */
   int rate_shift;       /* ADAPT_RATE.RATE_SHIFT, 0 for the first-order update */
   int rate_leak;        /* ADAPT_RATE.RATE_LEAK, the leak of the tap rate as a right shift */
-  int rate_anchor;      /* 1: the rate of each row loses its part along the row's own phase turn */
   int cog_shift;        /* ADAPT.COG_SHIFT, or above 31 for no steer */
   int cma_hold;         /* clocks of CMA before a training detection may end it */
   int profile_words;    /* words per window of the printed error profile, 0 for none */
