@@ -1342,6 +1342,7 @@ initial begin
   endcase
 
   repeat (LATENCY + 8) @(posedge clk);
+  lock_check_finish();
   wall_end = kd_model_wall_seconds();
   $display("simulated %0d clocks in %0.1f s, %0.1f clocks per second", cycle,
            wall_end - wall_start, real'(cycle) / (wall_end - wall_start + 1e-9));

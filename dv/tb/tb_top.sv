@@ -185,23 +185,28 @@ module tb_top;
   // Lane 0 of the output clock carries the transmitted symbol align_base + (clock -
   // align_clock) * P. The start flag marks superframe symbol 0 of the newest superframe that
   // began at least LATENCY * P / 2 symbols before the current transmit count.
-  task automatic try_align(input longint clock);
+  function automatic bit start_base(output longint base);
     longint limit;
-    longint start;
     int lane;
     int pos;
     lane = -1;
     for (int j = 0; j < P; j++) if (m_axis_tuser[j] && lane < 0) lane = j;
-    if (lane < 0) return;
+    if (lane < 0) return 1'b0;
     limit = kd_model_tx_count() - longint'(LATENCY * P / 2);
     pos   = kd_model_tx_pos(limit);
-    if (pos < 0) return;
-    start = limit - pos;
-    align_base = start - lane;
+    if (pos < 0) return 1'b0;
+    base = limit - pos - lane;
+    return 1'b1;
+  endfunction
+
+  task automatic try_align(input longint clock);
+    longint base;
+    if (!start_base(base)) return;
+    align_base = base;
     align_clock = clock;
     aligned = 1'b1;
-    $display("[%0t] aligned: output clock %0d lane %0d is transmitted symbol %0d", $time, clock,
-             lane, start);
+    $display("[%0t] aligned: output clock %0d lane 0 is transmitted symbol %0d", $time, clock,
+             base);
   endtask
 
   function automatic void note_error(input longint index);
@@ -311,6 +316,198 @@ module tb_top;
     end
   endtask
 
+  // LOCK BURST CHECK
+  // Every rise of locked opens a window of at least LOCK_WINDOW_CLOCKS clocks, extended to the
+  // first superframe start after the rise. Beats wait in lock_pending until that start gives the
+  // alignment, so the words right after the rise are checked as well. A polarization of a beat
+  // is a burst when its wrong bits reach lock_limit, which noise at the channel Es/N0 reaches
+  // with a probability of LOCK_FALSE_RATE at most.
+  localparam int LOCK_WINDOW_CLOCKS = 64;
+  localparam real LOCK_FALSE_RATE = 1.0e-9;  // per polarization and beat
+  localparam real LOCK_BER_MARGIN = 4.0;  // on the theoretical BER
+  localparam int LOCK_PENDING_MAX = SF_WORDS + LATENCY;
+
+  typedef struct {
+    longint              clock;
+    logic [LLR_BITS-1:0] data;
+  } lock_beat_t;
+
+  lock_beat_t lock_pending[$];
+  bit         lock_open;
+  bit         lock_aligned;
+  bit         lock_was_high;
+  longint     lock_rise;
+  longint     lock_base;
+  longint     lock_clock;  // output clock whose lane 0 is lock_base
+  int         lock_limit;
+  int         lock_bits;  // bits per polarization and beat
+  real        lock_esn0_db;
+  int         lock_windows;
+  int         lock_checked;
+  int         lock_unchecked;
+  int         lock_blind;  // windows whose Es/N0 leaves no room for the check
+  longint     lock_beats;
+  longint     lock_missing;
+  longint     lock_bursts;
+  longint     lock_window_bursts;
+  longint     lock_burst_first;  // clocks from the rise
+  longint     lock_burst_last;
+  int         lock_worst = -1;
+  int         lock_worst_pol;
+  longint     lock_worst_after;  // clocks from the rise
+  int         lock_worst_limit;
+  real        lock_lowest_esn0_db = 99.0;
+
+  // Smallest count that Binomial(bits, rate) reaches with a probability of LOCK_FALSE_RATE or less
+  function automatic int noise_limit(input int bits, input real rate);
+    real pmf[];
+    real tail;
+    pmf = new[bits + 1];
+    pmf[0] = (1.0 - rate) ** bits;
+    for (int count = 0; count < bits; count++)
+      pmf[count+1] = pmf[count] * real'(bits - count) / real'(count + 1) * rate / (1.0 - rate);
+    tail = 0.0;
+    for (int count = bits; count >= 0; count--) begin
+      if (tail + pmf[count] > LOCK_FALSE_RATE) return count + 1;
+      tail += pmf[count];
+    end
+    return 0;
+  endfunction
+
+  task automatic lock_window_open(input longint clock);
+    real rate;
+    lock_open = 1'b1;
+    lock_aligned = 1'b0;
+    lock_rise = clock;
+    lock_pending.delete();
+    lock_windows++;
+    lock_window_bursts = 0;
+    lock_bits = P * (mode_16qam ? 4 : 2);
+    lock_esn0_db = 10.0 * $log10(kd_model_get("esn0_linear"));
+    if (lock_esn0_db < lock_lowest_esn0_db) lock_lowest_esn0_db = lock_esn0_db;
+    rate = LOCK_BER_MARGIN * kd_model_theory_ber(int'(mode_16qam), lock_esn0_db);
+    if (rate > 0.5) rate = 0.5;
+    lock_limit = noise_limit(lock_bits, rate);
+    if (lock_limit < lock_bits / 8) lock_limit = lock_bits / 8;
+    $display("[%0t] locked rose at output clock %0d: burst limit %0d of %0d bits per polarization at %0.2f dB",
+             $time, clock, lock_limit, lock_bits, lock_esn0_db);
+  endtask
+
+  function automatic void lock_window_close(input string reason);
+    if (!lock_open) return;
+    lock_open = 1'b0;
+    lock_pending.delete();
+    if (lock_window_bursts != 0)
+      $display("[%0t] lock window of clock %0d: %0d polarization beats with a burst, from %0d to %0d clocks after the rise",
+               $time, lock_rise, lock_window_bursts, lock_burst_first, lock_burst_last);
+    if (lock_limit * 2 > lock_bits) begin
+      lock_blind++;
+      $display("[%0t] lock window of clock %0d not judged: limit %0d of %0d bits at %0.2f dB",
+               $time, lock_rise, lock_limit, lock_bits, lock_esn0_db);
+    end else if (lock_aligned) begin
+      lock_checked++;
+    end else begin
+      lock_unchecked++;
+      $display("[%0t] lock window of clock %0d not checked: %s", $time, lock_rise, reason);
+    end
+  endfunction
+
+  function automatic void lock_check_word(input longint clock, input logic [LLR_BITS-1:0] data);
+    int slots;
+    slots = mode_16qam ? 4 : 2;
+    lock_beats++;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      int wrong;
+      wrong = 0;
+      for (int lane = 0; lane < P; lane++) begin
+        int sent;
+        sent = kd_model_tx_bits(pol, lock_base + (clock - lock_clock) * P + lane);
+        if (sent < 0) begin
+          lock_missing++;
+          continue;
+        end
+        for (int slot = 0; slot < slots; slot++) begin
+          logic signed [LLR_W-1:0] llr;
+          llr = data[SYM_BITS*(pol*P+lane)+LLR_W*slot+:LLR_W];
+          if (llr != 0 && (llr < 0) != sent[slot]) wrong++;
+        end
+      end
+      if (wrong > lock_worst) begin
+        lock_worst = wrong;
+        lock_worst_pol = pol;
+        lock_worst_after = clock - lock_rise;
+        lock_worst_limit = lock_limit;
+      end
+      if (wrong >= lock_limit && lock_limit * 2 <= lock_bits) begin
+        lock_bursts++;
+        if (lock_window_bursts == 0) lock_burst_first = clock - lock_rise;
+        lock_burst_last = clock - lock_rise;
+        lock_window_bursts++;
+        if (lock_window_bursts <= 2)
+          tb_error($sformatf(
+                 "burst after lock: output clock %0d (%0d after locked rose) pol %s has %0d of %0d bits wrong, limit %0d",
+                 clock,
+                 clock - lock_rise,
+                 pol == 0 ? "X" : "Y",
+                 wrong,
+                 lock_bits,
+                 lock_limit
+                 ));
+      end
+    end
+  endfunction
+
+  task automatic lock_watch(input longint clock);
+    bit high;
+    high = m_axis_tuser[LOCK_BIT];
+    if (!high) lock_window_close("locked fell before the first superframe start");
+    if (high && !lock_was_high) lock_window_open(clock);
+    lock_was_high = high;
+    if (!lock_open || !m_axis_tvalid) return;
+
+    if (!lock_aligned) begin
+      longint base;
+      if (start_base(base)) begin
+        lock_base = base;
+        lock_clock = clock;
+        lock_aligned = 1'b1;
+        foreach (lock_pending[index]) lock_check_word(lock_pending[index].clock, lock_pending[index].data);
+        lock_pending.delete();
+      end else if (lock_pending.size() >= LOCK_PENDING_MAX) begin
+        tb_error($sformatf("no superframe start within %0d beats of the rise of locked at clock %0d",
+                           LOCK_PENDING_MAX, lock_rise));
+        lock_window_close("no superframe start");
+        return;
+      end else begin
+        lock_beat_t beat;
+        beat.clock = clock;
+        beat.data  = m_axis_tdata;
+        lock_pending.push_back(beat);
+        return;
+      end
+    end
+    lock_check_word(clock, m_axis_tdata);
+    if (clock - lock_rise + 1 >= LOCK_WINDOW_CLOCKS) lock_window_close("");
+  endtask
+
+  // Gives an open window time to close, then reports. A test that saw locked rise must have
+  // checked at least one window.
+  task automatic lock_check_finish();
+    longint start;
+    start = cycle;
+    while (lock_open && cycle - start < LOCK_PENDING_MAX + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
+    if (lock_open) lock_window_close("the test ended first");
+    $display(
+        "RESULT lock_burst windows=%0d checked=%0d worst=%0d pol=%s after=%0d limit=%0d bits=%0d beats=%0d unchecked=%0d blind=%0d lowest_esn0=%0.2f",
+        lock_windows, lock_checked, lock_worst, lock_worst_pol == 0 ? "X" : "Y", lock_worst_after,
+        lock_worst_limit, lock_bits, lock_beats, lock_unchecked, lock_blind, lock_lowest_esn0_db);
+    if (lock_windows != 0 && lock_checked == 0)
+      tb_error("locked rose but no window after it was checked");
+    if (lock_missing != 0)
+      tb_error($sformatf("%0d symbols after lock no longer kept by the model", lock_missing));
+    if (lock_bursts != 0) tb_error($sformatf("%0d polarization beats with a burst after lock", lock_bursts));
+  endtask
+
   // OUTPUT MONITOR
   task automatic monitor_output(input longint clock);
     longint entered;
@@ -328,6 +525,8 @@ module tb_top;
     if (!seen_reset) return;
 
     if (in_reset_now) begin
+      lock_was_high = 1'b0;
+      lock_window_close("reset");
       if (m_axis_tvalid !== 1'b0) tb_error($sformatf("TVALID high in reset at clock %0d", clock));
       if (m_axis_tuser !== '0) tb_error($sformatf("TUSER not zero in reset at clock %0d", clock));
       if (clkctl_word !== '0)
@@ -374,6 +573,7 @@ module tb_top;
 
     // lock and scoreboard
     out_locked = m_axis_tuser[LOCK_BIT];
+    lock_watch(clock);
     if (sb_enable && aligned && !out_locked && m_axis_tvalid) begin
       lock_losses++;
       aligned = 1'b0;
