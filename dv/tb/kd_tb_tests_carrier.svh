@@ -1063,6 +1063,23 @@ function automatic longint wrong_link_bound();
       WRONG_LINK_MARGIN;
 endfunction
 
+// Below 20 dB the link cannot be error-free, so the count must stay within twice the
+// theoretical BER instead.
+task automatic wrong_link_measure(input longint beats);
+  real limit;
+  measure(beats);
+  if (esn0_db >= 20.0) begin
+    expect_clean_link(beats * P);
+    return;
+  end
+  limit = 2.0 * kd_model_theory_ber(int'(mode_16qam), esn0_db);
+  if (flag_errors != 0) tb_error($sformatf("%0d flag errors", flag_errors));
+  if (lock_losses != 0) tb_error($sformatf("%0d losses of lock", lock_losses));
+  if (real'(bit_errors) > limit * real'(data_bits))
+    tb_error($sformatf("%0d bit errors in %0d at %0.2f dB, limit %0.2e", bit_errors, data_bits,
+                       esn0_db, limit));
+endtask
+
 task automatic test_frame_wrong_link();
   bit locked;
   longint losses;
@@ -1077,8 +1094,7 @@ task automatic test_frame_wrong_link();
   mode_16qam = $test$plusargs("qam");
   carrier_bring_up(32'h0, locked);
   if (!locked) return;
-  measure(SF_WORDS / 4);
-  expect_clean_link(SF_WORDS / 4 * P);
+  wrong_link_measure(SF_WORDS / 4);
   read_counter(ADDR_LOCK_LOSSES, losses);
   read_counter(ADDR_REACQS, reacqs);
   reg_write(ADDR_IRQ_STATUS, 32'hFF);
@@ -1089,7 +1105,8 @@ task automatic test_frame_wrong_link();
   sb_enable = 1'b1;
   while (!aligned) @(posedge clk);
   @(posedge clk);
-  kd_model_set("sop_jump_deg", 180.0);
+  if ($test$plusargs("conj")) conjugate_input = 1'b1;
+  else kd_model_set("sop_jump_deg", 180.0);
   jump_clock = cycle;
   while (out_locked && cycle - jump_clock < 8 * SF_WORDS + LATENCY) @(posedge clk);
   lost_at = cycle;
@@ -1120,8 +1137,7 @@ task automatic test_frame_wrong_link();
   reg_read(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_LOCK_LOST_BIT] || !irq_status[IRQ_LOCK_GAINED_BIT])
     tb_error($sformatf("IRQ_STATUS 0x%02h, LOCK_LOST and LOCK_GAINED expected", irq_status[7:0]));
-  measure(2 * SF_WORDS);
-  expect_clean_link(2 * SF_WORDS * P);
+  wrong_link_measure(2 * SF_WORDS);
   expect_no_saturation();
   test_checked = 1'b1;
 endtask

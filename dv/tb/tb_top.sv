@@ -95,6 +95,7 @@ module tb_top;
   int invalid_pending;  // the next words driven have adc_valid low
   bit tag_next;  // one-shot, the next driven word carries a tag
   bit check_erasures = 1'b1;
+  bit conjugate_input;  // Q lanes negated, a spectrally inverted link
   int unsigned tag_lfsr = 32'h1;
 
   // CLOCK BOOKKEEPING
@@ -590,6 +591,14 @@ module tb_top;
   endtask
 
   // TRAFFIC
+  // A negated -128 saturates to +127, as a clip would.
+  function automatic int adc_quadrature(input int lane, input int index);
+    int value;
+    value = kd_model_adc(lane, index);
+    if (!conjugate_input) return value;
+    return value == -128 ? 127 : -value;
+  endfunction
+
   task automatic drive_word(input longint clock);
     bit valid;
     bit tag;
@@ -597,9 +606,9 @@ module tb_top;
     kd_model_step(int'(clkctl_word));
     for (int index = 0; index < S; index++) begin
       adc_xi[index] <= kd_adc_t'(kd_model_adc(0, index));
-      adc_xq[index] <= kd_adc_t'(kd_model_adc(1, index));
+      adc_xq[index] <= kd_adc_t'(adc_quadrature(1, index));
       adc_yi[index] <= kd_adc_t'(kd_model_adc(2, index));
-      adc_yq[index] <= kd_adc_t'(kd_model_adc(3, index));
+      adc_yq[index] <= kd_adc_t'(adc_quadrature(3, index));
     end
 
     valid = drive_valid && invalid_pending == 0;
