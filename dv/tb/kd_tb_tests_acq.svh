@@ -174,6 +174,21 @@ function automatic bit seq_acquired();
   return seq_status[STATUS_LOCKED] && seq_status[STATUS_ACQUIRED] && out_locked;
 endfunction
 
+// COARSE LOAD
+// With foe_load_watch set, seq_poll reads FOE_INC_MON on the first read after each exit from
+// FOE into FRAME. Tracking is off until FRAME, so the increment then is the coarse load of
+// kd_frame.
+bit foe_load_watch;
+real foe_load_errors[$];
+
+task automatic read_foe_load(input int next_state);
+  real error;
+  increment_error(error);
+  foe_load_errors.push_back(error);
+  $display("[%0t] coarse load %0d, read on the way to %s: %0.5f rad per symbol off the channel",
+           $time, foe_load_errors.size(), acq_state_names[next_state], error);
+endtask
+
 // Polls STATUS back to back (one read every three clocks) and logs every state change until
 // the acquisition is done.
 task automatic seq_poll(input longint limit, output bit done);
@@ -192,6 +207,8 @@ task automatic seq_poll(input longint limit, output bit done);
       if (acq_steps.size() < ACQ_LOG_MAX) acq_steps.push_back(step);
       $display("[%0t] clock %0d: sequencer %s, STATUS 0x%08h", $time, cycle - 1,
                acq_state_names[state], seq_status);
+      if (foe_load_watch && last_state == int'(SEQ_FOE) && state == int'(SEQ_FRAME))
+        read_foe_load(state);
       last_state = state;
     end
     if (seq_acquired()) begin
@@ -1009,6 +1026,56 @@ task automatic test_acq_lock_loss();
   test_checked = 1'b1;
 endtask
 
+// The channel of accuracy_adapt at -2.5 GHz on seed 2, with an SOP at which the same-algorithm
+// receiver loads the coarse offset 1.6e-2 rad per symbol off. The sequencer runs from reset.
+// Every coarse load must lie within the kd_foe note's 0.006 rad per symbol of the channel
+// offset, the error up to which the accuracy target holds. +draw=N takes another seed.
+localparam real FOE_LOAD_BOUND = 0.006;
+
+task automatic test_acq_foe_load();
+  bit done;
+  real full_ghz;
+  real theta;
+  real phi;
+  real worst;
+  mode_16qam = 1'b1;
+  if (!$value$plusargs("draw=%d", seed)) seed = 2;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ADAPT_ESN0_DB;
+  if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = -2.5;
+  if (!$value$plusargs("sop_theta=%f", theta)) theta = 75.0;
+  if (!$value$plusargs("sop_phi=%f", phi)) phi = 120.0;
+  kd_model_set("fo_hz", offset_hz(full_ghz));
+  kd_model_set("sop_theta_deg", theta);
+  kd_model_set("sop_phi_deg", phi);
+  llr_scale_word = llr_scale_16qam(esn0_db);
+  configure_model();
+  reset_dut(16);
+  reg_write(ADDR_CD, 32'h0);
+  reg_write(ADDR_LLR, llr_scale_word);
+  reg_write(ADDR_FOE_LOOP, foe_loop_word);
+
+  foe_load_errors.delete();
+  foe_load_watch = 1'b1;
+  seq_launch(acq_mode(1'b1, 1'b0, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
+  seq_poll(4 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+  foe_load_watch = 1'b0;
+  show_seq_log();
+
+  worst = 0.0;
+  foreach (foe_load_errors[index])
+    if (abs_real(foe_load_errors[index]) > abs_real(worst)) worst = foe_load_errors[index];
+  $display("RESULT foe_load draw=%0d sop=%0.0f,%0.0f fo_ghz=%0.2f esn0=%0.2f loads=%0d load_error=%0.5f bound=%0.4f rad per symbol acquired=%0b",
+           seed, theta, phi, full_ghz, esn0_db, foe_load_errors.size(), worst, FOE_LOAD_BOUND,
+           done);
+  if (!done) tb_error("no DD with lock from the sequencer");
+  if (foe_load_errors.size() == 0) tb_error("no exit from FOE was seen");
+  foreach (foe_load_errors[index])
+    if (abs_real(foe_load_errors[index]) > FOE_LOAD_BOUND)
+      tb_error($sformatf("coarse load %0d is %0.5f rad per symbol off the channel, bound %0.4f",
+                         index + 1, foe_load_errors[index], FOE_LOAD_BOUND));
+  test_checked = 1'b1;
+endtask
+
 task automatic run_acq_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1024,6 +1091,7 @@ task automatic run_acq_test(input string name, output bit found);
     "acq_lock_loss": test_acq_lock_loss();
     "timing_low_snr": test_timing_low_snr();
     "adapt_dgd": test_adapt_dgd();
+    "acq_foe_load": test_acq_foe_load();
     default: found = 1'b0;
   endcase
 endtask
