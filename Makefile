@@ -54,7 +54,7 @@ TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \
-	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy
+	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy acq_foe_load
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5
@@ -267,10 +267,11 @@ SEEDS ?= 1 2 3 4 5
 TOP_JOBS_SEEDS ?= 4
 SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:fo_ghz=-2.5 tracking \
 	acq_zero_input acq_wrong_cd acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 \
-	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy
+	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy \
+	frame_wrong_link:qam:conj frame_wrong_link:qam:conj:esn0=14.11
 SEED_FIGURES := acq_time=acq_dd_lock_clocks,reacqs acq_accuracy=worst_dd_lock_clocks,most_reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \
 	tracking=ber,uncorrected_slips acq_zero_input=zero_input_relock_clocks \
-	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error
+	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error frame_wrong_link=lost_after
 
 seeds: $(BUILD)/top128/Vtb
 	TOP_JOBS=$(TOP_JOBS_SEEDS) dv/run_seeds.sh $(BUILD)/top128 $(TEST_TIMEOUT) "$(SEEDS)" \

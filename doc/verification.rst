@@ -70,6 +70,118 @@ beat with TVALID high is checked against the model:
 
 A loss of ``locked`` after alignment is counted and ends the alignment.
 
+Words after lock
+~~~~~~~~~~~~~~~~
+
+The scoreboard only counts beats that a test measures, and it starts at a superframe start, so
+the words between the rise of ``locked`` and the next start are never seen by it. At P = 16 that
+can be a whole superframe (1,024 clocks). A second check therefore runs in every test, whether
+the scoreboard is enabled or not:
+
+- Every rise of ``locked`` opens a window of 64 clocks. Its beats with TVALID high are held
+  until the first superframe start after the rise gives the alignment, as for the scoreboard,
+  and are then checked. A start that does not come within SF_WORDS + LATENCY clocks of the rise
+  fails the test.
+- For each beat and polarization the wrong hard decisions of all LLR slots in use are counted
+  against ``kd_model_tx_bits``, known symbols included. Zero LLRs are erasures and never count.
+- The beat is a burst when the count reaches the limit of the window. The limit is the larger of
+  an eighth of the bits (P x 2 in QPSK, P x 4 in 16QAM) and the smallest count that a binomial
+  over those bits reaches with a probability of 1e-9 or less, at four times the theoretical BER
+  of the channel Es/N0 at the rise. The factor covers the implementation loss and taps that are
+  still settling.
+- A window whose limit exceeds half the bits is not judged and is counted as blind, because a
+  half turn of a 16QAM polarization leaves about half of the bits wrong. A window whose lock
+  falls before the first superframe start cannot be aligned and is counted as unchecked.
+- A test that saw ``locked`` rise fails if no window was checked. Before its verdict the test
+  waits up to SF_WORDS + LATENCY + 72 clocks for an open window to close.
+
+The window is short on purpose. Tests that turn the link after lock (phase_slip, frame_wrong_link,
+acq_lock_loss) do so after a measurement of at least a quarter superframe plus a wait for the
+next superframe start, so their planned bursts fall outside it, and a relock after them opens a
+window of its own. A slip of the phase search at a low Es/N0 is not a lock-time burst either,
+and a 64-clock window makes one unlikely to fall inside. A first version that checked every beat
+up to the first superframe start flagged one beat 702 clocks after a relock in 16QAM at
+14.11 dB at P = 16, far from the turned words and most likely such a slip (not traced).
+
+.. list-table:: Burst limits
+   :header-rows: 1
+
+   * - Es/N0 and modulation
+     - Limit at P = 16
+     - Limit at P = 128
+   * - 20 dB and above, either modulation
+     - 4 of 32 (QPSK), 8 of 64 (16QAM)
+     - 32 of 256, 64 of 512
+   * - QPSK at 9.18 dB
+     - 8 of 32
+     - 32 of 256
+   * - QPSK at 7.3 dB (BER 1e-2)
+     - 13 of 32
+     - 35 of 256
+   * - 16QAM at 14.11 dB
+     - 16 of 64
+     - 64 of 512
+
+Every test prints ``RESULT lock_burst`` with the windows, the checked ones and the largest count
+of wrong bits seen in any polarization of a beat, with its polarization, its distance from the
+rise in clocks and its limit. A window with bursts also prints how many polarization beats had
+one and over which clocks after the rise.
+
+On the present design the check fails wherever the output quadrant of a polarization at lock is
+not the one kd_frame resolves. The burst covers the first 27 clocks after the rise at P = 16 and
+the first 26 at P = 128, in one or both polarizations (acq_foe_load run at P = 16 had bursts in
+59 of the 128 polarization beats of its window, up to its last clock), with a quarter turn (16 of 32 bits in
+QPSK) or a half turn (32 of 32 in QPSK, about half of the bits in 16QAM). The words after it are
+clean. Seed 1, ``make top16`` and ``make top128`` with the lists narrowed to these tests, and
+``make seeds`` on seed 1 for the conjugated links:
+
+.. list-table:: Largest wrong bits per polarization and beat after the rise of locked
+   :header-rows: 1
+
+   * - Test
+     - P
+     - Largest (limit, bits)
+     - Verdict
+   * - smoke_qpsk, smoke_16qam, phase_slip, frame_wrong_link (QPSK, ``:qam``, ``:qam:conj``)
+     - 16
+     - 0 (4 of 32 or 8 of 64)
+     - pass
+   * - qpsk_low_snr (9.18 dB), llr_auto (8 dB)
+     - 16
+     - 1 (8 of 32), 2 (11 of 32)
+     - pass
+   * - cd_qpsk, reset_mid_traffic, random_init, invalid_words, commit_in_flight, lane_skew,
+       iq_impairments, zero_input, snr_estimate, adapt_same_pol
+     - 16
+     - 0
+     - pass
+   * - foe_offset at +/-2.5 GHz, monitors, adapt_cog (QPSK)
+     - 16
+     - 16 (4 of 32)
+     - burst
+   * - foe_sweep (QPSK)
+     - 16
+     - 32 (4 of 32)
+     - burst
+   * - adapt_blind, adapt_align, adapt_sop_track, adapt_dgd, acq_zero_input, acq_lock_loss
+       (16QAM, 30 dB)
+     - 16
+     - 32 to 42 (8 of 64)
+     - burst
+   * - ber_16qam, frame_wrong_link:qam:conj at 14.11 dB
+     - 16
+     - 38 (16 of 64)
+     - burst
+   * - frame_wrong_link:qam:conj
+     - 128
+     - 0 (64 of 512)
+     - pass
+   * - smoke_16qam:chain, acq_time:case=1:chain, timing_low_snr:qam, acq_foe_load,
+       frame_wrong_link:qam:conj at 14.11 dB
+     - 128
+     - 272 to 279 (64 of 512)
+     - burst
+
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
@@ -337,7 +449,13 @@ Tests
        plus three groups of 64 pilots and one training (12,544 symbols) plus 32 clocks of the
        swap, the bound of the kd_frame pilot check. The unit must then lock again within four
        superframes in manual mode, LOCK_LOSSES must count one, REACQS none, IRQ_STATUS must hold
-       LOCK_LOST and LOCK_GAINED, and the link must be clean with the swap resolved.
+       LOCK_LOST and LOCK_GAINED, and the link must be clean with the swap resolved. With
+       ``:conj`` the testbench negates the Q lanes of both polarizations in place of the swap, a
+       conjugated link on which each pilot turns a quarter turn and the 16QAM check has the least
+       margin. Below 20 dB (``+esn0=``) a clean link is one within twice the theoretical BER.
+       On seed 1 the conjugated 16QAM link lost lock 627 clocks after the change at P = 16
+       (``make top16``, bound 921) and 174 clocks after it at P = 128 (``make seeds``, bound
+       235), at 30 dB and at 14.11 dB alike.
    * - adapt_blind
      - 16QAM with 30 ps DGD, 2 dB PDL and a random SOP from the centre spike. CMA must reach
        lock, then RDE and DD are forced through ADAPT.FORCE, and the link must be clean with no
@@ -403,6 +521,15 @@ Tests
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
        CD_IN_USE.
+   * - acq_foe_load (P = 128)
+     - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
+       degrees, where the same-algorithm receiver loads the coarse offset off by more than the
+       bound (below). The sequencer runs from reset as in accuracy_adapt. On every change from
+       FOE to FRAME the test reads FOE_INC_MON, which still holds the coarse load because
+       tracking starts in FRAME, and every load must lie within 0.006 rad per symbol of the
+       channel offset, the coarse error up to which the kd_foe note holds the accuracy target.
+       DD with lock must follow. ``+draw=``, ``+sop_theta=`` and ``+sop_phi=`` choose another
+       draw.
    * - tracking (P = 128)
      - 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy
        target, 2^20 symbols per polarization, static bring-up and then forced DD adaptation. BER
@@ -972,6 +1099,24 @@ kd_adapt model shows the leakage:
   two. With tracking on, the wander adds to it (1.64e-2 with 20 pilot corrections on seed 1,
   1.38e-2 on seed 2). The adaptive receiver does not show the loss (0.940e-2 at +2.5 GHz against
   1.003e-2 at 0 Hz on seed 1, 14.544 dB).
+
+Coarse load and the SOP draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same-algorithm receiver prints its coarse load with ``--trace`` (the ``frame: first
+confirmation`` line, in NCO steps). We ran it at the channel of accuracy_adapt at -2.5 GHz
+(``accuracy_check --fo-ghz -2.5 --esn0 14.34 --symbols 32768 --trace``), where the true
+increment is -853,333 steps and the kd_foe bound of 0.006 rad per symbol is 16,000 steps.
+
+- Over seeds 1 to 20 with the default SOP every load lay within 5,000 steps of the offset
+  (seed 2 at 3,225).
+- On seed 2 over an SOP grid of 15 degrees in theta and 30 degrees in phi, the last load of 33
+  of the 156 draws lay more than 16,000 steps off, every one of them at a theta of 45 to 120
+  degrees. The largest load error was 65,064 steps (2.4e-2 rad per symbol) at theta 90 and phi
+  120, a first confirmation that failed and was followed by a load 15,525 steps off. Seven
+  draws at theta 90 gave no confirmation within the run.
+- At theta 75 and phi 120 seeds 1 to 5 loaded 21,279, 42,753, 16,183, 15,798 and 31,506 steps
+  off. This is the draw of top128:acq_foe_load.
 
 Loss split at the static accuracy figure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

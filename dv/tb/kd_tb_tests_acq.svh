@@ -175,14 +175,17 @@ function automatic bit seq_acquired();
 endfunction
 
 // COARSE LOAD
-// With foe_load_watch set, seq_poll reads FOE_INC_MON on the first read after each exit from
-// FOE into FRAME. Tracking is off until FRAME, so the increment then is the coarse load of
-// kd_frame.
+// With foe_load_watch set, seq_poll reads FOE_INC_MON after each change from FOE to FRAME.
+// The load takes about ten clocks to reach the monitor through the kd_foe pipeline, and the loop
+// holds it for 24 clocks after the load, so the read waits FOE_LOAD_READ_DELAY clocks.
+localparam int FOE_LOAD_READ_DELAY = 12;
+
 bit foe_load_watch;
 real foe_load_errors[$];
 
 task automatic read_foe_load(input int next_state);
   real error;
+  repeat (FOE_LOAD_READ_DELAY) @(posedge clk);
   increment_error(error);
   foe_load_errors.push_back(error);
   $display("[%0t] coarse load %0d, read on the way to %s: %0.5f rad per symbol off the channel",

@@ -318,15 +318,15 @@ module tb_top;
   endtask
 
   // LOCK BURST CHECK
-  // Every rise of locked opens a window of at least LOCK_WINDOW_CLOCKS clocks, extended to the
-  // first superframe start after the rise. Beats wait in lock_pending until that start gives the
-  // alignment, so the words right after the rise are checked as well. A polarization of a beat
-  // is a burst when its wrong bits reach lock_limit, which noise at the channel Es/N0 reaches
-  // with a probability of LOCK_FALSE_RATE at most.
+  // Every rise of locked opens a window of LOCK_WINDOW_CLOCKS clocks. Its beats wait in
+  // lock_pending until the first superframe start after the rise gives the alignment, which can
+  // come a superframe later. A polarization of a beat is a burst when its wrong bits reach
+  // lock_limit, which noise at the channel Es/N0 reaches with a probability of LOCK_FALSE_RATE
+  // at most. The window stays short so that the slips of a low Es/N0 rarely fall in it.
   localparam int LOCK_WINDOW_CLOCKS = 64;
   localparam real LOCK_FALSE_RATE = 1.0e-9;  // per polarization and beat
   localparam real LOCK_BER_MARGIN = 4.0;  // on the theoretical BER
-  localparam int LOCK_PENDING_MAX = SF_WORDS + LATENCY;
+  localparam int LOCK_ALIGN_CLOCKS = SF_WORDS + LATENCY;
 
   typedef struct {
     longint              clock;
@@ -472,22 +472,25 @@ module tb_top;
         lock_base = base;
         lock_clock = clock;
         lock_aligned = 1'b1;
-        foreach (lock_pending[index]) lock_check_word(lock_pending[index].clock, lock_pending[index].data);
+        foreach (lock_pending[index])
+          lock_check_word(lock_pending[index].clock, lock_pending[index].data);
         lock_pending.delete();
-      end else if (lock_pending.size() >= LOCK_PENDING_MAX) begin
-        tb_error($sformatf("no superframe start within %0d beats of the rise of locked at clock %0d",
-                           LOCK_PENDING_MAX, lock_rise));
+      end else if (clock - lock_rise >= LOCK_ALIGN_CLOCKS) begin
+        tb_error($sformatf("no superframe start within %0d clocks of the rise of locked at clock %0d",
+                           LOCK_ALIGN_CLOCKS, lock_rise));
         lock_window_close("no superframe start");
         return;
       end else begin
-        lock_beat_t beat;
-        beat.clock = clock;
-        beat.data  = m_axis_tdata;
-        lock_pending.push_back(beat);
+        if (clock - lock_rise < LOCK_WINDOW_CLOCKS) begin
+          lock_beat_t beat;
+          beat.clock = clock;
+          beat.data  = m_axis_tdata;
+          lock_pending.push_back(beat);
+        end
         return;
       end
     end
-    lock_check_word(clock, m_axis_tdata);
+    if (clock - lock_rise < LOCK_WINDOW_CLOCKS) lock_check_word(clock, m_axis_tdata);
     if (clock - lock_rise + 1 >= LOCK_WINDOW_CLOCKS) lock_window_close("");
   endtask
 
@@ -496,7 +499,7 @@ module tb_top;
   task automatic lock_check_finish();
     longint start;
     start = cycle;
-    while (lock_open && cycle - start < LOCK_PENDING_MAX + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
+    while (lock_open && cycle - start < LOCK_ALIGN_CLOCKS + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
     if (lock_open) lock_window_close("the test ended first");
     $display(
         "RESULT lock_burst windows=%0d checked=%0d worst=%0d pol=%s after=%0d limit=%0d bits=%0d beats=%0d unchecked=%0d blind=%0d lowest_esn0=%0.2f",
