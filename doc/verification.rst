@@ -1118,6 +1118,11 @@ increment is -853,333 steps and the kd_foe bound of 0.006 rad per symbol is 16,0
 - At theta 75 and phi 120 seeds 1 to 5 loaded 21,279, 42,753, 16,183, 15,798 and 31,506 steps
   off. This is the draw of top128:acq_foe_load.
 
+The design does not follow the receiver on that draw. top128:acq_foe_load (seed 2) saw one load,
+4.3e-4 rad per symbol (about 1,150 steps) off the offset, well inside the bound, and the same
+test on the P = 16 build read 9.1e-4 off. The bad load of the older tree has therefore not been
+reproduced at the top level, and the draws on which the design loads far off remain unknown.
+
 Loss split at the static accuracy figure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
