@@ -220,7 +220,7 @@
 #define KD_FOE_LOOP_KP_SHIFT_MASK  0x0000000Fu
 #define KD_FOE_LOOP_KI_SHIFT_SHIFT 4
 #define KD_FOE_LOOP_KI_SHIFT_MASK  0x000000F0u
-#define KD_FOE_LOOP_RESET          0x000000CEu
+#define KD_FOE_LOOP_RESET          0x000000EEu
 
 /* LLR, unsigned, 1.0 = 0x0100 */
 #define KD_LLR_SCALE_SHIFT      0
