@@ -32,10 +32,11 @@ results name.
 - Blind CD scan of 33 coarse and two rounds of 7 finer hypotheses, done in 878 clocks.
 - Frequency-domain timing detector and second-order loop on `clkctl_word`, 8/5 resampler and Farrow.
 - 2x2 butterfly equalizer with 15 complex T/2 taps and a +/-2 symbol aligner.
-- CMA, RDE, pilot-aided and DD adaptation with leakage, COG steer and singularity reinit.
+- CMA, RDE, pilot-aided and DD adaptation with a per-tap rate term, leakage, COG steer and singularity reinit.
 - 24-bit NCO loaded from the training and tracked by a third-order fine frequency loop.
 - Two-stage blind phase search (8 + 8 angles) with slip correction on agreeing pilots.
-- Training detection and superframe lock with hysteresis and a pilot-agreement check.
+- Training detection and superframe lock with hysteresis and a pilot-agreement check, and a coarse offset from the two training halves.
+- LOCKED at the port and in STATUS rises on the first word that carries the initial quadrant.
 - Noise variance and SNR per polarization from the pilots, and an automatic LLR scale.
 - Acquisition sequencer with bounds, reacquisition and the time of every state in registers.
 - DGD monitor from the taps in use, in 0.1 ps.
@@ -102,10 +103,10 @@ figures are in the verification notes (Results in detail).
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
 | RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.005e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 1.019e-2 at 0 Hz, 1.017e-2 at +2.5 GHz, DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 9.943e-3 at 0 Hz and 9.969e-3 at +2.5 GHz (9.871e-3 at -2.5 GHz in the `make seeds` entry on seed 1), DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,285 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.18e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
-| Tracking at P = 128, seeds 1 to 5 | BER 1.179e-2 to 1.434e-2, above the target on seeds 3 and 4 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` |
+| Tracking at P = 128, seeds 1 to 5 | BER 1.169e-2 to 1.218e-2 with the tap rate, no uncorrected slip and no loss of lock (1.179e-2 to 1.434e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, each seed run on its own) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.514e-2 to 1.539e-2 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst) |
 | The same with the rotation reversed halfway, seeds 1 to 5 | lock held, no uncorrected slip, BER 1.509e-2 to 1.541e-2 | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
@@ -118,7 +119,7 @@ figures are in the verification notes (Results in detail).
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
-| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.11 dB with static MMSE taps (theory 13.90 dB), 14.34 dB adapting from the start spike with the sequencer | | `make accuracy` |
+| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps (theory 13.90 dB), 14.323 dB adapting from the start spike with the sequencer and the tap rate; the accuracy tests run at the earlier 14.11 and 14.34 dB (known issues) | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,694 lines and 97.3 % of 5,325 branches, 56 of 56 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
@@ -176,6 +177,7 @@ Failing tests, kept in the suite:
 
 Targets not measured or not met:
 
+- `make accuracy` now gives 14.098 and 14.323 dB after the coarse-offset and tap-rate changes, while the static and adaptive accuracy tests, the P = 16 BER test and the tracking tests still run at 14.11 and 14.34 dB, 0.012 and 0.017 dB above, because the tests were not moved in the same change (Accuracy and tracking).
 - Accuracy passes with little margin, and only the suite's seed has been run at the FOE_LOOP.KI_SHIFT reset of 14 (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
 - The `make seeds` rows come from the tree before the last change to the start move of kd_adapt and have not been rerun (Acquisition).
