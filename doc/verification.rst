@@ -127,7 +127,7 @@ of wrong bits seen in any polarization of a beat, with its polarization, its dis
 rise in clocks and its limit. A window with bursts also prints how many polarization beats had
 one and over which clocks after the rise.
 
-On the present design the check fails wherever the output quadrant of a polarization at lock is
+Before LOCKED waited for the initial quadrant (interface specification, Lock indication), the check failed wherever the output quadrant of a polarization at lock is
 not the one kd_frame resolves. The burst covers the first 27 clocks after the rise at P = 16 and
 the first 26 at P = 128, in one or both polarizations (acq_foe_load run at P = 16 had bursts in
 59 of the 128 polarization beats of its window, up to its last clock), with a quarter turn (16 of 32 bits in
@@ -2497,6 +2497,16 @@ Accuracy and tracking
   draw). ``top128:tracking:worst`` turns the SOP about S2 of the outputs, so the whole rotation
   mixes them, and reads 1.514e-2 to 1.539e-2 over seeds 1 to 5 on the first-order design (see
   Tracking at the worst SOP orientation and Loss split of tracking).
+- ``make accuracy`` gives 14.098 dB with static taps and 14.323 dB adapting on the present tree,
+  after the coarse offset moved to the two training halves and the pilot and DD updates took the
+  tap rate. The static and adaptive accuracy tests, ``ber_16qam`` and the tracking tests still run
+  at 14.11 and 14.34 dB, 0.012 and 0.017 dB above the present figures, because their Es/N0 was
+  not moved in the same change.
+- The tap rate carries its own leak (RATE_LEAK), so it halves the lag of the first-order update on
+  a rotation at constant rate instead of removing it (kd_adapt note). Without the leak the common
+  phase of each row drifted under DD and ``adapt_dgd`` failed its settle check. The
+  same-algorithm receiver reads 1.176e-2 to 1.251e-2 at the worst orientation over seeds 1 to 5
+  with the reset pair, a margin of about 4 % to 1.3e-2 (Tracking and the SOP draw).
 - The static and adaptive accuracy tests pass at 0 Hz on the suite's seed, and the adaptive test
   passes at +2.5 GHz, with little margin. With FOE_LOOP.KI_SHIFT 12, the former reset value, seed
   2 of the static test read 1.31e-2 because the fine frequency loop wandered. At the reset value
@@ -2517,6 +2527,12 @@ Accuracy and tracking
 Acquisition
 ~~~~~~~~~~~
 
+- ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
+  loaded the offset up to 1.6e-2 rad per symbol off, and the design loads it 4.3e-4 off there
+  (9.1e-4 at P = 16). No test reproduces a bad load in the design, so the test checks the bound
+  of the kd_foe note on one draw only.
+- The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
+  polarization that starts later after lock is left to the BER tests (Words after lock).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - The ``make seeds`` rows come from a run on the tree before the last change to the start move of
@@ -2553,6 +2569,11 @@ Acquisition
 Adaptation and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~
 
+- With the tap rate, the taps of ``adapt_dgd`` keep moving 2 to 8 % per 1,024 clocks under DD,
+  and they meet the 2 % limit only at the 14th of 16 reads at P = 16 (1.69 %) and the 11th at
+  P = 128 (1.91 %), because the rate lets the common phase of each row drift. In ``adapt_cog``
+  the COG term reads 130 with a spread of 113 against -104 and 19 with the first-order update.
+  The test passes and the cause has not been traced.
 - ``adapt_dgd`` meets its CMA settle check (2 % per 1,024 clocks) only since the CMA gear shift,
   and only at the 9th to 12th of its 16 reads, at 1.83 to 1.99 % at P = 16 and 1.95 % at
   P = 128. What is left is the slow settling of taps that only the leakage holds (kd_adapt note).
