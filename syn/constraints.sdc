@@ -9,10 +9,28 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # input, and 35 ps of hold at an output, which covers the register's hold at the fast corner.
 set outside [expr {$clk_period * $::env(PORT_OUTSIDE_PERCENT) / 100.0}]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $outside -clock clk $inputs
-set_input_delay -min 20 -clock clk $inputs
-set_output_delay -max $outside -clock clk [all_outputs]
-set_output_delay -min -35 -clock clk [all_outputs]
+
+# The registers outside hang on the same clock tree as ours. Every port delay is therefore taken
+# from the clock at one of our own flops (-reference_pin), and it carries that flop's propagated
+# latency at each corner. Against the ideal edge at the clk port, a hold check at an input loses
+# the whole depth of the tree (190 to 275 ps at BC). A virtual clock with a fixed latency was not
+# used, because the depth differs by corner and by module. The reference is the first flop by name,
+# never a RAM macro, and the skew between it and the other sinks is left to the hold repair.
+set flop_clocks {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_memory]} {
+    lappend flop_clocks [get_full_name $pin]
+  }
+}
+set reference {}
+if {[llength $flop_clocks] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $flop_clocks] 0]]]
+}
+
+set_input_delay -max $outside -clock clk {*}$reference $inputs
+set_input_delay -min 20 -clock clk {*}$reference $inputs
+set_output_delay -max $outside -clock clk {*}$reference [all_outputs]
+set_output_delay -min -35 -clock clk {*}$reference [all_outputs]
 
 # The input of the reset synchronizer is asynchronous to clk, so its release is not timed
 # there. Inside the block, rst_n comes from the synchronizer's last register and is timed as
