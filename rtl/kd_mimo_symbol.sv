@@ -32,23 +32,25 @@ module kd_mimo_symbol
   localparam int OCTS = QUADS / 2;  // 4
 
   // PRODUCTS
-  // Three multiplies per complex product: k1 = a(c + d), k2 = d(a + b), k3 = c(b - a),
-  // with x = a + jb and w = c + jd, so re = k1 - k2 and im = k1 + k3. The samples come in
-  // window order, oldest first, so tap t meets sample NTAP - 1 - t.
+  // The samples come in window order, oldest first, so tap t meets sample NTAP - 1 - t.
   logic signed [PROD_W-1:0] k1_s2[TERMS];
   logic signed [PROD_W-1:0] k2_s2[TERMS];
   logic signed [PROD_W-1:0] k3_s2[TERMS];
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      for (int tap = 0; tap < NTAP; tap++) begin
-        k1_s2[pol*NTAP+tap] <= $signed(sample_re_s1[pol][NTAP-1-tap])
-            * $signed(tap_sum[pol][tap]);
-        k2_s2[pol*NTAP+tap] <= $signed(tap_im[pol][tap])
-            * $signed(sample_sum_s1[pol][NTAP-1-tap]);
-        k3_s2[pol*NTAP+tap] <= $signed(tap_re[pol][tap])
-            * $signed(sample_diff_s1[pol][NTAP-1-tap]);
-      end
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
+    for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
+      kd_mimo_product u_product (
+          .clk           (clk),
+          .sample_re_s1  (sample_re_s1[pol][NTAP-1-tap]),
+          .sample_sum_s1 (sample_sum_s1[pol][NTAP-1-tap]),
+          .sample_diff_s1(sample_diff_s1[pol][NTAP-1-tap]),
+          .tap_re        (tap_re[pol][tap]),
+          .tap_im        (tap_im[pol][tap]),
+          .tap_sum       (tap_sum[pol][tap]),
+          .k1_s2         (k1_s2[pol*NTAP+tap]),
+          .k2_s2         (k2_s2[pol*NTAP+tap]),
+          .k3_s2         (k3_s2[pol*NTAP+tap])
+      );
     end
   end
 

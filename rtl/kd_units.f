@@ -117,6 +117,7 @@ rtl/kd_ingest_sample.sv
 rtl/kd_ingest_sum.sv
 rtl/kd_mimo.sv
 rtl/kd_mimo_align.sv
+rtl/kd_mimo_product.sv
 rtl/kd_mimo_sample.sv
 rtl/kd_mimo_symbol.sv
 rtl/kd_ram_1r1w.sv

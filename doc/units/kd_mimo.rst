@@ -68,8 +68,11 @@ A word presented in cycle ``n`` leaves on ``mimo_foe_data`` in cycle ``n + 9``.
      - output register, position stamp
 
 Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which is instantiated
-2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. The
-slice is the natural unit for layout runs.
+2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. At
+about 68,000 cells the symbol slice is too large for one layout run, so each of its 30 complex
+products is a slice of its own (``kd_mimo_product``, three multiplies and their s2 registers).
+Layout can take the product slice alone and the rest of the symbol slice with the products as
+abstracts.
 
 Every other datapath that repeats per sample or symbol is a slice module in a generate loop too,
 and each slice takes its inputs as part-selects of packed words. The top of the unit holds only
@@ -89,6 +92,9 @@ saturation OR and the sideband.
      - 2 x P
      - 30 complex products, adder tree, rounding and clamp of one output symbol (s2 to s6), on
        window positions ``2j`` to ``2j + 14`` of both inputs
+   * - ``kd_mimo_product``
+     - 30 per symbol slice
+     - the three real multiplies of one complex tap product (s2)
    * - ``kd_mimo_align``
      - 2 x P
      - five-way lane mux of the aligner for one output lane (s7)
