@@ -46,10 +46,18 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(SLICE_VIEWS))
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(SLICE_VIEWS))
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 50
+# A module that holds RAM macros gets 10 um of halo left and right of each macro, where its pins
+# are, and a core at 15 % utilization. With a 2 um halo the macro placer packs the macros 4 um
+# apart with their pins facing each other, where no cell fits, and the clock then reaches the
+# macros about 140 ps after the flops at BC, which is more hold than the repair can buffer. The
+# placement blockage stays at 2 um so that the clock and data buffers can sit in the channel.
+RAM_MODULES = kd_ctrl_capture kd_ctrl kd_adapt_window kd_adapt_error kd_adapt kd_frame_detect \
+  kd_frame kd_cpr
+export MACRO_PLACE_HALO = 10 4
+export MACRO_BLOCKAGE_HALO = 2
+export CORE_UTILIZATION = $(if $(filter $(MODULE),$(RAM_MODULES)),15,50)
 export PLACE_DENSITY = 0.6
 
 # Worst slack per corner and the unrouted nets, for syn/pnr_report.sh
