@@ -53,11 +53,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # apart with their pins facing each other, where no cell fits, and the clock then reaches the
 # macros about 140 ps after the flops at BC, which is more hold than the repair can buffer. The
 # placement blockage stays at 2 um so that the clock and data buffers can sit in the channel.
+# Every other module, including the rest of a split unit with its slice abstracts, keeps 2 um.
 RAM_MODULES = kd_ctrl_capture kd_ctrl kd_adapt_window kd_adapt_error kd_adapt kd_frame_detect \
   kd_frame kd_cpr
-export MACRO_PLACE_HALO = 10 4
+RAM_RUN = $(filter $(MODULE),$(RAM_MODULES))
+export MACRO_PLACE_HALO = $(if $(RAM_RUN),10 4,2 2)
 export MACRO_BLOCKAGE_HALO = 2
-export CORE_UTILIZATION = $(if $(filter $(MODULE),$(RAM_MODULES)),15,50)
+export CORE_UTILIZATION = $(if $(RAM_RUN),15,50)
 export PLACE_DENSITY = 0.6
 
 # Worst slack per corner and the unrouted nets, for syn/pnr_report.sh
