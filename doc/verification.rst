@@ -1427,12 +1427,30 @@ a slice that takes them. Each run has its own folder, ``build/syn/pnr_<module>``
      - 20 ps, a register outside with no logic after it
    * - Minimum output delay
      - -35 ps, the hold of a register outside at the fast corner
+   * - Reference of every port delay
+     - the clock pin of the module's first flop by instance name (``-reference_pin``)
    * - Exception
      - ``rst_in_n`` of ``kd_reset_sync`` is not timed, because it is asynchronous to ``clk``
 
 The port budgets are those of ``make synth``, so a module that passes there meets the same
 boundary in layout. Inside a unit, ``rst_n`` comes from the last register of the reset
 synchronizer and is timed like any other input once the flow has buffered it.
+
+Every port delay is taken from the clock at one of the module's own flops, not from the ideal
+edge at the ``clk`` port. The registers on the other side of a port hang on the same clock tree
+as ours, so after clock tree synthesis they see about the same latency as the flops inside. With
+the delays taken from the ideal edge, a hold check at an input lost the whole depth of the tree
+(190 to 275 ps at BC), and kd_ctrl_capture, kd_adapt_window and kd_timing_ted_tree stopped in
+clock tree synthesis on hold at their ports. The reference pin carries the propagated latency of
+its flop at each corner, which a virtual clock with a fixed latency cannot do, because the tree
+depth differs between WC and BC and from one module to the next. Before clock tree synthesis the
+clock is ideal and the reference adds nothing.
+
+The reference flop is the first by instance name and never a RAM macro. The skew between it and
+the other sinks is left to the hold repair, as it would be between two modules on one tree. The
+same reference moves the setup checks. An input path now starts one tree latency later, and an
+output path gains that latency at its end. Every boundary is registered, so the paths at the
+ports are short either way. A module with no flop keeps the ideal edge.
 
 After the flow, ``syn/pnr_report.sh`` reads the run's own reports and prints one line with the
 cell count, the routed nets, the nets left open, the router's DRC count and the worst setup and
@@ -1441,6 +1459,46 @@ the cells from those of the final report. The corner figures come from a short h
 (``syn/pnr_corners.tcl``) that the final report step runs after its own timing, because the
 flow's own figures give only the worst slack over both corners. The script fails when a report
 or a figure is missing, when a DRC or an open net remains, or when any slack is negative.
+
+Runs with the present port model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run below took the port delays from the reference flop. Each figure is from the run's own
+reports as ``syn/pnr_report.sh`` prints them, with the make target ``make pnr MODULE=<module>``
+and ``JOBS=3``. Cells and die area are from the final report, the time is the sum of the stage
+times and the memory is that of the largest stage. Other jobs loaded the machine during every run.
+
+.. list-table:: Layout runs at P = 16
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Die area (µm²)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Time, peak
+     - Result
+   * - kd_timing_ted_tree
+     - 4,114
+     - 1,153
+     - +503.0 / +935.1
+     - +17.4 / +14.0
+     - 688 s, 2.1 GB
+     - passes
+   * - kd_foe_rotate
+     - 4,778
+     - 1,261
+     - +136.4 / +770.6
+     - +5.7 / +11.3
+     - 784 s, 3.3 GB
+     - passes, and WC setup rises from +46.6 ps with the ideal port edge
+   * - kd_mimo_product
+     - 3,186
+     - 805
+     - +169.0 / +782.1
+     - +87.1 / +23.3
+     - 282 s, 1.9 GB
+     - passes
 
 RAM macros
 ~~~~~~~~~~
@@ -1461,6 +1519,16 @@ tiling the address bits above the macro's own select the enabled row, and the ro
 registered to select the read data in the next clock. One macro per wrapper keeps the body short.
 The smaller macros of the PDK would save area on the shallow arrays (kd_cpr's 8-word delay uses
 an eighth of each register file).
+
+The macros have every pin on one vertical edge. With the flow's 2 µm halo the macro placer packed
+them 4 µm apart with the pin edges facing each other, where the halo leaves no room for a cell.
+In kd_ctrl_capture the last clock buffer could only sit outside the channel, its wire to a macro
+clock pin took 152 ps at BC, and the macros saw the clock 139 ps after the reference flop. 695
+macro data pins then failed hold by up to 115 ps. The hold repair stopped at its buffer limit. A module that holds macros (listed
+in ``RAM_MODULES`` in ``syn/config.mk``) is therefore placed with a halo of 10 µm left and right
+of each macro and 4 µm above and below, and with a core at 15 % utilization so that the larger
+halos fit. The placement blockage around each macro stays at 2 µm, so cells can sit in the
+channels. Every other module keeps the 2 µm halo and 50 %.
 
 The macro body differs from the behavioural one in two cases that no user reaches:
 
@@ -1497,8 +1565,9 @@ figures at WC and BC.
      - 8 x 832 and 16 x 832
      - 13 ``fakeregfile_64x64`` each
 
-Units that stay under about 60,000 cells at P = 16 get one run each, because about 60,000 cells
-take 18 GB in the flow. A larger unit is laid out as its repeated slices, each in a run of its
+Units that stay under about 60,000 cells at P = 16 could get one run each, because about 60,000
+cells take 18 GB in the flow. The machine is shared, so we keep each run under about 25,000 cells
+(about 8 GB). A larger unit is laid out as its repeated slices, each in a run of its
 own, and a slice with several parameter sets gets one run per set. The README lists the runs
 with their cell counts and results.
 
@@ -1525,11 +1594,11 @@ before the other bodies.
      - kd_cdcomp (11,254) and the wiring of the transforms
    * - kd_timing
      - 868,254
-     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745, laid out), kd_timing_farrow_sample (4,918, laid out), kd_timing_ted_tree (3,928, fails hold at its ports), three kd_sb_pipe bodies (77 to 381, DEPTH 2 laid out)
+     - kd_timing_ted_pair (10,323), four kd_timing_resamp_sample bodies (6,319 to 6,922), kd_timing_loop (5,745, laid out), kd_timing_farrow_sample (4,918, laid out), kd_timing_ted_tree (3,928, laid out), three kd_sb_pipe bodies (77 to 381, DEPTH 2 laid out)
      - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
    * - kd_adapt
      - 2,915,130
-     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and 34 RAM macros, fails hold at its ports), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
+     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and 34 RAM macros, fails hold at the macros after clock tree synthesis), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
      - kd_adapt (1,878), kd_adapt_cog (13,752), kd_adapt_singular (11,678), kd_adapt_gradient (3,464), kd_adapt_error (2,453 and its RAM), kd_adapt_tap_store (34)
    * - kd_foe
      - 359,281
@@ -1549,12 +1618,12 @@ before the other bodies.
      - none
    * - kd_ctrl
      - 30,496
-     - kd_ctrl whole, with the capture RAM (kd_ctrl_capture alone, 3,348 cells and 4 RAM macros, fails hold at its ports)
+     - kd_ctrl whole, with the capture RAM (kd_ctrl_capture alone, 3,348 cells and 4 RAM macros, not routed, see below)
      - none
    * - kd_mimo
      - not synthesized at P = 16
-     - kd_mimo_symbol (about 68,400, estimated from the P = 128 run), kd_mimo_sample, kd_mimo_align
-     - kd_mimo
+     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample, kd_mimo_align
+     - kd_mimo, kd_mimo_symbol (the adder tree, rounding and clamp)
    * - kd_cpr
      - not synthesized at P = 16
      - kd_cpr_search_symbol, kd_cpr_fine_select, kd_cpr_slip, kd_cpr_rotate_lane, kd_cpr_fine_window, kd_cpr_coarse_window, kd_cpr_argmin, kd_cpr_unwrap
@@ -1604,21 +1673,24 @@ checked.
 Open points
 ~~~~~~~~~~~
 
-- A run whose clock tree is long fails hold at its ports. The minimum input delay of 20 ps is
-  taken from an ideal clock at the port, while the registers and macros inside see the propagated
-  clock after the tree. kd_ctrl_capture and kd_adapt_window, the two smallest modules with RAM
-  macros, stop in clock tree synthesis (both run with an earlier form of the wrappers that chose
-  the same macros for them). In kd_adapt_window the clock reaches the flops 193 ps and the macros
-  275 ps after the port at BC. The worst hold slack before repair is -260 ps in kd_ctrl_capture (a
-  macro data pin) and -338 ps in kd_adapt_window (a flop after a port), and the flow's hold repair
-  stops at its buffer limit with -225 and -293 ps left. kd_timing_ted_tree (no RAM) stops there
-  too, at -120 ps before repair and -75 ps after 825 buffers. The failing paths run from a port
-  through at most one mux or adder to a macro or flop, or end at the reset pin of a flop, so no
-  change of the RTL can fix them. A register outside the module is clocked by the same tree, so
-  the port delays should be taken relative to the clock at a register inside (``-reference_pin``)
-  or carry the tree's latency. That change moves every port budget and has not been made. The
-  smaller runs pass because the repair can buffer every input.
-- ``kd_mimo_symbol`` is estimated at about 68,400 cells at P = 16, past what one run takes.
+- kd_ctrl_capture has not passed. With the reference flop and the 2 µm macro halo it stopped in
+  clock tree synthesis with -114.8 ps of hold at BC before repair (-260 ps with the ideal port
+  edge) and -79.5 ps after 1,556 buffers, at the repair's buffer limit. With the 10 µm halo (and
+  25 % utilization, given on the command line) clock tree synthesis found no hold violation, and
+  after global routing the worst slack was +420.2 ps setup and +0.1 ps hold. Detailed routing then
+  grew to 11 GB at 60 % and was stopped by the kernel when the machine ran out of memory, so the
+  run has no routed result.
+- kd_adapt_window has not passed. With the reference flop and the 2 µm halo it stopped in clock
+  tree synthesis at -172.6 ps of hold before repair (-338 ps with the ideal port edge) and
+  -145.2 ps after 1,761 buffers. With the 10 µm halo and 15 % utilization of ``syn/config.mk`` it
+  stopped there at -83.7 ps before repair and -10.8 ps after 4,004 buffers, again at the buffer
+  limit, on the write data pins of its 34 register files. That is the best figure after two
+  attempts.
+- kd_mimo_product is laid out alone, but the rest of kd_mimo_symbol (its adder tree, rounding
+  and clamp, with the 30 products as abstracts) has not run.
+- The whole-unit runs planned for kd_dgd (45,368 cells) and kd_ctrl (30,496) are past the
+  25,000 cells that one run may take on the shared machine, so they need runs of their own
+  modules instead.
 - The units with parameter sets in their slices (kd_cdcomp, kd_timing, kd_ingest) need a way to
   take each body as its own abstract before their rest can be laid out.
 
