@@ -1499,6 +1499,27 @@ times and the memory is that of the largest stage. Other jobs loaded the machine
      - +87.1 / +23.3
      - 282 s, 1.9 GB
      - passes
+   * - kd_frame_quantize
+     - 133
+     - 44
+     - +1,067.3 / +1,190.7
+     - +45.1 / +23.6
+     - 126 s, 0.9 GB
+     - passes
+   * - kd_mimo_sample
+     - 226
+     - 75
+     - +918.4 / +1,124.6
+     - +16.2 / +19.4
+     - 117 s, 1.0 GB
+     - passes
+   * - kd_frame_agree
+     - 338
+     - 104
+     - +892.2 / +1,115.6
+     - +17.0 / +20.4
+     - 136 s, 1.1 GB
+     - passes
 
 RAM macros
 ~~~~~~~~~~
@@ -1606,7 +1627,7 @@ before the other bodies.
      - kd_foe (4,475), kd_foe_detect (90)
    * - kd_frame
      - 1,009,075
-     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521), kd_frame_fine_lane (1,147), kd_frame_fine_metric (1,045), kd_frame_agree (210), kd_frame_quantize (55)
+     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521), kd_frame_fine_lane (1,147), kd_frame_fine_metric (1,045), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
      - kd_frame (2,374), kd_frame_fine (8,819), kd_frame_detect (1,660 and its RAM)
    * - kd_demap
      - 119,448
@@ -1622,7 +1643,7 @@ before the other bodies.
      - none
    * - kd_mimo
      - not synthesized at P = 16
-     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample, kd_mimo_align
+     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample (laid out), kd_mimo_align
      - kd_mimo, kd_mimo_symbol (the adder tree, rounding and clamp)
    * - kd_cpr
      - not synthesized at P = 16
@@ -1687,7 +1708,12 @@ Open points
   limit, on the write data pins of its 34 register files. That is the best figure after two
   attempts.
 - kd_mimo_product is laid out alone, but the rest of kd_mimo_symbol (its adder tree, rounding
-  and clamp, with the 30 products as abstracts) has not run.
+  and clamp, 16,058 cells after synthesis with the 30 product abstracts) stops in the power grid
+  step. The platform's grid for blocks, which only connects M5 to M6 over each macro instance,
+  generated no shape over any of the 30 abstracts (PDN-0233), although each abstract has its
+  power pins on M6. The cause has not been found, and the rest of a split unit needs a power
+  grid that takes the slice abstracts before it can be laid out. kd_demap's rest takes the same path and
+  has not been tried.
 - The whole-unit runs planned for kd_dgd (45,368 cells) and kd_ctrl (30,496) are past the
   25,000 cells that one run may take on the shared machine, so they need runs of their own
   modules instead.
