@@ -1520,6 +1520,48 @@ times and the memory is that of the largest stage. Other jobs loaded the machine
      - +17.0 / +20.4
      - 136 s, 1.1 GB
      - passes
+   * - kd_adapt_gradient_sample
+     - 537
+     - 129
+     - +612.9 / +980.6
+     - +54.7 / +23.6
+     - 129 s, 1.1 GB
+     - passes
+   * - kd_mimo_align
+     - 443
+     - 111
+     - +849.2 / +1,107.8
+     - +53.4 / +25.6
+     - 122 s, 1.0 GB
+     - passes
+   * - kd_frame_fine_metric
+     - 1,396
+     - 391
+     - +588.9 / +959.5
+     - +53.7 / +24.1
+     - 179 s, 1.5 GB
+     - passes
+   * - kd_frame_fine_lane
+     - 1,891
+     - 538
+     - +268.3 / +834.6
+     - +27.3 / +20.7
+     - 186 s, 1.6 GB
+     - passes
+   * - kd_frame_fine_energy
+     - 2,444
+     - 714
+     - +1,139.8 / +1,229.0
+     - +8.8 / +13.3
+     - 211 s, 2.0 GB
+     - passes
+   * - kd_adapt_error_pilot
+     - 2,900
+     - 730
+     - +366.1 / +870.9
+     - +6.2 / +15.3
+     - 231 s, 1.7 GB
+     - passes
 
 RAM macros
 ~~~~~~~~~~
@@ -1619,7 +1661,7 @@ before the other bodies.
      - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
    * - kd_adapt
      - 2,915,130
-     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882), kd_adapt_window (870 and 34 RAM macros, fails hold at the macros after clock tree synthesis), kd_adapt_gradient_sample (489), 16 kd_adapt_error_phase bodies (150 to 775)
+     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882, laid out), kd_adapt_window (870 and 34 RAM macros, fails hold at the macros after clock tree synthesis), kd_adapt_gradient_sample (489, laid out), 16 kd_adapt_error_phase bodies (150 to 775)
      - kd_adapt (1,878), kd_adapt_cog (13,752), kd_adapt_singular (11,678), kd_adapt_gradient (3,464), kd_adapt_error (2,453 and its RAM), kd_adapt_tap_store (34)
    * - kd_foe
      - 359,281
@@ -1627,7 +1669,7 @@ before the other bodies.
      - kd_foe (4,475), kd_foe_detect (90)
    * - kd_frame
      - 1,009,075
-     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521), kd_frame_fine_lane (1,147), kd_frame_fine_metric (1,045), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
+     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521, laid out), kd_frame_fine_lane (1,147, laid out), kd_frame_fine_metric (1,045, laid out), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
      - kd_frame (2,374), kd_frame_fine (8,819), kd_frame_detect (1,660 and its RAM)
    * - kd_demap
      - 119,448
@@ -1643,7 +1685,7 @@ before the other bodies.
      - none
    * - kd_mimo
      - not synthesized at P = 16
-     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample (laid out), kd_mimo_align
+     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample and kd_mimo_align (laid out)
      - kd_mimo, kd_mimo_symbol (the adder tree, rounding and clamp)
    * - kd_cpr
      - not synthesized at P = 16
