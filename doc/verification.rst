@@ -2800,16 +2800,18 @@ Registers and control
 Layout and netlists
 ~~~~~~~~~~~~~~~~~~~
 
-- Layout (``make pnr``) has run on 17 slice bodies of kd_ingest, kd_cdcomp, kd_timing, kd_foe and
-  kd_demap at P = 16, and all of them pass (README). No unit has been laid out whole, the other
-  parameter sets of the parameterised slices have not been run, and kd_adapt, kd_cpr, kd_frame,
-  kd_mimo, kd_dgd and kd_ctrl have no layout run at all. The run plan is under Layout.
-- kd_ctrl_capture, kd_adapt_window and kd_timing_ted_tree stop in clock tree synthesis on hold at
-  their ports (-225, -293 and -75 ps after the flow's repair reaches its buffer limit). The SDC's
-  20 ps minimum input delay is taken from an ideal clock at the port, while their clock trees are
-  190 to 275 ps deep, so the check loses the whole tree delay. The fix is in the SDC's port model
-  (delays taken against the clock tree's latency), which moves every port budget and has not been
-  made. The paths are under Open points in Layout.
+- Layout (``make pnr``) has run on 28 slice bodies at P = 16, and every one in the README's table
+  passes. No unit and no rest of a split unit has been laid out whole, the other parameter sets
+  of the parameterised slices have not been run, and kd_cpr, kd_dgd and kd_ctrl have no layout
+  run. The 16 rows that predate the present port model (every row but kd_foe_rotate,
+  kd_timing_ted_tree and the kd_mimo, kd_adapt and kd_frame slices) have not been rerun with it.
+  The run plan and the open points are under Layout.
+- With the port delays taken from the clock at one of the module's own flops, kd_timing_ted_tree
+  passes. kd_adapt_window still misses hold by -10.8 ps after 4,004 repair buffers, on the
+  register files' write-data pins, with the wide macro halo and 15 % utilization (best of two
+  attempts). kd_ctrl_capture passed clock tree synthesis and global routing with the wide halo at
+  25 % utilization (+420.2 ps setup, +0.1 ps hold), and its detailed routing reached 11.5 GB and
+  was stopped for lack of memory. It has not been run with the committed 15 %.
 - The RAM wrappers build from the ASAP7 RAM macros (``fakeram7_256x256``,
   ``fakeregfile_64x64``, tiled) in ``make pnr`` only. Every other build and every test uses their
   behavioural models, because the macros have no usable simulation models, so the macro body is
@@ -2817,9 +2819,10 @@ Layout and netlists
   (see RAM macros).
 - ``make pnr SLICES=`` lays out the rest of a split unit with its slices as abstract views.
   kd_demap's rest synthesizes that way (9,884 cells and 32 kd_demap_symbol abstracts) but has not
-  been laid out. A slice with several parameter sets cannot be taken as an abstract yet.
-  kd_mimo_symbol is estimated at about 68,400 cells at P = 16, past what one run on this machine
-  takes.
+  been laid out. The rest of kd_mimo_symbol, with its 30 tap products (kd_mimo_product) as
+  abstracts, synthesizes to 16,058 cells and stops in the power grid step (PDN-0233), which made no
+  shape over the abstracts, and the cause has not been found. A slice with several parameter sets
+  cannot be taken as an abstract yet.
 - No netlist has run a top-level test, because the whole design is far past what Verilator and
   Icarus take as a netlist. The kd_dgd and kd_ctrl netlists at P = 16 pass the X test and their
   own unit tests (``make netlist``). The other units have not been tried, and neither of the two

@@ -158,12 +158,27 @@ other runs.
 | kd_timing_loop | | 8,059 | 1,938 | +135.0 / +765.7 | +18.3 / +12.1 | 679 s, 3.5 GB |
 | kd_foe_phase | | 1,484 | 395 | +993.9 / +1,161.2 | +5.9 / +10.5 | 366 s, 1.5 GB |
 | kd_foe_detect_sum | | 3,995 | 995 | +549.5 / +961.1 | +3.5 / +5.3 | 275 s, 1.8 GB |
-| kd_foe_rotate | | 4,921 | 1,261 | +46.6 / +719.5 | +6.0 / +7.8 | 358 s, 1.9 GB |
+| kd_foe_rotate | | 4,778 | 1,261 | +136.4 / +770.6 | +5.7 / +11.3 | 784 s, 3.3 GB |
 | kd_demap_symbol | | 4,241 | 1,054 | +205.4 / +788.7 | +10.1 / +10.0 | 340 s, 1.8 GB |
+| kd_timing_ted_tree | | 4,114 | 1,153 | +503.0 / +935.1 | +17.4 / +14.0 | 688 s, 2.1 GB |
+| kd_mimo_product | | 3,186 | 805 | +169.0 / +782.1 | +87.1 / +23.3 | 282 s, 1.9 GB |
+| kd_mimo_sample | | 226 | 75 | +918.4 / +1,124.6 | +16.2 / +19.4 | 117 s, 1.0 GB |
+| kd_mimo_align | | 443 | 111 | +849.2 / +1,107.8 | +53.4 / +25.6 | 122 s, 1.0 GB |
+| kd_adapt_gradient_sample | | 537 | 129 | +612.9 / +980.6 | +54.7 / +23.6 | 129 s, 1.1 GB |
+| kd_adapt_error_pilot | | 2,900 | 730 | +366.1 / +870.9 | +6.2 / +15.3 | 231 s, 1.7 GB |
+| kd_frame_quantize | | 133 | 44 | +1,067.3 / +1,190.7 | +45.1 / +23.6 | 126 s, 0.9 GB |
+| kd_frame_agree | | 338 | 104 | +892.2 / +1,115.6 | +17.0 / +20.4 | 136 s, 1.1 GB |
+| kd_frame_fine_metric | | 1,396 | 391 | +588.9 / +959.5 | +53.7 / +24.1 | 179 s, 1.5 GB |
+| kd_frame_fine_lane | | 1,891 | 538 | +268.3 / +834.6 | +27.3 / +20.7 | 186 s, 1.6 GB |
+| kd_frame_fine_energy | | 2,444 | 714 | +1,139.8 / +1,229.0 | +8.8 / +13.3 | 211 s, 2.0 GB |
 
-Three runs stop in clock tree synthesis on hold at their ports and are not in the table:
-kd_ctrl_capture and kd_adapt_window, the smallest modules with RAM macros, at -225 and -293 ps
-after repair, and kd_timing_ted_tree at -75 ps (known issues).
+Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
+the ports carry the clock tree's latency (verification notes, Layout). The rows from kd_ingest_deskew
+to kd_demap_symbol, except kd_foe_rotate, were measured with the earlier port model, which took the
+delays from the ideal clock edge, and have not been rerun. kd_mimo_symbol is laid out as its tap
+products (kd_mimo_product). Two modules with RAM macros have no passing layout: kd_adapt_window
+misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in detailed routing (known issues).
+No unit and no rest of a split unit has been laid out whole.
 
 ## Known issues
 
@@ -213,10 +228,12 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint takes 6 min 41 s, because each of the 23 testbench tops elaborates in a run of its own (Testbench and flow).
-- Layout has run on 17 slice bodies, no unit is laid out whole, and six units have no layout run (Layout and netlists).
-- kd_ctrl_capture, kd_adapt_window and kd_timing_ted_tree fail hold at their ports, because the SDC takes the minimum input delay from an ideal clock (Layout and netlists).
+- Layout has run on 28 slice bodies, no unit is laid out whole, kd_cpr, kd_dgd and kd_ctrl have no layout run, and 16 rows predate the present port model (Layout and netlists).
+- kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
+- kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
+- The rest of a split unit stops in the power grid step (PDN-0233) over the slice abstracts, for a cause not found, so kd_mimo_symbol's adder tree and kd_demap's rest have no layout (Layout and netlists).
 - The RAM macro body is never simulated, because the macros have no usable simulation models, and their libraries have one corner (Layout and netlists).
-- The rest of a split unit has not been laid out, and a slice with several parameter sets cannot be taken as an abstract yet (Layout and netlists).
+- A slice with several parameter sets cannot be taken as an abstract yet (Layout and netlists).
 - No netlist has run a top-level test, because the whole design is far past what Verilator and Icarus take, and only kd_dgd and kd_ctrl have run as netlists (Layout and netlists).
 - The testbench lint still waives width changes per file for several testbenches (Testbench and flow).
 - Verilator 5.052 mixes up default parameters when several tops elaborate in one run, so the testbench lint runs once per top (Testbench and flow).
