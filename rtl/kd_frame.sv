@@ -227,16 +227,23 @@ module kd_frame
   // from its done pulse and result_ready rises a clock after the later one, so the registers hold
   // final values when the decision reads them. The position base is taken a clock early, so it
   // carries one more P.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     pos_t        start_x;
     signed_pos_t skew;
-    start_x = fine_centre[0] + pos_t'(signed_pos_t'(fine_offset[0]));
-    skew = signed_pos_t'(fine_centre[0] - fine_centre[1])
-        + (signed_pos_t'(fine_offset[0]) - signed_pos_t'(fine_offset[1]));
-    found_start_q   <= start_x;
-    found_skew_q    <= skew;
-    skew_close_q    <= skew <= signed_pos_t'(MAX_SKEW) && skew >= -signed_pos_t'(MAX_SKEW);
-    position_base_q <= stream_s0 + pos_t'(3 * P) - start_x;
+    if (!rst_n) begin
+      found_start_q   <= '0;
+      found_skew_q    <= '0;
+      skew_close_q    <= 1'b0;
+      position_base_q <= '0;
+    end else begin
+      start_x = fine_centre[0] + pos_t'(signed_pos_t'(fine_offset[0]));
+      skew = signed_pos_t'(fine_centre[0] - fine_centre[1])
+          + (signed_pos_t'(fine_offset[0]) - signed_pos_t'(fine_offset[1]));
+      found_start_q   <= start_x;
+      found_skew_q    <= skew;
+      skew_close_q    <= skew <= signed_pos_t'(MAX_SKEW) && skew >= -signed_pos_t'(MAX_SKEW);
+      position_base_q <= stream_s0 + pos_t'(3 * P) - start_x;
+    end
   end
 
   always_comb begin

@@ -41,19 +41,26 @@ module kd_frame_pilot
   logic    [PILOT_SLOTS-1:0][1:0] slot_bits_s1;
   logic    [PILOT_SLOTS-1:0]      slot_pilot_s1;
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
-      int                       lane;
-      logic [     SF_POS_W-1:0] symbol;
-      logic [PILOT_INDEX_W-1:0] index;
-      lane = slot * PILOT_SPACING + int'(offset);
-      symbol = cpr_pilot_sb.pos + SF_POS_W'(lane);
-      index = PILOT_INDEX_W'(symbol[SF_POS_W-1:OFFSET_W] - TRAIN_LEN / PILOT_SPACING);
-      slot_data_s1[slot] <= cpr_pilot_data[LANE_W'(lane)];
-      slot_bits_s1[slot] <= 2'((frame_pilot_pol ? PILOT_Y : PILOT_X) >> (2 * index));
-      slot_pilot_s1[slot] <= 1'b0;
-      if (cpr_pilot_sb.pos_valid && lane < P && symbol >= SF_POS_W'(TRAIN_LEN)) begin
-        slot_pilot_s1[slot] <= 1'b1;
+  // The slot data share the position decode of the pilot flags, so they take the reset with them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_data_s1  <= '0;
+      slot_bits_s1  <= '0;
+      slot_pilot_s1 <= '0;
+    end else begin
+      for (int slot = 0; slot < PILOT_SLOTS; slot++) begin
+        int                       lane;
+        logic [     SF_POS_W-1:0] symbol;
+        logic [PILOT_INDEX_W-1:0] index;
+        lane = slot * PILOT_SPACING + int'(offset);
+        symbol = cpr_pilot_sb.pos + SF_POS_W'(lane);
+        index = PILOT_INDEX_W'(symbol[SF_POS_W-1:OFFSET_W] - TRAIN_LEN / PILOT_SPACING);
+        slot_data_s1[slot] <= cpr_pilot_data[LANE_W'(lane)];
+        slot_bits_s1[slot] <= 2'((frame_pilot_pol ? PILOT_Y : PILOT_X) >> (2 * index));
+        slot_pilot_s1[slot] <= 1'b0;
+        if (cpr_pilot_sb.pos_valid && lane < P && symbol >= SF_POS_W'(TRAIN_LEN)) begin
+          slot_pilot_s1[slot] <= 1'b1;
+        end
       end
     end
   end

@@ -62,8 +62,16 @@ module kd_frame_quadrant
   always_ff @(posedge clk) begin
     symbol_q1         <= cpr_quadrant_data;
     reference_bits_q1 <= reference_bits;
-    in_training_q1    <= in_training;
-    conj_q1           <= frame_quadrant_conj;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_training_q1 <= '0;
+      conj_q1        <= 1'b0;
+    end else begin
+      in_training_q1 <= in_training;
+      conj_q1        <= frame_quadrant_conj;
+    end
   end
 
   // TERMS

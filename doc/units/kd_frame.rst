@@ -728,6 +728,26 @@ both Y, either conjugation), in FINE, CONFIRM or LOCKED. This is the frame repor
 training sequence on both outputs that kd_adapt uses to reinitialize the Y row. The lock state
 treats the result as before (a failed confirmation in FINE and CONFIRM, a miss in LOCKED).
 
+Reset
+-----
+
+Every flop of kd_frame that holds control state has the asynchronous reset. This includes the
+registered starts, skew and position base that the fine decision reads (``found_start_q``,
+``found_skew_q``, ``skew_close_q``, ``position_base_q``), the pilot slot flags of
+``kd_frame_pilot`` and the training mask and conjugation select of ``kd_frame_quadrant``. Their
+reset values are zero, and each is loaded in every clock, so the outputs after the first clock
+out of reset do not depend on them.
+
+The flops without reset hold data only: symbols, sums, products, the CORDIC operands and the
+pipeline of the noise estimate. Two groups are worth naming:
+
+* ``staged_scale`` and ``staged_snr``, which hold a noise result until the superframe start.
+  They load in the same clock that sets ``staged``, which is reset, and they reach
+  ``frame_demap_scale`` and ``frame_ctrl_snr`` only while ``staged`` is high. A register read
+  before the first estimate therefore returns the reset values of those outputs (0x0100 and 0);
+* the pilot sums passed to the noise estimate (``known_corner``, ``known_magnitude``,
+  ``known_energy``), which it reads only at ``noise_start``, a reset flop.
+
 Pipeline and size
 -----------------
 
