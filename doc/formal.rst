@@ -125,9 +125,10 @@ the sum of the six state bounds, counting its first clock as 0, in a completion
 (``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ``kd_ctrl_seq`` is read alone with
 bounds of 5, 4, 6, 3, 3 and 8 clocks (sum 29) and a CMA hold of 3. Every unit report, the
 CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
-clocks, which the APB phase order guarantees. Four smaller rules are proved alongside: the
+clocks, which the APB phase order guarantees. Five smaller rules are proved alongside: the
 ``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
-``freeze`` is LOS delayed by one clock, and ``seq_acquired`` is high only in DD.
+``freeze`` is LOS delayed by one clock, ``seq_acquired`` is high only in DD, and the first clock
+out of IDLE has a ``reacquire`` pulse unless the clock before had one.
 
 The cover task reaches an attempt that completes exactly at the sum of the bounds, so the
 asserted bound is tight, and a retry with the scan forced on. The rule depends on the bounds

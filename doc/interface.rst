@@ -209,8 +209,9 @@ settings. The rules are:
 - From that beat on, every beat has ``locked`` high until lock ends. The LLRs of every clean beat
   with ``locked`` high are meaningful.
 - Lock ends when kd_frame loses lock (the fourth missed training or the second bad pilot group in
-  a row) or on a reacquisition. ``locked`` is low from the first word that reaches kd_demap after
-  that clock. The words already past that point, at most 6 beats, still leave with ``locked``
+  a row), on a reacquisition, or when the sequencer is started (MODE.SEQ_ENABLE taking
+  effect). ``locked`` is low from the first word that reaches kd_demap after that clock. The
+  words already past that point, at most 6 beats, still leave with ``locked``
   high. A link that goes bad is only found after its trainings or pilots fail, so beats before a
   loss of lock can carry errors.
 - With MODE.LLR_SCALE_AUTO at 1, the scale that was in use before lock (0x0100 after reset) stays
@@ -220,7 +221,8 @@ settings. The rules are:
 STATUS.LOCKED reads the ``locked`` bit of the beat on the output port in the same clock, so it
 rises and falls with the stream. IRQ_STATUS.LOCK_GAINED is set in the clock STATUS.LOCKED rises.
 IRQ_STATUS.LOCK_LOST and the LOCK_LOSSES counter are set when kd_frame loses lock, which is 5
-clocks before STATUS.LOCKED falls. A reacquisition clears lock without LOCK_LOST.
+clocks before STATUS.LOCKED falls. A reacquisition or the start of the sequencer clears lock
+without LOCK_LOST.
 
 The sequencer works from kd_frame's own lock, which comes before the output lock, so SEQ_STATE
 can read DD before STATUS.LOCKED rises.

@@ -88,6 +88,8 @@ module kd_ctrl_seq
   logic          [TIMER_W-1:0] timer_next;
   logic                        acquired_q;
   logic                        acquired_next;
+  logic                        counted_q;  // a pulse that REACQS and the irq take
+  logic                        counted_next;
   logic                        acquiring_q;
   logic                        scan_enable_q;
 
@@ -102,6 +104,7 @@ module kd_ctrl_seq
   logic          [TIMER_W-1:0] last_clock;
   logic                        complete;
   logic                        reacquire_next;
+  logic                        launch;
   logic                        restart;
   logic                        forced_next;
   logic                        attempt;
@@ -111,6 +114,7 @@ module kd_ctrl_seq
 
   assign state   = seq_q.state;
   assign settled = timer_q != '0;
+  assign launch  = cfg_seq_enable && state == SEQ_IDLE;
 
   // EXIT CONDITIONS
   // Lock levels are ignored in a state's first clock, because the units clear them only in the
@@ -210,12 +214,15 @@ module kd_ctrl_seq
 
   // OUTPUTS
   // A command in the clock after a pulse joins that reacquisition instead of pulsing again, so
-  // every pulse stays one clock long and is counted once.
+  // every pulse stays one clock long and is counted once. The launch from manual mode also
+  // pulses, so the units leave the state they reached in manual mode, but it is not counted.
+  assign counted_next = (reacquire_next || regs_reacquire) && !seq_q.reacquire;
+
   always_comb begin
     seq_next               = SEQ_RESET;
     seq_next.state         = state_next;
     seq_next.freeze        = ingest_ctrl_los;
-    seq_next.reacquire     = (reacquire_next || regs_reacquire) && !seq_q.reacquire;
+    seq_next.reacquire     = (reacquire_next || regs_reacquire || launch) && !seq_q.reacquire;
     seq_next.counter_clear = regs_counter_clear;
     seq_next.scan_forced   = forced_next;
     seq_next.scan_start    = manual_scan_start;
@@ -271,19 +278,21 @@ module kd_ctrl_seq
       seq_q         <= SEQ_RESET;
       timer_q       <= '0;
       acquired_q    <= 1'b0;
+      counted_q     <= 1'b0;
       acquiring_q   <= 1'b0;
       scan_enable_q <= 1'b0;
     end else begin
       seq_q         <= seq_next;
       timer_q       <= timer_next;
       acquired_q    <= acquired_next;
+      counted_q     <= counted_next;
       acquiring_q   <= state_next != SEQ_IDLE && (attempt || (acquiring_q && !complete));
       scan_enable_q <= cfg_cd_scan_enable;
     end
   end
 
   assign ctrl_all_seq  = seq_q;
-  assign seq_reacquire = seq_q.reacquire;
+  assign seq_reacquire = counted_q;
   assign seq_acquired  = acquired_q;
 
   // STATE TIMES

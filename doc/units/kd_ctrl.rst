@@ -173,8 +173,9 @@ Counters
 Counters are 32 bits and saturate at 0xFFFFFFFF. Each one adds the value of its source in
 every clock. CLIPS adds ``ingest_ctrl_clips`` and SLIPS adds ``cpr_ctrl_slips``. The other
 sources are single bits, so SAT_* counts words with the event. REACQS counts pulses of
-``ctrl_all_seq.reacquire``, whether from the command or from the sequencer. REINITS counts
-``adapt_ctrl_reinit`` and LOCK_LOSSES counts ``frame_ctrl_lock_lost``. A clear in the same
+``ctrl_all_seq.reacquire``, whether from the command or from the sequencer, except the pulse at
+the launch from manual mode. REINITS counts ``adapt_ctrl_reinit`` and LOCK_LOSSES counts
+``frame_ctrl_lock_lost``. A clear in the same
 clock as an increment wins, and the increment is lost.
 
 Interrupt
@@ -416,8 +417,8 @@ The remaining fields are the same in both modes:
 
 * ``freeze`` is ``ingest_ctrl_los`` delayed by one clock;
 * ``counter_clear`` is the COUNTER_CLEAR command pulse, one clock after the access;
-* ``reacquire`` is high for one clock at every reacquisition, and in the clock after a
-  REACQUIRE command;
+* ``reacquire`` is high for one clock at every reacquisition, at the launch from manual mode,
+  and in the clock after a REACQUIRE command;
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
 * ``scan_forced`` is described under reacquisition;
 * ``start_pick`` and ``start_load`` are 0 outside CMA.
@@ -493,7 +494,10 @@ Start and stop
 ~~~~~~~~~~~~~~
 
 With SEQ_ENABLE at 0 the state is IDLE. When SEQ_ENABLE is 1 in IDLE, the sequencer starts an
-acquisition at CD_SCAN, with no ``reacquire`` pulse and no count. When SEQ_ENABLE is 0 in any
+acquisition at CD_SCAN and pulses ``reacquire`` in its first clock, so every unit leaves the
+state it reached in manual mode and starts from its search state. This launch pulse is not a
+reacquisition. REACQS does not count it and IRQ_STATUS.REACQ is not set. A REACQUIRE command in
+the launch clock gives the same single pulse, which then counts. When SEQ_ENABLE is 0 in any
 other state, the sequencer returns to IDLE in the next clock and the acquisition registers
 keep their values. When CD_SCAN_ENABLE is 0 in the pending set and ``scan_forced`` is 0,
 CD_SCAN is skipped and the acquisition starts at TIMING, which is then the first state shown.
@@ -558,8 +562,8 @@ Whatever the state, a REACQUIRE command gives one ``reacquire`` pulse in the clo
 access and clears ``scan_forced``. Combined with a sequencer reacquisition in the same clock
 there is still one pulse and one count. In IDLE and LOS_WAIT the command pulses without
 changing the state. A command in a clock where ``reacquire`` is already high (the first clock
-of a reacquisition) joins that reacquisition. It gives no second pulse and no count, but the
-sequencer still restarts as the command requires, and the attempt times clear again. Every
+of a reacquisition or of a launch) joins that pulse. It gives no second pulse and no count,
+but the sequencer still restarts as the command requires, and the attempt times clear again. Every
 ``reacquire`` pulse is therefore exactly one clock long.
 
 Acquisition times
@@ -721,6 +725,7 @@ by the sequencer tests:
   and is cleared by REACQUIRE;
 * REACQUIRE in the clock TIMING times out, REACQUIRE in the first clock of a loss
   reacquisition, and a COMMIT during CD_SCAN;
+* the launch from manual mode, with one ``reacquire`` pulse and no count in REACQS;
 * ``scan_start`` in manual mode on a commit that turns the scan on and on REACQUIRE, and
   SEQ_ENABLE turned off in the middle of an acquisition;
 * a reset in CMA with a STATUS read set up in the last reset clock.

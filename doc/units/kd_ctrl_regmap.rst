@@ -548,7 +548,7 @@ All counters are RO, 32 bits, reset 0, saturate at 0xFFFFFFFF and clear on CMD.C
    * - REINITS (0x0304)
      - singularity reinitializations in kd_adapt
    * - REACQS (0x0308)
-     - reacquisitions, by command or by the sequencer
+     - reacquisitions, by command or by the sequencer (the launch from manual mode is not one)
    * - CLIPS (0x030C)
      - ADC samples at full scale (the per-clock count is added)
    * - LOCK_LOSSES (0x0310)

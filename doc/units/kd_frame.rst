@@ -220,33 +220,53 @@ kd_demap and STATUS (see Lock at the output).
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
 is a failed confirmation, the fourth miss, a loss by the pilot check or a reacquire. The sequencer ends CMA on it.
 
-Stale state at the sequencer launch
------------------------------------
+Sequencer launch
+----------------
 
-Launching the sequencer from manual mode gives no reacquire pulse, so the unit keeps whatever
-state it reached in manual mode, where ``frame_search`` is 1. When the sequencer reaches CMA
-in FINE, CONFIRM or LOCKED, ``frame_ctrl_detected`` is already high, and CMA ends as soon as
-``frame_search`` rises. This looks like an early pass of the convergence test. FOE then waits
-for ``frame_foe_coarse_valid``, which the unit gives only at a first confirmation out of FINE,
-so FOE runs to its bound and the sequencer reacquires. After the reacquire pulse the unit
-starts from SEARCH and the acquisition completes.
+kd_ctrl pulses ``ctrl_all_seq.reacquire`` in the first clock of the acquisition when the
+sequencer is launched from manual mode. The unit therefore starts every acquisition from
+SEARCH, whatever state it reached in manual mode, where ``frame_search`` is 1.
 
-This is the reacquisition of top16:acq_accuracy. We traced case 2 on seed 2
-(``+test=acq_accuracy +seed=2 +case=2``) with a monitor on the unit in a build outside the
-suite. The unit paired the training about 600 clocks after reset, before the launch, confirmed
-it during CD_SCAN and was in CONFIRM when CMA began. CMA ended after 264 clocks, the unit locked
-during FOE without a coarse pulse, and FOE ended on its bound. The second attempt started from
-SEARCH and acquired. The other reacquiring cases of seeds 1 and 2 were not traced, but they fit
-the same sequence. They all left CMA after 264 to 582 clocks and FOE after 1,086 or 1,089, where
-every successful FOE took 1,038 to 1,041.
+Without that pulse, a unit that was in FINE, CONFIRM or LOCKED when the sequencer reached CMA
+held ``frame_ctrl_detected`` high, and CMA ended as soon as ``frame_search`` rose. This looked
+like an early pass of the convergence test. FOE then waited for ``frame_foe_coarse_valid``,
+which the unit gives only at a first confirmation out of FINE, so FOE ran to its bound and the
+sequencer reacquired once. We traced this in top16:acq_accuracy, case 2 on seed 2, with a
+monitor on the unit in a build outside the suite. The unit paired the training about 600
+clocks after reset, confirmed it during CD_SCAN and was in CONFIRM when CMA began. CMA ended
+after 264 clocks and FOE on its bound. The other reacquiring cases of seeds 1 and 2 were not
+traced, but they fit the same sequence. At P = 128 the scan over +/-1,600 ps/nm usually breaks
+the trainings long enough for the unit to return to SEARCH before CMA, but a link with little
+CD could reacquire in the same way.
 
-The test shows it only at P = 16. There it runs without CD, so the scan leaves the trainings
-intact, and four missed trainings take 4,096 clocks, more than CD_SCAN and TIMING together. At
-P = 128 the scan over +/-1,600 ps/nm breaks the trainings for most of its 1,024 clocks (eight
-superframes), and the unit is back in SEARCH before CMA. By the same reasoning, a link with
-little CD that is launched at P = 128 after manual operation would reacquire once as well. The
-remedy is a reacquire pulse at the launch, or a unit that leaves FINE, CONFIRM and LOCKED while
-``frame_search`` is 0. Neither is made yet, because both change the lock behaviour at the ports.
+With the launch pulse we ran acq_accuracy on the P = 16 top-level binary
+(``+test=acq_accuracy +chain``, which the top16 list does not contain). Every case acquired
+with no reacquisition, and every FOE ended on the coarse pulse after 1,040 clocks, against
+1,086 or 1,089 on its bound before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - case 0
+     - case 1
+     - case 2
+     - case 3
+     - REACQS
+   * - 1
+     - 4,310
+     - 4,053
+     - 3,797
+     - 4,565
+     - 0 in every case
+   * - 2
+     - 4,310
+     - 5,077
+     - 3,797
+     - 4,565
+     - 0 in every case
+
+The figures are ``acq_dd_lock_clocks``. The target of that figure is judged at P = 128 only.
 
 Limits of the pilot check
 -------------------------

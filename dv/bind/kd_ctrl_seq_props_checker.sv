@@ -51,6 +51,11 @@ module kd_ctrl_seq_props_checker
   seq_acquired_in_dd :
   assert property (seq_acquired |-> ctrl_all_seq.state == SEQ_DD);
 
+  // A launch pulses unless a command pulse of the clock before already stands for it
+  seq_launch_pulse :
+  assert property (state_q == SEQ_IDLE && ctrl_all_seq.state != SEQ_IDLE
+                   |-> ctrl_all_seq.reacquire || $past(ctrl_all_seq.reacquire));
+
 endmodule
 
 bind kd_ctrl_seq kd_ctrl_seq_props_checker #(

@@ -86,6 +86,9 @@ module kd_ctrl_seq_props
               || ctrl_all_seq.state == SEQ_IDLE);
       seq_freeze_follows_los : assert (ctrl_all_seq.freeze == los_q);
       seq_acquired_in_dd : assert (!seq_acquired || ctrl_all_seq.state == SEQ_DD);
+      seq_launch_pulse :
+      assert (!(state_q == SEQ_IDLE && ctrl_all_seq.state != SEQ_IDLE)
+              || ctrl_all_seq.reacquire || reacquire_q);
     end
   end
 

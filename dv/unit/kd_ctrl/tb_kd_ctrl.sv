@@ -389,6 +389,7 @@ module tb_kd_ctrl;
   bit m_commit_done_prev;
   bit m_cap_finished_prev;
   kd_seq_t m_seq;
+  bit m_seq_counted;  // the pulse in m_seq counts in REACQS and sets the REACQ irq
   int m_seq_time;
   bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
   bit m_acquired;
@@ -437,6 +438,7 @@ module tb_kd_ctrl;
     m_seq.adapt_run    = 1'b1;
     m_seq.foe_track    = 1'b1;
     m_seq.adapt_mode   = ADAPT_CMA;
+    m_seq_counted      = 1'b0;
     m_seq_time         = 0;
     m_acquired         = 1'b0;
     m_acquiring        = 1'b0;
@@ -578,6 +580,7 @@ module tb_kd_ctrl;
     kd_seq_state_e next;
     bit settled;
     bit own_pulse;
+    bit launch;
     bit forced;
     bit exit;
     bit loss;
@@ -604,10 +607,12 @@ module tb_kd_ctrl;
 
     next = state;
     own_pulse = 1'b0;
+    launch = 1'b0;
     if (!cfg.seq_enable) begin
       next = SEQ_IDLE;
     end else if (state == SEQ_IDLE) begin
       next = restart_state(cfg, forced);
+      launch = 1'b1;
     end else if (ingest_ctrl_los) begin
       next = SEQ_LOS_WAIT;
     end else if (state == SEQ_LOS_WAIT) begin
@@ -650,7 +655,7 @@ module tb_kd_ctrl;
     out               = '0;
     out.state         = next;
     out.freeze        = ingest_ctrl_los;
-    out.reacquire     = (own_pulse || command) && !m_seq.reacquire;
+    out.reacquire     = (own_pulse || command || launch) && !m_seq.reacquire;
     out.counter_clear = clear;
     out.scan_forced   = forced;
     out.adapt_mode    = ADAPT_CMA;
@@ -675,6 +680,7 @@ module tb_kd_ctrl;
       out.scan_start = cfg.cd_scan_enable && (!m_scan_enable_prev || command);
     end
 
+    m_seq_counted = (own_pulse || command) && !m_seq.reacquire;
     m_seq = out;
     m_seq_time = time_next;
     m_scan_enable_prev = cfg.cd_scan_enable;
@@ -787,7 +793,7 @@ module tb_kd_ctrl;
       irq_set[0] = ingest_ctrl_los && !m_los_prev;
       irq_set[1] = frame_ctrl_lock_lost;
       irq_set[2] = lock_ctrl_gained;
-      irq_set[3] = m_seq.reacquire;
+      irq_set[3] = m_seq_counted;
       irq_set[4] = m_cap_finished_prev;
       irq_set[5] = cpr_ctrl_slips != 0;
       irq_set[6] = ingest_ctrl_sat || cdcomp_ctrl_sat || timing_ctrl_sat || mimo_ctrl_sat
@@ -811,7 +817,7 @@ module tb_kd_ctrl;
       increment = '{
           int'(cpr_ctrl_slips),
           int'(adapt_ctrl_reinit),
-          int'(m_seq.reacquire),
+          int'(m_seq_counted),
           int'(ingest_ctrl_clips),
           int'(frame_ctrl_lock_lost),
           int'(ingest_ctrl_sat),
@@ -1684,11 +1690,19 @@ module tb_kd_ctrl;
 
   task automatic test_seq_exits();
     longint completions;
+    longint pulses;
+    logic [31:0] reacqs_before;
+    logic [31:0] reacqs_after;
     $display("test: sequencer exits, 16QAM, scan enabled");
     set_reports(1'b0, 1'b0, 1'b0);
     completions = m_completions;
+    pulses = reacquire_pulses;
+    read_reg(A_REACQS, reacqs_before);
     commit_mode(MODE_SEQ | MODE_SCAN | MODE_16QAM);
     if (ctrl_all_seq.state != SEQ_CD_SCAN) fail("acquisition did not start at CD_SCAN");
+    if (reacquire_pulses != pulses + 1) fail("launch without one reacquire pulse");
+    read_reg(A_REACQS, reacqs_after);
+    if (reacqs_after != reacqs_before) fail("launch counted in REACQS");
     acquire_from_here(150);
     expect_state(SEQ_DD);
     if (m_completions != completions + 1) fail("no completion");
