@@ -119,18 +119,22 @@ module kd_adapt
   // Sampled four clocks before the word leaves kd_mimo, clamped as kd_mimo clamps them.
   logic signed [ALIGN_W-1:0] align_q[STAGE_ALIGN+1:STAGE_ERROR][NPOL];
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      if ($signed(frame_adapt_align[pol]) > ALIGN_W'(ALIGN_MAX)) begin
-        align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(ALIGN_MAX);
-      end else if ($signed(frame_adapt_align[pol]) < ALIGN_W'(-ALIGN_MAX)) begin
-        align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(-ALIGN_MAX);
-      end else begin
-        align_q[STAGE_ALIGN+1][pol] <= $signed(frame_adapt_align[pol]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_q <= '{default: '{default: '0}};
+    end else begin
+      for (int pol = 0; pol < NPOL; pol++) begin
+        if ($signed(frame_adapt_align[pol]) > ALIGN_W'(ALIGN_MAX)) begin
+          align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(ALIGN_MAX);
+        end else if ($signed(frame_adapt_align[pol]) < ALIGN_W'(-ALIGN_MAX)) begin
+          align_q[STAGE_ALIGN+1][pol] <= ALIGN_W'(-ALIGN_MAX);
+        end else begin
+          align_q[STAGE_ALIGN+1][pol] <= $signed(frame_adapt_align[pol]);
+        end
       end
-    end
-    for (int stage = STAGE_ALIGN + 2; stage <= STAGE_ERROR; stage++) begin
-      align_q[stage] <= align_q[stage-1];
+      for (int stage = STAGE_ALIGN + 2; stage <= STAGE_ERROR; stage++) begin
+        align_q[stage] <= align_q[stage-1];
+      end
     end
   end
 
@@ -219,6 +223,7 @@ module kd_adapt
 
   kd_adapt_known u_known (
       .clk         (clk),
+      .rst_n       (rst_n),
       .pos_s9      (mimo_adapt_sb.pos),
       .pos_valid_s9(mimo_adapt_sb.pos_valid),
       .block_s9    (block_s9),

@@ -29,10 +29,14 @@ module kd_adapt_error
   // WORD MODE
   word_mode_t [STAGE_ERROR-1:11] word_mode_q;
 
-  always_ff @(posedge clk) begin
-    word_mode_q[11] <= '{mode: mode_s10, qam16: qam16_s10};
-    for (int stage = 12; stage < STAGE_ERROR; stage++) begin
-      word_mode_q[stage] <= word_mode_q[stage-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_mode_q <= '{default: '{mode: ADAPT_CMA, qam16: 1'b0}};
+    end else begin
+      word_mode_q[11] <= '{mode: mode_s10, qam16: qam16_s10};
+      for (int stage = 12; stage < STAGE_ERROR; stage++) begin
+        word_mode_q[stage] <= word_mode_q[stage-1];
+      end
     end
   end
 

@@ -4,6 +4,7 @@ module kd_adapt_known
   import kd_adapt_pkg::*;
 (
     input  logic                                   clk,
+    input  logic                                   rst_n,
     input  logic        [SF_POS_W-1:0]             pos_s9,
     input  logic                                   pos_valid_s9,
     input  logic        [ BLOCK_W-1:0]             block_s9,
@@ -16,10 +17,16 @@ module kd_adapt_known
   logic swap_s10;
   logic conj_s10;
 
-  always_ff @(posedge clk) begin
-    pos_valid_s10 <= pos_valid_s9;
-    swap_s10      <= ref_map_s9[1];
-    conj_s10      <= ref_map_s9[0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_valid_s10 <= 1'b0;
+      swap_s10      <= 1'b0;
+      conj_s10      <= 1'b0;
+    end else begin
+      pos_valid_s10 <= pos_valid_s9;
+      swap_s10      <= ref_map_s9[1];
+      conj_s10      <= ref_map_s9[0];
+    end
   end
 
   // LANES

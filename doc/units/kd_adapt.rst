@@ -878,9 +878,12 @@ Reset
 
 The accumulators, rates, shadow, active configuration, run bits of every pipeline stage, COG
 accumulator, row centres, singularity window, hold-off, block index, start window sums and
-start verdict are reset. Data registers
-and the two delay lines are not, and every value read from them is gated by a run bit that is
-reset. The row centres wait five clocks after reset for the first measured set.
+start verdict are reset, and so are the aligner settings, the word modes of the error pipeline
+and the swap, conjugation and position-valid flags of the known symbols. Data registers and the
+two delay lines are not, and every value read from them is gated by a run bit that is reset. The
+row centres wait five clocks after reset for the first measured set. The copies of the row
+centre that travel with the COG measure (``centre_used_q``) are data of that measure and have no
+reset, because the tracker reads none of them before the first measured set.
 
 Verification
 ------------
