@@ -2692,7 +2692,11 @@ Acquisition
   ran into its bound following an early CMA exit. Launching the sequencer from manual mode sent
   no reacquire, so kd_frame kept the state it reached before the launch and reported detection
   at once (kd_frame note). Only the reduced build showed it, because that test runs with no CD
-  there and the scan leaves the trainings intact. At P = 128 one of its 20 runs reacquired once.
+  there and the scan leaves the trainings intact. The sequencer now sends a reacquire pulse at
+  the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
+  seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
+  At P = 128 one of its 20 runs reacquired once, on the tree before that pulse. The P = 128
+  acquisition figures of ``make seeds`` were not rerun with it.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does

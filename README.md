@@ -196,7 +196,7 @@ Targets not measured or not met:
 - Accuracy passes with little margin, and only the suite's seed has been run at the FOE_LOOP.KI_SHIFT reset of 14 (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
 - The `make seeds` rows come from the tree before the last change to the start move of kd_adapt and have not been rerun (Acquisition).
-- acq_accuracy reacquired once in one or two corners per seed at P = 16, because launching the sequencer from manual mode sent no reacquire, and once in 20 runs at P = 128, not traced (Acquisition).
+- acq_accuracy reacquired once in 20 runs at P = 128, for a cause not traced, and the P = 128 acquisition figures predate the reacquire pulse at the sequencer launch (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, and the design has not been run on such a draw (Acquisition).
 - The CI command takes about 33 minutes against its 30-minute aim, because the large builds wait for the P = 128 build on the memory lock (CI command).
