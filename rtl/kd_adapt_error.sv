@@ -31,7 +31,7 @@ module kd_adapt_error
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_mode_q <= '{default: '{mode: ADAPT_CMA, qam16: 1'b0}};
+      word_mode_q <= '0;  // CMA, QPSK
     end else begin
       word_mode_q[11] <= '{mode: mode_s10, qam16: qam16_s10};
       for (int stage = 12; stage < STAGE_ERROR; stage++) begin
