@@ -2442,8 +2442,10 @@ Results in detail
 -----------------
 
 The README gives the headline figure of every target. The figures below complete them, at P = 16
-unless stated and on seed 1, each with the make target that measured it. The ``make test`` rows at
-P = 128 were read from the CI command's run of the present tree.
+unless stated and on seed 1, each with the make target that measured it. Each row was read from
+a run of its target on the tree of its last change. The rows below were not all re-read after the
+lock indication, the coarse offset from the training halves, the tap rate and the reacquire at
+the sequencer launch, which can move acquisition times and BER in the last digits.
 
 .. list-table:: Figures not in the README
    :header-rows: 1
