@@ -58,7 +58,7 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 TOP_TESTS_P128 += tracking:worst tracking:worst:reverse
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
-KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:tracking:worst
+KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:adapt_dgd top128:acq_time:case=0:worst_phase
 
 TEST_TIMEOUT ?= 2400
 

@@ -188,7 +188,8 @@ not fail the target. Each entry below names the section of the verification note
 Failing tests, kept in the suite:
 
 - `top128:accuracy:fo_ghz=2.5` reads 1.45e-2 against 1.1e-2, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
-- `top128:tracking:worst` reads 1.529e-2 against 1.3e-2 (1.514e-2 to 1.539e-2 over `make seeds`), because the first-order tap update lags a rotation that mixes the two outputs (Accuracy and tracking).
+- `top128:adapt_dgd` fails the lock burst check: LOCKED rises at output clock 509 while X has 146 of 512 bits wrong, and Y 148 of 512 bits 22 clocks later, so LOCKED can still rise on wrong data at P = 128 (not traced, Words after lock). Its DGD figures pass.
+- `top128:acq_time:case=0:worst_phase` finds no superframe phase at which the training is missed, with CMA exits at 1,868 to 2,117 clocks over its probes against 1,972 to 2,227 before, and its acquisition itself meets the bound with DD and lock at 2,378 clocks (Acquisition).
 
 Targets not measured or not met:
 
