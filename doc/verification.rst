@@ -1568,6 +1568,12 @@ The unit restructures moved several rows. A row follows its statement when the s
 survives, keeps its id and fault, and takes the statement's current file, line and text.
 
 - Row 2 left the table because its register in the CD coefficient generator was removed.
+- Row 15 (the reset value of the capture read valid flop) survived ``kd_ctrl:default`` once the
+  APB decode of kd_ctrl was reset and the first access after reset took a wait state, because
+  the read valid of that clock no longer reaches PREADY. ``kd_ctrl_capture_checker`` now asserts
+  that capture read data is valid exactly one clock after a read that the capture did not block
+  and never in the first clock after reset, and the row is killed by that assertion in the same
+  test (``dv/mutants/run.sh 15``).
 - Row 8 left the table when the pilot slip correction of kd_cpr was rewritten. Its line
   (``if (block < NBLOCK - 1 && cfg_stage[15].enable) begin``) no longer exists anywhere in the
   RTL.
@@ -2644,6 +2650,15 @@ Accuracy and tracking
   tap rate. The static and adaptive accuracy tests, ``ber_16qam`` and the tracking tests still run
   at 14.11 and 14.34 dB, 0.012 and 0.017 dB above the present figures, because their Es/N0 was
   not moved in the same change.
+- ``top128:adapt_dgd`` fails the lock burst check (Words after lock). LOCKED rose at output
+  clock 509 with 146 of the 512 bits of X wrong, and 22 clocks later Y had 148 of 512 wrong, in
+  the CI command's run of the present tree. Its DGD figures under CMA and DD pass. The words were
+  wrong by about a quarter of their bits, which is neither a half turn nor noise at 30 dB, and
+  the cause has not been traced. LOCKED can therefore still rise on wrong data at P = 128, which
+  a release must not have. It was not run at P = 128 with the check before the lock indication
+  changed, and the P = 16 test passes.
+- With the tap rate, ``top128:tracking:worst`` reads 1.196e-2 and ``tracking:worst:reverse``
+  1.251e-2 on seed 1, with no uncorrected slip (CI command's run of the present tree).
 - The tap rate carries its own leak (RATE_LEAK), so it halves the lag of the first-order update on
   a rotation at constant rate instead of removing it (kd_adapt note). Without the leak the common
   phase of each row drifted under DD and ``adapt_dgd`` failed its settle check. The
@@ -2673,6 +2688,11 @@ Acquisition
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loads it 4.3e-4 off there
   (9.1e-4 at P = 16). No test reproduces a bad load in the design, so the test checks the bound
   of the kd_foe note on one draw only.
+- ``top128:acq_time:case=0:worst_phase`` fails because its eight probe acquisitions find no
+  superframe phase at which the training is missed when CMA ends. CMA exited at 1,868 to 2,117
+  clocks over the probes in the CI command's run of the present tree, against 1,972 to 2,227
+  before, and the acquisition that followed met the bound (DD and lock at 2,378 clocks, no
+  reacquisition). The search was not widened, so the worst phase is not covered at P = 128 today.
 - The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
   polarization that starts later after lock is left to the BER tests (Words after lock).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
