@@ -106,8 +106,8 @@ figures are in the verification notes (Results in detail).
 | RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 9.943e-3 at 0 Hz and 9.969e-3 at +2.5 GHz (9.871e-3 at -2.5 GHz in the `make seeds` entry on seed 1), DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,285 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.163e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
-| Tracking at P = 128, seeds 1 to 5 | BER 1.169e-2 to 1.218e-2 with the tap rate, no uncorrected slip and no loss of lock (1.179e-2 to 1.434e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, each seed run on its own) |
-| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.514e-2 to 1.539e-2 (known issues), no uncorrected slip | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst) |
+| Tracking at P = 128, seeds 1 to 5 | BER 1.163e-2 to 1.228e-2 with the tap rate, no uncorrected slip (1.179e-2 to 1.434e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
+| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.194e-2 to 1.202e-2 with the tap rate, no uncorrected slip (1.514e-2 to 1.539e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
 | The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.251e-2 (1.509e-2 to 1.541e-2 over seeds 1 to 5 with the first-order update) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
