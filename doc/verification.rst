@@ -2658,7 +2658,10 @@ Accuracy and tracking
   a release must not have. It was not run at P = 128 with the check before the lock indication
   changed, and the P = 16 test passes.
 - With the tap rate, ``top128:tracking:worst`` reads 1.196e-2 and ``tracking:worst:reverse``
-  1.251e-2 on seed 1, with no uncorrected slip (CI command's run of the present tree).
+  1.251e-2 on seed 1, with no uncorrected slip (CI command's run of the present tree). Over
+  seeds 1 to 5, tracking:worst reads 1.194e-2 to 1.202e-2 and tracking on the random draws
+  1.163e-2 to 1.228e-2, with no uncorrected slip (the ``make seeds`` script on seeds 2 to 5 with
+  a P = 128 model of the present RTL, seed 1 from the CI command's run).
 - The tap rate carries its own leak (RATE_LEAK), so it halves the lag of the first-order update on
   a rotation at constant rate instead of removing it (kd_adapt note). Without the leak the common
   phase of each row drifted under DD and ``adapt_dgd`` failed its settle check. The
