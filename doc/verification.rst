@@ -133,7 +133,10 @@ the first 26 at P = 128, in one or both polarizations (acq_foe_load run at P = 1
 59 of the 128 polarization beats of its window, up to its last clock), with a quarter turn (16 of 32 bits in
 QPSK) or a half turn (32 of 32 in QPSK, about half of the bits in 16QAM). The words after it are
 clean. Seed 1, ``make top16`` and ``make top128`` with the lists narrowed to these tests, and
-``make seeds`` on seed 1 for the conjugated links:
+``make seeds`` on seed 1 for the conjugated links. With the lock indication, the two conjugated
+16QAM entries of ``make seeds`` (30 dB and 14.11 dB) were refused on every seed from 1 to 5, lock
+lost at most 176 clocks after the conjugation against a bound of 235, run with the ``make seeds``
+script on a P = 128 model of the present RTL:
 
 .. list-table:: Largest wrong bits per polarization and beat after the rise of locked
    :header-rows: 1
@@ -1327,31 +1330,42 @@ for neither.
      - Same algorithm, mean of seeds 1 to 5
      - Same algorithm, seed 1
      - Design, seed 1
+     - Design with the tap rate, seed 1
    * - none
      - 1.178e-2 (1.164e-2 to 1.194e-2)
      - 1.174e-2
      - 1.142e-2
+     - 1.139e-2
    * - 500 kHz linewidth
      - 1.189e-2 (1.180e-2 to 1.203e-2)
      - 1.203e-2
      - 1.162e-2
+     - 1.158e-2
    * - 500 krad/s rotation
      - 1.529e-2 (1.504e-2 to 1.560e-2)
      - 1.534e-2
      - 1.510e-2
+     - 1.183e-2
    * - both
      - 1.567e-2 (1.534e-2 to 1.597e-2)
      - 1.534e-2
      - 1.529e-2
+     - 1.196e-2
 
-The linewidth costs 1 to 2 % of the BER in both receivers. The rotation costs about 30 %, and
-the two add to within the seed spread. The miss at the worst orientation therefore comes from
-following the SOP, not from the phase noise. The design reads at or below the same algorithm in
+The first three columns are from the first-order update. The last column is the design with the
+reset ADAPT_RATE, from the design runs of ``make loss_tracking`` on a P = 128 model of the present
+RTL, the row for both from the CI command's run. The receiver columns were not rerun with the
+tap rate (Tracking and the SOP draw gives its figures with it).
+
+With the first-order update the linewidth costs 1 to 2 % of the BER in both receivers. The
+rotation costs about 30 %, and the two add to within the seed spread, so the miss at the worst
+orientation came from following the SOP and not from the phase noise. With the tap rate the
+rotation costs about 4 % in the design. The design reads at or below the same algorithm in
 every case it was run in. It starts DD from static taps, while the receiver acquires from reset. The
 same-algorithm figure of seed 1 with both impairments reads 1.534e-2 here, against 1.615e-2 in
 the table below. The cause of that difference has not been looked into. The design part takes
 four P = 128 runs of about 80 s of CPU time each. The target fails while a design run outside
-KNOWN_FAIL misses 1.3e-2, and the rotation alone does today.
+KNOWN_FAIL misses 1.3e-2, and no design run misses it with the tap rate.
 
 Tracking and the SOP draw
 ~~~~~~~~~~~~~~~~~~~~~~~~~
