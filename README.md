@@ -109,6 +109,7 @@ figures are in the verification notes (Results in detail).
 | Tracking at P = 128, seeds 1 to 5 | BER 1.163e-2 to 1.228e-2 with the tap rate, no uncorrected slip (1.179e-2 to 1.434e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.194e-2 to 1.202e-2 with the tap rate, no uncorrected slip (1.514e-2 to 1.539e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
 | The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.251e-2 (1.509e-2 to 1.541e-2 over seeds 1 to 5 with the first-order update) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
+| Conjugated 16QAM link in lock, P = 128, 30 and 14.11 dB, seeds 1 to 5 | refused in every run, lock lost at most 176 clocks after the conjugation | within the test's bound of 235 clocks | `make seeds` (frame_wrong_link:qam:conj, run with SEEDS and SEED_TESTS narrowed) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
@@ -196,7 +197,7 @@ Targets not measured or not met:
 - `make accuracy` now gives 14.098 and 14.323 dB after the coarse-offset and tap-rate changes, while the static and adaptive accuracy tests, the P = 16 BER test and the tracking tests still run at 14.11 and 14.34 dB, 0.012 and 0.017 dB above, because the tests were not moved in the same change (Accuracy and tracking).
 - Accuracy passes with little margin, and only the suite's seed has been run at the FOE_LOOP.KI_SHIFT reset of 14 (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- The `make seeds` rows come from the tree before the last change to the start move of kd_adapt and have not been rerun (Acquisition).
+- The acquisition, accuracy and corner rows of `make seeds` come from earlier trees and were not rerun after the lock indication, the coarse offset from the training halves, the tap rate and the launch reacquire; only its tracking and conjugated-link entries were (Acquisition).
 - acq_accuracy reacquired once in 20 runs at P = 128, for a cause not traced, and the P = 128 acquisition figures predate the reacquire pulse at the sequencer launch (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, and the design has not been run on such a draw (Acquisition).
