@@ -2702,8 +2702,9 @@ Acquisition
 ~~~~~~~~~~~
 
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
-  loaded the offset up to 1.6e-2 rad per symbol off, and the design loads it 4.3e-4 off there
-  (9.1e-4 at P = 16). No test reproduces a bad load in the design, so the test checks the bound
+  loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
+  before the coarse offset took the training halves (9.1e-4 at P = 16) and 1e-5 off with them
+  (CI command's run of the present tree). No test reproduces a bad load in the design, so the test checks the bound
   of the kd_foe note on one draw only.
 - ``top128:acq_time:case=0:worst_phase`` fails because its eight probe acquisitions find no
   superframe phase at which the training is missed when CMA ends. CMA exited at 1,868 to 2,117

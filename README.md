@@ -102,9 +102,9 @@ figures are in the verification notes (Results in detail).
 | Figure | Measured | Requirement | Make target |
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
-| RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.005e-2 at 0 Hz, 1.45e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 9.943e-3 at 0 Hz and 9.969e-3 at +2.5 GHz (9.871e-3 at -2.5 GHz in the `make seeds` entry on seed 1), DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,475 clocks, DD complete at 2,285 to 2,603, no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| RTL BER at P = 128 at the static figure, 2^20 symbols per polarization, static MMSE taps | 1.007e-2 at 0 Hz, 1.428e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
+| RTL BER at P = 128 at the adaptive figure (14.34 dB), sequencer from reset, 2^20 symbols per polarization | 9.956e-3 at 0 Hz and 9.948e-3 at +2.5 GHz (9.871e-3 at -2.5 GHz in the `make seeds` entry on seed 1, before the last merge), DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, no reacquisition | 4,096 | `make test` (top128 acq_time) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.11 dB, 2^20 symbols per polarization | BER 1.163e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | Tracking at P = 128, seeds 1 to 5 | BER 1.163e-2 to 1.228e-2 with the tap rate, no uncorrected slip (1.179e-2 to 1.434e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.194e-2 to 1.202e-2 with the tap rate, no uncorrected slip (1.514e-2 to 1.539e-2 with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
@@ -114,8 +114,8 @@ figures are in the verification notes (Results in detail).
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
-| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00025 and 0.00193 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
-| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 8.05e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
+| Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00003 and 0.00004 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
+| Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 8.64e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
@@ -188,7 +188,7 @@ not fail the target. Each entry below names the section of the verification note
 
 Failing tests, kept in the suite:
 
-- `top128:accuracy:fo_ghz=2.5` reads 1.45e-2 against 1.1e-2, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
+- `top128:accuracy:fo_ghz=2.5` reads 1.428e-2 against 1.1e-2, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:adapt_dgd` fails the lock burst check: LOCKED rises at output clock 509 while X has 146 of 512 bits wrong, and Y 148 of 512 bits 22 clocks later, so LOCKED can still rise on wrong data at P = 128 (not traced, Words after lock). Its DGD figures pass.
 - `top128:acq_time:case=0:worst_phase` finds no superframe phase at which the training is missed, with CMA exits at 1,868 to 2,117 clocks over its probes against 1,972 to 2,227 before, and its acquisition itself meets the bound with DD and lock at 2,378 clocks (Acquisition).
 
