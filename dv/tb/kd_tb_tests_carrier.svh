@@ -922,11 +922,11 @@ task automatic test_monitors();
   real value;
   real channel;
   longint start;
-  longint lock_clock;
+  longint monitor_lock_clock;
 
   monitor_bring_up(locked);
   if (!locked) return;
-  lock_clock = cycle;
+  monitor_lock_clock = cycle;
   measure(SF_WORDS / 2);
   expect_clean_link(SF_WORDS / 2 * P);
 
@@ -965,7 +965,7 @@ task automatic test_monitors();
   expect_monitor_exact(ADDR_SLIPS, CNT_W, NPOL, "SLIPS after one quarter-turn burst");
 
   // frequency offset, once the loop has settled from the coarse load before lock
-  while (cycle - lock_clock < 16 * (longint'(1) << MONITOR_FOE_KI_SHIFT)) @(posedge clk);
+  while (cycle - monitor_lock_clock < 16 * (longint'(1) << MONITOR_FOE_KI_SHIFT)) @(posedge clk);
   reg_read(ADDR_FOE_INC_MON, data);
   value = signed_field(data, NCO_W) * TWO_PI / NCO_TURN;
   channel = kd_model_get("fo_rad");
