@@ -127,7 +127,7 @@ figures are in the verification notes (Results in detail).
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,638,951 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
 | Synthesized netlist of kd_dgd at P = 16 (53,515 cells), from X through reset and one estimate, then its unit test | control output known in 895 checks, `kd_dgd:default` passes with the RTL's figures | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (30,020 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output and register read known in 248 checks, `kd_ctrl:default` passes with 38,942 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
-| CI command on a clean clone, 8 cores | 33 minutes 5 s, largest process 6.7 GB | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores | 37 min 46 s; every target passed but `make lint`, whose only message was a testbench name clash in tb_top, fixed and linted again after the run (slang was not reached) | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The `make test` rows at P = 128 were read from the CI command's run of the present tree. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
@@ -201,7 +201,7 @@ Targets not measured or not met:
 - acq_accuracy reacquired once in 20 runs at P = 128, for a cause not traced, and the P = 128 acquisition figures predate the reacquire pulse at the sequencer launch (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, and the design has not been run on such a draw (Acquisition).
-- The CI command takes about 33 minutes against its 30-minute aim, because the large builds wait for the P = 128 build on the memory lock (CI command).
+- The CI command took 37 min 46 s against its 30-minute aim, with other runs on the machine, because the large builds wait for the P = 128 build on the memory lock and the P = 128 list grew (CI command).
 
 Weaknesses and gaps:
 
