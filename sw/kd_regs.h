@@ -232,11 +232,17 @@
 #define KD_SF_POS_POS_MASK      0x00003FFFu
 #define KD_SF_POS_VALID         (1u << 16)
 
-/* TAP and CAPTURE words, 12-bit signed parts */
-#define KD_CPLX_RE_SHIFT        0
-#define KD_CPLX_RE_MASK         0x00000FFFu
-#define KD_CPLX_IM_SHIFT        16
-#define KD_CPLX_IM_MASK         0x0FFF0000u
+/* TAP words, 12-bit signed parts */
+#define KD_TAP_RE_SHIFT         0
+#define KD_TAP_RE_MASK          0x00000FFFu
+#define KD_TAP_IM_SHIFT         16
+#define KD_TAP_IM_MASK          0x0FFF0000u
+
+/* CAPTURE words, 13-bit signed parts */
+#define KD_CAPTURE_RE_SHIFT     0
+#define KD_CAPTURE_RE_MASK      0x00001FFFu
+#define KD_CAPTURE_IM_SHIFT     16
+#define KD_CAPTURE_IM_MASK      0x1FFF0000u
 
 static inline int32_t kd_sign_extend(uint32_t value, unsigned bits)
 {
