@@ -119,19 +119,21 @@ with INPUT_TO_MIMO_OUT = 67. The word's lane 0 then holds a position between 0 a
 the MIMO output, which is superframe symbol 0 whenever the superframe starts on lane 0. The
 formula assumes that the frame counter advances P symbols every clock. Before frame lock
 (``pos_valid`` low) a free-running SF_WORDS timer stands in, and the marker can only be
-launched in clocks *c* with *c* mod SF_WORDS = 0, where *c* counts from 0 in the first clock
-after reset.
+launched in clocks *c* with *c* mod SF_WORDS = 0, where *c* is 0 in the clock of the first
+ADC word that can be accepted after reset (interface specification, Clock and reset).
 
 In the launch clock ``ctrl_ingest_commit`` is high for one clock and ``ctrl_all_cfg`` takes
 the staging values in the same clock. From then on the pending set is frozen until
 ``demap_ctrl_commit_done`` reports that the marker has left kd_demap. The staging lock is
-released at launch, so software can prepare the next set while the marker is in flight.
+released at launch, so software can prepare the next set while the marker is in flight. A
+staging write whose access phase is in the launch clock is accepted and is not part of that
+launch, because the pending set takes the staging values as they were before that clock.
 
 A COMMIT while COMMIT_PENDING is high behaves as follows:
 
 * before launch it merges with the waiting commit, because staging is already locked;
-* after launch it is held, STAGING_LOCKED rises again, and the held commit waits for the
-  first boundary after ``demap_ctrl_commit_done``;
+* in the launch clock or after it, it is held, STAGING_LOCKED rises again, and the held commit
+  waits for the first boundary after ``demap_ctrl_commit_done``;
 * in the clock of ``demap_ctrl_commit_done`` it is held in the same way.
 
 COMMIT_PENDING reads 1 from the command until the last marker has left, so it stays high
@@ -197,7 +199,8 @@ IRQ_STATUS bits set on these events, each sampled once per clock:
    * - REACQ
      - ``ctrl_all_seq.reacquire`` is high
    * - CAPTURE_DONE
-     - one clock after a capture writes its last word and is not restarted in that clock
+     - one clock after a capture writes its last word, unless a capture start comes in the clock
+       of that last write. A start in the clock after the last write still sets the bit.
    * - SLIP
      - ``cpr_ctrl_slips`` is not zero
    * - SAT
@@ -623,7 +626,7 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
    * - LOS.COUNT
      - 256 clocks
    * - TIMING.KP_SHIFT, TIMING.KI_SHIFT
-     - 7, 10
+     - 6, 8 at P = 128 and 7, 10 at P = 16
    * - ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD, LEAK_SHIFT
      - 4, 4, 2, 3, 15
    * - ADAPT.MU_CMA_TRACK

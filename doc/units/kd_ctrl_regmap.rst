@@ -616,6 +616,8 @@ Collisions and ordering
   until the held commit launches.
 * Staging write while STAGING_LOCKED is 1: PSLVERR and no effect. The pending set is never a
   mixture of two staging states.
+* Staging write in the launch clock of a commit: accepted, and not part of that launch. It
+  waits in staging for the next commit.
 * Tap write while ADAPT_ENABLE is 1 in the pending set or in the set in use: PSLVERR and no
   effect.
 * CAPTURE_START during a running capture or while software reads the buffer: the capture
