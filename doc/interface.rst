@@ -88,8 +88,8 @@ beside them are cleared.
 While the synchronized reset is asserted:
 
 - ``m_axis_tvalid`` is low and ``m_axis_tuser`` is zero.
-- ADC words are ignored. A word is accepted only in a clock in which the synchronized reset is
-  released, which is the second rising edge of ``clk`` after ``rst_n`` rises.
+- ADC words are ignored. The synchronizer releases the reset at the second rising edge of
+  ``clk`` after ``rst_n`` rises, and the first word taken is the one sampled at the third.
 - ``pready`` is low, and nothing of an APB transfer is taken. A transfer whose setup phase
   falls in reset is served from its access phase alone. Its first access cycle after the
   release is a wait state, and it completes in the second cycle after the release with its
@@ -107,11 +107,18 @@ ADC interface
 The ADC word of a clock is taken when ``adc_valid`` is high. A word with ``adc_valid`` low is
 processed as zeros, its output beat has TVALID low, and its neighbours that depend on it through
 filter history leave as erasures (zero LLRs) with TVALID high. Loops, estimators and adaptation
-hold on every word that is not clean. A sample at +127 or -128 counts as a clip. Clips are an
-input event, counted in ``CLIPS``, and are not an internal saturation.
+hold on every word that is not clean. The NCO of kd_foe keeps turning through invalid words. If
+the carrier moves more than about an eighth of a turn against it during a run of them, the phase
+search resumes a quarter turn off, and its LLRs are confident and wrong until the pilots correct
+the turn (kd_cpr note, Pilot slip correction). SLIPS counts the correction.
+
+A sample at +127 or -128 counts as a clip. Clips are an input event, counted in ``CLIPS``, and
+are not an internal saturation.
 
 Test signals have an RMS of about 30 LSB per lane. The specified input range for the saturation
-invariant is an RMS between 15 and 45 LSB per lane with no more than one clip in 10^4 samples.
+invariant is a framed signal with an RMS between 15 and 45 LSB per lane and no more than one clip
+in 10^4 samples. Noise alone at that level is outside it, because the timing loop then has no
+lock point. It can walk until ``clkctl_word`` reaches its limit, and SAT_TIMING counts there.
 
 Output stream
 -------------
@@ -318,8 +325,12 @@ where w is the word driven two clocks earlier, Ts0 is the nominal sample period 
 initial frequency error of the sampling clock. A positive word therefore raises the sampling
 frequency. One LSB is 0.0596 ppm and the pull range is +/-1,953 ppm. The synthesizer always
 delivers exactly S samples per lane per clock. Unless a test states otherwise, f0 is +20 ppm and
-the initial sampling phase is 0.3 of a sample. The timing loop must lock from there within the
-TIMING bound of 512 clocks.
+the initial sampling phase is 0.3 of a sample.
+
+The timing loop must lock within the TIMING bound of 512 clocks from +20 ppm and 0.3 sample and
+from -20 ppm and -0.3 sample, the only starts that have been run. From other initial phases the
+bound is not established, and a start that reaches it sends the sequencer to a retry from
+CD_SCAN. The acquisition target has been measured from 0.3 sample only.
 
 Chromatic dispersion
 --------------------
@@ -338,8 +349,8 @@ Monitor accuracy
 ~~~~~~~~~~~~~~~~
 
 CD_IN_USE, CLKCTL, SF_POS and the counters are exact. SNR_X and SNR_Y have the tolerance of the
-kd_frame note and DGD that of the kd_dgd note. FOE_INC_MON and CD_SCAN_RESULT are estimates of
-the link, and they are held to the tolerances below against its true value.
+kd_frame note. FOE_INC_MON, CD_SCAN_RESULT and DGD are estimates of the link, and they are held
+to the tolerances below against its true value.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +367,10 @@ the link, and they are held to the tolerances below against its true value.
    * - CD_SCAN_RESULT
      - 200 ps/nm at P = 128
      - After a completed scan. None at P = 16.
+   * - DGD
+     - 0.025 T (0.51 ps at P = 128)
+     - DGD up to 1.475 T (30 ps at P = 128), taps adapted under DD, read at least 1,680 clocks
+       after adaptation enters DD. None under CMA.
 
 FOE_INC_MON is derived from the kd_foe note as follows:
 
@@ -410,6 +425,15 @@ of 30 runs, not a bound, so it leaves only 13 ps/nm over what the estimate saw. 
 scan metric changes by a few per cent across the whole range, the note gives an RMS error of
 1,534 ps/nm, and the result says nothing about the fibre. There we only require that CD_IN_USE
 equals CD_SCAN_RESULT while the scan is in use.
+
+The DGD tolerance is held against the link, whose adapted taps are not an exact inverse of the
+channel, and not against the taps as in the kd_dgd note. It is the limit that the adapt_dgd test
+checks on its one channel, where the design read 0.006 T off at P = 16 and 0.015 T off at
+P = 128 under DD (Verification, Results in detail), and it is not a bound. The register lags the
+taps by up to two runs of the engine (1,636 clocks), and the taps lag the mode by the update
+delay of 44 clocks, hence the 1,680 clocks. In sequencer mode adaptation enters DD at DD state
+time 128. Under CMA the 16QAM taps never come to rest, and 1 to 2 % of the double-precision
+receiver's estimates lie outside 0.025 T.
 
 Errors
 ------
