@@ -3114,8 +3114,12 @@ Frame and phase search
   for 8 dB (kd_frame note).
 - A conjugated 16QAM link passes a pilot group for both outputs at 16 of the 252 starts, and no
   two passing groups are adjacent (kd_frame note). It is refused by any confirmation that counts
-  two groups and lost within three groups once locked, but at P = 128 a confirmation counts one
-  group, so such a link can pass CONFIRM at about 5 to 10 % of alignments before it is lost.
+  two groups, but at P = 128 a confirmation counts one group, so such a link can pass CONFIRM at
+  about 5 to 10 % of alignments before it is lost. Without noise it is lost within three groups
+  once locked. With noise no bound is established, because its groups are over the limit by a
+  small margin. Probe runs at P = 16 with the change moved over a superframe (14.1 to 25 dB)
+  lost lock 595 to 835 clocks after it, within the 921 of frame_wrong_link (kd_frame note,
+  Limits of the pilot check), and lower Es/N0 has not been run.
 - ``phase_slip`` took the span of wrong bits per output beat, which at P = 128 holds 128 symbols
   and two pilots, so it failed there on the test's own accounting, and every burst landed on a
   pilot. It now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a

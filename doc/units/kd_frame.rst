@@ -274,8 +274,14 @@ Limits of the pilot check
 A right link changes turn on a pilot about twice as often as a pilot symbol is wrong, which is
 under 5 % in QPSK at 8 dB Es/N0 with static taps, so more than 16 changes in 64 do not happen by
 noise (below 1e-7 per group at 8 dB). A link off by T/2 changes on about 60 % of its pilots and a
-wrong symbol position on about 75 %. A wrong link is therefore refused before lock, and a link
-that goes wrong in LOCKED is lost within three groups (12,288 symbols).
+wrong symbol position on about 75 %, so a group of such a link passes far less often than once in
+10^7. Such a link is refused before lock. When a link goes that wrong in LOCKED, the group that
+holds the change may still pass, but the next two are bad, so lock is lost within three groups
+(12,288 symbols) of the change at the phase-search output, or 256 symbols more when a training
+falls among them. Counted from the change at the ADC input, the port's ``locked`` bit then falls
+within L plus those symbols plus kd_frame's own pipeline, for which the frame_wrong_link test
+allows 32 clocks (921 clocks at P = 16 and 235 at P = 128). A conjugated 16QAM link is the
+exception (below).
 
 Changes do not work in 16QAM at low Es/N0. There the phase search slips many times per
 superframe, and kd_cpr turns the output back on the second pilot that agrees on the slip, so a
@@ -351,8 +357,16 @@ two bad groups in a row. A noiseless conjugated
 link is therefore refused by any confirmation that counts two groups or more, and lost within
 three groups in lock. At P = 128, where a confirmation counts one group, it passes a
 confirmation at 3 to 6 of 63 group positions and is then lost in LOCKED within three groups.
-Noise at 8 dB adds about 1.4 lone pilots per group and output (the right link above), which
-moves these counts by a few at most.
+
+With noise this bound is not established. Noise adds lone pilots (about 1.4 per group and output
+at 8 dB on the right link above) and can also remove them, and a conjugated group is over the
+limit by a small margin (17 to 20 lone pilots in the kd_frame unit test), so noise can let a bad
+group pass and delay the loss. In the frame_wrong_link test with ``:qam:conj`` at P = 16 the
+port's ``locked`` bit fell 627 clocks after the change on seeds 1 to 9 at 20 dB. In probe runs
+with a copy of that test that delays the change by 0 to 960 clocks (25 positions over one
+superframe, 16 superframe phases of the transmitter, seeds 1 to 5, 14.1, 20 and 25 dB, 96 runs)
+it fell 595 to 835 clocks after the change, within the test's 921. At one position every seed and Es/N0 gave the same clock, so the noise of these
+runs never delayed the loss. Lower Es/N0 has not been run.
 
 We counted changes and lone pilots offline from the pilot turns of the design, printed by a copy
 of the top16:snr_estimate testbench outside the suite, over its 16QAM stretch at 8 dB on seeds
