@@ -587,6 +587,14 @@ Tests
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
 
+The BER of ber_16qam, accuracy, accuracy_adapt, timing_low_snr:qam and tracking counts the sign
+of every LLR slot in use and counts a zero LLR as half an error. These tests run with
+MODE.LLR_SCALE_AUTO at 0 and LLR.SCALE written by the testbench for 4 steps per nat from the
+channel's noise variance (``4 x 2^23 / sigma^2`` on the 16QAM grid of 256), which is 0x0A47 at
+14.098 dB and 0x0AD3 at 14.323 dB. The share of zero LLRs depends on the scale, and so does the
+BER. At 4 steps per nat the bit-exact data path leaves 0.99e-3 of the bits at zero at 14.11 dB
+(Loss split at the static accuracy figure).
+
 Tracking at the worst SOP orientation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2490,6 +2498,11 @@ Not yet checked
   adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
+- Timing lock and acquisition from other initial sampling phases. The timing loop has run from
+  +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
+  and every acquisition test starts from 0.3 sample.
+- The DGD tolerance on channels other than that of adapt_dgd (interface specification, Monitor
+  accuracy).
 
 CI command
 ----------
