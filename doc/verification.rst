@@ -587,6 +587,14 @@ Tests
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
 
+The BER of ber_16qam, accuracy, accuracy_adapt, timing_low_snr:qam and tracking counts the sign
+of every LLR slot in use and counts a zero LLR as half an error. These tests run with
+MODE.LLR_SCALE_AUTO at 0 and LLR.SCALE written by the testbench for 4 steps per nat from the
+channel's noise variance (``4 x 2^23 / sigma^2`` on the 16QAM grid of 256), which is 0x0A47 at
+14.098 dB and 0x0AD3 at 14.323 dB. The share of zero LLRs depends on the scale, and so does the
+BER. At 4 steps per nat the bit-exact data path leaves 0.99e-3 of the bits at zero at 14.11 dB
+(Loss split at the static accuracy figure).
+
 Tracking at the worst SOP orientation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2490,6 +2498,11 @@ Not yet checked
   adaptation, slip check, frequency loop, staging, capture, ingest, MIMO and DGD checkers.
 - A true static bias of the timing detector. No register or port can add one, so adapt_cog
   uses a channel whose tap centre sits away from the detector's lock point.
+- Timing lock and acquisition from other initial sampling phases. The timing loop has run from
+  +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
+  and every acquisition test starts from 0.3 sample.
+- The DGD tolerance on channels other than that of adapt_dgd (interface specification, Monitor
+  accuracy).
 
 CI command
 ----------
@@ -3114,8 +3127,12 @@ Frame and phase search
   for 8 dB (kd_frame note).
 - A conjugated 16QAM link passes a pilot group for both outputs at 16 of the 252 starts, and no
   two passing groups are adjacent (kd_frame note). It is refused by any confirmation that counts
-  two groups and lost within three groups once locked, but at P = 128 a confirmation counts one
-  group, so such a link can pass CONFIRM at about 5 to 10 % of alignments before it is lost.
+  two groups, but at P = 128 a confirmation counts one group, so such a link can pass CONFIRM at
+  about 5 to 10 % of alignments before it is lost. Without noise it is lost within three groups
+  once locked. With noise no bound is established, because its groups are over the limit by a
+  small margin. Probe runs at P = 16 with the change moved over a superframe (14.1 to 25 dB)
+  lost lock 595 to 835 clocks after it, within the 921 of frame_wrong_link (kd_frame note,
+  Limits of the pilot check), and lower Es/N0 has not been run.
 - ``phase_slip`` took the span of wrong bits per output beat, which at P = 128 holds 128 symbols
   and two pilots, so it failed there on the test's own accounting, and every burst landed on a
   pilot. It now takes the span per symbol and places its bursts 1, 24 and 47 symbols after a
