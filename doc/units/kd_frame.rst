@@ -365,8 +365,8 @@ group pass and delay the loss. In the frame_wrong_link test with ``:qam:conj`` a
 port's ``locked`` bit fell 627 clocks after the change on seeds 1 to 9 at 20 dB. In probe runs
 with a copy of that test that delays the change by 0 to 960 clocks (25 positions over one
 superframe, 16 superframe phases of the transmitter, seeds 1 to 5, 14.1, 20 and 25 dB, 96 runs)
-it fell 595 to 835 clocks after the change, within the test's 921. At one position every seed and Es/N0 gave the same clock, so the noise of these
-runs never delayed the loss. Lower Es/N0 has not been run.
+it fell 595 to 835 clocks after the change, within the test's 921. At one position every seed
+and Es/N0 gave the same clock, so the noise of these runs never delayed the loss. Lower Es/N0 has not been run.
 
 We counted changes and lone pilots offline from the pilot turns of the design, printed by a copy
 of the top16:snr_estimate testbench outside the suite, over its 16QAM stretch at 8 dB on seeds
