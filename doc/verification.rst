@@ -350,7 +350,7 @@ Tests
      - As smoke_qpsk with CD in the channel and the same value in the CD register. CD_IN_USE
        must read the committed value.
    * - ber_16qam
-     - 16QAM at the Es/N0 of the accuracy target (14.098 dB), MMSE static taps, and the LLR scale
+     - 16QAM at the Es/N0 of the accuracy target (13.903 dB), MMSE static taps, and the LLR scale
        set for 4 steps per nat from the channel noise (``4 x 2^23 / sigma^2``), as the noise
        estimate would set it. The count starts two superframes after lock (``+settle_sf=``), as
        the same-algorithm receiver's does. Prints ``RESULT ber=<value> target=1.1e-2`` with
@@ -530,7 +530,7 @@ Tests
        result of the chain's scan model, and the link must be clean over four superframes.
    * - acq_accuracy (P = 128)
      - The four corners of acq_time (cases 0 to 3, their seeds, superframe phases, 30 ps DGD
-       and random SOP) in 16QAM at the Es/N0 of accuracy_adapt (14.323 dB), each from reset
+       and random SOP) in 16QAM at the Es/N0 of the accuracy target (13.903 dB), each from reset
        with the sequencer and the CD scan on, or one corner with ``+case=``. The DD-mode time is
        taken as in acq_time and must be at most 4,096 clocks in every corner, and the ACQ_*
        registers must agree with the polled log. The link is not judged, because the accuracy
@@ -560,20 +560,19 @@ Tests
        uncorrected slip). ``+worst`` and ``+reverse`` select the worst rotation axis and a
        reversal halfway (below).
    * - accuracy (P = 128)
-     - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the same-algorithm receiver
-       (14.098 dB, below), manual mode, static MMSE taps, frequency tracking on, LLR scale from
-       the channel noise. Over 2^20 symbols per polarization from two superframes after lock it
-       prints
+     - ``+fo_ghz=`` 0 or 2.5. 16QAM with AWGN at the Es/N0 of the accuracy target (13.903 dB,
+       Accuracy and tracking below), manual mode, static MMSE taps, frequency tracking on, LLR
+       scale from the channel noise. Over 2^20 symbols per polarization from two superframes
+       after lock it prints
        ``RESULT accuracy fo_ghz=<value> esn0=<value> ber=<value> target=1.1e-2``, with erasures
        counted as half an error, and fails above the target, on a loss of lock or on a flag
        error. Saturation counters are printed at lock and at the end. The error profile below
        is printed with the result.
    * - accuracy_adapt (P = 128)
-     - ``+fo_ghz=`` 0 or 2.5. The same channel, LLR scale and checks at the Es/N0 of the
-       same-algorithm receiver with adaptation (14.323 dB, below). The sequencer runs from reset
-       as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset value, the
-       CD register at 0 and the scan off. Acquisition (DD with lock) must come within 16,384
-       clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
+     - ``+fo_ghz=`` 0 or 2.5. The same channel, Es/N0, LLR scale and checks. The sequencer runs
+       from reset as in acq_time, with adaptation and frequency tracking on, ADAPT at its reset
+       value, the CD register at 0 and the scan off. Acquisition (DD with lock) must come
+       within 16,384 clocks plus eight superframes. The count of 2^20 symbols per polarization starts two
        superframes after it, ADAPT must still read its reset value, and REACQS must not move
        during the count. It prints ``RESULT accuracy_adapt ...`` as above, the acquisition
        time, the taps at the start and end of the count and the error profile. For diagnosis
@@ -604,40 +603,14 @@ flag error and no saturation. Its BER is printed.
 ``+linewidth=`` (Hz, default 500e3) and ``+sop_rate=`` (rad/s, default 5e5) take one impairment
 out for the loss split below.
 
-.. list-table:: Tracking at the worst orientation, P = 128, seed 1, 14.098 dB, 2^20 symbols per polarization
-   :header-rows: 1
-
-   * - Entry
-     - BER
-     - Slips corrected
-     - Uncorrected slips
-     - Verdict
-   * - top128 tracking (random draw, for reference)
-     - 1.1745e-2
-     - 0
-     - 0
-     - pass
-   * - top128 tracking:worst
-     - 1.2054e-2
-     - 0
-     - 0
-     - pass
-   * - top128 tracking:worst:reverse
-     - 1.2562e-2 (not judged)
-     - 0
-     - 0
-     - pass
-
-``make seeds`` runs tracking and tracking:worst on seeds 1 to 5. The seed 1 figures here come
-from ``make top128`` narrowed to the three entries, and the others from ``make seeds`` narrowed
-with SEEDS and SEED_TESTS, both on the present tree. Neither whole target was run. Over seeds 1
-to 5 tracking:worst read
-1.2054e-2, 1.2108e-2, 1.2184e-2, 1.2063e-2 and 1.2074e-2, with 0 to 2 slips corrected, none
-uncorrected and no loss of lock. With the axis fixed in the frame of the outputs, the random
-initial SOP hardly moves the BER. On the random draws tracking read 1.1745e-2 to 1.2327e-2 (worst on seed 2).
-tracking:worst:reverse reads 4 % above tracking:worst on seed 1, so with the tap rate the
-reversal costs some BER, which is not judged. The first-order design read 1.514e-2 to 1.539e-2
-at the worst orientation and 1.509e-2 to 1.541e-2 reversed, at 14.11 dB.
+``make seeds`` runs tracking and tracking:worst on seeds 1 to 5. The figures at the Es/N0 of
+the target are under Accuracy and tracking (Open points and weaknesses). With the axis fixed in
+the frame of the outputs, the random initial SOP hardly moves the BER: at 14.098 dB, the static
+figure of ``make accuracy``, tracking:worst read 1.2054e-2 to 1.2184e-2 over seeds 1 to 5 on the
+present RTL, against 1.1745e-2 to 1.2327e-2 for tracking on the random draws. On seed 1 the
+reversal reads 4 % above tracking:worst at 14.098 dB and 5 % above it at 13.903 dB, so with the
+tap rate the reversal costs some BER, which is not judged. The first-order design read 1.514e-2
+to 1.539e-2 at the worst orientation and 1.509e-2 to 1.541e-2 reversed, at 14.11 dB.
 
 Each of these runs takes 27 to 33 s for 12,691 clocks on a quiet machine and up to 110 s with
 three runs and other builds sharing it.
@@ -985,22 +958,14 @@ of the BER. It counts data symbols only, with hard decisions on the max-log sign
 
 Both figures are from seed 1, with FOE_LOOP at its reset value (KP_SHIFT 14, KI_SHIFT 14), on
 the tree with the coarse offset from the training halves and the tap rate. The static search
-ended at 14.098 dB with a BER of 1.0018e-2 and the adaptive one at 14.323 dB with 1.0012e-2. The
-static and ber_16qam tests, the tracking tests and ``make loss`` run at the first
-(``ACCURACY_ESN0_DB`` in ``tb_top``), and accuracy_adapt, acq_accuracy and acq_foe_load at the
-second (``ACCURACY_ADAPT_ESN0_DB``). On earlier trees the static search ended at 14.110 dB and
-the adaptive one at 14.324 dB with the tap rate and 14.341 dB with the first-order update
-(``--rate-shift 0``), so the tap rate costs nothing on AWGN. The tests ran at 14.11 and 14.34 dB
-until they were moved to the present figures. In the design with the tap rate, accuracy_adapt
-on seed 1 at the earlier 14.34 dB
-(``build/top128/Vtb +test=accuracy_adapt +seed=1 +fo_ghz=<value>``) reads 9.943e-3 at 0 Hz,
-9.969e-3 at +2.5 GHz and 9.871e-3 at -2.5 GHz, each with DD and lock in 1,229 clocks and no
-reacquisition. At the present figures, seed 1 reads 1.0173e-2 in accuracy at 0 Hz, 1.0065e-2 and
-1.0111e-2 in accuracy_adapt at 0 and +2.5 GHz, 1.0173e-2 in timing_low_snr:qam and 1.0642e-2 in
-the P = 16 ber_16qam, and the tracking tests read 1.1745e-2 (random draw), 1.2054e-2 (worst
-orientation) and 1.2562e-2 (reversed), each from a single run of the test with the plusargs of
-its list (``make top16`` narrowed to ber_16qam). Before the start measure the adaptive search started CMA from the centre spike, which
-sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
+ended at 14.098 dB with a BER of 1.0018e-2 and the adaptive one at 14.323 dB with 1.0012e-2.
+These figures split the design's loss against theory. They are not the Es/N0 of a target: the
+accuracy and tracking tests run at the Es/N0 where the model's ideal receiver gives 1.0e-2
+(Accuracy and tracking under Open points and weaknesses). ``make loss`` runs at the static
+figure (``LOSS_ESN0``). On earlier trees the static search ended at 14.110 dB and the adaptive
+one at 14.324 dB with the tap rate and 14.341 dB with the first-order update
+(``--rate-shift 0``), so the tap rate costs nothing on AWGN. Before the start measure the
+adaptive search started CMA from the centre spike, which sat between symbols on seed 1, and ended at 14.390 dB with 9.99e-3. The design runs below that
 name 14.39 dB are from that configuration. The figures further down that name 14.12 and 14.54 dB were taken with KI_SHIFT 12, the
 reset value before the kd_foe note's walk measurement, where the searches gave 14.12 and
 14.544 dB. At 14.544 dB and KI_SHIFT 12, seed 1 was the worst of the three we ran: seeds 2 and 3 read 0.932e-2 and
@@ -1011,9 +976,7 @@ Without it the receiver does not acquire at all (below).
 Over seeds 1 to 10 at 14.12 dB the static receiver reads between
 0.994e-2 and 1.137e-2, 1.029e-2 on average, and seed 8 is above 1.1e-2 with 8 pilot
 corrections. The spread comes from the wander of the fine frequency loop (below). A figure
-averaged over the ten seeds would be about 14.17 dB. The accuracy tests take the static figure
-and the accuracy_adapt tests the adaptive one, so each compares the design with the double
-model in the same configuration.
+averaged over the ten seeds would be about 14.17 dB.
 
 With KI_SHIFT 14 in the design and the model, seed 1 read (``build/top128/Vtb +test=<name>
 +seed=1 +fo_ghz=<value> +esn0=<value>``, the P = 128 model of ``make test``):
@@ -1236,7 +1199,7 @@ bits from the LLR signs with zero LLRs as half an error, as the testbench does, 
 number of data symbols (the testbench counts known symbols into its number), and prints the
 MER of the CPR output and the spread of the fine phase and of the control word. A P = 128 count
 of 2^20 symbols per polarization takes about ten seconds. ``make loss`` runs it and the
-same-algorithm receiver at the static accuracy figure (``LOSS_ESN0``, 14.098 dB) on seed 1, at
+same-algorithm receiver at the static figure of ``make accuracy`` (``LOSS_ESN0``, 14.098 dB) on seed 1, at
 P = 128 and at P = 16. On the present tree it read 1.0025e-2 for the same algorithm and 1.0208e-2 for
 the bit-exact path at P = 128, and 1.0431e-2 and 1.0687e-2 at P = 16. The study below was run at
 the earlier figure of 14.11 dB.
@@ -1332,20 +1295,20 @@ against 1 % at the other root. That root's lock point is also off the best sampl
 of +4,000 (0.061 of a T/2 sample) takes seed 1 from 1.176e-2 to 1.112e-2, and TIMING 8, 12 takes
 it to 1.146e-2. At the other root the trim goes the other way (seed 2 reads 1.034e-2 at -2,000
 against 1.070e-2). The P = 16 figures say nothing about the shipped build, but they are why
-top16 ber_16qam, set at the P = 128 Es/N0, reads above 1.1e-2 at every seed that locks on the
-root of tap shift 0 and below it at the other root. One count of 2^17 symbols per polarization holds 1,016,064 data bits, so the binomial 95 %
+top16 ber_16qam read above 1.1e-2 at 14.11 dB on every seed that locked on the root of tap
+shift 0 and below it at the other root. One count of 2^17 symbols per polarization holds 1,016,064 data bits, so the binomial 95 %
 interval of a 1.1e-2 estimate is +/-2.0e-4 (+/-1.9 %). Within one root the runs above spread by
 about that much, so the root, not the count, decides the outcome.
 
 At 13.90 dB, where theory gives 1.0e-2, the same-algorithm receiver reads 1.145e-2 and the
-bit-exact path 1.158e-2 with tracking (P = 128, seed 1), so the accuracy target holds only
-against the same-algorithm baseline that the design review chose.
+bit-exact path 1.158e-2 with tracking (P = 128, seed 1). The miss of the accuracy target
+therefore lies in the algorithm, and the fixed-point path adds about 1 % to it.
 
 Loss split of tracking
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make loss_tracking`` takes the tracking impairments one at a time at the static accuracy
-figure over 2^20 symbols per polarization, with the rotation at the worst orientation. The table
+``make loss_tracking`` takes the tracking impairments one at a time at the static figure of
+``make accuracy`` (``LOSS_ESN0``) over 2^20 symbols per polarization, with the rotation at the worst orientation. The table
 below was run at the earlier figure of 14.11 dB. The same-algorithm
 receiver runs in the ``make accuracy`` adaptive configuration (acquisition from reset, CMA held
 for 2,048 clocks) with the SOP at theta 45, phi 180 degrees, on seeds 1 to 5. That SOP puts X
@@ -2713,10 +2676,10 @@ Results in detail
 
 The README gives the headline figure of every target. The figures below complete them, at P = 16
 unless stated and on seed 1, each with the make target that measured it. Each row was read from
-a run of its target on the tree of its last change. The ``make seeds`` rows of acq_accuracy and
-accuracy_adapt were re-read on the present tree at 14.323 dB (``make seeds`` narrowed), and the
-other ``make seeds`` rows and the top128 rows of acq_zero_input and timing_low_snr:qam on the tree
-before the last merge, which changed no RTL, testbench or model source. The other rows were not all re-read after the lock indication, the coarse offset from
+a run of its target on the tree of its last change. The top128 rows of acq_accuracy and
+timing_low_snr:qam were read on the present tree at 13.903 dB. The ``make seeds`` row of
+acq_accuracy was read at 14.323 dB, and the other ``make seeds`` rows and the top128 row of
+acq_zero_input on earlier trees. The other rows were not all re-read after the lock indication, the coarse offset from
 the training halves, the tap rate and the reacquire at the sequencer launch, which can move
 acquisition times and BER in the last digits.
 
@@ -2729,11 +2692,11 @@ acquisition times and BER in the last digits.
      - Make target
    * - Same-algorithm receiver and bit-exact data path at 14.098 dB, static taps, seed 1
      - 1.0025e-2 and 1.0208e-2 at P = 128 (2^20 symbols per polarization), 1.0431e-2 and 1.0687e-2 at P = 16 (2^17)
-     - 1.1e-2
+     - (loss split)
      - ``make loss``
    * - Loss split at 14.11 dB, P = 128, 2^20 symbols per polarization, seeds 1 to 5, earlier tree
      - ideal 0.870e-2, same algorithm with known phase 0.917e-2, with the phase search 0.995e-2, bit-exact data path 1.009e-2 (1.013e-2 with frequency tracking)
-     - 1.1e-2
+     - (loss split)
      - ``accuracy_check`` and ``bitexact_ber`` options (Loss split at the static accuracy figure)
    * - QPSK and 16QAM at 30 dB, static taps
      - 0 bit errors, saturation counters 0, at P = 16 and P = 128
@@ -2751,8 +2714,8 @@ acquisition times and BER in the last digits.
      - calibration 0.839
      - 0.8 to 1.25
      - ``make test`` (llr_auto)
-   * - Acquisition at P = 128 with the scan on at the adaptive accuracy Es/N0, 16QAM, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners
-     - DD mode with lock in 2,314 to 3,050 clocks, no reacquisition
+   * - Acquisition at P = 128 with the scan on at the accuracy Es/N0 (16QAM, 13.903 dB), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners
+     - DD mode with lock in 2,314 to 2,763 clocks, no reacquisition
      - 4,096
      - ``make test`` (top128 acq_accuracy)
    * - Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions
@@ -2771,17 +2734,13 @@ acquisition times and BER in the last digits.
      - DD mode with lock in 1,995 to 3,723 clocks, one reacquisition in 20 runs (case 2, seed 4, after the TIMING bound)
      - 4,096
      - ``make seeds``
-   * - Acquisition at P = 128 with the scan on at the accuracy Es/N0 (16QAM, 14.323 dB), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
+   * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
      - DD mode with lock in 2,026 to 3,050 clocks in 18 of 20 runs with no reacquisition, and after one reacquisition in 4,266 (seed 2, case 1) and 6,378 clocks (seed 3, case 3), which miss the target
      - 4,096
      - ``make seeds`` (acq_accuracy)
    * - CD register of the wrong sign at P = 128, seeds 1 to 5
      - DD with lock in 2,636 to 3,020 clocks, one reacquisition each
      -
-     - ``make seeds``
-   * - Adaptive accuracy at P = 128 at 0, +2.5 and -2.5 GHz, sequencer from reset, seeds 1 to 5
-     - worst BER 1.0197e-2 (0 Hz, seed 5), DD with lock in 1,229 clocks (1,355 in one run) and no reacquisition in 15 runs, seed 2 at -2.5 GHz fails the lock burst check
-     - 1.1e-2
      - ``make seeds``
    * - Frequency offset of +2.5 and -2.5 GHz at P = 128, seeds 1 to 5
      - worst increment error at lock 0.00009 rad per symbol, clean link
@@ -2880,9 +2839,9 @@ acquisition times and BER in the last digits.
      - TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.041 to +0.017 symbols, BER 1.24e-2
      - phase within +/-0.5 symbol, BER at most 2.0e-2 (twice theory)
      - ``make test`` (top128 timing_low_snr)
-   * - The same with 16QAM at 14.098 dB, counted from two superframes after lock
-     - TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.003 to +0.021 symbols, BER 1.0173e-2
-     - BER at most 1.1e-2
+   * - The same with 16QAM at 13.903 dB, counted from two superframes after lock
+     - TIMING_LOCKED in 122 of 122 polls, no loss of lock, sampling phase -0.003 to +0.021 symbols (BER under Accuracy and tracking)
+     - phase within +/-0.5 symbol, BER at most 1.1e-2
      - ``make test`` (top128 timing_low_snr:qam)
    * - kd_cdcomp twiddle slices against the twiddle table, all 256 indices in both directions
      - 10,239,488 outputs, 0 errors
@@ -2906,68 +2865,105 @@ the suite and in ``KNOWN_FAIL``.
 Accuracy and tracking
 ~~~~~~~~~~~~~~~~~~~~~
 
-- ``top128:accuracy:fo_ghz=2.5`` reads a BER of 1.4358e-2 against 1.1e-2 with static MMSE taps
-  at 14.098 dB (``make test``, seed 1, present tree). The
-  same-algorithm receiver with the same static taps also misses at +2.5 GHz (1.38e-2 to 1.64e-2
-  over seeds), because the static taps do not take up the image of the roll-off edge. With
-  adaptation, ``top128:accuracy_adapt:fo_ghz=2.5`` passes.
-- With the first-order update, tracking on seeds 3 and 4 of ``make seeds`` read 1.404e-2 and
-  1.434e-2 against 1.3e-2 at 14.11 dB, with no uncorrected slip, on an earlier tree. The BER rises with the part of the SOP
-  rotation that mixes the two outputs (0.84 and 0.89 of it there, against 0.28 to 0.51 on the
-  passing seeds), and without rotation the same seeds read 1.16e-2 (see Tracking and the SOP
-  draw). ``top128:tracking:worst`` turns the SOP about S2 of the outputs, so the whole rotation
-  mixes them, and reads 1.514e-2 to 1.539e-2 over seeds 1 to 5 on the first-order design (see
-  Tracking at the worst SOP orientation and Loss split of tracking).
+The accuracy and tracking targets are set at the Es/N0 where the double-precision model gives
+DP-16QAM a BER of 1.0e-2. The testbench takes it from the model at run time
+(``kd_model_esn0_for_ber``), which gives 13.903 dB as ``make theory`` does. accuracy,
+accuracy_adapt, ber_16qam, timing_low_snr:qam, acq_accuracy, acq_foe_load and the tracking tests
+run there unless ``+esn0=`` is given. Each BER counts data bits from the LLR signs, and a zero LLR
+(an erasure) counts as half an error. Software writes LLR.SCALE for 4 steps per nat from the
+channel noise, with MODE.LLR_SCALE_AUTO at 0. The table was read on seed 1 on the present tree,
+from ``make top128`` narrowed to the P = 128 entries and ``make top16`` narrowed to ber_16qam.
+
+.. list-table:: BER at 13.903 dB, seed 1
+   :header-rows: 1
+
+   * - Test
+     - BER
+     - Target
+     - Result
+   * - top128 accuracy:fo_ghz=0 (static taps)
+     - 1.1546e-2
+     - 1.1e-2
+     - fail
+   * - top128 accuracy:fo_ghz=2.5 (static taps)
+     - 1.6093e-2
+     - 1.1e-2
+     - fail
+   * - top128 accuracy_adapt:fo_ghz=0
+     - 1.3391e-2, DD with lock in 1,229 clocks, no reacquisition
+     - 1.1e-2
+     - fail
+   * - top128 accuracy_adapt:fo_ghz=2.5
+     - 1.3415e-2, DD with lock in 1,229 clocks, no reacquisition
+     - 1.1e-2
+     - fail
+   * - top128 timing_low_snr:qam
+     - 1.1546e-2, TIMING_LOCKED in 122 of 122 polls
+     - 1.1e-2
+     - fail
+   * - top16 ber_16qam (2^17 symbols per polarization)
+     - 1.1971e-2
+     - 1.1e-2
+     - fail
+   * - top128 tracking (random draw)
+     - 1.3379e-2, 2 slips corrected, none uncorrected, no loss of lock
+     - 1.3e-2, no uncorrected slip
+     - fail
+   * - top128 tracking:worst
+     - 1.3686e-2, no slip, no loss of lock
+     - 1.3e-2, no uncorrected slip
+     - fail
+   * - top128 tracking:worst:reverse
+     - 1.4402e-2 (not judged), 3 slips corrected, none uncorrected, no loss of lock
+     - no uncorrected slip
+     - pass
+
+The P = 128 counts are 2^20 symbols per polarization. Every failing entry is in ``KNOWN_FAIL``.
+acq_accuracy (DD with lock in 2,314 to 2,763 clocks, no reacquisition) and acq_foe_load (load
+error 0.00003 rad per symbol) pass at this Es/N0.
+
+On seeds 2 and 3 (``make seeds`` narrowed with SEEDS and SEED_TESTS, present tree) every run
+misses as well. accuracy_adapt reads 1.3416e-2 and 1.3350e-2 at 0 Hz and 1.3399e-2 and 1.3287e-2
+at +2.5 GHz, with DD and lock in 1,229 clocks (1,355 at 0 Hz on seed 2) and no reacquisition.
+tracking reads 1.4082e-2 and 1.3638e-2, with no uncorrected slip and no loss of lock.
+
+- Neither target is met. The same-algorithm receiver reads 1.145e-2 at 13.90 dB (Loss split at
+  the static accuracy figure) and reaches 1.0e-2 only at 14.098 dB with static taps and at
+  14.323 dB with adaptation (``make accuracy``), 0.20 and 0.42 dB above the model. The loss
+  therefore lies in the algorithm, and the fixed-point path adds about 1 % to it. Meeting the
+  targets needs a change to the RTL algorithm.
+- The adaptive test reads 16 % above the static one at 0 Hz, close to the 20 % that the 0.22 dB
+  between the two same-algorithm figures gives on the theory curve. timing_low_snr:qam runs the stimulus of
+  accuracy:fo_ghz=0 and reads the same BER.
+- ``accuracy:fo_ghz=2.5`` misses by far more than the others, because static MMSE taps do not
+  take up the image of the roll-off edge. The same-algorithm receiver with the same taps also
+  misses at +2.5 GHz (1.64e-2 and 1.38e-2 on seeds 1 and 2 at 14.12 dB, on an earlier tree).
+  With adaptation the +2.5 GHz figure is within 0.2 % of the 0 Hz one.
+- The tracking BER rises with the part of the SOP rotation that mixes the two outputs (Tracking
+  and the SOP draw), so tracking:worst, which turns the SOP about S2 of the outputs, reads above
+  the random draw. The reversal is judged on lock and slips only (Tracking at the worst SOP
+  orientation).
+- The tap rate carries its own leak (RATE_LEAK), so it halves the lag of the first-order update on
+  a rotation at constant rate instead of removing it (kd_adapt note). Without the leak the common
+  phase of each row drifted under DD and ``adapt_dgd`` failed its settle check.
+- ber_16qam runs the reduced build, whose six-pair timing detector costs about 4 % of BER against
+  P = 128 in the same-algorithm receiver (1.0431e-2 against 1.0025e-2 at 14.098 dB on seed 1,
+  ``make loss``). Only seed 1 has been run at 13.903 dB.
 - ``top128:adapt_dgd`` fails the lock burst check (Words after lock). LOCKED rose at output
   clock 509 with 146 of the 512 bits of X wrong, and 22 clocks later Y had 148 of 512 wrong, in
-  the CI command's run of ``make test`` on seed 1. It was not rerun after the move to 14.098 dB,
-  which does not touch that test (30 dB). Its DGD figures under CMA and DD pass. The words were
+  the CI command's run of ``make test`` on seed 1. The test runs at 30 dB, so the Es/N0 of the
+  accuracy tests does not touch it. Its DGD figures under CMA and DD pass. The words were
   wrong by about a quarter of their bits, which is neither a half turn nor noise at 30 dB, and
   the cause has not been traced. LOCKED can therefore still rise on wrong data at P = 128, which
   a release must not have. It was not run at P = 128 with the check before the lock indication
   changed, and the P = 16 test passes.
-- With the tap rate at 14.098 dB, tracking:worst reads 1.2054e-2 to 1.2184e-2 over seeds 1 to 5
-  (worst on seed 3) and tracking on the random draws 1.1745e-2 to 1.2327e-2 (worst on seed 2),
-  with no uncorrected slip and no loss of lock (``make seeds`` narrowed to the tracking entries,
-  present tree). The worst, 1.2327e-2, leaves 5 % to 1.3e-2. ``tracking:worst:reverse`` reads
-  1.2562e-2 on seed 1 (``make test``). At 14.11 dB the same tests read 1.194e-2 to 1.202e-2 and
-  1.163e-2 to 1.228e-2 on an earlier tree.
-- The tap rate carries its own leak (RATE_LEAK), so it halves the lag of the first-order update on
-  a rotation at constant rate instead of removing it (kd_adapt note). Without the leak the common
-  phase of each row drifted under DD and ``adapt_dgd`` failed its settle check. The
-  same-algorithm receiver reads 1.176e-2 to 1.251e-2 at the worst orientation over seeds 1 to 5
-  with the reset pair, a margin of about 4 % to 1.3e-2 (Tracking and the SOP draw).
-- The adaptive accuracy test meets its BER target in all 15 runs of ``make seeds`` narrowed to
-  accuracy_adapt (0, +2.5 and -2.5 GHz on seeds 1 to 5, 14.323 dB, present tree) with a worst BER
-  of 1.0197e-2 (0 Hz, seed 5), 7 % under the target. DD with lock came at 1,229 clocks in 14 runs
-  and at 1,355 in one (0 Hz, seed 2), with no reacquisition. One of the 15 fails its lock burst
-  check (next item). On seed 1, ``make test`` reads 1.0065e-2 at 0 Hz and 1.0111e-2 at +2.5 GHz,
-  and the static test 1.0173e-2 at 0 Hz. The static test runs on seed 1 only. With FOE_LOOP.KI_SHIFT 12, the former reset value, its seed 2 read
-  1.31e-2 because the fine frequency loop wandered. At the reset value of 14 that seed read
-  1.03e-2 at 14.12 dB on an earlier tree. Other seeds have not been run at 14.
-- ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 of ``make seeds`` fails the lock burst check (Words
-  after lock) although its BER passes (9.9561e-3 at 14.323 dB, present tree). LOCKED rose at
-  output clock 1,149 with 127 of the 512 bits of X wrong in that beat, against a limit of 64, and
-  the beats after it were within the limit. Acquisition took 1,229 clocks with no reacquisition,
-  as on the passing seeds. The same run with ``+esn0=14.34`` passes the check (worst 17 of 512),
+- ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 of ``make seeds`` failed the lock burst check (Words
+  after lock) at 14.323 dB while its BER passed there. LOCKED rose at output clock 1,149 with
+  127 of the 512 bits of X wrong in that beat, against a limit of 64, and the beats after it
+  were within the limit. The same run with ``+esn0=14.34`` passed the check (worst 17 of 512),
   so the burst depends on the noise draw. We read only the check's report and the acquisition
-  log. Which unit turned the word (quadrant, swap or alignment) was not traced. It is not in the
-  suite, which runs seed 1 (``make test`` at -2.5 GHz is not in the P = 128 list, and seed 1
-  passes with 1.0001e-2 in ``make seeds``).
-- ``ber_16qam`` passes at P = 16 on seed 1 (1.0642e-2 at 14.098 dB, the P = 128 same-algorithm
-  figure, ``make test``, present tree, and 1.055e-2 at 14.11 dB before). Before the reduced build's detector
-  took its tapered partner bin, it read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0
-  (seeds 1 and 4 to 8) and 1.052e-2 and 1.097e-2 at the other root (seeds 2 and 3), with no chain
-  mismatch. Other seeds have not been run since. The P = 16 same-algorithm receiver reads
-  1.0431e-2 and the bit-exact path 1.0687e-2 at 14.098 dB on seed 1 (``make loss``, present tree) and about 1.09e-2 at 14.11 dB over seeds 1 to 8,
-  so the margin at P = 16 is small. The requirement is set at P = 128, which the accuracy tests
-  measure.
-- ``timing_low_snr:qam`` at P = 128 read 1.114e-2 while its count began on the superframe that
-  carries the lock, against 1.006e-2 for ``accuracy:fo_ghz=0`` with the same stimulus in the same
-  run. The static BER tests now count from two superframes after lock, as the models do, and it
-  read 1.004e-2 at 14.11 dB and reads 1.0173e-2 at 14.098 dB (``make test``, seed 1, not rerun
-  on the present tree). The lock transient is outside
-  every BER figure (see the LOCKED entry under Frame and phase search).
+  log. Which unit turned the word (quadrant, swap or alignment) was not traced, and the run has
+  not been repeated at 13.903 dB. ``make test`` does not run -2.5 GHz at P = 128.
 
 Acquisition
 ~~~~~~~~~~~

@@ -281,7 +281,7 @@ task automatic test_ber_16qam();
   real theory;
   longint symbols;
   mode_16qam = 1'b1;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = P >= 128 ? 64'd1 << 20 : 64'd1 << 17;
   theory = kd_model_theory_ber(1, esn0_db);
@@ -316,9 +316,8 @@ task automatic test_ber_16qam();
 endtask
 
 // ACCURACY
-// Manual mode on the static MMSE taps with adaptation off, the configuration of the model's
-// static figure (ACCURACY_ESN0_DB). Frequency tracking is on at every offset, as it is in the
-// model. accuracy_adapt below runs the sequencer with adaptation.
+// Manual mode on the static MMSE taps with adaptation off. Frequency tracking is on at every
+// offset. accuracy_adapt below runs the sequencer with adaptation.
 task automatic test_accuracy();
   bit locked;
   real full_ghz;
@@ -326,7 +325,7 @@ task automatic test_accuracy();
   real error;
   longint symbols;
   mode_16qam = 1'b1;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
   if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 0.0;
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
@@ -357,10 +356,6 @@ task automatic test_accuracy();
   test_checked = data_bits > 0;
 endtask
 
-// Es/N0 at which the double-precision receiver gives 1.0e-2 when it acquires with the
-// sequencer and adapts with the reset values of ADAPT, counted from two superframes after the
-// acquisition (make accuracy, second figure)
-localparam real ACCURACY_ADAPT_ESN0_DB = 14.323;
 localparam int ACCURACY_WINDOW_BEATS = 64;
 
 // +foe_ki=N sets FOE_LOOP.KI_SHIFT for diagnosis, the reset value otherwise
@@ -512,7 +507,7 @@ task automatic test_accuracy_adapt();
   logic [31:0] adapt_word;
   acq_taps_t taps;
   mode_16qam = 1'b1;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ADAPT_ESN0_DB;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
   if (!$value$plusargs("cma_hold=%d", cma_hold)) cma_hold = -1;
   if (!$value$plusargs("acq_esn0=%f", acq_esn0)) acq_esn0 = esn0_db;
   if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = 0.0;

@@ -786,7 +786,7 @@ task automatic test_acq_accuracy();
 
     setting = acq_case(index);
     setting.qam = 1'b1;
-    if (!$value$plusargs("esn0=%f", setting.esn0)) setting.esn0 = ACCURACY_ADAPT_ESN0_DB;
+    if (!$value$plusargs("esn0=%f", setting.esn0)) setting.esn0 = accuracy_esn0();
     if (P < 128) begin
       setting.cd = 0.0;
       setting.fo = setting.fo / 8.0;
@@ -1067,7 +1067,7 @@ task automatic test_acq_foe_load();
   real worst;
   mode_16qam = 1'b1;
   if (!$value$plusargs("draw=%d", seed)) seed = 2;
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ADAPT_ESN0_DB;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
   if (!$value$plusargs("fo_ghz=%f", full_ghz)) full_ghz = -2.5;
   if (!$value$plusargs("sop_theta=%f", theta)) theta = 75.0;
   if (!$value$plusargs("sop_phi=%f", phi)) phi = 120.0;

@@ -774,9 +774,8 @@ function automatic logic [31:0] llr_scale_16qam(input real esn0);
   return 32'(int'(4.0 * 8388608.0 / variance)) & 32'h0000_FFFF;
 endfunction
 
-// 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy tests
-// (ACCURACY_ESN0_DB, 0.20 dB above the theoretical 1e-2 point). The static bring-up is followed by forced DD adaptation, which must
-// follow the SOP. Every run of wrong windows of 4,096 symbols is a slip that the pilots did not
+// 500 kHz combined linewidth and 500 krad/s SOP rotation at the Es/N0 of the accuracy tests. The
+// static bring-up is followed by forced DD adaptation, which must follow the SOP. Every run of wrong windows of 4,096 symbols is a slip that the pilots did not
 // correct, because a corrected one turns at most 384 symbols.
 // By default the rotation axis is (1,1,1)/sqrt(3) after the random SOP of the seed, so only part
 // of it mixes the two outputs. +worst turns about S2 of the transmitted polarizations instead,
@@ -797,7 +796,7 @@ task automatic test_tracking();
   reverse = $test$plusargs("reverse");
   if (worst) axis = "worst";
   else axis = "random";
-  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+  if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
   if (!$value$plusargs("tap_design=%d", tap_design)) tap_design = 1;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 20;
   if (!$value$plusargs("sop_rate=%f", sop_rate)) sop_rate = 5.0e5;

@@ -153,7 +153,7 @@ task automatic test_timing_low_snr();
 
   mode_16qam = $test$plusargs("qam");
   if (mode_16qam) begin
-    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = ACCURACY_ESN0_DB;
+    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = accuracy_esn0();
     tap_design = 1;
     llr_scale_word = llr_scale_16qam(esn0_db);
   end else if (!$value$plusargs("esn0=%f", esn0_db)) begin

@@ -671,12 +671,11 @@ module tb_top;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d clocks without the end of the test", cycle);
   end
 
-  // Es/N0 at which the same-algorithm double-precision receiver with static MMSE taps gives
-  // DP-16QAM a BER of 1.0e-2 over 2^20 symbols per polarization at 0 Hz (make accuracy). The
-  // accuracy, tracking and ber_16qam tests run at it. It is a P = 128 figure. At P = 16 the same
-  // receiver reads 1.04e-2 here on seed 1 (make loss), so ber_16qam has little room left for the
-  // fixed-point loss.
-  localparam real ACCURACY_ESN0_DB = 14.098;
+  // Es/N0 of the accuracy and tracking targets, where the double-precision model gives DP-16QAM a
+  // BER of 1.0e-2 (make theory)
+  function automatic real accuracy_esn0();
+    return kd_model_esn0_for_ber(1, 1.0e-2);
+  endfunction
 
   `include "kd_tb_tests_carrier.svh"
   `include "kd_tb_tests_acq.svh"
