@@ -2923,9 +2923,11 @@ acq_accuracy (DD with lock in 2,314 to 2,763 clocks, no reacquisition) and acq_f
 error 0.00003 rad per symbol) pass at this Es/N0.
 
 On seeds 2 and 3 (``make seeds`` narrowed with SEEDS and SEED_TESTS, present tree) every run
-misses as well. accuracy_adapt reads 1.3416e-2 and 1.3350e-2 at 0 Hz and 1.3399e-2 and 1.3287e-2
-at +2.5 GHz, with DD and lock in 1,229 clocks (1,355 at 0 Hz on seed 2) and no reacquisition.
-tracking reads 1.4082e-2 and 1.3638e-2, with no uncorrected slip and no loss of lock.
+misses as well. accuracy_adapt reads 1.3416e-2 and 1.3350e-2 at 0 Hz, 1.3399e-2 and 1.3287e-2
+at +2.5 GHz and 1.3232e-2 and 1.3269e-2 at -2.5 GHz, with DD and lock in 1,229 clocks (1,355 at
+0 Hz on seed 2) and no reacquisition. tracking reads 1.4082e-2 and 1.3638e-2 and tracking:worst
+1.3749e-2 and 1.3771e-2, with no uncorrected slip and no loss of lock. Seeds 4 and 5 have not been
+run at 13.903 dB.
 
 - Neither target is met. The same-algorithm receiver reads 1.145e-2 at 13.90 dB (Loss split at
   the static accuracy figure) and reaches 1.0e-2 only at 14.098 dB with static taps and at
@@ -2933,8 +2935,8 @@ tracking reads 1.4082e-2 and 1.3638e-2, with no uncorrected slip and no loss of 
   therefore lies in the algorithm, and the fixed-point path adds about 1 % to it. Meeting the
   targets needs a change to the RTL algorithm.
 - The adaptive test reads 16 % above the static one at 0 Hz, close to the 20 % that the 0.22 dB
-  between the two same-algorithm figures gives on the theory curve. timing_low_snr:qam runs the stimulus of
-  accuracy:fo_ghz=0 and reads the same BER.
+  between the two same-algorithm figures gives on the theory curve. timing_low_snr:qam runs the
+  stimulus of accuracy:fo_ghz=0 and reads the same BER.
 - ``accuracy:fo_ghz=2.5`` misses by far more than the others, because static MMSE taps do not
   take up the image of the roll-off edge. The same-algorithm receiver with the same taps also
   misses at +2.5 GHz (1.64e-2 and 1.38e-2 on seeds 1 and 2 at 14.12 dB, on an earlier tree).
@@ -2962,8 +2964,9 @@ tracking reads 1.4082e-2 and 1.3638e-2, with no uncorrected slip and no loss of 
   127 of the 512 bits of X wrong in that beat, against a limit of 64, and the beats after it
   were within the limit. The same run with ``+esn0=14.34`` passed the check (worst 17 of 512),
   so the burst depends on the noise draw. We read only the check's report and the acquisition
-  log. Which unit turned the word (quadrant, swap or alignment) was not traced, and the run has
-  not been repeated at 13.903 dB. ``make test`` does not run -2.5 GHz at P = 128.
+  log. Which unit turned the word (quadrant, swap or alignment) was not traced. At 13.903 dB the
+  same seed passes the check (worst 25 of 512) and fails on its BER. ``make test`` does not run
+  -2.5 GHz at P = 128.
 
 Acquisition
 ~~~~~~~~~~~
