@@ -590,8 +590,8 @@ The BER of ber_16qam, accuracy, accuracy_adapt, timing_low_snr:qam and tracking 
 of every LLR slot in use and counts a zero LLR as half an error. These tests run with
 MODE.LLR_SCALE_AUTO at 0 and LLR.SCALE written by the testbench for 4 steps per nat from the
 channel's noise variance (``4 x 2^23 / sigma^2`` on the 16QAM grid of 256), which is 0x0A47 at
-14.098 dB and 0x0AD3 at 14.323 dB. The share of zero LLRs depends on the scale, and so does the
-BER. At 4 steps per nat the bit-exact data path leaves 0.99e-3 of the bits at zero at 14.11 dB
+14.098 dB and scales with the Es/N0 in linear terms. The share of zero LLRs depends on the
+scale, and so does the BER. At 4 steps per nat the bit-exact data path leaves 0.99e-3 of the bits at zero at 14.11 dB
 (Loss split at the static accuracy figure).
 
 Tracking at the worst SOP orientation
