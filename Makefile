@@ -51,7 +51,7 @@ TOP_TESTS_P16 := smoke_qpsk smoke_16qam cd_qpsk ber_16qam reset_mid_traffic rand
 	qpsk_low_snr monitors frame_wrong_link frame_wrong_link:qam
 TOP_TESTS_P128 := smoke_qpsk:chain smoke_16qam:chain cd_qpsk:cd=1600 cd_qpsk:cd=-1600 tracking sat_invariant
 TOP_TESTS_P16 += adapt_blind adapt_same_pol adapt_align:skew=1 adapt_align:skew=2 adapt_sop_track \
-	adapt_cog acq_zero_input acq_lock_loss adapt_dgd
+	adapt_cog acq_zero_input acq_lock_loss adapt_dgd timing_step_low_snr:draw=1
 TOP_TESTS_P128 += acq_time:case=0 acq_time:case=1:chain acq_time:case=2 acq_time:case=3 acq_wrong_cd
 TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5
 TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \

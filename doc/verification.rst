@@ -519,6 +519,13 @@ Tests
      - Sequencer and CD scan on. A polarization swap after lock must count one lock loss and one
        reacquisition, set the three IRQ bits and relock. CD_SCAN_RESULT is checked as in
        acq_zero_input.
+   * - timing_step_low_snr
+     - QPSK, random SOP, +20 ppm and 0.3 sample. MODE 0x00000EFA is committed at clock 30 after
+       the reset release, and the link runs at 12 dB until STATUS.ACQUIRED and the locked bit of
+       the output are both set. The noise then steps to 7.33 dB (the QPSK 1.0e-2 point) for
+       2^18 symbols per polarization. STATUS is read back to back, and TIMING_LOCKED must never
+       read 0 and the locked bit must never fall after the step. The BER is printed and not
+       judged. ``+draw=`` picks the noise draw and SOP, and the suite runs draw 1.
    * - acq_time (P = 128)
      - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
        seeds and four superframe phases a quarter superframe apart. The run waits for
@@ -3080,10 +3087,12 @@ CD scan and timing loop
   at P = 128 on the suite's seed. Other seeds have not been run. At 7.33 dB and P = 128, closed
   loops around the bit-exact models held lock in every run, but the first lock came after the
   512-clock TIMING bound in three of nine runs (kd_timing note).
-- At P = 16 and 9 dB the kd_timing ``low_snr`` case passes on its seed, but in closed loops around
-  the bit-exact model three of 60 seeds failed one of its checks. Seeds 19 and 57 dropped the lock
-  indicator once while the detector error stayed near +0.25 T/2 for about 80 clocks, and seed 47
-  first locked at clock 801 (kd_timing note). The tapered partner bin of the reduced build is not
+- At P = 16 and 9 dB the kd_timing ``low_snr`` case passes on its seed. Over seeds 1 to 60 of the
+  RTL unit testbench, run by hand, no seed loses lock, and seed 47 fails the case because it first
+  locks at clock 801 (kd_timing note). At 7.33 dB ``timing_step_low_snr`` held lock in draws 1
+  to 10, run by hand (the suite runs draw 1). Only below P = 128 does the locked length of the
+  lock filter differ from its unlocked length, and a Yosys equivalence check, run by hand, found
+  ``kd_timing_loop`` at P = 128 equal to a loop with a single 32-update lock filter. The tapered partner bin of the reduced build is not
   used at P = 32, where plain pairing gives 0.064 and 0.098 T/2 of detector noise at the two lock
   points, because that build has never run.
 

@@ -35,8 +35,9 @@ module kd_timing_loop
   localparam int SUM_W = PROP_W + 1;
   localparam int SMOOTH_SHIFT = 5;
   localparam int SMOOTH_W = ERR_W + SMOOTH_SHIFT;
-  localparam int LOCK_SHIFT = 5;
-  localparam int LOCK_W = ERR_W + LOCK_SHIFT;
+  localparam int LOCK_SHIFT = 5;  // lock filter of 32 updates while unlocked
+  localparam int HOLD_SHIFT = 4 + $clog2(256 / P);  // 16 detector windows while locked
+  localparam int LOCK_W = ERR_W + HOLD_SHIFT;
   localparam int LOCK_THRESHOLD = 6554;  // 0.1 of a T/2 sample
   localparam int LOCK_WORDS = 32;
   localparam int COUNT_W = $clog2(LOCK_WORDS) + 1;
@@ -194,14 +195,23 @@ module kd_timing_loop
   // The filter moves one clock after the update and is judged one clock later still. Lock needs
   // LOCK_WORDS judgements in a row under the threshold and is lost only at twice the threshold,
   // so noise at the threshold does not toggle it.
+  // Successive detector words share all but one block of their window, so once locked the filter
+  // lengthens to 16 windows, which holds the noise of its level the same at every P. The filter
+  // keeps HOLD_SHIFT fraction bits, so its level carries across the change of length.
   logic [ LOCK_W-1:0] loop_lock_filter;
   logic [ LOCK_W-1:0] loop_lock_level;
+  logic [ LOCK_W-1:0] loop_lock_decay;
+  logic [ LOCK_W-1:0] loop_lock_step;
   logic [  ERR_W-1:0] loop_error_abs;
   logic [COUNT_W-1:0] loop_lock_count;
   logic               loop_judge_l2;
 
   assign loop_error_abs  = loop_error_l1[ERR_W-1] ? ERR_W'(-loop_error_l1) : ERR_W'(loop_error_l1);
-  assign loop_lock_level = loop_lock_filter >> LOCK_SHIFT;
+  assign loop_lock_level = loop_lock_filter >> HOLD_SHIFT;
+  assign loop_lock_decay = loop_locked ? loop_lock_filter >> HOLD_SHIFT
+                                       : loop_lock_filter >> LOCK_SHIFT;
+  assign loop_lock_step  = loop_locked ? LOCK_W'(loop_error_abs)
+                                       : LOCK_W'(loop_error_abs) << (HOLD_SHIFT - LOCK_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,7 +227,7 @@ module kd_timing_loop
     end else if (loop_clear_lock) begin
       loop_lock_filter <= '1;
     end else if (loop_filter) begin
-      loop_lock_filter <= loop_lock_filter - loop_lock_level + LOCK_W'(loop_error_abs);
+      loop_lock_filter <= loop_lock_filter - loop_lock_decay + loop_lock_step;
     end
   end
 

@@ -429,12 +429,38 @@ loop dynamics in clocks at every P. The integrator ``acc`` is 38-bit signed with
 in reset. The effective gains are ``Kp = 2**(pn - KP_SHIFT)`` and ``Ki = 2**(pn - KI_SHIFT - 6)``
 control-word LSBs per error LSB.
 
-Lock. A filter ``f`` of 25 bits with 5 fraction bits follows ``|err|``
-(``f = f - (f >> 5) + |err|`` on every update, reset to all ones). ``timing_ctrl_locked`` is set
-when ``f >> 5`` has been below 6554 (0.1 T/2) at 32 judgements in a row, and it is cleared when
-``f >> 5`` reaches 13107 (0.2 T/2). The exact clocks are given under loop control. A lock
-indicator that drops in tracking leaves the loop out of acquisition, and only a restart or a stop
-brings it back (the sequencer reacquires on the loss).
+Lock. A filter ``f`` follows ``|err|`` on every update. With ``H = 4 + log2(WINDOW)`` (8 at
+P = 16, 5 at P = 128) it has ``20 + H`` bits, of which ``H`` are fraction bits, and it is reset to
+all ones. Its length is 32 updates while the lock indicator is low and ``2**H`` updates, which is
+16 detector windows, while it is high:
+
+.. code-block:: text
+
+   f = f - (f >> 5) + (|err| << (H - 5))     (lock indicator low in the clock of the write)
+   f = f - (f >> H) + |err|                  (lock indicator high)
+   level = f >> H
+
+``timing_ctrl_locked`` is set when the level has been below 6554 (0.1 T/2) at 32 judgements in a
+row, and it is cleared when the level reaches 13107 (0.2 T/2). The exact clocks are given under
+loop control. A lock indicator that drops in tracking leaves the loop out of acquisition, and only
+a restart or a stop brings it back (the sequencer reacquires on the loss).
+
+Neighbouring detector words share all but one block of their window, so the noise of the level is
+set by the number of windows the filter spans rather than by its number of updates. Thirty-two
+updates span 16 windows at P = 128 but only two at P = 16, where the level of a locked loop at
+the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) can reach the drop level on noise alone, and each drop
+restarts the sequencer at TIMING. The locked length therefore spans 16 windows at every P (256
+updates at P = 16 and 32 at P = 128, where both lengths are equal). The short length while
+unlocked keeps the lock time of acquisition. Because ``f`` keeps ``H`` fraction bits at both
+lengths, the level carries over unchanged when the length switches. The highest levels seen while
+locked are given under known limits.
+
+A real loss is still seen. When the loop stops steering the sampling clock, the detector error
+sweeps the whole T/2 sample and ``|err|`` averages 0.25 T/2, so the level passes 0.2 T/2 about
+1.6 filter lengths after the sweep starts. In the loss case of the unit testbench (below) the
+indicator falls 401 clocks after the synthesizer is held at P = 16 and 98 clocks after it at
+P = 128, including the detector depth and the first ramp of the error. A loop that stays on a
+constant offset below 0.2 T/2 is not seen as lost.
 
 Fine phase. The same ``err`` is smoothed and fed forward:
 
@@ -508,10 +534,13 @@ cleared in between judges the all-ones value, which clears the count.
 
 The lock judgement is:
 
-- ``f >> 5`` below 6554: the count goes up by one and stops at 32, and the lock indicator is set
-  in the clock in which the count becomes 32,
+- level below 6554: the count goes up by one and stops at 32, and the lock indicator is set in
+  the clock in which the count becomes 32,
 - otherwise the count goes to 0,
-- ``f >> 5`` at 13107 or more: the lock indicator is cleared.
+- level at 13107 or more: the lock indicator is cleared.
+
+The filter write at the end of ``t + 1`` takes its length from the lock indicator in clock
+``t + 1``, so the first write at the long length follows the judgement that sets the indicator.
 
 ``timing_synth_clkctl`` is registered in every clock from ``acc`` and ``prop``, and ``mu`` is
 formed in every clock from ``sm``. After a restart in clock ``u`` the word is 0 from clock
@@ -597,6 +626,13 @@ run.
        reacquire
      - restart at 186, lock at 407 and 1725
      - not run
+   * - loss of lock (``+test=loss``, in ``all``), QPSK at 9 dB from +20 ppm and 0.3 sample, the
+       synthesizer held from clock 1200 at the control word of that clock plus a slip of
+       0.01 T/2 per clock
+     - lock within 512 clocks and never lost before clock 1200, lock indicator low within
+       ``2 * 4096/P + 72`` clocks of the hold (584 at P = 16, 136 at P = 128)
+     - lock at 339, low 401 clocks after the hold
+     - lock at 443, low 98 clocks after the hold
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
      - every T/2 output within 0.5 + 5.1 * peak / 1024 LSB of the double-precision cubic
@@ -662,19 +698,23 @@ Known limits
   its limit), and the restart on the new CD set clears it.
 - At P = 16 and 9 dB the low SNR case runs 66,048 clocks, against 12,000 at P = 128. With the
   tapered pairing the mean of ``|err|`` after the first lock was 0.055 to 0.058 T/2 in 60 seeds
-  (0.050 to 0.051 T/2 at P = 128). Three of the seeds failed a check of the case. In seeds 19 and
-  57 the lock indicator dropped once, for 75 clocks in seed 19, when the detector error stayed
-  near +0.25 T/2 for about 80 clocks while the phase stayed within 0.1 T/2 of its lock point.
-  Seed 47 first locked at clock 801. The other 57 seeds locked between clocks 298 and 419 with no
-  loss and the phase within 0.19 T/2. With plain pairing the lock indicator chattered at the
-  noisier lock point, and each of nine seeds either locked after clock 512 or lost lock.
+  (0.050 to 0.051 T/2 at P = 128). With the RTL (``+test=low_snr +snr_seed=N`` for N = 1 to 60)
+  one seed fails a check of the case: seed 47 first locks at clock 801. The other 59 lock between
+  clocks 298 and 419, no seed loses lock, the phase stays within 0.18 T/2, and the lock level
+  while locked stays at or below 0.077 to 0.099 T/2 against the drop level of 0.2 T/2. With plain
+  pairing the lock indicator chattered at the noisier lock point, and each of nine seeds either
+  locked after clock 512 or lost lock.
+- At 7.33 dB the P = 16 RTL held lock over 30,000 clocks in each of six seeds
+  (``+test=low_snr +snr_db=7.33 +snr_clocks=30000``, seeds 1 to 6), with the lock level while
+  locked at most 0.098 to 0.112 T/2. Seed 1 first locked at clock 835.
 - At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks with
   the testbench channel in each of three seeds, but one of them first locked after 642 clocks.
   With the top-level channel model ahead of the bit-exact kd_ingest and kd_cdcomp models, six
   seeds held lock over 12,000 to 14,000 clocks with the phase within 0.21 T/2, and two of them
   first locked after 628 and 731 clocks. At this Es/N0 the first lock can therefore miss the
   sequencer's TIMING bound of 512 clocks.
-- The seed figures of the items on gains, low SNR and 7.33 dB come from closed loops around the
-  bit-exact models, outside ``make test``. In the seeds compared, the kd_timing model gave the
-  lock clock, the losses and the worst phase of the RTL run (at P = 16 seeds 1 to 20, 47 and 57,
-  run with ``+test=low_snr +snr_seed=N``).
+- The seed figures of the items on gains, the mean of ``|err|`` and 7.33 dB at P = 128 come from
+  closed loops around the bit-exact models, outside ``make test``, and were taken with a lock
+  filter of 32 updates at every P. That filter is the one P = 128 still has. The P = 16 figures
+  of the lock clock, the losses, the phase and the lock level come from runs of the unit
+  testbench with the RTL, also outside ``make test``.

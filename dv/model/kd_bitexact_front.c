@@ -639,8 +639,9 @@ void kd_bx_cdcomp_step(kd_bx_cdcomp_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
 /* KD_TIMING */
 #define TIMING_DEPTH 16
 #define DETECT_DEPTH 22
-#define LOCK_FILTER_BITS 25
 #define LOCK_UPDATES 32
+#define LOCK_SHIFT 5 /* lock filter length while unlocked */
+#define ERR_BITS 20
 
 /* Clock alignments the unit note leaves open, each matched against the design */
 #define MU_AGE 7  /* input clock of a word to the fine phase it uses */
@@ -701,6 +702,13 @@ static void timing_make_coef(kd_bx_timing_t *unit) {
   }
 }
 
+/* Lock filter length while locked, 16 detector windows, and the fraction bits of the filter */
+static int timing_hold_shift(const kd_bx_timing_t *unit) { return 4 + unit->log2window; }
+
+static long long timing_lock_filter_reset(const kd_bx_timing_t *unit) {
+  return (1LL << (ERR_BITS + timing_hold_shift(unit))) - 1;
+}
+
 void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
   static const int sizes[4][7] = {{16, 26, 10, 15, 16, 1, 734003},
                                   {32, 51, 20, 31, 8, 0, 730726},
@@ -728,7 +736,7 @@ void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
   unit->enable = 1;
   unit->kp_shift = p == 16 ? 7 : 6;
   unit->ki_shift = p == 16 ? 10 : 8;
-  unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
+  unit->lock_filter = timing_lock_filter_reset(unit);
 }
 
 /* BIAS of the note's formula, checked against its table. The tapered pairing centres the
@@ -964,7 +972,7 @@ static void timing_restart(kd_bx_timing_t *unit) {
   unit->acc = 0;
   unit->prop = 0;
   unit->smooth = 0;
-  unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
+  unit->lock_filter = timing_lock_filter_reset(unit);
   unit->lock_run = 0;
   unit->locked = 0;
   unit->tracking = 0;
@@ -972,7 +980,7 @@ static void timing_restart(kd_bx_timing_t *unit) {
 
 static void timing_stop(kd_bx_timing_t *unit) {
   unit->turns = 0;
-  unit->lock_filter = (1LL << LOCK_FILTER_BITS) - 1;
+  unit->lock_filter = timing_lock_filter_reset(unit);
   unit->lock_run = 0;
   unit->locked = 0;
   unit->tracking = 0;
@@ -980,25 +988,32 @@ static void timing_stop(kd_bx_timing_t *unit) {
 
 /* Lock judgement on the lock filter as it stands in the clock of the judgement */
 static void timing_judge_lock(kd_bx_timing_t *unit) {
-  if ((unit->lock_filter >> 5) < 6554) {
+  long long level = unit->lock_filter >> timing_hold_shift(unit);
+  if (level < 6554) {
     if (unit->lock_run < LOCK_UPDATES) unit->lock_run++;
     if (unit->lock_run == LOCK_UPDATES) unit->locked = 1;
   } else {
     unit->lock_run = 0;
   }
-  if ((unit->lock_filter >> 5) >= 13107) unit->locked = 0;
+  if (level >= 13107) unit->locked = 0;
 }
 
-/* Second clock of an update: filter registers from the error taken one clock earlier */
-static void timing_filter(kd_bx_timing_t *unit, int err) {
+/* Second clock of an update: filter registers from the error taken one clock earlier. The lock
+ * filter length follows the lock indicator as it stands before this edge. */
+static void timing_filter(kd_bx_timing_t *unit, int err, int locked) {
+  int hold = timing_hold_shift(unit);
+  long long magnitude = err < 0 ? -err : err;
   long long next_acc;
   next_acc = unit->acc + floor_shift((long long)err * 65536, unit->ki_shift - unit->pn);
   if (next_acc > (1LL << 37) - 1 || next_acc < -((1LL << 37) - 1))
     timing_event(unit, unit->cycle + SAT_AGE_LOOP);
   unit->acc = clamp_ll(next_acc, -((1LL << 37) - 1), (1LL << 37) - 1);
   unit->prop = floor_shift((long long)err * (1LL << 22), unit->kp_shift - unit->pn);
-  unit->lock_filter += (err < 0 ? -err : err) - (unit->lock_filter >> 5);
-  unit->lock_filter &= (1LL << LOCK_FILTER_BITS) - 1;
+  if (locked)
+    unit->lock_filter += magnitude - (unit->lock_filter >> hold);
+  else
+    unit->lock_filter += (magnitude << (hold - LOCK_SHIFT)) - (unit->lock_filter >> LOCK_SHIFT);
+  unit->lock_filter &= timing_lock_filter_reset(unit);
   unit->smooth = wrap_signed(unit->smooth - (unit->smooth >> 5) + err, 25);
 }
 
@@ -1008,7 +1023,7 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
                              int new_set, int cog) {
   long long detector = unit->cycle - DETECT_DEPTH;
   const kd_bx_timing_block_t *block = NULL;
-  int usable = 0, pass = 1, judge, filter, filter_err, error, turn;
+  int usable = 0, pass = 1, judge, filter, filter_err, error, turn, locked;
 
   if (detector >= 0) block = &unit->blocks[timing_index(detector)];
   if (block && block->present && block->window_clean) {
@@ -1034,8 +1049,9 @@ static void timing_loop_edge(kd_bx_timing_t *unit, int freeze, int running, int 
     return;
   }
   if (unit->locked) unit->tracking = 1;
+  locked = unit->locked;
   if (judge) timing_judge_lock(unit);
-  if (filter) timing_filter(unit, filter_err);
+  if (filter) timing_filter(unit, filter_err, locked);
   if (freeze || !usable || !pass) return;
 
   /* first clock of an update: unwrap in acquisition only, and a word whose wrap would pass the

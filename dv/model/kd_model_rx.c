@@ -481,7 +481,7 @@ static int known_bits_at(const rx_t *rx, int pol, long long pos) {
 static void timing_restart(timing_loop_t *loop) {
   double metric_sum = loop->metric_sum;
   memset(loop, 0, sizeof(*loop));
-  loop->filter = 33554431.0;
+  loop->filter = 33554431.0 / 32.0;
   loop->metric_sum = metric_sum;
 }
 
@@ -489,6 +489,7 @@ static void timing_update(rx_t *rx, double error) {
   timing_loop_t *loop = &rx->loop;
   double err;
   double magnitude;
+  double length;
 
   if (!loop->locked) {
     if (loop->prev_error > 16384.0 && error < -16384.0) loop->turns++;
@@ -503,14 +504,16 @@ static void timing_update(rx_t *rx, double error) {
   loop->prop = err * ldexp(1.0, rx->pn - rx->timing_kp);
   loop->smooth += err - loop->smooth / 32.0;
   magnitude = fabs(err);
-  loop->filter += magnitude - loop->filter / 32.0;
+  /* lock filter of 32 updates, and of 16 detector windows (4096 / P updates) once locked */
+  length = loop->locked ? 4096.0 / rx->p : 32.0;
+  loop->filter += (magnitude - loop->filter) / length;
 
-  if (loop->filter / 32.0 < 6554.0) {
+  if (loop->filter < 6554.0) {
     if (loop->lock_count < 32) loop->lock_count++;
     if (loop->lock_count == 32) loop->locked = 1;
   } else {
     loop->lock_count = 0;
-    if (loop->filter / 32.0 >= 13107.0) loop->locked = 0;
+    if (loop->filter >= 13107.0) loop->locked = 0;
   }
 }
 

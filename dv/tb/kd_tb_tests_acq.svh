@@ -1119,6 +1119,7 @@ task automatic run_acq_test(input string name, output bit found);
     "timing_low_snr": test_timing_low_snr();
     "adapt_dgd": test_adapt_dgd();
     "acq_foe_load": test_acq_foe_load();
+    "timing_step_low_snr": test_timing_step_low_snr();
     default: found = 1'b0;
   endcase
 endtask

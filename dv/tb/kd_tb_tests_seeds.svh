@@ -311,3 +311,127 @@ task automatic test_adapt_dgd();
   expect_no_saturation();
   test_checked = 1'b1;
 endtask
+
+// TIMING LOCK AFTER A STEP IN NOISE
+// QPSK with the sequencer from the release of reset: a random SOP, MODE 0x00000EFA committed at
+// clock 30, and 12 dB until ACQUIRED and the locked bit of the output are both set. The noise
+// then steps to the Es/N0 of a 1.0e-2 BER for 2^18 symbols per polarization. STATUS is polled
+// back to back, and neither TIMING_LOCKED nor the locked bit may fall after the step. The BER
+// is printed and not judged. +draw=N takes another noise draw and SOP.
+localparam int STEP_LAUNCH_CLOCK = 30;
+localparam real STEP_ACQUIRE_ESN0_DB = 12.0;
+localparam logic [31:0] STEP_MODE = 32'h0000_0EFA;
+
+longint step_polls;
+longint step_timing_unlocked;
+longint step_first_unlock;
+longint step_out_unlocked;
+longint step_first_out_unlock;
+longint step_peak_level;  // highest lock level of the timing loop while locked
+int step_first_state;
+bit step_watch;
+
+task automatic watch_step_status(input longint step_clock);
+  int state;
+  step_polls = 0;
+  step_timing_unlocked = 0;
+  step_first_unlock = -1;
+  step_first_state = -1;
+  while (step_watch) begin
+    read_seq_state(state);
+    step_polls++;
+    if (!seq_status[STATUS_TIMING_LOCKED]) begin
+      if (step_timing_unlocked == 0 || trace)
+        $display("[%0t] clock %0d after the step: TIMING_LOCKED 0, sequencer %s, STATUS 0x%08h",
+                 $time, cycle - 1 - step_clock, acq_state_names[state], seq_status);
+      if (step_first_unlock < 0) begin
+        step_first_unlock = cycle - 1 - step_clock;
+        step_first_state = state;
+      end
+      step_timing_unlocked++;
+    end
+  end
+endtask
+
+task automatic watch_step_port(input longint step_clock);
+  step_out_unlocked = 0;
+  step_first_out_unlock = -1;
+  step_peak_level = 0;
+  while (step_watch) begin
+    @(posedge clk);
+    if (dut.u_timing.u_loop.loop_locked
+        && longint'(dut.u_timing.u_loop.loop_lock_level) > step_peak_level)
+      step_peak_level = longint'(dut.u_timing.u_loop.loop_lock_level);
+    if (!out_locked) begin
+      if (step_first_out_unlock < 0) step_first_out_unlock = cycle - step_clock;
+      step_out_unlocked++;
+    end
+  end
+endtask
+
+task automatic test_timing_step_low_snr();
+  bit done;
+  longint symbols;
+  longint step_clock;
+  longint release_clock;
+  real step_esn0;
+  real theory;
+  real ber;
+
+  if (!$value$plusargs("draw=%d", seed)) seed = 1;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 64'd1 << 18;
+  mode_16qam = 1'b0;
+  esn0_db = STEP_ACQUIRE_ESN0_DB;
+  step_esn0 = kd_model_esn0_for_ber(0, 1.0e-2);
+  theory = kd_model_theory_ber(0, step_esn0);
+  check_erasures = 1'b0;
+  acq_random_sop(seed + 500);
+  configure_model();
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;
+  while (cycle - release_clock < STEP_LAUNCH_CLOCK) @(posedge clk);
+  seq_launch(STEP_MODE, ADAPT_RESET);
+  seq_poll(3 * ACQ_TARGET_CLOCKS + 8 * SF_WORDS, done);
+  show_seq_log();
+  if (!done) begin
+    tb_error($sformatf("no ACQUIRED with the locked bit at %0.1f dB", esn0_db));
+    return;
+  end
+  $display("[%0t] acquired %0d clocks after the release", $time, acq_done - release_clock);
+
+  @(posedge clk);
+  kd_model_set("esn0_db", step_esn0);
+  step_clock = cycle;
+  $display("[%0t] Es/N0 stepped to %0.3f dB, theory BER %0.3e, %0d symbols per polarization",
+           $time, step_esn0, theory, symbols);
+  step_watch = 1'b1;
+  fork
+    watch_step_status(step_clock);
+    watch_step_port(step_clock);
+    begin
+      measure(symbols / P);
+      step_watch = 1'b0;
+    end
+  join
+
+  ber = observed_ber();
+  $display(
+      "RESULT timing_step_low_snr draw=%0d esn0=%0.3f ber=%0.4e theory=%0.3e timing_unlocked_polls=%0d of %0d first_unlock=%0d (%s) port_unlocked_clocks=%0d first_port_unlock=%0d peak_lock_level=%0.3f T/2",
+      seed, step_esn0, ber, theory, step_timing_unlocked, step_polls, step_first_unlock,
+      step_first_state < 0 ? "-" : acq_state_names[step_first_state], step_out_unlocked,
+      step_first_out_unlock, real'(step_peak_level) / 65536.0);
+  if (step_polls == 0) tb_error("STATUS never polled after the step");
+  if (step_timing_unlocked != 0)
+    tb_error($sformatf("TIMING_LOCKED low in %0d of %0d polls, first %0d clocks after the step",
+                       step_timing_unlocked, step_polls, step_first_unlock));
+  if (step_out_unlocked != 0)
+    tb_error($sformatf("locked bit low in %0d clocks, first %0d clocks after the step",
+                       step_out_unlocked, step_first_out_unlock));
+  if (data_bits < symbols * 2 * 2 * 9 / 10)
+    tb_error($sformatf("only %0d data bits checked", data_bits));
+  test_checked = data_bits > 0;
+endtask

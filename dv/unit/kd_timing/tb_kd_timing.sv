@@ -104,6 +104,14 @@ module tb_kd_timing;
   localparam int LOW_SNR_CLOCKS = LOCK_BOUND + LOW_SNR_SYMBOLS / P > 12000
       ? LOCK_BOUND + LOW_SNR_SYMBOLS / P : 12000;
 
+  // Loss of lock, the synthesizer held off the loop word with a slip of 0.01 T/2 per clock from
+  // LOSS_AT. The indicator must fall within two lengths of the locked filter, plus the detector
+  // depth and the 50 clocks in which the slip first takes the error to half a T/2 sample.
+  localparam int LOSS_AT = 1200;
+  localparam int LOSS_SLIP_WORD = 83886 / P;
+  localparam int LOSS_FILTER = 4096 / P;
+  localparam int LOSS_BOUND = 2 * LOSS_FILTER + 72;
+
   // Control-word clamp, a slip of 0.1 T/2 per clock with the synthesizer held
   localparam real CLAMP_PPM = 3000.0e-6 * 16 / P;
   localparam int CLAMP_CLOCKS = 1000;
@@ -171,9 +179,9 @@ module tb_kd_timing;
   int                        kp_shift = (P == 16) ? 7 : 6;
   int                        ki_shift = (P == 16) ? 10 : 8;
 
-  task automatic make_word(input bit hold_synth = 1'b0);
+  task automatic make_word(input bit hold_synth = 1'b0, input int held_word = 0);
     int slot = int'(word_made % RING);
-    tbt_step(hold_synth ? 0 : int'(timing_synth_clkctl));
+    tbt_step(hold_synth ? held_word : int'(timing_synth_clkctl));
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int i = 0; i < S; i++) begin
         ring_data[slot][pol][i].re = SMP_W'(tbt_data(pol, i, 0));
@@ -530,6 +538,7 @@ module tb_kd_timing;
     real noise;
     real drift_at_lock = 0.0;
     real worst = 0.0;
+    int  peak_level = 0;
 
     // Es/N0 = 64^2 / (2 noise^2 x 0.8) for unit-energy pulses at 5/4 samples per symbol
     noise = $sqrt(64.0 * 64.0 / (1.6 * $pow(10.0, esn0_db / 10.0)));
@@ -547,6 +556,8 @@ module tb_kd_timing;
       end
       if (was_locked && !timing_ctrl_locked) losses++;
       was_locked = timing_ctrl_locked;
+      if (timing_ctrl_locked && int'(u_dut.u_loop.loop_lock_level) > peak_level)
+        peak_level = int'(u_dut.u_loop.loop_lock_level);
       if (lock_clock >= 0 && absr(tbt_drift() - drift_at_lock) > worst) begin
         worst       = absr(tbt_drift() - drift_at_lock);
         worst_clock = clock;
@@ -559,8 +570,8 @@ module tb_kd_timing;
       @(negedge clk);
     end
     $display(
-        "low SNR %0.2f dB seed %0d: lock at clock %0d, %0d losses, phase moved by up to %0.3f T/2 (clock %0d)",
-        esn0_db, seed, lock_clock, losses, worst, worst_clock);
+        "low SNR %0.2f dB seed %0d: lock at clock %0d, %0d losses, phase moved by up to %0.3f T/2 (clock %0d), highest lock level while locked %0.3f T/2",
+        esn0_db, seed, lock_clock, losses, worst, worst_clock, real'(peak_level) / 65536.0);
     if (lock_clock < 0 || lock_clock > LOCK_BOUND) begin
       $display("ERROR: no lock within %0d clocks at %0.2f dB", LOCK_BOUND, esn0_db);
       errors++;
@@ -606,6 +617,50 @@ module tb_kd_timing;
     end
     if (absr(mean_fine) > 0.05) begin
       $display("ERROR: fine phase pinned at %0.4f T/2", mean_fine);
+      errors++;
+    end
+  endtask
+
+  // LOSS OF LOCK
+  // The loop locks from +20 ppm at 9 dB, then the synthesizer stops following the control word and
+  // slips steadily, so the detector error sweeps the whole T/2 sample.
+  task automatic test_loss();
+    int lock_clock = -1;
+    int fall_clock = -1;
+    int early_drop = 0;
+    int held_word = 0;
+    real noise = $sqrt(64.0 * 64.0 / (1.6 * $pow(10.0, LOW_SNR_DB / 10.0)));
+
+    reset_dut();
+    set_config(1'b1);
+    tbt_setup(P, 29, PPM, 0.3, 0.0, 0.0, noise);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
+    word_made = 0;
+    for (int clock = 0; clock < LOSS_AT + 4 * LOSS_BOUND; clock++) begin
+      if (timing_ctrl_locked && lock_clock < 0) lock_clock = clock;
+      if (lock_clock >= 0 && clock <= LOSS_AT && !timing_ctrl_locked) early_drop++;
+      if (clock > LOSS_AT && !timing_ctrl_locked && fall_clock < 0) fall_clock = clock;
+      if (clock == LOSS_AT) held_word = int'(timing_synth_clkctl) + LOSS_SLIP_WORD;
+      if (trace && clock % 16 == 0) begin
+        $display("clock %0d phase %0.3f err %0d level %0d locked %0d", clock, tbt_phase(),
+                 u_dut.u_loop.loop_error_l1, u_dut.u_loop.loop_lock_level, timing_ctrl_locked);
+      end
+      make_word(clock >= LOSS_AT, held_word);
+      drive_word(clock == 0);
+      @(negedge clk);
+    end
+    $display("loss of lock: lock at clock %0d, synthesizer held from %0d, lock indicator low at %0d (%0d clocks, bound %0d)",
+             lock_clock, LOSS_AT, fall_clock, fall_clock - LOSS_AT, LOSS_BOUND);
+    if (lock_clock < 0 || lock_clock > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks (lock at %0d)", LOCK_BOUND, lock_clock);
+      errors++;
+    end
+    if (early_drop != 0) begin
+      $display("ERROR: lock dropped for %0d clocks before the synthesizer was held", early_drop);
+      errors++;
+    end
+    if (fall_clock < 0 || fall_clock - LOSS_AT > LOSS_BOUND) begin
+      $display("ERROR: lock indicator not low within %0d clocks of the loss", LOSS_BOUND);
       errors++;
     end
   endtask
@@ -933,9 +988,10 @@ module tb_kd_timing;
     if (which == "all" || which == "clamp") test_clamp();
     if (which == "all" || which == "farrow") test_farrow();
     if (which == "all" || which == "restart") test_restart();
+    if (which == "all" || which == "loss") test_loss();
     if (which == "low_snr") test_low_snr();
     if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart",
-                        "low_snr"})) begin
+                        "loss", "low_snr"})) begin
       $fatal(1, "unknown test %s", which);
     end
     $display("output sideband: %0d valid words checked, %0d of them not clean", sb_valid_checked,
