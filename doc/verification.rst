@@ -524,8 +524,9 @@ Tests
        the reset release, and the link runs at 12 dB until STATUS.ACQUIRED and the locked bit of
        the output are both set. The noise then steps to 7.33 dB (the QPSK 1.0e-2 point) for
        2^18 symbols per polarization. STATUS is read back to back, and TIMING_LOCKED must never
-       read 0 and the locked bit must never fall after the step. The BER is printed and not
-       judged. ``+draw=`` picks the noise draw and SOP, and the suite runs draw 1.
+       read 0 and the locked bit must never fall after the step. The BER and the highest lock
+       level of the timing loop while locked are printed and not judged. ``+draw=`` picks the
+       noise draw and SOP, and the suite runs draw 1.
    * - acq_time (P = 128)
      - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
        seeds and four superframe phases a quarter superframe apart. The run waits for

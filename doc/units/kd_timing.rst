@@ -706,7 +706,9 @@ Known limits
   locked after clock 512 or lost lock.
 - At 7.33 dB the P = 16 RTL held lock over 30,000 clocks in each of six seeds
   (``+test=low_snr +snr_db=7.33 +snr_clocks=30000``, seeds 1 to 6), with the lock level while
-  locked at most 0.098 to 0.112 T/2. Seed 1 first locked at clock 835.
+  locked at most 0.098 to 0.112 T/2. Seed 1 first locked at clock 835. In the top-level
+  ``timing_step_low_snr`` (draw 1 in ``make top16``, draws 6 and 9 by hand) the highest level
+  while locked after the step to 7.33 dB was 0.098 to 0.107 T/2.
 - At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks with
   the testbench channel in each of three seeds, but one of them first locked after 642 clocks.
   With the top-level channel model ahead of the bit-exact kd_ingest and kd_cdcomp models, six
