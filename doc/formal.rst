@@ -42,7 +42,7 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - pass
      - 20 s, with the capture RAM and the CMA convergence test black-boxed
    * - ``kd_ctrl_seq_prove``
-     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, CMA hold 3
+     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, FOE retry 4, CMA hold 3
      - abc pdr
      - unbounded
      - pass
@@ -121,9 +121,9 @@ Sequencer progress
 
 An attempt starts in the first clock shown outside IDLE and LOS_WAIT after IDLE, a
 ``reacquire`` pulse or a REACQUIRE command. The proof asserts that every attempt ends within
-the sum of the six state bounds, counting its first clock as 0, in a completion
+the sum of the six state bounds and the FOE retry bound, counting its first clock as 0, in a completion
 (``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ``kd_ctrl_seq`` is read alone with
-bounds of 5, 4, 6, 3, 3 and 8 clocks (sum 29) and a CMA hold of 3. Every unit report, the
+bounds of 5, 4, 6, 3, 3 and 8 clocks, a FOE retry bound of 4 (sum 33) and a CMA hold of 3. Every unit report, the
 CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
 clocks, which the APB phase order guarantees. Five smaller rules are proved alongside: the
 ``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
@@ -131,9 +131,9 @@ clocks, which the APB phase order guarantees. Five smaller rules are proved alon
 out of IDLE has a ``reacquire`` pulse unless the clock before had one.
 
 The cover task reaches an attempt that completes exactly at the sum of the bounds, so the
-asserted bound is tight, and a retry with the scan forced on. The rule depends on the bounds
+asserted bound is tight, a FOE retry, and a retry with the scan forced on. The rule depends on the bounds
 only through their sum and the timer width, so the small bounds stand for the full ones, but the
-full-size bounds (4,224 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
+full-size bounds (4,544 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
 the same progress rule as ``attempt |-> ##[1:ACQ_BOUND] progress`` for simulation and is bound
 to every ``kd_ctrl_seq``, so it also runs with the real bounds in the kd_ctrl unit test and the
 top-level tests.
@@ -211,6 +211,7 @@ To make sure the properties can fail, we ran them on copies of the RTL with one-
 * the tag taken one kd_demap stage early fails ``kd_top_tag``,
 * a FOE bound one clock too long fails ``kd_ctrl_seq_prove``, and a FOE state without a bound
   fails ``tb_kd_ctrl_seq``,
+* a FOE retry taken on every miss instead of once per visit fails ``kd_ctrl_seq_prove``,
 * a tie sent to the higher index fails ``kd_cpr_argmin`` and ``tb_kd_cpr_argmin``,
 * a jump taken at exactly pi/4, a hold ignored for the carry, the third prefix level skipped
   (eight blocks) and the kd_frame quadrant subtracted each fail ``kd_cpr_unwrap``, and the last

@@ -544,6 +544,15 @@ Tests
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
        CD_IN_USE.
+   * - acq_same_pol (P = 128)
+     - 16QAM at 16 dB, CD -1,600 ps/nm, +2.5 GHz, and a field of SOP2 x DGD (30 ps) x SOP1 with
+       two fixed Jones matrices (the ``jones_sop`` keys of the channel model), sampling clock
+       +20 ppm at 0.3 sample. On this link CMA puts both outputs on one polarization, one
+       symbol apart, so the first confirmation in FOE misses and the Y row is reinitialized.
+       Clock 30 after the release of reset writes IRQ_MASK (LOCK_GAINED), CD 0 and MODE
+       0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
+       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=2`` moves
+       CD to +1,600 ps/nm and the sampling phase to 0.934 sample.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the
@@ -2972,6 +2981,14 @@ Accuracy and tracking
 Acquisition
 ~~~~~~~~~~~
 
+- ``top128:acq_same_pol`` (draw 1) reaches DD mode with lock in 3,019 clocks with no
+  reacquisition on seeds 1, 2 and 3, after one FOE retry (FOE 404 clocks, one singularity
+  reinitialization), but it fails the lock burst check. As LOCKED rises, the output whose row
+  was reinitialized about 260 clocks earlier still has 144 to 251 of 512 bits wrong, and bursts
+  over the limit of 64 last up to 62 clocks after the rise (seed 1: 12 polarization beats, Y).
+  The reinitialized row has had two superframes of CMA when kd_frame confirms, and nothing
+  holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
+  passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16) and 1e-5 off with them

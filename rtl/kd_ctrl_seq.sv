@@ -8,6 +8,7 @@ module kd_ctrl_seq
     parameter int CMA_BOUND     = 1920 + SF_WORDS,
     parameter int CMA_HOLD      = CMA_BOUND - SF_WORDS - 64,  // opens detection without the test
     parameter int FOE_BOUND     = 64 + SF_WORDS,
+    parameter int FOE_RETRY     = 64 + 2 * SF_WORDS,  // FOE bound after a missed confirmation
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int DD_BOUND      = 256,
     parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
@@ -46,11 +47,12 @@ module kd_ctrl_seq
     output logic [         CNT_W-1:0]                 acq_total
 );
 
-  localparam int BOUNDS[6] = '{
+  localparam int BOUNDS[7] = '{
       CD_SCAN_BOUND,
       TIMING_BOUND,
       CMA_BOUND,
       FOE_BOUND,
+      FOE_RETRY,
       FRAME_BOUND,
       DD_BOUND
   };
@@ -92,6 +94,9 @@ module kd_ctrl_seq
   logic                        counted_next;
   logic                        acquiring_q;
   logic                        scan_enable_q;
+  logic                        detected_q;
+  logic                        retried_q;  // FOE has restarted its bound in this visit
+  logic                        retried_next;
 
   kd_seq_state_e               state;
   kd_seq_state_e               state_next;
@@ -100,6 +105,8 @@ module kd_ctrl_seq
   logic                        exit;
   logic                        loss;
   logic                        timeout;
+  logic                        miss;
+  logic                        retry;
   logic                        bounded;
   logic          [TIMER_W-1:0] last_clock;
   logic                        complete;
@@ -141,7 +148,7 @@ module kd_ctrl_seq
       SEQ_FOE: begin
         exit       = frame_foe_coarse_valid;
         loss       = settled && !timing_ctrl_locked;
-        last_clock = TIMER_W'(FOE_BOUND - 1);
+        last_clock = retried_q ? TIMER_W'(FOE_RETRY - 1) : TIMER_W'(FOE_BOUND - 1);
       end
       SEQ_FRAME: begin
         exit       = settled && frame_ctrl_locked;
@@ -157,6 +164,13 @@ module kd_ctrl_seq
   end
 
   assign timeout  = bounded && timer_q == last_clock;
+
+  // FOE RETRY
+  // A first confirmation that misses sends kd_frame back to search, and a same-polarization
+  // miss also reinitializes the Y row. The confirmation of the next pair comes two superframes
+  // after the miss, so FOE restarts its time once per visit with FOE_RETRY for that wait,
+  // instead of timing out and throwing the reinitialized taps away.
+  assign miss     = state == SEQ_FOE && detected_q && !frame_ctrl_detected;
   assign complete = state == SEQ_DD && state_next == SEQ_DD && timer_q == TIMER_W'(DD_BOUND - 1);
 
   // NEXT STATE
@@ -165,6 +179,7 @@ module kd_ctrl_seq
     state_next     = state;
     reacquire_next = 1'b0;
     restart        = 1'b0;
+    retry          = 1'b0;
     forced_next    = seq_q.scan_forced && !regs_reacquire;
 
     if (!cfg_seq_enable) begin
@@ -184,6 +199,8 @@ module kd_ctrl_seq
       state_next     = SEQ_TIMING;
     end else if (exit) begin
       state_next = kd_seq_state_e'(state + 3'd1);
+    end else if (miss && !retried_q) begin
+      retry = 1'b1;
     end else if (timeout) begin
       reacquire_next = 1'b1;
       restart        = 1'b1;
@@ -199,7 +216,7 @@ module kd_ctrl_seq
   // STATE TIME
   // A command pulse also restarts the time, so a return from LOS cannot pulse in the next clock.
   always_comb begin
-    if (state_next != state || reacquire_next || regs_reacquire) begin
+    if (state_next != state || reacquire_next || regs_reacquire || retry) begin
       timer_next = '0;
     end else if (timer_q != TIMER_MAX) begin
       timer_next = timer_q + 1'b1;
@@ -267,6 +284,7 @@ module kd_ctrl_seq
   end
 
   assign acquired_next = state_next == SEQ_DD && (acquired_q || complete);
+  assign retried_next = state_next == SEQ_FOE && (retried_q || retry);
 
   // ACQUISITION SPAN
   assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
@@ -281,6 +299,8 @@ module kd_ctrl_seq
       counted_q     <= 1'b0;
       acquiring_q   <= 1'b0;
       scan_enable_q <= 1'b0;
+      detected_q    <= 1'b0;
+      retried_q     <= 1'b0;
     end else begin
       seq_q         <= seq_next;
       timer_q       <= timer_next;
@@ -288,6 +308,8 @@ module kd_ctrl_seq
       counted_q     <= counted_next;
       acquiring_q   <= state_next != SEQ_IDLE && (attempt || (acquiring_q && !complete));
       scan_enable_q <= cfg_cd_scan_enable;
+      detected_q    <= frame_ctrl_detected;
+      retried_q     <= retried_next;
     end
   end
 

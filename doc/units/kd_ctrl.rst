@@ -275,8 +275,8 @@ that many clocks.
      - 2048 / 2944
      - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
-     - 64 + SF_WORDS
-     - 192 / 1088
+     - 64 + SF_WORDS, then once 64 + 2 SF_WORDS (FOE_RETRY)
+     - 192 + 320 / 1088 + 2112
      - ``frame_foe_coarse_valid`` is high
    * - FRAME
      - 64 + SF_WORDS
@@ -288,8 +288,8 @@ that many clocks.
      - never, acquisition completes after 256 clocks
 
 The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
-their bound, which keeps the reduced build usable. At P = 128 the bounds add up to 4,224
-clocks. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
+their bound, which keeps the reduced build usable. With the FOE retry below, the longest
+attempt at P = 128 is 4,544 clocks. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
 centre spike can take about 1,700 clocks to converge (see the convergence test below).
 Only a failing attempt reaches its bounds, so their sum is not the acquisition time. The level inputs (``timing_ctrl_locked``,
 ``frame_ctrl_detected`` and ``frame_ctrl_locked``) are ignored in the first clock of every
@@ -422,6 +422,24 @@ The remaining fields are the same in both modes:
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
 * ``scan_forced`` is described under reacquisition;
 * ``start_pick`` and ``start_load`` are 0 outside CMA.
+
+FOE retry
+~~~~~~~~~
+
+FOE waits for the first confirmation of the training pair that ended CMA. When that
+confirmation misses, kd_frame returns to SEARCH and ``frame_ctrl_detected`` falls. A miss
+that finds the same training on both outputs also reinitializes the Y row in kd_adapt
+(``frame_adapt_same_pol``), and a reinitialization by kd_adapt's own singularity test can be
+the reason the confirmation misses. Either way the next pair is detected at the next training
+and confirmed at the one after, two superframes after the miss, which is past the FOE bound.
+
+The sequencer therefore takes the first fall of ``frame_ctrl_detected`` in a FOE visit as a
+retry. The state time restarts at 0 and the bound becomes FOE_RETRY = 64 + 2 SF_WORDS (320 clocks
+at P = 128), so FOE lasts at most FOE_BOUND + FOE_RETRY clocks. A second miss in the same visit
+is not retried, and FOE then ends on its bound with a reacquisition, as before. The retry is
+neither a reacquisition nor an attempt, so REACQS, the ``reacquire`` pulse and the state times
+are not touched. The fall counts at any state time, because FOE is only entered from CMA on a
+detection and never with a ``reacquire`` pulse.
 
 CMA convergence test
 ~~~~~~~~~~~~~~~~~~~~
@@ -556,6 +574,7 @@ When several causes meet in one clock, the first of this list decides the next s
 #. REACQUIRE command (CD_SCAN);
 #. loss of timing or frame lock (TIMING);
 #. the exit condition of the state (next state);
+#. the first missed confirmation of a FOE visit (FOE again, state time 0);
 #. the bound (CD_SCAN, with ``scan_forced`` set if the scan is disabled).
 
 Whatever the state, a REACQUIRE command gives one ``reacquire`` pulse in the clock after the

@@ -12,6 +12,7 @@ module kd_ctrl_seq_checker
     input logic          exit,
     input logic          loss,
     input logic          timeout,
+    input logic          retry,
     input logic          reacquire_next
 );
 
@@ -62,6 +63,10 @@ module kd_ctrl_seq_checker
   cover property (cause_los);
   c_seq_restart_command :
   cover property (cause_command);
+
+  // FOE WAITS AGAIN AFTER A MISSED CONFIRMATION
+  c_seq_foe_retry :
+  cover property (retry);
 
 endmodule
 

@@ -59,5 +59,6 @@ module kd_ctrl_seq_props_checker
 endmodule
 
 bind kd_ctrl_seq kd_ctrl_seq_props_checker #(
-    .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FRAME_BOUND + DD_BOUND)
+    .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND
+               + DD_BOUND)
 ) u_kd_ctrl_seq_props_checker (.*);

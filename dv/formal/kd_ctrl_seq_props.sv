@@ -1,14 +1,15 @@
 module kd_ctrl_seq_props
   import kd_pkg::*;
 #(
-    parameter int ACQ_BOUND = 3200  // sum of the six state bounds
+    parameter int ACQ_BOUND = 3200  // sum of the six state bounds and the FOE retry
 ) (
     input logic    clk,
     input logic    rst_n,
     input logic    ingest_ctrl_los,
     input logic    regs_reacquire,
     input kd_seq_t ctrl_all_seq,
-    input logic    seq_acquired
+    input logic    seq_acquired,
+    input logic    retry
 );
 
   localparam int COUNT_W = $clog2(ACQ_BOUND + 2);
@@ -98,11 +99,13 @@ module kd_ctrl_seq_props
       seq_longest_attempt :
       cover (active_q && !attempt && count_q == COUNT_W'(ACQ_BOUND) && seq_acquired);
       seq_forced_retry : cover (ctrl_all_seq.scan_forced && ctrl_all_seq.state == SEQ_CD_SCAN);
+      seq_foe_retry : cover (retry);
     end
   end
 
 endmodule
 
 bind kd_ctrl_seq kd_ctrl_seq_props #(
-    .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FRAME_BOUND + DD_BOUND)
+    .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND
+               + DD_BOUND)
 ) u_kd_ctrl_seq_props (.*);

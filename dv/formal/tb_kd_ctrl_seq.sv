@@ -24,6 +24,7 @@ module tb_kd_ctrl_seq;
   int unsigned reacquisitions = 0;
   int unsigned forced_retries = 0;
   int unsigned los_waits = 0;
+  int unsigned foe_retries = 0;
 
   initial clk = 1'b0;
 
@@ -35,6 +36,7 @@ module tb_kd_ctrl_seq;
       .CMA_BOUND    (50),
       .CMA_HOLD     (25),
       .FOE_BOUND    (20),
+      .FOE_RETRY    (30),
       .FRAME_BOUND  (20),
       .DD_BOUND     (32),
       .PICK_END     (4),
@@ -103,9 +105,10 @@ module tb_kd_ctrl_seq;
       end
     end
 
-    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d", completions,
-             reacquisitions, forced_retries, los_waits);
-    if (completions == 0 || reacquisitions == 0 || forced_retries == 0 || los_waits == 0) begin
+    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d, FOE retries %0d",
+             completions, reacquisitions, forced_retries, los_waits, foe_retries);
+    if (completions == 0 || reacquisitions == 0 || forced_retries == 0 || los_waits == 0
+        || foe_retries == 0) begin
       $display("TEST FAILED: the stimulus missed a sequencer path");
     end else begin
       $display("TEST PASSED");
@@ -124,6 +127,7 @@ module tb_kd_ctrl_seq;
     if (seq.reacquire) reacquisitions <= reacquisitions + 1;
     if (seq.scan_forced && seq.scan_start && !scan_enable) forced_retries <= forced_retries + 1;
     if (seq.state == SEQ_LOS_WAIT && state_q != SEQ_LOS_WAIT) los_waits <= los_waits + 1;
+    if (u_seq.retry) foe_retries <= foe_retries + 1;
   end
 
 endmodule

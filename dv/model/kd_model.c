@@ -56,7 +56,14 @@ int kd_model_configure(kd_model_t *m, const char *key, double value) {
   else if (!strcmp(key, "blank")) m->blank = value != 0.0;
   else if (!strcmp(key, "sop_jump_deg")) m->sop_jump_deg = value;
   else if (!strcmp(key, "sop_axis")) m->sop_axis = (int)value;
-  else {
+  else if (!strcmp(key, "jones_sop")) m->jones_sop = value != 0.0;
+  else if (!strncmp(key, "sop", 3) && (key[3] == '1' || key[3] == '2') && key[4] == '_' &&
+           (key[5] == '0' || key[5] == '1') && (key[6] == '0' || key[6] == '1') &&
+           (!strcmp(key + 7, "_re") || !strcmp(key + 7, "_im"))) {
+    kd_cplx *entry = &m->jones[key[3] - '1'][key[5] - '0'][key[6] - '0'];
+    if (key[8] == 'r') entry->re = value;
+    else entry->im = value;
+  } else {
     for (lane = 0; lane < 4; lane++) {
       if (!strcmp(key, dc_keys[lane])) {
         m->dc[lane] = value;

@@ -38,6 +38,10 @@ extern "C" {
  *   sop_jump_deg    extra SOP rotation about the S2 axis (180 swaps X and Y)
  *   sop_axis        axis of the SOP rotation: 0 (1,1,1)/sqrt(3) of the channel frame, 1 to 3
  *                   S1 to S3 of the transmitted polarizations (2 and 3 mix X and Y fully)
+ *   jones_sop       1 makes the field SOP2 x DGD x SOP1 from the two Jones matrices below, in
+ *                   place of the SOP angles (the static reference taps then do not apply)
+ *   sop1_rc_re, sop1_rc_im, sop2_rc_re, sop2_rc_im
+ *                   entry of row r and column c (0 or 1) of SOP1 and SOP2
  * esn0_db, fo_hz, fo_rate_hz_s, linewidth_hz, phase_rad, adc_rms, blank, sop_rate_rad_s and
  * sop_jump_deg may also change while the model runs, and burst_rad only acts then. The carrier
  * phase stays continuous when the offset or the sweep changes, and a new SOP rate continues

@@ -254,12 +254,13 @@ void kd_channel_init(kd_model_t *m) {
   m->sop_init[1][0].im = sin(0.5 * theta) * sin(phi);
   m->sop_init[1][1].re = cos(0.5 * theta);
   m->sop_init[1][1].im = 0.0;
+  if (m->jones_sop) memcpy(m->sop_init, m->jones[0], sizeof(m->sop_init));
 
   /* PDL along X/Y after the SOP, total power kept */
   m->pdl_gain[0] = sqrt(2.0 / (1.0 + rho));
   m->pdl_gain[1] = m->pdl_gain[0] * sqrt(rho);
 
-  m->channel_filtered = (m->cd_ps_nm != 0.0 || m->dgd_ps != 0.0);
+  m->channel_filtered = (m->cd_ps_nm != 0.0 || m->dgd_ps != 0.0 || m->jones_sop);
   m->rx_made = 0;
   if (!m->channel_filtered) return;
 
@@ -311,6 +312,19 @@ void kd_channel_init(kd_model_t *m) {
       g.re *= taper;
       g.im *= taper;
       for (col = 0; col < 2; col++) m->channel_h[k][row][col] = cmul(g, m->sop_init[row][col]);
+    }
+
+    /* SOP2 after the DGD */
+    if (m->jones_sop) {
+      kd_cplx inner[2][2];
+      memcpy(inner, m->channel_h[k], sizeof(inner));
+      for (row = 0; row < 2; row++)
+        for (col = 0; col < 2; col++) {
+          kd_cplx t0 = cmul(m->jones[1][row][0], inner[0][col]);
+          kd_cplx t1 = cmul(m->jones[1][row][1], inner[1][col]);
+          m->channel_h[k][row][col].re = t0.re + t1.re;
+          m->channel_h[k][row][col].im = t0.im + t1.im;
+        }
     }
   }
 }

@@ -63,6 +63,8 @@ typedef struct {
   int blank;
   double sop_jump_deg;
   int sop_axis;             /* 0 (1,1,1) of the channel, 1 to 3 Sk of the outputs */
+  int jones_sop;            /* field SOP2 x DGD x SOP1 from the matrices below */
+  kd_cplx jones[2][2][2];   /* [0] SOP1, [1] SOP2, by row and column */
 
   /* derived, in symbol periods T */
   double symbol_rate;

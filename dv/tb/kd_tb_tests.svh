@@ -3,6 +3,7 @@ string test_name;
 int seed = 1;
 real esn0_db = 30.0;
 real cd_ps_nm = 0.0;
+real clock_phase = 0.3;  // initial sampling phase of the model, in samples
 int mimo_shift = 7;
 int tap_design = 0;
 int tap_shift = 0;
@@ -53,7 +54,7 @@ task automatic configure_model();
   kd_model_set("esn0_db", esn0_db);
   kd_model_set("cd_ps_nm", cd_ps_nm);
   kd_model_set("clock_ppm", 20.0);
-  kd_model_set("clock_phase", 0.3);
+  kd_model_set("clock_phase", clock_phase);
   kd_model_set("mimo_shift", real'(mimo_shift));
   kd_model_set("tap_design", real'(tap_design));
   kd_model_set("tap_shift", real'(tap_shift));

@@ -1103,6 +1103,81 @@ task automatic test_acq_foe_load();
   test_checked = 1'b1;
 endtask
 
+// SAME-POLARIZATION START
+// A link on which CMA converges both outputs on one polarization, one symbol apart, so the first
+// confirmation in FOE finds the same training on both outputs and the Y row is reinitialized.
+// The field is SOP2 x DGD x SOP1 with fixed Jones matrices. Draw 2 moves CD to +1,600 ps/nm and
+// the initial sampling phase to 0.934 sample. ADAPT is written with its reset value by the
+// launch, so the configuration is the one of MODE alone.
+localparam real SAME_POL_SOP1[2][2][2] = '{
+    '{'{0.756662, -0.145767}, '{0.187157, 0.609251}},
+    '{'{-0.187157, 0.609251}, '{0.756662, 0.145767}}
+};
+localparam real SAME_POL_SOP2[2][2][2] = '{
+    '{'{0.593292, -0.608227}, '{-0.420668, 0.317968}},
+    '{'{0.420668, 0.317968}, '{0.593292, 0.608227}}
+};
+localparam int SAME_POL_SETUP_AT = 30;  // clock after the release of reset
+
+task automatic test_acq_same_pol();
+  int draw;
+  bit done;
+  longint release_clock;
+  longint reacqs;
+  longint reinits;
+  longint register_total;
+  longint dd_mode;
+
+  if (!$value$plusargs("draw=%d", draw)) draw = 1;
+  mode_16qam = 1'b1;
+  esn0_db = 16.0;
+  cd_ps_nm = draw == 2 ? 1600.0 : -1600.0;
+  clock_phase = draw == 2 ? 0.934 : 0.3;
+  kd_model_set("fo_hz", 2.5e9);
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("jones_sop", 1.0);
+  for (int row = 0; row < 2; row++)
+    for (int col = 0; col < 2; col++) begin
+      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAME_POL_SOP1[row][col][0]);
+      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAME_POL_SOP1[row][col][1]);
+      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAME_POL_SOP2[row][col][0]);
+      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAME_POL_SOP2[row][col][1]);
+    end
+  $display("same-polarization start, draw %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, +2.5 GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
+           draw, esn0_db, cd_ps_nm, clock_phase, seed);
+  configure_model();
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;
+  while (cycle - release_clock < SAME_POL_SETUP_AT) @(posedge clk);
+  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
+  reg_write(ADDR_CD, 32'h0);
+  seq_launch(32'h0000_0E7F, ADAPT_RESET);
+  seq_poll(2 * ACQ_TARGET_CLOCKS, done);
+  if (!done) acq_done = cycle - 1;
+  show_seq_log();
+  read_counter(ADDR_REACQS, reacqs);
+  read_counter(ADDR_REINITS, reinits);
+  read_counter(ADDR_ACQ_TOTAL, register_total);
+  dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+  $display("RESULT acq_same_pol draw=%0d acq_dd_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d",
+           draw, done ? dd_mode : -1, ACQ_TARGET_CLOCKS, reacqs, reinits);
+  if (!done) begin
+    tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
+                       2 * ACQ_TARGET_CLOCKS, reacqs));
+    return;
+  end
+  show_state_times(reacqs == 0, 1'b1);
+  if (reacqs != 0) tb_error($sformatf("%0d reacquisitions before lock", reacqs));
+  if (dd_mode > ACQ_TARGET_CLOCKS)
+    tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
+                       ACQ_TARGET_CLOCKS));
+  test_checked = 1'b1;
+endtask
+
 task automatic run_acq_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1119,6 +1194,7 @@ task automatic run_acq_test(input string name, output bit found);
     "timing_low_snr": test_timing_low_snr();
     "adapt_dgd": test_adapt_dgd();
     "acq_foe_load": test_acq_foe_load();
+    "acq_same_pol": test_acq_same_pol();
     default: found = 1'b0;
   endcase
 endtask
