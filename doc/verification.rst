@@ -3027,20 +3027,18 @@ Acquisition
   reacquire on the present tree (next item).
 - acq_accuracy at P = 128 misses the 4,096-clock target on seeds 2 and 3 of ``make seeds``
   (14.323 dB, present tree), each time in one corner after one reacquisition. Seed 1, which
-  ``make test`` runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730. On seed 2, case 1 (-1,600 ps/nm, -2.5 GHz, SOP at
-  94.2 and 111.5 degrees) stayed in TIMING for 510 clocks until the bound sent it back to
-  CD_SCAN, and the retry gave DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm,
-  +2.5 GHz, SOP at 91.3 and 350.3 degrees) left CMA after 1,881 clocks, FOE ran into its bound
-  of 192 clocks, and the retry gave DD with lock at 6,378 clocks. The other 18 corners took 2,026
-  to 3,050 clocks with no reacquisition. The suite runs seed 1, which passes, so no entry is in
-  KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. Run again with
-  ``+esn0=14.34``, the earlier Es/N0, the same two corners miss as well (6,186 and 6,250 clocks
-  after one reacquisition, after CMA runs of 1,962 and 1,746 clocks and an FOE timeout), so the
-  move of the Es/N0 did not cause them. acq_time case 2 on seed 4 (16QAM at 30 dB, ``make
-  seeds`` on the tree before the last merge) also left TIMING on its bound after 510 clocks and
-  met the target after the retry (3,723 clocks). We read the state times (ACQ_* and the polled
-  log) and the SOP of each corner. We did not trace why the timing loop misses its bound or why
-  FOE times out after a long CMA, and no corner with the SOP near 90 degrees is in the suite.
+  ``make test`` runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730
+  (before the FOE retry). On seed 2, case 1 (-1,600 ps/nm, -2.5 GHz, SOP at 94.2 and 111.5
+  degrees) stays in TIMING for 510 clocks until the bound sends it back to CD_SCAN, and the
+  retry gives DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm, +2.5 GHz, SOP at
+  91.3 and 350.3 degrees) leaves CMA after 1,881 clocks, and its first confirmation in FOE
+  misses. FOE retries and confirms (FOE 405 clocks), but in DD at state time 213 the sequencer
+  restarts at TIMING on a loss of lock, and the second pass gives DD with lock at 6,122 clocks.
+  The other six corners of the two seeds took 2,026 to 2,826 clocks with no reacquisition
+  (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1, which passes, so
+  no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. We did
+  not trace why the timing loop misses its bound or which lock fell in DD, and no corner with
+  the SOP near 90 degrees is in the suite.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
