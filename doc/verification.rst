@@ -3033,11 +3033,12 @@ Acquisition
   retry gives DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm, +2.5 GHz, SOP at
   91.3 and 350.3 degrees) leaves CMA after 1,881 clocks, and its first confirmation in FOE
   misses. FOE retries and confirms (FOE 405 clocks), but in DD at state time 213 the sequencer
-  restarts at TIMING on a loss of lock, and the second pass gives DD with lock at 6,122 clocks.
+  restarts at TIMING on a loss of timing lock (the first STATUS read in TIMING shows
+  TIMING_LOCKED 0 and LOCKED 1), and the second pass gives DD with lock at 6,122 clocks.
   The other six corners of the two seeds took 2,026 to 2,826 clocks with no reacquisition
   (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1, which passes, so
   no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. We did
-  not trace why the timing loop misses its bound or which lock fell in DD, and no corner with
+  not trace why the timing loop misses its bound or drops its lock in DD, and no corner with
   the SOP near 90 degrees is in the suite.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
