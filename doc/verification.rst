@@ -552,6 +552,15 @@ Tests
      - CD register -1,600 against +1,600 in the channel with the scan disabled. The timeout must
        force the scan, and an unrelated COMMIT after lock must not drop the link or change
        CD_IN_USE.
+   * - acq_same_pol (P = 128)
+     - 16QAM at 16 dB, CD -1,600 ps/nm, +2.5 GHz, and a field of SOP2 x DGD (30 ps) x SOP1 with
+       two fixed Jones matrices (the ``jones_sop`` keys of the channel model), sampling clock
+       +20 ppm at 0.3 sample. On this link CMA puts both outputs on one polarization, one
+       symbol apart, so the first confirmation in FOE misses and the Y row is reinitialized.
+       Clock 30 after the release of reset writes IRQ_MASK (LOCK_GAINED), CD 0 and MODE
+       0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
+       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=2`` moves
+       CD to +1,600 ps/nm and the sampling phase to 0.934 sample.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the
@@ -2992,6 +3001,14 @@ run at 13.903 dB.
 Acquisition
 ~~~~~~~~~~~
 
+- ``top128:acq_same_pol`` (draw 1) reaches DD mode with lock in 3,019 clocks with no
+  reacquisition on seeds 1, 2 and 3, after one FOE retry (FOE 404 clocks, one singularity
+  reinitialization), but it fails the lock burst check. As LOCKED rises, the output whose row
+  was reinitialized about 260 clocks earlier still has 144 to 251 of 512 bits wrong, and bursts
+  over the limit of 64 last up to 62 clocks after the rise (seed 1: 12 polarization beats, Y).
+  The reinitialized row has had two superframes of CMA when kd_frame confirms, and nothing
+  holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
+  passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16) and 1e-5 off with them
@@ -3030,20 +3047,19 @@ Acquisition
   reacquire on the present tree (next item).
 - acq_accuracy at P = 128 misses the 4,096-clock target on seeds 2 and 3 of ``make seeds``
   (14.323 dB, present tree), each time in one corner after one reacquisition. Seed 1, which
-  ``make test`` runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730. On seed 2, case 1 (-1,600 ps/nm, -2.5 GHz, SOP at
-  94.2 and 111.5 degrees) stayed in TIMING for 510 clocks until the bound sent it back to
-  CD_SCAN, and the retry gave DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm,
-  +2.5 GHz, SOP at 91.3 and 350.3 degrees) left CMA after 1,881 clocks, FOE ran into its bound
-  of 192 clocks, and the retry gave DD with lock at 6,378 clocks. The other 18 corners took 2,026
-  to 3,050 clocks with no reacquisition. The suite runs seed 1, which passes, so no entry is in
-  KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. Run again with
-  ``+esn0=14.34``, the earlier Es/N0, the same two corners miss as well (6,186 and 6,250 clocks
-  after one reacquisition, after CMA runs of 1,962 and 1,746 clocks and an FOE timeout), so the
-  move of the Es/N0 did not cause them. acq_time case 2 on seed 4 (16QAM at 30 dB, ``make
-  seeds`` on the tree before the last merge) also left TIMING on its bound after 510 clocks and
-  met the target after the retry (3,723 clocks). We read the state times (ACQ_* and the polled
-  log) and the SOP of each corner. We did not trace why the timing loop misses its bound or why
-  FOE times out after a long CMA, and no corner with the SOP near 90 degrees is in the suite.
+  ``make test`` runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730
+  (before the FOE retry). On seed 2, case 1 (-1,600 ps/nm, -2.5 GHz, SOP at 94.2 and 111.5
+  degrees) stays in TIMING for 510 clocks until the bound sends it back to CD_SCAN, and the
+  retry gives DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm, +2.5 GHz, SOP at
+  91.3 and 350.3 degrees) leaves CMA after 1,881 clocks, and its first confirmation in FOE
+  misses. FOE retries and confirms (FOE 405 clocks), but in DD at state time 213 the sequencer
+  restarts at TIMING on a loss of timing lock (the first STATUS read in TIMING shows
+  TIMING_LOCKED 0 and LOCKED 1), and the second pass gives DD with lock at 6,122 clocks.
+  The other six corners of the two seeds took 2,026 to 2,826 clocks with no reacquisition
+  (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1, which passes, so
+  no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. We did
+  not trace why the timing loop misses its bound or drops its lock in DD, and no corner with
+  the SOP near 90 degrees is in the suite.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
