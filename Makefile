@@ -57,6 +57,8 @@ TOP_TESTS_P128 += accuracy:fo_ghz=0 accuracy:fo_ghz=2.5 accuracy_adapt:fo_ghz=0 
 TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam phase_slip:chain acq_zero_input \
 	adapt_same_pol adapt_dgd foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy acq_foe_load
 TOP_TESTS_P128 += tracking:worst tracking:worst:reverse
+TOP_TESTS_P16 += frame_zero_energy
+TOP_TESTS_P128 += frame_zero_energy
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:adapt_dgd top128:acq_time:case=0:worst_phase

@@ -515,6 +515,12 @@ Tests
      - Sequencer and CD scan on. All-zero input after lock must give LOS_WAIT, one
        reacquisition and relock with zero saturation counts. With ``+chain``, CD_SCAN_RESULT
        must equal the result of the chain's scan model.
+   * - frame_zero_energy
+     - Noise of 30 LSB RMS with no signal, then valid all-zero words, with LOS COUNT at 65,535 so
+       that LOS stays low. MODE holds CPR_ENABLE alone, ADAPT_ENABLE is committed ten clocks
+       into the zeros, and 300 clocks follow. REINITS and REACQS must stay at 0, STATUS.LOCKED
+       and the SF_POS valid bit low, and no beat may carry a superframe start or the locked bit.
+       The bound kd_frame checker also fails any fine result over threshold with a zero metric.
    * - acq_lock_loss
      - Sequencer and CD scan on. A polarization swap after lock must count one lock loss and one
        reacquisition, set the three IRQ bits and relock. CD_SCAN_RESULT is checked as in

@@ -62,6 +62,15 @@ module kd_frame_detect_test
     test_detect_pick_im_w1 <= detect_test_pick_w0 ? im_w0 : '0;
   end
 
+  // ENERGY FLOOR
+  // A window under the floor never counts. Without it a window of zeros passes with 0 >= 0,
+  // and near zero the truncation of the shifted sums alone can reach the threshold.
+  logic energy_floor_w1;
+
+  always_ff @(posedge clk) begin
+    energy_floor_w1 <= energy_w0 >= energy_in_t'(DETECT_ENERGY_FLOOR);
+  end
+
   // THRESHOLD
   // A position counts when 16 |C|^2 >= E^2, where E sums |z|^2 over both halves.
   logic [MAGNITUDE_W-1:0] magnitude_w1;
@@ -72,7 +81,8 @@ module kd_frame_detect_test
     if (!rst_n) begin
       test_detect_over_w2 <= 1'b0;
     end else begin
-      test_detect_over_w2 <= detect_test_clean_w1 && ((MAGNITUDE_W + DETECT_SHIFT)'(magnitude_w1)
+      test_detect_over_w2 <= detect_test_clean_w1 && energy_floor_w1
+          && ((MAGNITUDE_W + DETECT_SHIFT)'(magnitude_w1)
           << DETECT_SHIFT) >= (MAGNITUDE_W + DETECT_SHIFT)'(square_energy_w1);
     end
   end

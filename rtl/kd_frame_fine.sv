@@ -325,7 +325,8 @@ module kd_frame_fine
   /* verilator lint_on PINCONNECTEMPTY */
 
   // DECISION
-  // The winner counts when |M >>> 3|^2 >= (F >> 6)^2, a normalized correlation of 1/2.
+  // The winner counts when |M >>> 3|^2 >= (F >> 6)^2, a normalized correlation of 1/2, and F
+  // is over the floor. Without the floor a window of zeros passes with 0 >= 0.
   localparam int DONE_STAGES = 2 + ARGMAX_STAGES + 2;
   typedef logic signed [FINE_SQUARE_IN_W-1:0] square_in_t;
   typedef logic [2*FINE_SQUARE_IN_W-1:0] square_t;
@@ -339,6 +340,7 @@ module kd_frame_fine
   square_t                      square_re_d1;
   square_t                      square_im_d1;
   square_t                      square_energy_d1;
+  logic                         energy_floor_d1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,6 +365,7 @@ module kd_frame_fine
         * square_in_t'(winner_im_d0 >>> FINE_METRIC_SHIFT));
     square_energy_d1 <= square_t'(FINE_SQUARE_IN_W'(winner_energy_d0 >> FINE_ENERGY_SHIFT))
         * square_t'(FINE_SQUARE_IN_W'(winner_energy_d0 >> FINE_ENERGY_SHIFT));
+    energy_floor_d1 <= (winner_energy_d0 >> FINE_ENERGY_SHIFT) >= FINE_ENERGY_W'(FINE_ENERGY_FLOOR);
   end
 
   // The argmax result is held from one window to the next, so the d0 and d1 registers keep
@@ -390,7 +393,7 @@ module kd_frame_fine
       fine_frame_done <= done_pipe[DONE_STAGES-1] && !frame_fine_cancel;
       if (done_pipe[DONE_STAGES-1]) begin
         fine_frame_clean <= clean_hold;
-        fine_frame_over      <= (2 * FINE_SQUARE_IN_W + 1)'(square_re_d1)
+        fine_frame_over      <= energy_floor_d1 && (2 * FINE_SQUARE_IN_W + 1)'(square_re_d1)
             + (2 * FINE_SQUARE_IN_W + 1)'(square_im_d1)
             >= (2 * FINE_SQUARE_IN_W + 1)'(square_energy_d1);
         fine_frame_offset <= 5'(int'(winner_index_d1) / NREF - SPAN);

@@ -22,6 +22,7 @@ package kd_frame_pkg;
   localparam int SQUARE_SHIFT = 5;
   localparam int MAGNITUDE_W = 2 * SQUARE_IN_W + 1;
   localparam int DETECT_SHIFT = 4;  // 16 |C|^2 >= E^2, normalized correlation 1/2
+  localparam int DETECT_ENERGY_FLOOR = 64;  // E' of a mean |zq|^2 of 8
   localparam int LANE_W = $clog2(P);
 
   // FINE SEARCH
@@ -40,6 +41,7 @@ package kd_frame_pkg;
   localparam int FINE_MAG_W = FINE_SUM_W + 1;
   localparam int FINE_METRIC_SHIFT = 3;
   localparam int FINE_ENERGY_SHIFT = 6;
+  localparam int FINE_ENERGY_FLOOR = 32;  // F >> 6 of a mean |zq|^2 of 8
   localparam int FINE_SQUARE_IN_W = 16;
   localparam int ENERGY_FIRST = SPAN + 1;  // aligned index of k = 1 at offset 0
   localparam int ENERGY_LAST = SPAN + TRAIN_LEN - 1;

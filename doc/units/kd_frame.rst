@@ -60,12 +60,19 @@ the first write after reset read as zero on both sides of the sums, so the sums 
 
 The test per position is
 
-``16 (Cr'^2 + Ci'^2) >= E'^2``, with ``Cr' = Cr >>> 5``, ``Ci' = Ci >>> 5`` (15-bit signed) and
-``E' = E >> 5`` (15-bit unsigned),
+``16 (Cr'^2 + Ci'^2) >= E'^2`` and ``E' >= 64``, with ``Cr' = Cr >>> 5``, ``Ci' = Ci >>> 5``
+(15-bit signed) and ``E' = E >> 5`` (15-bit unsigned),
 
-which is a normalized correlation ``|C| / (E/2)`` of at least 1/2. The squares take a stage of
-their own. Random data reaches 1/2 with a probability near ``exp(-32)`` per position. A position
-also needs the word holding n and the 256/P words before it to be clean.
+which is a normalized correlation ``|C| / (E/2)`` of at least 1/2 in a window whose energy is at
+least 2,048 (a mean ``|zq|^2`` of 8). The squares take a stage of their own, and the floor
+compare is registered beside them. Random data reaches 1/2 with a probability near ``exp(-32)``
+per position. A position also needs the word holding n and the 256/P words before it to be
+clean.
+
+The energy floor keeps a window without signal from passing. With all-zero symbols both sides of
+the correlation test are 0, and close to zero the truncated sums alone can pass it (``Cr' = -1``
+for every ``Cr`` from -32 to -1). The floor is 12 dB under a QPSK training (mean ``|zq|^2`` of
+128), and at the floor one truncation step is 1/16 of the smallest ``|C'|`` that passes.
 
 Peak rule:
 
@@ -111,8 +118,9 @@ Decision per output:
 
 - The winner has the largest ``max(|Re M|, |Im M|) + min(|Re M|, |Im M|) / 2``, lowest index
   ``4 (delta + 8) + r`` on a tie, with r = 0 (X), 1 (Y), 2 (conj X), 3 (conj Y).
-- It is over threshold when ``(Re M >>> 3)^2 + (Im M >>> 3)^2 >= (F >> 6)^2``, again a
-  normalized correlation of about 1/2 (``|M|`` in these units is ``F/4`` for a clean signal).
+- It is over threshold when ``(Re M >>> 3)^2 + (Im M >>> 3)^2 >= (F >> 6)^2`` and
+  ``F >> 6 >= 32``, again a normalized correlation of about 1/2 (``|M|`` in these units is
+  ``F/4`` for a clean signal) over the energy floor of the detection (F at least 2,048).
 - The result is clean when every word from the one holding c - 8 to the one holding c + 263 was
   clean.
 

@@ -33,7 +33,10 @@ module kd_frame_checker
     input logic                                    agree_loss,
     input logic        [    NPOL-1:0]              fine_arm,
     input logic                                    fine_cancel,
-    input logic        [    NPOL-1:0]              fine_done
+    input logic        [    NPOL-1:0]              fine_done,
+    input logic        [    NPOL-1:0]              fine_over,
+    input logic signed [kd_frame_pkg::FINE_SUM_W-1:0] fine_metric_re[NPOL],
+    input logic signed [kd_frame_pkg::FINE_SUM_W-1:0] fine_metric_im[NPOL]
 );
 
   // The history below resets with the unit and also disables the assertions.
@@ -252,6 +255,11 @@ module kd_frame_checker
     a_fine_result_armed :
     assert property (fine_done[pol] |-> fine_armed[pol] && fine_since[pol] == SINCE_W'(FINE_MIN_CLOCKS))
     else $error("kd_frame: fine result %0d without a window armed since the last cancel", pol);
+
+    a_fine_zero_under :
+    assert property (fine_done[pol] && fine_metric_re[pol] == '0 && fine_metric_im[pol] == '0
+        |-> !fine_over[pol])
+    else $error("kd_frame: fine result %0d over threshold with a zero metric", pol);
   end
 
 endmodule

@@ -45,6 +45,10 @@
 /* NOISE ESTIMATE */
 #define RX_RADIAL_MARGIN 1.125
 
+/* TRAINING SEARCH
+ * Energy a detection window or a fine window needs, 2,048 in the 6-bit units of kd_frame. */
+#define RX_TRAIN_ENERGY_FLOOR 8388608.0
+
 /* SEQUENCER */
 enum { SEQ_IDLE, SEQ_TIMING, SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD };
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
@@ -1093,7 +1097,7 @@ static void frame_detect(rx_t *rx, long long w, int listen) {
       fr->esum[r] += cabs2(y) - cabs2(y256);
       if (!listen || s < 256 || w < fr->ignore_until[r]) continue;
       c2 = fr->csum[r][0] * fr->csum[r][0] + fr->csum[r][1] * fr->csum[r][1];
-      if (16.0 * c2 < fr->esum[r] * fr->esum[r] || fr->esum[r] <= 0.0) continue;
+      if (16.0 * c2 < fr->esum[r] * fr->esum[r] || fr->esum[r] < RX_TRAIN_ENERGY_FLOOR) continue;
       if (fr->peak_open[r] < 0) {
         fr->peak_open[r] = w;
         fr->peak_value[r] = -1.0;
@@ -1162,7 +1166,7 @@ static void fine_search(const rx_t *rx, int r, long long c, int *best_delta, int
       }
     }
   }
-  *over = sqrt(cabs2(*best_metric)) >= energy / 2.0;
+  *over = sqrt(cabs2(*best_metric)) >= energy / 2.0 && energy >= RX_TRAIN_ENERGY_FLOOR;
 }
 
 /* Correlation of the second training half with the first, taken at the expected start. A

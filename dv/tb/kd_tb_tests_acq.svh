@@ -1119,6 +1119,72 @@ task automatic run_acq_test(input string name, output bit found);
     "timing_low_snr": test_timing_low_snr();
     "adapt_dgd": test_adapt_dgd();
     "acq_foe_load": test_acq_foe_load();
+    "frame_zero_energy": test_frame_zero_energy();
     default: found = 1'b0;
   endcase
+endtask
+
+// Noise, then valid all-zero words while adaptation starts. Neither holds a training, so
+// kd_frame must report no detection and kd_adapt no singularity. LOS stays low because COUNT
+// is at its maximum.
+task automatic test_frame_zero_energy();
+  localparam int ZERO_CLOCKS = 300;
+  logic [31:0] status;
+  logic [31:0] position;
+  longint reinits;
+  longint reacqs;
+  longint release_clock;
+  longint zero_start;
+  longint start_flags;
+  longint locked_beats;
+  bit watching;
+
+  esn0_db = -60.0;  // 30 LSB RMS of noise and no signal to speak of
+  kd_model_set("adc_rms", 30.0);
+  configure_model();
+  reset_dut(16);
+  release_clock = cycle - RESET_SYNC_CLOCKS - 1;
+  while (cycle < release_clock + 30) @(posedge clk);
+
+  start_flags = 0;
+  locked_beats = 0;
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (m_axis_tvalid && m_axis_tuser[P-1:0] != '0) start_flags++;
+      if (m_axis_tvalid && m_axis_tuser[LOCK_BIT]) locked_beats++;
+    end
+  join_none
+
+  reg_write(ADDR_LOS, 32'hFFFF_0040);
+  reg_write(ADDR_MODE, 32'h0000_0040);
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+
+  @(posedge clk);
+  kd_model_set("blank", 1.0);
+  zero_start = cycle + 1;
+  while (cycle < zero_start + 10) @(posedge clk);
+  reg_write(ADDR_MODE, 32'h0000_0050);
+  reg_write(ADDR_CMD, 32'h1);
+  wait_commit_done();
+  repeat (ZERO_CLOCKS) @(posedge clk);
+  watching = 1'b0;
+
+  read_counter(ADDR_REINITS, reinits);
+  read_counter(ADDR_REACQS, reacqs);
+  reg_read(ADDR_STATUS, status);
+  reg_read(ADDR_SF_POS, position);
+  $display("RESULT frame_zero_energy reinits=%0d reacqs=%0d start_flags=%0d locked_beats=%0d status=0x%08h sf_pos=0x%08h zero_from=%0d end=%0d",
+           reinits, reacqs, start_flags, locked_beats, status, position, zero_start, cycle);
+  if (reinits != 0) tb_error($sformatf("REINITS is %0d on noise and all-zero input", reinits));
+  if (reacqs != 0) tb_error($sformatf("REACQS is %0d with the sequencer off", reacqs));
+  if (status[STATUS_LOS]) tb_error("STATUS.LOS set with COUNT at 65,535");
+  if (status[STATUS_LOCKED]) tb_error("STATUS.LOCKED set without a training");
+  if (position[16]) tb_error("SF_POS valid without a training");
+  if (start_flags != 0) tb_error($sformatf("%0d beats with a superframe start flag", start_flags));
+  if (locked_beats != 0) tb_error($sformatf("%0d beats with locked high", locked_beats));
+  show_saturation("at the end");
+  test_checked = 1'b1;
 endtask
