@@ -185,6 +185,67 @@ script on a P = 128 model of the present RTL:
      - 272 to 279 (64 of 512)
      - burst
 
+Two P = 128 runs still fail the check with the lock indication: ``top128:adapt_dgd`` on seed 1
+and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2. We traced both on the P = 128 model of the present
+RTL, with a monitor bound into kd_top and a per-block comparison of the output words against the
+transmitted symbols under every quarter turn, conjugation, polarization and a shift of up to two
+symbols, in a build outside the suite. In the beats of both bursts every block matched its own
+polarization at zero shift and without conjugation, so swap, conjugation and the aligner were
+right. The wrong beats were quarter turns of part of a word.
+
+The mechanism is the same in both runs. kd_frame measures the initial quadrant on a training at
+the kd_cpr output and pulses it about 10 clocks after that training has left kd_cpr. The pulse is
+added to kd_cpr's quadrant state, so a quarter-turn slip of the unwrap in between is kept, and the
+words that carry the initial quadrant leave a quarter turn off. The pulse also arms kd_cpr's
+pilot correction, which turns the polarization back on the second pilot after it. At P = 128 that
+is inside the first word with ``locked`` high, so about half of that word is turned. kd_lock
+raises ``locked`` on the pulse alone and does not wait for the pilots.
+
+.. list-table:: Traced lock bursts at P = 128 (clocks of kd_top, output clocks for the beats)
+   :header-rows: 1
+
+   * - Event
+     - adapt_dgd, seed 1, 30 dB
+     - accuracy_adapt at -2.5 GHz, seed 2, 14.32 dB
+   * - kd_frame lock (second confirmation)
+     - 478
+     - 1,118
+   * - initial quadrant measured, pulse
+     - 2 and 2 at 493, pulse 494
+     - 2 and 0 at 1,133, pulse 1,134
+   * - unwrap slip after the measured training
+     - 490, kd_cpr polarization 1 (output X, swap set)
+     - 1,122, output X
+   * - pilot correction
+     - 498
+     - 1,138
+   * - beat with ``locked`` rising
+     - 509, X blocks 0 to 3 a quarter turn off (146 of 512 bits)
+     - 1,149, X blocks 0 to 3 a quarter turn off (127 of 512 bits)
+   * - later bursts in the window
+     - Y slipped at 518, corrected at 521, beats 531 and 532
+     - none
+
+adapt_dgd adds a second cause. It runs CMA in manual mode from the centre spike with frame search
+on from reset, and at P = 128 a superframe is 128 clocks, so kd_frame locked 478 clocks after
+reset, long before the equalizer settled. At 30 dB the share of symbols wrong under the best
+rotation was 30 % over the 20 beats before the rise, 21 % over the 32 after it, then 10 % and
+3.6 % over the next 40 and 36 beats. kd_cpr's quadrant state changed in 25 of the 128 clocks of
+CONFIRM. kd_frame still confirmed, because the trainings correlate on any mix of the
+polarizations and its 16QAM pilot check counts lone pilots, while a slipping unwrap turns runs of
+pilots. The P = 16
+test passes because there a superframe is 1,024 clocks and lock comes after 3,177 clocks, when
+CMA has settled. Manual mode with ADAPT_ENABLE and CMA forced is a setting a user can make, so
+we count this as a weakness of the design and not of the test.
+
+Neither cause is mended yet, and ``top128:adapt_dgd`` stays in ``KNOWN_FAIL``. The mend we
+propose has two parts. kd_lock would hold ``locked`` low until the first two pilots after the
+initial quadrant have been decided on both polarizations and any correction they made has reached
+kd_demap, which needs the correction pulse of kd_cpr in kd_lock. kd_frame would refuse a
+confirmation while kd_cpr corrects slips, or manual mode would hold frame search until the
+equalizer settles as the sequencer does. The first part alone would clear the accuracy_adapt run
+but not adapt_dgd, whose second slip reached the port 22 clocks after the rise.
+
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
@@ -2919,13 +2980,12 @@ Accuracy and tracking
   mixes them, and reads 1.514e-2 to 1.539e-2 over seeds 1 to 5 on the first-order design (see
   Tracking at the worst SOP orientation and Loss split of tracking).
 - ``top128:adapt_dgd`` fails the lock burst check (Words after lock). LOCKED rose at output
-  clock 509 with 146 of the 512 bits of X wrong, and 22 clocks later Y had 148 of 512 wrong, in
-  the CI command's run of ``make test`` on seed 1. It was not rerun after the move to 14.098 dB,
-  which does not touch that test (30 dB). Its DGD figures under CMA and DD pass. The words were
-  wrong by about a quarter of their bits, which is neither a half turn nor noise at 30 dB, and
-  the cause has not been traced. LOCKED can therefore still rise on wrong data at P = 128, which
-  a release must not have. It was not run at P = 128 with the check before the lock indication
-  changed, and the P = 16 test passes.
+  clock 509 with 146 of the 512 bits of X wrong, and 22 clocks later Y had 148 of 512 wrong
+  (seed 1, present tree, the same figures as the CI command's run). A quarter-turn slip of kd_cpr
+  between the training that gave the initial quadrant and its pulse left X a quarter turn off
+  until the pilot correction, and kd_frame had locked on an equalizer still in its first clocks
+  of CMA, whose phase search kept slipping. Its DGD figures under CMA and DD pass, and the P = 16
+  test passes. The mend is not made.
 - With the tap rate at 14.098 dB, tracking:worst reads 1.2054e-2 to 1.2184e-2 over seeds 1 to 5
   (worst on seed 3) and tracking on the random draws 1.1745e-2 to 1.2327e-2 (worst on seed 2),
   with no uncorrected slip and no loss of lock (``make seeds`` narrowed to the tracking entries,
@@ -2950,10 +3010,11 @@ Accuracy and tracking
   output clock 1,149 with 127 of the 512 bits of X wrong in that beat, against a limit of 64, and
   the beats after it were within the limit. Acquisition took 1,229 clocks with no reacquisition,
   as on the passing seeds. The same run with ``+esn0=14.34`` passes the check (worst 17 of 512),
-  so the burst depends on the noise draw. We read only the check's report and the acquisition
-  log. Which unit turned the word (quadrant, swap or alignment) was not traced. It is not in the
-  suite, which runs seed 1 (``make test`` at -2.5 GHz is not in the P = 128 list, and seed 1
-  passes with 1.0001e-2 in ``make seeds``).
+  so the burst depends on the noise draw. The trace (Words after lock) shows a quarter-turn slip
+  of X between the training that gave the initial quadrant and its pulse, taken back by the pilot
+  correction inside the beat of the rise. It is not in the suite, which runs seed 1 (``make
+  test`` at -2.5 GHz is not in the P = 128 list, and seed 1 passes with 1.0001e-2 in ``make
+  seeds``).
 - ``ber_16qam`` passes at P = 16 on seed 1 (1.0642e-2 at 14.098 dB, the P = 128 same-algorithm
   figure, ``make test``, present tree, and 1.055e-2 at 14.11 dB before). Before the reduced build's detector
   took its tapered partner bin, it read 1.117e-2 to 1.172e-2 on every seed whose timing loop locked at the root of tap shift 0

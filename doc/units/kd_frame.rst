@@ -503,6 +503,19 @@ Nothing is added to the data path, and the latency stays 105 clocks. The bound c
 ``dv/bind/kd_lock_checker.sv`` holds the rise on the word that left kd_cpr ``QUADRANT_DEPTH``
 clocks after the pulse, the fall with ``frame_demap_locked``, and STATUS.LOCKED against the port.
 
+The quadrant is added about 10 clocks after its training has left kd_cpr. A quarter-turn slip of
+kd_cpr's unwrap in those clocks is kept, so the words that carry the quadrant leave a quarter turn
+off until the pilot correction, which the same pulse arms, turns them back at the second pilot. At
+P = 128 that happens inside the first word with ``locked`` high. kd_lock does not wait for the
+pilots, and the lock confirmation does not notice a phase search that keeps slipping on an
+equalizer still in CMA. Both were traced at P = 128 (verification notes, Words after lock) and
+are not mended.
+
+A quadrant pulse that reaches kd_lock more than ``QUADRANT_DEPTH`` clocks before
+``frame_demap_locked`` rises would leave the lock low until the next lock. kd_frame pulses only
+out of LOCKED, so ``frame_demap_locked`` is high in the clock before every pulse, and the bound
+checker asserts that.
+
 Noise and SNR estimate
 ----------------------
 

@@ -75,6 +75,11 @@ module kd_lock_checker
   else
     $error("lock at the demapper input is %0b, quadrant age %0d", lock_demap_locked, quadrant_age);
 
+  // A pulse ahead of the lock would age out before the lock and leave LOCKED low.
+  a_quadrant_in_lock :
+  assert property (frame_cpr_quadrant_valid |-> $past(frame_lock_locked))
+  else $error("quadrant pulse outside kd_frame's lock");
+
   a_one_quadrant_per_lock :
   assert property (frame_cpr_quadrant_valid |-> !quadrant_seen)
   else $error("second quadrant pulse within one lock");
