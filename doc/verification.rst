@@ -582,6 +582,9 @@ Tests
        into the zeros, and 300 clocks follow. REINITS and REACQS must stay at 0, STATUS.LOCKED
        and the SF_POS valid bit low, and no beat may carry a superframe start or the locked bit.
        The bound kd_frame checker also fails any fine result over threshold with a zero metric.
+       The saturation counters are printed and not judged, because noise alone is outside the
+       specified input range. SAT_MIMO reads 4 at P = 16 and 52 at P = 128 on seed 1, with AGC,
+       DC removal and timing off, and the counts were not examined.
    * - acq_lock_loss
      - Sequencer and CD scan on. A polarization swap after lock must count one lock loss and one
        reacquisition, set the three IRQ bits and relock. CD_SCAN_RESULT is checked as in
@@ -1947,6 +1950,7 @@ others before that change with the top-level grid. Each figure is from the run's
 reports as ``syn/pnr_report.sh`` prints them, with the make target ``make pnr MODULE=<module>``
 and ``JOBS=3``. Cells and die area are from the final report, the time is the sum of the stage
 times and the memory is that of the largest stage. Other jobs loaded the machine during every run.
+The rows marked "present RTL" were run with ``JOBS=4`` after the last change to their module.
 
 .. list-table:: Layout runs at P = 16
    :header-rows: 1
@@ -2064,12 +2068,13 @@ times and the memory is that of the largest stage. Other jobs loaded the machine
      - 352 s, 1.6 GB
      - passes, with the block grid
    * - kd_ctrl_seq
-     - 1,422
-     - 343
-     - +616.0 / +987.4
-     - +1.9 / +10.1
-     - 288 s, 1.4 GB
-     - passes, with the block grid
+     - 1,413
+     - 340
+     - +583.9 / +981.4
+     - +2.1 / +10.5
+     - 138 s, 1.6 GB
+     - passes, with the block grid, present RTL (1,422 cells, +616.0 / +987.4 and +1.9 / +10.1
+       ps before the FOE retry)
    * - kd_ctrl_commit
      - 1,852
      - 374
@@ -2098,6 +2103,20 @@ times and the memory is that of the largest stage. Other jobs loaded the machine
      - +48.2 / +33.8
      - 243 s, 1.4 GB
      - passes, with the block grid
+   * - kd_timing_loop
+     - 7,959
+     - 1,972
+     - +56.0 / +716.2
+     - +4.4 / +11.9
+     - 587 s, 3.1 GB
+     - passes, with the block grid, present RTL (the longer lock filter)
+   * - kd_frame_detect_test
+     - 5,105
+     - 1,328
+     - +334.2 / +855.9
+     - +10.1 / +14.0
+     - 397 s, 2.6 GB
+     - passes, with the block grid, present RTL (the energy floor)
    * - kd_ctrl_apb
      - 531
      - 94
@@ -2236,8 +2255,8 @@ before the other bodies.
      - kd_foe (4,475), kd_foe_detect (90)
    * - kd_frame
      - 1,009,075
-     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521, laid out), kd_frame_fine_lane (1,147, laid out), kd_frame_fine_metric (1,045, laid out), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
-     - kd_frame (2,374), kd_frame_fine (8,819), kd_frame_detect (1,660 and its RAM)
+     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525, laid out), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521, laid out), kd_frame_fine_lane (1,147, laid out), kd_frame_fine_metric (1,045, laid out), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
+     - kd_frame (2,374), kd_frame_fine (8,819, no layout because its slices kd_frame_rotate and kd_frame_argmax take parameters), kd_frame_detect (1,660 and its RAM)
    * - kd_demap
      - 119,448
      - kd_demap_symbol (3,434), laid out

@@ -97,22 +97,29 @@ XFAIL, and do not fail the target.
 ## Measured results
 
 Figures from the make targets on an 8-core machine, P = 16 unless stated, seed 1. The other
-figures are in the verification notes (Results in detail).
+figures are in the verification notes (Results in detail). Every BER counts a zero LLR as half an
+error and is taken with LLR.SCALE written for 4 steps per nat from the channel noise
+(MODE.LLR_SCALE_AUTO at 0), so the share of zero LLRs, and the BER, depend on that scale
+(verification notes, Tests).
 
 | Figure | Measured | Requirement | Make target |
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
-| RTL BER at P = 128 at the static figure (14.098 dB), 2^20 symbols per polarization, static MMSE taps | 1.017e-2 at 0 Hz, 1.436e-2 at +2.5 GHz (known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| RTL BER at P = 128 at the adaptive figure (14.323 dB), sequencer from reset, 2^20 symbols per polarization | 1.007e-2 at 0 Hz and 1.011e-2 at +2.5 GHz, DD with lock in 1,229 clocks with no reacquisition | 1.1e-2 | `make test` (top128 accuracy_adapt) |
-| The same at 0, +2.5 and -2.5 GHz, seeds 1 to 5 | worst 1.020e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, one lock burst (known issues) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEED_TESTS narrowed) |
+| RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.155e-2 at 0 Hz, 1.609e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
+| The same with the sequencer from reset and adaptation | 1.339e-2 at 0 Hz and 1.342e-2 at +2.5 GHz, DD with lock in 1,229 clocks with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
+| RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.197e-2 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, no reacquisition | 4,096 | `make test` (top128 acq_time) |
-| Acquisition at P = 128 at the adaptive accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP, seeds 1 to 5 | DD mode with lock in 2,314 to 3,050 clocks on seed 1, and two of 20 corners over the target on seeds 2 and 3 (4,266 and 6,378 clocks after one reacquisition, known issues) | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy, run with SEED_TESTS narrowed) |
-| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 14.098 dB, 2^20 symbols per polarization | BER 1.175e-2, no slip | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
-| Tracking at P = 128, seeds 1 to 5 | BER 1.175e-2 to 1.233e-2 with the tap rate, no uncorrected slip (1.179e-2 to 1.434e-2 at 14.11 dB with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
-| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 5 | BER 1.205e-2 to 1.218e-2 with the tap rate, no uncorrected slip (1.514e-2 to 1.539e-2 at 14.11 dB with the first-order update) | 1.3e-2, no uncorrected slip | `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed, seed 1 from `make test`) |
-| The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.256e-2 (1.509e-2 to 1.541e-2 over seeds 1 to 5 at 14.11 dB with the first-order update) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
+| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,314 to 2,763 clocks with no reacquisition on seed 1; at 14.323 dB before the accuracy tests moved, two of 20 corners over the target on seeds 2 and 3 (4,266 and 6,122 clocks after one reacquisition, known issues) | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy, run with SEEDS and SEED_TESTS narrowed) |
+| Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, -1,600 and +1,600 ps/nm, +2.5 GHz, 30 ps DGD between two fixed SOPs) | DD mode with lock in 3,019 and 3,147 clocks, no reacquisition, one FOE retry each; the first fails the lock burst check (known issues) | 4,096 | `make test` (top128 acq_same_pol, acq_same_pol:draw=2) |
+| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.338e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
+| The same on seeds 2 and 3 | BER 1.408e-2 and 1.364e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed) |
+| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.369e-2, 1.375e-2 and 1.377e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
+| The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.440e-2 (not judged) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
 | Conjugated 16QAM link in lock, P = 128, 30 and 14.11 dB, seeds 1 to 5 | refused in every run, lock lost at most 176 clocks after the conjugation | within the test's bound of 235 clocks | `make seeds` (frame_wrong_link:qam:conj, run with SEEDS and SEED_TESTS narrowed) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
+| Valid all-zero ADC words after noise, with adaptation started on them before LOS, P = 16 and P = 128 | no training detected, no lock, REINITS 0 and REACQS 0 | | `make test` (frame_zero_energy, top128 frame_zero_energy) |
+| P = 16 QPSK link stepped from 12 dB to 7.33 dB after lock, 2^18 symbols per polarization | TIMING_LOCKED and the locked bit held (lost on 3 of 10 draws before the longer lock filter), BER 1.232e-2 (not judged) | a locked link stays locked | `make test` (top16 timing_step_low_snr:draw=1) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
@@ -122,7 +129,7 @@ figures are in the verification notes (Results in detail).
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
-| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps (theory 13.90 dB), 14.323 dB adapting from the start spike with the sequencer and the tap rate, the Es/N0 of the accuracy, BER and tracking tests | | `make accuracy` |
+| Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps, 14.323 dB adapting from the start spike with the sequencer and the tap rate, against 13.903 dB for the double-precision model, a split of the loss | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,861 lines and 97.3 % of 5,523 branches, 58 of 58 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
@@ -159,7 +166,6 @@ other runs.
 | kd_cdcomp_scan | | 2,253 | 565 | +581.5 / +993.3 | +1.5 / +3.8 | 237 s, 1.6 GB |
 | kd_sb_pipe | DEPTH 2 | 264 | 66 | +1,084.5 / +1,203.1 | +18.7 / +17.4 | 86 s, 1.0 GB |
 | kd_timing_farrow_sample | | 8,386 | 2,093 | +103.0 / +745.7 | +32.7 / +18.8 | 591 s, 2.6 GB |
-| kd_timing_loop | | 8,059 | 1,938 | +135.0 / +765.7 | +18.3 / +12.1 | 679 s, 3.5 GB |
 | kd_foe_phase | | 1,484 | 395 | +993.9 / +1,161.2 | +5.9 / +10.5 | 366 s, 1.5 GB |
 | kd_foe_detect_sum | | 3,995 | 995 | +549.5 / +961.1 | +3.5 / +5.3 | 275 s, 1.8 GB |
 | kd_foe_rotate | | 4,778 | 1,261 | +136.4 / +770.6 | +5.7 / +11.3 | 784 s, 3.3 GB |
@@ -177,11 +183,13 @@ other runs.
 | kd_frame_fine_energy | | 2,444 | 714 | +1,139.8 / +1,229.0 | +8.8 / +13.3 | 211 s, 2.0 GB |
 | kd_dgd_sqrt | | 612 | 183 | +857.0 / +1,104.5 | +42.6 / +25.3 | 178 s, 1.2 GB |
 | kd_dgd_cordic | | 2,062 | 536 | +80.1 / +719.3 | +49.8 / +23.1 | 352 s, 1.6 GB |
-| kd_ctrl_seq | | 1,422 | 343 | +616.0 / +987.4 | +1.9 / +10.1 | 288 s, 1.4 GB |
+| kd_ctrl_seq | | 1,413 | 340 | +583.9 / +981.4 | +2.1 / +10.5 | 138 s, 1.6 GB |
 | kd_ctrl_commit | | 1,852 | 374 | +693.8 / +1,021.2 | +13.6 / +17.0 | 416 s, 1.5 GB |
 | kd_ctrl_counters | | 3,390 | 786 | +568.3 / +971.1 | +13.0 / +15.0 | 460 s, 1.8 GB |
 | kd_cpr_unwrap | | 202 | 78 | +984.0 / +1,154.7 | +2.5 / +12.2 | 181 s, 1.0 GB |
 | kd_cpr_argmin | | 1,151 | 274 | +278.8 / +834.7 | +48.2 / +33.8 | 243 s, 1.4 GB |
+| kd_timing_loop | | 7,959 | 1,972 | +56.0 / +716.2 | +4.4 / +11.9 | 587 s, 3.1 GB |
+| kd_frame_detect_test | | 5,105 | 1,328 | +334.2 / +855.9 | +10.1 / +14.0 | 397 s, 2.6 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
 the ports carry the clock tree's latency (verification notes, Layout). The rows from kd_ingest_deskew
@@ -191,7 +199,9 @@ the platform's power grid for a block, with every signal at or below M5, so that
 take them as abstracts; every other row must be laid out again before a rest can take it. kd_mimo_symbol is laid out as its tap
 products (kd_mimo_product). Two modules with RAM macros have no passing layout: kd_adapt_window
 misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in detailed routing (known issues).
-No unit and no rest of a split unit has been laid out whole.
+No unit and no rest of a split unit has been laid out whole. The kd_ctrl_seq, kd_timing_loop and
+kd_frame_detect_test rows are from the present RTL. kd_frame_fine, whose decision changed with
+them, has no layout, because its rest takes slices with parameters (known issues).
 
 ## Known issues
 
@@ -200,17 +210,21 @@ not fail the target. Each entry below names the section of the verification note
 
 Failing tests, kept in the suite:
 
-- `top128:accuracy:fo_ghz=2.5` reads 1.428e-2 against 1.1e-2, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
-- `top128:adapt_dgd` fails the lock burst check: LOCKED rises at output clock 509 while X has 146 of 512 bits wrong, and Y 148 of 512 bits 22 clocks later, so LOCKED can still rise on wrong data at P = 128 (not traced, Words after lock). Its DGD figures pass.
+- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.155e-2, 1.339e-2, 1.342e-2, 1.155e-2 and 1.197e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
+- `top128:accuracy:fo_ghz=2.5` reads 1.609e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
+- `top128:tracking` and `top128:tracking:worst` read 1.338e-2 and 1.369e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
+- `top128:adapt_dgd` fails the lock burst check: a quarter-turn slip of kd_cpr between the training that gives the initial quadrant and its pulse leaves X turned in the beat where LOCKED rises (146 of 512 bits wrong), and kd_frame locks during manual CMA before the equalizer settles, so Y slips again 22 clocks after the rise (148 of 512). LOCKED can therefore still rise on wrong data at P = 128 (Words after lock). Its DGD figures pass.
+- `top128:acq_same_pol` (draw 1) reaches DD mode with lock in 3,019 clocks with no reacquisition, but as LOCKED rises the output whose Y row was reinitialized about 260 clocks earlier has 144 to 251 of 512 bits wrong for up to 62 clocks (Acquisition).
 - `top128:acq_time:case=0:worst_phase` finds no superframe phase at which the training is missed, with CMA exits at 1,868 to 2,117 clocks over its probes against 1,972 to 2,227 before, and its acquisition itself meets the bound with DD and lock at 2,378 clocks (Acquisition).
 
 Targets not measured or not met:
 
-- The static accuracy test passes with about 7 % margin and has run on seed 1 only at the FOE_LOOP.KI_SHIFT reset of 14 (Accuracy and tracking).
+- Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.155e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
+- Tracking is not met: 1.338e-2 to 1.408e-2 over seeds 1 to 3, and 1.369e-2 to 1.377e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- acq_accuracy at P = 128 misses the 4,096-clock target on seeds 2 and 3 of `make seeds` (4,266 and 6,378 clocks, each after one reacquisition, SOP near a polar angle of 90 degrees), because the timing loop's bound or an FOE timeout after a long CMA sends it to reacquisition, not traced further (Acquisition).
-- `accuracy_adapt` at -2.5 GHz on seed 2 of `make seeds` fails the lock burst check (127 of 512 bits of X wrong as LOCKED rises) while its BER passes; the burst depends on the noise draw and was not traced (Accuracy and tracking).
-- Only the acq_accuracy, accuracy_adapt and tracking entries of `make seeds` were run on the present tree; the acquisition and corner entries come from the tree before the last merge, which changed no RTL, testbench or model source (Acquisition).
+- acq_accuracy at P = 128 missed the 4,096-clock target on seeds 2 and 3 of `make seeds` at 14.323 dB, with the FOE retry (4,266 and 6,122 clocks, each after one reacquisition, SOP near a polar angle of 90 degrees). Seed 2 leaves TIMING on its bound, and seed 3 retries in FOE and then loses timing lock in DD. Neither was traced further, and neither was run at 13.903 dB (Acquisition).
+- `accuracy_adapt` at -2.5 GHz on seed 2 of `make seeds` failed the lock burst check at 14.323 dB (127 of 512 bits of X wrong as LOCKED rose) while its BER passed there. An unwrap slip of X fell between the initial-quadrant training and its pulse. At 13.903 dB that seed passes the check and fails its BER (Words after lock).
+- Of `make seeds`, only accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB, on the tree before the energy floor, the FOE retry and the timing lock filter. Seeds 4 and 5 and the acquisition and corner entries were not run on the present tree (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
 - The CI command took 32 min 56 s against its 30-minute aim, because the large builds wait for the P = 128 build on the memory locks (CI command).
@@ -220,14 +234,13 @@ Weaknesses and gaps:
 - `adapt_dgd` meets its CMA settle check only late and narrowly, because some taps are held by the leakage alone (Adaptation and monitors).
 - The bit-exact chain takes the kd_frame, kd_adapt and kd_ctrl outputs from the design, and checks every LLR only at P = 16 and in four P = 128 tests (Testbench and flow).
 - The CD scan has an RMS error of about 70 ps/nm at P = 128, and at P = 16 its metric is flat and the result is noise (CD scan and timing loop).
-- The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop).
-- The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin (Frame and phase search).
+- The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop). The TIMING bound and the acquisition target are established only from the initial sampling phases run, +/-0.3 sample at +/-20 ppm for the timing loop and 0.3 for acquisition (Not yet checked).
+- The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin, and with noise its loss in lock has no established bound (595 to 835 clocks in probe runs at P = 16 against the test's 921, lower Es/N0 not run) (Frame and phase search).
 - The start spike choice is arbitrary near 1.5 symbols of DGD, where the parity ripple fades, and no top-level test checks the verdict (Acquisition).
 - A converged 16QAM output rarely passes the convergence test below about 11 dB, so CMA waits for its hold (Acquisition).
 - The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, because snr_estimate keeps its taps for 20 dB (Frame and phase search).
 - A conjugated 16QAM link can pass one P = 128 confirmation at 5 to 10 % of pilot-group alignments before it is lost, because a confirmation there counts one group (Frame and phase search).
-- `ber_16qam` passes at P = 16 with a small margin, and other seeds have not been run since the tapered partner bin (Accuracy and tracking).
-- The kd_timing `low_snr` checks failed on three of 60 closed-loop seeds at P = 16 and 9 dB, and the P = 32 build has never run (CD scan and timing loop).
+- The kd_timing `low_snr` case first locks after the 512-clock TIMING bound on one of 60 closed-loop seeds at P = 16 and 9 dB (seed 47, clock 801, and no seed loses lock), and the P = 32 build has never run (CD scan and timing loop).
 - `timing_low_snr:qam` counted over the lock superframe, so the static BER tests now count from two superframes after lock (Accuracy and tracking).
 - `phase_slip` counted wrong bits per output beat and failed at P = 128 on its own accounting, so it now counts per symbol (Frame and phase search).
 - Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock, and no test drops lock before the initial quadrant reaches the output (Frame and phase search).
@@ -235,14 +248,15 @@ Weaknesses and gaps:
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
 - A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
 - Parameters that only name a position keep same-size modules from merging in synthesis, and one RAM black box times both kd_adapt RAM widths (Synthesis at P = 128).
-- The kd_dgd note's bound for near-singular tap sets is not a bound, because a random draw exceeded it (Adaptation and monitors).
+- The kd_dgd note's bound for near-singular tap sets is not a bound, because a random draw exceeded it, and the DGD tolerance of 0.025 T under DD is checked on the adapt_dgd channel only (Adaptation and monitors, Not yet checked).
+- On 30 LSB RMS noise followed by all-zero words, with AGC, DC removal and timing off, SAT_MIMO counts (4 at P = 16, 52 at P = 128, seed 1); noise is outside the specified input range, and the counts were not examined (Tests).
 - foe_offset gives one sample of the tracking error at P = 128, because it reads FOE_INC_MON every 256 clocks (Adaptation and monitors).
 - adapt_cog uses a DGD and PDL channel as a stand-in for a static detector bias, which gives a weak steer, and most top-level results are from one seed (Adaptation and monitors).
 - Mutant rows 19 and 42 are waived, which is the most allowed, and neither is proved (Testbench and flow).
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 35 slice bodies and no unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, kd_ctrl_converge and kd_cpr beyond kd_cpr_unwrap and kd_cpr_argmin have no layout run, 15 rows predate the present port model, and 27 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 36 slice bodies and no unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, kd_ctrl_converge, kd_frame_fine and kd_cpr beyond kd_cpr_unwrap and kd_cpr_argmin have no layout run, 14 rows predate the present port model, and 26 rows predate the block power grid (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
