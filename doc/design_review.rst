@@ -111,14 +111,16 @@ Plan review
      - Against an ideal receiver at 13.90 dB, the 33-symbol phase search and the 15-tap
        equalizer use up the 0.148 dB allowance before any fixed-point loss.
      - high
-     - The double-precision receiver runs the same algorithms as the RTL, so the accuracy
-       target measures the fixed-point loss alone. The theory check runs with ideal
-       synchronization.
-     - The theory check (``make theory``) keeps ideal synchronization. The same-algorithm
-       receiver gives the Es/N0 of the accuracy tests (``make accuracy``), and top-level tests
-       accuracy and accuracy_adapt at 0 and +2.5 GHz at P = 128 measure the RTL against it. The
-       static +2.5 GHz case fails, as the same receiver with static taps does (README known
-       issues).
+     - None in the design. The accuracy and tracking tests run where the specification sets
+       the targets, at the Es/N0 where the double-precision model gives 1.0e-2 (13.903 dB). The
+       same-algorithm receiver reaches 1.0e-2 only at 14.098 dB with static taps and 14.323 dB
+       with adaptation, and it only splits the loss. Meeting the target needs a change to the
+       algorithm.
+     - The theory check (``make theory``) keeps ideal synchronization. Top-level tests accuracy
+       and accuracy_adapt at 0 and +2.5 GHz, timing_low_snr:qam and tracking at P = 128 and
+       ber_16qam at P = 16 run at 13.903 dB and all miss their limits (verification notes,
+       Accuracy and tracking, and README known issues). ``make accuracy`` and ``make loss``
+       give the split between algorithm and fixed-point path.
    * - 12
      - A flat full-size synthesis is 25 to 30 million cells, beyond a 24 GB machine.
      - medium
@@ -142,7 +144,8 @@ Plan review
      - The passband is flat to 24.6 GHz with 40 dB rejection from 36.8 GHz. The equalizer takes
        the image of the roll-off edge.
      - kd_timing unit test of the resampler response against the mask, and top-level test
-       accuracy_adapt at +2.5 GHz at P = 128 (1.001e-2 against 1.1e-2)
+       accuracy_adapt at +2.5 GHz at P = 128, which misses 1.1e-2 at 13.903 dB (1.3415e-2) but
+       reads within 0.2 % of the 0 Hz figure
 
 Second review
 -------------
@@ -233,9 +236,9 @@ had the independent review that the plan had.
        RATE_SHIFT 0 for the first-order update). It is cleared by loads, reacquires, start
        moves, reinits and the end of CMA. The update delay stays 44 clocks. It halves the lag
        rather than removing it, and the same-algorithm receiver reads at most 1.251e-2 at the
-       worst orientation.
+       worst orientation at 14.11 dB.
      - ``accuracy_check`` at the worst orientation and the five seed orientations
        (verification notes, section "Tracking and the SOP draw"), the kd_adapt unit test
        (the taps, which carry the rates, compared with the model every cycle), top16
-       adapt_dgd for the tap motion under DD, top128 tracking on seeds 1 to 5 (worst
-       1.218e-2, verification notes)
+       adapt_dgd for the tap motion under DD, top128 tracking, which misses 1.3e-2 at
+       13.903 dB on seeds 1 to 3 (worst 1.4082e-2, verification notes, Accuracy and tracking)

@@ -185,9 +185,10 @@ script on a P = 128 model of the present RTL:
      - 272 to 279 (64 of 512)
      - burst
 
-Two P = 128 runs still fail the check with the lock indication: ``top128:adapt_dgd`` on seed 1
-and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2. We traced both on the P = 128 model of the present
-RTL, with a monitor bound into kd_top and a per-block comparison of the output words against the
+Two P = 128 runs failed the check with the lock indication: ``top128:adapt_dgd`` on seed 1
+and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 at 14.323 dB (at 13.903 dB that seed passes the
+check, Accuracy and tracking). We traced both on a P = 128 model of the RTL before the FOE
+retry, with a monitor bound into kd_top and a per-block comparison of the output words against the
 transmitted symbols under every quarter turn, conjugation, polarization and a shift of up to two
 symbols, in a build outside the suite. In the beats of both bursts every block matched its own
 polarization at zero shift and without conjugation, so swap, conjugation and the aligner were
@@ -634,7 +635,7 @@ Tests
        bound (below). The sequencer runs from reset as in accuracy_adapt. On every change from
        FOE to FRAME the test reads FOE_INC_MON, which still holds the coarse load because
        tracking starts in FRAME, and every load must lie within 0.006 rad per symbol of the
-       channel offset, the coarse error up to which the kd_foe note holds the accuracy target.
+       channel offset, the bound of the kd_foe note (Coarse offset error).
        DD with lock must follow. ``+draw=``, ``+sop_theta=`` and ``+sop_phi=`` choose another
        draw.
    * - tracking (P = 128)
@@ -698,8 +699,8 @@ out for the loss split below.
 ``make seeds`` runs tracking and tracking:worst on seeds 1 to 5. The figures at the Es/N0 of
 the target are under Accuracy and tracking (Open points and weaknesses). With the axis fixed in
 the frame of the outputs, the random initial SOP hardly moves the BER: at 14.098 dB, the static
-figure of ``make accuracy``, tracking:worst read 1.2054e-2 to 1.2184e-2 over seeds 1 to 5 on the
-present RTL, against 1.1745e-2 to 1.2327e-2 for tracking on the random draws. On seed 1 the
+figure of ``make accuracy``, tracking:worst read 1.2054e-2 to 1.2184e-2 over seeds 1 to 5 on an
+earlier tree, against 1.1745e-2 to 1.2327e-2 for tracking on the random draws. On seed 1 the
 reversal reads 4 % above tracking:worst at 14.098 dB and 5 % above it at 13.903 dB, so with the
 tap rate the reversal costs some BER, which is not judged. The first-order design read 1.514e-2
 to 1.539e-2 at the worst orientation and 1.509e-2 to 1.541e-2 reversed, at 14.11 dB.
@@ -1097,7 +1098,7 @@ With KI_SHIFT 14 in the design and the model, seed 1 read (``build/top128/Vtb +t
      - 1.1e-2
      - pass
 
-The static test at +2.5 GHz is run in the suite at 14.11 dB and is not in this table; at
+The static test at +2.5 GHz ran in the suite at 14.11 dB then and is not in this table; at
 14.12 dB with KI_SHIFT 14 it read 1.446e-2. The runs below are with KI_SHIFT 12.
 
 The accuracy tests ran the design at that figure with the command of the top-level list
@@ -2774,8 +2775,9 @@ Results in detail
 The README gives the headline figure of every target. The figures below complete them, at P = 16
 unless stated and on seed 1, each with the make target that measured it. Each row was read from
 a run of its target on the tree of its last change. The top128 rows of acq_accuracy and
-timing_low_snr:qam were read on the present tree at 13.903 dB. The ``make seeds`` row of
-acq_accuracy was read at 14.323 dB, and the other ``make seeds`` rows and the top128 row of
+timing_low_snr:qam were read at 13.903 dB before the FOE retry, the energy floor of kd_frame and
+the locked length of the timing lock filter. The ``make seeds`` row of acq_accuracy was read at
+14.323 dB on an earlier tree, and the other ``make seeds`` rows and the top128 row of
 acq_zero_input on earlier trees. The other rows were not all re-read after the lock indication, the coarse offset from
 the training halves, the tap rate and the reacquire at the sequencer launch, which can move
 acquisition times and BER in the last digits.
@@ -2831,7 +2833,7 @@ acquisition times and BER in the last digits.
      - DD mode with lock in 1,995 to 3,723 clocks, one reacquisition in 20 runs (case 2, seed 4, after the TIMING bound)
      - 4,096
      - ``make seeds``
-   * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
+   * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5, earlier tree before the FOE retry
      - DD mode with lock in 2,026 to 3,050 clocks in 18 of 20 runs with no reacquisition, and after one reacquisition in 4,266 (seed 2, case 1) and 6,378 clocks (seed 3, case 3), which miss the target
      - 4,096
      - ``make seeds`` (acq_accuracy)
@@ -2968,8 +2970,9 @@ DP-16QAM a BER of 1.0e-2. The testbench takes it from the model at run time
 accuracy_adapt, ber_16qam, timing_low_snr:qam, acq_accuracy, acq_foe_load and the tracking tests
 run there unless ``+esn0=`` is given. Each BER counts data bits from the LLR signs, and a zero LLR
 (an erasure) counts as half an error. Software writes LLR.SCALE for 4 steps per nat from the
-channel noise, with MODE.LLR_SCALE_AUTO at 0. The table was read on seed 1 on the present tree,
-from ``make top128`` narrowed to the P = 128 entries and ``make top16`` narrowed to ber_16qam.
+channel noise, with MODE.LLR_SCALE_AUTO at 0. The table was read on seed 1 before the FOE retry,
+the energy floor of kd_frame and the locked length of the timing lock filter, from
+``make top128`` narrowed to the P = 128 entries and ``make top16`` narrowed to ber_16qam.
 
 .. list-table:: BER at 13.903 dB, seed 1
    :header-rows: 1
@@ -3019,7 +3022,7 @@ The P = 128 counts are 2^20 symbols per polarization. Every failing entry is in 
 acq_accuracy (DD with lock in 2,314 to 2,763 clocks, no reacquisition) and acq_foe_load (load
 error 0.00003 rad per symbol) pass at this Es/N0.
 
-On seeds 2 and 3 (``make seeds`` narrowed with SEEDS and SEED_TESTS, present tree) every run
+On seeds 2 and 3 (``make seeds`` narrowed with SEEDS and SEED_TESTS, on the same tree) every run
 misses as well. accuracy_adapt reads 1.3416e-2 and 1.3350e-2 at 0 Hz, 1.3399e-2 and 1.3287e-2
 at +2.5 GHz and 1.3232e-2 and 1.3269e-2 at -2.5 GHz, with DD and lock in 1,229 clocks (1,355 at
 0 Hz on seed 2) and no reacquisition. tracking reads 1.4082e-2 and 1.3638e-2 and tracking:worst
@@ -3058,8 +3061,8 @@ run at 13.903 dB.
   The mend is not made, so LOCKED can still rise on wrong data at P = 128, which a release must
   not have.
 - ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 of ``make seeds`` failed the lock burst check (Words
-  after lock) at 14.323 dB while its BER passed there. LOCKED rose at output clock 1,149 with
-  127 of the 512 bits of X wrong in that beat, against a limit of 64, and the beats after it
+  after lock) at 14.323 dB on an earlier tree, while its BER passed there. LOCKED rose at
+  output clock 1,149 with 127 of the 512 bits of X wrong in that beat, against a limit of 64, and the beats after it
   were within the limit. The trace (Words after lock) shows a quarter-turn slip of X between the
   training that gave the initial quadrant and its pulse, taken back by the pilot correction
   inside the beat of the rise. At 13.903 dB the same seed passes the check (worst 25 of 512) and
@@ -3079,8 +3082,9 @@ Acquisition
   passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
-  before the coarse offset took the training halves (9.1e-4 at P = 16) and 1e-5 off with them
-  (CI command's run of the present tree), 2e-5 off at 14.323 dB. No test reproduces a bad load in the design, so the test checks the bound
+  before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
+  1e-5 off in the CI command's run and 2e-5 off at 14.323 dB, both on earlier trees, and 3e-5
+  off at 13.903 dB (``make top128``, seed 1, before the FOE retry). No test reproduces a bad load in the design, so the test checks the bound
   of the kd_foe note on one draw only.
 - ``top128:acq_time:case=0:worst_phase`` fails because its eight probe acquisitions find no
   superframe phase at which the training is missed when CMA ends. CMA exited at 1,868 to 2,117
@@ -3091,13 +3095,14 @@ Acquisition
   polarization that starts later after lock is left to the BER tests (Words after lock).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
-- ``make seeds`` was last run whole on seeds 1 to 5 on the tree before the last merge, which
-  changed no RTL or testbench source. On the present tree it was run narrowed to acq_accuracy,
-  accuracy_adapt and the tracking entries, at 14.098 and 14.323 dB. On a tree before the last change to
+- ``make seeds`` was last run whole on seeds 1 to 5 on an earlier tree, with the accuracy and
+  tracking tests at 14.098 and 14.323 dB. At 13.903 dB it was run only narrowed to accuracy_adapt
+  and the tracking entries on seeds 2 and 3 (Accuracy and tracking), and with the FOE retry only
+  narrowed to acq_accuracy on seeds 2 and 3 at 14.323 dB (below). On a tree before the last change to
   the start move of kd_adapt, accuracy_adapt at -2.5 GHz on seed 2 read 1.298e-2, because
   kd_frame's coarse offset load was about 1.05e-2 rad per symbol off after CMA ended at 1,938
   clocks, and the frequency loop takes out only a quarter of that within the count (kd_foe note).
-  With the start move it read 1.006e-2, and on the present tree 9.956e-3. The cause was the training's differential correlation, which picks up
+  With the start move it read 1.006e-2, later 9.956e-3 at 14.323 dB, and 1.3232e-2 at 13.903 dB. The cause was the training's differential correlation, which picks up
   the other polarization's training while CMA still mixes the outputs. The coarse offset now takes
   its fine part from the correlation of the two training halves (kd_frame note), which brings the
   largest load error over 591 SOP draws of the same-algorithm receiver from 1.68e-2 to 1.9e-3 rad
@@ -3112,22 +3117,23 @@ Acquisition
   the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
   seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
   At P = 128 one of its 20 runs reacquired once on the tree before that pulse, and two of 20
-  reacquire on the present tree (next item).
-- acq_accuracy at P = 128 misses the 4,096-clock target on seeds 2 and 3 of ``make seeds``
-  (14.323 dB, present tree), each time in one corner after one reacquisition. Seed 1, which
-  ``make test`` runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730
-  (before the FOE retry). On seed 2, case 1 (-1,600 ps/nm, -2.5 GHz, SOP at 94.2 and 111.5
-  degrees) stays in TIMING for 510 clocks until the bound sends it back to CD_SCAN, and the
-  retry gives DD with lock at 4,266 clocks. On seed 3, case 3 (-1,600 ps/nm, +2.5 GHz, SOP at
-  91.3 and 350.3 degrees) leaves CMA after 1,881 clocks, and its first confirmation in FOE
-  misses. FOE retries and confirms (FOE 405 clocks), but in DD at state time 213 the sequencer
-  restarts at TIMING on a loss of timing lock (the first STATUS read in TIMING shows
-  TIMING_LOCKED 0 and LOCKED 1), and the second pass gives DD with lock at 6,122 clocks.
-  The other six corners of the two seeds took 2,026 to 2,826 clocks with no reacquisition
-  (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1, which passes, so
-  no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of 90 degrees. We did
-  not trace why the timing loop misses its bound or drops its lock in DD, and no corner with
-  the SOP near 90 degrees is in the suite.
+  reacquired at 14.323 dB on a later tree (next item).
+- acq_accuracy at P = 128 missed the 4,096-clock target on seeds 2 and 3 of ``make seeds`` at
+  14.323 dB, on the tree of the FOE retry before the tests moved to 13.903 dB, each time in one
+  corner after one reacquisition. At 14.323 dB before the FOE retry, seed 1, which ``make test``
+  runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730. At 13.903 dB
+  seed 1 took 2,314 to 2,763 clocks, and seeds 2 to 5 have not been run. On seed 2, case 1
+  (-1,600 ps/nm, -2.5 GHz, SOP at 94.2 and 111.5 degrees) stayed in TIMING for 510 clocks until
+  the bound sent it back to CD_SCAN, and the retry gave DD with lock at 4,266 clocks. On seed 3,
+  case 3 (-1,600 ps/nm, +2.5 GHz, SOP at 91.3 and 350.3 degrees) left CMA after 1,881 clocks,
+  and its first confirmation in FOE missed. FOE retried and confirmed (FOE 405 clocks), but in
+  DD at state time 213 the sequencer restarted at TIMING on a loss of timing lock (the first
+  STATUS read in TIMING showed TIMING_LOCKED 0 and LOCKED 1), and the second pass gave DD with
+  lock at 6,122 clocks. The other six corners of the two seeds took 2,026 to 2,826 clocks with
+  no reacquisition (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1,
+  which passes, so no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of
+  90 degrees. We did not trace why the timing loop missed its bound or dropped its lock in DD,
+  and no corner with the SOP near 90 degrees is in the suite.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
@@ -3141,7 +3147,7 @@ Acquisition
   did not trace the design run (CMA rows, coarse load or training detection) and made no fix.
 - The start spike follows the power ripple of the two T/2 parities. Near 1.5 symbols of DGD the
   ripple fades and the choice is arbitrary, and CMA then ran up to 1,622 clocks in acq_accuracy
-  (case 3, seed 3) on an earlier tree and 1,881 clocks on the present one. The spike only ever moves towards tap 0, and no top-level test checks the
+  (case 3, seed 3) on an earlier tree and 1,881 clocks at 14.323 dB on a later one. The spike only ever moves towards tap 0, and no top-level test checks the
   verdict directly.
 - The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on random
   symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes it and CMA
@@ -3180,7 +3186,7 @@ CD scan and timing loop
   runs. The cause was the kd_timing unit bench's transmitter, which ran out of symbols after 2^20
   of them. With the transmitter continued, seeds 21 (the one ``make unit128`` runs) and 1 held
   lock over 12,000 clocks at 9 dB. At the Es/N0 of a 1.0e-2 BER (QPSK at 7.33 dB, 16QAM at
-  14.11 dB) ``timing_low_snr`` held TIMING_LOCKED at every poll over 2^20 symbols per polarization
+  13.903 dB) ``timing_low_snr`` held TIMING_LOCKED at every poll over 2^20 symbols per polarization
   at P = 128 on the suite's seed. Other seeds have not been run. At 7.33 dB and P = 128, closed
   loops around the bit-exact models held lock in every run, but the first lock came after the
   512-clock TIMING bound in three of nine runs (kd_timing note).

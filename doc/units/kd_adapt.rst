@@ -705,8 +705,8 @@ reacquire, because the next run of ``start_pick`` replaces them.
 The move goes towards tap 0 only. Both neighbours of tap 7 sit on the symbol centres, and the
 COG row centre follows the spike to -1 within a few clocks.
 
-In the design at P = 128 (``build/top128/Vtb +test=accuracy_adapt +seed=1``, 14.34 dB), both
-offsets moved the spike. CMA took 276 clocks at 0 Hz and 297 at +2.5 GHz, against 1,428 and
+In the design at P = 128 (``build/top128/Vtb +test=accuracy_adapt +seed=1``, at 14.34 dB on an
+earlier tree), both offsets moved the spike. CMA took 276 clocks at 0 Hz and 297 at +2.5 GHz, against 1,428 and
 1,833 from the centre spike at 14.39 dB before the move existed, the row centres read 6.00 and 6.01 at the
 start of the count and 5.99 to 6.00 at its end, and the sequencer reached DD with lock in 1,229
 clocks in both runs.

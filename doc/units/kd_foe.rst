@@ -191,8 +191,8 @@ KI_SHIFT resets to 14. The estimate of one word is close to noise in 16QAM at th
 accuracy target, and the integral path turns that noise into a random walk of the increment.
 A walk of 1e-2 rad per symbol turns the 33-symbol window of kd_cpr by 0.33 rad end to end, which
 16QAM at that Es/N0 does not survive without loss. At the former reset value of 12 the
-top128:accuracy:fo_ghz=0 test on seed 2 ended 1.05e-2 rad per symbol off with a BER of
-1.31e-2 against the 1.1e-2 it allows.
+top128:accuracy:fo_ghz=0 test on seed 2, then run at 14.12 dB, ended 1.05e-2 rad per symbol off
+with a BER of 1.31e-2 against the 1.1e-2 it allows.
 
 We measured the walk on the unit with 16QAM at 14.12 dB, no offset and no coarse load. This is
 the walk part of the unit test, seed 1, two runs of 60,000 words at P = 16, which updates once
@@ -259,7 +259,7 @@ of the full estimator with no hardware, so we chose it. Software that runs QPSK 
 faster loop can commit a smaller KI_SHIFT.
 
 On the design, top128:accuracy:fo_ghz=0 (``build/top128/Vtb +test=accuracy +fo_ghz=0
-+seed=<n>``) gave:
++seed=<n>``) gave at 14.12 dB, on an earlier tree:
 
 .. list-table::
    :header-rows: 1
@@ -328,12 +328,16 @@ same-algorithm receiver by a fixed error (``accuracy_check --fo-ghz -2.5 --esn0 
      - 1.134e-2, 5
      - not run
 
-The accuracy target of 1.1e-2 therefore holds only while the coarse error stays below about
-0.006 rad per symbol (16,000 NCO steps). Without an added error, and with CMA holds of 1,920
-to 2,304 clocks that put the first confirmation on four successive trainings of seed 2, the
+At 14.39 dB the BER therefore stays within the 1.1e-2 of the accuracy target only while the
+coarse error stays below about 0.006 rad per symbol (16,000 NCO steps). At 13.903 dB, the
+Es/N0 of the target, the tests miss 1.1e-2 at 0 Hz too, and so does the same-algorithm receiver
+(verification notes, Accuracy and tracking), so 0.006 rad per symbol is the bound the load is
+held to rather than a margin that keeps the target. Without an added error, and with CMA holds
+of 1,920 to 2,304 clocks that put the first confirmation on four successive trainings of seed 2, the
 receiver loaded the offset within 1.3e-3 rad per symbol.
 
-top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``) ran into this. Its
+top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``), run at 14.39 dB on an
+earlier tree, ran into this. Its
 increment was 1.03e-2 rad per symbol above the offset at the end of the first window of the
 count and 0.78e-2 at the end, a decay with a time constant of about 30,000 clocks, as above. It
 read a BER of 1.30e-2 with 17 slip corrections during the count (31 before it). The other four
@@ -391,11 +395,13 @@ The last draw also leaves the Y output of the equalizer broken (MER about 3 dB, 
 with either load), which is a weakness of the adaptation and not of the load. The load errors
 over 591 such draws are in the kd_frame note. On the design with the halves, top16:foe_offset
 (seed 1) read the increment 6e-5 rad per symbol off at lock at +2.5 GHz and 3e-5 at -2.5 GHz.
-top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``) now starts the count
-with the increment less than 1e-4 rad per symbol off, stays within 8e-4 of the offset over the
-count and reads a BER of 1.004e-2 with no slip correction during the count (one before it). DD
-with lock came after 1,229 clocks with no reacquisition. The start move also changed this run
-since the failing one above, so the two runs differ in more than the coarse load.
+top128:accuracy_adapt at -2.5 GHz on seed 2 (``+fo_ghz=-2.5 +seed=2``), run at 14.34 dB on an
+earlier tree, started the count with the increment less than 1e-4 rad per symbol off, stayed
+within 8e-4 of the offset over the count and read a BER of 1.004e-2 with no slip correction
+during the count (one before it). DD with lock came after 1,229 clocks with no reacquisition.
+The start move also changed this run since the failing one above, so the two runs differ in
+more than the coarse load. At 13.903 dB the same run reads 1.3232e-2 (verification notes,
+Accuracy and tracking).
 
 A faster loop is no remedy in 16QAM. The same run with ``+foe_ki=10`` started the count at the
 same error, then walked between -1.07e-2 and +2.33e-2 rad per symbol and read 2.49e-2 with 319
