@@ -2500,8 +2500,8 @@ A flop without a reset may hold X at the end of the X test only where
      - ``kd_dgd:default`` passes, transcript identical to the RTL run (348 estimates)
    * - kd_ctrl
      - yosys
-     - 29,772 and the capture RAM model
-     - pass, 254 output checks, 4,938 flop checks
+     - 30,245 and the capture RAM model (with the FOE retry)
+     - pass, 254 output checks, 4,944 flop checks
      - ``kd_ctrl:default`` passes with 38,854 checked transfers, transcript identical
    * - kd_demap
      - yosys
