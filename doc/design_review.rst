@@ -128,7 +128,7 @@ Plan review
        because every unit and slice boundary is registered. Constant multipliers are shift-add
        and complex products use three multiplies.
      - ``make synth`` keeps the hierarchy and maps each unique module once. At P = 128 the
-       eleven units add up to 58,638,951 cells (verification notes, Synthesis at P = 128).
+       eleven units add up to 58,711,307 cells (verification notes, Synthesis at P = 128).
    * - 13
      - A 16-bit multiply and an add in one stage leave 4 ps of slack.
      - low

@@ -2693,10 +2693,10 @@ not the unit.
      - 841 s, 3.5 GB
      - ``make synth UNITS=kd_cdcomp``
    * - kd_timing
-     - 6,543,337
-     - +155 ps (kd_timing_loop)
-     - -131 ps (kd_timing_farrow, one buffer to the sample slices)
-     - 384 s, 2.7 GB
+     - 6,543,068
+     - +90 ps (kd_timing_loop)
+     - -156 ps (kd_timing_farrow, one buffer to the sample slices)
+     - 361 s, 2.0 GB
      - ``make synth UNITS=kd_timing``
    * - kd_mimo
      - 17,513,012
@@ -2723,10 +2723,10 @@ not the unit.
      - 552 s, 6.3 GB
      - ``make synth UNITS=kd_cpr``
    * - kd_frame
-     - 7,018,589
+     - 7,091,354
      - +70 ps (kd_frame_detect_lane)
      - -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices)
-     - 1,284 s, 2.9 GB
+     - 1,216 s, 3.1 GB
      - ``make synth UNITS=kd_frame``
    * - kd_demap
      - 951,563
@@ -2741,10 +2741,10 @@ not the unit.
      - 66 s, 0.5 GB
      - ``make synth UNITS=kd_dgd``
    * - kd_ctrl
-     - 52,587
-     - +551 ps (kd_ctrl_seq)
+     - 52,447
+     - +456 ps (kd_ctrl_seq)
      - -164 ps (kd_ctrl_counters, two buffers on the counter clear)
-     - 54 s, 0.9 GB
+     - 58 s, 0.9 GB
      - ``make synth UNITS=kd_ctrl``
 
 The units ran one at a time from the present RTL. Other builds shared the machine at times, which
@@ -2755,7 +2755,7 @@ two tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants 
 of the cell figures, and add one buffer to a port-to-port path. The other rows are from runs
 before that change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs
 and kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
-buffers. The eleven units add up to 58,638,951 cells at P = 128, each unit counted once as kd_top
+buffers. The eleven units add up to 58,711,307 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
 Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
