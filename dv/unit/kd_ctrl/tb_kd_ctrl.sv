@@ -71,6 +71,7 @@ module tb_kd_ctrl;
   };
   // Sequencer bounds and DD sub-mode times, in clocks
   localparam int SEQ_BOUND[7] = '{0, 1024, 512, 1920 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
+  localparam int SEQ_FOE_RETRY = 64 + 2 * SF_WORDS;  // FOE bound after a missed confirmation
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
   localparam int CMA_HOLD = 1920 - 64;
@@ -396,6 +397,8 @@ module tb_kd_ctrl;
   kd_seq_t m_seq;
   bit m_seq_counted;  // the pulse in m_seq counts in REACQS and sets the REACQ irq
   int m_seq_time;
+  bit m_detected_prev;  // frame_ctrl_detected of the clock before
+  bit m_foe_retried;  // FOE has restarted its time in this visit
   bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
   bit m_acquired;
   bit m_acquiring;
@@ -445,6 +448,8 @@ module tb_kd_ctrl;
     m_seq.adapt_mode   = ADAPT_CMA;
     m_seq_counted      = 1'b0;
     m_seq_time         = 0;
+    m_detected_prev    = 1'b0;
+    m_foe_retried      = 1'b0;
     m_acquired         = 1'b0;
     m_acquiring        = 1'b0;
     m_scan_enable_prev = 1'b0;
@@ -590,6 +595,9 @@ module tb_kd_ctrl;
     bit exit;
     bit loss;
     bit bounded;
+    bit miss;
+    bit retry;
+    int bound;
     bit attempt;
     bit complete;
     int time_next;
@@ -607,12 +615,15 @@ module tb_kd_ctrl;
       SEQ_FRAME:   exit = settled && frame_ctrl_locked;
       default:     exit = 1'b0;
     endcase
+    miss  = state == SEQ_FOE && m_detected_prev && !frame_ctrl_detected;
+    bound = (state == SEQ_FOE && m_foe_retried) ? SEQ_FOE_RETRY : SEQ_BOUND[state];
     loss = settled && ((state inside {SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD} && !timing_ctrl_locked)
                     || (state == SEQ_DD && !frame_ctrl_locked));
 
     next = state;
     own_pulse = 1'b0;
     launch = 1'b0;
+    retry = 1'b0;
     if (!cfg.seq_enable) begin
       next = SEQ_IDLE;
     end else if (state == SEQ_IDLE) begin
@@ -633,13 +644,15 @@ module tb_kd_ctrl;
       own_pulse = 1'b1;
     end else if (exit) begin
       next = kd_seq_state_e'(state + 1);
-    end else if (bounded && m_seq_time == SEQ_BOUND[state] - 1) begin
+    end else if (miss && !m_foe_retried) begin
+      retry = 1'b1;
+    end else if (bounded && m_seq_time == bound - 1) begin
       forced = forced || !cfg.cd_scan_enable;
       next = restart_state(cfg, forced);
       own_pulse = 1'b1;
     end
 
-    time_next = (next != state || own_pulse || command) ? 0 : m_seq_time + 1;
+    time_next = (next != state || own_pulse || command || retry) ? 0 : m_seq_time + 1;
     complete = state == SEQ_DD && next == SEQ_DD && m_seq_time == SEQ_BOUND[SEQ_DD] - 1;
     if (complete) m_completions++;
 
@@ -688,6 +701,8 @@ module tb_kd_ctrl;
     m_seq_counted = (own_pulse || command) && !m_seq.reacquire;
     m_seq = out;
     m_seq_time = time_next;
+    m_foe_retried = next == SEQ_FOE && (m_foe_retried || retry);
+    m_detected_prev = frame_ctrl_detected;
     m_scan_enable_prev = cfg.cd_scan_enable;
   endfunction
 
@@ -1772,6 +1787,20 @@ module tb_kd_ctrl;
     wait_state(SEQ_FOE, CMA_HOLD + 8);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FOE] + 4);
 
+    // FOE retries on its first missed confirmation only
+    pulse_scan_done();
+    wait_state(SEQ_FOE, CMA_HOLD + 8);
+    idle(20);
+    set_reports(1'b1, 1'b0, 1'b0);
+    idle(4);
+    set_reports(1'b1, 1'b1, 1'b0);
+    idle(SEQ_BOUND[SEQ_FOE]);
+    expect_state(SEQ_FOE);
+    set_reports(1'b1, 1'b0, 1'b0);
+    idle(4);
+    set_reports(1'b1, 1'b1, 1'b0);
+    wait_state(SEQ_CD_SCAN, SEQ_FOE_RETRY);
+
     // FRAME times out
     pulse_scan_done();
     wait_state(SEQ_FOE, CMA_HOLD + 8);
@@ -1779,7 +1808,7 @@ module tb_kd_ctrl;
     wait_state(SEQ_FRAME, 4);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FRAME] + 4);
     read_reg(A_REACQS, data);
-    if (data != reacqs + 5) fail($sformatf("%0d timeouts counted, expected 5", data - reacqs));
+    if (data != reacqs + 6) fail($sformatf("%0d timeouts counted, expected 6", data - reacqs));
     if (ctrl_all_seq.scan_forced) fail("scan forced although the scan is enabled");
   endtask
 
