@@ -1,6 +1,7 @@
 // Timing recovery, from compensated words and bins to T/2 samples and the clock-control word.
 module kd_timing
   import kd_pkg::*;
+  import kd_timing_ted_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -29,8 +30,7 @@ module kd_timing
   localparam int DATA_STAGES = 6;  // resampler 4, fine phase 2
   localparam int PAD = TIMING_DEPTH - DATA_STAGES;
   localparam int WEIGHT_W = 12;
-  localparam int WINDOW = 256 / P;  // detector window in blocks
-  localparam int NEW_SET_DELAY = 20 + WINDOW;  // first bins of a set to the last mixed window
+  localparam int NEW_SET_DELAY = 20 + TED_WINDOW;  // first bins of a set to the last mixed window
 
   // ACTIVE CONFIGURATION
   typedef struct packed {

@@ -1,6 +1,7 @@
 // Second-order timing loop, lock indicator and the fine phase of the interpolator.
 module kd_timing_loop
   import kd_pkg::*;
+  import kd_timing_ted_pkg::*;
 #(
     parameter int WEIGHT_W = 12
 ) (
@@ -36,7 +37,7 @@ module kd_timing_loop
   localparam int SMOOTH_SHIFT = 5;
   localparam int SMOOTH_W = ERR_W + SMOOTH_SHIFT;
   localparam int LOCK_SHIFT = 5;  // lock filter of 32 updates while unlocked
-  localparam int HOLD_SHIFT = 4 + $clog2(256 / P);  // 16 detector windows while locked
+  localparam int HOLD_SHIFT = 4 + $clog2(TED_WINDOW);  // 16 detector windows while locked
   localparam int LOCK_W = ERR_W + HOLD_SHIFT;
   localparam int LOCK_THRESHOLD = 6554;  // 0.1 of a T/2 sample
   localparam int LOCK_WORDS = 32;

@@ -18,8 +18,7 @@ module kd_timing_ted
 
   // SIZES
   localparam logic [ANGLE_W-1:0] BIAS = ANGLE_W'(TED_BIAS[TED_P_INDEX]);
-  localparam int WINDOW = 256 / P;  // blocks summed
-  localparam int WINDOW_LOG = $clog2(WINDOW);
+  localparam int WINDOW_LOG = $clog2(TED_WINDOW);
   localparam int WIDE_W = TED_CORR_W + 4;
   localparam int NORM_W = 16;  // correlation after the first normalization
   localparam int DMUL_W = 2 * NORM_W + 1;
@@ -55,13 +54,13 @@ module kd_timing_ted
 
   // VALID AND EXPONENTS
   // Exponents ride beside the data so the metric can be scaled back at the end.
-  logic [DEPTH+WINDOW-1:0] ted_valid;
+  logic [DEPTH+TED_WINDOW-1:0] ted_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ted_valid <= '0;
     end else begin
-      ted_valid <= {ted_valid[DEPTH+WINDOW-2:0], ted_in_sb.valid & ted_in_sb.clean};
+      ted_valid <= {ted_valid[DEPTH+TED_WINDOW-2:0], ted_in_sb.valid & ted_in_sb.clean};
     end
   end
 
@@ -107,9 +106,9 @@ module kd_timing_ted
     );
   end
 
-  // B7 B8 SLIDING SUM OVER WINDOW BLOCKS
-  // The running sum is exact, so a block leaves it exactly WINDOW clocks after it entered.
-  kd_ted_corr_t [WINDOW-1:0][TED_NPROD-1:0] ted_corr_hist;
+  // B7 B8 SLIDING SUM OVER TED_WINDOW BLOCKS
+  // The running sum is exact, so a block leaves it exactly TED_WINDOW clocks after it entered.
+  kd_ted_corr_t [TED_WINDOW-1:0][TED_NPROD-1:0] ted_corr_hist;
   kd_ted_corr_t [TED_NPROD-1:0] ted_diff_b7;
   wide_t [TED_NPROD-1:0] ted_sum;
   wide_t [TED_NPROD-1:0] ted_corr_b8;
@@ -122,12 +121,12 @@ module kd_timing_ted
       ted_diff_b7   <= '0;
     end else begin
       ted_corr_hist[0] <= ted_corr_b6;
-      for (int block = 1; block < WINDOW; block++) begin
+      for (int block = 1; block < TED_WINDOW; block++) begin
         ted_corr_hist[block] <= ted_corr_hist[block-1];
       end
       for (int prod = 0; prod < TED_NPROD; prod++) begin
-        ted_diff_b7[prod].re <= ted_corr_b6[prod].re - ted_corr_hist[WINDOW-1][prod].re;
-        ted_diff_b7[prod].im <= ted_corr_b6[prod].im - ted_corr_hist[WINDOW-1][prod].im;
+        ted_diff_b7[prod].re <= ted_corr_b6[prod].re - ted_corr_hist[TED_WINDOW-1][prod].re;
+        ted_diff_b7[prod].im <= ted_corr_b6[prod].im - ted_corr_hist[TED_WINDOW-1][prod].im;
       end
     end
   end
@@ -347,7 +346,7 @@ module kd_timing_ted
   logic                           ted_weak_b22;
   logic                           ted_window_clean;
 
-  assign ted_window_clean = &ted_valid[DEPTH+WINDOW-1:DEPTH];
+  assign ted_window_clean = &ted_valid[DEPTH+TED_WINDOW-1:DEPTH];
   assign ted_metric_mean  = METRIC_W'(ted_metric_sum >> MEAN_SHIFT);
 
   always_comb begin
@@ -367,7 +366,7 @@ module kd_timing_ted
       ted_metric_sum <= '0;
     end else begin
       ted_weak_b22 <= ted_metric < (ted_metric_mean >> 1);
-      if (&ted_valid[DEPTH+WINDOW-2:DEPTH-1]) begin
+      if (&ted_valid[DEPTH+TED_WINDOW-2:DEPTH-1]) begin
         ted_metric_sum <= ted_metric_sum - (METRIC_W + MEAN_SHIFT)'(ted_metric_mean)
             + (METRIC_W + MEAN_SHIFT)'(ted_metric);
       end

@@ -6,6 +6,7 @@ package kd_timing_ted_pkg;
 
   // PAIRING
   localparam int TED_P_INDEX = $clog2(P / 16);
+  localparam int TED_WINDOW = 256 / P;  // blocks summed by the detector
   localparam int TED_PAIR_LAG = TED_LAG[TED_P_INDEX];
   localparam int TED_PAIR_FIRST = TED_FIRST[TED_P_INDEX];
   localparam int TED_NPAIR = TED_LAST[TED_P_INDEX] - TED_PAIR_FIRST + 1;
