@@ -349,8 +349,8 @@ Monitor accuracy
 ~~~~~~~~~~~~~~~~
 
 CD_IN_USE, CLKCTL, SF_POS and the counters are exact. SNR_X and SNR_Y have the tolerance of the
-kd_frame note. FOE_INC_MON, CD_SCAN_RESULT and DGD are estimates of the link, and they are held
-to the tolerances below against its true value.
+kd_frame note. FOE_INC_MON and CD_SCAN_RESULT are estimates of the link, and they are held to the
+tolerances below against its true value. DGD is an estimate with no stated tolerance.
 
 .. list-table::
    :header-rows: 1
@@ -368,9 +368,9 @@ to the tolerances below against its true value.
      - 200 ps/nm at P = 128
      - After a completed scan. None at P = 16.
    * - DGD
-     - 0.025 T (0.51 ps at P = 128)
-     - DGD up to 1.475 T (30 ps at P = 128), taps adapted under DD, read at least 1,680 clocks
-       after adaptation enters DD. None under CMA.
+     - None
+     - Meaningful for DGD up to 1.475 T (30 ps at P = 128), taps adapted under DD, read at least
+       1,680 clocks after adaptation enters DD
 
 FOE_INC_MON is derived from the kd_foe note as follows:
 
@@ -426,10 +426,11 @@ scan metric changes by a few per cent across the whole range, the note gives an 
 1,534 ps/nm, and the result says nothing about the fibre. There we only require that CD_IN_USE
 equals CD_SCAN_RESULT while the scan is in use.
 
-The DGD tolerance is held against the link, whose adapted taps are not an exact inverse of the
-channel, and not against the taps as in the kd_dgd note. It is the limit that the adapt_dgd test
-checks on its one channel, where the design read 0.006 T off at P = 16 and 0.015 T off at
-P = 128 under DD (Verification, Results in detail), and it is not a bound. The register lags the
+DGD is computed from the adapted taps, which are not an exact inverse of the channel, so the
+register estimates the link without a bound on its error. On the adapt_dgd channel the design
+read 0.006 T off at P = 16 and 0.015 T off at P = 128 under DD (Verification, Results in detail).
+The tests compare it with the channel against a limit of their own, 0.025 T, which is the kd_dgd
+note's limit for the engine against the DGD that a tap set was built for. The register lags the
 taps by up to two runs of the engine (1,636 clocks), and the taps lag the mode by the update
 delay of 44 clocks, hence the 1,680 clocks. In sequencer mode adaptation enters DD at DD state
 time 128. Under CMA the 16QAM taps never come to rest, and 1 to 2 % of the double-precision

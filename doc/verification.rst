@@ -2568,8 +2568,8 @@ Not yet checked
 - Timing lock and acquisition from other initial sampling phases. The timing loop has run from
   +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
   and every acquisition test starts from 0.3 sample.
-- The DGD tolerance on channels other than that of adapt_dgd (interface specification, Monitor
-  accuracy).
+- The tests' DGD limit of 0.025 T on channels other than that of adapt_dgd. The register has no
+  stated tolerance (interface specification, Monitor accuracy).
 
 CI command
 ----------
@@ -2935,15 +2935,15 @@ acquisition times and BER in the last digits.
      - ``make test`` (unit kd_dgd)
    * - DGD monitor at P = 16 on the taps of blind CMA and then DD, 1.475 T (240 ps), random SOP
      - 241.5 to 241.9 ps under CMA, 240.8 to 241.0 ps under DD, settle check met on seeds 1 to 4
-     - 0.025 T (4.1 ps)
+     - none stated (test limit 0.025 T, 4.1 ps)
      - ``make test`` (adapt_dgd)
    * - DGD monitor on the static taps of a one-symbol DGD
      - 162.5 ps against 162.8 ps
-     - 0.025 T (4.1 ps)
+     - none stated (test limit 0.025 T, 4.1 ps)
      - ``make test`` (monitors)
    * - DGD monitor at P = 128 on the taps of blind CMA and then DD, 30 ps DGD, random SOP
      - 29.7 to 29.8 ps under CMA and under DD, settle check met at the 12th read (1.95 %)
-     - 0.025 T (0.51 ps)
+     - none stated (test limit 0.025 T, 0.51 ps)
      - ``make test`` (top128 adapt_dgd)
    * - Timing lock from reset
      - 326 clocks

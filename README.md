@@ -247,7 +247,7 @@ Weaknesses and gaps:
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
 - A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
 - Parameters that only name a position keep same-size modules from merging in synthesis, and one RAM black box times both kd_adapt RAM widths (Synthesis at P = 128).
-- The kd_dgd note's bound for near-singular tap sets is not a bound, because a random draw exceeded it, and the DGD tolerance of 0.025 T under DD is checked on the adapt_dgd channel only (Adaptation and monitors, Not yet checked).
+- The kd_dgd note's bound for near-singular tap sets is not a bound, because a random draw exceeded it, and the DGD register has no stated tolerance, while the tests' limit of 0.025 T under DD is checked on the adapt_dgd channel only (Adaptation and monitors, Not yet checked).
 - On 30 LSB RMS noise followed by all-zero words, with AGC, DC removal and timing off, SAT_MIMO counts (4 at P = 16, 52 at P = 128, seed 1); noise is outside the specified input range, and the counts were not examined (Tests).
 - foe_offset gives one sample of the tracking error at P = 128, because it reads FOE_INC_MON every 256 clocks (Adaptation and monitors).
 - adapt_cog uses a DGD and PDL channel as a stand-in for a static detector bias, which gives a weak steer, and most top-level results are from one seed (Adaptation and monitors).
