@@ -365,10 +365,11 @@ TOP_JOBS_SEEDS ?= 4
 SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:fo_ghz=-2.5 tracking tracking:worst \
 	acq_zero_input acq_wrong_cd acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 \
 	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy \
-	frame_wrong_link:qam:conj frame_wrong_link:qam:conj:esn0=14.098
+	frame_wrong_link:qam:conj frame_wrong_link:qam:conj:esn0=14.098 acq_random
 SEED_FIGURES := acq_time=acq_dd_lock_clocks,reacqs acq_accuracy=worst_dd_lock_clocks,most_reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \
 	tracking=ber,uncorrected_slips acq_zero_input=zero_input_relock_clocks \
-	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error frame_wrong_link=lost_after
+	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error frame_wrong_link=lost_after \
+	acq_random=acq_dd_lock_clocks,reacqs,foe_retries,lock_worst
 
 seeds: $(BUILD)/top128/Vtb
 	TOP_JOBS=$(TOP_JOBS_SEEDS) dv/run_seeds.sh $(BUILD)/top128 $(TEST_TIMEOUT) "$(SEEDS)" \

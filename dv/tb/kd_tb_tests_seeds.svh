@@ -435,3 +435,142 @@ task automatic test_timing_step_low_snr();
     tb_error($sformatf("only %0d data bits checked", data_bits));
   test_checked = data_bits > 0;
 endtask
+
+// RANDOM ACQUISITION DRAW
+// The acquisition target's conditions drawn from the test seed: the sign of CD at 1,600 ps/nm
+// and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both Jones matrices
+// uniform on SU(2), and a uniform initial sampling phase. The start is the one of
+// acq_same_pol, from reset with the CD scan on.
+localparam real ACQ_RANDOM_CD_PS_NM = 1600.0;
+localparam real ACQ_RANDOM_FO_HZ = 2.5e9;
+localparam real ACQ_RANDOM_ESN0_DB = 16.0;
+localparam int ACQ_RANDOM_FOE_BOUND = 64 + SF_WORDS;
+localparam int ACQ_RANDOM_POLL_SLACK = 6;  // two STATUS reads
+localparam int ACQ_RANDOM_SETUP_AT = 30;  // clock after the release of reset
+
+function automatic real acq_random_uniform(input int index);
+  return acq_uniform(32'(seed) * 32'd16 + 32'(index) + 32'h00A5_0000);
+endfunction
+
+// Unit quaternion (a, b, c, d) from four normal draws, placed as
+// [(a + jb) (c + jd); (-c + jd) (a - jb)]
+task automatic acq_random_jones(input int matrix, input int first);
+  real part[4];
+  real norm;
+  string name;
+  for (int pair = 0; pair < 2; pair++) begin
+    real radius;
+    real angle;
+    radius = $sqrt(-2.0 * $ln(1.0 - acq_random_uniform(first + 2 * pair)));
+    angle = 2.0 * 3.14159265358979 * acq_random_uniform(first + 2 * pair + 1);
+    part[2*pair] = radius * $cos(angle);
+    part[2*pair+1] = radius * $sin(angle);
+  end
+  norm = $sqrt(part[0] ** 2 + part[1] ** 2 + part[2] ** 2 + part[3] ** 2);
+  foreach (part[index]) part[index] = part[index] / norm;
+
+  name = $sformatf("sop%0d", matrix);
+  kd_model_set({name, "_00_re"}, part[0]);
+  kd_model_set({name, "_00_im"}, part[1]);
+  kd_model_set({name, "_01_re"}, part[2]);
+  kd_model_set({name, "_01_im"}, part[3]);
+  kd_model_set({name, "_10_re"}, -part[2]);
+  kd_model_set({name, "_10_im"}, part[3]);
+  kd_model_set({name, "_11_re"}, part[0]);
+  kd_model_set({name, "_11_im"}, -part[1]);
+  $display("SOP%0d = [(%0.6f, %0.6f) (%0.6f, %0.6f); (%0.6f, %0.6f) (%0.6f, %0.6f)]", matrix,
+           part[0], part[1], part[2], part[3], -part[2], part[3], part[0], -part[1]);
+endtask
+
+// A retry restarts only the internal FOE time, so a polled FOE visit longer than the first
+// bound had one
+task automatic count_foe_visits(output int visits, output int retries);
+  visits  = 0;
+  retries = 0;
+  foreach (acq_steps[index]) begin
+    longint finish;
+    if (acq_steps[index].state != int'(SEQ_FOE)) continue;
+    finish = index + 1 < acq_steps.size() ? acq_steps[index+1].clock : acq_done;
+    visits++;
+    if (finish - acq_steps[index].clock > ACQ_RANDOM_FOE_BOUND + ACQ_RANDOM_POLL_SLACK) retries++;
+  end
+endtask
+
+task automatic test_acq_random();
+  bit done;
+  real fo;
+  longint release_clock;
+  longint reacqs;
+  longint reinits;
+  longint register_total;
+  longint dd_mode;
+  longint start;
+  int foe_visits;
+  int foe_retries;
+  real pol_ber[NPOL];
+
+  mode_16qam = 1'b1;
+  esn0_db = ACQ_RANDOM_ESN0_DB;
+  cd_ps_nm = acq_random_uniform(0) < 0.5 ? ACQ_RANDOM_CD_PS_NM : -ACQ_RANDOM_CD_PS_NM;
+  fo = acq_random_uniform(1) < 0.5 ? ACQ_RANDOM_FO_HZ : -ACQ_RANDOM_FO_HZ;
+  clock_phase = acq_random_uniform(2);
+  $display("random acquisition draw, seed %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, +20 ppm",
+           seed, esn0_db, cd_ps_nm, fo * 1e-9, clock_phase);
+  kd_model_set("fo_hz", fo);
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("jones_sop", 1.0);
+  acq_random_jones(1, 4);
+  acq_random_jones(2, 8);
+  configure_model();
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;
+  while (cycle - release_clock < ACQ_RANDOM_SETUP_AT) @(posedge clk);
+  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
+  reg_write(ADDR_CD, 32'h0);
+  seq_launch(32'h0000_0E7F, ADAPT_RESET);
+  seq_poll(2 * ACQ_TARGET_CLOCKS, done);
+  if (!done) acq_done = cycle - 1;
+  show_seq_log();
+  count_foe_visits(foe_visits, foe_retries);
+  read_counter(ADDR_REACQS, reacqs);
+  read_counter(ADDR_REINITS, reinits);
+  read_counter(ADDR_ACQ_TOTAL, register_total);
+  dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+  if (done) show_state_times(reacqs == 0, 1'b1);
+
+  // The lock windows close before their worst figure is read
+  start = cycle;
+  while (lock_open && cycle - start < LOCK_ALIGN_CLOCKS + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
+  foreach (pol_ber[pol]) pol_ber[pol] = -1.0;
+  if (done) begin
+    measure(2 * SF_WORDS);
+    foreach (pol_ber[pol]) pol_ber[pol] = real'(pol_errors[pol]) / real'(data_bits / NPOL + 1);
+  end
+
+  $display("RESULT acq_random seed=%0d cd=%0.0f fo_ghz=%0.1f phase=%0.3f acq_dd_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d foe_visits=%0d foe_retries=%0d lock_worst=%0d lock_limit=%0d lock_bits=%0d ber_x=%0.2e ber_y=%0.2e",
+           seed, cd_ps_nm, fo * 1e-9, clock_phase, done ? dd_mode : -1, ACQ_TARGET_CLOCKS, reacqs,
+           reinits, foe_visits, foe_retries, lock_worst, lock_worst_limit, lock_bits, pol_ber[0],
+           pol_ber[1]);
+  if (!done) begin
+    tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
+                       2 * ACQ_TARGET_CLOCKS, reacqs));
+    return;
+  end
+  if (reacqs != 0) tb_error($sformatf("%0d reacquisitions before lock", reacqs));
+  if (dd_mode > ACQ_TARGET_CLOCKS)
+    tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
+                       ACQ_TARGET_CLOCKS));
+  test_checked = 1'b1;
+endtask
+
+task automatic run_seed_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "acq_random": test_acq_random();
+    default: found = 1'b0;
+  endcase
+endtask
