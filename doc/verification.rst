@@ -632,6 +632,18 @@ Tests
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
        within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=2`` moves
        CD to +1,600 ps/nm and the sampling phase to 0.934 sample.
+   * - acq_random (P = 128, ``make seeds``)
+     - One draw of the acquisition target's conditions from the test seed: the sign of CD at
+       1,600 ps/nm and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both
+       Jones matrices uniform on SU(2), and an initial sampling phase uniform in [0, 1) sample.
+       The link is 16QAM at 16 dB with the sampling clock at +20 ppm, and the start is the one of
+       acq_same_pol (MODE 0x00000E7F at clock 30 after the release of reset, the CD scan on).
+       The draw is printed with both matrices. DD mode with lock (ACQ_TOTAL less 128) must come
+       within 4,096 clocks with REACQS at 0, and the lock burst check applies as in every test.
+       The RESULT line also gives REINITS, the FOE retries, the worst count of the lock burst
+       check and the BER of each output over two superframes after ACQUIRED, which is printed and
+       not judged. No register shows a retry, so a polled FOE visit longer than the first FOE
+       bound (192 clocks) is counted as one.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the
@@ -2567,7 +2579,8 @@ Not yet checked
   uses a channel whose tap centre sits away from the detector's lock point.
 - Timing lock and acquisition from other initial sampling phases. The timing loop has run from
   +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
-  and every acquisition test starts from 0.3 sample.
+  and every acquisition test of ``make test`` starts from 0.3 sample. Only acq_random in
+  ``make seeds`` draws the phase, on 24 seeds so far (Acquisition).
 - The tests' DGD limit of 0.025 T on channels other than that of adapt_dgd. The register has no
   stated tolerance (interface specification, Monitor accuracy).
 
@@ -2856,6 +2869,10 @@ acquisition times and BER in the last digits.
      - DD mode with lock in 1,995 to 3,723 clocks, one reacquisition in 20 runs (case 2, seed 4, after the TIMING bound)
      - 4,096
      - ``make seeds``
+   * - Acquisition at P = 128 on random draws of CD sign, offset sign, SOP pair and sampling phase (16QAM, 16 dB), seeds 1 to 24
+     - DD mode with lock in 2,251 to 3,403 clocks with no reacquisition and no FOE retry in 21 of 24 runs. Seeds 12 and 16 fail the lock burst check after an FOE retry, and seed 18 reaches DD with lock at 5,067 clocks after one reacquisition
+     - 4,096
+     - ``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``
    * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5, earlier tree before the FOE retry
      - DD mode with lock in 2,026 to 3,050 clocks in 18 of 20 runs with no reacquisition, and after one reacquisition in 4,266 (seed 2, case 1) and 6,378 clocks (seed 3, case 3), which miss the target
      - 4,096
@@ -3103,6 +3120,21 @@ Acquisition
   The reinitialized row has had two superframes of CMA when kd_frame confirms, and nothing
   holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
   passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
+- acq_random failed on 3 of seeds 1 to 24 (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``,
+  P = 128). Every failing run had one FOE retry with one reinitialization, and none of the 21
+  passing runs had a retry. The test prints the Jones matrices of each draw.
+
+  - Seed 12 (+1,600 ps/nm, -2.5 GHz, sampling phase 0.637) reaches DD mode with lock in 3,147
+    clocks with no reacquisition (CMA 1,208 clocks, FOE 404 with the retry). As LOCKED rises, Y
+    has 274 of 512 bits wrong, and every beat of the 64-clock window is over the limit of 64
+    (worst 276). Over the next two superframes Y reads a BER of 0.215 and X 1.4e-3.
+  - Seed 16 (+1,600 ps/nm, +2.5 GHz, 0.641) fails in the same way with X (CMA 1,298 clocks, FOE
+    404, DD with lock in 3,147 clocks). The first locked beat has 111 of 512 bits of X wrong,
+    the window's worst is 242, and X reads 0.230 over the next two superframes.
+  - Seed 18 (-1,600 ps/nm, -2.5 GHz, 0.354) leaves its first TIMING visit on the bound after 510
+    polled clocks, and the restart from CD_SCAN counts one reacquisition. The second TIMING visit
+    ends after 508 clocks, and after CMA (1,643 clocks) and FOE with a retry (404 clocks) DD mode
+    with lock comes at 5,067 clocks. The lock burst check passes (worst 15 of 512).
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
