@@ -247,6 +247,74 @@ confirmation while kd_cpr corrects slips, or manual mode would hold frame search
 equalizer settles as the sequencer does. The first part alone would clear the accuracy_adapt run
 but not adapt_dgd, whose second slip reached the port 22 clocks after the rise.
 
+Without a reinitialization, the words after the rise can still be wrong. We ran two acquisitions
+from reset over noise draws on the present RTL (``make top16`` and ``make top128`` with the lists
+narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
+
+.. list-table:: Lock windows with bursts over noise draws
+   :header-rows: 1
+
+   * - Run
+     - Windows with a burst
+     - Bursts seen
+   * - lock_dgd, P = 16, 20 dB, 30 ps DGD
+     - 30 of 96
+     - 28 draws with 10 to 18 of 64 bits wrong in one to three beats, 27 to 63 clocks after the
+       rise, SLIPS 0. Draws 33 and 75 with one counted slip, draw 75 in nine beats 45 to 53
+       clocks after the rise with up to 34 of 64 bits wrong.
+   * - lock_tracking, P = 128, 14.098 dB, MODE.LLR_SCALE_AUTO
+     - 5 of 16
+     - Draw 10 with 119 of 512 bits of X wrong in the first beat with ``locked`` high and 241
+       of 512 60 clocks after the rise. The other four with one or two beats 22 to 59 clocks
+       after the rise.
+   * - lock_tracking, P = 128, 13.903 dB, LLR.SCALE written
+     - 9 of 16
+     - Draw 2 with 214 of 512 bits of X wrong 6 clocks after the rise. The other eight with
+       one or two beats 45 to 61 clocks after the rise.
+
+In every one of these runs the sequencer reached DD with lock without a reinitialization, and
+``locked`` rose 28 to 30 clocks after the polled entry to DD. A word leaves kd_mimo 38 clocks
+before it reaches the output, so the words of the window left the equalizer in about the first
+56 clocks of DD, where adaptation runs RDE (kd_ctrl note). The bursts are not spread evenly over
+the window. In 9 of the 14 windows with a burst at P = 128 they lie 53 to 61 clocks after the
+rise, on words that left the equalizer 45 to 53 clocks into DD, which is about one tap-update
+delay (44 clocks) after RDE began. At P = 16 the first burst of 22 of the 30 windows lies 27 to
+41 clocks after the rise. That points at a step of the lock sequence rather than at noise. The
+tests keep one draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
+``lock_tracking:draw=10`` and ``lock_tracking:draw=2:llr_written:esn0=13.903`` at P = 128. None
+of the 16 draws at 13.903 dB had a burst in the first beat.
+
+Slips in lock and the window. At the accuracy Es/N0 the design slips in lock now and then and
+corrects the slips at the pilots, which the tracking target allows. We measured SLIPS at
+13.903 dB at P = 128 on seed 1 over counts of 8,192 clocks: 0 and 6 in accuracy (0 and +2.5 GHz),
+0 and 0 in accuracy_adapt, 2 in tracking and 0 in tracking:worst, so 8 corrections over 49,152
+clocks. That is 1.6e-4 per clock over both polarizations, and a 64-clock window holds a slip
+with a chance of about 1 % (4.6 % at the rate of the worst count, accuracy at +2.5 GHz). Right
+after an acquisition it is far higher: lock_tracking counted 43 corrections over the two
+superframes after ACQUIRED in its 32 runs (8,192 clocks), 5.2e-3 per clock, or a slip in 29 % of
+windows.
+
+We looked for a rule by which the check would let one slip in lock pass and still fail the words
+that are wrong because of the lock: one run of consecutive burst beats per polarization, no
+burst in the clocks up to the second pilot after the first locked word (2 clocks at P = 128, 9
+at P = 16), no more beats than a slip corrected within the kd_cpr note's bound touches, a clean
+beat after the run, and only where the theoretical BER at the rise is at least 5e-3 (16QAM below
+14.86 dB, QPSK below 8.22 dB). Such a rule fails a half-turned polarization at the rise, a first
+beat 22 % wrong, the unconverged row of acq_same_pol draw 1 (16 dB) and the slips at 20 dB. It is
+not sound, and the check stays as it is, for two reasons:
+
+- After an acquisition by the sequencer, the words of the window are equalized during RDE, and
+  the clustering above shows that most slips there come from the lock sequence and not from
+  noise. The same slips at 14 dB would be passed as ordinary ones, although they are the fault
+  that lock_dgd shows at 20 dB.
+- Where the window does not follow an acquisition by the sequencer (static bring-up or forced
+  adaptation), slips come at the steady rate, so about 1 % of windows hold one. The runs are on
+  fixed seeds, so a window that fails on a slip fails every time and can be traced like any
+  other failure.
+
+If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
+slip rate measured in the new window.
+
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
@@ -630,8 +698,8 @@ Tests
        symbol apart, so the first confirmation in FOE misses and the Y row is reinitialized.
        Clock 30 after the release of reset writes IRQ_MASK (LOCK_GAINED), CD 0 and MODE
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
-       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=2`` moves
-       CD to +1,600 ps/nm and the sampling phase to 0.934 sample.
+       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
+       one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
    * - acq_random (P = 128, ``make seeds``)
      - One draw of the acquisition target's conditions from the test seed: the sign of CD at
        1,600 ps/nm and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both
@@ -644,6 +712,18 @@ Tests
        check and the BER of each output over two superframes after ACQUIRED, which is printed and
        not judged. No register shows a retry, so a polled FOE visit longer than the first FOE
        bound (192 clocks) is counted as one.
+   * - lock_tracking (P = 128)
+     - 16QAM at 14.098 dB (``+esn0=`` moves it) under 500 krad/s SOP rotation about the
+       (1,1,1) axis of the channel after a random SOP, and 500 kHz combined linewidth, no CD and
+       no offset. The sequencer runs from reset as in accuracy_adapt, with MODE.LLR_SCALE_AUTO,
+       or with LLR.SCALE written from the channel noise under ``+llr_written``. DD with lock
+       must come within 8,192 clocks plus eight superframes. ``+draw=`` sets the seed of the
+       noise and of the SOP. The lock burst check gives the verdict on the words after the
+       rise, and the run prints SLIPS at ACQUIRED and over the two superframes after it.
+   * - lock_dgd
+     - 16QAM at 20 dB with 30 ps DGD and a random SOP, no CD and no offset, the sequencer from
+       reset with the scan off. Otherwise as lock_tracking, with 16,384 clocks plus eight
+       superframes at P = 16.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the
@@ -685,6 +765,38 @@ Tests
        one clip in 10^4 samples). Every SAT counter is read every 256 clocks for 8,192 clocks and
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
+
+The four links of acq_same_pol share the rest of the channel. Each draw has its own pair of
+Jones matrices in the test, except draws 1 and 2, which share one pair.
+
+.. list-table:: acq_same_pol draws
+   :header-rows: 1
+
+   * - ``+draw=``
+     - CD (ps/nm)
+     - Offset (GHz)
+     - Sampling phase (sample)
+     - Jones pair
+   * - 1
+     - -1,600
+     - +2.5
+     - 0.3
+     - first
+   * - 2
+     - +1,600
+     - +2.5
+     - 0.934
+     - first
+   * - 3
+     - +1,600
+     - +2.5
+     - 0.934
+     - second
+   * - 4
+     - +1,600
+     - -2.5
+     - 0.180
+     - third
 
 The BER of ber_16qam, accuracy, accuracy_adapt, timing_low_snr:qam and tracking counts the sign
 of every LLR slot in use and counts a zero LLR as half an error. These tests run with
@@ -3135,6 +3247,19 @@ Acquisition
     polled clocks, and the restart from CD_SCAN counts one reacquisition. The second TIMING visit
     ends after 508 clocks, and after CMA (1,643 clocks) and FOE with a retry (404 clocks) DD mode
     with lock comes at 5,067 clocks. The lock burst check passes (worst 15 of 512).
+- Draws 3 and 4 of acq_same_pol pass on noise seed 1 without a reinitialization (DD with lock
+  in 3,147 and 2,763 clocks). Over noise seeds 1 to 13, draw 3 failed on seeds 6, 7, 9, 10, 11
+  and 12 and draw 4 on seeds 2 and 13, and the suite keeps three of them (``make top128`` with
+  the list narrowed, one run per seed):
+
+  - ``top128:acq_same_pol:draw=3:noise=12`` retries in FOE (404 clocks, one reinitialization)
+    and reaches DD with lock in 3,019 clocks, but X has 169 of 512 bits wrong in the first beat
+    with ``locked`` high and up to 227 over the first 38 clocks (four polarization beats).
+  - ``top128:acq_same_pol:draw=3:noise=9`` leaves FOE after 456 clocks for a reacquisition from
+    CD_SCAN and reaches DD with lock at 5,963 clocks, with REINITS at 2 and Y 147 to 239 of 512
+    bits wrong over the first 23 clocks after the rise (six polarization beats).
+  - ``top128:acq_same_pol:draw=4:noise=13`` leaves FOE after 453 clocks for a reacquisition from
+    CD_SCAN and reaches DD with lock only at 6,859 clocks, with REINITS at 1 and clean words.
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
