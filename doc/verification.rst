@@ -375,6 +375,10 @@ prints the simulated clocks per second.
    * - ``+seq_enable=``
      - 0
      - MODE.SEQ_ENABLE in the static bring-up
+   * - ``+timing_enable=``
+     - the test's
+     - MODE.TIMING_ENABLE in the launch word of the sequencer tests (0 stops the timing loop
+       during CD_SCAN)
    * - ``+max_cycles=``
      - 400000
      - watchdog
@@ -3134,7 +3138,9 @@ Acquisition
   - Seed 18 (-1,600 ps/nm, -2.5 GHz, 0.354) leaves its first TIMING visit on the bound after 510
     polled clocks, and the restart from CD_SCAN counts one reacquisition. The second TIMING visit
     ends after 508 clocks, and after CMA (1,643 clocks) and FOE with a retry (404 clocks) DD mode
-    with lock comes at 5,067 clocks. The lock burst check passes (worst 15 of 512).
+    with lock comes at 5,067 clocks. The lock burst check passes (worst 15 of 512). The miss
+    comes from the handover from the scan to TIMING (CD scan and timing loop), and with
+    ``+timing_enable=0`` this seed passes with DD and lock at 2,635 clocks.
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
@@ -3187,8 +3193,9 @@ Acquisition
   lock at 6,122 clocks. The other six corners of the two seeds took 2,026 to 2,826 clocks with
   no reacquisition (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1,
   which passes, so no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of
-  90 degrees. We did not trace why the timing loop missed its bound or dropped its lock in DD,
-  and no corner with the SOP near 90 degrees is in the suite.
+  90 degrees, but the TIMING miss of case 1 does not depend on the SOP (CD scan and timing
+  loop). We did not trace why the timing loop dropped its lock in DD on seed 3, and no corner
+  with the SOP near 90 degrees is in the suite.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
@@ -3237,6 +3244,61 @@ CD scan and timing loop
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
+- The TIMING bound misses of acq_random seed 18 and acq_accuracy seed 2, case 1 do not depend
+  on the SOP. The detector takes the angle of the determinant of the 2 x 2 cyclic correlation,
+  and a Jones rotation ahead of or behind the DGD scales that determinant by a unit factor only,
+  so the clock tone cannot cancel between the principal states. The plain Godard sum (the trace)
+  does cancel near 1.5 T of DGD, but at every SOP, because the two transmitted polarizations
+  load the principal states in complementary shares. The determinant thus already recovers what
+  per-polarization detectors combined without cancellation, or a sum over polarization-rotated
+  copies, would recover.
+- ``make timing_sop`` runs the bit-exact kd_ingest, kd_cdcomp and kd_timing models on the channel
+  model at P = 128 with 30 ps of DGD, -1,600 ps/nm and -2.5 GHz, in 16QAM at 16 dB. With the
+  clock held at 16 phases, the SOP of seed 18, initial SOPs at polar angles 0, 45 and 90 degrees
+  and the same channel without DGD gave coherent determinant tones within 1.2 % of each other.
+  The mean error rose with the sampling phase at 0.997 to 1.007 of full gain at the lock point,
+  and the unit phasors of the error averaged to a length of 0.976 to 0.977. The trace read 0.164
+  to 0.172 of the determinant tone at every SOP with 30 ps and 2.03 without DGD. The SOP of the
+  accuracy corner (94.2 and 111.5 degrees) at 14.323 dB read a gain of 1.009 and a length of
+  0.968.
+- The misses come from the handover from CD_SCAN to TIMING. With TIMING_ENABLE at its reset value
+  the loop runs through the scan. Every new set restarts it while it is unlocked, but the last
+  fine hypothesis stays in use for about 55 clocks, and the loop, which already sees a clock
+  tone on that set, can drive the control word far from zero in that time. The restart on the
+  final set clears the loop registers but not the detector words of the next loop delay, which
+  were sampled under that word, so the restarted loop can overshoot. In one run we traced, it
+  slipped one T/2 turn before it locked.
+- In ``make timing_sop`` the scan starts from 64 initial phases on seeds 1 to 4 in six cases (the
+  five above and the accuracy corner). The first lock came at a median of 385 to 398 clocks into
+  TIMING, past the 512-clock bound in 37 of 1,536 runs and at worst 528 clocks. The count per
+  case ran from 1 of 256 (polar angle 90 degrees) to 17 (the SOP of seed 18), and without DGD it
+  was 6, so the late locks are tied neither to SOPs near 90 degrees nor to the DGD. The scan
+  result and the loop's path through the handover change with the SOP, and we have not told
+  that apart from chance in the spread between the cases. Every run past 500 clocks entered
+  TIMING with a control word of -326 to -627, against the +336 that cancels +20 ppm, though only
+  93 of the 251 runs that entered with such a word were late. With the loop stopped during the
+  scan (TIMING_ENABLE 0, so that the sequencer's timing_track alone runs it from TIMING on) the
+  same runs locked at a median of 327 to 332 clocks and at worst 409.
+- The design agrees (``make seeds SEEDS="1 ... 24" SEED_TESTS="acq_random
+  acq_random:timing_enable=0"``). With the tests' launch word, TIMING took 264 to 431 clocks on 23
+  seeds, and seed 18 met the bound twice as listed under Acquisition. With ``+timing_enable=0``
+  TIMING took 268 to 402 clocks on every seed with no reacquisition, and seed 18 reached DD with
+  lock at 2,635 clocks. The failing seeds were then 8 and 16, which fail the lock burst check
+  after an FOE retry in the way seeds 12 and 16 do with the tests' launch word. Case 1 of
+  acq_accuracy on seed 2 at 14.323 dB no longer misses on the present tree. It spends 398 clocks
+  in TIMING and reaches DD with lock at 3,115 clocks, and 356 and 2,987 clocks with
+  ``+timing_enable=0`` (``make seeds SEEDS=2 SEED_TESTS="acq_accuracy:case=1:esn0=14.323
+  acq_accuracy:case=1:esn0=14.323:timing_enable=0"``).
+- No model run with the loop running through the scan needed more than 528 clocks, so a TIMING
+  bound of 640 would have passed all of them. It would cost 128 clocks only on an attempt that
+  cannot lock, which lengthens the longest attempt from 4,544 to 4,672 clocks, while each miss
+  costs about 2,400 clocks (seed 18). With the loop stopped during the scan the worst run leaves
+  103 clocks of the present bound unused. The tests launch with TIMING_ENABLE 1, and neither the
+  bound nor the launch word nor the sequencer has been changed.
+- At 7.33 dB in QPSK the late first locks come from noise and not from the SOP. In
+  ``make timing_sop`` the error phasors averaged to a length of 0.834 to 0.841 at every SOP and
+  without DGD. Restarted from +20 ppm at 8 phases on seeds 1 to 12, the loop first locked after
+  512 clocks in 45 to 54 of 96 runs at each SOP and in 47 of 96 without DGD.
 - At P = 128 the timing loop was seen to lose lock near clock 9,000 to 10,000 at 9 dB in probe
   runs. The cause was the kd_timing unit bench's transmitter, which ran out of symbols after 2^20
   of them. With the transmitter continued, seeds 21 (the one ``make unit128`` runs) and 1 held
