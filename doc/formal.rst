@@ -42,7 +42,8 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - pass
      - 20 s, with the capture RAM and the CMA convergence test black-boxed
    * - ``kd_ctrl_seq_prove``
-     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, FOE retry 4, CMA hold 3
+     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, FOE retry 4, CMA hold 3, CMA after a reinit
+       5 with hold 2
      - abc pdr
      - unbounded
      - pass
@@ -50,9 +51,9 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
    * - ``kd_ctrl_seq_cover``
      - ``kd_ctrl_seq``, bounds as above
      - smtbmc bitwuzla
-     - cover, depth 40
-     - pass (both covers reached)
-     - 13 s
+     - cover, depth 72
+     - pass (every cover reached)
+     - 30 s
    * - ``kd_cpr_argmin``
      - ``kd_cpr_argmin``
      - smtbmc bitwuzla
@@ -66,7 +67,8 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - pass
      - 1 to 2 s each
    * - ``sim_kd_ctrl_seq``
-     - testbench with the bound checker, bounds 40, 30, 50, 20, 20 and 32, seed 1
+     - testbench with the bound checker, bounds 40, 30, 50, 20, 20 and 32, CMA after a reinit
+       40, seed 1
      - Verilator
      - 200,000 clocks
      - pass
@@ -120,20 +122,24 @@ Sequencer progress
 ------------------
 
 An attempt starts in the first clock shown outside IDLE and LOS_WAIT after IDLE, a
-``reacquire`` pulse or a REACQUIRE command. The proof asserts that every attempt ends within
-the sum of the six state bounds and the FOE retry bound, counting its first clock as 0, in a completion
-(``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ``kd_ctrl_seq`` is read alone with
-bounds of 5, 4, 6, 3, 3 and 8 clocks, a FOE retry bound of 4 (sum 33) and a CMA hold of 3. Every unit report, the
-CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
+``reacquire`` pulse or a REACQUIRE command, and in a return to CMA from a completed acquisition.
+The proof asserts that every attempt ends within ACQ_BOUND clocks, counting its first clock as 0,
+in a completion (``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ACQ_BOUND is the sum of
+the six state bounds and the FOE retry bound, plus the bounds of a second pass from CMA after a
+reinit (the CMA bound after a reinit, FOE, the FOE retry, FRAME and DD). ``kd_ctrl_seq`` is
+read alone with bounds of 5, 4, 6, 3, 3 and 8 clocks, a FOE retry bound of 4, a CMA hold of 3
+and a CMA bound of 5 with a hold of 2 after a reinit (ACQ_BOUND 56). Every unit report, the
+reinit pulse, the CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
 clocks, which the APB phase order guarantees. Five smaller rules are proved alongside: the
 ``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
 ``freeze`` is LOS delayed by one clock, ``seq_acquired`` is high only in DD, and the first clock
 out of IDLE has a ``reacquire`` pulse unless the clock before had one.
 
-The cover task reaches an attempt that completes exactly at the sum of the bounds, so the
-asserted bound is tight, a FOE retry, and a retry with the scan forced on. The rule depends on the bounds
+The cover task reaches an attempt that completes exactly at ACQ_BOUND, so the asserted bound
+is tight, a FOE retry, a retry with the scan forced on, a return to CMA after a reinit, and one
+from a completed acquisition. The rule depends on the bounds
 only through their sum and the timer width, so the small bounds stand for the full ones, but the
-full-size bounds (4,544 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
+full-size bounds (6,656 clocks at P = 128) are not proved. ``kd_ctrl_seq_props_checker`` states
 the same progress rule as ``attempt |-> ##[1:ACQ_BOUND] progress`` for simulation and is bound
 to every ``kd_ctrl_seq``, so it also runs with the real bounds in the kd_ctrl unit test and the
 top-level tests.
@@ -194,8 +200,8 @@ Simulation of the same properties
      - ``tb_kd_cpr_unwrap``, kd_cpr unit test, top-level tests
 
 ``tb_kd_ctrl_seq`` drives random unit reports with slow and fast phases, random MODE bits, LOS
-episodes, REACQUIRE commands and one reset in mid-run. It fails if the run saw no completion,
-reacquisition, forced retry or LOS wait. ``tb_kd_cpr_argmin`` drives random metrics on a fixed seed, a quarter of them drawn from four
+episodes, REACQUIRE commands, reinit pulses and one reset in mid-run. It fails if the run saw no
+completion, reacquisition, forced retry, LOS wait, FOE retry or return to CMA after a reinit. ``tb_kd_cpr_argmin`` drives random metrics on a fixed seed, a quarter of them drawn from four
 values so that ties are common. ``tb_kd_cpr_unwrap`` drives a random walk of raw estimates with
 exact pi/4 steps, wild estimates, holds, quadrant pulses and one reset in mid-traffic into a
 batch of eight blocks and a batch of one. Each testbench fails if the stimulus never produced a

@@ -299,6 +299,7 @@ module kd_ctrl
       .seq_state        (ctrl_all_seq.state),
       .mimo_ctrl_data   (mimo_ctrl_data),
       .mimo_ctrl_clean  (mimo_ctrl_sb.valid && mimo_ctrl_sb.clean),
+      .adapt_ctrl_reinit(adapt_ctrl_reinit),
       .converge_seq_done(converge_seq_done)
   );
 
@@ -317,6 +318,7 @@ module kd_ctrl
       .converge_seq_done     (converge_seq_done),
       .frame_foe_coarse_valid(frame_foe_coarse_valid),
       .frame_ctrl_locked     (frame_ctrl_locked),
+      .adapt_ctrl_reinit     (adapt_ctrl_reinit),
       .ctrl_all_seq          (ctrl_all_seq),
       .seq_reacquire         (seq_reacquire),
       .seq_acquired          (seq_acquired),

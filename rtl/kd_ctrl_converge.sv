@@ -9,6 +9,7 @@ module kd_ctrl_converge
     input kd_seq_state_e             seq_state,
     input kd_sym_t [NPOL-1:0][P-1:0] mimo_ctrl_data,
     input logic                      mimo_ctrl_clean,
+    input logic                      adapt_ctrl_reinit,
 
     output logic converge_seq_done  // both outputs passed, held until the run ends
 );
@@ -48,9 +49,10 @@ module kd_ctrl_converge
   mag_t [NPOL-1:0][LANES-1:0] re_s1;
   mag_t [NPOL-1:0][LANES-1:0] im_s1;
   logic [              4:1] clean_q;
-  logic                     seq_converge_run;  // high in CMA, low clears the test
+  logic                     converge_clear;
 
-  assign seq_converge_run = seq_state == SEQ_CMA;
+  // A reinitialized row starts the test again
+  assign converge_clear = seq_state != SEQ_CMA || adapt_ctrl_reinit;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NPOL; pol++) begin
@@ -64,7 +66,7 @@ module kd_ctrl_converge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_q <= '0;
-    end else if (!seq_converge_run) begin
+    end else if (converge_clear) begin
       clean_q <= '0;
     end else begin
       clean_q <= {clean_q[3:1], mimo_ctrl_clean};
@@ -137,7 +139,7 @@ module kd_ctrl_converge
       mean_valid_q <= 1'b0;
       judge_q      <= 1'b0;
       mean_q       <= '0;
-    end else if (!seq_converge_run) begin
+    end else if (converge_clear) begin
       spread_acc_q <= '0;
       power_acc_q  <= '0;
       count_q      <= '0;
@@ -195,7 +197,7 @@ module kd_ctrl_converge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       converge_seq_done <= 1'b0;
-    end else if (!seq_converge_run) begin
+    end else if (converge_clear) begin
       converge_seq_done <= 1'b0;
     end else if (judge_q && (&pass)) begin
       converge_seq_done <= 1'b1;

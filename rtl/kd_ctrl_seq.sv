@@ -10,6 +10,8 @@ module kd_ctrl_seq
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FOE_RETRY     = 64 + 2 * SF_WORDS,  // FOE bound after a missed confirmation
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
+    parameter int REINIT_BOUND  = 1024 + SF_WORDS,  // CMA bound after a reinit
+    parameter int REINIT_HOLD   = REINIT_BOUND - SF_WORDS - 64,
     parameter int DD_BOUND      = 256,
     parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
     parameter int PILOT_END     = DD_BOUND / 2,    // DD state time where PILOT gives way to DD
@@ -37,6 +39,7 @@ module kd_ctrl_seq
     input logic converge_seq_done,
     input logic frame_foe_coarse_valid,
     input logic frame_ctrl_locked,
+    input logic adapt_ctrl_reinit,
 
     output kd_seq_t ctrl_all_seq,
     output logic    seq_reacquire,  // reacquisition pulse, for the counter and irq
@@ -47,10 +50,11 @@ module kd_ctrl_seq
     output logic [         CNT_W-1:0]                 acq_total
 );
 
-  localparam int BOUNDS[7] = '{
+  localparam int BOUNDS[8] = '{
       CD_SCAN_BOUND,
       TIMING_BOUND,
       CMA_BOUND,
+      REINIT_BOUND,
       FOE_BOUND,
       FOE_RETRY,
       FRAME_BOUND,
@@ -97,6 +101,8 @@ module kd_ctrl_seq
   logic                        detected_q;
   logic                        retried_q;  // FOE has restarted its bound in this visit
   logic                        retried_next;
+  logic                        reinit_used_q;  // a reinit has restarted CMA in this attempt
+  logic                        reinit_used_next;
 
   kd_seq_state_e               state;
   kd_seq_state_e               state_next;
@@ -107,6 +113,8 @@ module kd_ctrl_seq
   logic                        timeout;
   logic                        miss;
   logic                        retry;
+  logic                        reinit;
+  logic                        reconverge;
   logic                        bounded;
   logic          [TIMER_W-1:0] last_clock;
   logic                        complete;
@@ -115,6 +123,7 @@ module kd_ctrl_seq
   logic                        restart;
   logic                        forced_next;
   logic                        attempt;
+  logic                        rerun;
   logic                        manual_scan_start;
   logic                        times_clear;
   logic                        total_clear;
@@ -143,7 +152,7 @@ module kd_ctrl_seq
       SEQ_CMA: begin
         exit       = settled && seq_q.frame_search && frame_ctrl_detected;
         loss       = settled && !timing_ctrl_locked;
-        last_clock = TIMER_W'(CMA_BOUND - 1);
+        last_clock = reinit_used_q ? TIMER_W'(REINIT_BOUND - 1) : TIMER_W'(CMA_BOUND - 1);
       end
       SEQ_FOE: begin
         exit       = frame_foe_coarse_valid;
@@ -173,6 +182,14 @@ module kd_ctrl_seq
   assign miss     = state == SEQ_FOE && detected_q && !frame_ctrl_detected;
   assign complete = state == SEQ_DD && state_next == SEQ_DD && timer_q == TIMER_W'(DD_BOUND - 1);
 
+  // REINIT
+  // A reinitialized Y row has to converge before anything is taken from it, so the first reinit
+  // of an attempt sends the sequencer back to CMA with its time restarted, and kd_frame returns
+  // to SEARCH on the same pulse. A later one in the same attempt restarts only the convergence
+  // test in CMA and is a loss elsewhere, which keeps every attempt within its bounds.
+  assign reinit = adapt_ctrl_reinit && (state == SEQ_CMA || state == SEQ_FOE
+                                        || state == SEQ_FRAME || state == SEQ_DD);
+
   // NEXT STATE
   // The REACQUIRE command clears the forced scan even against a timeout in the same clock.
   always_comb begin
@@ -180,6 +197,7 @@ module kd_ctrl_seq
     reacquire_next = 1'b0;
     restart        = 1'b0;
     retry          = 1'b0;
+    reconverge     = 1'b0;
     forced_next    = seq_q.scan_forced && !regs_reacquire;
 
     if (!cfg_seq_enable) begin
@@ -197,7 +215,13 @@ module kd_ctrl_seq
     end else if (loss) begin
       reacquire_next = 1'b1;
       state_next     = SEQ_TIMING;
-    end else if (exit) begin
+    end else if (reinit && reinit_used_q && state != SEQ_CMA) begin
+      reacquire_next = 1'b1;
+      state_next     = SEQ_TIMING;
+    end else if (reinit && !reinit_used_q) begin
+      reconverge = 1'b1;
+      state_next = SEQ_CMA;
+    end else if (exit && !reinit) begin
       state_next = kd_seq_state_e'(state + 3'd1);
     end else if (miss && !retried_q) begin
       retry = 1'b1;
@@ -216,7 +240,7 @@ module kd_ctrl_seq
   // STATE TIME
   // A command pulse also restarts the time, so a return from LOS cannot pulse in the next clock.
   always_comb begin
-    if (state_next != state || reacquire_next || regs_reacquire || retry) begin
+    if (state_next != state || reacquire_next || regs_reacquire || retry || reconverge) begin
       timer_next = '0;
     end else if (timer_q != TIMER_MAX) begin
       timer_next = timer_q + 1'b1;
@@ -259,13 +283,14 @@ module kd_ctrl_seq
       end
       // Training detection opens once CMA has separated the outputs, so the coarse offset is
       // taken from outputs that carry one polarization each. CMA holds its taps while kd_adapt
-      // picks the start spike.
+      // picks the start spike, which a visit after a reinit leaves as it is.
       SEQ_CMA: begin
-        seq_next.start_pick   = timer_next < TIMER_W'(PICK_END);
-        seq_next.start_load   = timer_next == TIMER_W'(LOAD_AT);
-        seq_next.adapt_run    = timer_next >= TIMER_W'(RUN_FROM);
+        seq_next.start_pick   = !rerun && timer_next < TIMER_W'(PICK_END);
+        seq_next.start_load   = !rerun && timer_next == TIMER_W'(LOAD_AT);
+        seq_next.adapt_run    = rerun || timer_next >= TIMER_W'(RUN_FROM);
         seq_next.foe_track    = 1'b0;
-        seq_next.frame_search = converge_seq_done || timer_next >= TIMER_W'(CMA_HOLD);
+        seq_next.frame_search = !reinit && (converge_seq_done
+            || timer_next >= (rerun ? TIMER_W'(REINIT_HOLD) : TIMER_W'(CMA_HOLD)));
       end
       SEQ_FOE: begin
         seq_next.foe_track = 1'b0;
@@ -287,7 +312,12 @@ module kd_ctrl_seq
   assign retried_next = state_next == SEQ_FOE && (retried_q || retry);
 
   // ACQUISITION SPAN
-  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire);
+  // A reinit after a completed acquisition starts a new one, with no reacquire pulse.
+  assign attempt = state_next != SEQ_IDLE && (state == SEQ_IDLE || reacquire_next || regs_reacquire
+                                              || (reconverge && !acquiring_q));
+  assign reinit_used_next = state_next != SEQ_IDLE
+      && (reconverge || (reinit_used_q && !attempt && !complete));
+  assign rerun = reinit_used_next;
   assign times_clear = attempt;
   assign total_clear = attempt && !acquiring_q;
 
@@ -301,6 +331,7 @@ module kd_ctrl_seq
       scan_enable_q <= 1'b0;
       detected_q    <= 1'b0;
       retried_q     <= 1'b0;
+      reinit_used_q <= 1'b0;
     end else begin
       seq_q         <= seq_next;
       timer_q       <= timer_next;
@@ -310,6 +341,7 @@ module kd_ctrl_seq
       scan_enable_q <= cfg_cd_scan_enable;
       detected_q    <= frame_ctrl_detected;
       retried_q     <= retried_next;
+      reinit_used_q <= reinit_used_next;
     end
   end
 

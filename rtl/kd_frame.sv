@@ -16,6 +16,7 @@ module kd_frame
     input kd_cfg_t                   ctrl_all_cfg,
     input kd_seq_t                   ctrl_all_seq,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      adapt_frame_reinit,
 
     output logic [SF_POS_W-1:0]      frame_mimo_pos,
     output logic                     frame_mimo_pos_valid,
@@ -302,6 +303,13 @@ module kd_frame
   assign agree_fail = lock_state == LOCK_CONFIRM && agree_enable && agree_bad;
   assign agree_loss = lock_state == LOCK_LOCKED && agree_enable && agree_bad && agree_miss;
 
+  // A reinitialized Y row invalidates every training found on the old one, so the search starts
+  // again and a lock is lost.
+  logic reinit_search;
+
+  assign reinit_search = adapt_frame_reinit && lock_state != LOCK_SEARCH
+      && !ctrl_all_seq.reacquire;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_state             <= LOCK_SEARCH;
@@ -361,6 +369,15 @@ module kd_frame
         frame_mimo_pos_valid <= 1'b0;
         frame_mimo_align     <= '0;
         frame_demap_locked   <= 1'b0;
+      end else if (reinit_search) begin
+        lock_state           <= LOCK_SEARCH;
+        misses               <= '0;
+        quadrant_pending     <= 1'b0;
+        result_seen          <= '0;
+        frame_mimo_pos_valid <= 1'b0;
+        frame_mimo_align     <= '0;
+        frame_demap_locked   <= 1'b0;
+        frame_ctrl_lock_lost <= lock_state == LOCK_LOCKED;
       end else begin
         case (lock_state)
           LOCK_SEARCH: begin
@@ -469,7 +486,7 @@ module kd_frame
     if (!rst_n) begin
       fine_cancel <= 1'b0;
     end else begin
-      fine_cancel <= ctrl_all_seq.reacquire || agree_fail || agree_loss;
+      fine_cancel <= ctrl_all_seq.reacquire || agree_fail || agree_loss || reinit_search;
     end
   end
 

@@ -239,6 +239,7 @@ module kd_top
   logic                           frame_ctrl_detected;
   logic                           frame_adapt_same_pol;
   logic                           frame_ctrl_lock_lost;
+  logic                           adapt_ctrl_reinit;
   // The interrupt follows the lock at the output, so the gain pulse of kd_frame is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           frame_ctrl_lock_gained;
@@ -254,6 +255,7 @@ module kd_top
     .cpr_frame_sb             (cpr_demap_sb),
     .ctrl_all_cfg             (ctrl_all_cfg),
     .ctrl_all_seq             (ctrl_all_seq),
+    .adapt_frame_reinit       (adapt_ctrl_reinit),
     .frame_mimo_pos           (frame_mimo_pos),
     .frame_mimo_pos_valid     (frame_mimo_pos_valid),
     .frame_mimo_align         (frame_mimo_align),
@@ -317,7 +319,6 @@ module kd_top
   kd_tap_t             ctrl_adapt_tap_wdata;
   logic                ctrl_adapt_tap_load;
   kd_tap_t             adapt_ctrl_tap_rdata;
-  logic                adapt_ctrl_reinit;
   logic                adapt_ctrl_sat;
 
   kd_adapt u_adapt (

@@ -274,8 +274,8 @@ that many clocks.
      - 512 / 512
      - ``timing_ctrl_locked`` is high
    * - CMA
-     - 1920 + SF_WORDS
-     - 2048 / 2944
+     - 1920 + SF_WORDS, after a reinit 1024 + SF_WORDS (REINIT_BOUND)
+     - 2048 or 1152 / 2944 or 2048
      - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
      - 64 + SF_WORDS, then once 64 + 2 SF_WORDS (FOE_RETRY)
@@ -291,8 +291,9 @@ that many clocks.
      - never, acquisition completes after 256 clocks
 
 The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
-their bound, which keeps the reduced build usable. With the FOE retry below, the longest
-attempt at P = 128 is 4,544 clocks. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
+their bound, which keeps the reduced build usable. With the FOE retry and the return to CMA
+after a reinit (both below), the longest attempt at P = 128 is 6,656 clocks: 4,544 up to the last
+clock of DD and 2,112 from CMA after the reinit. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
 centre spike can take about 1,700 clocks to converge (see the convergence test below).
 Only a failing attempt reaches its bounds, so their sum is not the acquisition time. The level inputs (``timing_ctrl_locked``,
 ``frame_ctrl_detected`` and ``frame_ctrl_locked``) are ignored in the first clock of every
@@ -326,6 +327,9 @@ The sequencer reads these unit reports:
    * - ``ingest_ctrl_los``
      - kd_ingest
      - level
+   * - ``adapt_ctrl_reinit``
+     - kd_adapt
+     - pulse, the Y row was reinitialized
 
 DD runs its adaptation sub-modes by state time. The acquisition completes at the end of the
 256th clock of DD, and the sequencer then stays in DD with ``adapt_mode`` at DD for tracking.
@@ -424,22 +428,22 @@ The remaining fields are the same in both modes:
   and in the clock after a REACQUIRE command;
 * ``scan_start`` is high in the first clock of CD_SCAN, and in manual mode as given below;
 * ``scan_forced`` is described under reacquisition;
-* ``start_pick`` and ``start_load`` are 0 outside CMA.
+* ``start_pick`` and ``start_load`` are 0 outside CMA and in a CMA visit after a reinit.
 
 FOE retry
 ~~~~~~~~~
 
 FOE waits for the first confirmation of the training pair that ended CMA. When that
-confirmation misses, kd_frame returns to SEARCH and ``frame_ctrl_detected`` falls. A miss
-that finds the same training on both outputs also reinitializes the Y row in kd_adapt
-(``frame_adapt_same_pol``), and a reinitialization by kd_adapt's own singularity test can be
-the reason the confirmation misses. Either way the next pair is detected at the next training
-and confirmed at the one after, two superframes after the miss, which is past the FOE bound.
+confirmation misses, kd_frame returns to SEARCH and ``frame_ctrl_detected`` falls. The next
+pair is then detected at the next training and confirmed at the one after, two superframes after
+the miss, which is past the FOE bound. A miss that reinitializes the Y row sends the sequencer
+back to CMA instead (below), so the retry serves a miss without a reinit, for example one that
+kd_adapt does not take because its holdoff runs.
 
 The sequencer therefore takes the first fall of ``frame_ctrl_detected`` in a FOE visit as a
 retry. The state time restarts at 0 and the bound becomes FOE_RETRY = 64 + 2 SF_WORDS (320 clocks
 at P = 128), so FOE lasts at most FOE_BOUND + FOE_RETRY clocks. A second miss in the same visit
-is not retried, and FOE then ends on its bound with a reacquisition, as before. The retry is
+is not retried, and FOE then ends on its bound with a reacquisition. The retry is
 neither a reacquisition nor an attempt, so REACQS, the ``reacquire`` pulse and the state times
 are not touched. The fall counts at any state time, because FOE is only entered from CMA on a
 detection and never with a ``reacquire`` pulse.
@@ -465,7 +469,8 @@ frequency offset.
   quarter 16QAM reads 0.63, and with equal power 0.66 and 0.70. An output still at the half
   symbol point reads about 0.70.
 * The test passes when both polarizations pass in one window, and the verdict holds until
-  the sequencer leaves CMA, which clears the test.
+  the sequencer leaves CMA or ``adapt_ctrl_reinit`` is high. Either clears the test, which then
+  starts again with a window that only sets the mean.
 
 The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
 that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD.
@@ -511,6 +516,37 @@ reacquisition at clock 2,691 on seeds 1, 2, 3, 4 and 7 at 0 Hz and on seeds 1 an
 on, an acquisition that waits out the new hold needs about 1,180 clocks before CMA, 1,856 in it
 and at most about 540 after it to DD mode, 3,580 in all at P = 128.
 
+Reinitialization of the Y row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kd_adapt reinitializes the Y row from the X row when kd_frame finds the same training on both
+outputs (``frame_adapt_same_pol``) or when its own singularity test fires, and reports it with a
+one-clock ``adapt_ctrl_reinit``. The new row starts from the mirror of X and is not yet
+converged, so nothing may be taken from it until CMA has settled it. In sequencer mode a reinit
+is handled as follows:
+
+* kd_frame returns to SEARCH on the same pulse from FINE, CONFIRM or LOCKED, so no training
+  found on the old row is confirmed and a lock on it ends (kd_frame note).
+* The first reinit of an attempt seen in CMA, FOE, FRAME or DD sends the sequencer to CMA with
+  state time 0. This CMA visit has the bound REINIT_BOUND = 1024 + SF_WORDS (1,152 clocks at
+  P = 128). The start spike is not chosen again, so ``start_pick`` and ``start_load`` stay 0
+  and ``adapt_run`` is 1 from the first clock. The pulse also restarts the convergence test.
+* ``frame_search`` is 0 from the clock after the pulse until the convergence test has passed
+  on both outputs or the state time reaches REINIT_HOLD = REINIT_BOUND - SF_WORDS - 64 (960
+  clocks). The sequence then goes on as after a first CMA visit through detection, FOE, FRAME
+  and DD, so the coarse offset and the lock both come from trainings on converged rows.
+* A later reinit in the same attempt restarts the convergence test in CMA and keeps the state
+  time, so the bound still holds. In FOE, FRAME or DD it is a reacquisition at TIMING, counted
+  like a loss of lock.
+* A completed acquisition ends the attempt. A reinit in DD after it starts a new acquisition at
+  CMA, which clears the state times and ACQ_TOTAL like a reacquisition, but without a
+  ``reacquire`` pulse and without a count in REACQS. STATUS.ACQUIRED falls in the next clock.
+
+A loss of timing or frame lock, a command or LOS in the clock of a reinit overrules it, and the
+reinit overrules an exit, so no state is left on a report taken in that clock. REINITS counts
+every reinit, whatever the sequencer does with it. Adaptation is held in CD_SCAN, TIMING and
+LOS_WAIT, so no reinit comes there, and in manual mode the sequencer ignores reinits.
+
 Start and stop
 ~~~~~~~~~~~~~~
 
@@ -546,6 +582,9 @@ cause:
    * - ``frame_ctrl_locked`` low
      - DD (*t* >= 1)
      - TIMING
+   * - a second reinit in the attempt
+     - FOE, FRAME, DD
+     - TIMING
    * - LOS returns
      - LOS_WAIT
      - CD_SCAN
@@ -576,6 +615,7 @@ When several causes meet in one clock, the first of this list decides the next s
 #. ``ingest_ctrl_los`` high (LOS_WAIT);
 #. REACQUIRE command (CD_SCAN);
 #. loss of timing or frame lock (TIMING);
+#. a reinit (CMA, or TIMING for a second one outside CMA);
 #. the exit condition of the state (next state);
 #. the first missed confirmation of a FOE visit (FOE again, state time 0);
 #. the bound (CD_SCAN, with ``scan_forced`` set if the scan is disabled).
@@ -591,13 +631,14 @@ but the sequencer still restarts as the command requires, and the attempt times 
 Acquisition times
 ~~~~~~~~~~~~~~~~~
 
-An acquisition starts when the sequencer leaves IDLE, or with the first ``reacquire`` pulse in
-sequencer mode after the last acquisition completed. It completes at the end of the 256th
+An acquisition starts when the sequencer leaves IDLE, or with the first ``reacquire`` pulse or
+return to CMA after a reinit in sequencer mode after the last acquisition completed. It completes at the end of the 256th
 clock of DD, and STATUS.ACQUIRED is 1 from the next clock for as long as the sequencer stays
 in DD.
 
-Every attempt clears ACQ_CD_SCAN to ACQ_DD. An attempt starts when the sequencer leaves IDLE
-and at every ``reacquire`` pulse in sequencer mode. While an acquisition runs, each clock in
+Every attempt clears ACQ_CD_SCAN to ACQ_DD. An attempt starts when the sequencer leaves IDLE,
+at every ``reacquire`` pulse in sequencer mode and at a reinit in DD after a completion. A return
+to CMA within an attempt clears nothing, so the CMA, FOE and FRAME times then hold both visits. While an acquisition runs, each clock in
 which state X is shown adds one to ACQ_X, and every clock from the first clock of the
 acquisition to its last adds one to ACQ_TOTAL, LOS_WAIT and retries included. After a
 completion the registers hold the successful attempt, so ACQ_DD reads 256 and, without a

@@ -538,10 +538,10 @@ Acquisition times
      - clocks from the start of the current or last acquisition to its completion, retries
        and LOS waits included, saturating at 0xFFFFFFFF
 
-Every attempt (leaving IDLE, or a ``reacquire`` pulse in sequencer mode) clears the six state
-times, which then count the clocks their state is shown in STATUS.SEQ_STATE. ACQ_TOTAL clears
-when an acquisition starts (leaving IDLE, or the first ``reacquire`` pulse in sequencer mode
-after a completion). A read in the second clock of an attempt is the first to return the
+Every attempt (leaving IDLE, a ``reacquire`` pulse in sequencer mode, or a reinit in DD after a
+completion) clears the six state times, which then count the clocks their state is shown in
+STATUS.SEQ_STATE. ACQ_TOTAL clears when an acquisition starts (leaving IDLE, or the first
+``reacquire`` pulse or reinit in DD in sequencer mode after a completion). A read in the second clock of an attempt is the first to return the
 cleared value. All
 seven hold their values in manual mode and after completion. The acquisition sequencer
 section of the kd_ctrl note gives the bounds, exits and restart rules.

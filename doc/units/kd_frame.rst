@@ -224,9 +224,15 @@ pulse ``frame_ctrl_lock_lost``, because the sequencer already knows. ``frame_dem
 high in LOCKED only. The sequencer takes it as it is, and kd_lock gates it before it reaches
 kd_demap and STATUS (see Lock at the output).
 
+A reinitialization of the Y row (``adapt_frame_reinit``, the one-clock ``adapt_ctrl_reinit`` of
+kd_adapt) also sends the unit to SEARCH from FINE, CONFIRM or LOCKED in the next clock, with the
+same clears as a reacquire. A training found or confirmed on the old row says nothing of the new
+one. From LOCKED this is a loss of lock, so ``frame_ctrl_lock_lost`` pulses. In SEARCH, or in the
+clock of a reacquire, the pulse has no effect here.
+
 ``frame_ctrl_detected`` is high in FINE, CONFIRM and LOCKED. It rises in the clock after a
 paired detection arms the fine search and stays high until the unit returns to SEARCH, which
-is a failed confirmation, the fourth miss, a loss by the pilot check or a reacquire. The sequencer ends CMA on it.
+is a failed confirmation, the fourth miss, a loss by the pilot check, a reinit or a reacquire. The sequencer ends CMA on it.
 
 Sequencer launch
 ----------------

@@ -13,7 +13,11 @@ module kd_ctrl_seq_checker
     input logic          loss,
     input logic          timeout,
     input logic          retry,
-    input logic          reacquire_next
+    input logic          reinit,
+    input logic          reinit_used_q,
+    input logic          reconverge,
+    input logic          reacquire_next,
+    input kd_seq_t       seq_q
 );
 
   default clocking @(posedge clk);
@@ -26,6 +30,8 @@ module kd_ctrl_seq_checker
   logic cause_loss;
   logic cause_timeout;
   logic cause_los;
+  logic cause_reinit;
+  logic reinit_moves;  // a reinit that changes state or restarts the time
 
   // RESTART CAUSES
   // Taken in the priority order of the next-state logic, so each restart has exactly one cause.
@@ -33,7 +39,11 @@ module kd_ctrl_seq_checker
       && state != SEQ_IDLE && state != SEQ_LOS_WAIT;
   assign cause_command = running && regs_reacquire;
   assign cause_loss = running && !regs_reacquire && loss;
-  assign cause_timeout = running && !regs_reacquire && !loss && !exit && timeout;
+  assign reinit_moves = reinit && (!reinit_used_q || state != SEQ_CMA);
+  assign cause_reinit = running && !regs_reacquire && !loss && reinit && reinit_used_q
+      && state != SEQ_CMA;
+  assign cause_timeout = running && !regs_reacquire && !loss && !reinit_moves
+      && !(exit && !reinit) && timeout;
   assign cause_los = cfg_seq_enable && !ingest_ctrl_los && state == SEQ_LOS_WAIT && reacquire_next;
 
   // STATES ENTERED
@@ -63,10 +73,32 @@ module kd_ctrl_seq_checker
   cover property (cause_los);
   c_seq_restart_command :
   cover property (cause_command);
+  c_seq_restart_reinit :
+  cover property (cause_reinit);
 
   // FOE WAITS AGAIN AFTER A MISSED CONFIRMATION
   c_seq_foe_retry :
   cover property (retry);
+
+  // CMA AGAIN AFTER A REINIT
+  c_seq_reconverge_cma :
+  cover property (reconverge && state == SEQ_CMA);
+  c_seq_reconverge_foe :
+  cover property (reconverge && state == SEQ_FOE);
+  c_seq_reconverge_frame :
+  cover property (reconverge && state == SEQ_FRAME);
+  c_seq_reconverge_dd :
+  cover property (reconverge && state == SEQ_DD);
+  c_seq_reinit_retest :
+  cover property (running && !regs_reacquire && !loss && reinit && reinit_used_q
+                  && state == SEQ_CMA);
+
+  // The new row gets CMA alone, and detection stays closed until the test or the hold opens it
+  a_seq_reconverge_closed :
+  assert property (reconverge |=> seq_q.state == SEQ_CMA && !seq_q.frame_search);
+  a_seq_rerun_no_start :
+  assert property (seq_q.state == SEQ_CMA && reinit_used_q
+                   |-> !seq_q.start_pick && !seq_q.start_load && seq_q.adapt_run);
 
 endmodule
 

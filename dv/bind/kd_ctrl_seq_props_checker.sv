@@ -17,21 +17,26 @@ module kd_ctrl_seq_props_checker
   default disable iff (!rst_n);
 
   logic          command_q;
+  logic          acquired_q;
   kd_seq_state_e state_q;
   logic          attempt;
   logic          progress;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_q <= 1'b0;
-      state_q   <= SEQ_IDLE;
+      command_q  <= 1'b0;
+      acquired_q <= 1'b0;
+      state_q    <= SEQ_IDLE;
     end else begin
-      command_q <= regs_reacquire;
-      state_q   <= ctrl_all_seq.state;
+      command_q  <= regs_reacquire;
+      acquired_q <= seq_acquired;
+      state_q    <= ctrl_all_seq.state;
     end
   end
 
-  assign attempt = (ctrl_all_seq.reacquire || command_q || state_q == SEQ_IDLE)
+  // A reinit after completion takes the sequencer back to CMA and starts an attempt
+  assign attempt = (ctrl_all_seq.reacquire || command_q || state_q == SEQ_IDLE
+                    || (acquired_q && ctrl_all_seq.state == SEQ_CMA))
                 && ctrl_all_seq.state != SEQ_IDLE && ctrl_all_seq.state != SEQ_LOS_WAIT;
   assign progress = ctrl_all_seq.reacquire || seq_acquired
                  || ctrl_all_seq.state == SEQ_IDLE || ctrl_all_seq.state == SEQ_LOS_WAIT;
@@ -60,5 +65,5 @@ endmodule
 
 bind kd_ctrl_seq kd_ctrl_seq_props_checker #(
     .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND
-               + DD_BOUND)
+               + DD_BOUND + REINIT_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND + DD_BOUND)
 ) u_kd_ctrl_seq_props_checker (.*);

@@ -31,6 +31,7 @@ module kd_frame_checker
     input logic                                    frame_ctrl_detected,
     input logic        [    NPOL-1:0][  SNR_W-1:0] frame_ctrl_snr,
     input logic                                    agree_loss,
+    input logic                                    reinit_search,
     input logic        [    NPOL-1:0]              fine_arm,
     input logic                                    fine_cancel,
     input logic        [    NPOL-1:0]              fine_done,
@@ -136,10 +137,14 @@ module kd_frame_checker
 
   // Four misses in a row take at least three superframes after the lock. Two bad pilot groups
   // in a row take at least the 64 pilots of the second group in LOCKED, a quarter superframe.
+  // A reinit of the Y row ends a lock at once.
   a_loss_after_four :
   assert property (frame_ctrl_lock_lost |-> $past(locked_clocks) >= COUNT_W'(3 * SF_WORDS) ||
-      ($past(agree_loss) && $past(locked_clocks) >= COUNT_W'(SF_WORDS / 4)))
+      ($past(agree_loss) && $past(locked_clocks) >= COUNT_W'(SF_WORDS / 4)) || $past(reinit_search))
   else $error("kd_frame: lock lost sooner than four misses or two bad pilot groups allow");
+
+  c_reinit_in_lock :
+  cover property (reinit_search && frame_demap_locked);
 
   // PULSES
   a_gained_pulse :

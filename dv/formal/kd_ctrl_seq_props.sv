@@ -1,7 +1,7 @@
 module kd_ctrl_seq_props
   import kd_pkg::*;
 #(
-    parameter int ACQ_BOUND = 3200  // sum of the six state bounds and the FOE retry
+    parameter int ACQ_BOUND = 3200  // the bounds of two passes from CMA on, the first from CD_SCAN
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -9,7 +9,8 @@ module kd_ctrl_seq_props
     input logic    regs_reacquire,
     input kd_seq_t ctrl_all_seq,
     input logic    seq_acquired,
-    input logic    retry
+    input logic    retry,
+    input logic    reconverge
 );
 
   localparam int COUNT_W = $clog2(ACQ_BOUND + 2);
@@ -40,12 +41,15 @@ module kd_ctrl_seq_props
   logic                        active_q;  // an attempt has started and not yet ended
   logic          [COUNT_W-1:0] count_q;  // clocks since the first clock of the attempt
   logic                        reacquire_q;
+  logic                        acquired_q;
   logic                        los_q;
   kd_seq_state_e               state_q;
   logic                        attempt;
   logic                        progress;
 
-  assign attempt = (ctrl_all_seq.reacquire || command_q || state_q == SEQ_IDLE)
+  // A reinit after completion takes the sequencer back to CMA and starts an attempt
+  assign attempt = (ctrl_all_seq.reacquire || command_q || state_q == SEQ_IDLE
+                    || (acquired_q && ctrl_all_seq.state == SEQ_CMA))
                 && ctrl_all_seq.state != SEQ_IDLE && ctrl_all_seq.state != SEQ_LOS_WAIT;
   assign progress = ctrl_all_seq.reacquire || seq_acquired
                  || ctrl_all_seq.state == SEQ_IDLE || ctrl_all_seq.state == SEQ_LOS_WAIT;
@@ -56,11 +60,13 @@ module kd_ctrl_seq_props
       active_q    <= 1'b0;
       count_q     <= '0;
       reacquire_q <= 1'b0;
+      acquired_q  <= 1'b0;
       los_q       <= 1'b0;
       state_q     <= SEQ_IDLE;
     end else begin
       checking_q  <= 1'b1;
       reacquire_q <= ctrl_all_seq.reacquire;
+      acquired_q  <= seq_acquired;
       los_q       <= ingest_ctrl_los;
       state_q     <= ctrl_all_seq.state;
       if (attempt) begin
@@ -100,6 +106,8 @@ module kd_ctrl_seq_props
       cover (active_q && !attempt && count_q == COUNT_W'(ACQ_BOUND) && seq_acquired);
       seq_forced_retry : cover (ctrl_all_seq.scan_forced && ctrl_all_seq.state == SEQ_CD_SCAN);
       seq_foe_retry : cover (retry);
+      seq_reconverge : cover (reconverge);
+      seq_reconverge_after_lock : cover (reconverge && seq_acquired);
     end
   end
 
@@ -107,5 +115,5 @@ endmodule
 
 bind kd_ctrl_seq kd_ctrl_seq_props #(
     .ACQ_BOUND(CD_SCAN_BOUND + TIMING_BOUND + CMA_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND
-               + DD_BOUND)
+               + DD_BOUND + REINIT_BOUND + FOE_BOUND + FOE_RETRY + FRAME_BOUND + DD_BOUND)
 ) u_kd_ctrl_seq_props (.*);

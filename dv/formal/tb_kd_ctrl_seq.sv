@@ -17,6 +17,7 @@ module tb_kd_ctrl_seq;
   logic    converged;
   logic    coarse_valid;
   logic    frame_locked;
+  logic    reinit;
   kd_seq_t seq;
   logic    acquired;
 
@@ -25,6 +26,7 @@ module tb_kd_ctrl_seq;
   int unsigned forced_retries = 0;
   int unsigned los_waits = 0;
   int unsigned foe_retries = 0;
+  int unsigned reconverges = 0;
 
   initial clk = 1'b0;
 
@@ -38,6 +40,8 @@ module tb_kd_ctrl_seq;
       .FOE_BOUND    (20),
       .FOE_RETRY    (30),
       .FRAME_BOUND  (20),
+      .REINIT_BOUND (40),
+      .REINIT_HOLD  (20),
       .DD_BOUND     (32),
       .PICK_END     (4),
       .LOAD_AT      (8),
@@ -57,6 +61,7 @@ module tb_kd_ctrl_seq;
       .converge_seq_done     (converged),
       .frame_foe_coarse_valid(coarse_valid),
       .frame_ctrl_locked     (frame_locked),
+      .adapt_ctrl_reinit     (reinit),
       .ctrl_all_seq          (seq),
       .seq_reacquire         (),
       .seq_acquired          (acquired),
@@ -74,7 +79,7 @@ module tb_kd_ctrl_seq;
     void'($urandom(SEED));
     rst_n = 1'b0;
     {seq_enable, scan_enable, mode_16qam, reacquire, los} = '0;
-    {scan_done, timing_locked, detected, converged, coarse_valid, frame_locked} = '0;
+    {scan_done, timing_locked, detected, converged, coarse_valid, frame_locked, reinit} = '0;
     phase_clocks = 0;
     lock_odds = 2;
     repeat (3) @(posedge clk);
@@ -98,6 +103,7 @@ module tb_kd_ctrl_seq;
       converged <= seq.state == SEQ_CMA && (converged || $urandom_range(2 * lock_odds) == 0);
       coarse_valid <= $urandom_range(lock_odds) == 0;
       frame_locked <= frame_locked ? $urandom_range(400) != 0 : $urandom_range(lock_odds) == 0;
+      reinit <= $urandom_range(300) == 0;
       if (cycle == CYCLES / 2) begin
         rst_n <= 1'b0;
         @(posedge clk);
@@ -105,10 +111,10 @@ module tb_kd_ctrl_seq;
       end
     end
 
-    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d, FOE retries %0d",
-             completions, reacquisitions, forced_retries, los_waits, foe_retries);
+    $display("completions %0d, reacquisitions %0d, forced retries %0d, LOS waits %0d, FOE retries %0d, returns to CMA %0d",
+             completions, reacquisitions, forced_retries, los_waits, foe_retries, reconverges);
     if (completions == 0 || reacquisitions == 0 || forced_retries == 0 || los_waits == 0
-        || foe_retries == 0) begin
+        || foe_retries == 0 || reconverges == 0) begin
       $display("TEST FAILED: the stimulus missed a sequencer path");
     end else begin
       $display("TEST PASSED");
@@ -128,6 +134,7 @@ module tb_kd_ctrl_seq;
     if (seq.scan_forced && seq.scan_start && !scan_enable) forced_retries <= forced_retries + 1;
     if (seq.state == SEQ_LOS_WAIT && state_q != SEQ_LOS_WAIT) los_waits <= los_waits + 1;
     if (u_seq.retry) foe_retries <= foe_retries + 1;
+    if (u_seq.reconverge) reconverges <= reconverges + 1;
   end
 
 endmodule

@@ -72,6 +72,8 @@ module tb_kd_ctrl;
   // Sequencer bounds and DD sub-mode times, in clocks
   localparam int SEQ_BOUND[7] = '{0, 1024, 512, 1920 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
   localparam int SEQ_FOE_RETRY = 64 + 2 * SF_WORDS;  // FOE bound after a missed confirmation
+  localparam int SEQ_REINIT_BOUND = 1024 + SF_WORDS;  // CMA bound after a reinit
+  localparam int REINIT_HOLD = 1024 - 64;
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
   localparam int CMA_HOLD = 1920 - 64;
@@ -399,6 +401,7 @@ module tb_kd_ctrl;
   int m_seq_time;
   bit m_detected_prev;  // frame_ctrl_detected of the clock before
   bit m_foe_retried;  // FOE has restarted its time in this visit
+  bit m_reinit_used;  // a reinit has restarted CMA in this attempt
   bit m_converged;  // the convergence test's verdict, checked on its own in test_seq_converge
   bit m_acquired;
   bit m_acquiring;
@@ -450,6 +453,7 @@ module tb_kd_ctrl;
     m_seq_time         = 0;
     m_detected_prev    = 1'b0;
     m_foe_retried      = 1'b0;
+    m_reinit_used      = 1'b0;
     m_acquired         = 1'b0;
     m_acquiring        = 1'b0;
     m_scan_enable_prev = 1'b0;
@@ -597,6 +601,9 @@ module tb_kd_ctrl;
     bit bounded;
     bit miss;
     bit retry;
+    bit reinit;
+    bit reconverge;
+    bit rerun;
     int bound;
     bit attempt;
     bit complete;
@@ -617,6 +624,8 @@ module tb_kd_ctrl;
     endcase
     miss  = state == SEQ_FOE && m_detected_prev && !frame_ctrl_detected;
     bound = (state == SEQ_FOE && m_foe_retried) ? SEQ_FOE_RETRY : SEQ_BOUND[state];
+    if (state == SEQ_CMA && m_reinit_used) bound = SEQ_REINIT_BOUND;
+    reinit = adapt_ctrl_reinit && state inside {SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     loss = settled && ((state inside {SEQ_CMA, SEQ_FOE, SEQ_FRAME, SEQ_DD} && !timing_ctrl_locked)
                     || (state == SEQ_DD && !frame_ctrl_locked));
 
@@ -624,6 +633,7 @@ module tb_kd_ctrl;
     own_pulse = 1'b0;
     launch = 1'b0;
     retry = 1'b0;
+    reconverge = 1'b0;
     if (!cfg.seq_enable) begin
       next = SEQ_IDLE;
     end else if (state == SEQ_IDLE) begin
@@ -642,7 +652,13 @@ module tb_kd_ctrl;
     end else if (loss) begin
       next = SEQ_TIMING;
       own_pulse = 1'b1;
-    end else if (exit) begin
+    end else if (reinit && m_reinit_used && state != SEQ_CMA) begin
+      next = SEQ_TIMING;
+      own_pulse = 1'b1;
+    end else if (reinit && !m_reinit_used) begin
+      next = SEQ_CMA;
+      reconverge = 1'b1;
+    end else if (exit && !reinit) begin
       next = kd_seq_state_e'(state + 1);
     end else if (miss && !m_foe_retried) begin
       retry = 1'b1;
@@ -652,12 +668,15 @@ module tb_kd_ctrl;
       own_pulse = 1'b1;
     end
 
-    time_next = (next != state || own_pulse || command || retry) ? 0 : m_seq_time + 1;
+    time_next = (next != state || own_pulse || command || retry || reconverge) ? 0 :
+        m_seq_time + 1;
     complete = state == SEQ_DD && next == SEQ_DD && m_seq_time == SEQ_BOUND[SEQ_DD] - 1;
     if (complete) m_completions++;
 
     // State times and total
-    attempt = next != SEQ_IDLE && (state == SEQ_IDLE || own_pulse || command);
+    attempt = next != SEQ_IDLE && (state == SEQ_IDLE || own_pulse || command
+                                   || (reconverge && !m_acquiring));
+    rerun = next != SEQ_IDLE && (reconverge || (m_reinit_used && !attempt && !complete));
     if (attempt) begin
       for (int index = 0; index < 6; index++) m_acq_time[index] = 0;
       if (!m_acquiring) m_acq_total = '0;
@@ -682,10 +701,11 @@ module tb_kd_ctrl;
     out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
     out.frame_search  = next inside {SEQ_IDLE, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     if (next == SEQ_CMA) begin
-      out.frame_search = m_converged || time_next >= CMA_HOLD;
-      out.start_pick   = time_next < CMA_PICK_END;
-      out.start_load   = time_next == CMA_LOAD_AT;
-      out.adapt_run    = time_next >= CMA_RUN_FROM;
+      out.frame_search = !reinit && (m_converged
+                                     || time_next >= (rerun ? REINIT_HOLD : CMA_HOLD));
+      out.start_pick   = !rerun && time_next < CMA_PICK_END;
+      out.start_load   = !rerun && time_next == CMA_LOAD_AT;
+      out.adapt_run    = rerun || time_next >= CMA_RUN_FROM;
     end
     if (next == SEQ_DD) begin
       if (time_next >= PILOT_UNTIL) out.adapt_mode = ADAPT_DD;
@@ -702,6 +722,7 @@ module tb_kd_ctrl;
     m_seq = out;
     m_seq_time = time_next;
     m_foe_retried = next == SEQ_FOE && (m_foe_retried || retry);
+    m_reinit_used = rerun;
     m_detected_prev = frame_ctrl_detected;
     m_scan_enable_prev = cfg.cd_scan_enable;
   endfunction
@@ -2006,8 +2027,117 @@ module tb_kd_ctrl;
     commit_mode(MODE_MANUAL);
   endtask
 
+  task automatic pulse_reinit();
+    @(posedge clk);
+    #1;
+    adapt_ctrl_reinit = 1'b1;
+    @(posedge clk);
+    #1;
+    adapt_ctrl_reinit = 1'b0;
+  endtask
+
+  // Clocks in the CMA visit that a reinit starts, up to the exit to FOE with detection reported
+  task automatic reinit_cma_clocks(output int clocks);
+    pulse_reinit();
+    expect_state(SEQ_CMA);
+    if (ctrl_all_seq.frame_search) fail("detection open in the first clock after a reinit");
+    clocks = 0;
+    while (ctrl_all_seq.state == SEQ_CMA && clocks <= SEQ_REINIT_BOUND) begin
+      if (ctrl_all_seq.start_pick || ctrl_all_seq.start_load || !ctrl_all_seq.adapt_run) begin
+        fail("start spike chosen again or adaptation held after a reinit");
+      end
+      @(negedge clk);
+      clocks++;
+    end
+    if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
+  endtask
+
+  // A reinit from CMA to DD sends the sequencer back to CMA, which the convergence test or the
+  // shorter hold leaves. The first of an attempt restarts the CMA time, a later one restarts the
+  // test in CMA and is a loss elsewhere.
+  task automatic test_seq_reinit();
+    int clocks;
+    logic [31:0] reacqs;
+    logic [31:0] data;
+    longint completions;
+    $display("test: sequencer after a reinit");
+    mimo_shape = 1;
+    set_reports(1'b1, 1'b1, 1'b0);
+    commit_mode(MODE_SEQ | MODE_16QAM);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING] + 4);
+    wait_state(SEQ_FOE, SEQ_BOUND[SEQ_CMA]);
+    read_reg(A_REACQS, reacqs);
+
+    // Reinit in FOE, then the test passes on clean 16QAM
+    idle(10);
+    reinit_cma_clocks(clocks);
+    $display("  reinit in FOE, clean 16QAM: %0d clocks in CMA", clocks);
+    if (clocks < 2 * CONVERGE_WINDOW || clocks > 2 * CONVERGE_WINDOW + 16)
+      fail("clean 16QAM did not pass the spread test after a reinit");
+
+    // A second reinit of the attempt in FOE is a loss
+    idle(5);
+    pulse_reinit();
+    expect_state(SEQ_TIMING);
+    read_reg(A_REACQS, data);
+    if (data != reacqs + 1) fail("second reinit of an attempt not counted as a reacquisition");
+
+    // Reinit in the first CMA restarts its time, and mixed symbols wait for the shorter hold
+    mimo_shape = 2;
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING] + 4);
+    idle(CMA_RUN_FROM + 20);
+    reinit_cma_clocks(clocks);
+    $display("  reinit in CMA, mixed 16QAM: %0d clocks in CMA", clocks);
+    if (clocks != REINIT_HOLD + 1) fail("mixed 16QAM left CMA before the hold after a reinit");
+
+    // A second reinit in CMA restarts the test but not the time
+    mimo_shape = 1;
+    set_reports(1'b1, 1'b0, 1'b0);
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING] + 4);
+    idle(CMA_RUN_FROM + 10);
+    pulse_reinit();
+    idle(3 * CONVERGE_WINDOW);
+    if (!u_dut.converge_seq_done) fail("no convergence verdict on clean 16QAM after a reinit");
+    pulse_reinit();
+    @(negedge clk);
+    if (u_dut.converge_seq_done || ctrl_all_seq.frame_search) fail("reinit kept the verdict");
+    if (m_seq_time < 3 * CONVERGE_WINDOW) fail("second reinit in CMA restarted the time");
+    idle(3 * CONVERGE_WINDOW);
+    if (!u_dut.converge_seq_done) fail("the test did not pass again after the second reinit");
+    expect_state(SEQ_CMA);
+
+    // Reinit in FRAME, then the acquisition completes on the next pass
+    write_reg(A_CMD, 32'h2);
+    wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING] + 4);
+    set_reports(1'b1, 1'b1, 1'b0);
+    wait_state(SEQ_FOE, SEQ_BOUND[SEQ_CMA]);
+    pulse_coarse();
+    wait_state(SEQ_FRAME, 4);
+    idle(5);
+    read_reg(A_REACQS, reacqs);
+    reinit_cma_clocks(clocks);
+    completions = m_completions;
+    acquire_from_here(0);
+    if (m_completions != completions + 1) fail("no completion after a reinit in FRAME");
+    check_acq_sum(1'b1, 1'b0);
+
+    // Reinit in DD after completion starts an acquisition with no reacquire pulse
+    reinit_cma_clocks(clocks);
+    acquire_from_here(0);
+    if (m_completions != completions + 2) fail("no completion after a reinit in DD");
+    check_acq_sum(1'b1);
+    read_reg(A_REACQS, data);
+    if (data != reacqs) fail("a reinit that restarts CMA was counted as a reacquisition");
+    mimo_shape = 0;
+    set_reports(1'b0, 1'b0, 1'b0);
+    commit_mode(MODE_MANUAL);
+  endtask
+
   task automatic test_sequencer();
     test_seq_converge();
+    test_seq_reinit();
     test_seq_exits();
     test_seq_losses();
     test_seq_timeouts();

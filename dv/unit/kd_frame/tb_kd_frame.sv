@@ -37,6 +37,7 @@ module tb_kd_frame;
   logic        [    NPOL-1:0][SCALE_W-1:0] frame_demap_scale;
   logic                                    frame_demap_locked;
   logic                                    frame_adapt_same_pol;
+  logic                                    adapt_frame_reinit = 1'b0;
   logic                                    frame_ctrl_lock_lost;
   logic                                    frame_ctrl_lock_gained;
   logic                                    frame_ctrl_detected;
@@ -1064,6 +1065,23 @@ module tb_kd_frame;
     run_wrong_in_lock("qam_wrong_conj_in_lock", FAULT_CONJ);
     run_wrong_in_lock("qam_wrong_shift_in_lock", FAULT_SHIFT);
     run_wrong_in_lock("qam_wrong_half_in_lock", FAULT_HALF);
+
+    // A reinit of the Y row ends the lock and starts the search again
+    mode_16qam = 0;
+    esn0_db = 15.0;
+    omega = 0.05;
+    cpr_gain = 0.8;
+    cpr_esn0_db = 20.0;
+    base = 64'd3210;
+    acquire("reinit_in_lock");
+    adapt_frame_reinit = 1'b1;
+    @(negedge clk);
+    adapt_frame_reinit = 1'b0;
+    check(frame_ctrl_lock_lost, "no loss of lock on a reinit in lock");
+    check(!frame_demap_locked && !frame_mimo_pos_valid && !frame_ctrl_detected,
+          "still locked or detected after a reinit");
+    relock("after a reinit");
+    $display("RESULT reinit_in_lock: lock lost on the reinit and gained again");
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
