@@ -17,7 +17,10 @@ module kd_ctrl_seq_checker
     input logic          reinit_used_q,
     input logic          reconverge,
     input logic          reacquire_next,
+    // Only the state and the CMA fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input kd_seq_t       seq_q
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking @(posedge clk);
