@@ -213,6 +213,16 @@ module tb_kd_ctrl;
   // netlist ran different register traffic from one seed.
   int unsigned data_state = 32'h1;
 
+  // The synthesized netlist keeps the convergence verdict only in its flop, which resets through
+  // the preset of an inverting cell, so QN holds the inverse.
+  function automatic logic dut_converged();
+`ifdef KD_NETLIST
+    return !u_dut.\u_converge.converge_seq_done$_DFFE_PN0P_ .QN;
+`else
+    return u_dut.converge_seq_done;
+`endif
+  endfunction
+
   function automatic int unsigned data_random();
     data_state ^= data_state << 13;
     data_state ^= data_state >> 17;
@@ -914,13 +924,7 @@ module tb_kd_ctrl;
       if (mimo_ctrl_sb.commit) m_cap_at_cpr = m_pending.capture_at_cpr;
 
       // UPDATE: SEQUENCER AND MISCELLANEOUS
-`ifdef KD_NETLIST
-      // The synthesized netlist keeps the verdict only in its flop, which resets through the
-      // preset of an inverting cell, so QN holds the inverse.
-      m_converged = !u_dut.\u_converge.converge_seq_done$_DFFE_PN0P_ .QN;
-`else
-      m_converged = u_dut.converge_seq_done;
-`endif
+      m_converged = dut_converged();
       model_sequencer(cfg_now, cmd[1], cmd[3]);
       m_los_prev             = ingest_ctrl_los;
       m_commit_done_prev     = commit_done;
@@ -2099,13 +2103,13 @@ module tb_kd_ctrl;
     idle(CMA_RUN_FROM + 10);
     pulse_reinit();
     idle(3 * CONVERGE_WINDOW);
-    if (!u_dut.converge_seq_done) fail("no convergence verdict on clean 16QAM after a reinit");
+    if (!dut_converged()) fail("no convergence verdict on clean 16QAM after a reinit");
     pulse_reinit();
     @(negedge clk);
-    if (u_dut.converge_seq_done || ctrl_all_seq.frame_search) fail("reinit kept the verdict");
+    if (dut_converged() || ctrl_all_seq.frame_search) fail("reinit kept the verdict");
     if (m_seq_time < 3 * CONVERGE_WINDOW) fail("second reinit in CMA restarted the time");
     idle(3 * CONVERGE_WINDOW);
-    if (!u_dut.converge_seq_done) fail("the test did not pass again after the second reinit");
+    if (!dut_converged()) fail("the test did not pass again after the second reinit");
     expect_state(SEQ_CMA);
 
     // Reinit in FRAME, then the acquisition completes on the next pass
