@@ -273,16 +273,14 @@ $(BUILD)/accuracy/bitexact_ber: dv/model/bitexact_ber.c $(MODEL_SRC) $(wildcard 
 # 30 ps of DGD, -1,600 ps/nm and -2.5 GHz, in 16QAM at 16 dB unless a case says otherwise. The
 # cases are the SOP of acq_random seed 18, that of acq_accuracy seed 2 case 1, three initial SOPs
 # and no DGD. The open loop holds the clock at 16 phases and reports the detector. The scan runs
-# start the blind scan from 64 initial phases on seeds 1 to 4 and count the first lock from the
-# first clock of TIMING, with the loop closed throughout and with it stopped during the scan
-# (TIMING_ENABLE 0). The last runs restart the loop at 7.33 dB in QPSK on seeds 1 to 12. The
-# whole set took about 25 minutes with JOBS=4 on a shared machine.
+# start the blind scan from 64 initial phases on seeds 1 to 4, with the loop stopped until TIMING
+# as under the sequencer, and count the first lock from the first clock of TIMING. The last runs
+# restart the loop at 7.33 dB in QPSK on seeds 1 to 12.
 TIMING_SOP_DRAW := -0.514827,0.339973,-0.754092,-0.225202,0.251003,-0.881527,-0.320392,-0.239282
 TIMING_SOP_CASES := "--jones $(TIMING_SOP_DRAW) --esn0 16" "--sop 94.2,111.5 --esn0 14.323" \
 	"--sop 0,0 --esn0 16" "--sop 45,0 --esn0 16" "--sop 90,0 --esn0 16" "--sop 0,0 --dgd 0 --esn0 16"
 TIMING_SOP_FLOWS := "--open --sweep 16 --warm 300 --clocks 800" \
-	"--scan --seeds 4 --sweep 64 --warm 40 --clocks 900" \
-	"--scan --track-only --seeds 4 --sweep 64 --warm 40 --clocks 900"
+	"--scan --seeds 4 --sweep 64 --warm 40 --clocks 900"
 TIMING_SOP_LOW := "--sop 0,0" "--sop 45,0" "--sop 90,0" "--sop 0,0 --dgd 0"
 
 timing_sop: $(BUILD)/timing_sop/timing_sop

@@ -443,10 +443,6 @@ prints the simulated clocks per second.
    * - ``+seq_enable=``
      - 0
      - MODE.SEQ_ENABLE in the static bring-up
-   * - ``+timing_enable=``
-     - the test's
-     - MODE.TIMING_ENABLE in the launch word of the sequencer tests (0 stops the timing loop
-       during CD_SCAN)
    * - ``+max_cycles=``
      - 400000
      - watchdog

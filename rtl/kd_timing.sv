@@ -86,9 +86,14 @@ module kd_timing
   end
 
   // LOOP FILTER AND FINE PHASE
+  // The register enables the loop and the sequencer schedules it, so the loop stands still
+  // through CD_SCAN, where the detector follows the clock tone of the scan's hypotheses.
+  logic                     timing_loop_run;
   logic [3:0][WEIGHT_W-1:0] loop_farrow_weight;
   logic                     loop_farrow_back;
   logic                     loop_sat;
+
+  assign timing_loop_run = timing_active_cfg.timing_enable & ctrl_all_seq.timing_track;
 
   kd_timing_loop #(
       .WEIGHT_W(WEIGHT_W)
@@ -98,10 +103,9 @@ module kd_timing
       .ted_loop_error    (ted_loop_error),
       .ted_loop_valid    (ted_loop_valid),
       .adapt_loop_cog    (adapt_timing_cog),
-      .loop_enable       (timing_active_cfg.timing_enable),
+      .loop_run          (timing_loop_run),
       .loop_kp_shift     (timing_active_cfg.kp_shift),
       .loop_ki_shift     (timing_active_cfg.ki_shift),
-      .loop_track        (ctrl_all_seq.timing_track),
       .loop_freeze       (ctrl_all_seq.freeze),
       .loop_reacquire    (ctrl_all_seq.reacquire),
       .loop_new_set      (timing_new_set_q[NEW_SET_DELAY-1]),

@@ -10,10 +10,9 @@ module kd_timing_loop
     input  logic signed [        15:0]               ted_loop_error,
     input  logic                                     ted_loop_valid,
     input  logic signed [   COG_W-1:0]               adapt_loop_cog,
-    input  logic                                     loop_enable,
+    input  logic                                     loop_run,
     input  logic        [         3:0]               loop_kp_shift,
     input  logic        [         3:0]               loop_ki_shift,
-    input  logic                                     loop_track,
     input  logic                                     loop_freeze,
     input  logic                                     loop_reacquire,
     input  logic                                     loop_new_set,      // last mixed window
@@ -62,10 +61,9 @@ module kd_timing_loop
   logic loop_count_turns;
 
   assign loop_restart    = loop_reacquire | (loop_new_set & ~loop_locked);
-  assign loop_stop       = ~loop_restart & ~loop_freeze & ~(loop_enable | loop_track);
+  assign loop_stop       = ~loop_restart & ~loop_freeze & ~loop_run;
   assign loop_clear_lock = loop_restart | loop_stop;
-  assign loop_offer      = ~loop_restart & ~loop_freeze & (loop_enable | loop_track)
-                           & ted_loop_valid;
+  assign loop_offer      = ~loop_restart & ~loop_freeze & loop_run & ted_loop_valid;
   assign loop_update     = loop_offer & ~loop_turn_limit;
 
   // An update taken in the clock before completes its filter writes unless that clock is a

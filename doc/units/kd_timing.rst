@@ -171,8 +171,13 @@ The unit keeps an active copy of ``timing_enable``, ``timing_kp_shift`` and
 KP_SHIFT = 6 and KI_SHIFT = 8 (7 and 10 in the reduced build), the reset values of the TIMING
 register.
 
-The loop runs when the active ``timing_enable`` is set or ``ctrl_all_seq.timing_track`` is high.
-How it meets freeze, reacquisition and a new CD set is given under loop control below.
+The loop runs when the active ``timing_enable`` is set and ``ctrl_all_seq.timing_track`` is
+high. The register enables the loop and the sequencer schedules it, as for adaptation. The
+sequencer holds ``timing_track`` low in CD_SCAN, so the loop is stopped through the scan. There
+the detector follows the clock tone of each CD hypothesis, and a loop left running could enter
+TIMING with a control word far from the one that cancels the clock offset. In manual mode the
+sequencer holds ``timing_track`` high, so ``timing_enable`` alone decides. How the loop meets
+freeze, reacquisition and a new CD set is given under loop control below.
 
 Resampler
 ---------
@@ -501,7 +506,7 @@ from the inputs of that clock:
      - ``ctrl_all_seq.freeze`` is high
      - every loop register holds
    * - stop
-     - the loop does not run
+     - the loop does not run (``timing_enable`` or ``timing_track`` is low)
      - turns 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in acquisition.
        ``acc``, ``prop``, ``sm`` and the previous error hold
    * - update
@@ -555,6 +560,14 @@ acquisition, and the integrator never carries a frequency learnt on bins that we
 compensated. A locked loop is left alone, so a commit that does not change the CD (or changes it
 by a small amount) does not disturb tracking. During the scan a new set arrives every 16 clocks,
 so an unlocked loop stays at its reset values until the final set is in use.
+
+Under the sequencer every attempt starts the loop cleanly. The launch or reacquisition pulse
+falls in the first clock of the attempt and restarts the loop. When the attempt opens with
+CD_SCAN, ``timing_track`` is low from that clock on, so the stop keeps the word at 0 and the
+loop at its reset values through the scan, apart from the turn count and lock state that a stop
+clears anyway. TIMING raises ``timing_track`` and the loop acquires from there. A final-set
+restart that falls after TIMING has begun drops the updates taken on windows that still held
+blocks of the last hypothesis.
 
 Loop gains, delay and lock time
 -------------------------------

@@ -19,8 +19,9 @@ module kd_timing_checker
     input logic signed [CLKCTL_W-1:0]         timing_synth_clkctl,
     input logic                               timing_ctrl_locked,
     input logic                               timing_ctrl_sat,
-    // Internal new-set delay line, connected by name through the bind
-    input logic        [20+256/P-1:0]         timing_new_set_q
+    // Internal new-set delay line and run condition, connected by name through the bind
+    input logic        [20+256/P-1:0]         timing_new_set_q,
+    input logic                               timing_loop_run
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -130,6 +131,18 @@ module kd_timing_checker
 
   a_restart_unlocks :
   assert property (timing_loop_restart |=> !timing_ctrl_locked);
+
+  // STOP
+  // A stopped loop (TIMING_ENABLE low or timing_track low) holds its word and drops its lock.
+  logic timing_loop_stop;
+
+  assign timing_loop_stop = ~timing_loop_restart & ~ctrl_all_seq.freeze & ~timing_loop_run;
+
+  a_stop_holds_word :
+  assert property ($past(timing_loop_stop) && timing_loop_stop |=> $stable(timing_synth_clkctl));
+
+  a_stop_unlocks :
+  assert property (timing_loop_stop |=> !timing_ctrl_locked);
 
 endmodule
 

@@ -1136,7 +1136,7 @@ void kd_bx_timing_step(kd_bx_timing_t *unit, const kd_bx_cplx_t data[KD_BX_NPOL]
   next_word = (int)clamp_ll(word_sum, -32768, 32767);
   if (next_word != word_sum) timing_event(unit, unit->cycle + SAT_AGE_LOOP);
   next_mu = (int)clamp_ll(-((unit->smooth >> 5) >> 6), -512, 512);
-  timing_loop_edge(unit, freeze, unit->enable || track, reacquire, new_set, cog);
+  timing_loop_edge(unit, freeze, unit->enable && track, reacquire, new_set, cog);
   unit->control_word = next_word;
   unit->mu = next_mu;
   if (sb->commit) {

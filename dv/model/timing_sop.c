@@ -23,7 +23,6 @@ static int seed = 1;
 static int seeds;  /* runs over seeds 1 to seeds when set */
 static int kp_shift = 6;
 static int ki_shift = 8;
-static int track_only;  /* TIMING_ENABLE 0, so the loop runs on timing_track alone */
 static double esn0_db = 16.0;
 static double cd_ps_nm = -1600.0;
 static double cd_comp = 1e9;  /* committed CD, the channel's unless given */
@@ -46,13 +45,13 @@ static kd_bx_timing_t timing;
 static kd_bx_scan_t scan;
 static kd_bx_ingest_cfg_t ingest_cfg;
 static int scan_on;
-static int track;
+static int track = 1;  /* timing_track, low in CD_SCAN only */
 static int adc[4 * 160];
 static int clkctl;
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: timing_sop [--open | --closed | --scan [--track-only]] [--p P] [--qpsk]\n"
+          "usage: timing_sop [--open | --closed | --scan] [--p P] [--qpsk]\n"
           "                  [--esn0 DB] [--seed N | --seeds N] [--cd PS_NM] [--cd-comp PS_NM]\n"
           "                  [--fo-ghz GHZ] [--dgd PS] [--ppm PPM]\n"
           "                  [--sop THETA,PHI | --jones A,B,C,D,E,F,G,H] [--phases LIST | --sweep N]\n"
@@ -62,7 +61,7 @@ static void usage(void) {
           "them. --open holds the sampling clock at each initial phase with no frequency error\n"
           "and reports the detector. --closed restarts the loop with a reacquire after --warm\n"
           "clocks of a free-running clock, and --scan starts the blind CD scan after --warm\n"
-          "clocks with the loop closed throughout. Both report the first lock of each run.\n");
+          "clocks with the loop stopped until TIMING. Both report the first lock of each run.\n");
 }
 
 /* Model as the top-level testbench configures it, units in reset */
@@ -147,7 +146,7 @@ static void step(long long now, int drive, int reacquire, int scan_start,
                       &ingest_out.sb, decided_cd, &cdcomp_out);
   }
 
-  pending[0] = !track_only;
+  pending[0] = 1;
   pending[1] = kp_shift;
   pending[2] = ki_shift;
   kd_bx_timing_step(&timing, (const kd_bx_cplx_t(*)[KD_BX_MAX_S])cdcomp_out.data, &cdcomp_out.sb,
@@ -294,10 +293,10 @@ static void summarize(void) {
     if (sorted[i] > 512) over_512++;
     if (sorted[i] > 640) over_640++;
   }
-  printf("RESULT timing_sop %s track_only=%d %s seeds=%d esn0=%.3f cd=%.0f fo_ghz=%.2f "
+  printf("RESULT timing_sop %s %s seeds=%d esn0=%.3f cd=%.0f fo_ghz=%.2f "
          "dgd_ps=%.2f runs=%d mean_lock=%.0f median=%d p95=%d worst_lock=%d over_512=%d "
          "over_640=%d\n",
-         flow == FLOW_SCAN ? "scan" : "closed", track_only, sop_label, seeds > 0 ? seeds : 1,
+         flow == FLOW_SCAN ? "scan" : "closed", sop_label, seeds > 0 ? seeds : 1,
          esn0_db, cd_ps_nm, fo_ghz, dgd_ps, runs, sum / runs, sorted[runs / 2],
          sorted[(runs * 95) / 100], sorted[runs - 1], over_512, over_640);
 }
@@ -326,10 +325,10 @@ static void run_closed(const double *phases, int count) {
 }
 
 /* SCAN, THEN THE LOOP
- * The blind scan starts after warm clocks with the loop closed all along, as the sequencer runs
- * CD_SCAN and then TIMING. TIMING is shown in the clock after the final set flips, and its
- * timing_track reaches the loop one clock later. The lock is counted from the first clock of
- * TIMING. */
+ * The blind scan starts after warm clocks, as the sequencer runs CD_SCAN and then TIMING, and
+ * timing_track holds the loop stopped until TIMING. TIMING is shown in the clock after the final
+ * set flips, and its timing_track reaches the loop one clock later. The lock is counted from the
+ * first clock of TIMING. */
 static void run_scan(const double *phases, int count) {
   int i;
   scan_on = 1;
@@ -381,7 +380,6 @@ int main(int argc, char **argv) {
     if (!strcmp(key, "--open")) flow = FLOW_OPEN;
     else if (!strcmp(key, "--closed")) flow = FLOW_CLOSED;
     else if (!strcmp(key, "--scan")) flow = FLOW_SCAN;
-    else if (!strcmp(key, "--track-only")) track_only = 1;
     else if (!strcmp(key, "--qpsk")) mode_16qam = 0;
     else if (!value) { usage(); return 2; }
     else {

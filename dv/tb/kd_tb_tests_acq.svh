@@ -224,14 +224,10 @@ endtask
 
 // Launches SEQ_ENABLE and marks the start of acquisition. The start is the clock after the last
 // read that still showed IDLE, so the figure errs long by up to one poll.
-// +timing_enable=0 clears TIMING_ENABLE in the launch word, so that the timing loop runs only
-// on the sequencer's timing_track and stands still during CD_SCAN.
 task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
   int state;
-  int timing_enable;
   longint start;
   acq_steps.delete();
-  if ($value$plusargs("timing_enable=%d", timing_enable)) mode[3] = timing_enable[0];
   reg_write(ADDR_MODE, mode);
   reg_write(ADDR_ADAPT, adapt);
   reg_write(ADDR_CMD, 32'h1);

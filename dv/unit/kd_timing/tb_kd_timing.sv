@@ -226,6 +226,7 @@ module tb_kd_timing;
     cdcomp_timing_bins_sb = SB_IDLE;
     cdcomp_timing_bins_new = 1'b0;
     ctrl_all_seq          = '0;
+    ctrl_all_seq.timing_track = 1'b1;
     adapt_timing_cog      = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -422,7 +423,7 @@ module tb_kd_timing;
   // With cog_gain > 0 the testbench closes the equalizer centre-of-gravity loop as well: the
   // measured output phase against cog_target is integrated into adapt_timing_cog.
   task automatic run_closed_loop(input real ppm, input real phase, input int clocks,
-                                 input bit use_track, input real cog_target, input real cog_gain,
+                                 input real cog_target, input real cog_gain,
                                  input bit disturb, output int lock_clock, output real mean_clkctl,
                                  output real mean_out_phase, output real mean_fine,
                                  output real mean_cog, output real cog_drift);
@@ -436,8 +437,7 @@ module tb_kd_timing;
     int  tail = 1000;
 
     reset_dut();
-    set_config(!use_track);
-    ctrl_all_seq.timing_track = use_track;
+    set_config(1'b1);
     tbt_setup(P, 11, ppm, phase, 0.0, 0.0, 2.0);
     tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
     word_made  = 0;
@@ -507,7 +507,7 @@ module tb_kd_timing;
   task automatic test_closed_loop(input real ppm, input real phase);
     int lock_clock;
     real mean_clkctl, mean_phase, mean_fine, mean_cog, cog_drift;
-    run_closed_loop(ppm, phase, 2000, 1'b0, 0.0, 0.0, 1'b1, lock_clock, mean_clkctl, mean_phase,
+    run_closed_loop(ppm, phase, 2000, 0.0, 0.0, 1'b1, lock_clock, mean_clkctl, mean_phase,
                     mean_fine, mean_cog, cog_drift);
     $display(
         "closed loop %0.1f ppm, phase %0.2f: lock at clock %0d, integral %0.1f (expect %0.1f), output phase %0.4f T/2, fine phase %0.4f T/2, COG %0.4f T/2 (drift %0.4f)",
@@ -602,7 +602,7 @@ module tb_kd_timing;
   task automatic test_static_bias();
     int lock_clock;
     real mean_clkctl, mean_phase, mean_fine, mean_cog, cog_drift;
-    run_closed_loop(PPM, 0.3, 5000, 1'b1, TARGET, 1.0 / 32.0, 1'b0, lock_clock, mean_clkctl,
+    run_closed_loop(PPM, 0.3, 5000, TARGET, 1.0 / 32.0, 1'b0, lock_clock, mean_clkctl,
                     mean_phase, mean_fine, mean_cog, cog_drift);
     $display(
         "static bias %0.2f T/2: lock at clock %0d, output phase %0.4f, COG %0.4f T/2 (drift %0.4f), fine phase %0.4f T/2, clkctl %0.1f",
@@ -968,6 +968,106 @@ module tb_kd_timing;
     end
   endtask
 
+  // RUN CONDITION
+  // The loop runs only while TIMING_ENABLE and timing_track are both set. It stands still from
+  // reset with timing_track low, as through CD_SCAN, and then locks once the track opens. Locked,
+  // it is stopped first by timing_track and then by a committed TIMING_ENABLE of 0. Each stop
+  // must drop the lock and hold the control word, and the loop must lock again afterwards.
+  task automatic test_run();
+    int scan_end = 300;
+    int track_stop = 1000;
+    int enable_stop = 1500;
+    int stop_clocks = 150;
+    int clocks = enable_stop + stop_clocks + LOCK_BOUND + 100;
+    int lock_clock = -1;
+    int track_relock = -1;
+    int enable_relock = -1;
+    int scan_moved = 0;
+    int scan_locked = 0;
+    int word_moved = 0;
+    int stop_locked = 0;
+    int held_word = 0;
+    int first_stopped;
+    int last_stopped;
+    bit enable_window;
+
+    reset_dut();
+    set_config(1'b1);
+    ctrl_all_seq.timing_track = 1'b0;
+    tbt_setup(P, 37, PPM, 0.3, 0.0, 0.0, 2.0);
+    tbt_cyclic_config(LAG, FIRST, LAST, WINDOW, TAPER);
+    word_made = 0;
+    for (int clock = 0; clock < clocks; clock++) begin
+      // Registers as they are in this clock
+      if (trace && clock % 16 == 0) begin
+        $display("clock %0d clkctl %0d locked %0d run %0d", clock, timing_synth_clkctl,
+                 timing_ctrl_locked, u_dut.timing_loop_run);
+      end
+      if (clock <= scan_end) begin
+        if (timing_synth_clkctl != 0) scan_moved++;
+        if (timing_ctrl_locked) scan_locked++;
+      end
+      if (clock > scan_end && clock < track_stop && timing_ctrl_locked && lock_clock < 0)
+        lock_clock = clock;
+      if ((clock == track_stop || clock == enable_stop) && !timing_ctrl_locked) begin
+        $display("ERROR: loop not locked at clock %0d, where the stop case needs it locked", clock);
+        errors++;
+      end
+
+      // The register stop acts one clock later than the track stop, because the commit first
+      // loads the active copy.
+      enable_window = clock > enable_stop && clock <= enable_stop + stop_clocks + 1;
+      first_stopped = enable_window ? enable_stop + 2 : track_stop + 1;
+      last_stopped  = enable_window ? enable_stop + stop_clocks + 1 : track_stop + stop_clocks;
+      if (clock == first_stopped) held_word = int'(timing_synth_clkctl);
+      if (clock >= first_stopped && clock <= last_stopped) begin
+        if (int'(timing_synth_clkctl) != held_word) word_moved++;
+        if (timing_ctrl_locked) stop_locked++;
+      end
+      if (clock > track_stop + stop_clocks && clock < enable_stop && timing_ctrl_locked
+          && track_relock < 0) begin
+        track_relock = clock;
+      end
+      if (clock > enable_stop + stop_clocks + 1 && timing_ctrl_locked && enable_relock < 0)
+        enable_relock = clock;
+
+      make_word();
+      if (clock == enable_stop) set_config(1'b0);
+      if (clock == enable_stop + stop_clocks) set_config(1'b1);
+      drive_word(clock == 0 || clock == enable_stop || clock == enable_stop + stop_clocks);
+      ctrl_all_seq.timing_track = (clock >= scan_end)
+          && !(clock >= track_stop && clock < track_stop + stop_clocks);
+      @(negedge clk);
+    end
+    ctrl_all_seq.timing_track = 1'b1;
+    $display(
+        "run: track from %0d, lock at %0d, track stop %0d to %0d, relock at %0d, enable stop %0d to %0d, relock at %0d",
+        scan_end, lock_clock, track_stop, track_stop + stop_clocks, track_relock, enable_stop,
+        enable_stop + stop_clocks, enable_relock);
+    if (scan_moved != 0 || scan_locked != 0) begin
+      $display("ERROR: stopped loop moved its word on %0d clocks and was locked on %0d",
+               scan_moved, scan_locked);
+      errors++;
+    end
+    if (lock_clock < 0 || lock_clock - scan_end > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the track opening", LOCK_BOUND);
+      errors++;
+    end
+    if (word_moved != 0 || stop_locked != 0) begin
+      $display("ERROR: across the stops the word moved on %0d clocks and lock stayed on %0d",
+               word_moved, stop_locked);
+      errors++;
+    end
+    if (track_relock < 0 || track_relock - (track_stop + stop_clocks) > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of the track returning", LOCK_BOUND);
+      errors++;
+    end
+    if (enable_relock < 0 || enable_relock - (enable_stop + stop_clocks) > LOCK_BOUND) begin
+      $display("ERROR: no lock within %0d clocks of TIMING_ENABLE returning", LOCK_BOUND);
+      errors++;
+    end
+  endtask
+
   // MAIN
   initial begin
     string which;
@@ -989,9 +1089,10 @@ module tb_kd_timing;
     if (which == "all" || which == "farrow") test_farrow();
     if (which == "all" || which == "restart") test_restart();
     if (which == "all" || which == "loss") test_loss();
+    if (which == "all" || which == "run") test_run();
     if (which == "low_snr") test_low_snr();
     if (!(which inside {"all", "resampler", "ted", "loop", "bias", "clamp", "farrow", "restart",
-                        "loss", "low_snr"})) begin
+                        "loss", "run", "low_snr"})) begin
       $fatal(1, "unknown test %s", which);
     end
     $display("output sideband: %0d valid words checked, %0d of them not clean", sb_valid_checked,
