@@ -272,7 +272,7 @@ MODE (0x0100)
      - 3
      - RWS
      - 1
-     - timing loop on
+     - timing loop on (under the sequencer it also stands still in CD_SCAN)
    * - ADAPT_ENABLE
      - 4
      - RWS

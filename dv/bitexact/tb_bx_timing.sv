@@ -398,6 +398,7 @@ module tb_bx_timing;
     ctrl_all_cfg.timing_kp_shift = 4'd7;
     ctrl_all_cfg.timing_ki_shift = 4'd10;
     ctrl_all_seq = '0;
+    ctrl_all_seq.timing_track = 1'b1;
     cdcomp_timing_sb = SB_IDLE;
     cdcomp_timing_bins_sb = SB_IDLE;
     cdcomp_timing_bins_new = 1'b0;
@@ -462,6 +463,7 @@ module tb_bx_timing;
       if (total == 11000) begin
         reset_unit(3);
         ctrl_all_seq = '0;
+        ctrl_all_seq.timing_track = 1'b1;
         freeze_left  = 0;
       end
     end
