@@ -3365,10 +3365,10 @@ CD scan and timing loop
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
   -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
-- The TIMING bound misses of acq_random seed 18 and acq_accuracy seed 2, case 1 do not depend
-  on the SOP. The detector takes the angle of the determinant of the 2 x 2 cyclic correlation,
-  and a Jones rotation ahead of or behind the DGD scales that determinant by a unit factor only,
-  so the clock tone cannot cancel between the principal states. The plain Godard sum (the trace)
+- The clock tone of the timing detector does not depend on the SOP. The detector takes the angle
+  of the determinant of the 2 x 2 cyclic correlation, and a Jones rotation ahead of or behind
+  the DGD scales that determinant by a unit factor only, so the clock tone cannot cancel between
+  the principal states. The plain Godard sum (the trace)
   does cancel near 1.5 T of DGD, but at every SOP, because the two transmitted polarizations
   load the principal states in complementary shares. The determinant thus already recovers what
   per-polarization detectors combined without cancellation, or a sum over polarization-rotated
@@ -3382,40 +3382,21 @@ CD scan and timing loop
   to 0.172 of the determinant tone at every SOP with 30 ps and 2.03 without DGD. The SOP of the
   accuracy corner (94.2 and 111.5 degrees) at 14.323 dB read a gain of 1.009 and a length of
   0.968.
-- The misses come from the handover from CD_SCAN to TIMING. With TIMING_ENABLE at its reset value
-  the loop runs through the scan. Every new set restarts it while it is unlocked, but the last
-  fine hypothesis stays in use for about 55 clocks, and the loop, which already sees a clock
-  tone on that set, can drive the control word far from zero in that time. The restart on the
-  final set clears the loop registers but not the detector words of the next loop delay, which
-  were sampled under that word, so the restarted loop can overshoot. In one run we traced, it
-  slipped one T/2 turn before it locked.
+- The timing loop stands still through CD_SCAN, because it runs on TIMING_ENABLE and the
+  sequencer's ``timing_track`` together (kd_timing note). A loop left running there sees a clock
+  tone on each CD hypothesis. The last fine hypothesis stays in use for about 55 clocks, long
+  enough for the loop to drive the control word far from zero, and the restart on the final set
+  clears the loop registers but not the detector words of the next loop delay, which were
+  sampled under that word. The loop can then overshoot, and slip one T/2 turn before it locks.
+  Stopped, it enters TIMING with the word at 0 from the restart at the start of the attempt.
 - In ``make timing_sop`` the scan starts from 64 initial phases on seeds 1 to 4 in six cases (the
-  five above and the accuracy corner). The first lock came at a median of 385 to 398 clocks into
-  TIMING, past the 512-clock bound in 37 of 1,536 runs and at worst 528 clocks. The count per
-  case ran from 1 of 256 (polar angle 90 degrees) to 17 (the SOP of seed 18), and without DGD it
-  was 6, so the late locks are tied neither to SOPs near 90 degrees nor to the DGD. The scan
-  result and the loop's path through the handover change with the SOP, and we have not told
-  that apart from chance in the spread between the cases. Every run past 500 clocks entered
-  TIMING with a control word of -326 to -627, against the +336 that cancels +20 ppm, though only
-  93 of the 251 runs that entered with such a word were late. With the loop stopped during the
-  scan (TIMING_ENABLE 0, so that the sequencer's timing_track alone runs it from TIMING on) the
-  same runs locked at a median of 327 to 332 clocks and at worst 409.
-- The design agrees (``make seeds SEEDS="1 ... 24" SEED_TESTS="acq_random
-  acq_random:timing_enable=0"``). With the tests' launch word, TIMING took 264 to 431 clocks on 23
-  seeds, and seed 18 met the bound twice as listed under Acquisition. With ``+timing_enable=0``
-  TIMING took 268 to 402 clocks on every seed with no reacquisition, and seed 18 reached DD with
-  lock at 2,635 clocks. The failing seeds were then 8 and 16, which fail the lock burst check
-  after an FOE retry in the way seeds 12 and 16 do with the tests' launch word. Case 1 of
-  acq_accuracy on seed 2 at 14.323 dB no longer misses on the present tree. It spends 398 clocks
-  in TIMING and reaches DD with lock at 3,115 clocks, and 356 and 2,987 clocks with
-  ``+timing_enable=0`` (``make seeds SEEDS=2 SEED_TESTS="acq_accuracy:case=1:esn0=14.323
-  acq_accuracy:case=1:esn0=14.323:timing_enable=0"``).
-- No model run with the loop running through the scan needed more than 528 clocks, so a TIMING
-  bound of 640 would have passed all of them. It would cost 128 clocks only on an attempt that
-  cannot lock, which lengthens the longest attempt from 4,544 to 4,672 clocks, while each miss
-  costs about 2,400 clocks (seed 18). With the loop stopped during the scan the worst run leaves
-  103 clocks of the present bound unused. The tests launch with TIMING_ENABLE 1, and neither the
-  bound nor the launch word nor the sequencer has been changed.
+  five above and the accuracy corner), with the loop stopped until TIMING as under the
+  sequencer. The first lock came at a median of 327 to 332 clocks into TIMING and at worst 409,
+  which leaves 103 clocks of the 512-clock TIMING bound unused.
+- In the design, acq_random spent 264 to 348 clocks in each of 25 TIMING visits over seeds 1 to
+  24, with no TIMING bound miss (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``, P = 128).
+  Seed 18 reaches DD with lock at 2,763 clocks with no reacquisition. The one reacquisition, on
+  seed 10, follows an FOE timeout after a retry (Acquisition).
 - At 7.33 dB in QPSK the late first locks come from noise and not from the SOP. In
   ``make timing_sop`` the error phasors averaged to a length of 0.834 to 0.841 at every SOP and
   without DGD. Restarted from +20 ppm at 8 phases on seeds 1 to 12, the loop first locked after

@@ -563,11 +563,10 @@ so an unlocked loop stays at its reset values until the final set is in use.
 
 Under the sequencer every attempt starts the loop cleanly. The launch or reacquisition pulse
 falls in the first clock of the attempt and restarts the loop. When the attempt opens with
-CD_SCAN, ``timing_track`` is low from that clock on, so the stop keeps the word at 0 and the
-loop at its reset values through the scan, apart from the turn count and lock state that a stop
-clears anyway. TIMING raises ``timing_track`` and the loop acquires from there. A final-set
-restart that falls after TIMING has begun drops the updates taken on windows that still held
-blocks of the last hypothesis.
+CD_SCAN, ``timing_track`` is low from that clock on, so the stop holds the word at 0 and every
+loop register at its reset value through the scan. TIMING raises ``timing_track`` and the loop
+acquires from there. A final-set restart that falls after TIMING has begun drops the updates
+taken on windows that still held blocks of the last hypothesis.
 
 Loop gains, delay and lock time
 -------------------------------
@@ -646,6 +645,14 @@ run.
        ``2 * 4096/P + 72`` clocks of the hold (584 at P = 16, 136 at P = 128)
      - lock at 339, low 401 clocks after the hold
      - lock at 443, low 98 clocks after the hold
+   * - run condition (``+test=run``, in ``all``), closed loop from +20 ppm with
+       ``timing_track`` low up to clock 300, then stopped by ``timing_track`` over clocks 1000 to
+       1149 and by a committed ``timing_enable`` of 0 over clocks 1500 to 1649
+     - control word 0 and no lock before the track opens, lock within 512 clocks of the opening
+       and of each stop's end, and across each stop the lock indicator low and the control word
+       held from the first stopped clock on
+     - lock at 551, relock 203 and 204 clocks after the stops
+     - not run
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
      - every T/2 output within 0.5 + 5.1 * peak / 1024 LSB of the double-precision cubic
@@ -663,7 +670,7 @@ run.
 In every test the output sideband must equal the input sideband of ``TIMING_DEPTH`` clocks
 earlier, with ``clean`` also requiring the word before, and a word that met a reset on its way
 must leave idle. The check skips the clocks in reset, because the tests enter reset at a falling
-edge. In ``all`` at P = 16 it compared 17,911 valid words, 17 of them not clean.
+edge. In ``all`` at P = 16 it compared 23,625 valid words, 19 of them not clean.
 
 The clamp case commits KP_SHIFT 3 + pn and KI_SHIFT 5 + pn, which give the same ramp of the word
 in LSB at every P. It cannot use the closed synthesizer, because at large P any frequency beyond
