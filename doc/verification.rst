@@ -2962,7 +2962,7 @@ acquisition times and BER in the last digits.
      - 0.8 to 1.25
      - ``make test`` (llr_auto)
    * - Acquisition at P = 128 with the scan on at the accuracy Es/N0 (16QAM, 13.903 dB), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners
-     - DD mode with lock in 2,314 to 2,763 clocks, no reacquisition
+     - DD mode with lock in 2,410 to 2,635 clocks, no reacquisition
      - 4,096
      - ``make test`` (top128 acq_accuracy)
    * - Acquisition at P = 128 at the worst superframe phase of case 0 (1,600 ps/nm, +2.5 GHz), found by eight probe acquisitions
@@ -2974,7 +2974,7 @@ acquisition times and BER in the last digits.
      -
      - ``make test`` (acq_zero_input, acq_lock_loss)
    * - All-zero gap without reset at P = 128
-     - relock in 2,735 clocks
+     - relock in 2,606 clocks
      -
      - ``make test`` (top128 acq_zero_input)
    * - Acquisition at P = 128 with the sequencer, cases 0 to 3, seeds 1 to 5
@@ -2982,13 +2982,13 @@ acquisition times and BER in the last digits.
      - 4,096
      - ``make seeds``
    * - Acquisition at P = 128 on random draws of CD sign, offset sign, SOP pair and sampling phase (16QAM, 16 dB), seeds 1 to 24
-     - DD mode with lock in 2,251 to 3,403 clocks with no reacquisition and no FOE retry in 21 of 24 runs. Seeds 12 and 16 fail the lock burst check after an FOE retry, and seed 18 reaches DD with lock at 5,067 clocks after one reacquisition
+     - DD mode with lock in 2,251 to 3,275 clocks with no reacquisition in 21 of 24 runs (one FOE retry, seed 12), TIMING 264 to 348 clocks on every visit. Seed 8 fails the lock burst check after an FOE retry, seed 21 fails it without one, and seed 10 reaches DD with lock at 6,987 clocks after an FOE timeout and one reacquisition
      - 4,096
      - ``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``
-   * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5, earlier tree before the FOE retry
-     - DD mode with lock in 2,026 to 3,050 clocks in 18 of 20 runs with no reacquisition, and after one reacquisition in 4,266 (seed 2, case 1) and 6,378 clocks (seed 3, case 3), which miss the target
+   * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
+     - DD mode with lock in 1,962 to 3,562 clocks in all 20 runs with no reacquisition, TIMING 279 to 402 clocks
      - 4,096
-     - ``make seeds`` (acq_accuracy)
+     - ``make seeds SEEDS="1 2 3 4 5" SEED_TESTS=acq_accuracy:esn0=14.323``
    * - CD register of the wrong sign at P = 128, seeds 1 to 5
      - DD with lock in 2,636 to 3,020 clocks, one reacquisition each
      -
@@ -3171,7 +3171,7 @@ the energy floor of kd_frame and the locked length of the timing lock filter, fr
      - pass
 
 The P = 128 counts are 2^20 symbols per polarization. Every failing entry is in ``KNOWN_FAIL``.
-acq_accuracy (DD with lock in 2,314 to 2,763 clocks, no reacquisition) and acq_foe_load (load
+acq_accuracy (DD with lock in 2,410 to 2,635 clocks, no reacquisition) and acq_foe_load (load
 error 0.00003 rad per symbol) pass at this Es/N0.
 
 On seeds 2 and 3 (``make seeds`` narrowed with SEEDS and SEED_TESTS, on the same tree) every run
@@ -3233,22 +3233,22 @@ Acquisition
   holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
   passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
 - acq_random failed on 3 of seeds 1 to 24 (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``,
-  P = 128). Every failing run had one FOE retry with one reinitialization, and none of the 21
-  passing runs had a retry. The test prints the Jones matrices of each draw.
+  P = 128). Every TIMING visit ended within 348 clocks. Two failing runs had an FOE retry with
+  one reinitialization, as did seed 12, which passes. The third spent 1,950 clocks in CMA. The
+  test prints the Jones matrices of each draw.
 
-  - Seed 12 (+1,600 ps/nm, -2.5 GHz, sampling phase 0.637) reaches DD mode with lock in 3,147
-    clocks with no reacquisition (CMA 1,208 clocks, FOE 404 with the retry). As LOCKED rises, Y
-    has 274 of 512 bits wrong, and every beat of the 64-clock window is over the limit of 64
-    (worst 276). Over the next two superframes Y reads a BER of 0.215 and X 1.4e-3.
-  - Seed 16 (+1,600 ps/nm, +2.5 GHz, 0.641) fails in the same way with X (CMA 1,298 clocks, FOE
-    404, DD with lock in 3,147 clocks). The first locked beat has 111 of 512 bits of X wrong,
-    the window's worst is 242, and X reads 0.230 over the next two superframes.
-  - Seed 18 (-1,600 ps/nm, -2.5 GHz, 0.354) leaves its first TIMING visit on the bound after 510
-    polled clocks, and the restart from CD_SCAN counts one reacquisition. The second TIMING visit
-    ends after 508 clocks, and after CMA (1,643 clocks) and FOE with a retry (404 clocks) DD mode
-    with lock comes at 5,067 clocks. The lock burst check passes (worst 15 of 512). The miss
-    comes from the handover from the scan to TIMING (CD scan and timing loop), and with
-    ``+timing_enable=0`` this seed passes with DD and lock at 2,635 clocks.
+  - Seed 8 (-1,600 ps/nm, -2.5 GHz, sampling phase 0.901) reaches DD mode with lock in 3,787
+    clocks with no reacquisition (CMA 1,929 clocks, FOE 404 with the retry). As LOCKED rises, X
+    has 194 of 512 bits wrong, and 45 polarization beats of the 64-clock window are over the
+    limit of 64 (worst 259).
+  - Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) times out in FOE after the retry (CMA 1,809 clocks),
+    and the restart from CD_SCAN counts one reacquisition. The second attempt reaches DD mode
+    with lock at 6,987 clocks, and its lock burst check passes (worst 37 of 512).
+  - Seed 21 (-1,600 ps/nm, -2.5 GHz, 0.036) has no retry (CMA 1,950 clocks, FOE 148) and reaches
+    DD mode with lock in 3,531 clocks, but Y has 92 and 131 of 512 bits wrong 1 and 35 clocks
+    after LOCKED rises (3 polarization beats over the limit).
+  - Seed 12 (+1,600 ps/nm, -2.5 GHz, 0.637) retries in FOE and reaches DD mode with lock in
+    3,147 clocks, and its lock burst check passes (worst 23 of 512).
 - Draws 3 and 4 of acq_same_pol pass on noise seed 1 without a reinitialization (DD with lock
   in 3,147 and 2,763 clocks). Over noise seeds 1 to 13, draw 3 failed on seeds 6, 7, 9, 10, 11
   and 12 and draw 4 on seeds 2 and 13, and the suite keeps three of them (``make top128`` with
@@ -3298,25 +3298,12 @@ Acquisition
   there and the scan leaves the trainings intact. The sequencer now sends a reacquire pulse at
   the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
   seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
-  At P = 128 one of its 20 runs reacquired once on the tree before that pulse, and two of 20
-  reacquired at 14.323 dB on a later tree (next item).
-- acq_accuracy at P = 128 missed the 4,096-clock target on seeds 2 and 3 of ``make seeds`` at
-  14.323 dB, on the tree of the FOE retry before the tests moved to 13.903 dB, each time in one
-  corner after one reacquisition. At 14.323 dB before the FOE retry, seed 1, which ``make test``
-  runs, took 2,314 to 3,050 clocks, and seeds 4 and 5 at most 2,666 and 2,730. At 13.903 dB
-  seed 1 took 2,314 to 2,763 clocks, and seeds 2 to 5 have not been run. On seed 2, case 1
-  (-1,600 ps/nm, -2.5 GHz, SOP at 94.2 and 111.5 degrees) stayed in TIMING for 510 clocks until
-  the bound sent it back to CD_SCAN, and the retry gave DD with lock at 4,266 clocks. On seed 3,
-  case 3 (-1,600 ps/nm, +2.5 GHz, SOP at 91.3 and 350.3 degrees) left CMA after 1,881 clocks,
-  and its first confirmation in FOE missed. FOE retried and confirmed (FOE 405 clocks), but in
-  DD at state time 213 the sequencer restarted at TIMING on a loss of timing lock (the first
-  STATUS read in TIMING showed TIMING_LOCKED 0 and LOCKED 1), and the second pass gave DD with
-  lock at 6,122 clocks. The other six corners of the two seeds took 2,026 to 2,826 clocks with
-  no reacquisition (``make seeds SEEDS="2 3" SEED_TESTS=acq_accuracy``). The suite runs seed 1,
-  which passes, so no entry is in KNOWN_FAIL. Both corners have the SOP near a polar angle of
-  90 degrees, but the TIMING miss of case 1 does not depend on the SOP (CD scan and timing
-  loop). We did not trace why the timing loop dropped its lock in DD on seed 3, and no corner
-  with the SOP near 90 degrees is in the suite.
+  At P = 128 no corner of seeds 1 to 5 reacquires at 14.323 dB (next item).
+- acq_accuracy at P = 128 at 14.323 dB acquired every corner of seeds 1 to 5 with no
+  reacquisition, with DD and lock in 1,962 to 3,562 clocks and 279 to 402 clocks in TIMING
+  (``make seeds SEEDS="1 2 3 4 5" SEED_TESTS=acq_accuracy:esn0=14.323``). The slowest corner was
+  case 3 of seed 3 (-1,600 ps/nm, +2.5 GHz, SOP at 91.3 and 350.3 degrees). At 13.903 dB seed 1,
+  which ``make test`` runs, takes 2,410 to 2,635 clocks, and seeds 2 to 5 have not been run.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
