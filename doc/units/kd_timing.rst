@@ -171,8 +171,13 @@ The unit keeps an active copy of ``timing_enable``, ``timing_kp_shift`` and
 KP_SHIFT = 6 and KI_SHIFT = 8 (7 and 10 in the reduced build), the reset values of the TIMING
 register.
 
-The loop runs when the active ``timing_enable`` is set or ``ctrl_all_seq.timing_track`` is high.
-How it meets freeze, reacquisition and a new CD set is given under loop control below.
+The loop runs when the active ``timing_enable`` is set and ``ctrl_all_seq.timing_track`` is
+high. The register enables the loop and the sequencer schedules it, as for adaptation. The
+sequencer holds ``timing_track`` low in CD_SCAN, so the loop is stopped through the scan. There
+the detector follows the clock tone of each CD hypothesis, and a loop left running could enter
+TIMING with a control word far from the one that cancels the clock offset. In manual mode the
+sequencer holds ``timing_track`` high, so ``timing_enable`` alone decides. How the loop meets
+freeze, reacquisition and a new CD set is given under loop control below.
 
 Resampler
 ---------
@@ -501,7 +506,7 @@ from the inputs of that clock:
      - ``ctrl_all_seq.freeze`` is high
      - every loop register holds
    * - stop
-     - the loop does not run
+     - the loop does not run (``timing_enable`` or ``timing_track`` is low)
      - turns 0, ``f`` all ones, lock count 0, lock indicator 0, and the loop is in acquisition.
        ``acc``, ``prop``, ``sm`` and the previous error hold
    * - update
@@ -555,6 +560,13 @@ acquisition, and the integrator never carries a frequency learnt on bins that we
 compensated. A locked loop is left alone, so a commit that does not change the CD (or changes it
 by a small amount) does not disturb tracking. During the scan a new set arrives every 16 clocks,
 so an unlocked loop stays at its reset values until the final set is in use.
+
+Under the sequencer every attempt starts the loop cleanly. The launch or reacquisition pulse
+falls in the first clock of the attempt and restarts the loop. When the attempt opens with
+CD_SCAN, ``timing_track`` is low from that clock on, so the stop holds the word at 0 and every
+loop register at its reset value through the scan. TIMING raises ``timing_track`` and the loop
+acquires from there. A final-set restart that falls after TIMING has begun drops the updates
+taken on windows that still held blocks of the last hypothesis.
 
 Loop gains, delay and lock time
 -------------------------------
@@ -633,6 +645,14 @@ run.
        ``2 * 4096/P + 72`` clocks of the hold (584 at P = 16, 136 at P = 128)
      - lock at 339, low 401 clocks after the hold
      - lock at 443, low 98 clocks after the hold
+   * - run condition (``+test=run``, in ``all``), closed loop from +20 ppm with
+       ``timing_track`` low up to clock 300, then stopped by ``timing_track`` over clocks 1000 to
+       1149 and by a committed ``timing_enable`` of 0 over clocks 1500 to 1649
+     - control word 0 and no lock before the track opens, lock within 512 clocks of the opening
+       and of each stop's end, and across each stop the lock indicator low and the control word
+       held from the first stopped clock on
+     - lock at 551, relock 203 and 204 clocks after the stops
+     - not run
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
      - every T/2 output within 0.5 + 5.1 * peak / 1024 LSB of the double-precision cubic
@@ -650,7 +670,7 @@ run.
 In every test the output sideband must equal the input sideband of ``TIMING_DEPTH`` clocks
 earlier, with ``clean`` also requiring the word before, and a word that met a reset on its way
 must leave idle. The check skips the clocks in reset, because the tests enter reset at a falling
-edge. In ``all`` at P = 16 it compared 17,911 valid words, 17 of them not clean.
+edge. In ``all`` at P = 16 it compared 23,625 valid words, 19 of them not clean.
 
 The clamp case commits KP_SHIFT 3 + pn and KI_SHIFT 5 + pn, which give the same ramp of the word
 in LSB at every P. It cannot use the closed synthesizer, because at large P any frequency beyond
