@@ -205,22 +205,57 @@ Lock brings several settings into the path: the symbol aligner, the coarse frequ
 polarization swap and conjugation, and the initial quadrant of the phase search. The initial
 quadrant comes last, because kd_frame measures it on the first clean training that reaches the
 phase-search output after lock. Until it is applied, a polarization can be turned by a multiple
-of 90 degrees, which makes about half of its bits wrong.
+of 90 degrees, which makes about half of its bits wrong. A quarter-turn slip of the phase search
+in the clocks between that training and the quadrant is kept, and an equalizer that is still
+converging slips more often than a settled one.
 
-We therefore hold the ``locked`` bit low until the first word that carries every one of these
-settings. The rules are:
+We therefore hold the ``locked`` bit low until the pilots after the initial quadrant have shown
+the phase of both polarizations to be right. kd_cpr measures every pilot against its known
+symbol (kd_cpr note, Pilot slip correction), and the lock waits for a run of pilots:
 
-- The first beat with ``locked`` high after a lock is the first beat whose word carries the
-  initial quadrant on every symbol of both polarizations. Every earlier beat leaves with
-  ``locked`` low.
-- From that beat on, every beat has ``locked`` high until lock ends. The LLRs of every clean beat
-  with ``locked`` high are meaningful.
+- The run counts the pilots of the words that carry the initial quadrant. It is complete when
+  each polarization has had ``LOCK_PILOTS`` pilots measured with no slip correction and with at
+  most ``LOCK_WRONG_MAX`` of them off their known symbol.
+- A correction on either polarization, or one wrong pilot more than ``LOCK_WRONG_MAX``, starts
+  the run again from zero.
+- With the sequencer running, the run counts only in the DD state once adaptation is in DD
+  mode, which is 128 clocks after the DD state begins. Earlier pilots do not count. In manual
+  operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
+
+.. list-table:: Pilot run
+   :header-rows: 1
+
+   * - P
+     - ``LOCK_PILOTS`` per polarization
+     - ``LOCK_WRONG_MAX``
+     - Clocks of pilots at least
+   * - 16
+     - 64
+     - 4
+     - 256
+   * - 128
+     - 256
+     - 16
+     - 128
+
+In general ``LOCK_PILOTS`` is the smaller of 4P and 256, and ``LOCK_WRONG_MAX`` is a sixteenth of
+it. The rules at the port are:
+
+- The first beat with ``locked`` high after a lock is the beat that reaches the kd_demap input
+  in the clock after the run is complete. The last pilot of the run is in a word at most six
+  words behind it, so the run covers every word from the initial quadrant to that beat. Every
+  earlier beat leaves with ``locked`` low.
+- The LLRs of the first beat with ``locked`` high and of every later clean beat with ``locked``
+  high are meaningful. A slip of the phase search in lock is corrected at the pilots, and the
+  symbols it turns until then are bounded in the kd_cpr note (Pilot slip correction). Such a
+  slip does not lower ``locked``.
+- From the first beat with ``locked`` high, every beat has ``locked`` high until lock ends.
 - Lock ends when kd_frame loses lock (the fourth missed training or the second bad pilot group in
   a row), on a reacquisition, or when the sequencer is started (MODE.SEQ_ENABLE taking
   effect). ``locked`` is low from the first word that reaches kd_demap after that clock. The
   words already past that point, at most 6 beats, still leave with ``locked``
   high. A link that goes bad is only found after its trainings or pilots fail, so beats before a
-  loss of lock can carry errors.
+  loss of lock can carry errors. The next lock waits for a run of its own.
 - With MODE.LLR_SCALE_AUTO at 1, the scale that was in use before lock (0x0100 after reset) stays
   until the first noise estimate of the new lock takes effect at a superframe start. The signs of
   the LLRs do not depend on the scale.
@@ -231,8 +266,10 @@ IRQ_STATUS.LOCK_LOST and the LOCK_LOSSES counter are set when kd_frame loses loc
 clocks before STATUS.LOCKED falls. A reacquisition or the start of the sequencer clears lock
 without LOCK_LOST.
 
-The sequencer works from kd_frame's own lock, which comes before the output lock, so SEQ_STATE
-can read DD before STATUS.LOCKED rises.
+The sequencer works from kd_frame's own lock, which comes before the output lock. SEQ_STATE can
+read DD, and STATUS.ACQUIRED can be set, before STATUS.LOCKED rises. With the sequencer running
+STATUS.LOCKED rises at the earliest about as the DD state completes, and later whenever the run
+starts again.
 
 Latency
 -------

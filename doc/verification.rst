@@ -185,7 +185,7 @@ script on a P = 128 model of the present RTL:
      - 272 to 279 (64 of 512)
      - burst
 
-Two P = 128 runs failed the check with the lock indication: ``top128:adapt_dgd`` on seed 1
+Two P = 128 runs failed the check while LOCKED rose on the quadrant alone: ``top128:adapt_dgd`` on seed 1
 and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 at 14.323 dB (at 13.903 dB that seed passes the
 check, Accuracy and tracking). We traced both on a P = 128 model of the RTL before the FOE
 retry, with a monitor bound into kd_top and a per-block comparison of the output words against the
@@ -199,8 +199,7 @@ the kd_cpr output and pulses it about 10 clocks after that training has left kd_
 added to kd_cpr's quadrant state, so a quarter-turn slip of the unwrap in between is kept, and the
 words that carry the initial quadrant leave a quarter turn off. The pulse also arms kd_cpr's
 pilot correction, which turns the polarization back on the second pilot after it. At P = 128 that
-is inside the first word with ``locked`` high, so about half of that word is turned. kd_lock
-raises ``locked`` on the pulse alone and does not wait for the pilots.
+was inside the first word with ``locked`` high, so about half of that word was turned.
 
 .. list-table:: Traced lock bursts at P = 128 (clocks of kd_top, output clocks for the beats)
    :header-rows: 1
@@ -239,13 +238,49 @@ test passes because there a superframe is 1,024 clocks and lock comes after 3,17
 CMA has settled. Manual mode with ADAPT_ENABLE and CMA forced is a setting a user can make, so
 we count this as a weakness of the design and not of the test.
 
-Neither cause is mended yet, and ``top128:adapt_dgd`` stays in ``KNOWN_FAIL``. The mend we
-propose has two parts. kd_lock would hold ``locked`` low until the first two pilots after the
-initial quadrant have been decided on both polarizations and any correction they made has reached
-kd_demap, which needs the correction pulse of kd_cpr in kd_lock. kd_frame would refuse a
-confirmation while kd_cpr corrects slips, or manual mode would hold frame search until the
-equalizer settles as the sequencer does. The first part alone would clear the accuracy_adapt run
-but not adapt_dgd, whose second slip reached the port 22 clocks after the rise.
+Both causes are closed by the pilot run of kd_lock (interface specification, Lock indication).
+The slip before the quadrant is corrected at the pilots, and the correction starts the run
+again. Under manual CMA the corrections and wrong pilots keep the run from completing until the
+equalizer has settled. On seed 1 at P = 128 adapt_dgd corrected Y at clock 498 and X at 521, and
+``locked`` rose at the kd_demap input at clock 652, with 1 wrong bit as the worst beat of its
+window.
+
+A run that starts with the initial quadrant is not enough under the sequencer.
+``top128:acq_foe_load`` (16QAM at 13.903 dB, -2.5 GHz) then saw X slip 13 clocks after the rise
+(264 of 512 bits wrong). We took the clock of every correction in the DD state, with the
+adaptation mode and the increment error, from a monitor bound into kd_top in a build outside the
+suite, on acq_foe_load draws 1 to 10 and on accuracy_adapt at 0 Hz on seeds 1 to 3 and at
++2.5 GHz on seed 1 (draw 2 is the suite's draw). The increment was within 7.2e-4 rad per
+symbol of the channel at every correction of the first 320 clocks, well inside the kd_foe
+bound, so the fine frequency loop had settled.
+
+.. list-table:: Corrections by DD state time, P = 128, 13.903 dB
+   :header-rows: 1
+
+   * - DD state time (clocks)
+     - Clocks watched, both polarizations
+     - Corrections
+     - Per clock
+   * - 0 to 127 (RDE and pilot mode)
+     - 1,792 (14 runs)
+     - 3 (at 52, 52 and 68)
+     - 1.7e-3
+   * - 128 to 319 (DD mode, first 192 clocks)
+     - 2,688
+     - 5 (at 142, 143, 163, 168 and 299)
+     - 1.9e-3
+   * - 320 to the end
+     - about 36,400
+     - 6 (at 551, 739, 1,819, 2,820, 9,026 and 9,125)
+     - 1.6e-4
+
+The clocks are those of the correction, which follows its slip by at most about 21 clocks. The
+first 320 clocks of the DD state slip about ten times as often as the rest, and four of the ten
+draws of acq_foe_load slipped there. These are transients of the acquisition (the steps from
+RDE through pilot mode to DD, with the equalizer still converging), not the random slips of a
+settled link. Under the sequencer the run therefore starts with STATUS.ACQUIRED, 256 clocks into
+the DD state. At the settled rate a 64-clock window of the burst check meets a slip with a
+probability of about 1 %, which no rule at lock can remove.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~

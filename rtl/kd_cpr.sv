@@ -25,6 +25,10 @@ module kd_cpr
     output kd_phase_t [  NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase,
     output logic      [NBLOCK-1:0]             cpr_adapt_phase_valid,
 
+    output logic [NPOL-1:0][NENTRY-1:0] cpr_lock_checked,
+    output logic [NPOL-1:0][NENTRY-1:0] cpr_lock_wrong,
+    output logic [NPOL-1:0]             cpr_lock_corrected,
+
     output logic [7:0] cpr_ctrl_slips,
     output logic       cpr_ctrl_sat
 );
@@ -331,7 +335,9 @@ module kd_cpr
         .slip_measure_s18        (slip_measure_s18),
         .slip_phase_s18          (phase_s18),
         .slip_phase_corrected_s20(corrected_s20),
-        .slip_applied_s20        (slip_s20[pol])
+        .slip_applied_s20        (slip_s20[pol]),
+        .slip_checked_s20        (cpr_lock_checked[pol]),
+        .slip_wrong_s20          (cpr_lock_wrong[pol])
     );
 
     kd_cpr_rotate u_rotate (
@@ -392,6 +398,8 @@ module kd_cpr
   end
 
   // MONITORS
+  assign cpr_lock_corrected = slip_s20;
+
   always_comb begin
     cpr_ctrl_slips = '0;
     for (int pol = 0; pol < NPOL; pol++) begin

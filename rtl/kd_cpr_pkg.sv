@@ -14,10 +14,14 @@ package kd_cpr_pkg;
   localparam int NENTRY = NSLOT + 1;  // pilot candidates of one batch
   localparam int BLOCK_INDEX_W = (NBLOCK > 1) ? $clog2(NBLOCK) : 1;
 
-  // Clocks from a frame_cpr_quadrant_valid pulse to the first output word that has the initial
-  // quadrant on every block. The last block of a word takes its phase from the next batch, so a
-  // word of one block is served a clock earlier.
-  localparam int QUADRANT_DEPTH = (NBLOCK > 1) ? 10 : 9;
+  // Clocks from a frame_cpr_quadrant_valid pulse to the pilot flags of the first batch that
+  // carries the initial quadrant. Earlier batches are either not measured or measured without it.
+  localparam int QUADRANT_PILOT_DEPTH = 4;
+
+  // Output lock waits for a run of this many pilots per polarization without a correction and
+  // with at most LOCK_WRONG_MAX of them off their reference. The run spans at most 256 clocks.
+  localparam int LOCK_PILOTS = (4 * P < 256) ? 4 * P : 256;
+  localparam int LOCK_WRONG_MAX = LOCK_PILOTS / 16;
 
   // WIDTHS
   localparam int ROT_W = SYM_W;  // rotated symbol component, inside the word by the MIMO clamp

@@ -14,7 +14,9 @@ module kd_cpr_slip
     input  logic                       slip_measure_s18,
     input  kd_phase_t     [NBLOCK-1:0] slip_phase_s18,
     output kd_phase_t     [NBLOCK-1:0] slip_phase_corrected_s20,
-    output logic                       slip_applied_s20
+    output logic                       slip_applied_s20,
+    output logic          [NENTRY-1:0] slip_checked_s20,          // pilot measured
+    output logic          [NENTRY-1:0] slip_wrong_s20             // measured off its reference
 );
 
   typedef logic [QUADRANT_W-1:0] quadrant_t;
@@ -78,17 +80,23 @@ module kd_cpr_slip
   quadrant_t batch_turn;
   quadrant_t [NENTRY-1:0] turn_after;
   logic applied;
+  logic [NENTRY-1:0] checked;
+  logic [NENTRY-1:0] wrong;
 
   always_comb begin
     candidate_next = candidate;
     batch_turn = '0;
     applied = 1'b0;
+    checked = '0;
+    wrong = '0;
     for (int entry = 0; entry < NENTRY; entry++) begin
       if (measure_s19 && present_s19[entry]) begin
         automatic int block = block_of(position_s19[entry]);
         automatic quadrant_t turn;
         turn = offset_s19[entry] - phase_s19[block][PHASE_W-1-:QUADRANT_W] - pilot_state -
             batch_turn;
+        checked[entry] = 1'b1;
+        wrong[entry] = turn != '0;
         if (turn != '0 && turn == candidate_next) begin
           batch_turn = batch_turn + turn;
           applied = 1'b1;
@@ -109,10 +117,14 @@ module kd_cpr_slip
       pilot_state      <= '0;
       candidate        <= '0;
       slip_applied_s20 <= 1'b0;
+      slip_checked_s20 <= '0;
+      slip_wrong_s20   <= '0;
     end else begin
       pilot_state      <= pilot_state + batch_turn;
       candidate        <= candidate_next;
       slip_applied_s20 <= applied;
+      slip_checked_s20 <= checked;
+      slip_wrong_s20   <= wrong;
     end
   end
 

@@ -6,43 +6,139 @@ module kd_lock
     input logic clk,
     input logic rst_n,
 
-    input  logic frame_lock_locked,
-    input  logic frame_lock_quadrant_valid,
-    output logic lock_demap_locked,
+    // Only the state is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kd_seq_t ctrl_all_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                         frame_lock_locked,
+    input logic                         frame_lock_quadrant_valid,
+    input logic [NPOL-1:0][NENTRY-1:0] cpr_lock_checked,
+    input logic [NPOL-1:0][NENTRY-1:0] cpr_lock_wrong,
+    input logic [NPOL-1:0]              cpr_lock_corrected,
+    output logic                        lock_demap_locked,
 
     input  logic demap_lock_locked,  // locked bit of the beat leaving kd_demap
     output logic lock_ctrl_locked,
     output logic lock_ctrl_gained
 );
 
+  localparam int COUNT_W = $clog2(LOCK_PILOTS + NENTRY + 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic count_t ones(input logic [NENTRY-1:0] flags);
+    count_t total = '0;
+    for (int entry = 0; entry < NENTRY; entry++) begin
+      total = total + count_t'(flags[entry]);
+    end
+    return total;
+  endfunction
+
   // QUADRANT ARRIVAL
-  // The pulse is carried for as many clocks as kd_cpr needs to put the quadrant on every block
-  // of a word at its output, so arrival marks that first word at the kd_demap input.
-  logic [QUADRANT_DEPTH:1] quadrant_stage;
-  logic                    quadrant_arrival;
-  logic                    quadrant_held;
+  // The pilot flags of the first batch that carries the initial quadrant come
+  // QUADRANT_PILOT_DEPTH clocks after the pulse.
+  logic [QUADRANT_PILOT_DEPTH-1:1] quadrant_stage;
+  logic                            pilots_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quadrant_stage <= '0;
     end else begin
-      quadrant_stage <= {quadrant_stage[QUADRANT_DEPTH-1:1], frame_lock_quadrant_valid};
+      quadrant_stage <= {
+        quadrant_stage[QUADRANT_PILOT_DEPTH-2:1], frame_lock_quadrant_valid
+      };
     end
   end
 
-  assign quadrant_arrival = quadrant_stage[QUADRANT_DEPTH];
-
-  // LOCK AT THE DEMAPPER
-  // A loss of lock clears the held quadrant, so the next lock waits for its own quadrant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quadrant_held <= 1'b0;
-    end else begin
-      quadrant_held <= lock_demap_locked;
+      pilots_open <= 1'b0;
+    end else if (!frame_lock_locked) begin
+      pilots_open <= 1'b0;
+    end else if (quadrant_stage[QUADRANT_PILOT_DEPTH-1]) begin
+      pilots_open <= 1'b1;
     end
   end
 
-  assign lock_demap_locked = frame_lock_locked && (quadrant_held || quadrant_arrival);
+  // ACQUISITION COMPLETE
+  // The first few hundred clocks of the DD state slip more often than a settled link, while the
+  // equalizer goes from RDE through the pilot step to DD. Under the sequencer the run therefore
+  // starts when the DD state has lasted its full length, the clock STATUS.ACQUIRED is set.
+  // Manual operation has no such steps, and the run alone decides.
+  localparam int DD_CLOCKS = 256;  // the sequencer's DD bound
+  localparam int DD_TIME_W = $clog2(DD_CLOCKS + 1);
+
+  logic [DD_TIME_W-1:0] dd_time;
+  logic                 adapt_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_time <= '0;
+    end else if (ctrl_all_seq.state != SEQ_DD) begin
+      dd_time <= '0;
+    end else if (dd_time != DD_TIME_W'(DD_CLOCKS)) begin
+      dd_time <= dd_time + 1'b1;
+    end
+  end
+
+  assign adapt_settled = ctrl_all_seq.state == SEQ_IDLE ||
+      (ctrl_all_seq.state == SEQ_DD && dd_time == DD_TIME_W'(DD_CLOCKS));
+
+  // PILOT RUN
+  // A correction or too many wrong pilots on either polarization starts the run again.
+  count_t [NPOL-1:0] checked_count;
+  count_t [NPOL-1:0] checked_sum;
+  count_t [NPOL-1:0] wrong_count;
+  count_t [NPOL-1:0] wrong_sum;
+  logic              run_broken;
+  logic              run_done;
+  logic              pilots_agreed;
+
+  always_comb begin
+    run_broken = |cpr_lock_corrected;
+    run_done   = 1'b1;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      checked_sum[pol] = checked_count[pol] + ones(cpr_lock_checked[pol]);
+      wrong_sum[pol]   = wrong_count[pol] + ones(cpr_lock_wrong[pol]);
+      if (wrong_sum[pol] > count_t'(LOCK_WRONG_MAX)) begin
+        run_broken = 1'b1;
+      end
+      if (checked_count[pol] < count_t'(LOCK_PILOTS)) begin
+        run_done = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked_count <= '0;
+      wrong_count   <= '0;
+    end else if (!pilots_open || !adapt_settled || run_broken) begin
+      checked_count <= '0;
+      wrong_count   <= '0;
+    end else if (!run_done) begin
+      checked_count <= checked_sum;
+      wrong_count   <= wrong_sum;
+    end
+  end
+
+  assign pilots_agreed = pilots_open && adapt_settled && run_done;
+
+  // LOCK AT THE DEMAPPER
+  // Once raised, the lock is held until kd_frame loses it, and the next lock waits for a run of
+  // its own.
+  logic lock_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_held <= 1'b0;
+    end else begin
+      lock_held <= lock_demap_locked;
+    end
+  end
+
+  assign lock_demap_locked = frame_lock_locked && (lock_held || pilots_agreed);
 
   // LOCK AT THE PORT
   always_ff @(posedge clk or negedge rst_n) begin

@@ -210,6 +210,9 @@ module kd_top
   kd_sb_t                         cpr_demap_sb;
   kd_phase_t [NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase;
   logic [NBLOCK-1:0]              cpr_adapt_phase_valid;
+  logic [NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_checked;
+  logic [NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_wrong;
+  logic [NPOL-1:0]                cpr_lock_corrected;
   logic [7:0]                     cpr_ctrl_slips;
   logic                           cpr_ctrl_sat;
 
@@ -227,6 +230,9 @@ module kd_top
     .cpr_demap_sb             (cpr_demap_sb),
     .cpr_adapt_phase          (cpr_adapt_phase),
     .cpr_adapt_phase_valid    (cpr_adapt_phase_valid),
+    .cpr_lock_checked         (cpr_lock_checked),
+    .cpr_lock_wrong           (cpr_lock_wrong),
+    .cpr_lock_corrected       (cpr_lock_corrected),
     .cpr_ctrl_slips           (cpr_ctrl_slips),
     .cpr_ctrl_sat             (cpr_ctrl_sat)
   );
@@ -303,8 +309,12 @@ module kd_top
   kd_lock u_lock (
     .clk                       (clk),
     .rst_n                     (rst_sync_n),
+    .ctrl_all_seq              (ctrl_all_seq),
     .frame_lock_locked         (frame_lock_locked),
     .frame_lock_quadrant_valid (frame_cpr_quadrant_valid),
+    .cpr_lock_checked          (cpr_lock_checked),
+    .cpr_lock_wrong            (cpr_lock_wrong),
+    .cpr_lock_corrected        (cpr_lock_corrected),
     .lock_demap_locked         (lock_demap_locked),
     .demap_lock_locked         (demap_out_tuser[2*P]),
     .lock_ctrl_locked          (lock_ctrl_locked),

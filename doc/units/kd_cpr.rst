@@ -141,8 +141,7 @@ loaded, because kd_frame cannot know ``Q``, ``Qp`` or the raw estimate of the bl
 in clock ``X`` changes every batch that entered in clock ``X-16`` or later, so the first fully
 corrected output word leaves in clock ``X+10``. At P = 16 a word has one block, which takes its
 phase from the next batch, so the word that entered in clock ``X-17`` is the first and leaves in
-clock ``X+9``. ``QUADRANT_DEPTH`` in ``kd_cpr_pkg`` holds this figure for the lock at the output. The pulse must therefore last exactly one clock
-per correction. The first pulse after a reset or a reacquire also arms the pilot slip correction.
+clock ``X+9``. The pulse must therefore last exactly one clock per correction. The first pulse after a reset or a reacquire also arms the pilot slip correction.
 
 Output rotation
 ---------------
@@ -473,6 +472,30 @@ while kd_frame is still measuring the same training.
 most one per polarization. It is registered, so a correction shows 20 clocks after the word of
 its batch entered, in the clock in which the new ``Qp`` is first used.
 
+The same decision drives three outputs to kd_lock, registered in the same clock as
+``cpr_ctrl_slips``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Width
+     - Meaning
+   * - ``cpr_lock_checked``
+     - 2 x (``max(1, P/64)`` + 1)
+     - per polarization and batch entry, the pilot was measured
+   * - ``cpr_lock_wrong``
+     - 2 x (``max(1, P/64)`` + 1)
+     - per polarization and batch entry, the pilot was measured with ``k`` not 0
+   * - ``cpr_lock_corrected``
+     - 2
+     - per polarization, a correction was applied in the batch
+
+Entry 0 is batch position 0 and entry ``s + 1`` is pilot slot ``s`` of the word. Both
+polarizations are measured on the same lanes, so ``cpr_lock_checked`` is the same for both. A
+correction always comes with two entries flagged wrong, the second in the clock of the
+correction or both in it.
+
 Delay from a slip to its correction. A slip at symbol ``s`` turns every pilot from ``s`` on, so
 the first two pilots at or after ``s`` decide it, and the correction takes effect from the first
 block that starts after the second of them. The turned symbols therefore end with the last
@@ -606,6 +629,12 @@ testbench (kd_cpr, tests default and search, seed 1, P = 16) and the bit-exact c
 ``cpr_ctrl_sat``, which both models now show one clock later. The bit-exact check applied 111
 corrections and saturated 929 words, and a model left with the old slip timing fails it. These
 were not repeated at P = 128 or at the top level.
+
+The pilot flags to kd_lock are compared in every clock with the model's count of measured and
+wrong pilots per polarization, and the corrections with ``cpr_ctrl_slips``. In the four slip
+scenarios at P = 16 (``make unit``, kd_cpr:default, seed 1) each run flagged 820 pilots and 126
+of them wrong. The bit-exact check holds the corrections against ``cpr_ctrl_slips`` and the
+wrong flags.
 
 The testbench also forces slips of a quarter and a half turn between pilots under each of the
 four reference maps, and turns every seventh pilot away from the slips a quarter off, which must

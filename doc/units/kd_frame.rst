@@ -510,33 +510,41 @@ Lock at the output
 Lock is declared on a training at the MIMO output, and the quadrant is measured on that training
 or a later one at the phase-search output, so a polarization can stay turned for some words after
 ``frame_demap_locked`` rises. kd_lock, a small module in kd_top beside the path, keeps those words
-out of the lock that the stream and the registers show.
+out of the lock that the stream and the registers show. It waits for a run of pilots that confirms
+the phase of both polarizations (interface specification, Lock indication).
 
-- ``frame_cpr_quadrant_valid`` is delayed by ``QUADRANT_DEPTH`` clocks (10, or 9 at P = 16),
-  the time kd_cpr takes to put the quadrant on every block of an output word.
-- The lock at the kd_demap input rises when the delayed pulse arrives while
-  ``frame_demap_locked`` is high, and stays high with it. It falls in the clock
-  ``frame_demap_locked`` falls, and the next lock waits for its own pulse.
+- kd_cpr flags every pilot it measures, each one that is off its known symbol, and each
+  correction (kd_cpr note, Pilot slip correction). The flags of the first batch that carries the
+  initial quadrant come ``QUADRANT_PILOT_DEPTH`` clocks (4) after ``frame_cpr_quadrant_valid``,
+  and kd_lock counts from there while ``frame_demap_locked`` is high.
+- The run needs ``LOCK_PILOTS`` measured pilots per polarization, with no correction and at most
+  ``LOCK_WRONG_MAX`` wrong. A correction or one wrong pilot too many clears the counts. Under
+  the sequencer the counts are also held at zero until ``ctrl_all_seq`` shows the DD state in DD
+  mode. Both constants are in ``kd_cpr_pkg``.
+- The lock at the kd_demap input rises in the clock after the run completes and stays high with
+  ``frame_demap_locked``. It falls in the clock ``frame_demap_locked`` falls, and the next lock
+  waits for its own quadrant and run.
 - kd_demap carries this lock with the word as the TUSER ``locked`` bit. kd_lock registers the bit
   as it leaves kd_demap, which gives STATUS.LOCKED the value on the port, and forms the
   LOCK_GAINED event in the clock before it rises.
 
-Nothing is added to the data path, and the latency stays 105 clocks. The bound checker
-``dv/bind/kd_lock_checker.sv`` holds the rise on the word that left kd_cpr ``QUADRANT_DEPTH``
-clocks after the pulse, the fall with ``frame_demap_locked``, and STATUS.LOCKED against the port.
+Nothing is added to the data path, and the latency stays 105 clocks. A pilot comes every 64
+symbols, so the run lasts at least 128 clocks at P = 128 and 256 at P = 16, and the first locked
+word always carries the initial quadrant, which kd_cpr puts on every block of the output word 10 clocks (9
+at P = 16) after the pulse. The bound checker ``dv/bind/kd_lock_checker.sv`` counts the run
+itself and holds the lock at the kd_demap input against it, the rise against the quadrant, the
+port against the kd_demap input, and STATUS.LOCKED against the port.
 
-The quadrant is added about 10 clocks after its training has left kd_cpr. A quarter-turn slip of
-kd_cpr's unwrap in those clocks is kept, so the words that carry the quadrant leave a quarter turn
-off until the pilot correction, which the same pulse arms, turns them back at the second pilot. At
-P = 128 that happens inside the first word with ``locked`` high. kd_lock does not wait for the
-pilots, and the lock confirmation does not notice a phase search that keeps slipping on an
-equalizer still in CMA. Both were traced at P = 128 (verification notes, Words after lock) and
-are not mended.
+Two causes of wrong words after lock are closed by the run. The quadrant is added about 10
+clocks after its training has left kd_cpr, so a quarter-turn slip of kd_cpr's unwrap in those
+clocks is kept until the pilots correct it, and that correction starts the run again. A phase
+search that keeps slipping on an equalizer still in manual CMA makes corrections and wrong pilots
+and keeps the run from completing. Under the sequencer, slips gather in the RDE and pilot steps
+of the DD state (verification notes, Words after lock), which is why the run waits for DD mode.
 
-A quadrant pulse that reaches kd_lock more than ``QUADRANT_DEPTH`` clocks before
-``frame_demap_locked`` rises would leave the lock low until the next lock. kd_frame pulses only
-out of LOCKED, so ``frame_demap_locked`` is high in the clock before every pulse, and the bound
-checker asserts that.
+A quadrant pulse before ``frame_demap_locked`` rises would leave the run closed until the next
+lock. kd_frame pulses only out of LOCKED, so ``frame_demap_locked`` is high in the clock before
+every pulse, and the bound checker asserts that.
 
 Noise and SNR estimate
 ----------------------

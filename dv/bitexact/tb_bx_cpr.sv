@@ -23,6 +23,9 @@ module tb_bx_cpr;
   kd_sb_t                             cpr_demap_sb;
   kd_phase_t [  NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase;
   logic      [NBLOCK-1:0]             cpr_adapt_phase_valid;
+  logic      [  NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_checked;
+  logic      [  NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_wrong;
+  logic      [  NPOL-1:0]             cpr_lock_corrected;
   logic      [       7:0]             cpr_ctrl_slips;
   logic                               cpr_ctrl_sat;
 
@@ -40,6 +43,9 @@ module tb_bx_cpr;
       .cpr_demap_sb            (cpr_demap_sb),
       .cpr_adapt_phase         (cpr_adapt_phase),
       .cpr_adapt_phase_valid   (cpr_adapt_phase_valid),
+      .cpr_lock_checked        (cpr_lock_checked),
+      .cpr_lock_wrong          (cpr_lock_wrong),
+      .cpr_lock_corrected      (cpr_lock_corrected),
       .cpr_ctrl_slips          (cpr_ctrl_slips),
       .cpr_ctrl_sat            (cpr_ctrl_sat)
   );
@@ -256,6 +262,16 @@ module tb_bx_cpr;
       bx_mismatch(
           $sformatf(
           "clock %0d slips expected %0d seen %0d", index, kd_bx_cpr_slips(handle), cpr_ctrl_slips));
+      word_ok = 1'b0;
+    end
+
+    // The pilot flags are checked against their model in the unit testbench. Here the
+    // corrections of the lock indication must add up to the slip count.
+    if (int'(cpr_lock_corrected[0]) + int'(cpr_lock_corrected[1]) != int'(cpr_ctrl_slips) ||
+        (cpr_lock_corrected & ~{|cpr_lock_wrong[1], |cpr_lock_wrong[0]}) != '0) begin
+      bx_mismatch($sformatf("clock %0d corrections %b against slips %0d and wrong pilots %b %b",
+                            index, cpr_lock_corrected, cpr_ctrl_slips, cpr_lock_wrong[1],
+                            cpr_lock_wrong[0]));
       word_ok = 1'b0;
     end
 

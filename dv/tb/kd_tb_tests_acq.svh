@@ -277,7 +277,7 @@ task automatic show_state_times(input bit expect_single, input bit check_total);
     tb_error($sformatf("ACQ_DD %0d after completion, expected %0d", times[5], ACQ_DD_CLOCKS));
   if (expect_single && sum != total)
     tb_error($sformatf("state times add up to %0d, ACQ_TOTAL %0d", sum, total));
-  if (check_total && (total > acq_done - acq_start || total < acq_done - acq_start - 8))
+  if (check_total && (dd_start < 0 || total > dd_start + ACQ_DD_CLOCKS - acq_start + 8 || total < dd_start + ACQ_DD_CLOCKS - acq_start - 8))
     tb_error($sformatf("ACQ_TOTAL %0d against %0d clocks polled", total, acq_done - acq_start));
 endtask
 

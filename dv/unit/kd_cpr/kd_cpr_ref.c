@@ -54,6 +54,8 @@ static int candidate[NPOL];
 static int armed;
 static int quadrant_valid_before;
 static int slips_now, slips_before, slips_out;
+static int checked_now[NPOL], checked_before[NPOL], checked_out[NPOL];
+static int wrong_now[NPOL], wrong_before[NPOL], wrong_out[NPOL];
 static int pilot_bits[NPOL][NPILOT];
 static cplx_t pending[NPOL][MAX_P];
 
@@ -212,6 +214,7 @@ static int pilot_lane(long long index, int block, int *pilot) {
 static void pilots(long long index, int quadrant_valid, int reacquire) {
   int measure = known(index) && !slot(index)->hold && armed && !quadrant_valid && !quadrant_valid_before;
   slips_now = 0;
+  for (int pol = 0; pol < NPOL; pol++) checked_now[pol] = wrong_now[pol] = 0;
   if (known(index)) {
     word_t *w = slot(index);
     int swap = (w->ref_map >> 1) & 1, conj = w->ref_map & 1;
@@ -236,6 +239,8 @@ static void pilots(long long index, int quadrant_valid, int reacquire) {
         int c0 = bits & 1, c1 = ((bits >> 1) & 1) ^ conj;
         int reference = c0 ? (c1 ? 2 : 1) : (c1 ? 3 : 0);
         int turn = (seen - reference - q) & 3;
+        checked_now[pol]++;
+        if (turn != 0) wrong_now[pol]++;
         if (turn != 0 && turn == candidate[pol]) {
           correction = (correction + turn) & 3;
           candidate[pol] = 0;
@@ -307,6 +312,12 @@ void cpr_ref_reset(int symbols_per_clock) {
   armed = 0;
   quadrant_valid_before = 0;
   slips_now = slips_before = slips_out = 0;
+  memset(checked_now, 0, sizeof(checked_now));
+  memset(checked_before, 0, sizeof(checked_before));
+  memset(checked_out, 0, sizeof(checked_out));
+  memset(wrong_now, 0, sizeof(wrong_now));
+  memset(wrong_before, 0, sizeof(wrong_before));
+  memset(wrong_out, 0, sizeof(wrong_out));
   for (int pol = 0; pol < NPOL; pol++) {
     int state = pol ? 0x6B3C : 0x1D0F;
     for (int k = 0; k < NPILOT; k++) {
@@ -365,6 +376,12 @@ void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int
   if (known(now - HOLD_AT)) jumps(now - HOLD_AT, freeze);
   slips_out = slips_before;
   slips_before = slips_now;
+  for (int pol = 0; pol < NPOL; pol++) {
+    checked_out[pol] = checked_before[pol];
+    checked_before[pol] = checked_now[pol];
+    wrong_out[pol] = wrong_before[pol];
+    wrong_before[pol] = wrong_now[pol];
+  }
   pilots(now - PILOT_AT, quadrant_valid, reacquire);
   if (known(now - UNWRAP_AT)) slot(now - UNWRAP_AT)->ref_map = ref_map;
   unwrap(now - UNWRAP_AT, quadrant_valid, quadrant);
@@ -372,6 +389,10 @@ void cpr_ref_cycle(int valid, int clean, int tag, int commit, int pos_valid, int
 
 /* Corrections of the batch measured two clocks before, as the count shows them */
 int cpr_ref_out_slips(void) { return slips_out; }
+
+/* Pilots measured and pilots off their reference in the same batch, per polarization */
+int cpr_ref_out_checked(int pol) { return checked_out[pol & 1]; }
+int cpr_ref_out_wrong(int pol) { return wrong_out[pol & 1]; }
 
 /* Pilot bits c0 | c1 << 1 */
 int cpr_ref_pilot_bits(int pol, int pilot) { return pilot_bits[pol & 1][pilot]; }

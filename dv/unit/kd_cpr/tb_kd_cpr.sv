@@ -27,6 +27,8 @@ module tb_kd_cpr;
   );
   import "DPI-C" function int cpr_ref_out_sb();
   import "DPI-C" function int cpr_ref_out_slips();
+  import "DPI-C" function int cpr_ref_out_checked(input int pol);
+  import "DPI-C" function int cpr_ref_out_wrong(input int pol);
   import "DPI-C" function int cpr_ref_pilot_bits(
     input int pol,
     input int pilot
@@ -72,6 +74,9 @@ module tb_kd_cpr;
   kd_sb_t                             cpr_demap_sb;
   kd_phase_t [  NPOL-1:0][NBLOCK-1:0] cpr_adapt_phase;
   logic      [NBLOCK-1:0]             cpr_adapt_phase_valid;
+  logic      [  NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_checked;
+  logic      [  NPOL-1:0][kd_cpr_pkg::NENTRY-1:0] cpr_lock_wrong;
+  logic      [  NPOL-1:0]             cpr_lock_corrected;
   logic      [       7:0]             cpr_ctrl_slips;
   logic                               cpr_ctrl_sat;
 
@@ -292,6 +297,8 @@ module tb_kd_cpr;
 
   // pilot slip correction of the current scenario
   int corrections;
+  int pilots_checked;  // pilot flags over both polarizations
+  int pilots_wrong;
   int wrong_blocks;  // blocks a quarter turn off outside the time a correction may take
   int slipped_blocks[4];  // blocks a quarter turn off after each forced slip
 
@@ -571,6 +578,24 @@ module tb_kd_cpr;
              cpr_ref_out_slips());
     end
     corrections += int'(cpr_ctrl_slips);
+
+    // pilot flags of the lock indication
+    if (int'(cpr_lock_corrected[0]) + int'(cpr_lock_corrected[1]) != int'(cpr_ctrl_slips)) begin
+      errors++;
+      $error("%s cycle %0d: corrections %b against slips %0d", scenario.name, cycle,
+             cpr_lock_corrected, cpr_ctrl_slips);
+    end
+    for (int pol = 0; pol < NPOL; pol++) begin
+      if ($countones(cpr_lock_checked[pol]) != cpr_ref_out_checked(pol) ||
+          $countones(cpr_lock_wrong[pol]) != cpr_ref_out_wrong(pol)) begin
+        errors++;
+        $error("%s cycle %0d: pol %0d pilots measured %b wrong %b, expected %0d and %0d",
+               scenario.name, cycle, pol, cpr_lock_checked[pol], cpr_lock_wrong[pol],
+               cpr_ref_out_checked(pol), cpr_ref_out_wrong(pol));
+      end
+      pilots_checked += $countones(cpr_lock_checked[pol]);
+      pilots_wrong += $countones(cpr_lock_wrong[pol]);
+    end
 
     // early estimates
     for (int block = 0; block < NBLOCK; block++) begin
@@ -875,6 +900,8 @@ module tb_kd_cpr;
     known_square_sum = 0.0;
     quadrant_slips = 0;
     corrections = 0;
+    pilots_checked = 0;
+    pilots_wrong = 0;
     wrong_blocks = 0;
     slipped_blocks = '{0, 0, 0, 0};
 
@@ -933,9 +960,13 @@ module tb_kd_cpr;
     if (scenario.known_level != 0) check_known(words);
     if (scenario.expected_slips >= 0) begin
       $display(
-          "%-14s corrections %0d (expected %0d)  blocks off after the slips %0d %0d %0d %0d  blocks off elsewhere %0d",
+          "%-14s corrections %0d (expected %0d)  blocks off after the slips %0d %0d %0d %0d  blocks off elsewhere %0d  pilots %0d, %0d wrong",
           scenario.name, corrections, scenario.expected_slips, slipped_blocks[0],
-          slipped_blocks[1], slipped_blocks[2], slipped_blocks[3], wrong_blocks);
+          slipped_blocks[1], slipped_blocks[2], slipped_blocks[3], wrong_blocks, pilots_checked,
+          pilots_wrong);
+      if (scenario.expected_slips > 0 && pilots_wrong < 2 * scenario.expected_slips)
+        $fatal(1, "%s: %0d pilots flagged wrong for %0d corrections", scenario.name, pilots_wrong,
+               scenario.expected_slips);
       if (corrections != scenario.expected_slips)
         $fatal(1, "%s: %0d corrections, expected %0d", scenario.name, corrections,
                scenario.expected_slips);
