@@ -59,12 +59,15 @@ TOP_TESTS_P128 += acq_time:case=0:worst_phase timing_low_snr timing_low_snr:qam 
 TOP_TESTS_P128 += tracking:worst tracking:worst:reverse acq_same_pol acq_same_pol:draw=2
 TOP_TESTS_P16 += frame_zero_energy
 TOP_TESTS_P128 += frame_zero_energy
+TOP_TESTS_P128 += acq_same_pol:draw=3:noise=12 acq_same_pol:draw=3:noise=9 acq_same_pol:draw=4:noise=13
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:adapt_dgd top128:acq_time:case=0:worst_phase \
 	top128:acq_same_pol
 KNOWN_FAIL += top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 top128:accuracy_adapt:fo_ghz=2.5 \
 	top128:timing_low_snr:qam top128:tracking top128:tracking:worst top16:ber_16qam
+KNOWN_FAIL += top128:acq_same_pol:draw=3:noise=12 top128:acq_same_pol:draw=3:noise=9 \
+	top128:acq_same_pol:draw=4:noise=13
 
 TEST_TIMEOUT ?= 2400
 

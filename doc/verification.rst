@@ -665,8 +665,8 @@ Tests
        symbol apart, so the first confirmation in FOE misses and the Y row is reinitialized.
        Clock 30 after the release of reset writes IRQ_MASK (LOCK_GAINED), CD 0 and MODE
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
-       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=2`` moves
-       CD to +1,600 ps/nm and the sampling phase to 0.934 sample.
+       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
+       one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the
@@ -708,6 +708,38 @@ Tests
        one clip in 10^4 samples). Every SAT counter is read every 256 clocks for 8,192 clocks and
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
+
+The four links of acq_same_pol share the rest of the channel. Each draw has its own pair of
+Jones matrices in the test, except draws 1 and 2, which share one pair.
+
+.. list-table:: acq_same_pol draws
+   :header-rows: 1
+
+   * - ``+draw=``
+     - CD (ps/nm)
+     - Offset (GHz)
+     - Sampling phase (sample)
+     - Jones pair
+   * - 1
+     - -1,600
+     - +2.5
+     - 0.3
+     - first
+   * - 2
+     - +1,600
+     - +2.5
+     - 0.934
+     - first
+   * - 3
+     - +1,600
+     - +2.5
+     - 0.934
+     - second
+   * - 4
+     - +1,600
+     - -2.5
+     - 0.180
+     - third
 
 The BER of ber_16qam, accuracy, accuracy_adapt, timing_low_snr:qam and tracking counts the sign
 of every LLR slot in use and counts a zero LLR as half an error. These tests run with
@@ -3138,6 +3170,19 @@ Acquisition
   The reinitialized row has had two superframes of CMA when kd_frame confirms, and nothing
   holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
   passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
+- Draws 3 and 4 of acq_same_pol pass on noise seed 1 without a reinitialization (DD with lock
+  in 3,147 and 2,763 clocks). Over noise seeds 1 to 13, draw 3 failed on seeds 6, 7, 9, 10, 11
+  and 12 and draw 4 on seeds 2 and 13, and the suite keeps three of them (``make top128`` with
+  the list narrowed, one run per seed):
+
+  - ``top128:acq_same_pol:draw=3:noise=12`` retries in FOE (404 clocks, one reinitialization)
+    and reaches DD with lock in 3,019 clocks, but X has 169 of 512 bits wrong in the first beat
+    with ``locked`` high and up to 227 over the first 38 clocks (four polarization beats).
+  - ``top128:acq_same_pol:draw=3:noise=9`` leaves FOE after 456 clocks for a reacquisition from
+    CD_SCAN and reaches DD with lock at 5,963 clocks, with REINITS at 2 and Y 147 to 239 of 512
+    bits wrong over the first 23 clocks after the rise (six polarization beats).
+  - ``top128:acq_same_pol:draw=4:noise=13`` leaves FOE after 453 clocks for a reacquisition from
+    CD_SCAN and reaches DD with lock only at 6,859 clocks, with REINITS at 1 and clean words.
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded

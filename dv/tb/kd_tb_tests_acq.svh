@@ -1106,16 +1106,33 @@ endtask
 // SAME-POLARIZATION START
 // A link on which CMA converges both outputs on one polarization, one symbol apart, so the first
 // confirmation in FOE finds the same training on both outputs and the Y row is reinitialized.
-// The field is SOP2 x DGD x SOP1 with fixed Jones matrices. Draw 2 moves CD to +1,600 ps/nm and
-// the initial sampling phase to 0.934 sample. ADAPT is written with its reset value by the
-// launch, so the configuration is the one of MODE alone.
-localparam real SAME_POL_SOP1[2][2][2] = '{
-    '{'{0.756662, -0.145767}, '{0.187157, 0.609251}},
-    '{'{-0.187157, 0.609251}, '{0.756662, 0.145767}}
+// The field is SOP2 x DGD x SOP1 with fixed Jones matrices, rows of (real, imaginary) entries.
+// Each draw fixes CD, offset, initial sampling phase and both matrices, and +noise=N fixes the
+// noise seed in place of the suite seed. ADAPT is written with its reset value by the launch, so
+// the configuration is the one of MODE alone.
+localparam int SAME_POL_DRAWS = 4;
+localparam real SAME_POL_CD[SAME_POL_DRAWS] = '{-1600.0, 1600.0, 1600.0, 1600.0};
+localparam real SAME_POL_FO_HZ[SAME_POL_DRAWS] = '{2.5e9, 2.5e9, 2.5e9, -2.5e9};
+localparam real SAME_POL_PHASE[SAME_POL_DRAWS] = '{0.3, 0.934, 0.934, 0.180};
+localparam real SAME_POL_SOP1[SAME_POL_DRAWS][2][2][2] = '{
+    '{'{'{0.756662, -0.145767}, '{0.187157, 0.609251}},
+      '{'{-0.187157, 0.609251}, '{0.756662, 0.145767}}},
+    '{'{'{0.756662, -0.145767}, '{0.187157, 0.609251}},
+      '{'{-0.187157, 0.609251}, '{0.756662, 0.145767}}},
+    '{'{'{0.595610, 0.100468}, '{0.791953, 0.089246}},
+      '{'{-0.791953, 0.089246}, '{0.595610, -0.100468}}},
+    '{'{'{-0.667154, -0.413266}, '{-0.612162, -0.096818}},
+      '{'{0.612162, -0.096818}, '{-0.667154, 0.413266}}}
 };
-localparam real SAME_POL_SOP2[2][2][2] = '{
-    '{'{0.593292, -0.608227}, '{-0.420668, 0.317968}},
-    '{'{0.420668, 0.317968}, '{0.593292, 0.608227}}
+localparam real SAME_POL_SOP2[SAME_POL_DRAWS][2][2][2] = '{
+    '{'{'{0.593292, -0.608227}, '{-0.420668, 0.317968}},
+      '{'{0.420668, 0.317968}, '{0.593292, 0.608227}}},
+    '{'{'{0.593292, -0.608227}, '{-0.420668, 0.317968}},
+      '{'{0.420668, 0.317968}, '{0.593292, 0.608227}}},
+    '{'{'{-0.317863, 0.453034}, '{-0.306043, -0.774636}},
+      '{'{0.306043, -0.774636}, '{-0.317863, -0.453034}}},
+    '{'{'{-0.387261, -0.356556}, '{-0.507560, 0.682114}},
+      '{'{0.507560, 0.682114}, '{-0.387261, 0.356556}}}
 };
 localparam int SAME_POL_SETUP_AT = 30;  // clock after the release of reset
 
@@ -1129,22 +1146,27 @@ task automatic test_acq_same_pol();
   longint dd_mode;
 
   if (!$value$plusargs("draw=%d", draw)) draw = 1;
+  void'($value$plusargs("noise=%d", seed));
+  if (draw < 1 || draw > SAME_POL_DRAWS) begin
+    tb_error($sformatf("no same-polarization draw %0d", draw));
+    return;
+  end
   mode_16qam = 1'b1;
   esn0_db = 16.0;
-  cd_ps_nm = draw == 2 ? 1600.0 : -1600.0;
-  clock_phase = draw == 2 ? 0.934 : 0.3;
-  kd_model_set("fo_hz", 2.5e9);
+  cd_ps_nm = SAME_POL_CD[draw-1];
+  clock_phase = SAME_POL_PHASE[draw-1];
+  kd_model_set("fo_hz", SAME_POL_FO_HZ[draw-1]);
   kd_model_set("dgd_ps", 30.0);
   kd_model_set("jones_sop", 1.0);
   for (int row = 0; row < 2; row++)
     for (int col = 0; col < 2; col++) begin
-      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAME_POL_SOP1[row][col][0]);
-      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAME_POL_SOP1[row][col][1]);
-      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAME_POL_SOP2[row][col][0]);
-      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAME_POL_SOP2[row][col][1]);
+      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAME_POL_SOP1[draw-1][row][col][0]);
+      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAME_POL_SOP1[draw-1][row][col][1]);
+      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAME_POL_SOP2[draw-1][row][col][0]);
+      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAME_POL_SOP2[draw-1][row][col][1]);
     end
-  $display("same-polarization start, draw %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, +2.5 GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
-           draw, esn0_db, cd_ps_nm, clock_phase, seed);
+  $display("same-polarization start, draw %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
+           draw, esn0_db, cd_ps_nm, SAME_POL_FO_HZ[draw-1] / 1.0e9, clock_phase, seed);
   configure_model();
 
   @(posedge clk);
