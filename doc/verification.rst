@@ -282,6 +282,42 @@ settled link. Under the sequencer the run therefore starts with STATUS.ACQUIRED,
 the DD state. At the settled rate a 64-clock window of the burst check meets a slip with a
 probability of about 1 %, which no rule at lock can remove.
 
+Without a reinitialization, the words after the rise can still be wrong. We ran two acquisitions
+from reset over noise draws on the present RTL (``make top16`` and ``make top128`` with the lists
+narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
+
+.. list-table:: Lock windows with bursts over noise draws
+   :header-rows: 1
+
+   * - Run
+     - Windows with a burst
+     - Bursts seen
+   * - lock_dgd, P = 16, 20 dB, 30 ps DGD
+     - 30 of 96
+     - 28 draws with 10 to 18 of 64 bits wrong in one to three beats, 27 to 63 clocks after the
+       rise, SLIPS 0. Draws 33 and 75 with one counted slip, draw 75 in nine beats 45 to 53
+       clocks after the rise with up to 34 of 64 bits wrong.
+   * - lock_tracking, P = 128, 14.098 dB, MODE.LLR_SCALE_AUTO
+     - 5 of 16
+     - Draw 10 with 119 of 512 bits of X wrong in the first beat with ``locked`` high and 241
+       of 512 60 clocks after the rise. The other four with one or two beats 22 to 59 clocks
+       after the rise.
+   * - lock_tracking, P = 128, 13.903 dB, LLR.SCALE written
+     - 9 of 16
+     - Draw 2 with 214 of 512 bits of X wrong 6 clocks after the rise. The other eight with
+       one or two beats 45 to 61 clocks after the rise.
+
+In every one of these runs the sequencer reached DD with lock without a reinitialization, and
+``locked`` rose 30 clocks after the polled entry to DD, so the 64 clocks of the window cover DD
+state times of about 30 to 94, where adaptation runs RDE and then PILOT (kd_ctrl note). The
+bursts are not spread evenly over the window. In 9 of the 14 windows with a burst at P = 128 they
+lie 53 to 61 clocks after the rise, and at P = 16 the first burst of 22 of the 30 windows lies
+27 to 41 clocks after it. That points at a step of the lock sequence, such as the change of
+adaptation mode at DD state time 64, rather than at noise. The tests keep one
+draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
+``lock_tracking:draw=10`` and ``lock_tracking:draw=2:llr_written:esn0=13.903`` at P = 128. None
+of the 16 draws at 13.903 dB had a burst in the first beat.
+
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
@@ -667,6 +703,18 @@ Tests
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
        within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
        one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
+   * - lock_tracking (P = 128)
+     - 16QAM at 14.098 dB (``+esn0=`` moves it) under 500 krad/s SOP rotation about the
+       (1,1,1) axis of the channel after a random SOP, and 500 kHz combined linewidth, no CD and
+       no offset. The sequencer runs from reset as in accuracy_adapt, with MODE.LLR_SCALE_AUTO,
+       or with LLR.SCALE written from the channel noise under ``+llr_written``. DD with lock
+       must come within 8,192 clocks plus eight superframes. ``+draw=`` sets the seed of the
+       noise and of the SOP. The lock burst check gives the verdict on the words after the
+       rise, and the run prints SLIPS at ACQUIRED and over the two superframes after it.
+   * - lock_dgd
+     - 16QAM at 20 dB with 30 ps DGD and a random SOP, no CD and no offset, the sequencer from
+       reset with the scan off. Otherwise as lock_tracking, with 16,384 clocks plus eight
+       superframes at P = 16.
    * - acq_foe_load (P = 128)
      - The channel of accuracy_adapt at -2.5 GHz on seed 2 with the SOP at theta 75 and phi 120
        degrees, where the same-algorithm receiver loads the coarse offset off by more than the

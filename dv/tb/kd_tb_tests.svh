@@ -1427,6 +1427,7 @@ initial begin
       bit found;
       run_carrier_test(test_name, found);
       if (!found) run_acq_test(test_name, found);
+      if (!found) run_lock_test(test_name, found);
       if (!found) tb_error($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -680,6 +680,7 @@ module tb_top;
   `include "kd_tb_tests_carrier.svh"
   `include "kd_tb_tests_acq.svh"
   `include "kd_tb_tests_seeds.svh"
+  `include "kd_tb_tests_lock.svh"
   `include "kd_tb_tests.svh"
 
 endmodule
