@@ -308,15 +308,47 @@ narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
        one or two beats 45 to 61 clocks after the rise.
 
 In every one of these runs the sequencer reached DD with lock without a reinitialization, and
-``locked`` rose 30 clocks after the polled entry to DD, so the 64 clocks of the window cover DD
-state times of about 30 to 94, where adaptation runs RDE and then PILOT (kd_ctrl note). The
-bursts are not spread evenly over the window. In 9 of the 14 windows with a burst at P = 128 they
-lie 53 to 61 clocks after the rise, and at P = 16 the first burst of 22 of the 30 windows lies
-27 to 41 clocks after it. That points at a step of the lock sequence, such as the change of
-adaptation mode at DD state time 64, rather than at noise. The tests keep one
-draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
+``locked`` rose 28 to 30 clocks after the polled entry to DD. A word leaves kd_mimo 38 clocks
+before it reaches the output, so the words of the window left the equalizer in about the first
+56 clocks of DD, where adaptation runs RDE (kd_ctrl note). The bursts are not spread evenly over
+the window. In 9 of the 14 windows with a burst at P = 128 they lie 53 to 61 clocks after the
+rise, on words that left the equalizer 45 to 53 clocks into DD, which is about one tap-update
+delay (44 clocks) after RDE began. At P = 16 the first burst of 22 of the 30 windows lies 27 to
+41 clocks after the rise. That points at a step of the lock sequence rather than at noise. The
+tests keep one draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
 ``lock_tracking:draw=10`` and ``lock_tracking:draw=2:llr_written:esn0=13.903`` at P = 128. None
 of the 16 draws at 13.903 dB had a burst in the first beat.
+
+Slips in lock and the window. At the accuracy Es/N0 the design slips in lock now and then and
+corrects the slips at the pilots, which the tracking target allows. We measured SLIPS at
+13.903 dB at P = 128 on seed 1 over counts of 8,192 clocks: 0 and 6 in accuracy (0 and +2.5 GHz),
+0 and 0 in accuracy_adapt, 2 in tracking and 0 in tracking:worst, so 8 corrections over 49,152
+clocks. That is 1.6e-4 per clock over both polarizations, and a 64-clock window holds a slip
+with a chance of about 1 % (4.6 % at the rate of the worst count, accuracy at +2.5 GHz). Right
+after an acquisition it is far higher: lock_tracking counted 43 corrections over the two
+superframes after ACQUIRED in its 32 runs (8,192 clocks), 5.2e-3 per clock, or a slip in 29 % of
+windows.
+
+We looked for a rule by which the check would let one slip in lock pass and still fail the words
+that are wrong because of the lock: one run of consecutive burst beats per polarization, no
+burst in the clocks up to the second pilot after the first locked word (2 clocks at P = 128, 9
+at P = 16), no more beats than a slip corrected within the kd_cpr note's bound touches, a clean
+beat after the run, and only where the theoretical BER at the rise is at least 5e-3 (16QAM below
+14.86 dB, QPSK below 8.22 dB). Such a rule fails a half-turned polarization at the rise, a first
+beat 22 % wrong, the unconverged row of acq_same_pol draw 1 (16 dB) and the slips at 20 dB. It is
+not sound, and the check stays as it is, for two reasons:
+
+- After an acquisition by the sequencer, the words of the window are equalized during RDE, and
+  the clustering above shows that most slips there come from the lock sequence and not from
+  noise. The same slips at 14 dB would be passed as ordinary ones, although they are the fault
+  that lock_dgd shows at 20 dB.
+- Where the window does not follow an acquisition by the sequencer (static bring-up or forced
+  adaptation), slips come at the steady rate, so about 1 % of windows hold one. The runs are on
+  fixed seeds, so a window that fails on a slip fails every time and can be traced like any
+  other failure.
+
+If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
+slip rate measured in the new window.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~
