@@ -218,9 +218,9 @@ symbol (kd_cpr note, Pilot slip correction), and the lock waits for a run of pil
   most ``LOCK_WRONG_MAX`` of them off their known symbol.
 - A correction on either polarization, or one wrong pilot more than ``LOCK_WRONG_MAX``, starts
   the run again from zero.
-- With the sequencer running, the run counts only in the DD state once adaptation is in DD
-  mode, which is 128 clocks after the DD state begins. Earlier pilots do not count. In manual
-  operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
+- With the sequencer running, the run counts only once the acquisition is complete, from the
+  clock STATUS.ACQUIRED is set (256 clocks into the DD state) on. Earlier pilots do not count.
+  In manual operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
 
 .. list-table:: Pilot run
    :header-rows: 1
@@ -266,10 +266,10 @@ IRQ_STATUS.LOCK_LOST and the LOCK_LOSSES counter are set when kd_frame loses loc
 clocks before STATUS.LOCKED falls. A reacquisition or the start of the sequencer clears lock
 without LOCK_LOST.
 
-The sequencer works from kd_frame's own lock, which comes before the output lock. SEQ_STATE can
-read DD, and STATUS.ACQUIRED can be set, before STATUS.LOCKED rises. With the sequencer running
-STATUS.LOCKED rises at the earliest about as the DD state completes, and later whenever the run
-starts again.
+The sequencer works from kd_frame's own lock, which comes before the output lock. With the
+sequencer running, SEQ_STATE reads DD and STATUS.ACQUIRED is set before STATUS.LOCKED rises,
+which is at least as many clocks after ACQUIRED as the run lasts (128 at P = 128, 256 at
+P = 16), and later whenever the run starts again.
 
 Latency
 -------

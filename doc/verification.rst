@@ -282,8 +282,28 @@ settled link. Under the sequencer the run therefore starts with STATUS.ACQUIRED,
 the DD state. At the settled rate a 64-clock window of the burst check meets a slip with a
 probability of about 1 %, which no rule at lock can remove.
 
-Without a reinitialization, the words after the rise can still be wrong. We ran two acquisitions
-from reset over noise draws on the present RTL (``make top16`` and ``make top128`` with the lists
+.. list-table:: Lock with the pilot run, seed 1
+   :header-rows: 1
+
+   * - Runs
+     - Clocks from the quadrant pulse to the lock at the kd_demap input
+     - Largest wrong bits in a beat of the window (limit)
+   * - ``make top16``, every test
+     - 258 in manual operation, 494 under the sequencer (DD state time 511)
+     - 3 of 64 (limit 17), 0 chain mismatches
+   * - P = 128, sequencer, acq_time, acq_accuracy, acq_foe_load, acq_same_pol (draws 1 and 2),
+       accuracy_adapt and others of the list
+     - 373 (DD state time 388, 132 after ACQUIRED) without a restart
+     - 26 of 512 (64), acq_foe_load 20, acq_same_pol draw 1 5 and draw 2 4
+   * - P = 128, adapt_dgd, manual CMA
+     - 158, after corrections at 4 and 27 clocks
+     - 1 of 512 (64)
+
+On acq_same_pol draw 1 the reinitialized Y row was corrected 25 times between DD state times 19
+and 302. The three corrections after ACQUIRED started the run again, and the lock rose at 433.
+
+Without a reinitialization, the words after the rise could still be wrong while LOCKED rose on
+the initial quadrant. We ran two acquisitions from reset over noise draws on that RTL (``make top16`` and ``make top128`` with the lists
 narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
 
 .. list-table:: Lock windows with bursts over noise draws

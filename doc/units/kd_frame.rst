@@ -519,8 +519,9 @@ the phase of both polarizations (interface specification, Lock indication).
   and kd_lock counts from there while ``frame_demap_locked`` is high.
 - The run needs ``LOCK_PILOTS`` measured pilots per polarization, with no correction and at most
   ``LOCK_WRONG_MAX`` wrong. A correction or one wrong pilot too many clears the counts. Under
-  the sequencer the counts are also held at zero until ``ctrl_all_seq`` shows the DD state in DD
-  mode. Both constants are in ``kd_cpr_pkg``.
+  the sequencer the counts are also held at zero until ``ctrl_all_seq`` has shown the DD state
+  for 256 clocks, the clock in which the sequencer sets STATUS.ACQUIRED. Both constants are in
+  ``kd_cpr_pkg``.
 - The lock at the kd_demap input rises in the clock after the run completes and stays high with
   ``frame_demap_locked``. It falls in the clock ``frame_demap_locked`` falls, and the next lock
   waits for its own quadrant and run.
@@ -539,8 +540,10 @@ Two causes of wrong words after lock are closed by the run. The quadrant is adde
 clocks after its training has left kd_cpr, so a quarter-turn slip of kd_cpr's unwrap in those
 clocks is kept until the pilots correct it, and that correction starts the run again. A phase
 search that keeps slipping on an equalizer still in manual CMA makes corrections and wrong pilots
-and keeps the run from completing. Under the sequencer, slips gather in the RDE and pilot steps
-of the DD state (verification notes, Words after lock), which is why the run waits for DD mode.
+and keeps the run from completing. Under the sequencer, slips gather in the first few hundred
+clocks of the DD state (verification notes, Words after lock), which is why the run waits for
+the end of acquisition. kd_lock counts the DD state itself, because kd_ctrl does not send
+ACQUIRED to the path, and the bound checker holds its count against the sequencer's.
 
 A quadrant pulse before ``frame_demap_locked`` rises would leave the run closed until the next
 lock. kd_frame pulses only out of LOCKED, so ``frame_demap_locked`` is high in the clock before

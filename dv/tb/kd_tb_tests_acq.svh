@@ -784,6 +784,7 @@ task automatic test_acq_accuracy();
     longint register_total;
     longint dd_mode;
 
+    wait (!lock_open);
     setting = acq_case(index);
     setting.qam = 1'b1;
     if (!$value$plusargs("esn0=%f", setting.esn0)) setting.esn0 = accuracy_esn0();
