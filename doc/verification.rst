@@ -185,7 +185,7 @@ script on a P = 128 model of the present RTL:
      - 272 to 279 (64 of 512)
      - burst
 
-Two P = 128 runs failed the check with the lock indication: ``top128:adapt_dgd`` on seed 1
+Two P = 128 runs failed the check while LOCKED rose on the quadrant alone: ``top128:adapt_dgd`` on seed 1
 and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 at 14.323 dB (at 13.903 dB that seed passes the
 check, Accuracy and tracking). We traced both on a P = 128 model of the RTL before the FOE
 retry, with a monitor bound into kd_top and a per-block comparison of the output words against the
@@ -199,8 +199,7 @@ the kd_cpr output and pulses it about 10 clocks after that training has left kd_
 added to kd_cpr's quadrant state, so a quarter-turn slip of the unwrap in between is kept, and the
 words that carry the initial quadrant leave a quarter turn off. The pulse also arms kd_cpr's
 pilot correction, which turns the polarization back on the second pilot after it. At P = 128 that
-is inside the first word with ``locked`` high, so about half of that word is turned. kd_lock
-raises ``locked`` on the pulse alone and does not wait for the pilots.
+was inside the first word with ``locked`` high, so about half of that word was turned.
 
 .. list-table:: Traced lock bursts at P = 128 (clocks of kd_top, output clocks for the beats)
    :header-rows: 1
@@ -239,13 +238,137 @@ test passes because there a superframe is 1,024 clocks and lock comes after 3,17
 CMA has settled. Manual mode with ADAPT_ENABLE and CMA forced is a setting a user can make, so
 we count this as a weakness of the design and not of the test.
 
-Neither cause is mended yet, and ``top128:adapt_dgd`` stays in ``KNOWN_FAIL``. The mend we
-propose has two parts. kd_lock would hold ``locked`` low until the first two pilots after the
-initial quadrant have been decided on both polarizations and any correction they made has reached
-kd_demap, which needs the correction pulse of kd_cpr in kd_lock. kd_frame would refuse a
-confirmation while kd_cpr corrects slips, or manual mode would hold frame search until the
-equalizer settles as the sequencer does. The first part alone would clear the accuracy_adapt run
-but not adapt_dgd, whose second slip reached the port 22 clocks after the rise.
+Both causes are closed by the pilot run of kd_lock (interface specification, Lock indication).
+The slip before the quadrant is corrected at the pilots, and the correction starts the run
+again. Under manual CMA the corrections and wrong pilots keep the run from completing until the
+equalizer has settled. On seed 1 at P = 128 adapt_dgd corrected Y at clock 498 and X at 521, and
+``locked`` rose at the kd_demap input at clock 652, with 1 wrong bit as the worst beat of its
+window.
+
+A run that starts with the initial quadrant is not enough under the sequencer.
+``top128:acq_foe_load`` (16QAM at 13.903 dB, -2.5 GHz) then saw X slip 13 clocks after the rise
+(264 of 512 bits wrong). We took the clock of every correction in the DD state, with the
+adaptation mode and the increment error, from a monitor bound into kd_top in a build outside the
+suite, on acq_foe_load draws 1 to 10 and on accuracy_adapt at 0 Hz on seeds 1 to 3 and at
++2.5 GHz on seed 1 (draw 2 is the suite's draw). The increment was within 7.2e-4 rad per
+symbol of the channel at every correction of the first 320 clocks, well inside the kd_foe
+bound, so the fine frequency loop had settled.
+
+.. list-table:: Corrections by DD state time, P = 128, 13.903 dB
+   :header-rows: 1
+
+   * - DD state time (clocks)
+     - Clocks watched, both polarizations
+     - Corrections
+     - Per clock
+   * - 0 to 127 (RDE and pilot mode)
+     - 1,792 (14 runs)
+     - 3 (at 52, 52 and 68)
+     - 1.7e-3
+   * - 128 to 319 (DD mode, first 192 clocks)
+     - 2,688
+     - 5 (at 142, 143, 163, 168 and 299)
+     - 1.9e-3
+   * - 320 to the end
+     - about 36,400
+     - 6 (at 551, 739, 1,819, 2,820, 9,026 and 9,125)
+     - 1.6e-4
+
+The clocks are those of the correction, which follows its slip by at most about 21 clocks. The
+first 320 clocks of the DD state slip about ten times as often as the rest, and four of the ten
+draws of acq_foe_load slipped there. These are transients of the acquisition (the steps from
+RDE through pilot mode to DD, with the equalizer still converging), not the random slips of a
+settled link. Under the sequencer the run therefore starts with STATUS.ACQUIRED, 256 clocks into
+the DD state. At the settled rate a 64-clock window of the burst check meets a slip with a
+probability of about 1 %, which no rule at lock can remove.
+
+.. list-table:: Lock with the pilot run, seed 1
+   :header-rows: 1
+
+   * - Runs
+     - Clocks from the quadrant pulse to the lock at the kd_demap input
+     - Largest wrong bits in a beat of the window (limit)
+   * - ``make top16``, every test
+     - 258 in manual operation, 494 under the sequencer (DD state time 511)
+     - 3 of 64 (limit 17), 0 chain mismatches
+   * - P = 128, sequencer, acq_time, acq_accuracy, acq_foe_load, acq_same_pol (draws 1 and 2),
+       accuracy_adapt and others of the list
+     - 373 (DD state time 388, 132 after ACQUIRED) without a restart
+     - 26 of 512 (64), acq_foe_load 20, acq_same_pol draw 1 5 and draw 2 4
+   * - P = 128, adapt_dgd, manual CMA
+     - 158, after corrections at 4 and 27 clocks
+     - 1 of 512 (64)
+
+On acq_same_pol draw 1 the reinitialized Y row was corrected 25 times between DD state times 19
+and 302. The three corrections after ACQUIRED started the run again, and the lock rose at 433.
+
+Without a reinitialization, the words after the rise could still be wrong while LOCKED rose on
+the initial quadrant. We ran two acquisitions from reset over noise draws on that RTL (``make top16`` and ``make top128`` with the lists
+narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
+
+.. list-table:: Lock windows with bursts over noise draws
+   :header-rows: 1
+
+   * - Run
+     - Windows with a burst
+     - Bursts seen
+   * - lock_dgd, P = 16, 20 dB, 30 ps DGD
+     - 30 of 96
+     - 28 draws with 10 to 18 of 64 bits wrong in one to three beats, 27 to 63 clocks after the
+       rise, SLIPS 0. Draws 33 and 75 with one counted slip, draw 75 in nine beats 45 to 53
+       clocks after the rise with up to 34 of 64 bits wrong.
+   * - lock_tracking, P = 128, 14.098 dB, MODE.LLR_SCALE_AUTO
+     - 5 of 16
+     - Draw 10 with 119 of 512 bits of X wrong in the first beat with ``locked`` high and 241
+       of 512 60 clocks after the rise. The other four with one or two beats 22 to 59 clocks
+       after the rise.
+   * - lock_tracking, P = 128, 13.903 dB, LLR.SCALE written
+     - 9 of 16
+     - Draw 2 with 214 of 512 bits of X wrong 6 clocks after the rise. The other eight with
+       one or two beats 45 to 61 clocks after the rise.
+
+In every one of these runs the sequencer reached DD with lock without a reinitialization, and
+``locked`` rose 28 to 30 clocks after the polled entry to DD. A word leaves kd_mimo 38 clocks
+before it reaches the output, so the words of the window left the equalizer in about the first
+56 clocks of DD, where adaptation runs RDE (kd_ctrl note). The bursts are not spread evenly over
+the window. In 9 of the 14 windows with a burst at P = 128 they lie 53 to 61 clocks after the
+rise, on words that left the equalizer 45 to 53 clocks into DD, which is about one tap-update
+delay (44 clocks) after RDE began. At P = 16 the first burst of 22 of the 30 windows lies 27 to
+41 clocks after the rise. That points at a step of the lock sequence rather than at noise. The
+tests keep one draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
+``lock_tracking:draw=10`` and ``lock_tracking:draw=2:llr_written:esn0=13.903`` at P = 128. None
+of the 16 draws at 13.903 dB had a burst in the first beat.
+
+Slips in lock and the window. At the accuracy Es/N0 the design slips in lock now and then and
+corrects the slips at the pilots, which the tracking target allows. We measured SLIPS at
+13.903 dB at P = 128 on seed 1 over counts of 8,192 clocks: 0 and 6 in accuracy (0 and +2.5 GHz),
+0 and 0 in accuracy_adapt, 2 in tracking and 0 in tracking:worst, so 8 corrections over 49,152
+clocks. That is 1.6e-4 per clock over both polarizations, and a 64-clock window holds a slip
+with a chance of about 1 % (4.6 % at the rate of the worst count, accuracy at +2.5 GHz). Right
+after an acquisition it is far higher: lock_tracking counted 43 corrections over the two
+superframes after ACQUIRED in its 32 runs (8,192 clocks), 5.2e-3 per clock, or a slip in 29 % of
+windows.
+
+We looked for a rule by which the check would let one slip in lock pass and still fail the words
+that are wrong because of the lock: one run of consecutive burst beats per polarization, no
+burst in the clocks up to the second pilot after the first locked word (2 clocks at P = 128, 9
+at P = 16), no more beats than a slip corrected within the kd_cpr note's bound touches, a clean
+beat after the run, and only where the theoretical BER at the rise is at least 5e-3 (16QAM below
+14.86 dB, QPSK below 8.22 dB). Such a rule fails a half-turned polarization at the rise, a first
+beat 22 % wrong, the unconverged row of acq_same_pol draw 1 (16 dB) and the slips at 20 dB. It is
+not sound, and the check stays as it is, for two reasons:
+
+- After an acquisition by the sequencer, the words of the window are equalized during RDE, and
+  the clustering above shows that most slips there come from the lock sequence and not from
+  noise. The same slips at 14 dB would be passed as ordinary ones, although they are the fault
+  that lock_dgd shows at 20 dB.
+- Where the window does not follow an acquisition by the sequencer (static bring-up or forced
+  adaptation), slips come at the steady rate, so about 1 % of windows hold one. The runs are on
+  fixed seeds, so a window that fails on a slip fails every time and can be traced like any
+  other failure.
+
+If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
+slip rate measured in the new window.
 
 Without a reinitialization, the words after the rise can still be wrong. We ran two acquisitions
 from reset over noise draws on the present RTL (``make top16`` and ``make top128`` with the lists
