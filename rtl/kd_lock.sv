@@ -66,7 +66,6 @@ module kd_lock
   // equalizer goes from RDE through the pilot step to DD. Under the sequencer the run therefore
   // starts when the DD state has lasted its full length, the clock STATUS.ACQUIRED is set.
   // Manual operation has no such steps, and the run alone decides.
-  localparam int DD_CLOCKS = 256;  // the sequencer's DD bound
   localparam int DD_TIME_W = $clog2(DD_CLOCKS + 1);
 
   logic [DD_TIME_W-1:0] dd_time;
