@@ -27,7 +27,8 @@ Plan review
      - Detection runs from the CMA state on, because the autocorrelation is blind to offset,
        SOP, swap and conjugation. FOE takes the coarse estimate at the next training and counts
        it as the first confirmation. The bounds are CMA 2,048, FOE 192 and FRAME 192. A missed
-       first confirmation gives FOE one more wait of 320 clocks, 4,544 in all (kd_ctrl note).
+       first confirmation gives FOE one more wait of 320 clocks, and a reinitialized row sends the
+       sequencer back to CMA once, 6,656 clocks in all (kd_ctrl note).
      - Sequencer progress proof (``make formal``) and kd_ctrl unit test. Top-level test
        acq_time at four superframe phases at P = 128, where DD mode with lock comes in 2,285 to
        2,606 clocks against 4,096.
