@@ -250,8 +250,8 @@ it. The rules at the port are:
   symbols it turns until then are bounded in the kd_cpr note (Pilot slip correction). Such a
   slip does not lower ``locked``.
 - From the first beat with ``locked`` high, every beat has ``locked`` high until lock ends.
-- Lock ends when kd_frame loses lock (the fourth missed training or the second bad pilot group in
-  a row), on a reacquisition, or when the sequencer is started (MODE.SEQ_ENABLE taking
+- Lock ends when kd_frame loses lock (the fourth missed training, the second bad pilot group in
+  a row, or a reinitialization of the Y row), on a reacquisition, or when the sequencer is started (MODE.SEQ_ENABLE taking
   effect). ``locked`` is low from the first word that reaches kd_demap after that clock. The
   words already past that point, at most 6 beats, still leave with ``locked``
   high. A link that goes bad is only found after its trainings or pilots fail, so beats before a
