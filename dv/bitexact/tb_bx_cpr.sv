@@ -266,9 +266,11 @@ module tb_bx_cpr;
     end
 
     // The pilot flags are checked against their model in the unit testbench. Here the
-    // corrections of the lock indication must add up to the slip count.
+    // corrections of the lock indication must add up to the slip count, and only a measured
+    // pilot can be wrong.
     if (int'(cpr_lock_corrected[0]) + int'(cpr_lock_corrected[1]) != int'(cpr_ctrl_slips) ||
-        (cpr_lock_corrected & ~{|cpr_lock_wrong[1], |cpr_lock_wrong[0]}) != '0) begin
+        (cpr_lock_corrected & ~{|cpr_lock_wrong[1], |cpr_lock_wrong[0]}) != '0 ||
+        (cpr_lock_wrong & ~cpr_lock_checked) != '0) begin
       bx_mismatch($sformatf("clock %0d corrections %b against slips %0d and wrong pilots %b %b",
                             index, cpr_lock_corrected, cpr_ctrl_slips, cpr_lock_wrong[1],
                             cpr_lock_wrong[0]));
