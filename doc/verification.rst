@@ -2316,13 +2316,13 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
      - 352 s, 1.6 GB
      - passes, with the block grid
    * - kd_ctrl_seq
-     - 1,413
-     - 340
-     - +583.9 / +981.4
-     - +2.1 / +10.5
-     - 138 s, 1.6 GB
-     - passes, with the block grid, present RTL (1,422 cells, +616.0 / +987.4 and +1.9 / +10.1
-       ps before the FOE retry)
+     - 1,503
+     - 364
+     - +520.0 / +934.1
+     - +6.1 / +13.1
+     - 202 s, 1.2 GB
+     - passes, with the block grid, present RTL with the return to CMA after a reinit (1,413
+       cells, +583.9 / +981.4 and +2.1 / +10.5 ps before it), JOBS=2
    * - kd_ctrl_commit
      - 1,852
      - 374
@@ -2352,12 +2352,13 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
      - 243 s, 1.4 GB
      - passes, with the block grid
    * - kd_timing_loop
-     - 7,959
-     - 1,972
-     - +56.0 / +716.2
-     - +4.4 / +11.9
-     - 587 s, 3.1 GB
-     - passes, with the block grid, present RTL (the longer lock filter)
+     - 7,865
+     - 1,935
+     - +31.9 / +720.2
+     - +19.4 / +16.6
+     - 679 s, 3.4 GB
+     - passes, with the block grid, present RTL with the single run input (7,959 cells, +56.0 /
+       +716.2 and +4.4 / +11.9 ps before it), JOBS=2
    * - kd_frame_detect_test
      - 5,105
      - 1,328
@@ -2945,10 +2946,10 @@ not the unit.
      - 841 s, 3.5 GB
      - ``make synth UNITS=kd_cdcomp``
    * - kd_timing
-     - 6,543,068
-     - +90 ps (kd_timing_loop)
+     - 6,543,011
+     - +161 ps (kd_timing_ted)
      - -156 ps (kd_timing_farrow, one buffer to the sample slices)
-     - 361 s, 2.0 GB
+     - 268 s, 2.0 GB
      - ``make synth UNITS=kd_timing``
    * - kd_mimo
      - 17,513,012
@@ -2969,16 +2970,16 @@ not the unit.
      - 116 s, 0.8 GB
      - ``make synth UNITS=kd_foe``
    * - kd_cpr
-     - 10,054,439
+     - 9,987,710
      - +392 ps (kd_cpr_rotate_lane)
      - -238 ps (kd_cpr_coarse and kd_cpr_fine, four buffers on a broadcast)
-     - 552 s, 6.3 GB
+     - 597 s, 6.3 GB
      - ``make synth UNITS=kd_cpr``
    * - kd_frame
-     - 7,091,354
+     - 7,090,744
      - +70 ps (kd_frame_detect_lane)
      - -168 ps (kd_frame_fine, two buffers from the rotation to the candidate slices)
-     - 1,216 s, 3.1 GB
+     - 812 s, 3.1 GB
      - ``make synth UNITS=kd_frame``
    * - kd_demap
      - 951,563
@@ -2993,13 +2994,16 @@ not the unit.
      - 66 s, 0.5 GB
      - ``make synth UNITS=kd_dgd``
    * - kd_ctrl
-     - 52,447
-     - +456 ps (kd_ctrl_seq)
+     - 52,822
+     - +511 ps (kd_ctrl_seq)
      - -164 ps (kd_ctrl_counters, two buffers on the counter clear)
-     - 58 s, 0.9 GB
+     - 48 s, 0.9 GB
      - ``make synth UNITS=kd_ctrl``
 
-The units ran one at a time from the present RTL. Other builds shared the machine at times, which
+The units ran one at a time from the present RTL. kd_ctrl, kd_frame, kd_timing and kd_cpr were
+run again after the return to CMA after a reinit, the timing loop's run input and the lock run
+(kd_ctrl and kd_frame one commit before the DD state's length moved into kd_pkg, which leaves
+their logic the same). kd_lock sits in kd_top, which is not synthesized. Other builds shared the machine at times, which
 changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
 timing copy gives every assign a buffer, because openroad's link walks every name of a net once
 for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in
@@ -3007,7 +3011,7 @@ two tries of 13 and 16 minutes. Those buffers sit on feedthroughs and constants 
 of the cell figures, and add one buffer to a port-to-port path. The other rows are from runs
 before that change. kd_frame registers the fine search's cancel, kd_frame_quadrant its lane inputs
 and kd_frame_fine_energy its lane select, so every port-to-port path of kd_frame is now a wire or
-buffers. The eleven units add up to 58,711,307 cells at P = 128, each unit counted once as kd_top
+buffers. The eleven units add up to 58,644,286 cells at P = 128, each unit counted once as kd_top
 instantiates it.
 
 Every search rotation of kd_cpr starts from a register in its own module. kd_cpr_search_symbol,
@@ -3346,6 +3350,37 @@ run at 13.903 dB.
 
 Acquisition
 ~~~~~~~~~~~
+
+On the present tree (the return to CMA after a reinit, the timing loop stopped in the scan and
+the lock run together), read from a P = 128 run of the ``make top128`` list and from ``make seeds
+SEEDS="1 ... 24" SEED_TESTS=acq_random``:
+
+- acq_random met the target on 22 of 24 seeds, DD with lock in 2,251 to 3,531 clocks, TIMING in
+  266 to 348 clocks on every visit, and a worst lock burst of 8 of 512 bits. Seed 8 (-1,600
+  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, the
+  new row never passed the convergence test, and CMA waited its 960-clock hold, so DD with lock
+  came at 4,299 clocks. Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
+  CMA (1,017 clocks), FOE and FRAME to DD, lost lock 2,067 clocks into DD, and had no DD with
+  lock within 8,192 clocks. Seed 10 was not traced.
+- A row that CMA cannot move after the mirror was traced on an earlier tree (the return to CMA
+  without the timing change) on acq_same_pol draw 4 with noise 13 and draw 3 with noise 10, with
+  temporary prints of the convergence test, the X and Y cross-correlation and the tap energies.
+  From the first window after the reinit Y's modulus spread stays at 0.66 to 0.78 of the mean
+  (limit 0.53) while X reads 0.46 to 0.53, and the X and Y outputs correlate by at most 0.08 at
+  every lag from -8 to +8 symbols, so the new row is neither on X's polarization nor slowly
+  converging. Its centre tap moved from 632 to 531 in 512 clocks. Reflecting the row one T/2
+  tap either side of the mirror point left the spread the same. On the passing draws the
+  mirrored row starts at the same 0.70 and CMA takes it below the limit in 130 to 960 clocks.
+  The cause was not found; the Y gradient after the reinit and the COG steer were not examined.
+  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks),
+  so no suite test holds the stuck row; seed 8 of acq_random does.
+- ``top128:acq_accuracy``, which passed before, fails the lock burst check on its case 0: Y has
+  65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after
+  the pilot run was complete. All four corners reach DD with lock in 2,155 to 2,635 clocks with
+  no reacquisition. The lock designer's count put slip corrections at 13.903 dB at 1.9e-3 per
+  clock over DD state times 128 to 319 and at 1.6e-4 per clock after that, so a run that starts
+  at ACQUIRED (DD state time 256) still meets part of the acquisition's raised slip rate. The
+  test is in KNOWN_FAIL.
 
 - ``top128:acq_same_pol`` (draw 1) reaches DD mode with lock in 3,019 clocks with no
   reacquisition on seeds 1, 2 and 3, after one FOE retry (FOE 404 clocks, one singularity

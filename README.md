@@ -36,9 +36,9 @@ results name.
 - 24-bit NCO loaded from the training and tracked by a third-order fine frequency loop.
 - Two-stage blind phase search (8 + 8 angles) with slip correction on agreeing pilots.
 - Training detection and superframe lock with hysteresis and a pilot-agreement check, and a coarse offset from the two training halves.
-- LOCKED at the port and in STATUS rises on the first word that carries the initial quadrant.
+- LOCKED at the port and in STATUS rises once a run of pilots after the initial quadrant agrees on both polarizations, after ACQUIRED under the sequencer.
 - Noise variance and SNR per polarization from the pilots, and an automatic LLR scale.
-- Acquisition sequencer with bounds, reacquisition and the time of every state in registers.
+- Acquisition sequencer with bounds, reacquisition, a return to CMA after a reinitialized row, and the time of every state in registers.
 - DGD monitor from the taps in use, in 0.1 ps.
 - Gray max-log LLRs for QPSK and 16QAM with 6-bit saturation and erasures.
 - APB4 registers with an atomic COMMIT, counters, irq and a 4,096-symbol capture buffer.
@@ -105,17 +105,19 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Figure | Measured | Requirement | Make target |
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
-| RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.155e-2 at 0 Hz, 1.609e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| The same with the sequencer from reset and adaptation | 1.339e-2 at 0 Hz and 1.342e-2 at +2.5 GHz, DD with lock in 1,229 clocks with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
-| The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
+| RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.154e-2 at 0 Hz, 1.610e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
+| The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.197e-2 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, no reacquisition | 4,096 | `make test` (top128 acq_time) |
-| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,314 to 2,763 clocks with no reacquisition on seed 1; at 14.323 dB before the accuracy tests moved, two of 20 corners over the target on seeds 2 and 3 (4,266 and 6,122 clocks after one reacquisition, known issues) | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy, run with SEEDS and SEED_TESTS narrowed) |
-| Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, -1,600 and +1,600 ps/nm, +2.5 GHz, 30 ps DGD between two fixed SOPs) | DD mode with lock in 3,019 and 3,147 clocks, no reacquisition, one FOE retry each; the first fails the lock burst check (known issues) | 4,096 | `make test` (top128 acq_same_pol, acq_same_pol:draw=2) |
-| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.338e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,423 to 2,774, no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, but a slip 10 clocks after LOCKED rises fails the lock burst check (known issues); at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
+| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 24 | DD mode with lock in 2,251 to 3,531 clocks on 22 of 24, TIMING 266 to 348 clocks on every visit, worst lock burst 8 of 512; seeds 8 and 10 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed) |
+| Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,915 (draw 1), 3,147 (draw 2), 3,531 and 3,915 (draw 3, noise 12 and 9) and 2,507 clocks (draw 4, noise 13), no reacquisition, one reinitialization in draws 1 and 3, worst lock burst 5 of 512 | 4,096 | `make test` (top128 acq_same_pol and its draws) |
+| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 and 0 of 64 bits in a beat of the 64 clocks after the rise; the 13.903 dB draw fails (known issues) | below the burst limit | `make test` (top128 lock_tracking:draw=10, top16 lock_dgd:draw=75 and draw=16) |
+| Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.340e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | The same on seeds 2 and 3 | BER 1.408e-2 and 1.364e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed) |
-| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.369e-2, 1.375e-2 and 1.377e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
-| The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.440e-2 (not judged) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
+| Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.383e-2 (seed 1), and 1.375e-2 and 1.377e-2 on seeds 2 and 3 of an earlier tree, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
+| The same with the rotation reversed halfway | lock held, no uncorrected slip, BER 1.438e-2 (not judged) | no uncorrected slip | `make test` (top128 tracking:worst:reverse) |
 | Conjugated 16QAM link in lock, P = 128, 30 and 14.11 dB, seeds 1 to 5 | refused in every run, lock lost at most 176 clocks after the conjugation | within the test's bound of 235 clocks | `make seeds` (frame_wrong_link:qam:conj, run with SEEDS and SEED_TESTS narrowed) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Valid all-zero ADC words after noise, with adaptation started on them before LOS, P = 16 and P = 128 | no training detected, no lock, REINITS 0 and REACQS 0 | | `make test` (frame_zero_energy, top128 frame_zero_energy) |
@@ -133,9 +135,9 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,874 lines and 97.3 % of 5,540 branches, 59 of 59 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis at P = 128 before placement, eleven units, slow corner | 58,711,307 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
+| Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
-| Synthesized netlist of kd_ctrl at P = 16 (30,245 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,944 flop checks), `kd_ctrl:default` passes with 38,854 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
+| Synthesized netlist of kd_ctrl at P = 16 (29,872 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
 | CI command on a clean clone, 8 cores, no other job on the machine | 18 min 3 s, every target passed, eleven tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
@@ -183,12 +185,12 @@ other runs.
 | kd_frame_fine_energy | | 2,444 | 714 | +1,139.8 / +1,229.0 | +8.8 / +13.3 | 211 s, 2.0 GB |
 | kd_dgd_sqrt | | 612 | 183 | +857.0 / +1,104.5 | +42.6 / +25.3 | 178 s, 1.2 GB |
 | kd_dgd_cordic | | 2,062 | 536 | +80.1 / +719.3 | +49.8 / +23.1 | 352 s, 1.6 GB |
-| kd_ctrl_seq | | 1,413 | 340 | +583.9 / +981.4 | +2.1 / +10.5 | 138 s, 1.6 GB |
+| kd_ctrl_seq | | 1,503 | 364 | +520.0 / +934.1 | +6.1 / +13.1 | 202 s, 1.2 GB |
 | kd_ctrl_commit | | 1,852 | 374 | +693.8 / +1,021.2 | +13.6 / +17.0 | 416 s, 1.5 GB |
 | kd_ctrl_counters | | 3,390 | 786 | +568.3 / +971.1 | +13.0 / +15.0 | 460 s, 1.8 GB |
 | kd_cpr_unwrap | | 202 | 78 | +984.0 / +1,154.7 | +2.5 / +12.2 | 181 s, 1.0 GB |
 | kd_cpr_argmin | | 1,151 | 274 | +278.8 / +834.7 | +48.2 / +33.8 | 243 s, 1.4 GB |
-| kd_timing_loop | | 7,959 | 1,972 | +56.0 / +716.2 | +4.4 / +11.9 | 587 s, 3.1 GB |
+| kd_timing_loop | | 7,865 | 1,935 | +31.9 / +720.2 | +19.4 / +16.6 | 679 s, 3.4 GB |
 | kd_frame_detect_test | | 5,105 | 1,328 | +334.2 / +855.9 | +10.1 / +14.0 | 397 s, 2.6 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
@@ -210,21 +212,19 @@ not fail the target. Each entry below names the section of the verification note
 
 Failing tests, kept in the suite:
 
-- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.155e-2, 1.339e-2, 1.342e-2, 1.155e-2 and 1.197e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
-- `top128:accuracy:fo_ghz=2.5` reads 1.609e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
-- `top128:tracking` and `top128:tracking:worst` read 1.338e-2 and 1.369e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
-- `top128:adapt_dgd` fails the lock burst check: a quarter-turn slip of kd_cpr between the training that gives the initial quadrant and its pulse leaves X turned in the beat where LOCKED rises (146 of 512 bits wrong), and kd_frame locks during manual CMA before the equalizer settles, so Y slips again 22 clocks after the rise (148 of 512). LOCKED can therefore still rise on wrong data at P = 128 (Words after lock). Its DGD figures pass.
-- `top128:acq_same_pol` (draw 1) reaches DD mode with lock in 3,019 clocks with no reacquisition, but as LOCKED rises the output whose Y row was reinitialized about 260 clocks earlier has 144 to 251 of 512 bits wrong for up to 62 clocks (Acquisition).
-- `top128:acq_time:case=0:worst_phase` finds no superframe phase at which the training is missed, with CMA exits at 1,868 to 2,117 clocks over its probes against 1,972 to 2,227 before, and its acquisition itself meets the bound with DD and lock at 2,378 clocks (Acquisition).
+- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.197e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
+- `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
+- `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
+- `top128:acq_accuracy` (passing before) now fails the lock burst check on its case 0 (-1,600 ps/nm, -2.5 GHz, 13.903 dB): Y has 65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after the pilot run was complete, with every acquisition within 2,635 clocks. Slips at this Es/N0 stay more frequent for some hundred clocks after ACQUIRED than in a settled link, and the run does not cover them (Words after lock).
+- `top128:lock_tracking:draw=2:llr_written:esn0=13.903` fails the lock burst check: Y has 274 of 512 bits wrong 26 clocks after the rise, a slip after ACQUIRED under 500 krad/s rotation and 500 kHz linewidth that the pilot run does not cover (Words after lock).
 
 Targets not measured or not met:
 
-- Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.155e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
-- Tracking is not met: 1.338e-2 to 1.408e-2 over seeds 1 to 3, and 1.369e-2 to 1.377e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
+- Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.154e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
+- Tracking is not met: 1.340e-2 on seed 1 and 1.364e-2 and 1.408e-2 on seeds 2 and 3 of an earlier tree, and 1.375e-2 to 1.383e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- acq_accuracy at P = 128 missed the 4,096-clock target on seeds 2 and 3 of `make seeds` at 14.323 dB, with the FOE retry (4,266 and 6,122 clocks, each after one reacquisition, SOP near a polar angle of 90 degrees). Seed 2 leaves TIMING on its bound, and seed 3 retries in FOE and then loses timing lock in DD. Neither was traced further, and neither was run at 13.903 dB (Acquisition).
-- `accuracy_adapt` at -2.5 GHz on seed 2 of `make seeds` failed the lock burst check at 14.323 dB (127 of 512 bits of X wrong as LOCKED rose) while its BER passed there. An unwrap slip of X fell between the initial-quadrant training and its pulse. At 13.903 dB that seed passes the check and fails its BER (Words after lock).
-- Of `make seeds`, only accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB, on the tree before the energy floor, the FOE retry and the timing lock filter. Seeds 4 and 5 and the acquisition and corner entries were not run on the present tree (Acquisition).
+- Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 22 of 24 seeds (2,251 to 3,531 clocks, worst lock burst 8 of 512). Seed 8 reinitialized the Y row and its new row never passed the convergence test, so CMA waited its 960-clock hold and DD with lock came at 4,299 clocks. Seed 10 reinitialized, locked, and lost lock 2,067 clocks into DD, with no DD with lock within 8,192 clocks. A mirrored row that CMA cannot move (modulus spread about 0.70 of the mean, uncorrelated with X) was traced on acq_same_pol draw 3 with noise 10 and draw 4 with noise 13 on an earlier tree; no mend exists, and on the present tree neither suite draw reinitializes in that way (Acquisition).
+- Of `make seeds`, only acq_random (seeds 1 to 24) was run on the present tree, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
 
@@ -233,7 +233,7 @@ Weaknesses and gaps:
 - `adapt_dgd` meets its CMA settle check only late and narrowly, because some taps are held by the leakage alone (Adaptation and monitors).
 - The bit-exact chain takes the kd_frame, kd_adapt and kd_ctrl outputs from the design, and checks every LLR only at P = 16 and in four P = 128 tests (Testbench and flow).
 - The CD scan has an RMS error of about 70 ps/nm at P = 128, and at P = 16 its metric is flat and the result is noise (CD scan and timing loop).
-- The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop). The TIMING bound and the acquisition target are established only from the initial sampling phases run, +/-0.3 sample at +/-20 ppm for the timing loop and 0.3 for acquisition (Not yet checked).
+- The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop). The timing loop now stands still through the sequencer's CD scan; the bit-exact lock times with it stopped (`make timing_sop`, worst 409 clocks over 1,536 runs) were measured with a flow that set the loop's run input the same way and were not rerun. The TIMING bound and the acquisition target are established only from the initial sampling phases run, +/-0.3 sample at +/-20 ppm for the timing loop and 0.3 for acquisition (Not yet checked).
 - The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin, and with noise its loss in lock has no established bound (595 to 835 clocks in probe runs at P = 16 against the test's 921, lower Es/N0 not run) (Frame and phase search).
 - The start spike choice is arbitrary near 1.5 symbols of DGD, where the parity ripple fades, and no top-level test checks the verdict (Acquisition).
 - A converged 16QAM output rarely passes the convergence test below about 11 dB, so CMA waits for its hold (Acquisition).
@@ -242,7 +242,9 @@ Weaknesses and gaps:
 - The kd_timing `low_snr` case first locks after the 512-clock TIMING bound on one of 60 closed-loop seeds at P = 16 and 9 dB (seed 47, clock 801, and no seed loses lock), and the P = 32 build has never run (CD scan and timing loop).
 - `timing_low_snr:qam` counted over the lock superframe, so the static BER tests now count from two superframes after lock (Accuracy and tracking).
 - `phase_slip` counted wrong bits per output beat and failed at P = 128 on its own accounting, so it now counts per symbol (Frame and phase search).
-- Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock, and no test drops lock before the initial quadrant reaches the output (Frame and phase search).
+- Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock (Frame and phase search).
+- A random slip in lock at 13.903 dB (about 1.6e-4 per clock once settled) lands in the 64-clock lock burst window about 1 % of the time, and the check counts it as a burst (Words after lock).
+- kd_lock, which holds the pilot run, sits in kd_top, which `make synth` does not synthesize, and has no layout (Synthesis at P = 128).
 - A register read returns every hardware-set register as it was in the clock before the access (Registers and control).
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
 - A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
@@ -255,7 +257,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 36 slice bodies and no unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, kd_ctrl_converge, kd_frame_fine and kd_cpr beyond kd_cpr_unwrap and kd_cpr_argmin have no layout run, 14 rows predate the present port model, and 26 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 36 slice bodies and no unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, kd_ctrl_converge, the kd_frame rest, kd_frame_fine and kd_cpr beyond kd_cpr_unwrap and kd_cpr_argmin have no layout run, 14 rows predate the present port model, and 26 rows predate the block power grid (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
