@@ -3330,23 +3330,11 @@ run at 13.903 dB.
 - ber_16qam runs the reduced build, whose six-pair timing detector costs about 4 % of BER against
   P = 128 in the same-algorithm receiver (1.0431e-2 against 1.0025e-2 at 14.098 dB on seed 1,
   ``make loss``). Only seed 1 has been run at 13.903 dB.
-- ``top128:adapt_dgd`` fails the lock burst check (Words after lock). LOCKED rose at output
-  clock 509 with 146 of the 512 bits of X wrong, and 22 clocks later Y had 148 of 512 wrong
-  (seed 1, the same figures as the CI command's run). The test runs at 30 dB, so the Es/N0 of the
-  accuracy tests does not touch it. A quarter-turn slip of kd_cpr between the training that gave
-  the initial quadrant and its pulse left X a quarter turn off until the pilot correction, and
-  kd_frame had locked on an equalizer still in its first clocks of CMA, whose phase search kept
-  slipping (Words after lock). Its DGD figures under CMA and DD pass, and the P = 16 test passes.
-  The mend is not made, so LOCKED can still rise on wrong data at P = 128, which a release must
-  not have.
-- ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 of ``make seeds`` failed the lock burst check (Words
-  after lock) at 14.323 dB on an earlier tree, while its BER passed there. LOCKED rose at
-  output clock 1,149 with 127 of the 512 bits of X wrong in that beat, against a limit of 64, and the beats after it
-  were within the limit. The trace (Words after lock) shows a quarter-turn slip of X between the
-  training that gave the initial quadrant and its pulse, taken back by the pilot correction
-  inside the beat of the rise. At 13.903 dB the same seed passes the check (worst 25 of 512) and
-  fails on its BER, so the burst depends on the noise draw. ``make test`` does not run -2.5 GHz
-  at P = 128.
+- ``top128:adapt_dgd`` and ``accuracy_adapt:fo_ghz=-2.5`` on seed 2 at 14.323 dB failed the lock
+  burst check while LOCKED rose on the initial quadrant alone: a quarter-turn unwrap slip between
+  the training that gave the quadrant and its pulse, and in adapt_dgd a lock confirmed under
+  manual CMA before the equalizer settled (Words after lock). With the pilot run adapt_dgd passes
+  (worst 1 of 512); the accuracy_adapt seed was not run again.
 
 Acquisition
 ~~~~~~~~~~~
@@ -3382,14 +3370,6 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   at ACQUIRED (DD state time 256) still meets part of the acquisition's raised slip rate. The
   test is in KNOWN_FAIL.
 
-- ``top128:acq_same_pol`` (draw 1) reaches DD mode with lock in 3,019 clocks with no
-  reacquisition on seeds 1, 2 and 3, after one FOE retry (FOE 404 clocks, one singularity
-  reinitialization), but it fails the lock burst check. As LOCKED rises, the output whose row
-  was reinitialized about 260 clocks earlier still has 144 to 251 of 512 bits wrong, and bursts
-  over the limit of 64 last up to 62 clocks after the rise (seed 1: 12 polarization beats, Y).
-  The reinitialized row has had two superframes of CMA when kd_frame confirms, and nothing
-  holds LOCKED until it has converged. This was not traced further. ``acq_same_pol:draw=2``
-  passes in 3,147 clocks (``make top128``, P = 128 runs of both draws).
 - acq_random failed on 3 of seeds 1 to 24 (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``,
   P = 128). Every TIMING visit ended within 348 clocks. Two failing runs had an FOE retry with
   one reinitialization, as did seed 12, which passes. The third spent 1,950 clocks in CMA. The
@@ -3426,11 +3406,11 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   1e-5 off in the CI command's run and 2e-5 off at 14.323 dB, both on earlier trees, and 3e-5
   off at 13.903 dB (``make top128``, seed 1, before the FOE retry). No test reproduces a bad load in the design, so the test checks the bound
   of the kd_foe note on one draw only.
-- ``top128:acq_time:case=0:worst_phase`` fails because its eight probe acquisitions find no
-  superframe phase at which the training is missed when CMA ends. CMA exited at 1,868 to 2,117
-  clocks over the probes in the CI command's run of the present tree, against 1,972 to 2,227
-  before, and the acquisition that followed met the bound (DD and lock at 2,378 clocks, no
-  reacquisition). The search was not widened, so the worst phase is not covered at P = 128 today.
+- ``top128:acq_time:case=0:worst_phase`` failed before the timing loop stood still in the CD scan,
+  because its probe acquisitions found no superframe phase at which the training is missed. With
+  the loop stopped it passes on seed 1: the probes exited CMA at 1,884 to 2,132 clocks, the
+  phase 14,336 exits at 2,132 against 2,005 one word earlier, and the acquisition at that phase
+  reaches DD with lock at 2,522 clocks with no reacquisition.
 - The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
   polarization that starts later after lock is left to the BER tests (Words after lock).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3

@@ -109,7 +109,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.197e-2 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,423 to 2,774, no reacquisition | 4,096 | `make test` (top128 acq_time) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,423 to 2,774, no reacquisition; at the worst superframe phase found for case 0, 2,522 | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
 | Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, but a slip 10 clocks after LOCKED rises fails the lock burst check (known issues); at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
 | Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 24 | DD mode with lock in 2,251 to 3,531 clocks on 22 of 24, TIMING 266 to 348 clocks on every visit, worst lock burst 8 of 512; seeds 8 and 10 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed) |
 | Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,915 (draw 1), 3,147 (draw 2), 3,531 and 3,915 (draw 3, noise 12 and 9) and 2,507 clocks (draw 4, noise 13), no reacquisition, one reinitialization in draws 1 and 3, worst lock burst 5 of 512 | 4,096 | `make test` (top128 acq_same_pol and its draws) |
