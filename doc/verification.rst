@@ -3002,8 +3002,8 @@ not the unit.
 
 The units ran one at a time from the present RTL. kd_ctrl, kd_frame, kd_timing and kd_cpr were
 run again after the return to CMA after a reinit, the timing loop's run input and the lock run
-(kd_ctrl and kd_frame one commit before the DD state's length moved into kd_pkg, which leaves
-their logic the same). kd_lock sits in kd_top, which is not synthesized. Other builds shared the machine at times, which
+(kd_ctrl before it gained the ``ctrl_lock_acquired`` output, a wire from an existing flop, and
+was not run again after it). kd_lock sits in kd_top, which is not synthesized. Other builds shared the machine at times, which
 changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
 timing copy gives every assign a buffer, because openroad's link walks every name of a net once
 for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in

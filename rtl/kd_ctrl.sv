@@ -25,6 +25,7 @@ module kd_ctrl
     output kd_cfg_t ctrl_all_cfg,
     output kd_seq_t ctrl_all_seq,
     output logic    ctrl_ingest_commit,
+    output logic    ctrl_lock_acquired,  // STATUS.ACQUIRED
 
     // Unit reports
     input logic ingest_ctrl_los,
@@ -230,6 +231,7 @@ module kd_ctrl
   end
 
   assign ctrl_adapt_tap_load = regs_cmd.tap_load;
+  assign ctrl_lock_acquired  = seq_acquired;
 
   // COMMIT
   kd_ctrl_commit u_commit (

@@ -12,7 +12,7 @@ module kd_ctrl_seq
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int REINIT_BOUND  = 1024 + SF_WORDS,  // CMA bound after a reinit
     parameter int REINIT_HOLD   = REINIT_BOUND - SF_WORDS - 64,
-    parameter int DD_BOUND      = DD_CLOCKS,
+    parameter int DD_BOUND      = 256,
     parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
     parameter int PILOT_END     = DD_BOUND / 2,    // DD state time where PILOT gives way to DD
     parameter int PICK_END      = START_CLOCKS,    // CMA state times of the start spike choice

@@ -10,6 +10,7 @@ module kd_lock
     /* verilator lint_off UNUSEDSIGNAL */
     input kd_seq_t ctrl_all_seq,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    ctrl_lock_acquired,
 
     input logic                         frame_lock_locked,
     input logic                         frame_lock_quadrant_valid,
@@ -64,25 +65,12 @@ module kd_lock
   // ACQUISITION COMPLETE
   // The first few hundred clocks of the DD state slip more often than a settled link, while the
   // equalizer goes from RDE through the pilot step to DD. Under the sequencer the run therefore
-  // starts when the DD state has lasted its full length, the clock STATUS.ACQUIRED is set.
-  // Manual operation has no such steps, and the run alone decides.
-  localparam int DD_TIME_W = $clog2(DD_CLOCKS + 1);
-
-  logic [DD_TIME_W-1:0] dd_time;
-  logic                 adapt_settled;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dd_time <= '0;
-    end else if (ctrl_all_seq.state != SEQ_DD) begin
-      dd_time <= '0;
-    end else if (dd_time != DD_TIME_W'(DD_CLOCKS)) begin
-      dd_time <= dd_time + 1'b1;
-    end
-  end
+  // starts when the acquisition completes, the clock STATUS.ACQUIRED is set. Manual operation
+  // has no such steps, and the run alone decides.
+  logic adapt_settled;
 
   assign adapt_settled = ctrl_all_seq.state == SEQ_IDLE ||
-      (ctrl_all_seq.state == SEQ_DD && dd_time == DD_TIME_W'(DD_CLOCKS));
+      (ctrl_all_seq.state == SEQ_DD && ctrl_lock_acquired);
 
   // PILOT RUN
   // A correction or too many wrong pilots on either polarization starts the run again.

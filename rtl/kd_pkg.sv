@@ -59,11 +59,6 @@ package kd_pkg;
   localparam int START_LOAD = START_CLOCKS + 5;
   localparam int START_RUN = START_LOAD + 12;
 
-  // DD STATE
-  // Clocks of the sequencer's DD state before the acquisition completes, which kd_lock also
-  // counts.
-  localparam int DD_CLOCKS = 256;
-
   // PIPELINE DEPTHS
   // Each unit pads to its own figure, so the path depth is one constant at every P.
   localparam int INGEST_DEPTH = 12;

@@ -283,6 +283,7 @@ module kd_top
 
   // OUTPUT LOCK
   logic lock_demap_locked;
+  logic ctrl_lock_acquired;
   logic lock_ctrl_locked;
   logic lock_ctrl_gained;
 
@@ -312,6 +313,7 @@ module kd_top
     .clk                       (clk),
     .rst_n                     (rst_sync_n),
     .ctrl_all_seq              (ctrl_all_seq),
+    .ctrl_lock_acquired        (ctrl_lock_acquired),
     .frame_lock_locked         (frame_lock_locked),
     .frame_lock_quadrant_valid (frame_cpr_quadrant_valid),
     .cpr_lock_checked          (cpr_lock_checked),
@@ -389,6 +391,7 @@ module kd_top
     .ctrl_all_cfg               (ctrl_all_cfg),
     .ctrl_all_seq               (ctrl_all_seq),
     .ctrl_ingest_commit         (ctrl_ingest_commit),
+    .ctrl_lock_acquired         (ctrl_lock_acquired),
     .ingest_ctrl_los            (ingest_ctrl_los),
     .ingest_ctrl_low_power      (ingest_ctrl_low_power),
     .ingest_ctrl_clips          (ingest_ctrl_clips),

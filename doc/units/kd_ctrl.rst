@@ -254,7 +254,8 @@ Acquisition sequencer
 The sequencer runs while SEQ_ENABLE is 1 in the pending set. It steps the receiver through
 CD_SCAN, TIMING, CMA, FOE, FRAME and DD, and each state has a bound in clocks. The sequencer
 samples its inputs in every clock, and ``ctrl_all_seq`` is registered, so a decision taken in
-clock *c* shows on the outputs and in STATUS.SEQ_STATE in clock *c* + 1. The state time *t* is
+clock *c* shows on the outputs and in STATUS.SEQ_STATE in clock *c* + 1. ``ctrl_lock_acquired``
+carries STATUS.ACQUIRED to kd_lock with the same timing. The state time *t* is
 0 in the first clock a state is shown. A state that ends on its bound is shown for exactly
 that many clocks.
 
@@ -775,7 +776,7 @@ builds, so the RTL and the netlist ran different register traffic from one seed 
 38,932 checked transfers) while both passed.
 
 The model holds its own copy of the sequencer, written from the section above, and compares
-``ctrl_all_seq``, STATUS and the acquisition times in every clock. The unit reports are driven
+``ctrl_all_seq``, ``ctrl_lock_acquired``, STATUS and the acquisition times in every clock. The unit reports are driven
 by the sequencer tests:
 
 * a full acquisition in 16QAM with every exit taken, ending with ACQ_DD at 256 and ACQ_TOTAL

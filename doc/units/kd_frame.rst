@@ -548,8 +548,8 @@ clocks is kept until the pilots correct it, and that correction starts the run a
 search that keeps slipping on an equalizer still in manual CMA makes corrections and wrong pilots
 and keeps the run from completing. Under the sequencer, slips gather in the first few hundred
 clocks of the DD state (verification notes, Words after lock), which is why the run waits for
-the end of acquisition. kd_lock counts the DD state itself, because kd_ctrl does not send
-ACQUIRED to the path, and the bound checker holds its count against the sequencer's.
+the end of acquisition. kd_ctrl sends the sequencer's ACQUIRED flag to kd_lock for this
+(``ctrl_lock_acquired``).
 
 A quadrant pulse before ``frame_demap_locked`` rises would leave the run closed until the next
 lock. kd_frame pulses only out of LOCKED, so ``frame_demap_locked`` is high in the clock before

@@ -132,6 +132,7 @@ module tb_kd_ctrl;
   logic irq;
   kd_cfg_t ctrl_all_cfg;
   kd_seq_t ctrl_all_seq;
+  logic    ctrl_lock_acquired;
   logic ctrl_ingest_commit;
   logic ingest_ctrl_los = 1'b0;
   logic ingest_ctrl_low_power = 1'b0;
@@ -823,6 +824,7 @@ module tb_kd_ctrl;
       end
       if (ctrl_all_cfg !== m_pending) fail("pending set differs from the model");
       if (ctrl_all_seq !== m_seq) fail("sequencer outputs differ from the model");
+      if (ctrl_lock_acquired !== m_acquired) fail("acquired output differs from the model");
       if (irq !== |(m_irq_status & m_irq_mask)) fail("irq is not status AND mask");
 
       // COMMIT

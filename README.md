@@ -141,7 +141,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
 | CI command on a clean clone, 8 cores, another niced run of P = 128 tests on the machine in its first minutes | 22 min 16 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
-The `make test` rows at P = 128 were read from a run of the `make top128` list on the present RTL, one commit before the DD state's length moved into kd_pkg (same logic), and the CI command's run of the present tree gave the same verdicts. The
+The `make test` rows at P = 128 were read from a run of the `make top128` list on the RTL before kd_lock took ACQUIRED from kd_ctrl instead of counting the DD state itself; the lock tests rerun after that change gave the same figures, and the CI command's run before it gave the same verdicts. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
 
 ## Layout at P = 16
