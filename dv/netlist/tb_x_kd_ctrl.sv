@@ -55,6 +55,7 @@ module tb_x_kd_ctrl;
   wire     [$bits(kd_cfg_t)-1:0]  ctrl_all_cfg;
   wire     [$bits(kd_seq_t)-1:0]  ctrl_all_seq;
   wire                            ctrl_ingest_commit;
+  wire                            ctrl_lock_acquired;
   wire                            ctrl_adapt_tap_write;
   wire                            ctrl_adapt_tap_load;
   // verilator lint_off UNUSEDSIGNAL
@@ -109,6 +110,7 @@ module tb_x_kd_ctrl;
     check_one(phase, "ctrl_all_cfg", 256'(ctrl_all_cfg));
     check_one(phase, "ctrl_all_seq", 256'(ctrl_all_seq));
     check_one(phase, "ctrl_ingest_commit", 256'(ctrl_ingest_commit));
+    check_one(phase, "ctrl_lock_acquired", 256'(ctrl_lock_acquired));
     check_one(phase, "ctrl_adapt_tap_write", 256'(ctrl_adapt_tap_write));
     check_one(phase, "ctrl_adapt_tap_load", 256'(ctrl_adapt_tap_load));
   endtask
