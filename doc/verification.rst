@@ -2827,9 +2827,9 @@ The test command is ``make -k -j$(nproc) formal mutants test lint elab coverage`
 failed target stops only the targets that depend on it, and the command still fails. Formal and
 the mutants come first in the command so that they start at once.
 
-On a clean clone of the present tree on the 8-core machine, the command passed in 22 min 16 s
-(ten tests XFAIL, 49 mutants killed and 4 proved equivalent, coverage met). A niced run of P = 128
-tests from another folder shared the machine in its first minutes. The timings below are from an earlier run on a shared machine.
+On a clean clone of the present tree on the 8-core machine, the command passed in 24 min 57 s
+(ten tests XFAIL, 49 mutants killed and 4 proved equivalent, coverage met). A niced netlist run
+from another folder shared the machine in its first minutes. The timings below are from an earlier run on a shared machine.
 
 Memory sets the order of the large runs. The top-level P = 128 Verilator step takes up to 9 GB
 (6.4 GB at its peak in ``make build/top128/Vtb`` on the present tree). The P = 128 Verilator lint,

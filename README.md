@@ -133,15 +133,15 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps, 14.323 dB adapting from the start spike with the sequencer and the tap rate, against 13.903 dB for the double-precision model, a split of the loss | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,940 lines and 97.3 % of 5,580 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,933 lines and 97.3 % of 5,578 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
-| Synthesized netlist of kd_ctrl at P = 16 (29,872 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
+| Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
-| CI command on a clean clone, 8 cores, another niced run of P = 128 tests on the machine in its first minutes | 22 min 16 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores, a niced netlist run on the machine in its first minutes | 24 min 57 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
-The `make test` rows at P = 128 were read from a run of the `make top128` list on the RTL before kd_lock took ACQUIRED from kd_ctrl instead of counting the DD state itself; the lock tests rerun after that change gave the same figures, and the CI command's run before it gave the same verdicts. The
+The `make test` rows at P = 128 were read from a run of the `make top128` list on the RTL before kd_lock took ACQUIRED from kd_ctrl instead of counting the DD state itself; the lock tests rerun after that change gave the same figures, and the CI command's run of the present tree gave the same verdicts. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
 
 ## Layout at P = 16
