@@ -3,11 +3,15 @@
 
 // CASE SEEDS
 // Suite seed 1 keeps the seeds of the case table, and any other suite seed moves all of them.
+// +draw=N gives the case the seed N, which is the seed of suite seed s for case c when N is
+// c + 1 + 100 (s - 1).
 function automatic acq_case_t acq_case(input int index);
   acq_case_t setting;
   int suite_seed;
+  int draw;
   setting = acq_cases[index];
-  if ($value$plusargs("seed=%d", suite_seed)) setting.seed += 100 * (suite_seed - 1);
+  if ($value$plusargs("draw=%d", draw)) setting.seed = draw;
+  else if ($value$plusargs("seed=%d", suite_seed)) setting.seed += 100 * (suite_seed - 1);
   return setting;
 endfunction
 
