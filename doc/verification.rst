@@ -438,6 +438,46 @@ not sound, and the check stays as it is, for two reasons:
 If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
 slip rate measured in the new window.
 
+With the run counted from ACQUIRED, we swept the P = 16 acquisitions from reset again over
+draws, each run on its own with ``dv/run_top.sh`` on the P = 16 Vtb:
+
+.. list-table:: Lock burst check over draws at P = 16, run counted from ACQUIRED
+   :header-rows: 1
+
+   * - Runs
+     - Failing
+     - Worst wrong bits in a beat of the window (limit)
+   * - lock_dgd, ``+draw=`` 1 to 400
+     - none
+     - 1 of 64 (8)
+   * - lock_tracking, ``+draw=`` 1 to 96
+     - 5 (draws 12, 38, 47, 52 and 90)
+     - 37 of 64 (16)
+   * - acq_accuracy, suite seeds 1 to 12 (48 corners at 13.903 dB)
+     - 2 (seeds 2 and 5)
+     - 19 of 64 (17)
+   * - acq_zero_input and acq_lock_loss, suite seeds 1 to 12
+     - 8 acq_zero_input runs, none on the lock check (Acquisition)
+     - 0 of 64 (8)
+
+Every lock_dgd draw reached DD with lock with REACQS at 0, in 3,677 or 4,703 clocks (one
+superframe more on 38 draws). Draws 128, 151 and 379 reinitialized the Y row once, and 12 draws
+counted slips before ACQUIRED, none after it. The bursts of the earlier table are gone. In a
+build outside the suite with the window stretched to 1,900 clocks, draws 1 to 60, 128, 151 and
+379 had at most 2 wrong bits per polarization over the 121,600 bits of the window.
+
+The failing runs are of two kinds:
+
+- lock_tracking draws 38 and 47 counted one slip after ACQUIRED, and 6 beats of one
+  polarization are over the limit, 7 to 12 clocks after the rise (Y, up to 37 of 64) and 31 to
+  36 clocks after it (X, up to 36). These are slips in lock, which the specification allows.
+- A single beat of X is over the limit with no slip counted after ACQUIRED: lock_tracking
+  draws 12, 52 and 90 (20, 16 and 16 of 64, at 10, 2 and 29 clocks after the rise) and
+  acq_accuracy corner 2 of seed 2 and corner 0 of seed 5 (19 and 17 of 64, at 63 and 62
+  clocks). With the window stretched to 300 clocks, no beat after the first 64 clocks of these
+  runs had more than 11 of 64 wrong. The suite keeps ``top16:lock_tracking:draw=12`` and
+  ``top16:acq_accuracy:case=2:draw=103``.
+
 Bit-exact chain
 ~~~~~~~~~~~~~~~
 
@@ -767,7 +807,9 @@ Tests
    * - acq_zero_input
      - Sequencer and CD scan on. All-zero input after lock must give LOS_WAIT, one
        reacquisition and relock with zero saturation counts. With ``+chain``, CD_SCAN_RESULT
-       must equal the result of the chain's scan model.
+       must equal the result of the chain's scan model. ``+draw=`` sets the channel seed of the
+       case in place of the one taken from the suite seed, here and in acq_lock_loss, acq_time
+       and acq_accuracy.
    * - frame_zero_energy
      - Noise of 30 LSB RMS with no signal, then valid all-zero words, with LOS COUNT at 65,535 so
        that LOS stays low. MODE holds CPR_ENABLE alone, ADAPT_ENABLE is committed ten clocks
@@ -835,14 +877,16 @@ Tests
        check and the BER of each output over two superframes after ACQUIRED, which is printed and
        not judged. No register shows a retry, so a polled FOE visit longer than the first FOE
        bound (192 clocks) is counted as one.
-   * - lock_tracking (P = 128)
+   * - lock_tracking
      - 16QAM at 14.098 dB (``+esn0=`` moves it) under 500 krad/s SOP rotation about the
        (1,1,1) axis of the channel after a random SOP, and 500 kHz combined linewidth, no CD and
        no offset. The sequencer runs from reset as in accuracy_adapt, with MODE.LLR_SCALE_AUTO,
        or with LLR.SCALE written from the channel noise under ``+llr_written``. DD with lock
        must come within 8,192 clocks plus eight superframes. ``+draw=`` sets the seed of the
        noise and of the SOP. The lock burst check gives the verdict on the words after the
-       rise, and the run prints SLIPS at ACQUIRED and over the two superframes after it.
+       rise, and the run prints SLIPS at ACQUIRED and over the two superframes after it. At
+       P = 16 the symbol rate is 8 times lower, so the phase-noise variance and the rotation per
+       symbol are 8 times those at P = 128.
    * - lock_dgd
      - 16QAM at 20 dB with 30 ps DGD and a random SOP, no CD and no offset, the sequencer from
        reset with the scan off. Otherwise as lock_tracking, with 16,384 clocks plus eight
@@ -3413,6 +3457,11 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   reaches DD with lock at 2,522 clocks with no reacquisition.
 - The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
   polarization that starts later after lock is left to the BER tests (Words after lock).
+- The lock burst check judges each beat on its own against a limit of at least an eighth of
+  the bits, so at 20 dB, where noise leaves 0 or 1 of 64 bits wrong, a beat with 7 wrong passes,
+  and a polarization with 3 % of its bits wrong at random over the whole window passes with
+  a probability of 0.96. Zero LLRs in a locked beat never count, and lock_dgd and
+  lock_tracking measure no words after the window.
 - The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
   run at their fixed phases.
 - ``make seeds`` was last run whole on seeds 1 to 5 on an earlier tree, with the accuracy and
@@ -3436,7 +3485,20 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   there and the scan leaves the trainings intact. The sequencer now sends a reacquire pulse at
   the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
   seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
-  At P = 128 no corner of seeds 1 to 5 reacquires at 14.323 dB (next item).
+  On the present tree its corners reacquire again, after TIMING bound misses (next item). At
+  P = 128 no corner of seeds 1 to 5 reacquires at 14.323 dB (the item after).
+- At P = 16 with the CD scan on, TIMING mostly runs into its 512-clock bound, and the sequencer
+  starts again from CD_SCAN. We ran acq_zero_input, acq_lock_loss and acq_accuracy on suite
+  seeds 1 to 12 (the channel of seq_bring_up, no CD, an eighth of the offset, 0.3 sample and
+  +20 ppm). Of 295 TIMING visits, 199 ended at the bound and went back to CD_SCAN. The others
+  went on to CMA after 201 to 513 clocks (median 408). Without the scan, lock_dgd spent 282 to
+  402 clocks in TIMING over 400 draws. On suite seed 1, which the suite runs, acq_zero_input
+  and acq_lock_loss miss four times before their first lock. acq_zero_input expects one
+  reacquisition after the gap and fails on 8 of the 12 seeds, for example
+  ``top16:acq_zero_input:draw=101`` (suite seed 2), whose return misses three times, so REACQS
+  reads 8 against 5 and ACQ_TOTAL 8,631 against state times of 4,458. Its lock burst check
+  passes. acq_accuracy at P = 16 reacquired in 33 of its 48 corners, each time after such a
+  miss. The cause was not traced.
 - acq_accuracy at P = 128 at 14.323 dB acquired every corner of seeds 1 to 5 with no
   reacquisition, with DD and lock in 1,962 to 3,562 clocks and 279 to 402 clocks in TIMING
   (``make seeds SEEDS="1 2 3 4 5" SEED_TESTS=acq_accuracy:esn0=14.323``). The slowest corner was
