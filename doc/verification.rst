@@ -475,8 +475,10 @@ The failing runs are of two kinds:
   draws 12, 52 and 90 (20, 16 and 16 of 64, at 10, 2 and 29 clocks after the rise) and
   acq_accuracy corner 2 of seed 2 and corner 0 of seed 5 (19 and 17 of 64, at 63 and 62
   clocks). With the window stretched to 300 clocks, no beat after the first 64 clocks of these
-  runs had more than 11 of 64 wrong. The suite keeps ``top16:lock_tracking:draw=12`` and
-  ``top16:acq_accuracy:case=2:draw=103``.
+  runs had more than 11 of 64 wrong. That sample (5,192 polarization beats) is too small to
+  tell these beats from the tail of the noise at these Es/N0, which is wider than the binomial
+  of the limit, because the phase search turns neighbouring symbols together. The suite keeps
+  ``top16:lock_tracking:draw=12`` and ``top16:acq_accuracy:case=2:draw=103``.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~
