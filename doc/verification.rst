@@ -477,8 +477,10 @@ The failing runs are of two kinds:
   clocks). With the window stretched to 300 clocks, no beat after the first 64 clocks of these
   runs had more than 11 of 64 wrong. That sample (5,192 polarization beats) is too small to
   tell these beats from the tail of the noise at these Es/N0, which is wider than the binomial
-  of the limit, because the phase search turns neighbouring symbols together. The suite keeps
-  ``top16:lock_tracking:draw=12`` and ``top16:acq_accuracy:case=2:draw=103``.
+  of the limit. At the 0.9 to 1.6 % of wrong bits measured in those clocks, the binomial gives
+  all 5,192 beats less than a 0.4 % chance of one beat with 9 or more wrong, and 4 of the 11
+  windows held one. The suite keeps ``top16:lock_tracking:draw=12`` and
+  ``top16:acq_accuracy:case=2:draw=103``.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~
