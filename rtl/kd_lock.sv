@@ -12,11 +12,11 @@ module kd_lock
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    ctrl_lock_acquired,
 
-    input logic                         frame_lock_locked,
-    input logic                         frame_lock_quadrant_valid,
-    input logic [NPOL-1:0][NENTRY-1:0] cpr_lock_checked,
-    input logic [NPOL-1:0][NENTRY-1:0] cpr_lock_wrong,
-    input logic [NPOL-1:0]              cpr_lock_corrected,
+    input  logic                        frame_lock_locked,
+    input  logic                        frame_lock_quadrant_valid,
+    input  logic [NPOL-1:0][NENTRY-1:0] cpr_lock_checked,
+    input  logic [NPOL-1:0][NENTRY-1:0] cpr_lock_wrong,
+    input  logic [NPOL-1:0]             cpr_lock_corrected,
     output logic                        lock_demap_locked,
 
     input  logic demap_lock_locked,  // locked bit of the beat leaving kd_demap
@@ -46,9 +46,7 @@ module kd_lock
     if (!rst_n) begin
       quadrant_stage <= '0;
     end else begin
-      quadrant_stage <= {
-        quadrant_stage[QUADRANT_PILOT_DEPTH-2:1], frame_lock_quadrant_valid
-      };
+      quadrant_stage <= {quadrant_stage[QUADRANT_PILOT_DEPTH-2:1], frame_lock_quadrant_valid};
     end
   end
 
@@ -62,15 +60,29 @@ module kd_lock
     end
   end
 
-  // ACQUISITION COMPLETE
-  // The first few hundred clocks of the DD state slip more often than a settled link, while the
-  // equalizer goes from RDE through the pilot step to DD. Under the sequencer the run therefore
-  // starts when the acquisition completes, the clock STATUS.ACQUIRED is set. Manual operation
-  // has no such steps, and the run alone decides.
-  logic adapt_settled;
+  // DD SETTLING
+  // The equalizer error rises after the step to DD mode and settles over several hundred
+  // clocks, and the phase search slips far more often until then. Under the sequencer the run
+  // therefore counts only from LOCK_SETTLE_CLOCKS after STATUS.ACQUIRED. Manual operation has
+  // no such steps, and the run alone decides.
+  localparam int SETTLE_W = $clog2(LOCK_SETTLE_CLOCKS + 1);
+
+  logic [SETTLE_W-1:0] settle_count;
+  logic                adapt_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= '0;
+    end else if (ctrl_all_seq.state != SEQ_DD || !ctrl_lock_acquired) begin
+      settle_count <= '0;
+    end else if (settle_count != SETTLE_W'(LOCK_SETTLE_CLOCKS)) begin
+      settle_count <= settle_count + 1'b1;
+    end
+  end
 
   assign adapt_settled = ctrl_all_seq.state == SEQ_IDLE ||
-      (ctrl_all_seq.state == SEQ_DD && ctrl_lock_acquired);
+      (ctrl_all_seq.state == SEQ_DD && ctrl_lock_acquired
+       && settle_count == SETTLE_W'(LOCK_SETTLE_CLOCKS));
 
   // PILOT RUN
   // A correction or too many wrong pilots on either polarization starts the run again.
