@@ -218,9 +218,10 @@ symbol (kd_cpr note, Pilot slip correction), and the lock waits for a run of pil
   most ``LOCK_WRONG_MAX`` of them off their known symbol.
 - A correction on either polarization, or one wrong pilot more than ``LOCK_WRONG_MAX``, starts
   the run again from zero.
-- With the sequencer running, the run counts only once the acquisition is complete, from the
-  clock STATUS.ACQUIRED is set (256 clocks into the DD state) on. Earlier pilots do not count.
-  In manual operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
+- With the sequencer running, the run counts only once the equalizer has settled in DD mode,
+  from ``LOCK_SETTLE_CLOCKS`` (384) clocks after STATUS.ACQUIRED is set on. That is DD state
+  time 640, 512 clocks after adaptation steps to DD. Earlier pilots do not count. In manual
+  operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
 
 .. list-table:: Pilot run
    :header-rows: 1
@@ -268,8 +269,8 @@ without LOCK_LOST.
 
 The sequencer works from kd_frame's own lock, which comes before the output lock. With the
 sequencer running, SEQ_STATE reads DD and STATUS.ACQUIRED is set before STATUS.LOCKED rises,
-which is at least as many clocks after ACQUIRED as the run lasts (128 at P = 128, 256 at
-P = 16), and later whenever the run starts again.
+which is at least 384 clocks plus the length of the run after ACQUIRED (512 clocks at P = 128,
+640 at P = 16), and later whenever the run starts again.
 
 Latency
 -------
