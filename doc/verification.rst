@@ -278,26 +278,97 @@ The clocks are those of the correction, which follows its slip by at most about 
 first 320 clocks of the DD state slip about ten times as often as the rest, and four of the ten
 draws of acq_foe_load slipped there. These are transients of the acquisition (the steps from
 RDE through pilot mode to DD, with the equalizer still converging), not the random slips of a
-settled link. Under the sequencer the run therefore starts with STATUS.ACQUIRED, 256 clocks into
-the DD state. At the settled rate a 64-clock window of the burst check meets a slip with a
+settled link. At the settled rate a 64-clock window of the burst check meets a slip with a
 probability of about 1 %, which no rule at lock can remove.
+
+A run that starts with STATUS.ACQUIRED (DD state time 256) was still too early.
+top128:acq_accuracy case 1 saw a correction of X at DD state time 364, which started the run
+again, the rise at 495 and a slip of Y corrected at 500 (beats 10 and 11 after the rise, 65 and
+122 of 512 bits wrong), and top128:lock_tracking draw 2 at 13.903 dB rose at 388 and slipped Y
+at about 405 (274 of 512 bits wrong 26 clocks after the rise). No datapath setting changes at
+these times. We took every correction and the mean squared DD error of each output (the error
+of kd_adapt in stage 37) in every clock of the DD state, from a monitor in a build outside the
+suite, on lock_tracking at 13.903 dB with LLR.SCALE written, draws 1 to 24 (``+draw=``, suite
+seed 1), where none reinitialized and two reacquired once (their second DD visits are
+counted). The error is in units of its mean from DD state time 768 on.
+
+.. list-table:: Corrections and DD error by DD state time, P = 128, lock_tracking, 13.903 dB
+   :header-rows: 1
+
+   * - DD state time (clocks)
+     - Clocks watched, both polarizations
+     - Corrections
+     - Per clock
+     - Mean squared error
+   * - 128 to 191
+     - 1,536
+     - 66
+     - 4.3e-2
+     - 1.12
+   * - 192 to 255
+     - 1,536
+     - 52
+     - 3.4e-2
+     - 1.22
+   * - 256 to 319
+     - 1,536
+     - 29
+     - 1.9e-2
+     - 1.18
+   * - 320 to 383
+     - 1,536
+     - 14
+     - 9.1e-3
+     - 1.12
+   * - 384 to 511
+     - 3,072
+     - 8
+     - 2.6e-3
+     - 1.06
+   * - 512 to 639
+     - 3,072
+     - 3
+     - 9.8e-4
+     - 1.02
+   * - 640 to the end of the run
+     - 4,737
+     - 1 (at 672)
+     - 2.1e-4
+     - 1.01 to 767, then 1.00
+
+The error rises after the step to DD mode at 128, peaks 64 to 128 clocks later and decays to
+its settled value by about 640, and the corrections fall with it, about halving every 64 clocks
+from 192 on. At its peak the error is 0.9 dB above its settled value, which the bit errors of a
+beat barely show, while the corrections come two orders of magnitude more often than in the
+settled link. The slips are thus part of the settling of the equalizer in DD mode. They cluster
+at a fixed DD state time, and a run that starts at ACQUIRED completes while the rate is still
+high. Under the sequencer the run now counts from ``LOCK_SETTLE_CLOCKS`` (384) clocks after ACQUIRED, DD state
+time 640, so the rise comes at 768 or later at P = 128.
 
 .. list-table:: Lock with the pilot run, seed 1
    :header-rows: 1
 
    * - Runs
-     - Clocks from the quadrant pulse to the lock at the kd_demap input
+     - Rise of ``locked`` at the port
      - Largest wrong bits in a beat of the window (limit)
    * - ``make top16``, every test
-     - 258 in manual operation, 494 under the sequencer (DD state time 511)
+     - 899 or 900 clocks after the polled entry to DD under the sequencer, with no restart of
+       the run (manual operation 258 clocks after the quadrant pulse, not measured again)
      - 3 of 64 (limit 17), 0 chain mismatches
-   * - P = 128, sequencer, acq_time, acq_accuracy, acq_foe_load, acq_same_pol (draws 1 and 2),
-       accuracy_adapt and others of the list
-     - 373 (DD state time 388, 132 after ACQUIRED) without a restart
-     - 26 of 512 (64), acq_foe_load 20, acq_same_pol draw 1 5 and draw 2 4
+   * - P = 128, sequencer, acq_time (the four cases and the worst phase), acq_accuracy,
+       acq_foe_load, acq_same_pol (its five entries), acq_wrong_cd, acq_zero_input,
+       accuracy_adapt at +2.5 GHz and both lock_tracking entries of the list
+     - 775 to 777 clocks after the polled entry to DD (DD state time about 768), with no
+       restart of the run
+     - 25 of 512 (64) in acq_foe_load, 21 in acq_accuracy, 17 in lock_tracking draw 2
    * - P = 128, adapt_dgd, manual CMA
-     - 158, after corrections at 4 and 27 clocks
+     - 158 clocks after the quadrant pulse, after corrections at 4 and 27 clocks (not measured
+       again)
      - 1 of 512 (64)
+   * - P = 128, lock_tracking at 13.903 dB with LLR.SCALE written, draws 1 to 24 (``+draw=``)
+     - as the sequencer row above
+     - 33 of 512 (64), no burst. Before the wait, draws 2, 16, 22 and 23 had bursts of 274,
+       123, 225 and 152 bits.
 
 On acq_same_pol draw 1 the reinitialized Y row was corrected 25 times between DD state times 19
 and 302. The three corrections after ACQUIRED started the run again, and the lock rose at 433.
@@ -3362,13 +3433,13 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   The cause was not found; the Y gradient after the reinit and the COG steer were not examined.
   On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks),
   so no suite test holds the stuck row; seed 8 of acq_random does.
-- ``top128:acq_accuracy``, which passed before, fails the lock burst check on its case 0: Y has
-  65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after
-  the pilot run was complete. All four corners reach DD with lock in 2,155 to 2,635 clocks with
-  no reacquisition. The lock designer's count put slip corrections at 13.903 dB at 1.9e-3 per
-  clock over DD state times 128 to 319 and at 1.6e-4 per clock after that, so a run that starts
-  at ACQUIRED (DD state time 256) still meets part of the acquisition's raised slip rate. The
-  test is in KNOWN_FAIL.
+- Under the sequencer ``locked`` rises at DD state time 768 or later, 640 clocks after
+  adaptation steps to DD, because the equalizer's DD error rises after that step and keeps the
+  slip rate of the phase search high until about 640 (Words after lock). LOCKED at the port
+  comes 2,807 to 3,158 clocks after the launch in acq_time (3,173 at the worst phase), where
+  the DD mode figures are unchanged. Where DD mode comes late, as in acq_same_pol draws 1 and 3
+  (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The source of the transient in kd_adapt was not
+  traced, so the wait covers its measured length and does not remove it.
 
 - acq_random failed on 3 of seeds 1 to 24 (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``,
   P = 128). Every TIMING visit ended within 348 clocks. Two failing runs had an FOE retry with
