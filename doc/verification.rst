@@ -823,13 +823,13 @@ Tests
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
        within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
        one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
-   * - acq_random (P = 128, ``make seeds``)
+   * - acq_random (P = 128, ``make seeds``, and draw 8 in ``make test``)
      - One draw of the acquisition target's conditions from the test seed: the sign of CD at
        1,600 ps/nm and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both
        Jones matrices uniform on SU(2), and an initial sampling phase uniform in [0, 1) sample.
        The link is 16QAM at 16 dB with the sampling clock at +20 ppm, and the start is the one of
        acq_same_pol (MODE 0x00000E7F at clock 30 after the release of reset, the CD scan on).
-       The draw is printed with both matrices. DD mode with lock (ACQ_TOTAL less 128) must come
+       The draw is printed with both matrices, and ``+draw=N`` takes the draw of test seed N. DD mode with lock (ACQ_TOTAL less 128) must come
        within 4,096 clocks with REACQS at 0, and the lock burst check applies as in every test.
        The RESULT line also gives REINITS, the FOE retries, the worst count of the lock burst
        check and the BER of each output over two superframes after ACQUIRED, which is printed and
@@ -3345,9 +3345,8 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
 
 - acq_random met the target on 22 of 24 seeds, DD with lock in 2,251 to 3,531 clocks, TIMING in
   266 to 348 clocks on every visit, and a worst lock burst of 8 of 512 bits. Seed 8 (-1,600
-  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, the
-  new row never passed the convergence test, and CMA waited its 960-clock hold, so DD with lock
-  came at 4,299 clocks. Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
+  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, and
+  DD with lock came at 4,299 clocks (traced below). Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
   CMA (1,017 clocks), FOE and FRAME to DD, lost lock 2,067 clocks into DD, and had no DD with
   lock within 8,192 clocks. Seed 10 was not traced.
 - A row that CMA cannot move after the mirror was traced on an earlier tree (the return to CMA
@@ -3359,9 +3358,42 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   converging. Its centre tap moved from 632 to 531 in 512 clocks. Reflecting the row one T/2
   tap either side of the mirror point left the spread the same. On the passing draws the
   mirrored row starts at the same 0.70 and CMA takes it below the limit in 130 to 960 clocks.
-  The cause was not found; the Y gradient after the reinit and the COG steer were not examined.
-  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks),
-  so no suite test holds the stuck row; seed 8 of acq_random does.
+  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks).
+- We traced acq_random seed 8 on the present tree (``build/top128/Vtb +test=acq_random
+  +draw=8``) with temporary prints of kd_adapt's taps, block symbols, errors, input windows and
+  gradients on every clock from the start of CMA, and checked them against CMA in double
+  precision on the recorded windows. The state times were CMA 1,929 clocks, FOE 135 to the
+  reinit, CMA 633, FOE 147, FRAME 114, so the second CMA visit ended well before its 960-clock
+  hold, which means the convergence test passed. We found the following.
+
+  - The design adapts the new row as the unit note says. Every sampled gradient (44 words
+    around the reinit) equals the sum of the block errors times the conjugate window samples,
+    the outputs rebuilt from taps and windows match the MIMO symbols to within rounding, and
+    every word of the second CMA visit updates at MU_CMA 4 and LEAK_SHIFT 15. The 44 words in flight at the reinit, whose errors come from the old row, move
+    the new row but leave its modulus spread at 0.68. The COG steer moved by 372 LSB (0.006 of
+    a T/2 sample) over the next 512 clocks, and the Y row centre moved from -1 to 0 within a few
+    clocks and stayed there.
+  - CMA in double precision from the same mirrored row on the same input windows takes Y's
+    spread from 0.67 to 0.50 in 450 to 512 clocks, with or without the 44-clock loop delay. The
+    design took 0.68 to 0.50 in 512 clocks. The time goes into the start, not into the update.
+  - The mirrored row is orthogonal to X (its output correlates with X by 0.04), but no mirror
+    point gives a good row. Mirrors about every point from tap 4 to tap 10 in half-tap steps
+    read spreads of 0.67 to 0.72 over the 128 clocks after the reinit, against 0.50 for X.
+  - The Y row that CMA reached 1,000 clocks after the reinit is the mirrored row times one
+    all-pass factor per frequency (the rest is below 1 % of the power inside the signal band).
+    The phase of that factor is a parabola about the carrier, with its vertex at -0.028 cycles
+    per T/2 sample against -0.025 for -2.5 GHz and 0.03 rad RMS off the fit. That is the
+    dispersion of about 170 ps/nm.
+
+  The cause is in the mirror itself. It conjugates the X row, so every phase that the X row
+  removes from both polarizations alike reaches the Y row with the opposite sign. The X row
+  removes the CD that the scan left (about 86 ps/nm on this draw, where the scan has an RMS
+  error of about 70 ps/nm), so the mirrored row starts with twice that dispersion of the wrong
+  sign, and CMA needs some 500 clocks to remove it. The X row does not hold that common phase
+  apart from its polarization part, so no mirror point or offset can remove it. Mending it
+  needs a new estimate of that phase, for example of the residual CD, which is a new feature,
+  and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite and is
+  in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
 - ``top128:acq_accuracy``, which passed before, fails the lock burst check on its case 0: Y has
   65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after
   the pilot run was complete. All four corners reach DD with lock in 2,155 to 2,635 clocks with

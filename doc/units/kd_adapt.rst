@@ -830,6 +830,13 @@ Negation is safe because updated taps never reach -2048. A tap of -2048 loaded b
 mirrored before any update would wrap, so software should not write -2048. The Y accumulators take these taps with
 fraction bits 0.
 
+The mirror is exact only when the phase that the X row removes from both polarizations alike is
+a delay of a whole number of T/2 samples. Any other common phase, such as the CD that the scan
+leaves, reaches the Y row with the opposite sign, because the mirror conjugates. A mirrored row
+therefore starts with twice that phase error, and CMA has to remove it (about 500 clocks for the
+dispersion of 170 ps/nm traced in the verification notes, section Acquisition). The X row does
+not hold that phase apart from its polarization part, so no choice of ``n`` removes it.
+
 The zero-lag measure does not see two outputs that carry the same polarization several symbols
 apart. That case is left to kd_frame's report.
 
