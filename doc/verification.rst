@@ -3383,7 +3383,9 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
     all-pass factor per frequency (the rest is below 1 % of the power inside the signal band).
     The phase of that factor is a parabola about the carrier, with its vertex at -0.028 cycles
     per T/2 sample against -0.025 for -2.5 GHz and 0.03 rad RMS off the fit. That is the
-    dispersion of about 170 ps/nm.
+    dispersion of about 170 ps/nm. The fitted parabola alone, applied to the mirrored row,
+    gives a spread of 0.49 over the same 128 clocks, against 0.69 for the mirror and 0.48 for
+    the converged row.
 
   The cause is in the mirror itself. It conjugates the X row, so every phase that the X row
   removes from both polarizations alike reaches the Y row with the opposite sign. The X row
