@@ -61,12 +61,14 @@ TOP_TESTS_P16 += frame_zero_energy
 TOP_TESTS_P128 += frame_zero_energy
 TOP_TESTS_P128 += acq_same_pol:draw=3:noise=12 acq_same_pol:draw=3:noise=9 acq_same_pol:draw=4:noise=13
 TOP_TESTS_P128 += lock_tracking:draw=10 lock_tracking:draw=2:llr_written:esn0=13.903
+TOP_TESTS_P128 += acq_random:draw=10
 TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
-	top16:ber_16qam top128:lock_tracking:draw=2:llr_written:esn0=13.903 top128:acq_accuracy
+	top16:ber_16qam top128:lock_tracking:draw=2:llr_written:esn0=13.903 top128:acq_accuracy \
+	top128:acq_random:draw=10
 
 TEST_TIMEOUT ?= 2400
 

@@ -823,13 +823,13 @@ Tests
        0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
        within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
        one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
-   * - acq_random (P = 128, ``make seeds``)
+   * - acq_random (P = 128, ``make seeds``, and draw 10 in ``make test``)
      - One draw of the acquisition target's conditions from the test seed: the sign of CD at
        1,600 ps/nm and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both
        Jones matrices uniform on SU(2), and an initial sampling phase uniform in [0, 1) sample.
        The link is 16QAM at 16 dB with the sampling clock at +20 ppm, and the start is the one of
        acq_same_pol (MODE 0x00000E7F at clock 30 after the release of reset, the CD scan on).
-       The draw is printed with both matrices. DD mode with lock (ACQ_TOTAL less 128) must come
+       The draw is printed with both matrices, and ``+draw=N`` takes the draw of test seed N. DD mode with lock (ACQ_TOTAL less 128) must come
        within 4,096 clocks with REACQS at 0, and the lock burst check applies as in every test.
        The RESULT line also gives REINITS, the FOE retries, the worst count of the lock burst
        check and the BER of each output over two superframes after ACQUIRED, which is printed and

@@ -440,7 +440,8 @@ endtask
 // The acquisition target's conditions drawn from the test seed: the sign of CD at 1,600 ps/nm
 // and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both Jones matrices
 // uniform on SU(2), and a uniform initial sampling phase. The start is the one of
-// acq_same_pol, from reset with the CD scan on.
+// acq_same_pol, from reset with the CD scan on. +draw=N takes the draw of test seed N, so that a
+// list entry can hold one draw whatever seed the list runs with.
 localparam real ACQ_RANDOM_CD_PS_NM = 1600.0;
 localparam real ACQ_RANDOM_FO_HZ = 2.5e9;
 localparam real ACQ_RANDOM_ESN0_DB = 16.0;
@@ -508,7 +509,9 @@ task automatic test_acq_random();
   int foe_visits;
   int foe_retries;
   real pol_ber[NPOL];
+  int draw;
 
+  if ($value$plusargs("draw=%d", draw)) seed = draw;
   mode_16qam = 1'b1;
   esn0_db = ACQ_RANDOM_ESN0_DB;
   cd_ps_nm = acq_random_uniform(0) < 0.5 ? ACQ_RANDOM_CD_PS_NM : -ACQ_RANDOM_CD_PS_NM;
