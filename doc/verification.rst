@@ -2816,7 +2816,7 @@ Not yet checked
 - Timing lock and acquisition from other initial sampling phases. The timing loop has run from
   +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
   and every acquisition test of ``make test`` starts from 0.3 sample. Only acq_random in
-  ``make seeds`` draws the phase, on 24 seeds so far (Acquisition).
+  ``make seeds`` draws the phase, on 48 seeds so far (Acquisition).
 - The tests' DGD limit of 0.025 T on channels other than that of adapt_dgd. The register has no
   stated tolerance (interface specification, Monitor accuracy).
 
@@ -3108,10 +3108,10 @@ acquisition times and BER in the last digits.
      - DD mode with lock in 1,995 to 3,723 clocks, one reacquisition in 20 runs (case 2, seed 4, after the TIMING bound)
      - 4,096
      - ``make seeds``
-   * - Acquisition at P = 128 on random draws of CD sign, offset sign, SOP pair and sampling phase (16QAM, 16 dB), seeds 1 to 24
-     - DD mode with lock in 2,251 to 3,275 clocks with no reacquisition in 21 of 24 runs (one FOE retry, seed 12), TIMING 264 to 348 clocks on every visit. Seed 8 fails the lock burst check after an FOE retry, seed 21 fails it without one, and seed 10 reaches DD with lock at 6,987 clocks after an FOE timeout and one reacquisition
+   * - Acquisition at P = 128 on random draws of CD sign, offset sign, SOP pair and sampling phase (16QAM, 16 dB), seeds 1 to 48
+     - DD mode with lock in 2,251 to 3,915 clocks with no reacquisition in 45 of 48 runs, TIMING 264 to 393 clocks on every visit, worst lock burst 25 of 512. Seed 8 comes at 4,299 clocks after a reinitialization of the Y row, and seeds 10 and 36 lose lock in DD on a mirrored row that has not converged and reacquire (Acquisition)
      - 4,096
-     - ``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``
+     - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random``
    * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
      - DD mode with lock in 1,962 to 3,562 clocks in all 20 runs with no reacquisition, TIMING 279 to 402 clocks
      - 4,096
@@ -3344,12 +3344,11 @@ the lock run together), read from a P = 128 run of the ``make top128`` list and 
 SEEDS="1 ... 24" SEED_TESTS=acq_random``:
 
 - acq_random met the target on 22 of 24 seeds, DD with lock in 2,251 to 3,531 clocks, TIMING in
-  266 to 348 clocks on every visit, and a worst lock burst of 8 of 512 bits. Seed 8 (-1,600
-  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, the
-  new row never passed the convergence test, and CMA waited its 960-clock hold, so DD with lock
-  came at 4,299 clocks. Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
+  264 to 372 clocks on every visit, and a worst lock burst of 8 of 512 bits. Seed 8 (-1,600
+  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, and
+  DD with lock came at 4,299 clocks (traced below). Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
   CMA (1,017 clocks), FOE and FRAME to DD, lost lock 2,067 clocks into DD, and had no DD with
-  lock within 8,192 clocks. Seed 10 was not traced.
+  lock within 8,192 clocks (traced below).
 - A row that CMA cannot move after the mirror was traced on an earlier tree (the return to CMA
   without the timing change) on acq_same_pol draw 4 with noise 13 and draw 3 with noise 10, with
   temporary prints of the convergence test, the X and Y cross-correlation and the tap energies.
@@ -3359,9 +3358,7 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   converging. Its centre tap moved from 632 to 531 in 512 clocks. Reflecting the row one T/2
   tap either side of the mirror point left the spread the same. On the passing draws the
   mirrored row starts at the same 0.70 and CMA takes it below the limit in 130 to 960 clocks.
-  The cause was not found; the Y gradient after the reinit and the COG steer were not examined.
-  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks),
-  so no suite test holds the stuck row; seed 8 of acq_random does.
+  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks).
 - ``top128:acq_accuracy``, which passed before, fails the lock burst check on its case 0: Y has
   65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after
   the pilot run was complete. All four corners reach DD with lock in 2,155 to 2,635 clocks with
@@ -3370,23 +3367,91 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   at ACQUIRED (DD state time 256) still meets part of the acquisition's raised slip rate. The
   test is in KNOWN_FAIL.
 
-- acq_random failed on 3 of seeds 1 to 24 (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``,
-  P = 128). Every TIMING visit ended within 348 clocks. Two failing runs had an FOE retry with
-  one reinitialization, as did seed 12, which passes. The third spent 1,950 clocks in CMA. The
-  test prints the Jones matrices of each draw.
+- ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
+  of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
+  clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46). Seeds 25 to 48 ran
+  for the first time, and seeds 1 to 24 gave the figures above. Six seeds reinitialized the Y row
+  after their first FOE visit, and every one of them took 3,531 clocks or more:
 
-  - Seed 8 (-1,600 ps/nm, -2.5 GHz, sampling phase 0.901) reaches DD mode with lock in 3,787
-    clocks with no reacquisition (CMA 1,929 clocks, FOE 404 with the retry). As LOCKED rises, X
-    has 194 of 512 bits wrong, and 45 polarization beats of the 64-clock window are over the
-    limit of 64 (worst 259).
-  - Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) times out in FOE after the retry (CMA 1,809 clocks),
-    and the restart from CD_SCAN counts one reacquisition. The second attempt reaches DD mode
-    with lock at 6,987 clocks, and its lock burst check passes (worst 37 of 512).
-  - Seed 21 (-1,600 ps/nm, -2.5 GHz, 0.036) has no retry (CMA 1,950 clocks, FOE 148) and reaches
-    DD mode with lock in 3,531 clocks, but Y has 92 and 131 of 512 bits wrong 1 and 35 clocks
-    after LOCKED rises (3 polarization beats over the limit).
-  - Seed 12 (+1,600 ps/nm, -2.5 GHz, 0.637) retries in FOE and reaches DD mode with lock in
-    3,147 clocks, and its lock burst check passes (worst 23 of 512).
+  .. list-table::
+     :header-rows: 1
+
+     * - Seed
+       - CD, offset, phase
+       - CD left by the scan (ps/nm)
+       - CMA after the reinit (clocks)
+       - Result
+     * - 48
+       - +1,600, -2.5 GHz, 0.106
+       - +32
+       - 249
+       - DD with lock at 3,915
+     * - 12
+       - +1,600, -2.5 GHz, 0.637
+       - -64
+       - 504
+       - DD with lock at 3,531
+     * - 37
+       - -1,600, -2.5 GHz, 0.556
+       - -80
+       - 633
+       - DD with lock at 3,787
+     * - 8
+       - -1,600, -2.5 GHz, 0.901
+       - -80
+       - 633
+       - DD with lock at 4,299, over the target
+     * - 36
+       - -1,600, -2.5 GHz, 0.085
+       - -152
+       - 1,017, test not passed
+       - lock lost 570 clocks into DD, DD with lock at 7,627 after a reacquisition
+     * - 10
+       - +1,600, -2.5 GHz, 0.286
+       - -184
+       - 1,017, test not passed
+       - lock lost 2,067 clocks into DD, no DD with lock within 8,192 clocks
+
+  The CD left by the scan is the true CD less CD_IN_USE, read with temporary prints. The time the
+  new row needs grows with it, and the two largest leave the row unconverged. The mirror
+  conjugates the X row, so the CD that the X row takes up reaches the Y row with the opposite
+  sign, and the new row starts with twice the CD left by the scan. For seed 36
+  acq_dd_lock_clocks reads 2,502, because ACQ_TOTAL restarts at the reacquisition, and the test
+  reports the mismatch with the polled clocks. Seed 46 passes, but Y has a BER of 1.03e-2 over the
+  two superframes after ACQUIRED against 1.2e-3 to 3.1e-3 on every other output, which the test
+  prints and does not judge. It was not traced.
+- We traced acq_random seed 10 with temporary prints in the testbench (sequencer, convergence
+  test, kd_frame results and pilot groups, kd_lock's run, kd_cpr corrections, and every 64
+  clocks the modulus spread of the MIMO outputs, their correlation at lags of -4 to +4 symbols
+  and the wrong bits of each port polarization against both transmitted ones). Seed 36 shows the
+  same course.
+
+  - The first CMA visit puts both outputs on one polarization (correlation 0.96 to 0.99 at a lag
+    of one symbol), and the convergence test passes on both. The first FOE result has the same
+    reference on both outputs, and the Y row is mirrored with offset 0.
+  - The mirrored row never passes the test (spread 0.67 to 0.83 of the mean, limit 0.53). Its
+    output correlates with X by at most 0.11 at any lag, and the ratio of the RMS spread of its
+    power to the mean is 0.93 to 0.97 in the first 200 clocks (1.0 for Gaussian noise, 0.60 for X),
+    falling only to 0.89 in 960 clocks. On seeds 12 and 48 the mirrored row starts at 0.63 to
+    0.79 and passes within 390 and 200 clocks.
+  - At REINIT_HOLD detection opens without the test. The next training reaches kd_frame's
+    threshold on the mirrored row with about half the metric of X, FOE loads the offset and
+    FRAME confirms it with the swap, and DD starts at clock 4,575.
+  - In DD the mirrored row's output (X at the port, because of the swap) has 27 to 34 % of its
+    bits wrong in every 64-clock window, 37 to 67 % of its pilots wrong and 15 to 35 slip
+    corrections per 64 clocks, and the other polarization 0.1 to 0.3 %. kd_lock's run restarts
+    all the time, so LOCKED never rises, which is right. kd_frame's confirmations all pass, and
+    timing stays locked.
+  - The pilot agreement check counts 4 to 24 lone pilots per group on that output against its
+    limit of 15, and at clock 6,638, about 2,060 clocks into DD, two bad groups in a row end the
+    frame lock. The sequencer reacquires at TIMING, and the next CMA visit has not ended by the
+    8,192-clock limit.
+
+  The lock is lost because the sequence goes on from a mirrored row that has not converged, and
+  the row has not converged because the mirror starts it with twice the CD left by the scan
+  (368 ps/nm of the wrong sign here). The REINIT_HOLD exit then takes the sequence to DD on that
+  row, where no pilot run can complete. ``top128:acq_random:draw=10`` holds the draw in the suite
+  and is in ``KNOWN_FAIL``. No design change was made.
 - Draws 3 and 4 of acq_same_pol pass on noise seed 1 without a reinitialization (DD with lock
   in 3,147 and 2,763 clocks). Over noise seeds 1 to 13, draw 3 failed on seeds 6, 7, 9, 10, 11
   and 12 and draw 4 on seeds 2 and 13, and the suite keeps three of them (``make top128`` with
@@ -3518,10 +3583,11 @@ CD scan and timing loop
   five above and the accuracy corner), with the loop stopped until TIMING as under the
   sequencer. The first lock came at a median of 327 to 332 clocks into TIMING and at worst 409,
   which leaves 103 clocks of the 512-clock TIMING bound unused.
-- In the design, acq_random spent 264 to 348 clocks in each of 25 TIMING visits over seeds 1 to
-  24, with no TIMING bound miss (``make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random``, P = 128).
-  Seed 18 reaches DD with lock at 2,763 clocks with no reacquisition. The one reacquisition, on
-  seed 10, follows an FOE timeout after a retry (Acquisition).
+- In the design, acq_random spent 264 to 393 clocks in each of 50 TIMING visits over seeds 1 to
+  48, with no TIMING bound miss (``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random``, P = 128).
+  Seed 18 reaches DD with lock at 2,763 clocks with no reacquisition. The two reacquisitions, on
+  seeds 10 and 36, follow a loss of frame lock in DD on a mirrored row that had not converged
+  (Acquisition).
 - At 7.33 dB in QPSK the late first locks come from noise and not from the SOP. In
   ``make timing_sop`` the error phasors averaged to a length of 0.834 to 0.841 at every SOP and
   without DGD. Restarted from +20 ppm at 8 phases on seeds 1 to 12, the loop first locked after
