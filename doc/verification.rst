@@ -3413,7 +3413,10 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
        - lock lost 2,067 clocks into DD, no DD with lock within 8,192 clocks
 
   The CD left by the scan is the true CD less CD_IN_USE, read with temporary prints. The time the
-  new row needs grows with it, and the two largest leave the row unconverged. The mirror
+  new row needs grows with it, and the two largest leave the row unconverged. So does the start
+  of the new row. The ratio of the RMS spread of Y's output power to its mean over the 200 clocks
+  after the mirror peaks at 0.67, 0.79, 0.85, 0.87, 0.94 and 0.97 in the order of the table
+  (0.60 for a converged output at 16 dB, 1.0 for Gaussian noise). The mirror
   conjugates the X row, so the CD that the X row takes up reaches the Y row with the opposite
   sign, and the new row starts with twice the CD left by the scan. For seed 36
   acq_dd_lock_clocks reads 2,502, because ACQ_TOTAL restarts at the reacquisition, and the test
