@@ -441,74 +441,6 @@ not sound, and the check stays as it is, for two reasons:
 If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
 slip rate measured in the new window.
 
-Without a reinitialization, the words after the rise can still be wrong. We ran two acquisitions
-from reset over noise draws on the present RTL (``make top16`` and ``make top128`` with the lists
-narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
-
-.. list-table:: Lock windows with bursts over noise draws
-   :header-rows: 1
-
-   * - Run
-     - Windows with a burst
-     - Bursts seen
-   * - lock_dgd, P = 16, 20 dB, 30 ps DGD
-     - 30 of 96
-     - 28 draws with 10 to 18 of 64 bits wrong in one to three beats, 27 to 63 clocks after the
-       rise, SLIPS 0. Draws 33 and 75 with one counted slip, draw 75 in nine beats 45 to 53
-       clocks after the rise with up to 34 of 64 bits wrong.
-   * - lock_tracking, P = 128, 14.098 dB, MODE.LLR_SCALE_AUTO
-     - 5 of 16
-     - Draw 10 with 119 of 512 bits of X wrong in the first beat with ``locked`` high and 241
-       of 512 60 clocks after the rise. The other four with one or two beats 22 to 59 clocks
-       after the rise.
-   * - lock_tracking, P = 128, 13.903 dB, LLR.SCALE written
-     - 9 of 16
-     - Draw 2 with 214 of 512 bits of X wrong 6 clocks after the rise. The other eight with
-       one or two beats 45 to 61 clocks after the rise.
-
-In every one of these runs the sequencer reached DD with lock without a reinitialization, and
-``locked`` rose 28 to 30 clocks after the polled entry to DD. A word leaves kd_mimo 38 clocks
-before it reaches the output, so the words of the window left the equalizer in about the first
-56 clocks of DD, where adaptation runs RDE (kd_ctrl note). The bursts are not spread evenly over
-the window. In 9 of the 14 windows with a burst at P = 128 they lie 53 to 61 clocks after the
-rise, on words that left the equalizer 45 to 53 clocks into DD, which is about one tap-update
-delay (44 clocks) after RDE began. At P = 16 the first burst of 22 of the 30 windows lies 27 to
-41 clocks after the rise. That points at a step of the lock sequence rather than at noise. The
-tests keep one draw of each kind: ``lock_dgd:draw=75`` and ``lock_dgd:draw=16`` at P = 16, and
-``lock_tracking:draw=10`` and ``lock_tracking:draw=2:llr_written:esn0=13.903`` at P = 128. None
-of the 16 draws at 13.903 dB had a burst in the first beat.
-
-Slips in lock and the window. At the accuracy Es/N0 the design slips in lock now and then and
-corrects the slips at the pilots, which the tracking target allows. We measured SLIPS at
-13.903 dB at P = 128 on seed 1 over counts of 8,192 clocks: 0 and 6 in accuracy (0 and +2.5 GHz),
-0 and 0 in accuracy_adapt, 2 in tracking and 0 in tracking:worst, so 8 corrections over 49,152
-clocks. That is 1.6e-4 per clock over both polarizations, and a 64-clock window holds a slip
-with a chance of about 1 % (4.6 % at the rate of the worst count, accuracy at +2.5 GHz). Right
-after an acquisition it is far higher: lock_tracking counted 43 corrections over the two
-superframes after ACQUIRED in its 32 runs (8,192 clocks), 5.2e-3 per clock, or a slip in 29 % of
-windows.
-
-We looked for a rule by which the check would let one slip in lock pass and still fail the words
-that are wrong because of the lock: one run of consecutive burst beats per polarization, no
-burst in the clocks up to the second pilot after the first locked word (2 clocks at P = 128, 9
-at P = 16), no more beats than a slip corrected within the kd_cpr note's bound touches, a clean
-beat after the run, and only where the theoretical BER at the rise is at least 5e-3 (16QAM below
-14.86 dB, QPSK below 8.22 dB). Such a rule fails a half-turned polarization at the rise, a first
-beat 22 % wrong, the unconverged row of acq_same_pol draw 1 (16 dB) and the slips at 20 dB. It is
-not sound, and the check stays as it is, for two reasons:
-
-- After an acquisition by the sequencer, the words of the window are equalized during RDE, and
-  the clustering above shows that most slips there come from the lock sequence and not from
-  noise. The same slips at 14 dB would be passed as ordinary ones, although they are the fault
-  that lock_dgd shows at 20 dB.
-- Where the window does not follow an acquisition by the sequencer (static bring-up or forced
-  adaptation), slips come at the steady rate, so about 1 % of windows hold one. The runs are on
-  fixed seeds, so a window that fails on a slip fails every time and can be traced like any
-  other failure.
-
-If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
-slip rate measured in the new window.
-
 With the run counted from ACQUIRED, we swept the P = 16 acquisitions from reset again over
 draws, each run on its own with ``dv/run_top.sh`` on the P = 16 Vtb:
 
@@ -551,7 +483,9 @@ The failing runs are of two kinds:
   of the limit. At the 0.9 to 1.6 % of wrong bits measured in those clocks, the binomial gives
   all 5,192 beats less than a 0.4 % chance of one beat with 9 or more wrong, and 4 of the 11
   windows held one. The suite keeps ``top16:lock_tracking:draw=12`` and
-  ``top16:acq_accuracy:case=2:draw=103``.
+  ``top16:acq_accuracy:case=2:draw=103``. Both pass with the run counted from
+  LOCK_SETTLE_CLOCKS after ACQUIRED (``make top16`` with the list narrowed); the sweep above
+  has not been run again with that wait.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~
@@ -3458,26 +3392,9 @@ run at 13.903 dB.
 Acquisition
 ~~~~~~~~~~~
 
-On the present tree (the return to CMA after a reinit, the timing loop stopped in the scan and
-the lock run together), read from a P = 128 run of the ``make top128`` list and from ``make seeds
-SEEDS="1 ... 24" SEED_TESTS=acq_random``:
+On the present tree, read from a P = 128 run of the ``make top128`` list and from ``make seeds
+SEEDS="1 ... 48" SEED_TESTS=acq_random``:
 
-- acq_random met the target on 22 of 24 seeds, DD with lock in 2,251 to 3,531 clocks, TIMING in
-  264 to 372 clocks on every visit, and a worst lock burst of 8 of 512 bits. Seed 8 (-1,600
-  ps/nm, -2.5 GHz, sampling phase 0.901) reinitialized the Y row after its first FOE visit, and
-  DD with lock came at 4,299 clocks (traced below). Seed 10 (+1,600 ps/nm, -2.5 GHz, 0.286) reinitialized, went through
-  CMA (1,017 clocks), FOE and FRAME to DD, lost lock 2,067 clocks into DD, and had no DD with
-  lock within 8,192 clocks (traced below).
-- A row that CMA cannot move after the mirror was traced on an earlier tree (the return to CMA
-  without the timing change) on acq_same_pol draw 4 with noise 13 and draw 3 with noise 10, with
-  temporary prints of the convergence test, the X and Y cross-correlation and the tap energies.
-  From the first window after the reinit Y's modulus spread stays at 0.66 to 0.78 of the mean
-  (limit 0.53) while X reads 0.46 to 0.53, and the X and Y outputs correlate by at most 0.08 at
-  every lag from -8 to +8 symbols, so the new row is neither on X's polarization nor slowly
-  converging. Its centre tap moved from 632 to 531 in 512 clocks. Reflecting the row one T/2
-  tap either side of the mirror point left the spread the same. On the passing draws the
-  mirrored row starts at the same 0.70 and CMA takes it below the limit in 130 to 960 clocks.
-  On the present tree draw 4 with noise 13 does not reinitialize (DD with lock at 2,507 clocks).
 - We traced acq_random seed 8 on the present tree (``build/top128/Vtb +test=acq_random
   +draw=8``) with temporary prints of kd_adapt's taps, block symbols, errors, input windows and
   gradients on every clock from the start of CMA, and checked them against CMA in double
@@ -3515,13 +3432,6 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   needs a new estimate of that phase, for example of the residual CD, which is a new feature,
   and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite and is
   in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
-- ``top128:acq_accuracy``, which passed before, fails the lock burst check on its case 0: Y has
-  65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after
-  the pilot run was complete. All four corners reach DD with lock in 2,155 to 2,635 clocks with
-  no reacquisition. The lock designer's count put slip corrections at 13.903 dB at 1.9e-3 per
-  clock over DD state times 128 to 319 and at 1.6e-4 per clock after that, so a run that starts
-  at ACQUIRED (DD state time 256) still meets part of the acquisition's raised slip rate. The
-  test is in KNOWN_FAIL.
 - Under the sequencer ``locked`` rises at DD state time 768 or later, 640 clocks after
   adaptation steps to DD, because the equalizer's DD error rises after that step and keeps the
   slip rate of the phase search high until about 640 (Words after lock). LOCKED at the port
@@ -3529,11 +3439,10 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   the DD mode figures are unchanged. Where DD mode comes late, as in acq_same_pol draws 1 and 3
   (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The source of the transient in kd_adapt was not
   traced, so the wait covers its measured length and does not remove it.
-
 - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
   of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
   clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46). Seeds 25 to 48 ran
-  for the first time, and seeds 1 to 24 gave the figures above. Six seeds reinitialized the Y row
+  for the first time. Six seeds reinitialized the Y row
   after their first FOE visit, and every one of them took 3,531 clocks or more:
 
   .. list-table::
@@ -3618,19 +3527,12 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   (368 ps/nm of the wrong sign here). The REINIT_HOLD exit then takes the sequence to DD on that
   row, where no pilot run can complete. ``top128:acq_random:draw=10`` holds the draw in the suite
   and is in ``KNOWN_FAIL``. No design change was made.
-- Draws 3 and 4 of acq_same_pol pass on noise seed 1 without a reinitialization (DD with lock
-  in 3,147 and 2,763 clocks). Over noise seeds 1 to 13, draw 3 failed on seeds 6, 7, 9, 10, 11
-  and 12 and draw 4 on seeds 2 and 13, and the suite keeps three of them (``make top128`` with
-  the list narrowed, one run per seed):
-
-  - ``top128:acq_same_pol:draw=3:noise=12`` retries in FOE (404 clocks, one reinitialization)
-    and reaches DD with lock in 3,019 clocks, but X has 169 of 512 bits wrong in the first beat
-    with ``locked`` high and up to 227 over the first 38 clocks (four polarization beats).
-  - ``top128:acq_same_pol:draw=3:noise=9`` leaves FOE after 456 clocks for a reacquisition from
-    CD_SCAN and reaches DD with lock at 5,963 clocks, with REINITS at 2 and Y 147 to 239 of 512
-    bits wrong over the first 23 clocks after the rise (six polarization beats).
-  - ``top128:acq_same_pol:draw=4:noise=13`` leaves FOE after 453 clocks for a reacquisition from
-    CD_SCAN and reaches DD with lock only at 6,859 clocks, with REINITS at 1 and clean words.
+- Over noise seeds 1 to 13, before the sequencer returned to CMA after a reinitialized row,
+  draw 3 of acq_same_pol failed on seeds 6, 7, 9, 10, 11 and 12 and draw 4 on seeds 2 and 13,
+  with wrong words after the rise or a reacquisition from CD_SCAN. The suite keeps three of
+  them, ``top128:acq_same_pol:draw=3:noise=12``, ``draw=3:noise=9`` and ``draw=4:noise=13``,
+  which reach DD with lock in 3,531, 3,915 and 2,507 clocks on the present tree (``make
+  top128``).
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
