@@ -710,7 +710,7 @@ Tests
        read in the gap and after the return and must be zero. The monitor checks every tag and
        TVALID through the gap, and the link must be clean over one superframe afterwards.
    * - timing_lock_time
-     - From reset with the register reset values (TIMING 0xA7 at P = 16), +20 ppm and a
+     - From reset with the register reset values (TIMING 0x96 at P = 16), +20 ppm and a
        sampling phase of 0.3, STATUS is read back to back (one read every 3 clocks).
        TIMING_LOCKED must read 0 on the first read, rise within 512 clocks of the reset
        release and stay set up to 1,024 clocks. Prints ``RESULT timing_lock_clocks=<value>``.
@@ -1295,8 +1295,8 @@ loop gains, the Kaiser resampler and cubic interpolator, the 15 T/2 taps with th
 aligner, gradient block and step shifts, the fourth-power frequency estimator and its loop, the
 8 + 8 angle phase search with its error clamp, the unwrap and pilot slip rules, and the kd_frame
 detection, fine search, lock and quadrant rules. The receiver works word by word, at P = 128
-unless ``--p`` names another build, with the TIMING reset values of that build (KP_SHIFT 7 and
-KI_SHIFT 10 at P = 16, 6 and 8 otherwise), and keeps the loop delays of the design in words:
+unless ``--p`` names another build, with the TIMING reset values of that build (KP_SHIFT 6 and
+KI_SHIFT 9 at P = 16, 6 and 8 otherwise), and keeps the loop delays of the design in words:
 
 .. list-table::
    :header-rows: 1

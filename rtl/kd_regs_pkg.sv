@@ -147,10 +147,12 @@ package kd_regs_pkg;
   localparam logic [3:0] AGC_SHIFT_RESET = 4'd10;
   localparam logic [15:0] LOS_THRESHOLD_RESET = 16'd64;
   localparam logic [15:0] LOS_COUNT_RESET = 16'd256;
-  // The reduced build has fewer bin pairs per block and a noisier detector, so it resets to
-  // lower loop gains to lock within the TIMING bound.
-  localparam logic [3:0] TIMING_KP_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd7 : 4'd6;
-  localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd10 : 4'd8;
+  // The reduced build has fewer bin pairs per block and a noisier detector, so it resets to half
+  // the integral gain. It keeps the proportional gain, because after the CD scan the loop starts
+  // from any sampling phase, and with a lower one the phase stays above the lock threshold past
+  // the TIMING bound.
+  localparam logic [3:0] TIMING_KP_SHIFT_RESET = 4'd6;
+  localparam logic [3:0] TIMING_KI_SHIFT_RESET = (kd_pkg::P <= 16) ? 4'd9 : 4'd8;
   localparam logic [3:0] ADAPT_MU_CMA_RESET = 4'd4;
   localparam logic [3:0] ADAPT_MU_CMA_TRACK_RESET = 4'd8;
   localparam logic [3:0] ADAPT_MU_RDE_RESET = 4'd4;

@@ -181,7 +181,7 @@
 #define KD_TIMING_KP_SHIFT_MASK  0x0000000Fu
 #define KD_TIMING_KI_SHIFT_SHIFT 4
 #define KD_TIMING_KI_SHIFT_MASK  0x000000F0u
-#define KD_TIMING_RESET          0x00000086u /* 0x000000A7 in the reduced build, P = 16 */
+#define KD_TIMING_RESET          0x00000086u /* 0x00000096 in the reduced build, P = 16 */
 
 /* ADAPT */
 #define KD_ADAPT_MU_CMA_SHIFT     0

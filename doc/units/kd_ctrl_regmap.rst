@@ -438,7 +438,7 @@ Other staging registers
      - leak of the tap rate as a right shift
 
 Register reset values: CD, DESKEW, IQSKEW and FOE 0x00000000, AGC 0x000A1000, LOS 0x01000040,
-TIMING 0x00000086 (0x000000A7 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100, ADAPT_RATE 0x000000BD. Out-of-range
+TIMING 0x00000086 (0x00000096 at P = 16), ADAPT 0x808F3244, FOE_LOOP 0x000000EE, LLR 0x00000100, ADAPT_RATE 0x000000BD. Out-of-range
 DESKEW and IQSKEW values are stored as written.
 
 Monitors

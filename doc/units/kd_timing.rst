@@ -168,7 +168,7 @@ Configuration
 The unit keeps an active copy of ``timing_enable``, ``timing_kp_shift`` and
 ``timing_ki_shift``. It is loaded from ``ctrl_all_cfg`` in every cycle in which
 ``cdcomp_timing_sb.commit`` is set. The reset values are ``timing_enable`` = 1,
-KP_SHIFT = 6 and KI_SHIFT = 8 (7 and 10 in the reduced build), the reset values of the TIMING
+KP_SHIFT = 6 and KI_SHIFT = 8 (KI_SHIFT 9 in the reduced build), the reset values of the TIMING
 register.
 
 The loop runs when the active ``timing_enable`` is set and ``ctrl_all_seq.timing_track`` is
@@ -582,8 +582,17 @@ With ``Kvco = 2P * 2**-24`` T/2 samples per clock per control-word LSB and a det
 The reset values (KP_SHIFT 6, KI_SHIFT 8) give a loop gain of 1/64 per clock and a damping factor
 of about 1. From +20 ppm (control word 336 at the end) and 0.3 sample of initial phase we expect
 and measure lock in about 360 clocks at P = 128. At P = 16 the detector has only six bin pairs
-and is much noisier, so the testbench commits KP_SHIFT 7 and KI_SHIFT 10, which lock in about
-300 clocks. Both are inside the specification's TIMING bound of 512 clocks.
+and is much noisier, so the reduced build resets to KI_SHIFT 9. The integral gain is half that of
+P = 128, the natural frequency falls by a factor of the square root of 2 and the damping factor is
+about 1.4.
+
+KP_SHIFT stays at 6 at P = 16 because of the start after the CD scan. The word is held at 0
+through the 879 clocks of the scan, and at +20 ppm the sampling phase drifts by about 0.56 T/2
+in that time, so TIMING starts from any phase. Started near half a T/2 sample, the loop
+integrates a large word against the clock offset while it pulls in. With KP_SHIFT 7 and KI_SHIFT
+10 the phase then stayed above the 0.1 T/2 lock threshold while the integrator recovered, with a
+time constant of 512 updates, and TIMING ran into its bound in most visits. Both builds lock
+inside the specification's TIMING bound of 512 clocks (Verification).
 
 Verification
 ------------
@@ -707,8 +716,7 @@ Known limits
   (0.8 ppm with plain pairing). P = 128 is unbiased to within 0.005 T/2.
 - At P = 16 the gains of the full build (KP_SHIFT 6, KI_SHIFT 8) lock in about 375 clocks from
   +/-20 ppm without noise, but at 9 dB they dropped the lock indicator in four of six seeds. The
-  reduced build resets to KP_SHIFT 7, KI_SHIFT 10, which held lock in the seeds below, and the
-  testbench commits them.
+  reduced build resets to KP_SHIFT 6, KI_SHIFT 9, and the testbench commits them.
 - P = 32 and P = 64 are lint-clean but have not been run closed loop. In open loop at 9 dB the
   plain pairing of P = 32 shows an rms of 0.064 T/2 at one lock point and 0.098 T/2 at the
   other, and a tapered pairing with ``LAG`` = 52 shows 0.071 and 0.074 T/2. The taper is not

@@ -734,8 +734,8 @@ void kd_bx_timing_reset(kd_bx_timing_t *unit, int p) {
   timing_make_coef(unit);
 
   unit->enable = 1;
-  unit->kp_shift = p == 16 ? 7 : 6;
-  unit->ki_shift = p == 16 ? 10 : 8;
+  unit->kp_shift = 6;
+  unit->ki_shift = p == 16 ? 9 : 8;
   unit->lock_filter = timing_lock_filter_reset(unit);
 }
 

@@ -176,8 +176,8 @@ module tb_kd_timing;
   int                        errors;
   bit                        trace;
   // Six bin pairs leave the P = 16 detector noisy, and its settings trade speed for damping.
-  int                        kp_shift = (P == 16) ? 7 : 6;
-  int                        ki_shift = (P == 16) ? 10 : 8;
+  int                        kp_shift = 6;
+  int                        ki_shift = (P == 16) ? 9 : 8;
 
   task automatic make_word(input bit hold_synth = 1'b0, input int held_word = 0);
     int slot = int'(word_made % RING);
