@@ -591,8 +591,9 @@ through the 879 clocks of the scan, and at +20 ppm the sampling phase drifts by 
 in that time, so TIMING starts from any phase. Started near half a T/2 sample, the loop
 integrates a large word against the clock offset while it pulls in. With KP_SHIFT 7 and KI_SHIFT
 10 the phase then stayed above the 0.1 T/2 lock threshold while the integrator recovered, with a
-time constant of 512 updates, and TIMING ran into its bound in most visits. Both builds lock
-inside the specification's TIMING bound of 512 clocks (Verification).
+time constant of 512 updates, and TIMING ran into its bound in most visits. The specification's
+TIMING bound is 512 clocks, and the P = 16 figures after the scan are in the verification notes
+(Acquisition).
 
 Verification
 ------------
@@ -626,11 +627,11 @@ run.
    * - closed loop, +20 ppm and 0.3 sample, and -20 ppm and -0.3 sample
      - lock within 512 clocks, integrator within 20 % of the ppm value, outputs within 0.05 T/2
        of the grid
-     - 319 and 270 clocks, 0.009 T/2
+     - 280 and 378 clocks, 0.009 T/2
      - 354 and 364 clocks, 0.004 T/2
    * - static bias of 0.2 T/2 through a COG integrator
      - output reaches the COG target, COG settles, fine phase near zero
-     - output 0.200, COG -0.198, fine phase 0.002
+     - output 0.200, COG -0.198, fine phase 0.000
      - output 0.199, COG -0.203, fine phase 0.000
    * - control-word clamp, synthesizer model held at word 0 with a slip of 0.1 T/2 per clock
        (3000 ppm scaled by 16/P) in both directions
@@ -645,14 +646,14 @@ run.
      - exactly two restart clocks, the first at 150 + 20 + WINDOW, control word 0 two clocks
        after each restart, lock within 512 clocks of each restart and never lost before the
        reacquire
-     - restart at 186, lock at 407 and 1725
+     - restart at 186, lock at 492 and 1718
      - not run
    * - loss of lock (``+test=loss``, in ``all``), QPSK at 9 dB from +20 ppm and 0.3 sample, the
        synthesizer held from clock 1200 at the control word of that clock plus a slip of
        0.01 T/2 per clock
      - lock within 512 clocks and never lost before clock 1200, lock indicator low within
        ``2 * 4096/P + 72`` clocks of the hold (584 at P = 16, 136 at P = 128)
-     - lock at 339, low 401 clocks after the hold
+     - lock at 372, low 258 clocks after the hold
      - lock at 443, low 98 clocks after the hold
    * - run condition (``+test=run``, in ``all``), closed loop from +20 ppm with
        ``timing_track`` low up to clock 300, then stopped by ``timing_track`` over clocks 1000 to
@@ -660,7 +661,7 @@ run.
      - control word 0 and no lock before the track opens, lock within 512 clocks of the opening
        and of each stop's end, and across each stop the lock indicator low and the control word
        held from the first stopped clock on
-     - lock at 551, relock 203 and 204 clocks after the stops
+     - lock at 607, relock 204 and 204 clocks after the stops
      - not run
    * - interpolator at fine phases -448, -160, 0, 96, 320 and 500, set by a constant COG with
        all-zero bins
@@ -673,7 +674,7 @@ run.
        2\ :sup:`20` symbols per polarization plus 512 clocks and at least 12,000 clocks, seed 21
      - lock within 512 clocks, the lock indicator never low after the first lock, sampling phase
        always less than 0.5 T/2 from its value at the first lock
-     - lock at 379, no loss, 0.091 T/2
+     - lock at 329, no loss, 0.180 T/2
      - lock at 378, no loss, 0.151 T/2
 
 In every test the output sideband must equal the input sideband of ``TIMING_DEPTH`` clocks
@@ -726,17 +727,21 @@ Known limits
   its limit), and the restart on the new CD set clears it.
 - At P = 16 and 9 dB the low SNR case runs 66,048 clocks, against 12,000 at P = 128. With the
   tapered pairing the mean of ``|err|`` after the first lock was 0.055 to 0.058 T/2 in 60 seeds
-  (0.050 to 0.051 T/2 at P = 128). With the RTL (``+test=low_snr +snr_seed=N`` for N = 1 to 60)
-  one seed fails a check of the case: seed 47 first locks at clock 801. The other 59 lock between
-  clocks 298 and 419, no seed loses lock, the phase stays within 0.18 T/2, and the lock level
-  while locked stays at or below 0.077 to 0.099 T/2 against the drop level of 0.2 T/2. With plain
-  pairing the lock indicator chattered at the noisier lock point, and each of nine seeds either
-  locked after clock 512 or lost lock.
+  (0.050 to 0.051 T/2 at P = 128). With the RTL at KP_SHIFT 6 and KI_SHIFT 9
+  (``+test=low_snr +snr_seed=N`` for N = 1 to 60, run by hand) every seed passes. The first lock
+  comes at clocks 281 to 474, no seed loses lock, the phase stays within 0.33 T/2, and the lock
+  level while locked stays at or below 0.096 to 0.148 T/2 against the drop level of 0.2 T/2. At
+  the earlier reset of KP_SHIFT 7 and KI_SHIFT 10 seed 47 first locked at clock 801, the phase
+  stayed within 0.18 T/2 and the level at or below 0.099 T/2, so the wider loop trades phase
+  wander for pull-in. With plain pairing the lock indicator chattered at the noisier lock point,
+  and each of nine seeds either locked after clock 512 or lost lock.
 - At 7.33 dB the P = 16 RTL held lock over 30,000 clocks in each of six seeds
   (``+test=low_snr +snr_db=7.33 +snr_clocks=30000``, seeds 1 to 6), with the lock level while
   locked at most 0.098 to 0.112 T/2. Seed 1 first locked at clock 835. In the top-level
-  ``timing_step_low_snr`` (draw 1 in ``make top16``, draws 6 and 9 by hand) the highest level
-  while locked after the step to 7.33 dB was 0.098 to 0.107 T/2.
+  ``timing_step_low_snr`` (draws 6 and 9 by hand) the highest level while locked after the step
+  to 7.33 dB was 0.098 to 0.107 T/2. These runs used KP_SHIFT 7 and KI_SHIFT 10 and were not
+  repeated. At KP_SHIFT 6 and KI_SHIFT 9 draw 1 (``make top16``) held lock with a highest level
+  of 0.150 T/2.
 - At the Es/N0 of a 1.0e-2 QPSK BER (7.33 dB) the P = 128 loop held lock over 20,000 clocks with
   the testbench channel in each of three seeds, but one of them first locked after 642 clocks.
   With the top-level channel model ahead of the bit-exact kd_ingest and kd_cdcomp models, six
