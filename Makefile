@@ -68,7 +68,7 @@ TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_inp
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
 	top16:ber_16qam top128:lock_tracking:draw=2:llr_written:esn0=13.903 top128:acq_accuracy \
-	top16:lock_tracking:draw=12 top16:acq_accuracy:case=2:draw=103 top16:acq_zero_input:draw=101
+	top16:lock_tracking:draw=12
 
 TEST_TIMEOUT ?= 2400
 

@@ -460,6 +460,9 @@ draws, each run on its own with ``dv/run_top.sh`` on the P = 16 Vtb:
      - 8 acq_zero_input runs, none on the lock check (Acquisition)
      - 0 of 64 (8)
 
+The acquisition rows were run before the reduced build's TIMING reset changed, and the
+Acquisition notes give the same seeds after it.
+
 Every lock_dgd draw reached DD with lock with REACQS at 0, in 3,677 or 4,703 clocks (one
 superframe more on 38 draws). Draws 128, 151 and 379 reinitialized the Y row once, and 12 draws
 counted slips before ACQUIRED, none after it. The bursts of the earlier table are gone. In a
@@ -3145,7 +3148,7 @@ acquisition times and BER in the last digits.
      - 4,096
      - ``make test`` (top128 acq_time:case=0:worst_phase)
    * - Acquisition with the sequencer at P = 16, all-zero gap and forced loss
-     - relock in 4,535 and 3,707 clocks
+     - relock in 4,796 and 3,968 clocks
      -
      - ``make test`` (acq_zero_input, acq_lock_loss)
    * - All-zero gap without reset at P = 128
@@ -3489,20 +3492,33 @@ SEEDS="1 ... 24" SEED_TESTS=acq_random``:
   there and the scan leaves the trainings intact. The sequencer now sends a reacquire pulse at
   the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
   seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
-  On the present tree its corners reacquire again, after TIMING bound misses (next item). At
-  P = 128 no corner of seeds 1 to 5 reacquires at 14.323 dB (the item after).
-- At P = 16 with the CD scan on, TIMING mostly runs into its 512-clock bound, and the sequencer
-  starts again from CD_SCAN. We ran acq_zero_input, acq_lock_loss and acq_accuracy on suite
-  seeds 1 to 12 (the channel of seq_bring_up, no CD, an eighth of the offset, 0.3 sample and
-  +20 ppm). Of 295 TIMING visits, 199 ended at the bound and went back to CD_SCAN. The others
-  went on to CMA after 201 to 513 clocks (median 408). Without the scan, lock_dgd spent 282 to
-  402 clocks in TIMING over 400 draws. On suite seed 1, which the suite runs, acq_zero_input
-  and acq_lock_loss miss four times before their first lock. acq_zero_input expects one
-  reacquisition after the gap and fails on 8 of the 12 seeds, for example
-  ``top16:acq_zero_input:draw=101`` (suite seed 2), whose return misses three times, so REACQS
-  reads 8 against 5 and ACQ_TOTAL 8,631 against state times of 4,458. Its lock burst check
-  passes. acq_accuracy at P = 16 reacquired in 33 of its 48 corners, each time after such a
-  miss. The cause was not traced.
+  With the timing loop stopped in the scan its corners reacquired again after TIMING bound
+  misses, until the reduced build's TIMING reset changed (next item). At P = 128 no corner of
+  seeds 1 to 5 reacquires at 14.323 dB (the item after).
+- At P = 16 with the CD scan on and the reduced build's earlier TIMING reset (KP_SHIFT 7,
+  KI_SHIFT 10), TIMING mostly ran into its 512-clock bound, and the sequencer started again
+  from CD_SCAN. Over acq_zero_input, acq_lock_loss and acq_accuracy on suite seeds 1 to 12 (the
+  channel of seq_bring_up, no CD, an eighth of the offset, 0.3 sample and +20 ppm), 199 of 295
+  TIMING visits ended at the bound, acq_zero_input failed on 8 of the 12 seeds (REACQS 8 against
+  5 on suite seed 2) and acq_accuracy reacquired in 33 of its 48 corners. The loop holds word 0
+  through the 879 clocks of the scan, and at +20 ppm the sampling phase drifts by about 0.56 T/2
+  in that time, so TIMING starts from any phase. In probe prints of acq_zero_input on suite seed
+  1, a start near -0.4 T/2 drove the integrator to about -210 during pull-in, against the +336
+  that cancels the clock. The phase then sat at 0.11 to 0.17 T/2, above the 0.1 T/2 lock
+  threshold, while the integrator recovered with a time constant of 512 updates, and TIMING ended
+  at the bound. The reduced build now resets to KP_SHIFT 6 and KI_SHIFT 9 (kd_timing note). On
+  the same seeds and tests every acq_zero_input and acq_lock_loss run passes, and 96 of 98
+  TIMING visits went on to CMA after 207 to 498 clocks (median 333). The two misses (513 clocks)
+  are corner 1 of acq_accuracy on seeds 5 and 8 at 13.903 dB, which reacquired once and then
+  reached DD with lock. acq_accuracy fails on seeds 2, 5 and 8, each on one beat of 17 of 64 bits
+  wrong, 23 to 62 clocks after the rise (the lock burst check, above). The runs were the P = 16
+  Vtb on its own (``+test=NAME +seed=N +chain``). In ``make timing_sop``'s model run by hand
+  (``--scan --p 16``, 64 initial phases on seeds 1 to 4, four SOPs), the first lock after the
+  scan came at worst 475 to 486 clocks at 20 dB and 497 to 523 clocks at 13.903 dB, against 797
+  to 823 at 13.903 dB with the earlier reset.
+- At P = 16 the final CD set of the scan restarts the loop about 40 clocks after TIMING begins,
+  because the restart waits for the last detector window with bins of the last hypothesis (36
+  clocks at P = 16). Those clocks are lost from the TIMING bound.
 - acq_accuracy at P = 128 at 14.323 dB acquired every corner of seeds 1 to 5 with no
   reacquisition, with DD and lock in 1,962 to 3,562 clocks and 279 to 402 clocks in TIMING
   (``make seeds SEEDS="1 2 3 4 5" SEED_TESTS=acq_accuracy:esn0=14.323``). The slowest corner was
