@@ -2560,7 +2560,7 @@ before the other bodies.
      - kd_foe (4,475), kd_foe_detect (90)
    * - kd_frame
      - 1,009,075
-     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155), kd_frame_pilot (4,771), kd_frame_detect_test (3,525, laid out), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521, laid out), kd_frame_fine_lane (1,147, laid out), kd_frame_fine_metric (1,045, laid out), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
+     - kd_frame_noise (14,677), kd_frame_fine_candidate (13,364), kd_frame_quadrant (11,118), two kd_frame_argmax bodies (3,237 and 10,414), kd_frame_cordic (10,373), kd_frame_prefix (7,301), kd_frame_rotate (6,155, laid out), kd_frame_pilot (4,771), kd_frame_detect_test (3,525, laid out), kd_frame_detect_lane (2,494), kd_frame_fine_energy (1,521, laid out), kd_frame_fine_lane (1,147, laid out), kd_frame_fine_metric (1,045, laid out), kd_frame_agree (210, laid out), kd_frame_quantize (55, laid out)
      - kd_frame (2,374), kd_frame_fine (8,819, no layout because its slices kd_frame_rotate and kd_frame_argmax take parameters), kd_frame_detect (1,660 and its RAM)
    * - kd_demap
      - 119,448
@@ -2572,7 +2572,7 @@ before the other bodies.
      - kd_dgd (22,559)
    * - kd_ctrl
      - 30,461
-     - kd_ctrl_converge (19,692), kd_ctrl_counters (3,613, laid out), kd_ctrl_capture (3,090 and 4 RAM macros, not routed, see below), kd_ctrl_regs (1,918, too many pins for its die), kd_ctrl_commit (1,035, laid out), kd_ctrl_seq (913, laid out), kd_ctrl_apb (164, fails at its ports)
+     - kd_ctrl_converge (19,692, laid out), kd_ctrl_counters (3,613, laid out), kd_ctrl_capture (3,090 and 4 RAM macros, not routed, see below), kd_ctrl_regs (1,918, too many pins for its die), kd_ctrl_commit (1,035, laid out), kd_ctrl_seq (913, laid out), kd_ctrl_apb (164, fails at its ports)
      - kd_ctrl (36)
    * - kd_mimo
      - not synthesized at P = 16
@@ -2580,7 +2580,7 @@ before the other bodies.
      - kd_mimo, kd_mimo_symbol (the adder tree, rounding and clamp)
    * - kd_cpr
      - 1,418,865
-     - kd_cpr_fine_window (18,393), kd_cpr_fine_select with NWINDOW 1 (14,174 with its kd_cpr_coarse_rotations), kd_cpr_coarse_window (10,991), kd_cpr_search_symbol (9,819), kd_cpr_slip in two bodies (7,198 for POL 0 and 6,733 for POL 1, each with two kd_cpr_slip_pilot), kd_cpr_rotate_lane (2,716), kd_cpr_argmin (918, laid out), kd_cpr_unwrap (116, laid out)
+     - kd_cpr_fine_window (18,393), kd_cpr_fine_select with NWINDOW 1 (14,174 with its kd_cpr_coarse_rotations), kd_cpr_coarse_window (10,991), kd_cpr_search_symbol (9,819), kd_cpr_slip in two bodies (7,198 for POL 0 and 6,733 for POL 1, each with two kd_cpr_slip_pilot, both laid out), kd_cpr_rotate_lane (2,716), kd_cpr_argmin (918, laid out), kd_cpr_unwrap (116, laid out)
      - kd_cpr (4,478 and its RAMs), kd_cpr_rotate (561), kd_cpr_fine_block (29) and the wiring of kd_cpr_coarse and kd_cpr_fine
 
 The slices with parameters take these sets in the P = 16 build. Those of the transforms come
@@ -2667,8 +2667,23 @@ Open points
 - The rest of kd_ctrl would hold kd_ctrl_capture and its RAM macros, because kd_ctrl_capture has
   no abstract and cannot be left out of the rest. It was not run.
 - kd_dgd_dft (24,179 cells before placement) was stopped in detailed placement for lack of
-  time, at 0.8 GB, so the rest of kd_dgd was not run. kd_ctrl_converge and every kd_cpr module
-  other than kd_cpr_unwrap and kd_cpr_argmin were not run.
+  time, at 0.8 GB, so the rest of kd_dgd was not run. Every kd_cpr module other than
+  kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip was not run.
+- On the RTL before the settling wait of kd_lock (``make pnr``, JOBS=2, block grid, every net
+  routed, 0 DRC, passed): kd_cpr_slip with POL 0, 8,827 cells, +802.0 / +1,079.7 ps setup and
+  +5.4 / +8.8 ps hold at WC / BC; with POL 1, 8,753 cells, +791.7 / +1,072.3 and +4.3 / +9.6;
+  kd_ctrl_converge, 20,535 cells, +692.9 / +1,004.2 and +14.5 / +17.5 (1,877 s, 5.5 GB);
+  kd_frame_rotate, 9,565 cells, +618.8 / +919.3 and +7.5 / +13.1; and kd_frame_fine_lane,
+  kd_frame_fine_metric and kd_frame_fine_energy again with the block grid (README table). Both
+  kd_cpr_slip abstracts carry the same name, so kd_cpr's rest cannot take both yet.
+- kd_lock on the present RTL is the first unit laid out whole, with the platform's top-level grid
+  (``make pnr MODULE=kd_lock``): 347 cells, 104.5 um^2, +797.0 / +926.3 ps setup and +4.5 /
+  +13.6 ps hold at WC / BC, every net routed, 0 DRC, 114 s, 1.0 GB.
+- kd_frame_fine's rest still needs kd_frame_fine_candidate laid out, kd_frame_argmax with
+  ``PARAMS="COUNT 68 VALUE_W 21"``, the rest's reader told to accept parameters on a slice's
+  library cell (``-Wno-error=undefined-param-override``, tried outside the repository) and
+  ``SLICE_VIEWS`` finding a slice run with PARAMS. A slice with two parameter sets in one rest
+  (kd_frame_argmax in kd_frame, kd_cpr_slip in kd_cpr) needs an abstract name per set.
 - The units with parameter sets in their slices (kd_cdcomp, kd_timing, kd_ingest) need a way to
   take each body as its own abstract before their rest can be laid out.
 
@@ -3058,8 +3073,10 @@ not the unit.
 
 The units ran one at a time from the present RTL. kd_ctrl, kd_frame, kd_timing and kd_cpr were
 run again after the return to CMA after a reinit, the timing loop's run input and the lock run
-(kd_ctrl before it gained the ``ctrl_lock_acquired`` output, a wire from an existing flop, and
-was not run again after it). kd_lock sits in kd_top, which is not synthesized. Other builds shared the machine at times, which
+(kd_ctrl was run again after it gained the ``ctrl_lock_acquired`` output and gave the same
+figures, 52,822 cells, +511 ps and -164 ps). kd_lock sits in kd_top, outside the eleven units of
+``make synth``, and ``make synth UNITS=kd_lock`` on the present RTL, with the settling wait, gives
+308 cells, +1,186 ps on its register paths and +674 ps on its worst port-to-port path. Other builds shared the machine at times, which
 changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
 timing copy gives every assign a buffer, because openroad's link walks every name of a net once
 for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in
