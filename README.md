@@ -36,7 +36,7 @@ results name.
 - 24-bit NCO loaded from the training and tracked by a third-order fine frequency loop.
 - Two-stage blind phase search (8 + 8 angles) with slip correction on agreeing pilots.
 - Training detection and superframe lock with hysteresis and a pilot-agreement check, and a coarse offset from the two training halves.
-- LOCKED at the port and in STATUS rises once a run of pilots after the initial quadrant agrees on both polarizations, after ACQUIRED under the sequencer.
+- LOCKED at the port and in STATUS rises once a run of pilots after the initial quadrant agrees on both polarizations, counted under the sequencer from 384 clocks after ACQUIRED, once the equalizer has settled in DD mode.
 - Noise variance and SNR per polarization from the pilots, and an automatic LLR scale.
 - Acquisition sequencer with bounds, reacquisition, a return to CMA after a reinitialized row, and the time of every state in registers.
 - DGD monitor from the taps in use, in 0.1 ps.
@@ -109,11 +109,11 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.197e-2 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,423 to 2,774, no reacquisition; at the worst superframe phase found for case 0, 2,522 | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
-| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, but a slip 10 clocks after LOCKED rises fails the lock burst check (known issues); at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
-| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 24 | DD mode with lock in 2,251 to 3,531 clocks on 22 of 24, TIMING 266 to 348 clocks on every visit, worst lock burst 8 of 512; seeds 8 and 10 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,807 to 3,158, no reacquisition; at the worst superframe phase found for case 0, 2,522 (LOCKED at 3,173) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
+| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, worst lock burst 21 of 512; at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
+| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 48 | DD mode with lock in 2,251 to 3,915 clocks on 45 of 48, TIMING 264 to 393 clocks on every visit, worst lock burst 25 of 512; seeds 8, 10 and 36 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed, before the settling wait of LOCKED), `make test` (top128 acq_random:draw=8 and draw=10) |
 | Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,915 (draw 1), 3,147 (draw 2), 3,531 and 3,915 (draw 3, noise 12 and 9) and 2,507 clocks (draw 4, noise 13), no reacquisition, one reinitialization in draws 1 and 3, worst lock burst 5 of 512 | 4,096 | `make test` (top128 acq_same_pol and its draws) |
-| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 and 0 of 64 bits in a beat of the 64 clocks after the rise; the 13.903 dB draw fails (known issues) | below the burst limit | `make test` (top128 lock_tracking:draw=10, top16 lock_dgd:draw=75 and draw=16) |
+| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 and 0 of 64 bits in a beat of the 64 clocks after the rise, and 17 of 512 at 13.903 dB with LLR.SCALE written | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.340e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | The same on seeds 2 and 3 | BER 1.408e-2 and 1.364e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.383e-2 (seed 1), and 1.375e-2 and 1.377e-2 on seeds 2 and 3 of an earlier tree, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
@@ -149,7 +149,7 @@ per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
 The full-width design is far past what one layout run takes, so `make pnr` lays out one module of
 the P = 16 build at a time, unit by unit or slice by slice, through the stock OpenROAD flow on
 ASAP7 at 2,604 ps (384 MHz), with separate minimum and maximum delays on every port (verification
-notes, Layout). No unit is laid out whole yet. Every row below has every net routed, no net open
+notes, Layout). Only kd_lock is laid out whole. Every row below has every net routed, no net open
 and no router DRC violation. Cells and die area are from the flow's final report, the time is the
 sum of its stage times and the memory is that of its largest stage. The machine was loaded by
 other runs.
@@ -180,9 +180,10 @@ other runs.
 | kd_adapt_error_pilot | | 2,900 | 730 | +366.1 / +870.9 | +6.2 / +15.3 | 231 s, 1.7 GB |
 | kd_frame_quantize | | 133 | 44 | +1,067.3 / +1,190.7 | +45.1 / +23.6 | 126 s, 0.9 GB |
 | kd_frame_agree | | 338 | 104 | +892.2 / +1,115.6 | +17.0 / +20.4 | 136 s, 1.1 GB |
-| kd_frame_fine_metric | | 1,396 | 391 | +588.9 / +959.5 | +53.7 / +24.1 | 179 s, 1.5 GB |
-| kd_frame_fine_lane | | 1,891 | 538 | +268.3 / +834.6 | +27.3 / +20.7 | 186 s, 1.6 GB |
-| kd_frame_fine_energy | | 2,444 | 714 | +1,139.8 / +1,229.0 | +8.8 / +13.3 | 211 s, 2.0 GB |
+| kd_frame_fine_metric | | 1,396 | 391 | +580.6 / +951.4 | +53.8 / +23.8 | 244 s, 1.2 GB |
+| kd_frame_fine_lane | | 1,891 | 538 | +280.1 / +839.8 | +34.0 / +21.1 | 320 s, 1.5 GB |
+| kd_frame_fine_energy | | 2,443 | 714 | +1,139.5 / +1,228.2 | +10.1 / +13.9 | 322 s, 1.5 GB |
+| kd_frame_rotate | | 9,565 | 2,261 | +618.8 / +919.3 | +7.5 / +13.1 | 1,862 s, 3.2 GB |
 | kd_dgd_sqrt | | 612 | 183 | +857.0 / +1,104.5 | +42.6 / +25.3 | 178 s, 1.2 GB |
 | kd_dgd_cordic | | 2,062 | 536 | +80.1 / +719.3 | +49.8 / +23.1 | 352 s, 1.6 GB |
 | kd_ctrl_seq | | 1,503 | 364 | +520.0 / +934.1 | +6.1 / +13.1 | 202 s, 1.2 GB |
@@ -192,17 +193,21 @@ other runs.
 | kd_cpr_argmin | | 1,151 | 274 | +278.8 / +834.7 | +48.2 / +33.8 | 243 s, 1.4 GB |
 | kd_timing_loop | | 7,865 | 1,935 | +31.9 / +720.2 | +19.4 / +16.6 | 679 s, 3.4 GB |
 | kd_frame_detect_test | | 5,105 | 1,328 | +334.2 / +855.9 | +10.1 / +14.0 | 397 s, 2.6 GB |
+| kd_cpr_slip | POL 0 | 8,827 | 2,203 | +802.0 / +1,079.7 | +5.4 / +8.8 | 785 s, 3.5 GB |
+| kd_cpr_slip | POL 1 | 8,753 | 2,194 | +791.7 / +1,072.3 | +4.3 / +9.6 | 970 s, 2.7 GB |
+| kd_ctrl_converge | | 20,535 | 5,455 | +692.9 / +1,004.2 | +14.5 / +17.5 | 1,877 s, 5.5 GB |
+| kd_lock | | 347 | 105 | +797.0 / +926.3 | +4.5 / +13.6 | 114 s, 1.0 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
 the ports carry the clock tree's latency (verification notes, Layout). The rows from kd_ingest_deskew
 to kd_foe_detect_sum were measured with the earlier port model, which took the delays from the
-ideal clock edge, and have not been rerun. The kd_demap_symbol row and the rows from kd_dgd_sqrt on use
+ideal clock edge, and have not been rerun. The kd_demap_symbol row, the three kd_frame_fine rows and the rows from kd_dgd_sqrt on use
 the platform's power grid for a block, with every signal at or below M5, so that the rest of a split unit can
 take them as abstracts; every other row must be laid out again before a rest can take it. kd_mimo_symbol is laid out as its tap
 products (kd_mimo_product). Two modules with RAM macros have no passing layout: kd_adapt_window
 misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in detailed routing (known issues).
-No unit and no rest of a split unit has been laid out whole. The kd_ctrl_seq, kd_timing_loop and
-kd_frame_detect_test rows are from the present RTL. kd_frame_fine, whose decision changed with
+kd_lock, which kd_top instantiates, is the only unit laid out whole, with the platform's top-level grid, and no rest of a split unit has been laid out. The kd_ctrl_seq, kd_timing_loop,
+kd_frame_detect_test and kd_lock rows are from the present RTL, and the kd_frame_fine slice, kd_frame_rotate, kd_cpr_slip and kd_ctrl_converge rows from the RTL before the settling wait of kd_lock, which does not change them, with the block grid. kd_frame_fine, whose decision changed with
 them, has no layout, because its rest takes slices with parameters (known issues).
 
 ## Known issues
@@ -215,16 +220,18 @@ Failing tests, kept in the suite:
 - `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.197e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
 - `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
-- `top128:acq_accuracy` (passing before) now fails the lock burst check on its case 0 (-1,600 ps/nm, -2.5 GHz, 13.903 dB): Y has 65 and 122 of 512 bits wrong 10 and 11 clocks after LOCKED rises, a quarter-turn slip after the pilot run was complete, with every acquisition within 2,635 clocks. Slips at this Es/N0 stay more frequent for some hundred clocks after ACQUIRED than in a settled link, and the run does not cover them (Words after lock).
-- `top128:lock_tracking:draw=2:llr_written:esn0=13.903` fails the lock burst check: Y has 274 of 512 bits wrong 26 clocks after the rise, a slip after ACQUIRED under 500 krad/s rotation and 500 kHz linewidth that the pilot run does not cover (Words after lock).
+- `top128:acq_random:draw=8` (-1,600 ps/nm, -2.5 GHz, sampling phase 0.901) reaches DD with lock at 4,299 clocks against 4,096. Its first CMA visit puts both outputs on one polarization one symbol apart (1,929 clocks), the first training reinitializes the Y row, and the mirrored row needs 633 clocks of CMA, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign (Acquisition).
+- `top128:acq_random:draw=10` (+1,600 ps/nm, -2.5 GHz, 0.286) reinitializes the Y row in the same way with 184 ps/nm left by the scan. The mirrored row never passes the convergence test, the sequence goes on at REINIT_HOLD, LOCKED never rises, and the pilot check ends frame lock 2,067 clocks into DD; there is no DD with lock within 8,192 clocks (Acquisition).
 
 Targets not measured or not met:
 
 - Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.154e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
 - Tracking is not met: 1.340e-2 on seed 1 and 1.364e-2 and 1.408e-2 on seeds 2 and 3 of an earlier tree, and 1.375e-2 to 1.383e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 24" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 22 of 24 seeds (2,251 to 3,531 clocks, worst lock burst 8 of 512). Seed 8 reinitialized the Y row and its new row never passed the convergence test, so CMA waited its 960-clock hold and DD with lock came at 4,299 clocks. Seed 10 reinitialized, locked, and lost lock 2,067 clocks into DD, with no DD with lock within 8,192 clocks. A mirrored row that CMA cannot move (modulus spread about 0.70 of the mean, uncorrelated with X) was traced on acq_same_pol draw 3 with noise 10 and draw 4 with noise 13 on an earlier tree; no mend exists, and on the present tree neither suite draw reinitializes in that way (Acquisition).
-- Of `make seeds`, only acq_random (seeds 1 to 24) was run on the present tree, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
+- Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 45 of 48 seeds (2,251 to 3,915 clocks). All six draws that reinitialized the Y row took 3,531 clocks or more. The mirror doubles the CD left by the scan on the new row, with the opposite sign, so seed 8 comes at 4,299 clocks, and on seeds 10 and 36 (184 and 152 ps/nm left) the row never converges and lock is lost in DD. Mending it needs an estimate of that common phase, which the X row alone does not hold; none exists (Acquisition).
+- After a reinitialization the sequence goes on at REINIT_HOLD (960 clocks) even when the new row has not passed the convergence test (seeds 10 and 36); LOCKED then stays low, because the pilot run does not complete (Acquisition).
+- Under the sequencer LOCKED rises 384 clocks plus the pilot run after ACQUIRED (DD state time 768 or later at P = 128), because the equalizer's DD error rises after the step to DD mode and keeps the slip rate of the phase search high until about DD state time 640. The wait covers the measured transient and does not remove it, and its source in kd_adapt was not found. Where DD mode comes late, as in acq_same_pol draws 1 and 3 with noise 9 (3,915 clocks), LOCKED at the port comes at about 4,563 clocks (Words after lock, Acquisition).
+- Of `make seeds`, only acq_random (seeds 1 to 48) was run, on the tree before the settling wait of LOCKED and the P = 16 timing gains, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
 
@@ -239,12 +246,14 @@ Weaknesses and gaps:
 - A converged 16QAM output rarely passes the convergence test below about 11 dB, so CMA waits for its hold (Acquisition).
 - The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, because snr_estimate keeps its taps for 20 dB (Frame and phase search).
 - A conjugated 16QAM link can pass one P = 128 confirmation at 5 to 10 % of pilot-group alignments before it is lost, because a confirmation there counts one group (Frame and phase search).
-- The kd_timing `low_snr` case first locks after the 512-clock TIMING bound on one of 60 closed-loop seeds at P = 16 and 9 dB (seed 47, clock 801, and no seed loses lock), and the P = 32 build has never run (CD scan and timing loop).
+- The kd_timing `low_snr` case locks within the TIMING bound on all 60 closed-loop seeds at P = 16 and 9 dB (281 to 474 clocks, no loss) with the P = 16 build's loop gains (KP_SHIFT 6, KI_SHIFT 9), whose phase wanders up to 0.33 T/2 there, and the P = 32 build has never run (CD scan and timing loop).
+- At P = 16 after the CD scan, TIMING ran into its bound in 2 of 98 visits of acq_zero_input, acq_lock_loss and acq_accuracy on suite seeds 1 to 12 (acq_accuracy corner 1 at 13.903 dB, seeds 5 and 8), and the restart on the scan's final set takes about 40 of its clocks; on the tree before the settling wait of LOCKED, acq_accuracy at P = 16 failed the lock burst check on seeds 2, 5 and 8 with one beat of 17 of 64 bits, and that sweep was not run again (Acquisition).
 - `timing_low_snr:qam` counted over the lock superframe, so the static BER tests now count from two superframes after lock (Accuracy and tracking).
 - `phase_slip` counted wrong bits per output beat and failed at P = 128 on its own accounting, so it now counts per symbol (Frame and phase search).
 - Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock (Frame and phase search).
-- A random slip in lock at 13.903 dB (about 1.6e-4 per clock once settled) lands in the 64-clock lock burst window about 1 % of the time, and the check counts it as a burst (Words after lock).
-- kd_lock, which holds the pilot run, sits in kd_top, which `make synth` does not synthesize, and has no layout (Synthesis at P = 128).
+- A random slip in lock at 13.903 dB (about 2e-4 per clock once settled) can land in the 64-clock lock burst window, and the check counts it as a burst (Words after lock).
+- The lock burst check judges each beat on its own against a limit of at least an eighth of its bits, never counts zero LLRs, and judges only the 64 clocks after a rise, so a beat with 7 of 64 wrong at 20 dB passes; no P = 16 suite entry reaches lock through the sequencer in QPSK (Acquisition).
+- kd_lock sits in kd_top, outside the eleven units of `make synth`, and is synthesized only with `make synth UNITS=kd_lock` (308 cells at P = 128, +1,186 ps) (Synthesis at P = 128).
 - A register read returns every hardware-set register as it was in the clock before the access (Registers and control).
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
 - A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
@@ -257,7 +266,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 36 slice bodies and no unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, kd_ctrl_converge, the kd_frame rest, kd_frame_fine and kd_cpr beyond kd_cpr_unwrap and kd_cpr_argmin have no layout run, 14 rows predate the present port model, and 26 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 40 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 14 rows predate the present port model, and 23 rows predate the block power grid (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
