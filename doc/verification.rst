@@ -345,6 +345,140 @@ at a fixed DD state time, and a run that starts at ACQUIRED completes while the 
 high. Under the sequencer the run now counts from ``LOCK_SETTLE_CLOCKS`` (384) clocks after ACQUIRED, DD state
 time 640, so the rise comes at 768 or later at P = 128.
 
+We traced the rise with the same-algorithm receiver, which shows it too. A temporary monitor in a
+copy of the receiver took the DD error of the gradient block and the corrections by DD state time
+in every mode of the DD state. We ran ``accuracy_check`` at P = 128 and 13.903 dB with the CMA
+hold of ``make accuracy`` on 48 SOPs drawn uniformly on the sphere (its seeds 1 to 48), on the
+channel of lock_tracking (500 krad/s and 500 kHz) and with one setting changed at a time. The
+error is in units of its mean from DD state time 768 to 1,535 of the same runs.
+
+.. list-table:: DD error of the same-algorithm receiver by DD state time, P = 128, 13.903 dB
+   :header-rows: 1
+
+   * - DD state time (clocks)
+     - lock_tracking channel
+     - SOP held
+     - first-order update
+     - DD from 64, no pilot step
+     - pilot step to 192
+   * - 0 to 63 (RDE)
+     - 1.17
+     - 1.06
+     - 1.13
+     - 1.17
+     - 1.17
+   * - 64 to 127
+     - 1.22
+     - 1.08
+     - 1.18
+     - 1.21
+     - 1.22
+   * - 128 to 191
+     - 1.26
+     - 1.06
+     - 1.21
+     - 1.17
+     - 1.26
+   * - 192 to 255
+     - 1.20
+     - 1.03
+     - 1.16
+     - 1.12
+     - 1.30
+   * - 256 to 319
+     - 1.13
+     - 1.01
+     - 1.11
+     - 1.07
+     - 1.25
+   * - 320 to 383
+     - 1.09
+     - 1.02
+     - 1.08
+     - 1.05
+     - 1.20
+   * - 384 to 511
+     - 1.04
+     - 1.02
+     - 1.04
+     - 1.03
+     - 1.11
+   * - 512 to 639
+     - 1.02
+     - 1.01
+     - 1.02
+     - 1.02
+     - 1.04
+   * - Corrections per clock and polarization, 128 to 191
+     - 2.0e-2
+     - 9.8e-4
+     - 2.0e-2
+     - 6.8e-3
+     - 2.1e-2
+
+The rise comes from the SOP rotation. With the SOP held it is gone, and the same holds without
+the linewidth, where the rotation alone gives the figures of the first column. The equalizer
+falls behind the turning Jones matrix (about 6.5e-4 rad per clock) before DD. RDE is a
+first-order loop, and the pilot step adapts on the known symbols only (kd_adapt note, Step
+sizes), so through its 64 clocks and the 44-clock update delay after it the taps almost stand
+still. The error therefore climbs through RDE and the pilot step, peaks when the first DD
+gradients land on the taps, and falls as the DD loop takes out the lag. A longer pilot step
+raises and delays the peak, and going to DD at 64 lowers it. The corrections follow the error,
+because the mixed polarizations spoil the metric of the phase search.
+
+The tap rate is not the cause. The first-order update gives the same error at 128 to 191 in
+absolute terms (its settled error is 3.8 % higher, hence the lower ratios), clearing the rates at
+the step to DD changed no figure by more than 0.01, and the rate carried into DD is about 1 % of
+its settled size (2.5e-6 against 2.3e-4 of the tap norm per update). The common rotation seen by the phase search does grow
+with a carrier offset. At +2.5 GHz with the SOP held (32 SOPs) it went from 0 to -6 phase
+units per clock by DD state time 768 and to -11 by 1,536, the same with the first-order update,
+so it comes from the frequency loop, and the error peaked at 1.08 there. A DD step of MU_DD 2 for
+the first 256 clocks of the DD state brought the error at 256 to 319 to 1.05 but did not lower
+the peak.
+
+The RTL agrees. We bound a temporary monitor into kd_adapt of a P = 128 build outside the suite
+that summed the squared DD error of every DD word in stage 37, and ran lock_tracking at
+13.903 dB with LLR.SCALE written on draws 1 to 10 (suite seed 1), once as in the suite and once
+with a temporary plusarg of the testbench that holds the SOP. DD state time is counted here
+from the first DD word in stage 37 as 128. Every run passed, none reacquired or reinitialized,
+and the error is in units of its mean from DD state time 640 to about 1,130 of the same runs.
+
+.. list-table:: DD error of the design by DD state time, P = 128, lock_tracking, 13.903 dB, draws 1 to 10
+   :header-rows: 1
+
+   * - DD state time (clocks)
+     - SOP at 500 krad/s
+     - SOP held
+   * - 128 to 191
+     - 1.22
+     - 1.07
+   * - 192 to 255
+     - 1.19
+     - 1.03
+   * - 256 to 319
+     - 1.11
+     - 1.03
+   * - 320 to 383
+     - 1.08
+     - 1.02
+   * - 384 to 511
+     - 1.05
+     - 1.02
+   * - 512 to 639
+     - 1.03
+     - 1.01
+   * - SLIPS at ACQUIRED, all 10 draws
+     - 48
+     - 7
+
+The settled error was 25,410 and 25,123 LSB squared per symbol. The rise is therefore the lag
+of the equalizer behind the SOP rotation, built up in RDE and the pilot step, and
+``LOCK_SETTLE_CLOCKS`` covers the time the DD loop takes to remove it. Adapting on decisions
+through the pilot step as well would shorten it. In the same-algorithm receiver, with the unknown
+symbols of the pilot step given the DD error and MU_PILOT set to 3, the corrections at 192 to
+255 fell from 9.0e-3 to 6.5e-4 per clock and polarization and the error there from 1.20 to 1.10.
+No setting of the design was changed.
+
 .. list-table:: Lock with the pilot run, seed 1
    :header-rows: 1
 
