@@ -3591,8 +3591,9 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   slip rate of the phase search high until about 640 (Words after lock). LOCKED at the port
   comes 2,807 to 3,158 clocks after the launch in acq_time (3,173 at the worst phase), where
   the DD mode figures are unchanged. Where DD mode comes late, as in acq_same_pol draws 1 and 3
-  (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The source of the transient in kd_adapt was not
-  traced, so the wait covers its measured length and does not remove it.
+  (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The wait covers the transient's measured length
+  and does not remove it; its cause, the equalizer's lag behind a turning SOP through RDE and
+  the pilot step, is traced in Words after lock.
 - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
   of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
   clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46). Seeds 25 to 48 ran

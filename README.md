@@ -230,7 +230,7 @@ Targets not measured or not met:
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
 - Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 45 of 48 seeds (2,251 to 3,915 clocks). All six draws that reinitialized the Y row took 3,531 clocks or more. The mirror doubles the CD left by the scan on the new row, with the opposite sign, so seed 8 comes at 4,299 clocks, and on seeds 10 and 36 (184 and 152 ps/nm left) the row never converges and lock is lost in DD. Mending it needs an estimate of that common phase, which the X row alone does not hold; none exists (Acquisition).
 - After a reinitialization the sequence goes on at REINIT_HOLD (960 clocks) even when the new row has not passed the convergence test (seeds 10 and 36); LOCKED then stays low, because the pilot run does not complete (Acquisition).
-- Under the sequencer LOCKED rises 384 clocks plus the pilot run after ACQUIRED (DD state time 768 or later at P = 128), because the equalizer's DD error rises after the step to DD mode and keeps the slip rate of the phase search high until about DD state time 640. The wait covers the measured transient and does not remove it, and its source in kd_adapt was not found. Where DD mode comes late, as in acq_same_pol draws 1 and 3 with noise 9 (3,915 clocks), LOCKED at the port comes at about 4,563 clocks (Words after lock, Acquisition).
+- Under the sequencer LOCKED rises 384 clocks plus the pilot run after ACQUIRED (DD state time 768 or later at P = 128), because the equalizer's DD error rises after the step to DD mode and keeps the slip rate of the phase search high until about DD state time 640. The wait covers the measured transient and does not remove it. The transient is the equalizer's lag behind a turning SOP, built up through RDE and the pilot step (500 krad/s in lock_tracking, traced in the same-algorithm receiver and the RTL); giving the pilot step's unknown symbols the DD error reduced it in the receiver and was not made in the design. Where DD mode comes late, as in acq_same_pol draws 1 and 3 with noise 9 (3,915 clocks), LOCKED at the port comes at about 4,563 clocks (Words after lock, Acquisition).
 - Of `make seeds`, only acq_random (seeds 1 to 48) was run, on the tree before the settling wait of LOCKED and the P = 16 timing gains, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
