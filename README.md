@@ -108,7 +108,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.154e-2 at 0 Hz, 1.610e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
 | The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
-| RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.197e-2 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
+| RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.215e-2 with the P = 16 timing gains KP_SHIFT 6 and KI_SHIFT 9, 1.197e-2 with 7 and 10 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,807 to 3,158, no reacquisition; at the worst superframe phase found for case 0, 2,522 (LOCKED at 3,173) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
 | Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, worst lock burst 21 of 512; at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
 | Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 48 | DD mode with lock in 2,251 to 3,915 clocks on 45 of 48, TIMING 264 to 393 clocks on every visit, worst lock burst 25 of 512; seeds 8, 10 and 36 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed, before the settling wait of LOCKED), `make test` (top128 acq_random:draw=8 and draw=10) |
@@ -121,7 +121,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Conjugated 16QAM link in lock, P = 128, 30 and 14.11 dB, seeds 1 to 5 | refused in every run, lock lost at most 176 clocks after the conjugation | within the test's bound of 235 clocks | `make seeds` (frame_wrong_link:qam:conj, run with SEEDS and SEED_TESTS narrowed) |
 | All-zero ADC input for 512 clocks, then the signal back without reset | LOS set and cleared, saturation counters 0, link clean | | `make test` (zero_input) |
 | Valid all-zero ADC words after noise, with adaptation started on them before LOS, P = 16 and P = 128 | no training detected, no lock, REINITS 0 and REACQS 0 | | `make test` (frame_zero_energy, top128 frame_zero_energy) |
-| P = 16 QPSK link stepped from 12 dB to 7.33 dB after lock, 2^18 symbols per polarization | TIMING_LOCKED and the locked bit held (lost on 3 of 10 draws before the longer lock filter), BER 1.232e-2 (not judged) | a locked link stays locked | `make test` (top16 timing_step_low_snr:draw=1) |
+| P = 16 QPSK link stepped from 12 dB to 7.33 dB after lock, 2^18 symbols per polarization | TIMING_LOCKED and the locked bit held (lost on 3 of 10 draws before the longer lock filter), BER 1.296e-2 with the P = 16 timing gains, 1.232e-2 before (not judged) | a locked link stays locked | `make test` (top16 timing_step_low_snr:draw=1) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
 | CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
@@ -133,15 +133,15 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps, 14.323 dB adapting from the start spike with the sequencer and the tap rate, against 13.903 dB for the double-precision model, a split of the loss | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,933 lines and 97.3 % of 5,578 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,939 lines and 97.3 % of 5,580 branches, 69 of 69 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps | 2,604 ps (384 MHz) | `make synth` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
-| CI command on a clean clone, 8 cores, a niced netlist run on the machine in its first minutes | 24 min 57 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores, with a niced P = 128 build and `make seeds` run on the machine at the same time | 26 min 33 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
-The `make test` rows at P = 128 were read from a run of the `make top128` list on the RTL before kd_lock took ACQUIRED from kd_ctrl instead of counting the DD state itself; the lock tests rerun after that change gave the same figures, and the CI command's run of the present tree gave the same verdicts. The
+The lock and acquisition rows at P = 128 were read from runs of the `make top128` list narrowed to them on the present RTL and from the CI command's run of the present tree; the other `make test` rows at P = 128 come from earlier runs of the list on RTL whose changes since do not reach them, and the CI command's run gave the same verdicts. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
 
 ## Layout at P = 16
@@ -217,7 +217,7 @@ not fail the target. Each entry below names the section of the verification note
 
 Failing tests, kept in the suite:
 
-- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.197e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
+- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.215e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
 - `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
 - `top128:acq_random:draw=8` (-1,600 ps/nm, -2.5 GHz, sampling phase 0.901) reaches DD with lock at 4,299 clocks against 4,096. Its first CMA visit puts both outputs on one polarization one symbol apart (1,929 clocks), the first training reinitializes the Y row, and the mirrored row needs 633 clocks of CMA, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign (Acquisition).
@@ -247,7 +247,7 @@ Weaknesses and gaps:
 - The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, because snr_estimate keeps its taps for 20 dB (Frame and phase search).
 - A conjugated 16QAM link can pass one P = 128 confirmation at 5 to 10 % of pilot-group alignments before it is lost, because a confirmation there counts one group (Frame and phase search).
 - The kd_timing `low_snr` case locks within the TIMING bound on all 60 closed-loop seeds at P = 16 and 9 dB (281 to 474 clocks, no loss) with the P = 16 build's loop gains (KP_SHIFT 6, KI_SHIFT 9), whose phase wanders up to 0.33 T/2 there, and the P = 32 build has never run (CD scan and timing loop).
-- At P = 16 after the CD scan, TIMING ran into its bound in 2 of 98 visits of acq_zero_input, acq_lock_loss and acq_accuracy on suite seeds 1 to 12 (acq_accuracy corner 1 at 13.903 dB, seeds 5 and 8), and the restart on the scan's final set takes about 40 of its clocks; on the tree before the settling wait of LOCKED, acq_accuracy at P = 16 failed the lock burst check on seeds 2, 5 and 8 with one beat of 17 of 64 bits, and that sweep was not run again (Acquisition).
+- At P = 16 after the CD scan, TIMING ran into its bound in 2 of 98 visits of acq_zero_input, acq_lock_loss and acq_accuracy on suite seeds 1 to 12 (acq_accuracy corner 1 at 13.903 dB, seeds 5 and 8), and the restart on the scan's final set takes about 40 of its clocks. The faster P = 16 gains raise ber_16qam from 1.197e-2 to 1.215e-2 and timing_step_low_snr at 7.33 dB from 1.232e-2 to 1.296e-2 (one run each); on the tree before the settling wait of LOCKED, acq_accuracy at P = 16 failed the lock burst check on seeds 2, 5 and 8 with one beat of 17 of 64 bits, and that sweep was not run again (Acquisition).
 - `timing_low_snr:qam` counted over the lock superframe, so the static BER tests now count from two superframes after lock (Accuracy and tracking).
 - `phase_slip` counted wrong bits per output beat and failed at P = 128 on its own accounting, so it now counts per symbol (Frame and phase search).
 - Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock (Frame and phase search).
