@@ -3596,7 +3596,9 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   the pilot step, is traced in Words after lock.
 - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
   of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
-  clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46). Seeds 25 to 48 ran
+  clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46), on the tree before the
+  settling wait of LOCKED. On the present tree the same seeds gave the same verdicts and DD
+  clocks, with a worst lock burst of 10 of 512. Seeds 25 to 48 ran
   for the first time. Six seeds reinitialized the Y row
   after their first FOE visit, and every one of them took 3,531 clocks or more:
 

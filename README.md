@@ -111,7 +111,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.215e-2 with the P = 16 timing gains KP_SHIFT 6 and KI_SHIFT 9, 1.197e-2 with 7 and 10 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,807 to 3,158, no reacquisition; at the worst superframe phase found for case 0, 2,522 (LOCKED at 3,173) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
 | Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, worst lock burst 21 of 512; at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
-| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 48 | DD mode with lock in 2,251 to 3,915 clocks on 45 of 48, TIMING 264 to 393 clocks on every visit, worst lock burst 25 of 512; seeds 8, 10 and 36 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed, before the settling wait of LOCKED), `make test` (top128 acq_random:draw=8 and draw=10) |
+| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 48 | DD mode with lock in 2,251 to 3,915 clocks on 45 of 48, worst lock burst 10 of 512 (TIMING 264 to 393 clocks on every visit, read on the tree before the settling wait of LOCKED, which gave the same clocks); seeds 8, 10 and 36 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed), `make test` (top128 acq_random:draw=8 and draw=10) |
 | Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,915 (draw 1), 3,147 (draw 2), 3,531 and 3,915 (draw 3, noise 12 and 9) and 2,507 clocks (draw 4, noise 13), no reacquisition, one reinitialization in draws 1 and 3, worst lock burst 5 of 512 | 4,096 | `make test` (top128 acq_same_pol and its draws) |
 | Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 and 0 of 64 bits in a beat of the 64 clocks after the rise, and 17 of 512 at 13.903 dB with LLR.SCALE written | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.340e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
@@ -231,7 +231,7 @@ Targets not measured or not met:
 - Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 45 of 48 seeds (2,251 to 3,915 clocks). All six draws that reinitialized the Y row took 3,531 clocks or more. The mirror doubles the CD left by the scan on the new row, with the opposite sign, so seed 8 comes at 4,299 clocks, and on seeds 10 and 36 (184 and 152 ps/nm left) the row never converges and lock is lost in DD. Mending it needs an estimate of that common phase, which the X row alone does not hold; none exists (Acquisition).
 - After a reinitialization the sequence goes on at REINIT_HOLD (960 clocks) even when the new row has not passed the convergence test (seeds 10 and 36); LOCKED then stays low, because the pilot run does not complete (Acquisition).
 - Under the sequencer LOCKED rises 384 clocks plus the pilot run after ACQUIRED (DD state time 768 or later at P = 128), because the equalizer's DD error rises after the step to DD mode and keeps the slip rate of the phase search high until about DD state time 640. The wait covers the measured transient and does not remove it. The transient is the equalizer's lag behind a turning SOP, built up through RDE and the pilot step (500 krad/s in lock_tracking, traced in the same-algorithm receiver and the RTL); giving the pilot step's unknown symbols the DD error reduced it in the receiver and was not made in the design. Where DD mode comes late, as in acq_same_pol draws 1 and 3 with noise 9 (3,915 clocks), LOCKED at the port comes at about 4,563 clocks (Words after lock, Acquisition).
-- Of `make seeds`, only acq_random (seeds 1 to 48) was run, on the tree before the settling wait of LOCKED and the P = 16 timing gains, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
+- Of `make seeds`, only acq_random (seeds 1 to 48) was run on the present tree, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
 - Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
 
