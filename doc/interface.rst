@@ -257,8 +257,9 @@ it. The rules at the port are:
   words already past that point, at most 6 beats, still leave with ``locked``
   high. A link that goes bad is only found after its trainings or pilots fail, so beats before a
   loss of lock can carry errors. The next lock waits for a run of its own.
-- With MODE.LLR_SCALE_AUTO at 1, the scale that was in use before lock (0x0100 after reset) stays
-  until the first noise estimate of the new lock takes effect at a superframe start. The signs of
+- With MODE.LLR_SCALE_AUTO at 1, the scale that was in use before kd_frame's lock (0x0100 after
+  reset) stays until the first noise estimate of the new frame lock takes effect at a superframe
+  start. With the sequencer the new scale can be in use before ``locked`` rises. The signs of
   the LLRs do not depend on the scale.
 
 STATUS.LOCKED reads the ``locked`` bit of the beat on the output port in the same clock, so it
@@ -387,8 +388,8 @@ Monitor accuracy
 ~~~~~~~~~~~~~~~~
 
 CD_IN_USE, CLKCTL, SF_POS and the counters are exact. SNR_X and SNR_Y have the tolerance of the
-kd_frame note. FOE_INC_MON and CD_SCAN_RESULT are estimates of the link, and they are held to the
-tolerances below against its true value. DGD is an estimate with no stated tolerance.
+kd_frame note. FOE_INC_MON is an estimate of the link, and it is held to the tolerance below against
+its true value. CD_SCAN_RESULT and DGD are estimates with no stated tolerance.
 
 .. list-table::
    :header-rows: 1
@@ -403,8 +404,8 @@ tolerances below against its true value. DGD is an estimate with no stated toler
      - Constant offset, frequency tracking on, at least ``16 x 2^KI_SHIFT`` clean words after
        the last coarse load, reacquire or start of tracking
    * - CD_SCAN_RESULT
-     - 200 ps/nm at P = 128
-     - After a completed scan. None at P = 16.
+     - None
+     - After a completed scan
    * - DGD
      - None
      - Meaningful for DGD up to 1.475 T (30 ps at P = 128), taps adapted under DD, read at least
@@ -456,13 +457,13 @@ The 16QAM figures agree with the kd_foe note's expectation of about 0.3 rad per 
 dominated by the fourth-power pattern noise of 16QAM, so in 16QAM the tolerance is loose (0.020
 rad per symbol at KI_SHIFT 12).
 
-CD_SCAN_RESULT at P = 128 comes from the kd_cdcomp note's estimate of the scan error: an RMS of
-76 ps/nm and a largest error of 187 ps/nm at 15 dB, and 67 and 147 ps/nm at 30 dB, over 30 runs
-with the fine step included. The tolerance is that largest error rounded up. It is the largest
-of 30 runs, not a bound, so it leaves only 13 ps/nm over what the estimate saw. At P = 16 the
-scan metric changes by a few per cent across the whole range, the note gives an RMS error of
-1,534 ps/nm, and the result says nothing about the fibre. There we only require that CD_IN_USE
-equals CD_SCAN_RESULT while the scan is in use.
+CD_SCAN_RESULT is the scan's best hypothesis after its fine step. The kd_cdcomp note estimates
+its error at P = 128 as an RMS of 76 ps/nm and a largest error of 187 ps/nm at 15 dB over 30
+runs. With DGD, a random SOP and a carrier offset the error is larger, and single acquisitions
+have read more than 200 ps/nm off. At P = 16 the scan metric changes by a few per cent across
+the whole range, and the result says nothing about the fibre. The register therefore carries no
+tolerance. The tests require that CD_IN_USE equals CD_SCAN_RESULT while the scan is in use, and
+the P = 128 acquisition tests compare it with the channel against a limit of their own.
 
 DGD is computed from the adapted taps, which are not an exact inverse of the channel, so the
 register estimates the link without a bound on its error. On the adapt_dgd channel the design

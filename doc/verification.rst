@@ -896,8 +896,8 @@ Tests
        channel's DGD. FOE_LOOP.KI_SHIFT is 10, and 16 x 2^10 clocks after lock FOE_INC_MON must lie
        within the tolerance of the monitor accuracy table of the interface specification
        (2.9e-3 rad per symbol at 14.5 dB effective). CD_SCAN_RESULT is printed against the
-       channel and not checked, because the scan metric is flat at P = 16. It is checked
-       within 200 ps/nm at P = 128 by acq_time and acq_wrong_cd.
+       channel and not checked, because the scan metric is flat at P = 16. At P = 128 acq_time
+       and acq_wrong_cd compare it with the channel against 200 ps/nm.
    * - frame_wrong_link
      - QPSK at 30 dB, and 16QAM with ``:qam``, static bring-up. After lock the channel swaps the
        polarizations (``sop_jump_deg`` 180), which the trainings alone would take four misses to
@@ -983,8 +983,8 @@ Tests
        STATUS.ACQUIRED with lock. DD adaptation starts at DD state time 128 and lock must hold
        through DD, so the DD-mode time is ACQ_TOTAL less 128, and it must be at most 4,096
        clocks. The ACQ_* registers must agree with the polled state log, CD_SCAN_RESULT and
-       CD_IN_USE must lie within 200 ps/nm of the channel (the tolerance of the monitor accuracy
-       table of the interface specification), with ``+chain`` CD_SCAN_RESULT must equal the
+       CD_IN_USE must lie within 200 ps/nm of the channel (the test's own limit, because the
+       register carries no tolerance), with ``+chain`` CD_SCAN_RESULT must equal the
        result of the chain's scan model, and the link must be clean over four superframes.
    * - acq_accuracy (P = 128)
      - The four corners of acq_time (cases 0 to 3, their seeds, superframe phases, 30 ps DGD

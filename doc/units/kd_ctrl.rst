@@ -687,7 +687,7 @@ copy to ``kd_regs_pkg::CFG_RESET``, which holds them.
    * - LOS.COUNT
      - 256 clocks
    * - TIMING.KP_SHIFT, TIMING.KI_SHIFT
-     - 6, 8 at P = 128 and 7, 10 at P = 16
+     - 6, 8 at P = 128 and 6, 9 at P = 16
    * - ADAPT.MU_CMA, MU_RDE, MU_PILOT, MU_DD, LEAK_SHIFT
      - 4, 4, 2, 3, 15
    * - ADAPT.MU_CMA_TRACK

@@ -373,7 +373,7 @@ Other staging registers
      - KP_SHIFT, KI_SHIFT
      - 3:0, 7:4
      - RWS
-     - 6, 8 (7, 10 at P = 16)
+     - 6, 8 (6, 9 at P = 16)
      - timing loop gains as shifts
    * - ADAPT (0x011C)
      - MU_CMA, MU_RDE, MU_PILOT, MU_DD
