@@ -59,7 +59,9 @@ RAM_MODULES = kd_ctrl_capture kd_ctrl kd_adapt_window kd_adapt_error kd_adapt kd
 RAM_RUN = $(filter $(MODULE),$(RAM_MODULES))
 export MACRO_PLACE_HALO = $(if $(RAM_RUN),10 4,2 2)
 export MACRO_BLOCKAGE_HALO = 2
-export CORE_UTILIZATION = $(if $(RAM_RUN),15,50)
+# kd_ctrl_regs has more pins (about 1,000) than the edge of a core at 50 % holds, so it gets 40 %.
+PIN_MODULES = kd_ctrl_regs
+export CORE_UTILIZATION = $(if $(RAM_RUN),15,$(if $(filter $(MODULE),$(PIN_MODULES)),40,50))
 export PLACE_DENSITY = 0.6
 
 # POWER GRID
