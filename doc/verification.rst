@@ -2564,12 +2564,12 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
      - 183 s, 1.0 GB
      - fails, see below
    * - kd_ctrl_regs
-     - none
-     - none
-     - none
-     - none
-     - 85 s wall
-     - stops in pin placement, see below
+     - 3,448
+     - 778
+     - +534.1 / +955.0
+     - +7.5 / +13.6
+     - 670 s, 1.8 GB
+     - passes, with the block grid and a core at 40 % utilization
    * - kd_demap rest
      - 10,837 and 32 abstracts, before placement
      - 72,019
@@ -2706,7 +2706,7 @@ before the other bodies.
      - kd_dgd (22,559)
    * - kd_ctrl
      - 30,461
-     - kd_ctrl_converge (19,692, laid out), kd_ctrl_counters (3,613, laid out), kd_ctrl_capture (3,090 and 4 RAM macros, not routed, see below), kd_ctrl_regs (1,918, too many pins for its die), kd_ctrl_commit (1,035, laid out), kd_ctrl_seq (913, laid out), kd_ctrl_apb (164, fails at its ports)
+     - kd_ctrl_converge (19,692, laid out), kd_ctrl_counters (3,613, laid out), kd_ctrl_capture (3,090 and 4 RAM macros, not routed, see below), kd_ctrl_regs (1,918, laid out), kd_ctrl_commit (1,035, laid out), kd_ctrl_seq (913, laid out), kd_ctrl_apb (164, fails at its ports)
      - kd_ctrl (36)
    * - kd_mimo
      - not synthesized at P = 16
@@ -2795,9 +2795,9 @@ Open points
   20 ps and -35 ps port minimums, and the address decode to ``apb_cmd_due`` misses WC setup by
   273.6 ps because the cut budget gives 50 % of the period to each side. Every cut budget assumes
   a registered boundary, so kd_ctrl_apb can only be laid out inside the rest of kd_ctrl.
-- kd_ctrl_regs stops in pin placement. Its 1,009 ports need more positions (984) than the edge of
-  a die at 50 % utilization holds. A run at 30 % utilization was started last and its result is
-  not in this table.
+- kd_ctrl_regs has 1,009 ports, more than the edge of a core at 50 % utilization holds (984
+  positions), so the flow gives it a core at 40 %. A run at 30 % was stopped in detailed routing
+  without a result.
 - The rest of kd_ctrl would hold kd_ctrl_capture and its RAM macros, because kd_ctrl_capture has
   no abstract and cannot be left out of the rest. It was not run.
 - kd_dgd_dft (24,179 cells before placement) was stopped in detailed placement for lack of

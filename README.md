@@ -197,6 +197,7 @@ other runs.
 | kd_cpr_slip | POL 1 | 8,753 | 2,194 | +791.7 / +1,072.3 | +4.3 / +9.6 | 970 s, 2.7 GB |
 | kd_ctrl_converge | | 20,535 | 5,455 | +692.9 / +1,004.2 | +14.5 / +17.5 | 1,877 s, 5.5 GB |
 | kd_lock | | 347 | 105 | +797.0 / +926.3 | +4.5 / +13.6 | 114 s, 1.0 GB |
+| kd_ctrl_regs | | 3,448 | 778 | +534.1 / +955.0 | +7.5 / +13.6 | 670 s, 1.8 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
 the ports carry the clock tree's latency (verification notes, Layout). The rows from kd_ingest_deskew
@@ -207,7 +208,7 @@ take them as abstracts; every other row must be laid out again before a rest can
 products (kd_mimo_product). Two modules with RAM macros have no passing layout: kd_adapt_window
 misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in detailed routing (known issues).
 kd_lock, which kd_top instantiates, is the only unit laid out whole, with the platform's top-level grid, and no rest of a split unit has been laid out. The kd_ctrl_seq, kd_timing_loop,
-kd_frame_detect_test and kd_lock rows are from the present RTL, and the kd_frame_fine slice, kd_frame_rotate, kd_cpr_slip and kd_ctrl_converge rows from the RTL before the settling wait of kd_lock, which does not change them, with the block grid. kd_frame_fine, whose decision changed with
+kd_frame_detect_test, kd_lock and kd_ctrl_regs rows are from the present RTL, and the kd_frame_fine slice, kd_frame_rotate, kd_cpr_slip and kd_ctrl_converge rows from the RTL before the settling wait of kd_lock, which does not change them, with the block grid. kd_frame_fine, whose decision changed with
 them, has no layout, because its rest takes slices with parameters (known issues).
 
 ## Known issues
@@ -271,7 +272,6 @@ Weaknesses and gaps:
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
 - kd_ctrl_apb fails layout on its own (-273.6 ps WC setup, -15.0 ps hold), because its APB decode and pwdata pass straight from its inputs to its outputs under the 50 % port budget of a cut, so it can only be laid out inside kd_ctrl's rest (Layout and netlists).
-- kd_ctrl_regs stops in pin placement with 1,009 ports for 984 positions at 50 % utilization, and a run at 30 % was stopped in detailed routing without a result (Layout and netlists).
 - The RAM macro body is never simulated, because the macros have no usable simulation models, and their libraries have one corner (Layout and netlists).
 - A slice with several parameter sets cannot be taken as an abstract yet (Layout and netlists).
 - No netlist has run a top-level test, because the P = 16 design is about 6.5 M cells, estimated at about 11 hours of yosys and 120 GB of Verilator, and only kd_dgd, kd_ctrl, kd_demap and the routed kd_demap_symbol have passed as netlists (Layout and netlists).
