@@ -65,11 +65,17 @@ TOP_TESTS_P128 += acq_random:draw=10
 TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
 TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_input:draw=101
 TOP_TESTS_P128 += acq_random:draw=8
+TOP_TESTS_P128 += acq_draw:draw=D:noise=4 acq_draw:draw=E:noise=2 acq_draw:draw=F:noise=7 \
+	acq_draw:draw=G:noise=4 acq_draw:draw=H acq_draw:draw=J acq_draw:draw=K acq_draw:draw=L \
+	acq_draw:draw=M acq_draw:draw=N
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
-	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10
+	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10 top128:acq_same_pol \
+	top128:acq_same_pol:draw=3:noise=12 top128:acq_same_pol:draw=3:noise=9 \
+	top128:acq_draw:draw=D:noise=4 top128:acq_draw:draw=E:noise=2 top128:acq_draw:draw=F:noise=7 \
+	top128:acq_draw:draw=G:noise=4 top128:acq_draw:draw=J top128:acq_draw:draw=K
 
 TEST_TIMEOUT ?= 2400
 
@@ -402,10 +408,11 @@ SEED_TESTS := accuracy_adapt:fo_ghz=0 accuracy_adapt:fo_ghz=2.5 accuracy_adapt:f
 	acq_zero_input acq_wrong_cd acq_time:case=0 acq_time:case=1 acq_time:case=2 acq_time:case=3 \
 	phase_slip adapt_same_pol foe_offset:fo_ghz=2.5 foe_offset:fo_ghz=-2.5 acq_accuracy \
 	frame_wrong_link:qam:conj frame_wrong_link:qam:conj:esn0=14.098 acq_random
-SEED_FIGURES := acq_time=acq_dd_lock_clocks,reacqs acq_accuracy=worst_dd_lock_clocks,most_reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \
+SEED_FIGURES := acq_time=acq_dd_lock_clocks,port_lock_clocks,reacqs \
+	acq_accuracy=worst_dd_lock_clocks,worst_port_lock_clocks,most_reacqs accuracy_adapt=ber,accuracy_adapt_acq_clocks,reacqs \
 	tracking=ber,uncorrected_slips acq_zero_input=zero_input_relock_clocks \
 	acq_wrong_cd=wrong_cd_clocks,reacqs foe_offset=error frame_wrong_link=lost_after \
-	acq_random=acq_dd_lock_clocks,reacqs,foe_retries,lock_worst
+	acq_random=acq_dd_lock_clocks,port_lock_clocks,reacqs,foe_retries,lock_worst
 
 seeds: $(BUILD)/top128/Vtb
 	TOP_JOBS=$(TOP_JOBS_SEEDS) dv/run_seeds.sh $(BUILD)/top128 $(TEST_TIMEOUT) "$(SEEDS)" \

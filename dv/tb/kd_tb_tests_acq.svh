@@ -296,6 +296,58 @@ task automatic expect_counter(input logic [15:0] addr, input longint expected, i
   if (value != expected) tb_error($sformatf("%s is %0d, expected %0d", name, value, expected));
 endtask
 
+// ACQUISITION TARGET
+// Clocks from the launch to the last rise of locked at the port, for a poll that ended done
+function automatic longint port_lock_clocks(input bit done);
+  return done ? lock_rise - acq_start : -1;
+endfunction
+
+// Clocks from the launch to DD mode on the last visit of DD in the polled log
+function automatic longint polled_dd_clocks();
+  for (int index = acq_steps.size() - 1; index >= 0; index--)
+    if (acq_steps[index].state == int'(SEQ_DD))
+      return acq_steps[index].clock + ACQ_DD_MODE_AT - acq_start;
+  return -1;
+endfunction
+
+// DD mode and the lock that the port shows must both come within the target
+task automatic expect_acq_target(input string label, input longint dd_mode,
+                                 input longint port_lock);
+  if (dd_mode < 0 || dd_mode > ACQ_TARGET_CLOCKS)
+    tb_error($sformatf("%sDD mode after %0d clocks, target %0d", label, dd_mode,
+                       ACQ_TARGET_CLOCKS));
+  if (port_lock < 0 || port_lock > ACQ_TARGET_CLOCKS)
+    tb_error($sformatf("%slocked at the port after %0d clocks, target %0d", label, port_lock,
+                       ACQ_TARGET_CLOCKS));
+endtask
+
+// Reset, then IRQ_MASK = LOCK_GAINED, CD and the launch at a fixed clock after the release
+localparam int ACQ_SETUP_AT = 30;  // clock after the release of reset
+
+task automatic launch_from_reset(input logic [31:0] cd_word, input logic [31:0] mode);
+  longint release_clock;
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;
+  while (cycle - release_clock < ACQ_SETUP_AT) @(posedge clk);
+  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
+  reg_write(ADDR_CD, cd_word);
+  seq_launch(mode, ADAPT_RESET);
+endtask
+
+// The lock window closes first, then each output's BER over two superframes, -1 without lock
+task automatic after_lock_ber(input bit done, output real pol_ber[NPOL]);
+  longint start;
+  start = cycle;
+  while (lock_open && cycle - start < LOCK_ALIGN_CLOCKS + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
+  foreach (pol_ber[pol]) pol_ber[pol] = -1.0;
+  if (!done) return;
+  measure(2 * SF_WORDS);
+  foreach (pol_ber[pol]) pol_ber[pol] = real'(pol_errors[pol]) / real'(data_bits / NPOL + 1);
+endtask
+
 // ADAPTATION TESTS
 // At 30 dB the noise alone leaves no bit error, so the misadjustment of the blind equalizer is
 // what these bounds judge. CMA keeps a modulus error on 16QAM that never vanishes, and RDE must
@@ -702,13 +754,14 @@ task automatic show_foe(input real fo);
 endtask
 
 // Acquisition time under the specification's conditions, from the launch of SEQ_ENABLE to DD
-// with superframe lock
+// mode and to the rise of locked at the port
 task automatic test_acq_time();
   int index;
   acq_case_t setting;
   bit done;
   longint total;
   longint reacqs;
+  longint port_lock;
 
   if (!$value$plusargs("case=%d", index)) index = 0;
   setting = acq_case(index);
@@ -725,6 +778,7 @@ task automatic test_acq_time();
   seq_launch(acq_mode(1'b1, 1'b1, 1'b1, 1'b1), acq_adapt(1'b0, ADAPT_CMA));
   seq_poll(2 * ACQ_TARGET_CLOCKS, done);
   total = done ? acq_done - acq_start : -1;
+  port_lock = port_lock_clocks(done);
   show_seq_log();
   read_counter(ADDR_REACQS, reacqs);
   if (done) show_state_times(reacqs == 0, 1'b1);
@@ -741,11 +795,9 @@ task automatic test_acq_time();
     longint dd_mode;
     read_counter(ADDR_ACQ_TOTAL, register_total);
     dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
-    $display("RESULT acq_dd_lock_clocks=%0d target=%0d case=%0d (completion at %0d)", dd_mode,
-             ACQ_TARGET_CLOCKS, index, register_total);
-    if (dd_mode > ACQ_TARGET_CLOCKS)
-      tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
-                         ACQ_TARGET_CLOCKS));
+    $display("RESULT acq_dd_lock_clocks=%0d port_lock_clocks=%0d target=%0d case=%0d (completion at %0d)",
+             dd_mode, port_lock, ACQ_TARGET_CLOCKS, index, register_total);
+    expect_acq_target("", dd_mode, port_lock);
   end
   expect_cd_near(ADDR_CD_SCAN_RESULT, setting.cd, CD_SCAN_TOLERANCE, "CD_SCAN_RESULT");
   expect_cd_near(ADDR_CD_IN_USE, setting.cd, CD_SCAN_TOLERANCE, "CD_IN_USE");
@@ -767,6 +819,7 @@ task automatic test_acq_accuracy();
   int last;
   int judged;
   longint worst;
+  longint worst_port;
   longint most_reacqs;
 
   if ($value$plusargs("case=%d", first)) last = first;
@@ -775,6 +828,7 @@ task automatic test_acq_accuracy();
     last  = 3;
   end
   worst       = 0;
+  worst_port  = 0;
   most_reacqs = 0;
   judged      = 0;
   for (int index = first; index <= last; index++) begin
@@ -783,6 +837,7 @@ task automatic test_acq_accuracy();
     longint reacqs;
     longint register_total;
     longint dd_mode;
+    longint port_lock;
 
     wait (!lock_open);
     setting = acq_case(index);
@@ -810,16 +865,16 @@ task automatic test_acq_accuracy();
     show_state_times(reacqs == 0, 1'b1);
     read_counter(ADDR_ACQ_TOTAL, register_total);
     dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+    port_lock = port_lock_clocks(done);
     if (dd_mode > worst) worst = dd_mode;
+    if (port_lock > worst_port) worst_port = port_lock;
     judged++;
-    $display("RESULT acq_accuracy case=%0d acq_dd_lock_clocks=%0d target=%0d reacqs=%0d", index,
-             dd_mode, ACQ_TARGET_CLOCKS, reacqs);
-    if (P == 128 && dd_mode > ACQ_TARGET_CLOCKS)
-      tb_error($sformatf("case %0d: DD mode with lock after %0d clocks, target %0d", index,
-                         dd_mode, ACQ_TARGET_CLOCKS));
+    $display("RESULT acq_accuracy case=%0d acq_dd_lock_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d",
+             index, dd_mode, port_lock, ACQ_TARGET_CLOCKS, reacqs);
+    if (P == 128) expect_acq_target($sformatf("case %0d: ", index), dd_mode, port_lock);
   end
-  $display("RESULT acq_accuracy worst_dd_lock_clocks=%0d most_reacqs=%0d acquired=%0d of %0d%s",
-           worst, most_reacqs, judged, last - first + 1,
+  $display("RESULT acq_accuracy worst_dd_lock_clocks=%0d worst_port_lock_clocks=%0d most_reacqs=%0d acquired=%0d of %0d%s",
+           worst, worst_port, most_reacqs, judged, last - first + 1,
            P == 128 ? "" : " (the target is judged at P = 128 only)");
   test_checked = judged == last - first + 1;
 endtask
@@ -1115,6 +1170,8 @@ localparam int SAME_POL_DRAWS = 4;
 localparam real SAME_POL_CD[SAME_POL_DRAWS] = '{-1600.0, 1600.0, 1600.0, 1600.0};
 localparam real SAME_POL_FO_HZ[SAME_POL_DRAWS] = '{2.5e9, 2.5e9, 2.5e9, -2.5e9};
 localparam real SAME_POL_PHASE[SAME_POL_DRAWS] = '{0.3, 0.934, 0.934, 0.180};
+typedef real jones_t[2][2][2];  // row, column, real and imaginary part
+
 localparam real SAME_POL_SOP1[SAME_POL_DRAWS][2][2][2] = '{
     '{'{'{0.756662, -0.145767}, '{0.187157, 0.609251}},
       '{'{-0.187157, 0.609251}, '{0.756662, 0.145767}}},
@@ -1135,16 +1192,27 @@ localparam real SAME_POL_SOP2[SAME_POL_DRAWS][2][2][2] = '{
     '{'{'{-0.387261, -0.356556}, '{-0.507560, 0.682114}},
       '{'{0.507560, 0.682114}, '{-0.387261, 0.356556}}}
 };
-localparam int SAME_POL_SETUP_AT = 30;  // clock after the release of reset
+// Field of SOP2 x DGD x SOP1
+task automatic set_jones_field(input real dgd_ps, input jones_t sop1, input jones_t sop2);
+  kd_model_set("dgd_ps", dgd_ps);
+  kd_model_set("jones_sop", 1.0);
+  for (int row = 0; row < 2; row++)
+    for (int col = 0; col < 2; col++) begin
+      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), sop1[row][col][0]);
+      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), sop1[row][col][1]);
+      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), sop2[row][col][0]);
+      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), sop2[row][col][1]);
+    end
+endtask
 
 task automatic test_acq_same_pol();
   int draw;
   bit done;
-  longint release_clock;
   longint reacqs;
   longint reinits;
   longint register_total;
   longint dd_mode;
+  longint port_lock;
 
   if (!$value$plusargs("draw=%d", draw)) draw = 1;
   void'($value$plusargs("noise=%d", seed));
@@ -1157,37 +1225,21 @@ task automatic test_acq_same_pol();
   cd_ps_nm = SAME_POL_CD[draw-1];
   clock_phase = SAME_POL_PHASE[draw-1];
   kd_model_set("fo_hz", SAME_POL_FO_HZ[draw-1]);
-  kd_model_set("dgd_ps", 30.0);
-  kd_model_set("jones_sop", 1.0);
-  for (int row = 0; row < 2; row++)
-    for (int col = 0; col < 2; col++) begin
-      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAME_POL_SOP1[draw-1][row][col][0]);
-      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAME_POL_SOP1[draw-1][row][col][1]);
-      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAME_POL_SOP2[draw-1][row][col][0]);
-      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAME_POL_SOP2[draw-1][row][col][1]);
-    end
+  set_jones_field(30.0, SAME_POL_SOP1[draw-1], SAME_POL_SOP2[draw-1]);
   $display("same-polarization start, draw %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
            draw, esn0_db, cd_ps_nm, SAME_POL_FO_HZ[draw-1] / 1.0e9, clock_phase, seed);
   configure_model();
-
-  @(posedge clk);
-  rst_n <= 1'b0;
-  repeat (16) @(posedge clk);
-  rst_n <= 1'b1;
-  release_clock = cycle;
-  while (cycle - release_clock < SAME_POL_SETUP_AT) @(posedge clk);
-  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
-  reg_write(ADDR_CD, 32'h0);
-  seq_launch(32'h0000_0E7F, ADAPT_RESET);
+  launch_from_reset(32'h0, 32'h0000_0E7F);
   seq_poll(2 * ACQ_TARGET_CLOCKS, done);
   if (!done) acq_done = cycle - 1;
+  port_lock = port_lock_clocks(done);
   show_seq_log();
   read_counter(ADDR_REACQS, reacqs);
   read_counter(ADDR_REINITS, reinits);
   read_counter(ADDR_ACQ_TOTAL, register_total);
   dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
-  $display("RESULT acq_same_pol draw=%0d acq_dd_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d",
-           draw, done ? dd_mode : -1, ACQ_TARGET_CLOCKS, reacqs, reinits);
+  $display("RESULT acq_same_pol draw=%0d acq_dd_lock_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d",
+           draw, done ? dd_mode : -1, port_lock, ACQ_TARGET_CLOCKS, reacqs, reinits);
   if (!done) begin
     tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
                        2 * ACQ_TARGET_CLOCKS, reacqs));
@@ -1195,9 +1247,114 @@ task automatic test_acq_same_pol();
   end
   show_state_times(reacqs == 0, 1'b1);
   if (reacqs != 0) tb_error($sformatf("%0d reacquisitions before lock", reacqs));
-  if (dd_mode > ACQ_TARGET_CLOCKS)
-    tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
-                       ACQ_TARGET_CLOCKS));
+  expect_acq_target("", dd_mode, port_lock);
+  test_checked = 1'b1;
+endtask
+
+// DRAWS FROM A CASE FILE
+// Each line of the case file is one draw: its name, Es/N0 in dB, CD in ps/nm, offset in GHz,
+// initial sampling phase, DGD in ps, the CD register in ps/nm, MODE in hex, 1 when the
+// acquisition target is judged, then SOP1 and SOP2, each as four (real, imaginary) entries in
+// row order. The ADC lanes have the model's RMS of 30 LSB.
+localparam string ACQ_DRAW_FILE = "dv/tests/cases/acq_draws.txt";
+localparam int ACQ_DRAW_FIELDS = 25;
+localparam int ACQ_DRAW_TIMED_POLL = 3 * ACQ_TARGET_CLOCKS;  // reaches the late locks of a miss
+localparam int ACQ_DRAW_FORCED_POLL = 6 * ACQ_TARGET_CLOCKS;  // a timeout and a forced scan
+
+function automatic void split_words(input string line, output string words[$]);
+  int start;
+  start = -1;
+  for (int index = 0; index <= line.len(); index++) begin
+    bit space;
+    space = index == line.len() || line.getc(index) == 8'h20 || line.getc(index) == 8'h09 ||
+        line.getc(index) == 8'h0A || line.getc(index) == 8'h0D;
+    if (!space && start < 0) start = index;
+    if (space && start >= 0) begin
+      words.push_back(line.substr(start, index - 1));
+      start = -1;
+    end
+  end
+endfunction
+
+task automatic read_acq_draw(input string name, output string words[$]);
+  string path;
+  string line;
+  int file;
+  path = ACQ_DRAW_FILE;
+  void'($value$plusargs("draw_file=%s", path));
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    tb_error($sformatf("cannot open the case file %s", path));
+    return;
+  end
+  while ($fgets(line, file) > 0) begin
+    string fields[$];
+    split_words(line, fields);
+    if (fields.size() != 0 && fields[0] == name) begin
+      words = fields;
+      break;
+    end
+  end
+  $fclose(file);
+endtask
+
+task automatic test_acq_draw();
+  string name;
+  string words[$];
+  jones_t sop[2];
+  logic [31:0] mode;
+  logic [31:0] counts[8];
+  bit timed;
+  bit done;
+  longint dd_mode;
+  longint port_lock;
+  longint reacqs;
+  longint reinits;
+  real pol_ber[NPOL];
+
+  if (!$value$plusargs("draw=%s", name)) name = "D";
+  void'($value$plusargs("noise=%d", seed));
+  read_acq_draw(name, words);
+  if (words.size() != ACQ_DRAW_FIELDS) begin
+    tb_error($sformatf("no draw %s of %0d fields in the case file", name, ACQ_DRAW_FIELDS));
+    return;
+  end
+  esn0_db = words[1].atoreal();
+  cd_ps_nm = words[2].atoreal();
+  clock_phase = words[4].atoreal();
+  mode = 32'(words[7].atohex());
+  timed = words[8].atoi() != 0;
+  mode_16qam = mode[0];
+  for (int index = 0; index < 16; index++)
+    sop[index/8][index%8/4][index%4/2][index%2] = words[9+index].atoreal();
+  kd_model_set("fo_hz", words[3].atoreal() * 1.0e9);
+  set_jones_field(words[5].atoreal(), sop[0], sop[1]);
+  $display("acquisition draw %s: %s, %0.1f dB, CD %0.0f ps/nm, %s GHz, DGD %s ps, sampling phase %0.3f, CD register %s ps/nm, MODE 0x%08h, seed %0d",
+           name, mode_16qam ? "16QAM" : "QPSK", esn0_db, cd_ps_nm, words[3], words[5],
+           clock_phase, words[6], mode, seed);
+  configure_model();
+
+  launch_from_reset(32'(words[6].atoi()) & 32'h0000_FFFF, mode);
+  seq_poll(timed ? ACQ_DRAW_TIMED_POLL : ACQ_DRAW_FORCED_POLL, done);
+  if (!done) acq_done = cycle - 1;
+  dd_mode = polled_dd_clocks();
+  port_lock = port_lock_clocks(done);
+  show_seq_log();
+  read_counter(ADDR_REACQS, reacqs);
+  read_counter(ADDR_REINITS, reinits);
+  if (done && reacqs == 0) show_state_times(1'b1, 1'b1);
+  after_lock_ber(done, pol_ber);
+
+  for (int index = 0; index < 8; index++) reg_read(ADDR_SAT_INGEST + 16'(4 * index), counts[index]);
+  $display("RESULT acq_draw draw=%s dd_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d lock_worst=%0d lock_limit=%0d ber_x=%0.2e ber_y=%0.2e sat_ingest=%0d sat_cdcomp=%0d sat_timing=%0d sat_mimo=%0d sat_adapt=%0d sat_foe=%0d sat_cpr=%0d sat_demap=%0d",
+           name, dd_mode, port_lock, timed ? ACQ_TARGET_CLOCKS : 0, reacqs, reinits, lock_worst,
+           lock_worst_limit, pol_ber[0], pol_ber[1], counts[0], counts[1], counts[2], counts[3],
+           counts[4], counts[5], counts[6], counts[7]);
+  if (!done)
+    tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
+                       timed ? ACQ_DRAW_TIMED_POLL : ACQ_DRAW_FORCED_POLL, reacqs));
+  else if (timed) expect_acq_target("", dd_mode, port_lock);
+  expect_saturation_zero("at the end");
   test_checked = 1'b1;
 endtask
 
@@ -1219,6 +1376,7 @@ task automatic run_acq_test(input string name, output bit found);
     "acq_foe_load": test_acq_foe_load();
     "timing_step_low_snr": test_timing_step_low_snr();
     "acq_same_pol": test_acq_same_pol();
+    "acq_draw": test_acq_draw();
     "frame_zero_energy": test_frame_zero_energy();
     default: found = 1'b0;
   endcase

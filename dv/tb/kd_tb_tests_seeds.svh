@@ -451,7 +451,6 @@ localparam real ACQ_RANDOM_FO_HZ = 2.5e9;
 localparam real ACQ_RANDOM_ESN0_DB = 16.0;
 localparam int ACQ_RANDOM_FOE_BOUND = 64 + SF_WORDS;
 localparam int ACQ_RANDOM_POLL_SLACK = 6;  // two STATUS reads
-localparam int ACQ_RANDOM_SETUP_AT = 30;  // clock after the release of reset
 
 function automatic real acq_random_uniform(input int index);
   return acq_uniform(32'(seed) * 32'd16 + 32'(index) + 32'h00A5_0000);
@@ -504,12 +503,11 @@ endtask
 task automatic test_acq_random();
   bit done;
   real fo;
-  longint release_clock;
   longint reacqs;
   longint reinits;
   longint register_total;
   longint dd_mode;
-  longint start;
+  longint port_lock;
   int foe_visits;
   int foe_retries;
   real pol_ber[NPOL];
@@ -529,18 +527,10 @@ task automatic test_acq_random();
   acq_random_jones(1, 4);
   acq_random_jones(2, 8);
   configure_model();
-
-  @(posedge clk);
-  rst_n <= 1'b0;
-  repeat (16) @(posedge clk);
-  rst_n <= 1'b1;
-  release_clock = cycle;
-  while (cycle - release_clock < ACQ_RANDOM_SETUP_AT) @(posedge clk);
-  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
-  reg_write(ADDR_CD, 32'h0);
-  seq_launch(32'h0000_0E7F, ADAPT_RESET);
+  launch_from_reset(32'h0, 32'h0000_0E7F);
   seq_poll(2 * ACQ_TARGET_CLOCKS, done);
   if (!done) acq_done = cycle - 1;
+  port_lock = port_lock_clocks(done);
   show_seq_log();
   count_foe_visits(foe_visits, foe_retries);
   read_counter(ADDR_REACQS, reacqs);
@@ -548,29 +538,19 @@ task automatic test_acq_random();
   read_counter(ADDR_ACQ_TOTAL, register_total);
   dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
   if (done) show_state_times(reacqs == 0, 1'b1);
+  after_lock_ber(done, pol_ber);
 
-  // The lock windows close before their worst figure is read
-  start = cycle;
-  while (lock_open && cycle - start < LOCK_ALIGN_CLOCKS + LOCK_WINDOW_CLOCKS + 8) @(posedge clk);
-  foreach (pol_ber[pol]) pol_ber[pol] = -1.0;
-  if (done) begin
-    measure(2 * SF_WORDS);
-    foreach (pol_ber[pol]) pol_ber[pol] = real'(pol_errors[pol]) / real'(data_bits / NPOL + 1);
-  end
-
-  $display("RESULT acq_random seed=%0d cd=%0.0f fo_ghz=%0.1f phase=%0.3f acq_dd_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d foe_visits=%0d foe_retries=%0d lock_worst=%0d lock_limit=%0d lock_bits=%0d ber_x=%0.2e ber_y=%0.2e",
-           seed, cd_ps_nm, fo * 1e-9, clock_phase, done ? dd_mode : -1, ACQ_TARGET_CLOCKS, reacqs,
-           reinits, foe_visits, foe_retries, lock_worst, lock_worst_limit, lock_bits, pol_ber[0],
-           pol_ber[1]);
+  $display("RESULT acq_random seed=%0d cd=%0.0f fo_ghz=%0.1f phase=%0.3f acq_dd_lock_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d foe_visits=%0d foe_retries=%0d lock_worst=%0d lock_limit=%0d lock_bits=%0d ber_x=%0.2e ber_y=%0.2e",
+           seed, cd_ps_nm, fo * 1e-9, clock_phase, done ? dd_mode : -1, port_lock,
+           ACQ_TARGET_CLOCKS, reacqs, reinits, foe_visits, foe_retries, lock_worst,
+           lock_worst_limit, lock_bits, pol_ber[0], pol_ber[1]);
   if (!done) begin
     tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
                        2 * ACQ_TARGET_CLOCKS, reacqs));
     return;
   end
   if (reacqs != 0) tb_error($sformatf("%0d reacquisitions before lock", reacqs));
-  if (dd_mode > ACQ_TARGET_CLOCKS)
-    tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
-                       ACQ_TARGET_CLOCKS));
+  expect_acq_target("", dd_mode, port_lock);
   test_checked = 1'b1;
 endtask
 
