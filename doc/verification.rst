@@ -981,19 +981,21 @@ Tests
      - ``+case=`` 0 to 3. Sequencer on, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four
        seeds and four superframe phases a quarter superframe apart. The run waits for
        STATUS.ACQUIRED with lock. DD adaptation starts at DD state time 128 and lock must hold
-       through DD, so the DD-mode time is ACQ_TOTAL less 128, and it must be at most 4,096
-       clocks. The ACQ_* registers must agree with the polled state log, CD_SCAN_RESULT and
+       through DD, so the DD-mode time is ACQ_TOTAL less 128. It must be at most 4,096 clocks,
+       and so must the last rise of the locked bit at the port before ACQUIRED and lock were
+       read, both counted from the launch. The ACQ_* registers must agree with the polled state log, CD_SCAN_RESULT and
        CD_IN_USE must lie within 200 ps/nm of the channel (the tolerance of the monitor accuracy
        table of the interface specification), with ``+chain`` CD_SCAN_RESULT must equal the
        result of the chain's scan model, and the link must be clean over four superframes.
    * - acq_accuracy (P = 128)
      - The four corners of acq_time (cases 0 to 3, their seeds, superframe phases, 30 ps DGD
        and random SOP) in 16QAM at the Es/N0 of the accuracy target (13.903 dB), each from reset
-       with the sequencer and the CD scan on, or one corner with ``+case=``. The DD-mode time is
-       taken as in acq_time and must be at most 4,096 clocks in every corner, and the ACQ_*
-       registers must agree with the polled log. The link is not judged, because the accuracy
+       with the sequencer and the CD scan on, or one corner with ``+case=``. The DD-mode time and
+       the rise of the locked bit at the port are taken as in acq_time, and both must be at most
+       4,096 clocks in every corner at P = 128. The ACQ_* registers must agree with the polled
+       log. The link is not judged, because the accuracy
        tests measure the BER. It prints one ``RESULT acq_accuracy`` line per corner and a last
-       one with the worst time and the most reacquisitions. A P = 16 build runs it as a smoke
+       one with the worst times and the most reacquisitions. A P = 16 build runs it as a smoke
        check on the channel of acq_zero_input (no CD, an eighth of the offset), where it must
        only reach DD with lock within 16,384 clocks plus eight superframes. There, on seeds 1 to
        3, one or two of the four corners reacquire once after FOE runs into its bound following
@@ -1008,8 +1010,9 @@ Tests
        +20 ppm at 0.3 sample. On this link CMA puts both outputs on one polarization, one
        symbol apart, so the first confirmation in FOE misses and the Y row is reinitialized.
        Clock 30 after the release of reset writes IRQ_MASK (LOCK_GAINED), CD 0 and MODE
-       0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode with lock must come
-       within 4,096 clocks with REACQS at 0, and the state times are logged. ``+draw=`` selects
+       0x00000E7F, then COMMIT, and STATUS is polled from then on. DD mode and the rise of the
+       locked bit at the port must both come within 4,096 clocks, as in acq_time, with REACQS at
+       0, and the state times are logged. ``+draw=`` selects
        one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
    * - acq_random (P = 128, ``make seeds``, and draws 8 and 10 in ``make test``)
      - One draw of the acquisition target's conditions from the test seed: the sign of CD at
@@ -1017,12 +1020,28 @@ Tests
        Jones matrices uniform on SU(2), and an initial sampling phase uniform in [0, 1) sample.
        The link is 16QAM at 16 dB with the sampling clock at +20 ppm, and the start is the one of
        acq_same_pol (MODE 0x00000E7F at clock 30 after the release of reset, the CD scan on).
-       The draw is printed with both matrices, and ``+draw=N`` takes the draw of test seed N. DD mode with lock (ACQ_TOTAL less 128) must come
-       within 4,096 clocks with REACQS at 0, and the lock burst check applies as in every test.
+       The draw is printed with both matrices, and ``+draw=N`` takes the draw of test seed N.
+       DD mode (ACQ_TOTAL less 128) and the rise of the locked bit at the port must both come
+       within 4,096 clocks, as in acq_time, with REACQS at 0, and the lock burst check applies as
+       in every test.
        The RESULT line also gives REINITS, the FOE retries, the worst count of the lock burst
        check and the BER of each output over two superframes after ACQUIRED, which is printed and
        not judged. No register shows a retry, so a polled FOE visit longer than the first FOE
        bound (192 clocks) is counted as one.
+   * - acq_draw (P = 128)
+     - One draw of the case file ``dv/tests/cases/acq_draws.txt``, named by ``+draw=`` (a
+       letter), with the start of acq_same_pol, and ``+noise=`` sets the noise seed as there.
+       A line gives Es/N0, CD, offset, initial sampling phase, DGD, the CD register, MODE,
+       whether the target is judged, and the two Jones matrices of SOP2 x DGD x SOP1. The ADC
+       lanes are at 30 LSB RMS and the sampling
+       clock at +20 ppm. STATUS is polled for 12,288 clocks, or 24,576 on an untimed draw.
+       The DD-mode time is taken from the polled log (the last entry to DD plus 128), so that
+       it counts from the launch even after a reacquisition. On a timed draw, DD mode and the
+       rise of the locked bit at the port must both come within 4,096 clocks. Every draw must
+       reach DD with lock, pass the lock burst check and end with every SAT counter at 0. The
+       RESULT line gives both times, REACQS, REINITS, the worst count of the lock burst check,
+       the BER of each output over two superframes after lock (not judged) and the eight SAT
+       counters.
    * - lock_tracking
      - 16QAM at 14.098 dB (``+esn0=`` moves it) under 500 krad/s SOP rotation about the
        (1,1,1) axis of the channel after a random SOP, and 500 kHz combined linewidth, no CD and
@@ -3584,14 +3603,14 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   sign, and CMA needs some 500 clocks to remove it. The X row does not hold that common phase
   apart from its polarization part, so no mirror point or offset can remove it. Mending it
   needs a new estimate of that phase, for example of the residual CD, which is a new feature,
-  and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite and is
-  in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
+  and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite (DD
+  mode at 4,299 clocks, LOCKED at the port at 4,948) and is in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
 - Under the sequencer ``locked`` rises at DD state time 768 or later, 640 clocks after
   adaptation steps to DD, because the equalizer's DD error rises after that step and keeps the
   slip rate of the phase search high until about 640 (Words after lock). LOCKED at the port
   comes 2,807 to 3,158 clocks after the launch in acq_time (3,173 at the worst phase), where
   the DD mode figures are unchanged. Where DD mode comes late, as in acq_same_pol draws 1 and 3
-  (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The wait covers the transient's measured length
+  (noise 9) at 3,915 clocks, LOCKED comes at 4,564, and those tests fail on it. The wait covers the transient's measured length
   and does not remove it; its cause, the equalizer's lag behind a turning SOP through RDE and
   the pilot step, is traced in Words after lock.
 - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
@@ -3688,8 +3707,90 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   draw 3 of acq_same_pol failed on seeds 6, 7, 9, 10, 11 and 12 and draw 4 on seeds 2 and 13,
   with wrong words after the rise or a reacquisition from CD_SCAN. The suite keeps three of
   them, ``top128:acq_same_pol:draw=3:noise=12``, ``draw=3:noise=9`` and ``draw=4:noise=13``,
-  which reach DD with lock in 3,531, 3,915 and 2,507 clocks on the present tree (``make
-  top128``).
+  which reach DD mode in 3,531, 3,915 and 2,507 clocks on the present tree and LOCKED at the
+  port in 4,180, 4,564 and 3,156 (``make top128``). The first two fail on the port's lock.
+- acq_draw runs ten fixed links, each with its own noise seed in the list (``make top128``
+  narrowed to acq_draw, acq_same_pol, acq_random, acq_time and acq_accuracy). The noise seeds
+  of draws D to G were found with the P = 128 Vtb on its own (``+test=acq_draw +draw=X
+  +seed=N``) over noise seeds 1 to 5 for D, E and G, 1 to 9 for F, H and M, and 1 and 6 to 9
+  for L and N. Times are clocks from the launch.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Draw
+       - Link
+       - Noise
+       - DD mode
+       - LOCKED
+       - Seen
+     * - D
+       - -1,600 ps/nm, +2.5 GHz, 0.868
+       - 4
+       - 4,939
+       - 5,592
+       - Y row reinitialized after 1,863 clocks of CMA, second CMA visit 1,017 clocks, FOE
+         with its retry (402 clocks). Fails on seeds 3, 4 and 5 and passes on 1 and 2 (4,052).
+     * - E
+       - -1,600 ps/nm, +2.5 GHz, 0.907
+       - 2
+       - 3,661
+       - 4,308
+       - Reinitialized. Passes on seeds 1, 3, 4 and 5, without a reinit.
+     * - F
+       - -1,600 ps/nm, +2.5 GHz, 0.004
+       - 7
+       - 4,045
+       - 4,692
+       - Reinitialized on every seed. Fails on seeds 7, 8 and 9 and passes on 1 to 6.
+     * - G
+       - -1,600 ps/nm, -2.5 GHz, 0.745
+       - 4
+       - 3,916
+       - 4,564
+       - One CMA visit of 2,301 clocks with a reinit. Passes on seeds 1, 2, 3 and 5.
+     * - H
+       - -1,600 ps/nm, +2.5 GHz, 0.548
+       - 1
+       - 2,509
+       - 3,156
+       - Passes on every seed run.
+     * - J
+       - -1,600 ps/nm, -2.5 GHz, 0.415
+       - 1
+       - 3,532
+       - 4,180
+       - CMA 1,899 clocks, no reinit. Fails on the port's lock.
+     * - K
+       - +1,600 ps/nm, +2.5 GHz, 0.601
+       - 1
+       - 3,532
+       - 4,180
+       - CMA 1,974 clocks, no reinit. Fails on the port's lock.
+     * - L
+       - +1,600 ps/nm, +2.5 GHz, 0.3
+       - 1
+       - 3,148
+       - 3,796
+       - Passes on every seed run.
+     * - M
+       - -1,600 ps/nm, -2.5 GHz, 0.3
+       - 1
+       - 2,635
+       - 3,284
+       - Every SAT counter 0 on every seed run.
+     * - N
+       - 18 dB, -1,600 ps/nm, +2.5 GHz, 0.3, no DGD, CD register +1,600, scan off
+       - 1
+       - 3,148
+       - 3,795
+       - TIMING ran into its bound, the forced scan followed, one reacquisition. Every SAT
+         counter 0 on every seed run. Not judged against the target.
+
+  Every draw that reached lock passed the lock burst check (worst 10 of 512 bits). On the suite
+  seed, draws D to H reach DD mode with LOCKED by 4,052 clocks, so whether a draw reinitializes
+  and how long the mirrored row takes depend on the noise draw as much as on the link. The
+  noise seeds of the list entries show the faults of the links, and the suite seed does not.
 - ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
   loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
   before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
