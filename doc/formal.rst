@@ -42,8 +42,7 @@ as UNDECIDED and fails the run. Work folders are placed under ``build/formal``.
      - pass
      - 20 s, with the capture RAM and the CMA convergence test black-boxed
    * - ``kd_ctrl_seq_prove``
-     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, FOE retry 4, CMA hold 3, CMA after a reinit
-       5 with hold 2
+     - ``kd_ctrl_seq``, bounds 5, 4, 6, 3, 3 and 8, FOE retry 4, CMA after a reinit 5
      - abc pdr
      - unbounded
      - pass
@@ -127,13 +126,15 @@ The proof asserts that every attempt ends within ACQ_BOUND clocks, counting its 
 in a completion (``seq_acquired``), a reacquisition, LOS_WAIT or IDLE. ACQ_BOUND is the sum of
 the six state bounds and the FOE retry bound, plus the bounds of a second pass from CMA after a
 reinit (the CMA bound after a reinit, FOE, the FOE retry, FRAME and DD). ``kd_ctrl_seq`` is
-read alone with bounds of 5, 4, 6, 3, 3 and 8 clocks, a FOE retry bound of 4, a CMA hold of 3
-and a CMA bound of 5 with a hold of 2 after a reinit (ACQ_BOUND 56). Every unit report, the
+read alone with bounds of 5, 4, 6, 3, 3 and 8 clocks, a FOE retry bound of 4 and a CMA bound
+of 5 after a reinit (ACQ_BOUND 56). Every unit report, the
 reinit pulse, the CMA convergence verdict, the pending MODE bits, LOS and reset are free. The only assumption is that two REACQUIRE commands never come in adjacent
-clocks, which the APB phase order guarantees. Five smaller rules are proved alongside: the
+clocks, which the APB phase order guarantees. Six smaller rules are proved alongside: the
 ``reacquire`` pulse is one clock long, ``scan_start`` appears only in CD_SCAN or IDLE,
-``freeze`` is LOS delayed by one clock, ``seq_acquired`` is high only in DD, and the first clock
-out of IDLE has a ``reacquire`` pulse unless the clock before had one.
+``freeze`` is LOS delayed by one clock, ``seq_acquired`` is high only in DD, the first clock
+out of IDLE has a ``reacquire`` pulse unless the clock before had one, and ``frame_search`` is
+shown in CMA only in a clock after the convergence verdict was high, in a first visit and after a
+reinit alike.
 
 The cover task reaches an attempt that completes exactly at ACQ_BOUND, so the asserted bound
 is tight, a FOE retry, a retry with the scan forced on, a return to CMA after a reinit, and one

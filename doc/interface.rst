@@ -501,7 +501,8 @@ Errors
    * - Both equalizer outputs on one polarization
      - kd_adapt reinitializes the Y row, counted in REINITS. kd_frame searches again, and a lock
        ends with LOCK_LOST. In sequencer mode the sequencer returns to CMA and goes on only once
-       both rows have passed the convergence test (kd_ctrl note, Reinitialization of the Y row)
+       both rows have passed the convergence test, and reacquires if they have not passed it
+       within the CMA bound (kd_ctrl note, Reinitialization of the Y row)
    * - APB unmapped address, write to a read-only register, partial write
      - PSLVERR, no effect
    * - Staging write while ``STAGING_LOCKED``

@@ -26,10 +26,12 @@ module kd_ctrl_converge
   localparam int MEAN_SHIFT = $clog2(LANES * WINDOW);
   localparam int RATIO_SHIFT = 5;
 
-  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and QPSK 0, and 16QAM at
-  // 14.4 dB 0.50, against 0.55 and 0.42 with a tenth of the other polarization mixed in.
+  // Spread limits in 1/32 of the mean modulus. Clean 16QAM gives 0.40 and 16QAM at 14.4 dB 0.50,
+  // against 0.55 with a tenth of the other polarization mixed in. The QPSK limit sits between
+  // QPSK at 7.3 dB Es/N0 (0.42) and QPSK mixed at equal power (0.50), because detection opens
+  // only on a pass and QPSK must acquire down to that Es/N0.
   localparam int LIMIT_16QAM = 17;
-  localparam int LIMIT_QPSK = 9;
+  localparam int LIMIT_QPSK = 14;
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [POWER_W-1:0] power_t;

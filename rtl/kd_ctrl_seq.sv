@@ -5,13 +5,11 @@ module kd_ctrl_seq
 #(
     parameter int CD_SCAN_BOUND = 1024,
     parameter int TIMING_BOUND  = 512,
-    parameter int CMA_BOUND     = 1920 + SF_WORDS,
-    parameter int CMA_HOLD      = CMA_BOUND - SF_WORDS - 64,  // opens detection without the test
+    parameter int CMA_BOUND     = 2304 + SF_WORDS,
     parameter int FOE_BOUND     = 64 + SF_WORDS,
     parameter int FOE_RETRY     = 64 + 2 * SF_WORDS,  // FOE bound after a missed confirmation
     parameter int FRAME_BOUND   = 64 + SF_WORDS,
     parameter int REINIT_BOUND  = 1024 + SF_WORDS,  // CMA bound after a reinit
-    parameter int REINIT_HOLD   = REINIT_BOUND - SF_WORDS - 64,
     parameter int DD_BOUND      = 256,
     parameter int RDE_END       = DD_BOUND / 4,    // DD state time where 16QAM leaves RDE
     parameter int PILOT_END     = DD_BOUND / 2,    // DD state time where PILOT gives way to DD
@@ -281,16 +279,16 @@ module kd_ctrl_seq
         seq_next.foe_track    = 1'b0;
         seq_next.frame_search = 1'b0;
       end
-      // Training detection opens once CMA has separated the outputs, so the coarse offset is
-      // taken from outputs that carry one polarization each. CMA holds its taps while kd_adapt
-      // picks the start spike, which a visit after a reinit leaves as it is.
+      // Training detection opens only once the convergence test has passed, so the coarse
+      // offset and the lock are taken from outputs that carry one polarization each. A visit
+      // without a pass ends on its bound. CMA holds its taps while kd_adapt picks the start
+      // spike, which a visit after a reinit leaves as it is.
       SEQ_CMA: begin
         seq_next.start_pick   = !rerun && timer_next < TIMER_W'(PICK_END);
         seq_next.start_load   = !rerun && timer_next == TIMER_W'(LOAD_AT);
         seq_next.adapt_run    = rerun || timer_next >= TIMER_W'(RUN_FROM);
         seq_next.foe_track    = 1'b0;
-        seq_next.frame_search = !reinit && (converge_seq_done
-            || timer_next >= (rerun ? TIMER_W'(REINIT_HOLD) : TIMER_W'(CMA_HOLD)));
+        seq_next.frame_search = !reinit && converge_seq_done;
       end
       SEQ_FOE: begin
         seq_next.foe_track = 1'b0;

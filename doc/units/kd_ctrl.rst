@@ -275,8 +275,8 @@ that many clocks.
      - 512 / 512
      - ``timing_ctrl_locked`` is high
    * - CMA
-     - 1920 + SF_WORDS, after a reinit 1024 + SF_WORDS (REINIT_BOUND)
-     - 2048 or 1152 / 2944 or 2048
+     - 2304 + SF_WORDS, after a reinit 1024 + SF_WORDS (REINIT_BOUND)
+     - 2432 or 1152 / 3328 or 2048
      - ``frame_ctrl_detected`` is high while ``frame_search`` is 1
    * - FOE
      - 64 + SF_WORDS, then once 64 + 2 SF_WORDS (FOE_RETRY)
@@ -293,9 +293,13 @@ that many clocks.
 
 The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
 their bound, which keeps the reduced build usable. With the FOE retry and the return to CMA
-after a reinit (both below), the longest attempt at P = 128 is 6,656 clocks: 4,544 up to the last
-clock of DD and 2,112 from CMA after the reinit. CMA has 1,024 clocks more than the architecture first gave it, because CMA from the
-centre spike can take about 1,700 clocks to converge (see the convergence test below).
+after a reinit (both below), the longest attempt at P = 128 is 7,040 clocks: 4,928 up to the last
+clock of DD and 2,112 from CMA after the reinit. CMA has 1,408 clocks more than the architecture
+first gave it. Detection opens only on a pass of the convergence test, and CMA can take up to
+about 2,100 clocks to separate the outputs on some SOPs (see the convergence test below). The
+CMA bound lets a pass come as late as about 2,300 clocks into CMA, which is the latest from which
+DD mode with lock can still come within the 4,096 clocks of the requirements (CD_SCAN about 880
+clocks, TIMING up to about 400, FOE and FRAME about 260, and 128 clocks of DD).
 Only a failing attempt reaches its bounds, so their sum is not the acquisition time. The level inputs (``timing_ctrl_locked``,
 ``frame_ctrl_detected`` and ``frame_ctrl_locked``) are ignored in the first clock of every
 state, for exits and for losses alike. The units clear them in the clock after a
@@ -413,13 +417,12 @@ needs the five clocks between the last measured word and the load to finish its 
 the twelve after it keep every word filtered by the old set out of the update. Both fields are
 0 in every other state. A CMA visit that ends before state time 69 gives no start load.
 
-In CMA, ``frame_search`` is 0 until the convergence test has passed or the CMA state time
-reaches CMA_HOLD = 1920 - 64 = 1856 clocks, whichever comes first, and stays 1 from then on. The
-detection that ends CMA is therefore taken on outputs that CMA has already separated, and the
-coarse offset comes from the training after it (the FOE state). CMA_HOLD leaves one superframe
-and 64 clocks of the CMA bound for that detection. Both the test and the hold are seen in the
-registered outputs one clock later, so a detection ends CMA at the earliest in the clock after
-``frame_search`` is shown as 1.
+In CMA, ``frame_search`` is 0 until the convergence test has passed and 1 from the clock after
+the pass on. The detection that ends CMA is therefore taken on outputs that CMA has separated,
+and the coarse offset comes from the training after it (the FOE state). A detection ends CMA at
+the earliest in the clock after ``frame_search`` is shown as 1. A visit in which the test does
+not pass keeps detection closed and ends on its bound with a reacquisition, and so does a visit
+whose pass comes too late for a training to be detected within the bound.
 
 The remaining fields are the same in both modes:
 
@@ -464,34 +467,53 @@ frequency offset.
   ``m`` (the sum of its 512 values per polarization shifted right by 9). Every later window
   sums ``|p - m|`` and ``p`` over its first 63 words, sets a new mean from all 64, and passes
   for a polarization when 32 times the spread sum is below LIMIT times the power sum.
-* LIMIT is 17 in 16QAM (a spread of 0.53 of the mean) and 9 in QPSK (0.28). Ideal 16QAM gives
-  0.40 and QPSK 0, rising to 0.45 and 0.11 at 20 dB Es/N0 and to 0.50 for 16QAM at 14.4 dB.
-  With a tenth of the other polarization's power mixed in they read 0.55 and 0.42, with a
-  quarter 16QAM reads 0.63, and with equal power 0.66 and 0.70. An output still at the half
-  symbol point reads about 0.70.
+* LIMIT is 17 in 16QAM (a spread of 0.53 of the mean) and 14 in QPSK (0.44).
 * The test passes when both polarizations pass in one window, and the verdict holds until
   the sequencer leaves CMA or ``adapt_ctrl_reinit`` is high. Either clears the test, which then
   starts again with a window that only sets the mean.
 
 The earliest pass is at the end of the second window, about 2 x 64 + 6 clocks into CMA. A link
-that never passes (a low Es/N0 or slow convergence) waits for CMA_HOLD.
+that never passes (a low Es/N0, slow convergence or a start that CMA does not leave) keeps
+detection closed and reacquires on the CMA bound.
 
-The 16QAM figures come from a model of the test on random symbols with Gaussian noise, in
-windows of 512 values per polarization with the four LSBs dropped. At 14.4 dB one window
-passes for one polarization about 95 % of the time at LIMIT 17, against about 62 % at 16. With the lower limit a converged 16QAM link
-at the accuracy Es/N0 often waited for the hold.
+The limits sit between converged outputs down to a low Es/N0 and outputs that still carry both
+polarizations. In a model of the test on random symbols with Gaussian noise (windows of 512
+values per polarization, four LSBs dropped), ideal 16QAM reads 0.40, 0.45 at 20 dB, 0.50 at
+14.4 dB and 0.53 at about 10.5 dB. With a tenth of the other polarization's power mixed in it
+reads 0.55, with a quarter 0.63 and with equal power 0.66. At 14.4 dB one window passes for one
+polarization about 95 % of the time at LIMIT 17, against about 62 % at 16. Ideal QPSK reads 0
+and 0.42 at 7.33 dB, the Es/N0 of a BER of 1e-2, and QPSK mixed at equal power reads 0.50.
+An output still at the half symbol point reads about 0.70. 16QAM below about 10.5 dB and QPSK
+below about 7 dB therefore do not pass, and the sequencer does not acquire them.
 
-The hold was made long because of the timing loop. It settles at one of two points T/2 apart,
+The unit test drives the test with its own symbols. 16QAM at 14.4 dB passes within 6 windows
+and QPSK at 7.33 dB within 4 on seeds 1 to 10, and equal-power mixes of 16QAM and of QPSK never
+pass within the CMA bound. At 9/32, the QPSK limit before, converged QPSK below about 12 dB
+did not pass.
+
+At P = 128 and 16 dB (16QAM, 30 ps DGD, +/-1,600 ps/nm, +/-2.5 GHz, eight fixed SOP pairs and
+three noise seeds each), we printed the spread of every window with a temporary trace that kept
+the test running through FOE, FRAME and DD. Outputs that carried one polarization each read
+0.44 to 0.54 there, and the test passed within two windows of the point where both outputs
+settled. Outputs that CMA had not separated read 0.59 to 0.80. On two of the SOPs one output
+stayed at 0.63 to 0.75 for 1,700 to 2,100 clocks of CMA and then fell to 0.50 within about 300
+clocks, so a pass can come late on a link that then gives right data. The CMA bound leaves room
+for it.
+
+Both outputs on one polarization pass the test, because each output alone is a clean signal
+and the test takes no correlation between them. Such a link goes on to FOE, where kd_frame
+finds the same training on both outputs and kd_adapt reinitializes the Y row (below).
+
+The CMA time depends on the start. The timing loop settles at one of two points T/2 apart,
 and at one of them the centre spike samples halfway between symbols, where the output SINR is
 about -1 dB. CMA must then move the response by half a symbol, and it leaves that start slowly
-because the start is symmetric. The start spike is now chosen by the parity measure at the
-head of CMA, so this case no longer arises where the power ripple is clear. The hold is kept
-for starts where it is not (DGD near 1.5 symbols) and for outputs that converge below the
-convergence test's limit. The probe runs below are from before the start measure. In probe runs of the same-algorithm receiver at 14.39 dB
-(seeds 1 to 7, the SINR of both outputs sampled every 512 clocks), every seed started at -0.4
-to -1.4 dB, and one output or both were still below 10 dB 1,220 clocks into CMA. At 1,730
-clocks both outputs were above 11.5 dB on six seeds, and on seed 7 one output read 9.4 dB.
-With the spike one tap earlier, seed 1 read 13.2 and 13.4 dB 200 clocks into CMA.
+because the start is symmetric. The start spike is therefore chosen by the parity measure at
+the head of CMA, so this case no longer arises where the power ripple is clear. It still can
+near 1.5 symbols of DGD, where the ripple fades. In probe runs of the same-algorithm receiver
+from the centre spike at 14.39 dB (seeds 1 to 7, the SINR of both outputs sampled every 512
+clocks), every seed started at -0.4 to -1.4 dB, and one output or both were still below 10 dB
+1,220 clocks into CMA. At 1,730 clocks both outputs were above 11.5 dB on six seeds, and on
+seed 7 one output read 9.4 dB.
 
 With the start measure in the same-algorithm receiver (``--trace --trace``, CMA held 2,048
 clocks, 14.39 dB, 0 Hz), every one of seeds 1 to 7 at P = 128 moved the spike to tap 6, and
@@ -500,22 +522,14 @@ against -0.4 to -1.4 dB with the centre spike. At P = 16, where the loop settles
 centre tap on the symbols, seeds 1 to 8 kept tap 7 and read 12.9 to 13.6 dB at the same
 clock.
 
-A short hold stands in for an early pass of the convergence test. With CMA held for 256 or 512
-clocks at 14.35 dB (P = 128, seeds 1 to 7, 2^16 symbols per polarization), the receiver that
-starts from the centre spike either reacquired one to six times or locked with a BER near 0.46
-on every seed, and never gave a usable link. With the start measure it acquired on every seed
-with no reacquisition, at clock 1,155 or 1,411, and read 1.12e-2 to 1.20e-2 over the symbols
-that follow. The design leaves the hold early only on a pass of its convergence test, so
-CMA_HOLD stays at 1,856 clocks as the fallback, and the accuracy figure keeps its 2,048.
-
-With the old hold of 832 clocks the detection opened near 0 dB. The same-algorithm receiver
-then locked on seed 1 with a wrong coarse offset and a BER of 0.46, and in the design the first attempt
-of both adaptive accuracy tests failed, so the retry ran with the CD scan forced. With a hold
-of 1,856 clocks the same-algorithm receiver, which leaves CMA on the hold alone, acquired with no
-reacquisition at clock 2,691 on seeds 1, 2, 3, 4 and 7 at 0 Hz and on seeds 1 and 7 at
-+2.5 GHz (CD register at 0, scan off, in probe runs). With the scan
-on, an acquisition that waits out the new hold needs about 1,180 clocks before CMA, 1,856 in it
-and at most about 540 after it to DD mode, 3,580 in all at P = 128.
+Detection on outputs that have not converged gives a wrong start. With CMA held for 256 or
+512 clocks at 14.35 dB (P = 128, seeds 1 to 7, 2^16 symbols per polarization), the
+same-algorithm receiver that starts from the centre spike either reacquired one to six times or
+locked with a BER near 0.46 on every seed, and with detection opened 832 clocks into CMA, near
+0 dB, it locked on seed 1 with a wrong coarse offset and a BER of 0.46. With the start measure
+and the same 256 or 512 clocks it acquired on every seed with no reacquisition, at clock 1,155
+or 1,411, and read 1.12e-2 to 1.20e-2 over the symbols that follow. The same-algorithm receiver
+has no convergence test and leaves CMA on a fixed time, 2,048 clocks for the accuracy figure.
 
 Reinitialization of the Y row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,9 +547,9 @@ is handled as follows:
   P = 128). The start spike is not chosen again, so ``start_pick`` and ``start_load`` stay 0
   and ``adapt_run`` is 1 from the first clock. The pulse also restarts the convergence test.
 * ``frame_search`` is 0 from the clock after the pulse until the convergence test has passed
-  on both outputs or the state time reaches REINIT_HOLD = REINIT_BOUND - SF_WORDS - 64 (960
-  clocks). The sequence then goes on as after a first CMA visit through detection, FOE, FRAME
-  and DD, so the coarse offset and the lock both come from trainings on converged rows.
+  on both outputs. The sequence then goes on as after a first CMA visit through detection, FOE,
+  FRAME and DD, so the coarse offset and the lock both come from trainings on converged rows.
+  If the test has not passed, CMA ends on REINIT_BOUND with a reacquisition at CD_SCAN.
 * A later reinit in the same attempt restarts the convergence test in CMA and keeps the state
   time, so the bound still holds. In FOE, FRAME or DD it is a reacquisition at TIMING, counted
   like a loss of lock.
@@ -794,22 +808,25 @@ by the sequencer tests:
   SEQ_ENABLE turned off in the middle of an acquisition;
 * a reset in CMA with a STATUS read set up in the last reset clock.
 
-The convergence test is driven with its own symbols (ideal 16QAM, 16QAM with the two
-polarizations mixed at equal power, ideal QPSK and zeros). Ideal symbols of the mode must end
-CMA within 2 x 64 + 16 clocks with detection already reported, 16QAM with Gaussian noise at
-14.4 dB within 6 x 64 + 16 clocks, and the others (16QAM with a quarter or half of its power
-from the other polarization, zeros, and 16QAM in QPSK mode) must wait for CMA_HOLD. The sequencer model takes the test's verdict as one more unit report.
+The convergence test is driven with its own symbols (ideal 16QAM and QPSK, both with Gaussian
+noise, the two polarizations mixed, and zeros). Ideal symbols of the mode must end CMA within
+2 x 64 + 16 clocks with detection already reported, and 16QAM at 14.4 dB and QPSK at 7.33 dB
+within 6 x 64 + 16 clocks. The others (16QAM with a quarter or half of its power from the other
+polarization, zeros, QPSK mixed at equal power, and mixed 16QAM in QPSK mode) must never open
+detection and must end CMA on its bound with a reacquisition, in a first visit and after a
+reinit. The other sequencer cases run on ideal symbols of the mode, so that CMA passes its test.
+The sequencer model takes the test's verdict as one more unit report.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-   * - unit test, P = 16, seeds 1 to 5 (``make unit``)
-     - pass, about 39,000 checked transfers, under 5 s each
+   * - unit test, P = 16, seeds 1 to 10 (``make unit``)
+     - pass, about 40,000 checked transfers, under 5 s each
    * - unit test, P = 128, seed 1 (the same testbench built on ``rtl/kd_p128.f``)
-     - pass, 34,766 checked transfers, before the CMA bound and the 16QAM spread limit changed
-       (not run since)
+     - pass, 34,766 checked transfers, before the CMA bound, the spread limits and the exit on
+       the test alone changed (not run since)
    * - bound checker ``kd_ctrl_checker`` in both runs
      - no failure
    * - SymbiYosys ``kd_ctrl_commit.sby`` (abc pdr), P = 16

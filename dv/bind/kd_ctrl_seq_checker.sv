@@ -17,6 +17,7 @@ module kd_ctrl_seq_checker
     input logic          reinit_used_q,
     input logic          reconverge,
     input logic          reacquire_next,
+    input logic          converge_seq_done,
     // Only the state and the CMA fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input kd_seq_t       seq_q
@@ -96,7 +97,9 @@ module kd_ctrl_seq_checker
   cover property (running && !regs_reacquire && !loss && reinit && reinit_used_q
                   && state == SEQ_CMA);
 
-  // The new row gets CMA alone, and detection stays closed until the test or the hold opens it
+  // The new row gets CMA alone, and detection stays closed until the convergence test passes
+  a_seq_search_after_pass :
+  assert property (seq_q.state == SEQ_CMA && seq_q.frame_search |-> $past(converge_seq_done));
   a_seq_reconverge_closed :
   assert property (reconverge |=> seq_q.state == SEQ_CMA && !seq_q.frame_search);
   a_seq_rerun_no_start :

@@ -7,6 +7,7 @@ module kd_ctrl_seq_props
     input logic    rst_n,
     input logic    ingest_ctrl_los,
     input logic    regs_reacquire,
+    input logic    converge_seq_done,
     input kd_seq_t ctrl_all_seq,
     input logic    seq_acquired,
     input logic    retry,
@@ -43,6 +44,7 @@ module kd_ctrl_seq_props
   logic                        reacquire_q;
   logic                        acquired_q;
   logic                        los_q;
+  logic                        converged_q;
   kd_seq_state_e               state_q;
   logic                        attempt;
   logic                        progress;
@@ -62,12 +64,14 @@ module kd_ctrl_seq_props
       reacquire_q <= 1'b0;
       acquired_q  <= 1'b0;
       los_q       <= 1'b0;
+      converged_q <= 1'b0;
       state_q     <= SEQ_IDLE;
     end else begin
       checking_q  <= 1'b1;
       reacquire_q <= ctrl_all_seq.reacquire;
       acquired_q  <= seq_acquired;
       los_q       <= ingest_ctrl_los;
+      converged_q <= converge_seq_done;
       state_q     <= ctrl_all_seq.state;
       if (attempt) begin
         active_q <= 1'b1;
@@ -93,6 +97,8 @@ module kd_ctrl_seq_props
               || ctrl_all_seq.state == SEQ_IDLE);
       seq_freeze_follows_los : assert (ctrl_all_seq.freeze == los_q);
       seq_acquired_in_dd : assert (!seq_acquired || ctrl_all_seq.state == SEQ_DD);
+      seq_search_after_pass :
+      assert (!(ctrl_all_seq.state == SEQ_CMA && ctrl_all_seq.frame_search && !converged_q));
       seq_launch_pulse :
       assert (!(state_q == SEQ_IDLE && ctrl_all_seq.state != SEQ_IDLE)
               || ctrl_all_seq.reacquire || reacquire_q);

@@ -70,13 +70,11 @@ module tb_kd_ctrl;
       16'h021C
   };
   // Sequencer bounds and DD sub-mode times, in clocks
-  localparam int SEQ_BOUND[7] = '{0, 1024, 512, 1920 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
+  localparam int SEQ_BOUND[7] = '{0, 1024, 512, 2304 + SF_WORDS, 64 + SF_WORDS, 64 + SF_WORDS, 256};
   localparam int SEQ_FOE_RETRY = 64 + 2 * SF_WORDS;  // FOE bound after a missed confirmation
   localparam int SEQ_REINIT_BOUND = 1024 + SF_WORDS;  // CMA bound after a reinit
-  localparam int REINIT_HOLD = 1024 - 64;
   localparam int RDE_CLOCKS = 64;
   localparam int PILOT_UNTIL = 128;
-  localparam int CMA_HOLD = 1920 - 64;
   localparam int CMA_PICK_END = 64;  // start measure, start load and first adapting clock
   localparam int CMA_LOAD_AT = 69;
   localparam int CMA_RUN_FROM = 81;
@@ -205,7 +203,9 @@ module tb_kd_ctrl;
   bit random_data = 1'b1;
   // Symbols at the MIMO output for the convergence test: 0 random bits, 1 clean 16QAM, 2 16QAM
   // with the other polarization mixed in at equal power, 3 clean QPSK, 4 16QAM with Gaussian
-  // noise at 14.4 dB Es/N0, 5 16QAM with a quarter of its power from the other polarization
+  // noise at 14.4 dB Es/N0, 5 16QAM with a quarter of its power from the other polarization, 6
+  // clean symbols of the mode in the pending set, 7 QPSK with Gaussian noise at 7.33 dB, 8 QPSK
+  // with the other polarization mixed in at equal power
   int mimo_shape = 0;
 
   // The symbol process draws from a generator of its own (xorshift32), so the stimulus does not
@@ -243,6 +243,7 @@ module tb_kd_ctrl;
     kd_sym_t symbol;
     int re;
     int im;
+    if (shape == 6) shape = ctrl_all_cfg.mode_16qam ? 1 : 3;
     re = level[data_random() % 4];
     im = level[data_random() % 4];
     if (shape == 2) begin
@@ -260,9 +261,21 @@ module tb_kd_ctrl;
       // 109 is the noise deviation per component for a symbol energy of 655,360 at 14.4 dB
       re = re + gaussian() * 109 / 1024;
       im = im + gaussian() * 109 / 1024;
-    end else if (shape == 3) begin
+    end else if (shape == 3 || shape == 7) begin
       re = re < 0 ? -512 : 512;
       im = im < 0 ? -512 : 512;
+      // 220 is the noise deviation per component for a symbol energy of 524,288 at 7.33 dB
+      if (shape == 7) begin
+        re = re + gaussian() * 220 / 1024;
+        im = im + gaussian() * 220 / 1024;
+      end
+    end else if (shape == 8) begin
+      int re2 = data_random() % 2 != 0 ? -512 : 512;
+      int im2 = data_random() % 2 != 0 ? -512 : 512;
+      re = re < 0 ? -512 : 512;
+      im = im < 0 ? -512 : 512;
+      re = (re - im2) * 181 / 256;
+      im = (im + re2) * 181 / 256;
     end
     symbol.re = SYM_W'(re);
     symbol.im = SYM_W'(im);
@@ -712,8 +725,7 @@ module tb_kd_ctrl;
     out.foe_track     = next inside {SEQ_IDLE, SEQ_FRAME, SEQ_DD};
     out.frame_search  = next inside {SEQ_IDLE, SEQ_FOE, SEQ_FRAME, SEQ_DD};
     if (next == SEQ_CMA) begin
-      out.frame_search = !reinit && (m_converged
-                                     || time_next >= (rerun ? REINIT_HOLD : CMA_HOLD));
+      out.frame_search = !reinit && m_converged;
       out.start_pick   = !rerun && time_next < CMA_PICK_END;
       out.start_load   = !rerun && time_next == CMA_LOAD_AT;
       out.adapt_run    = rerun || time_next >= CMA_RUN_FROM;
@@ -1811,12 +1823,12 @@ module tb_kd_ctrl;
     // FOE times out
     pulse_scan_done();
     set_reports(1'b1, 1'b1, 1'b0);
-    wait_state(SEQ_FOE, CMA_HOLD + 8);
+    wait_state(SEQ_FOE, SEQ_BOUND[SEQ_CMA]);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FOE] + 4);
 
     // FOE retries on its first missed confirmation only
     pulse_scan_done();
-    wait_state(SEQ_FOE, CMA_HOLD + 8);
+    wait_state(SEQ_FOE, SEQ_BOUND[SEQ_CMA]);
     idle(20);
     set_reports(1'b1, 1'b0, 1'b0);
     idle(4);
@@ -1830,7 +1842,7 @@ module tb_kd_ctrl;
 
     // FRAME times out
     pulse_scan_done();
-    wait_state(SEQ_FOE, CMA_HOLD + 8);
+    wait_state(SEQ_FOE, SEQ_BOUND[SEQ_CMA]);
     pulse_coarse();
     wait_state(SEQ_FRAME, 4);
     wait_state(SEQ_CD_SCAN, SEQ_BOUND[SEQ_FRAME] + 4);
@@ -1977,58 +1989,67 @@ module tb_kd_ctrl;
     set_reports(1'b0, 1'b0, 1'b0);
   endtask
 
-  // Clocks from the first CMA clock to the first FOE clock with detection already reported
-  task automatic cma_clocks(input int shape, output int clocks);
+  // Counts the clocks of the CMA visit shown now, up to the first clock of the next state, and
+  // notes whether detection was open in any of them.
+  task automatic count_cma(input int bound, output int clocks, output bit opened);
+    clocks = 0;
+    opened = 1'b0;
+    while (ctrl_all_seq.state == SEQ_CMA && clocks <= bound) begin
+      opened |= ctrl_all_seq.frame_search;
+      @(negedge clk);
+      clocks++;
+    end
+  endtask
+
+  // A visit that the test passes ends in FOE once detection is reported, in earliest to latest
+  // clocks. Any other visit must keep detection closed and end on its bound with a reacquisition.
+  task automatic judge_cma(input string name, input int bound, input int clocks, input bit opened,
+                           input bit passes, input int earliest, input int latest);
+    if (passes) begin
+      if (ctrl_all_seq.state != SEQ_FOE || clocks < earliest || clocks > latest)
+        fail($sformatf("%s: CMA left for %s after %0d clocks", name, ctrl_all_seq.state.name(),
+                       clocks));
+    end else begin
+      if (opened) fail($sformatf("%s: detection opened without a pass of the test", name));
+      if (clocks != bound || !ctrl_all_seq.reacquire)
+        fail($sformatf("%s: CMA left for %s after %0d clocks without a timeout", name,
+                       ctrl_all_seq.state.name(), clocks));
+    end
+  endtask
+
+  task automatic cma_case(input string name, input int shape, input bit passes,
+                          input int latest = 2 * CONVERGE_WINDOW + 16);
+    int clocks;
+    bit opened;
     mimo_shape = shape;
     write_reg(A_CMD, 32'h2);
     wait_state(SEQ_TIMING, 4);
     wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING]);
-    clocks = 0;
-    while (ctrl_all_seq.state == SEQ_CMA && clocks <= SEQ_BOUND[SEQ_CMA]) begin
-      @(negedge clk);
-      clocks++;
-    end
-    if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
+    count_cma(SEQ_BOUND[SEQ_CMA], clocks, opened);
+    $display("  %s: %0d clocks in CMA, left for %s", name, clocks, ctrl_all_seq.state.name());
+    judge_cma(name, SEQ_BOUND[SEQ_CMA], clocks, opened, passes, 2 * CONVERGE_WINDOW, latest);
   endtask
 
-  // The spread test must open the search after two windows on clean symbols of the mode, within
-  // six on 16QAM at the accuracy Es/N0, and leave it to the hold on mixed symbols or symbols of
-  // the other mode.
+  // The spread test must open the search after two windows on clean symbols of the mode and
+  // within six on 16QAM at the accuracy Es/N0. Mixed symbols or symbols of the other mode never
+  // open it, and CMA then times out.
   task automatic test_seq_converge();
-    int clocks;
-    int earliest;
-    int latest;
     $display("test: CMA convergence test");
-    earliest = 2 * CONVERGE_WINDOW;
-    latest = 2 * CONVERGE_WINDOW + 16;
     set_reports(1'b1, 1'b1, 1'b0);
     commit_mode(MODE_SEQ | MODE_16QAM);
-    cma_clocks(1, clocks);
-    $display("  16QAM, clean 16QAM: %0d clocks in CMA", clocks);
-    if (clocks < earliest || clocks > latest) fail("clean 16QAM did not pass the spread test");
-    cma_clocks(4, clocks);
-    $display("  16QAM, 16QAM at 14.4 dB: %0d clocks in CMA", clocks);
-    if (clocks < earliest || clocks > 6 * CONVERGE_WINDOW + 16)
-      fail("16QAM at 14.4 dB did not pass the spread test within six windows");
-    cma_clocks(5, clocks);
-    $display("  16QAM, 16QAM with a quarter from the other polarization: %0d clocks in CMA", clocks);
-    if (clocks != CMA_HOLD + 1) fail("16QAM with a quarter mixed in passed the spread test");
-    cma_clocks(2, clocks);
-    $display("  16QAM, mixed 16QAM: %0d clocks in CMA", clocks);
-    if (clocks != CMA_HOLD + 1) fail("mixed 16QAM passed the spread test");
+    cma_case("16QAM, clean 16QAM", 1, 1'b1);
+    cma_case("16QAM, 16QAM at 14.4 dB", 4, 1'b1, 6 * CONVERGE_WINDOW + 16);
+    cma_case("16QAM, 16QAM with a quarter from the other polarization", 5, 1'b0);
+    cma_case("16QAM, mixed 16QAM", 2, 1'b0);
     random_data = 1'b0;
-    cma_clocks(0, clocks);
+    cma_case("16QAM, zeros", 0, 1'b0);
     random_data = 1'b1;
-    $display("  16QAM, zeros: %0d clocks in CMA", clocks);
-    if (clocks != CMA_HOLD + 1) fail("zero symbols passed the spread test");
     commit_mode(MODE_SEQ);
-    cma_clocks(3, clocks);
-    $display("  QPSK, clean QPSK: %0d clocks in CMA", clocks);
-    if (clocks < earliest || clocks > latest) fail("clean QPSK did not pass the spread test");
-    cma_clocks(1, clocks);
-    $display("  QPSK, clean 16QAM: %0d clocks in CMA", clocks);
-    if (clocks != CMA_HOLD + 1) fail("16QAM passed the QPSK spread test");
-    mimo_shape = 0;
+    cma_case("QPSK, clean QPSK", 3, 1'b1);
+    cma_case("QPSK, QPSK at 7.33 dB", 7, 1'b1, 6 * CONVERGE_WINDOW + 16);
+    cma_case("QPSK, mixed QPSK", 8, 1'b0);
+    cma_case("QPSK, mixed 16QAM", 2, 1'b0);
+    mimo_shape = 6;
     set_reports(1'b0, 1'b0, 1'b0);
     commit_mode(MODE_MANUAL);
   endtask
@@ -2042,27 +2063,29 @@ module tb_kd_ctrl;
     adapt_ctrl_reinit = 1'b0;
   endtask
 
-  // Clocks in the CMA visit that a reinit starts, up to the exit to FOE with detection reported
-  task automatic reinit_cma_clocks(output int clocks);
+  // The CMA visit that a reinit starts, up to the first clock of the next state
+  task automatic reinit_cma_clocks(output int clocks, output bit opened);
     pulse_reinit();
     expect_state(SEQ_CMA);
     if (ctrl_all_seq.frame_search) fail("detection open in the first clock after a reinit");
     clocks = 0;
+    opened = 1'b0;
     while (ctrl_all_seq.state == SEQ_CMA && clocks <= SEQ_REINIT_BOUND) begin
       if (ctrl_all_seq.start_pick || ctrl_all_seq.start_load || !ctrl_all_seq.adapt_run) begin
         fail("start spike chosen again or adaptation held after a reinit");
       end
+      opened |= ctrl_all_seq.frame_search;
       @(negedge clk);
       clocks++;
     end
-    if (ctrl_all_seq.state != SEQ_FOE) fail($sformatf("CMA left for %s", ctrl_all_seq.state.name()));
   endtask
 
-  // A reinit from CMA to DD sends the sequencer back to CMA, which the convergence test or the
-  // shorter hold leaves. The first of an attempt restarts the CMA time, a later one restarts the
-  // test in CMA and is a loss elsewhere.
+  // A reinit from CMA to DD sends the sequencer back to CMA, which only a pass of the convergence
+  // test leaves for detection. The first of an attempt restarts the CMA time, a later one restarts
+  // the test in CMA and is a loss elsewhere.
   task automatic test_seq_reinit();
     int clocks;
+    bit opened;
     logic [31:0] reacqs;
     logic [31:0] data;
     longint completions;
@@ -2077,10 +2100,10 @@ module tb_kd_ctrl;
 
     // Reinit in FOE, then the test passes on clean 16QAM
     idle(10);
-    reinit_cma_clocks(clocks);
+    reinit_cma_clocks(clocks, opened);
     $display("  reinit in FOE, clean 16QAM: %0d clocks in CMA", clocks);
-    if (clocks < 2 * CONVERGE_WINDOW || clocks > 2 * CONVERGE_WINDOW + 16)
-      fail("clean 16QAM did not pass the spread test after a reinit");
+    judge_cma("clean 16QAM after a reinit", SEQ_REINIT_BOUND, clocks, opened, 1'b1,
+              2 * CONVERGE_WINDOW, 2 * CONVERGE_WINDOW + 16);
 
     // A second reinit of the attempt in FOE is a loss
     idle(5);
@@ -2089,13 +2112,15 @@ module tb_kd_ctrl;
     read_reg(A_REACQS, data);
     if (data != reacqs + 1) fail("second reinit of an attempt not counted as a reacquisition");
 
-    // Reinit in the first CMA restarts its time, and mixed symbols wait for the shorter hold
+    // Reinit in the first CMA restarts its time, and on mixed symbols CMA times out on the
+    // shorter bound with detection closed
     mimo_shape = 2;
     wait_state(SEQ_CMA, SEQ_BOUND[SEQ_TIMING] + 4);
     idle(CMA_RUN_FROM + 20);
-    reinit_cma_clocks(clocks);
-    $display("  reinit in CMA, mixed 16QAM: %0d clocks in CMA", clocks);
-    if (clocks != REINIT_HOLD + 1) fail("mixed 16QAM left CMA before the hold after a reinit");
+    reinit_cma_clocks(clocks, opened);
+    $display("  reinit in CMA, mixed 16QAM: %0d clocks in CMA, left for %s", clocks,
+             ctrl_all_seq.state.name());
+    judge_cma("mixed 16QAM after a reinit", SEQ_REINIT_BOUND, clocks, opened, 1'b0, 0, 0);
 
     // A second reinit in CMA restarts the test but not the time
     mimo_shape = 1;
@@ -2123,25 +2148,28 @@ module tb_kd_ctrl;
     wait_state(SEQ_FRAME, 4);
     idle(5);
     read_reg(A_REACQS, reacqs);
-    reinit_cma_clocks(clocks);
+    reinit_cma_clocks(clocks, opened);
     completions = m_completions;
     acquire_from_here(0);
     if (m_completions != completions + 1) fail("no completion after a reinit in FRAME");
     check_acq_sum(1'b1, 1'b0);
 
     // Reinit in DD after completion starts an acquisition with no reacquire pulse
-    reinit_cma_clocks(clocks);
+    reinit_cma_clocks(clocks, opened);
     acquire_from_here(0);
     if (m_completions != completions + 2) fail("no completion after a reinit in DD");
     check_acq_sum(1'b1);
     read_reg(A_REACQS, data);
     if (data != reacqs) fail("a reinit that restarts CMA was counted as a reacquisition");
-    mimo_shape = 0;
+    mimo_shape = 6;
     set_reports(1'b0, 1'b0, 1'b0);
     commit_mode(MODE_MANUAL);
   endtask
 
+  // Outside the convergence cases the MIMO stand-in carries clean symbols of the mode, so that
+  // CMA can pass its test.
   task automatic test_sequencer();
+    mimo_shape = 6;
     test_seq_converge();
     test_seq_reinit();
     test_seq_exits();
@@ -2152,6 +2180,7 @@ module tb_kd_ctrl;
     test_seq_collisions();
     test_seq_manual_scan();
     test_seq_reset();
+    mimo_shape = 0;
   endtask
 
   // SEQUENCE
