@@ -488,8 +488,7 @@ below about 7 dB therefore do not pass, and the sequencer does not acquire them.
 
 The unit test drives the test with its own symbols. 16QAM at 14.4 dB passes within 6 windows
 and QPSK at 7.33 dB within 4 on seeds 1 to 10, and equal-power mixes of 16QAM and of QPSK never
-pass within the CMA bound. At 9/32, the QPSK limit before, converged QPSK below about 12 dB
-did not pass.
+pass within the CMA bound.
 
 At P = 128 and 16 dB (16QAM, 30 ps DGD, +/-1,600 ps/nm, +/-2.5 GHz, eight fixed SOP pairs and
 three noise seeds each), we printed the spread of every window with a temporary trace that kept
