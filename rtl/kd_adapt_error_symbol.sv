@@ -190,8 +190,10 @@ module kd_adapt_error_symbol
     logic signed [LEVEL_W-1:0] level_im;
     logic signed [LEVEL_W-1:0] amplitude;
 
+    // The other symbols of a pilot word are decided as in DD mode, and their decisions skip
+    // the quarter turn because the slicer has no quadrant to resolve.
     amplitude = qam16_s34 ? LEVEL_W'(3) : LEVEL_W'(2);
-    if (mode_s34 == ADAPT_PILOT) begin
+    if (mode_s34 == ADAPT_PILOT && known_s34.known) begin
       level_re = known_s34.neg_re ? -amplitude : amplitude;
       level_im = known_s34.neg_im ? -amplitude : amplitude;
     end else begin
@@ -276,7 +278,7 @@ module kd_adapt_error_symbol
     logic signed [LMS_W-1:0] lms_re;
     logic signed [LMS_W-1:0] lms_im;
 
-    case (pilot_turn_s36)
+    case (known_flag_q[36] ? pilot_turn_s36 : 2'd0)
       2'd0: begin
         decided_re = LMS_W'(back_re_s36);
         decided_im = LMS_W'(back_im_s36);
@@ -299,8 +301,6 @@ module kd_adapt_error_symbol
 
     if (mode_s36 == ADAPT_CMA || mode_s36 == ADAPT_RDE) begin
       error_s37 <= cma_error_s36;
-    end else if (mode_s36 == ADAPT_PILOT && !known_flag_q[36]) begin
-      error_s37 <= '0;
     end else begin
       error_s37.re <= clamp_error(32'(lms_re));
       error_s37.im <= clamp_error(32'(lms_im));

@@ -102,8 +102,7 @@ active copy and ``ctrl_all_seq`` in that cycle, and travels with the word:
 The word updates the taps when its run bit is 1, and in the pilot and DD modes
 ``cpr_adapt_phase_valid[b]`` is also 1 in ``L + 31``. A reacquire pulse in cycle ``c`` cancels
 every word with ``L + 9`` in ``c - 33`` to ``c``, so no gradient from before a reacquire lands
-on the reloaded set. The gradient of a word in pilot mode whose block holds no known symbol is
-zero, and the word still updates (leakage only).
+on the reloaded set.
 
 Rotation to the carrier frame
 -----------------------------
@@ -199,6 +198,9 @@ symbol in the carrier frame is ``(alpha, beta) = (alpha_s + j beta_s) * j^qp``. 
 single pilot resolves the turn from that pilot alone, so its error equals a corner decision.
 Training blocks resolve it from all 16 symbols.
 
+The other symbols of a pilot word are decided as in DD, and their decisions skip the quarter
+turn (``qp`` is taken as 0), because the slicer leaves no quadrant to resolve.
+
 Turning back. For DD and pilot symbols the decision goes back to the frame of ``y``:
 
 .. code-block:: text
@@ -207,8 +209,6 @@ Turning back. For DD and pilot symbols the decision goes back to the frame of ``
    X.re = alpha' * C - beta' * S
    X.im = alpha' * S + beta' * C
    eps  = clamp(floor((X + 4) / 8) - y, -2047, 2047)     per component
-
-In pilot mode a symbol that is not known has ``eps = 0``.
 
 Gradient and update
 -------------------
@@ -293,9 +293,9 @@ shifts from below, and the reset values sit at that bound for the DD and CMA mod
      - 0.9
    * - MU_PILOT
      - 2
-     - 1/4,096 on pilots, 1/64 per training block
-     - about 4,000 on pilots alone
-     - below 0.1 on pilots
+     - 1/64
+     - 64
+     - 1.4
    * - MU_DD
      - 3
      - 1/128
@@ -303,9 +303,10 @@ shifts from below, and the reset values sit at that bound for the DD and CMA mod
      - 0.69
 
 The gradient always takes one 16-symbol block per clock, so these figures hold in clocks at every
-P. In pilot mode one symbol in 64 carries an error outside the training, so the pilot step is
-larger. A training pass of 16 clocks at P = 16 moves a row by about a quarter of its error,
-because all of its gradients were formed on the set in use before it.
+P. The pilot step is twice the DD step and lies between the ringing bound and the stability
+bound. It lasts only 64 clocks (128 in QPSK) before DD, and it takes out most of the lag that
+the taps build up behind a turning SOP through RDE, so the DD mode starts close to its settled
+error. The verification notes (Words after lock) give the figures.
 
 MU_CMA_TRACK (reset 8) is the CMA step after the gear shift below. Its time constant is about
 1,250 clocks in 16QAM and 2,048 in QPSK.
@@ -388,8 +389,7 @@ so the reset pair halves the lag that mixes the outputs, within the same 44-cloc
 than removing it. The same-algorithm receiver puts the worst orientation at 1.192e-2 against
 1.534e-2 first order. RATE_SHIFT 9 is unstable there. The reset pair (13, 11) was chosen
 against both the tracking target and the tap motion on the adapt_dgd channel, and its margin
-on the worst seed is about 4 %. In pilot mode the rate integrates only the known symbols, so its
-gain there is small.
+on the worst seed is about 4 %.
 
 A rate of 0.67 tap LSB per update carries a tap of 1024 at 500 krad/s. The clamp at
 ``2^24 - 1`` is 4 tap LSB per update, which leaves room for full-scale taps and faster rotation.

@@ -956,10 +956,12 @@ static void adapt_gradient(rx_t *rx, long long w) {
         double radius = qam ? 865075.0 : 524288.0;
         if (mode == MODE_RDE && qam) radius = m2 < 393216.0 ? 131072.0 : (m2 < 917504.0 ? 655360.0 : 1179648.0);
         eps[l] = cscale(y, (radius - m2) / 524288.0);
-      } else if (mode == MODE_DD) {
+      } else {
+        /* pilot words decide their data symbols as in DD and replace the error of known ones below */
         cplx decision = {256.0 * slice_level(turned[l].re, qam), 256.0 * slice_level(turned[l].im, qam)};
         eps[l] = csub(cmul(decision, rotation[l]), y);
-      } else {
+      }
+      if (mode == MODE_PILOT) {
         long long sp = mod_sf(word_pos(rx, w) + j);
         int bits = known_bits_at(rx, r ^ rx->frame.swap, sp);
         if (bits >= 0) {

@@ -438,7 +438,8 @@ static void ref_block_errors(long long word, int r, int eps_re[REF_BLOCK], int e
     return;
   }
 
-  /* pilot: known symbols of this output, then the quarter turn from their sums */
+  /* pilot: known symbols of this output, then the quarter turn from their sums, and decisions
+   * for the rest */
   {
     int swap = (fate->ref_map >> 1) & 1, conj = fate->ref_map & 1;
     int source = r ^ swap;
@@ -468,8 +469,8 @@ static void ref_block_errors(long long word, int r, int eps_re[REF_BLOCK], int e
     int lane = REF_BLOCK * b + l;
     int level = qam ? 3 : 2, alpha, beta, turned;
     if (!known[l]) {
-      eps_re[l] = 0;
-      eps_im[l] = 0;
+      ref_decision_error(ref_slice(z_re[l], qam), ref_slice(z_im[l], qam), k[l],
+                         fate->sym_re[r][lane], fate->sym_im[r][lane], &eps_re[l], &eps_im[l]);
       continue;
     }
     alpha = level * sr[l];
