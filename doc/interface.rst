@@ -218,9 +218,9 @@ symbol (kd_cpr note, Pilot slip correction), and the lock waits for a run of pil
   most ``LOCK_WRONG_MAX`` of them off their known symbol.
 - A correction on either polarization, or one wrong pilot more than ``LOCK_WRONG_MAX``, starts
   the run again from zero.
-- With the sequencer running, the run counts only once the equalizer has settled in DD mode,
-  from ``LOCK_SETTLE_CLOCKS`` (384) clocks after STATUS.ACQUIRED is set on. That is DD state
-  time 640, 512 clocks after adaptation steps to DD. Earlier pilots do not count. In manual
+- With the sequencer running, the run counts from the clock STATUS.ACQUIRED is set on, which is
+  DD state time 256, and earlier pilots do not count. The port's lock therefore rises about one
+  run (128 clocks at P = 128) after ACQUIRED when no correction breaks the run. In manual
   operation (MODE.SEQ_ENABLE at 0) the run counts from the initial quadrant on.
 
 .. list-table:: Pilot run

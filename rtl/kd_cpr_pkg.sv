@@ -23,10 +23,6 @@ package kd_cpr_pkg;
   localparam int LOCK_PILOTS = (4 * P < 256) ? 4 * P : 256;
   localparam int LOCK_WRONG_MAX = LOCK_PILOTS / 16;
 
-  // Under the sequencer the run counts from this many clocks after STATUS.ACQUIRED, which is
-  // 512 clocks after adaptation steps to DD.
-  localparam int LOCK_SETTLE_CLOCKS = 384;
-
   // WIDTHS
   localparam int ROT_W = SYM_W;  // rotated symbol component, inside the word by the MIMO clamp
   localparam int PRODUCT_W = 26;

@@ -60,29 +60,13 @@ module kd_lock
     end
   end
 
-  // DD SETTLING
-  // The equalizer error rises after the step to DD mode and settles over several hundred
-  // clocks, and the phase search slips far more often until then. Under the sequencer the run
-  // therefore counts only from LOCK_SETTLE_CLOCKS after STATUS.ACQUIRED. Manual operation has
-  // no such steps, and the run alone decides.
-  localparam int SETTLE_W = $clog2(LOCK_SETTLE_CLOCKS + 1);
+  // RUN START
+  // Under the sequencer the run counts from STATUS.ACQUIRED. Manual operation has no such step,
+  // and the run alone decides.
+  logic run_open;
 
-  logic [SETTLE_W-1:0] settle_count;
-  logic                adapt_settled;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_count <= '0;
-    end else if (ctrl_all_seq.state != SEQ_DD || !ctrl_lock_acquired) begin
-      settle_count <= '0;
-    end else if (settle_count != SETTLE_W'(LOCK_SETTLE_CLOCKS)) begin
-      settle_count <= settle_count + 1'b1;
-    end
-  end
-
-  assign adapt_settled = ctrl_all_seq.state == SEQ_IDLE ||
-      (ctrl_all_seq.state == SEQ_DD && ctrl_lock_acquired
-       && settle_count == SETTLE_W'(LOCK_SETTLE_CLOCKS));
+  assign run_open = ctrl_all_seq.state == SEQ_IDLE ||
+      (ctrl_all_seq.state == SEQ_DD && ctrl_lock_acquired);
 
   // PILOT RUN
   // A correction or too many wrong pilots on either polarization starts the run again.
@@ -113,7 +97,7 @@ module kd_lock
     if (!rst_n) begin
       checked_count <= '0;
       wrong_count   <= '0;
-    end else if (!pilots_open || !adapt_settled || run_broken) begin
+    end else if (!pilots_open || !run_open || run_broken) begin
       checked_count <= '0;
       wrong_count   <= '0;
     end else if (!run_done) begin
@@ -122,7 +106,7 @@ module kd_lock
     end
   end
 
-  assign pilots_agreed = pilots_open && adapt_settled && run_done;
+  assign pilots_agreed = pilots_open && run_open && run_done;
 
   // LOCK AT THE DEMAPPER
   // Once raised, the lock is held until kd_frame loses it, and the next lock waits for a run of

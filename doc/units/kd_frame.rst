@@ -525,9 +525,8 @@ the phase of both polarizations (interface specification, Lock indication).
   and kd_lock counts from there while ``frame_demap_locked`` is high.
 - The run needs ``LOCK_PILOTS`` measured pilots per polarization, with no correction and at most
   ``LOCK_WRONG_MAX`` wrong. A correction or one wrong pilot too many clears the counts. Under
-  the sequencer the counts are also held at zero until ``ctrl_lock_acquired`` has been high in
-  the DD state for ``LOCK_SETTLE_CLOCKS`` (384) clocks, which is DD state time 640. The three
-  constants are in ``kd_cpr_pkg``.
+  the sequencer the counts are also held at zero until ``ctrl_lock_acquired`` is high in the DD
+  state, which is DD state time 256. The constants are in ``kd_cpr_pkg``.
 - The lock at the kd_demap input rises in the clock after the run completes and stays high with
   ``frame_demap_locked``. It falls in the clock ``frame_demap_locked`` falls, and the next lock
   waits for its own quadrant and run.
@@ -546,11 +545,12 @@ Two causes of wrong words after lock are closed by the run. The quadrant is adde
 clocks after its training has left kd_cpr, so a quarter-turn slip of kd_cpr's unwrap in those
 clocks is kept until the pilots correct it, and that correction starts the run again. A phase
 search that keeps slipping on an equalizer still in manual CMA makes corrections and wrong pilots
-and keeps the run from completing. Under the sequencer, the error of the equalizer rises after
-the step to DD mode at DD state time 128 and settles over about 500 clocks, and the phase search
-slips far more often until then (verification notes, Words after lock). The run therefore
-waits for the end of acquisition and then for ``LOCK_SETTLE_CLOCKS``. kd_ctrl sends the
-sequencer's ACQUIRED flag to kd_lock for this (``ctrl_lock_acquired``).
+and keeps the run from completing. Under the sequencer, the phase search slips more often in the
+steps from RDE through the pilot step to DD than in the settled link, so the run waits for the
+end of acquisition. kd_ctrl sends the sequencer's ACQUIRED flag to kd_lock for this
+(``ctrl_lock_acquired``). The pilot step adapts on decisions as well as on the known symbols
+(kd_adapt note, Rotation to the carrier frame), which keeps the slips after ACQUIRED close to
+the settled rate (verification notes, Words after lock).
 
 A quadrant pulse before ``frame_demap_locked`` rises would leave the run closed until the next
 lock. kd_frame pulses only out of LOCKED, so ``frame_demap_locked`` is high in the clock before

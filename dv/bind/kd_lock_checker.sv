@@ -79,24 +79,11 @@ module kd_lock_checker
   logic expected_locked;
   logic lock_was_high;
 
-  // Under the sequencer the run also waits until LOCK_SETTLE_CLOCKS clocks have passed with
-  // STATUS.ACQUIRED set in the DD state.
-  int   acquired_clocks;
+  // Under the sequencer the run also waits for STATUS.ACQUIRED in the DD state.
   logic adapt_in_dd;
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      acquired_clocks <= 0;
-    end else if (ctrl_all_seq.state == SEQ_DD && u_ctrl.seq_acquired) begin
-      acquired_clocks <= acquired_clocks + 1;
-    end else begin
-      acquired_clocks <= 0;
-    end
-  end
-
   assign adapt_in_dd = ctrl_all_seq.state == SEQ_IDLE ||
-      (ctrl_all_seq.state == SEQ_DD && u_ctrl.seq_acquired
-       && acquired_clocks >= LOCK_SETTLE_CLOCKS);
+      (ctrl_all_seq.state == SEQ_DD && u_ctrl.seq_acquired);
   assign run_counting = frame_lock_locked && quadrant_seen &&
       quadrant_age >= 4'(QUADRANT_PILOT_DEPTH) && adapt_in_dd;
 
@@ -223,9 +210,6 @@ module kd_lock_checker
   c_run_waits_for_acquired :
   cover property (frame_lock_locked && quadrant_seen && quadrant_age >= 4'(QUADRANT_PILOT_DEPTH)
                   && ctrl_all_seq.state == SEQ_DD && !u_ctrl.seq_acquired);
-  c_run_waits_for_settling :
-  cover property (frame_lock_locked && quadrant_seen && quadrant_age >= 4'(QUADRANT_PILOT_DEPTH)
-                  && ctrl_all_seq.state == SEQ_DD && u_ctrl.seq_acquired && !adapt_in_dd);
 
 endmodule
 
