@@ -4,6 +4,10 @@
 localparam int ACQ_TARGET_CLOCKS = 4096;
 localparam int ACQ_DD_CLOCKS = 256;
 localparam int ACQ_DD_MODE_AT = 128;  // DD state time at which adaptation switches to DD
+// The port's lock follows ACQUIRED by one pilot run (LOCK_PILOTS pilots, one every 64 symbols),
+// and the margin covers the poll, the quadrant and the port registers.
+localparam int ACQ_LOCK_RUN_CLOCKS = ((4 * P < 256) ? 4 * P : 256) * 64 / P;
+localparam int ACQ_LOCK_MARGIN = 32;
 localparam int ACQ_LOG_MAX = 64;
 
 string acq_state_names[8] = '{
@@ -250,6 +254,14 @@ task automatic seq_launch(input logic [31:0] mode, input logic [31:0] adapt);
            ));
 endtask
 
+// Clock of the last polled entry to DD, or -1
+function automatic longint polled_dd_start();
+  longint dd_start;
+  dd_start = -1;
+  foreach (acq_steps[index]) if (acq_steps[index].state == int'(SEQ_DD)) dd_start = acq_steps[index].clock;
+  return dd_start;
+endfunction
+
 // The acquisition-time registers must agree with the polled log within two polls, when the
 // polled start is the sequencer leaving IDLE
 task automatic show_state_times(input bit expect_single, input bit check_total);
@@ -268,8 +280,7 @@ task automatic show_state_times(input bit expect_single, input bit check_total);
   read_counter(ADDR_ACQ_TOTAL, total);
   $display("RESULT acq_state_clocks CD_SCAN=%0d TIMING=%0d CMA=%0d FOE=%0d FRAME=%0d DD=%0d TOTAL=%0d",
            times[0], times[1], times[2], times[3], times[4], times[5], total);
-  dd_start = -1;
-  foreach (acq_steps[index]) if (acq_steps[index].state == int'(SEQ_DD)) dd_start = acq_steps[index].clock;
+  dd_start = polled_dd_start();
   if (dd_start >= 0)
     $display("[%0t] polled DD adaptation from clock %0d of the acquisition", $time,
              dd_start + ACQ_DD_MODE_AT - acq_start);
@@ -279,6 +290,20 @@ task automatic show_state_times(input bit expect_single, input bit check_total);
     tb_error($sformatf("state times add up to %0d, ACQ_TOTAL %0d", sum, total));
   if (check_total && (dd_start < 0 || total > dd_start + ACQ_DD_CLOCKS - acq_start + 8 || total < dd_start + ACQ_DD_CLOCKS - acq_start - 8))
     tb_error($sformatf("ACQ_TOTAL %0d against %0d clocks polled", total, acq_done - acq_start));
+endtask
+
+// At 30 dB the pilot run completes at its first try, so the port's lock must follow the entry to
+// DD by the DD state time of ACQUIRED and one run.
+task automatic expect_port_lock_after_dd();
+  longint dd_start;
+  longint after_dd;
+  dd_start = polled_dd_start();
+  after_dd = dd_start >= 0 ? acq_done - dd_start : -1;
+  $display("RESULT port_lock_after_dd=%0d limit=%0d", after_dd,
+           ACQ_DD_CLOCKS + ACQ_LOCK_RUN_CLOCKS + ACQ_LOCK_MARGIN);
+  if (dd_start < 0 || after_dd > ACQ_DD_CLOCKS + ACQ_LOCK_RUN_CLOCKS + ACQ_LOCK_MARGIN)
+    tb_error($sformatf("port's lock %0d clocks after the polled entry to DD, limit %0d",
+                       after_dd, ACQ_DD_CLOCKS + ACQ_LOCK_RUN_CLOCKS + ACQ_LOCK_MARGIN));
 endtask
 
 task automatic show_seq_log();
@@ -734,6 +759,7 @@ task automatic test_acq_time();
     tb_error($sformatf("no DD with lock %0d clocks after the launch", 2 * ACQ_TARGET_CLOCKS));
     return;
   end
+  expect_port_lock_after_dd();
   // DD adaptation starts at DD state time 128 and lock holds through DD, so the DD-mode time is
   // the register total less the last 128 clocks of DD.
   begin
