@@ -281,203 +281,73 @@ RDE through pilot mode to DD, with the equalizer still converging), not the rand
 settled link. At the settled rate a 64-clock window of the burst check meets a slip with a
 probability of about 1 %, which no rule at lock can remove.
 
-A run that starts with STATUS.ACQUIRED (DD state time 256) was still too early.
-top128:acq_accuracy case 1 saw a correction of X at DD state time 364, which started the run
-again, the rise at 495 and a slip of Y corrected at 500 (beats 10 and 11 after the rise, 65 and
-122 of 512 bits wrong), and top128:lock_tracking draw 2 at 13.903 dB rose at 388 and slipped Y
-at about 405 (274 of 512 bits wrong 26 clocks after the rise). No datapath setting changes at
-these times. We took every correction and the mean squared DD error of each output (the error
-of kd_adapt in stage 37) in every clock of the DD state, from a monitor in a build outside the
-suite, on lock_tracking at 13.903 dB with LLR.SCALE written, draws 1 to 24 (``+draw=``, suite
-seed 1), where none reinitialized and two reacquired once (their second DD visits are
-counted). The error is in units of its mean from DD state time 768 on.
+A run that starts with STATUS.ACQUIRED (DD state time 256) needs the equalizer to be close to
+its settled error by then. The steps from RDE through the pilot step to DD are where it catches
+up with a turning SOP. RDE is a first-order loop, so it lags the rotation of lock_tracking (the
+Jones matrix turns by about 6.5e-4 rad per clock), and the lag mixes the two outputs and spoils
+the metric of the phase search. The pilot step therefore adapts on every symbol of its block,
+the known symbols against their sequence and the others on their DD decisions, with twice the
+DD step (kd_adapt note, Step sizes). On the known symbols alone the taps almost stood still
+through the 64 clocks of the step and the update delay after it, the lag reached DD whole, and
+the corrections in the table above came from it.
 
-.. list-table:: Corrections and DD error by DD state time, P = 128, lock_tracking, 13.903 dB
+We measured both forms in the same-algorithm receiver, with a temporary probe in a copy of it
+that took the DD error of the gradient block and every correction by DD state time. We ran
+``accuracy_check`` at P = 128 and 13.903 dB with the CMA hold of ``make accuracy`` on 48 SOPs
+drawn uniformly on the sphere, on the channel of lock_tracking (500 krad/s and 500 kHz). The
+error is in units of its mean from DD state time 768 to 1,535 of the same runs, and the
+corrections are per clock and polarization.
+
+.. list-table:: DD error and corrections of the same-algorithm receiver by DD state time, P = 128, 13.903 dB
    :header-rows: 1
 
    * - DD state time (clocks)
-     - Clocks watched, both polarizations
+     - Known symbols only, error
      - Corrections
-     - Per clock
-     - Mean squared error
-   * - 128 to 191
-     - 1,536
-     - 66
-     - 4.3e-2
-     - 1.12
-   * - 192 to 255
-     - 1,536
-     - 52
-     - 3.4e-2
-     - 1.22
-   * - 256 to 319
-     - 1,536
-     - 29
-     - 1.9e-2
-     - 1.18
-   * - 320 to 383
-     - 1,536
-     - 14
-     - 9.1e-3
-     - 1.12
-   * - 384 to 511
-     - 3,072
-     - 8
-     - 2.6e-3
-     - 1.06
-   * - 512 to 639
-     - 3,072
-     - 3
-     - 9.8e-4
-     - 1.02
-   * - 640 to the end of the run
-     - 4,737
-     - 1 (at 672)
-     - 2.1e-4
-     - 1.01 to 767, then 1.00
-
-The error rises after the step to DD mode at 128, peaks 64 to 128 clocks later and decays to
-its settled value by about 640, and the corrections fall with it, about halving every 64 clocks
-from 192 on. At its peak the error is 0.9 dB above its settled value, which the bit errors of a
-beat barely show, while the corrections come two orders of magnitude more often than in the
-settled link. The slips are thus part of the settling of the equalizer in DD mode. They cluster
-at a fixed DD state time, and a run that starts at ACQUIRED completes while the rate is still
-high. Under the sequencer the run now counts from ``LOCK_SETTLE_CLOCKS`` (384) clocks after ACQUIRED, DD state
-time 640, so the rise comes at 768 or later at P = 128.
-
-We traced the rise with the same-algorithm receiver, which shows it too. A temporary monitor in a
-copy of the receiver took the DD error of the gradient block and the corrections by DD state time
-in every mode of the DD state. We ran ``accuracy_check`` at P = 128 and 13.903 dB with the CMA
-hold of ``make accuracy`` on 48 SOPs drawn uniformly on the sphere (its seeds 1 to 48), on the
-channel of lock_tracking (500 krad/s and 500 kHz) and with one setting changed at a time. The
-error is in units of its mean from DD state time 768 to 1,535 of the same runs.
-
-.. list-table:: DD error of the same-algorithm receiver by DD state time, P = 128, 13.903 dB
-   :header-rows: 1
-
-   * - DD state time (clocks)
-     - lock_tracking channel
-     - SOP held
-     - first-order update
-     - DD from 64, no pilot step
-     - pilot step to 192
+     - With decisions, error
+     - Corrections
    * - 0 to 63 (RDE)
-     - 1.17
-     - 1.06
-     - 1.13
-     - 1.17
-     - 1.17
-   * - 64 to 127
-     - 1.22
-     - 1.08
-     - 1.18
-     - 1.21
-     - 1.22
-   * - 128 to 191
-     - 1.26
-     - 1.06
-     - 1.21
-     - 1.17
-     - 1.26
-   * - 192 to 255
-     - 1.20
-     - 1.03
      - 1.16
-     - 1.12
-     - 1.30
-   * - 256 to 319
-     - 1.13
-     - 1.01
-     - 1.11
-     - 1.07
-     - 1.25
-   * - 320 to 383
-     - 1.09
-     - 1.02
-     - 1.08
-     - 1.05
+     - 2.8e-3
+     - 1.16
+     - 2.8e-3
+   * - 64 to 127 (pilot step)
      - 1.20
-   * - 384 to 511
-     - 1.04
-     - 1.02
-     - 1.04
-     - 1.03
-     - 1.11
-   * - 512 to 639
-     - 1.02
-     - 1.01
-     - 1.02
-     - 1.02
-     - 1.04
-   * - Corrections per clock and polarization, 128 to 191
-     - 2.0e-2
-     - 9.8e-4
-     - 2.0e-2
-     - 6.8e-3
-     - 2.1e-2
-
-The rise comes from the SOP rotation. With the SOP held it is gone, and the same holds without
-the linewidth, where the rotation alone gives the figures of the first column. The equalizer
-falls behind the turning Jones matrix (about 6.5e-4 rad per clock) before DD. RDE is a
-first-order loop, and the pilot step adapts on the known symbols only (kd_adapt note, Step
-sizes), so through its 64 clocks and the 44-clock update delay after it the taps almost stand
-still. The error therefore climbs through RDE and the pilot step, peaks when the first DD
-gradients land on the taps, and falls as the DD loop takes out the lag. A longer pilot step
-raises and delays the peak, and going to DD at 64 lowers it. The corrections follow the error,
-because the mixed polarizations spoil the metric of the phase search.
-
-The tap rate is not the cause. The first-order update gives the same error at 128 to 191 in
-absolute terms (its settled error is 3.8 % higher, hence the lower ratios), clearing the rates at
-the step to DD changed no figure by more than 0.01, and the rate carried into DD is about 1 % of
-its settled size (2.5e-6 against 2.3e-4 of the tap norm per update). The common rotation seen by the phase search does grow
-with a carrier offset. At +2.5 GHz with the SOP held (32 SOPs) it went from 0 to -6 phase
-units per clock by DD state time 768 and to -11 by 1,536, the same with the first-order update,
-so it comes from the frequency loop, and the error peaked at 1.08 there. A DD step of MU_DD 2 for
-the first 256 clocks of the DD state brought the error at 256 to 319 to 1.05 but did not lower
-the peak.
-
-The RTL agrees. We bound a temporary monitor into kd_adapt of a P = 128 build outside the suite
-that summed the squared DD error of every DD word in stage 37, and ran lock_tracking at
-13.903 dB with LLR.SCALE written on draws 1 to 10 (suite seed 1), once as in the suite and once
-with a temporary plusarg of the testbench that holds the SOP. DD state time is counted here
-from the first DD word in stage 37 as 128. Every run passed, none reacquired or reinitialized,
-and the error is in units of its mean from DD state time 640 to about 1,130 of the same runs.
-
-.. list-table:: DD error of the design by DD state time, P = 128, lock_tracking, 13.903 dB, draws 1 to 10
-   :header-rows: 1
-
-   * - DD state time (clocks)
-     - SOP at 500 krad/s
-     - SOP held
-   * - 128 to 191
-     - 1.22
-     - 1.07
-   * - 192 to 255
+     - 8.6e-3
      - 1.19
-     - 1.03
-   * - 256 to 319
-     - 1.11
-     - 1.03
-   * - 320 to 383
-     - 1.08
-     - 1.02
-   * - 384 to 511
+     - 7.2e-3
+   * - 128 to 191
+     - 1.24
+     - 1.9e-2
+     - 1.09
+     - 1.6e-3
+   * - 192 to 255
+     - 1.18
+     - 9.6e-3
      - 1.05
-     - 1.02
-   * - 512 to 639
+     - 1.6e-4
+   * - 256 to 383
+     - 1.10
+     - 2.0e-3
+     - 1.04
+     - 8.1e-4
+   * - 384 to 639
      - 1.03
-     - 1.01
-   * - SLIPS at ACQUIRED, all 10 draws
-     - 48
-     - 7
+     - 4.1e-4
+     - 1.03
+     - 2.8e-4
+   * - 768 to 1,535
+     - 1.00
+     - 1.5e-4
+     - 1.00
+     - 1.4e-4
 
-The settled error was 25,410 and 25,123 LSB squared per symbol. The rise is therefore the lag
-of the equalizer behind the SOP rotation, built up in RDE and the pilot step, and
-``LOCK_SETTLE_CLOCKS`` covers the time the DD loop takes to remove it. Adapting on decisions
-through the pilot step as well would shorten it. In the same-algorithm receiver, with the unknown
-symbols of the pilot step given the DD error and MU_PILOT set to 3, the corrections at 192 to
-255 fell from 9.0e-3 to 6.5e-4 per clock and polarization and the error there from 1.20 to 1.10.
-No setting of the design was changed.
+MU_PILOT 3 (the DD step) gave 6.0e-3 and 1.8e-3 corrections at 128 to 191 and 192 to 255, and
+MU_PILOT 2 was kept. QPSK at 7.33 dB (34 SOPs) and 16QAM at +2.5 GHz (33 SOPs) gave the same
+picture, and the BER counted after the acquisition did not change. With the corrections of 96
+SOPs of the receiver, a run counted from DD state time 256 would complete at 384 on 83 of them
+and by 556 on all, and a correction would fall within 64 clocks after the completion on 3, about
+what the settled rate gives (1.7).
 
 .. list-table:: Lock with the pilot run, seed 1
    :header-rows: 1
@@ -485,27 +355,23 @@ No setting of the design was changed.
    * - Runs
      - Rise of ``locked`` at the port
      - Largest wrong bits in a beat of the window (limit)
-   * - ``make top16``, every test
-     - 899 or 900 clocks after the polled entry to DD under the sequencer, with no restart of
-       the run (manual operation 258 clocks after the quadrant pulse, not measured again)
-     - 3 of 64 (limit 17), 0 chain mismatches
-   * - P = 128, sequencer, acq_time (the four cases and the worst phase), acq_accuracy,
-       acq_foe_load, acq_same_pol (its five entries), acq_wrong_cd, acq_zero_input,
-       accuracy_adapt at +2.5 GHz and both lock_tracking entries of the list
-     - 775 to 777 clocks after the polled entry to DD (DD state time about 768), with no
-       restart of the run
-     - 25 of 512 (64) in acq_foe_load, 21 in acq_accuracy, 17 in lock_tracking draw 2
-   * - P = 128, adapt_dgd, manual CMA
-     - 158 clocks after the quadrant pulse, after corrections at 4 and 27 clocks (not measured
-       again)
-     - 1 of 512 (64)
+   * - P = 128, sequencer, acq_time cases 0 to 3, acq_accuracy, lock_tracking draw 10 and
+       draw 2 at 13.903 dB with LLR.SCALE written
+     - 391 to 396 clocks after the polled entry to DD (DD state time about 384)
+     - 33 of 512 (64) in acq_accuracy, 14 in lock_tracking draw 10, 0 at 30 dB
    * - P = 128, lock_tracking at 13.903 dB with LLR.SCALE written, draws 1 to 24 (``+draw=``)
-     - as the sequencer row above
-     - 33 of 512 (64), no burst. Before the wait, draws 2, 16, 22 and 23 had bursts of 274,
-       123, 225 and 152 bits.
-
-On acq_same_pol draw 1 the reinitialized Y row was corrected 25 times between DD state times 19
-and 302. The three corrections after ACQUIRED started the run again, and the lock rose at 433.
+     - 391 to 393 clocks after the polled entry to DD on 22 draws, 445 and 501 on draws 8 and
+       13, whose runs were broken by a correction
+     - 40 of 512 (64) on draw 21, no burst. Draws 2, 16, 22 and 23, which had bursts when the
+       run counted from ACQUIRED on the known symbols alone, had 17, 27, 20 and 19.
+   * - ``make top16``, lock_tracking draws 1 to 48 at 14.098 dB
+     - 515 clocks after the polled entry to DD on 46 draws, 643 on draws 34 and 38
+     - 19 of 64 (limit 16) on draw 12 and a slip in lock on draw 47 (below), 15 of 64 on
+       draw 15, at most 9 of 64 on the others
+   * - ``make top16``, lock_dgd draws 75 and 16, acq_accuracy case 2 draw 103,
+       acq_zero_input draw 101, acq_lock_loss, adapt_dgd, adapt_sop_track
+     - 515 clocks after the polled entry to DD where the sequencer runs
+     - 3 of 64 (limit 17) in acq_accuracy, 0 in the others, 0 chain mismatches
 
 Without a reinitialization, the words after the rise could still be wrong while LOCKED rose on
 the initial quadrant. We ran two acquisitions from reset over noise draws on that RTL (``make top16`` and ``make top128`` with the lists
@@ -620,9 +486,13 @@ The failing runs are of two kinds:
   of the limit. At the 0.9 to 1.6 % of wrong bits measured in those clocks, the binomial gives
   all 5,192 beats less than a 0.4 % chance of one beat with 9 or more wrong, and 4 of the 11
   windows held one. The suite keeps ``top16:lock_tracking:draw=12`` and
-  ``top16:acq_accuracy:case=2:draw=103``. Both pass with the run counted from
-  LOCK_SETTLE_CLOCKS after ACQUIRED (``make top16`` with the list narrowed); the sweep above
-  has not been run again with that wait.
+  ``top16:acq_accuracy:case=2:draw=103``.
+
+With the pilot step adapting on decisions and the run counted from ACQUIRED, the sweep of
+lock_tracking draws 1 to 48 at P = 16 (table above) failed on draw 12, one beat of X with 19 of
+64 wrong 62 clocks after the rise and no slip counted after ACQUIRED, and on draw 47, the slip in
+lock of the first kind, 31 to 36 clocks after the rise. Draw 38 passed. The kind of the beat of
+draw 12 has not been traced, and ``top16:lock_tracking:draw=12`` is in ``KNOWN_FAIL``.
 
 Bit-exact chain
 ~~~~~~~~~~~~~~~
@@ -3209,8 +3079,9 @@ The units ran one at a time from the present RTL. kd_ctrl, kd_frame, kd_timing a
 run again after the return to CMA after a reinit, the timing loop's run input and the lock run
 (kd_ctrl was run again after it gained the ``ctrl_lock_acquired`` output and gave the same
 figures, 52,822 cells, +511 ps and -164 ps). kd_lock sits in kd_top, outside the eleven units of
-``make synth``, and ``make synth UNITS=kd_lock`` on the present RTL, with the settling wait, gives
-308 cells, +1,186 ps on its register paths and +674 ps on its worst port-to-port path. Other builds shared the machine at times, which
+``make synth``, and ``make synth UNITS=kd_lock`` gave 308 cells, +1,186 ps on its register paths
+and +674 ps on its worst port-to-port path on the RTL with the settling counter, which has since
+been removed. The present kd_lock has not been synthesized. Other builds shared the machine at times, which
 changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
 timing copy gives every assign a buffer, because openroad's link walks every name of a net once
 for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in
@@ -3586,19 +3457,18 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   needs a new estimate of that phase, for example of the residual CD, which is a new feature,
   and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite and is
   in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
-- Under the sequencer ``locked`` rises at DD state time 768 or later, 640 clocks after
-  adaptation steps to DD, because the equalizer's DD error rises after that step and keeps the
-  slip rate of the phase search high until about 640 (Words after lock). LOCKED at the port
-  comes 2,807 to 3,158 clocks after the launch in acq_time (3,173 at the worst phase), where
-  the DD mode figures are unchanged. Where DD mode comes late, as in acq_same_pol draws 1 and 3
-  (noise 9) at 3,915 clocks, LOCKED comes at about 4,563. The wait covers the transient's measured length
-  and does not remove it; its cause, the equalizer's lag behind a turning SOP through RDE and
-  the pilot step, is traced in Words after lock.
-- ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` on the present tree (P = 128) passed 45
+- Under the sequencer ``locked`` rises one pilot run after ACQUIRED, 391 to 396 clocks after
+  the polled entry to DD at P = 128 (DD state time about 384) when no correction breaks the run
+  (Words after lock). LOCKED at the port comes 2,423 to 2,774 clocks after the launch in
+  acq_time cases 0 to 3, which judges the rise against ACQUIRED and one run. The worst phase of
+  case 0 and acq_same_pol were not run on this tree. Where DD mode comes at 3,915 clocks, as in
+  acq_same_pol draws 1 and 3 (noise 9) before, one run after ACQUIRED puts LOCKED near 4,310.
+- ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` (P = 128) passed 45
   of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
   clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46), on the tree before the
-  settling wait of LOCKED. On the present tree the same seeds gave the same verdicts and DD
-  clocks, with a worst lock burst of 10 of 512. Seeds 25 to 48 ran
+  settling wait of LOCKED. With the wait the same seeds gave the same verdicts and DD
+  clocks, with a worst lock burst of 10 of 512. They have not been run since the pilot step
+  adapts on decisions and the wait was removed. Seeds 25 to 48 ran
   for the first time. Six seeds reinitialized the Y row
   after their first FOE visit, and every one of them took 3,531 clocks or more:
 

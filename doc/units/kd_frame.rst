@@ -549,7 +549,7 @@ and keeps the run from completing. Under the sequencer, the phase search slips m
 steps from RDE through the pilot step to DD than in the settled link, so the run waits for the
 end of acquisition. kd_ctrl sends the sequencer's ACQUIRED flag to kd_lock for this
 (``ctrl_lock_acquired``). The pilot step adapts on decisions as well as on the known symbols
-(kd_adapt note, Rotation to the carrier frame), which keeps the slips after ACQUIRED close to
+(kd_adapt note, Errors), which keeps the slips after ACQUIRED close to
 the settled rate (verification notes, Words after lock).
 
 A quadrant pulse before ``frame_demap_locked`` rises would leave the run closed until the next
