@@ -355,10 +355,15 @@ what the settled rate gives (1.7).
    * - Runs
      - Rise of ``locked`` at the port
      - Largest wrong bits in a beat of the window (limit)
-   * - P = 128, sequencer, acq_time cases 0 to 3, acq_accuracy, lock_tracking draw 10 and
+   * - P = 128, sequencer, acq_time cases 0 to 3 and the worst phase, acq_accuracy,
+       acq_foe_load, acq_same_pol, acq_wrong_cd, acq_zero_input, lock_tracking draw 10 and
        draw 2 at 13.903 dB with LLR.SCALE written
      - 391 to 396 clocks after the polled entry to DD (DD state time about 384)
-     - 33 of 512 (64) in acq_accuracy, 14 in lock_tracking draw 10, 0 at 30 dB
+     - 33 of 512 (64) in acq_accuracy, 17 in acq_foe_load, 14 in lock_tracking draw 10, 0 at
+       30 dB
+   * - P = 128, adapt_dgd, manual CMA
+     - not measured again
+     - 1 of 512 (64)
    * - P = 128, lock_tracking at 13.903 dB with LLR.SCALE written, draws 1 to 24 (``+draw=``)
      - 391 to 393 clocks after the polled entry to DD on 22 draws, 445 and 501 on draws 8 and
        13, whose runs were broken by a correction
@@ -3460,9 +3465,10 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
 - Under the sequencer ``locked`` rises one pilot run after ACQUIRED, 391 to 396 clocks after
   the polled entry to DD at P = 128 (DD state time about 384) when no correction breaks the run
   (Words after lock). LOCKED at the port comes 2,423 to 2,774 clocks after the launch in
-  acq_time cases 0 to 3, which judges the rise against ACQUIRED and one run. The worst phase of
-  case 0 and acq_same_pol were not run on this tree. Where DD mode comes at 3,915 clocks, as in
-  acq_same_pol draws 1 and 3 (noise 9) before, one run after ACQUIRED puts LOCKED near 4,310.
+  acq_time cases 0 to 3 and at 2,789 at the worst phase of case 0, and acq_time judges the rise
+  against ACQUIRED and one run. Where DD mode comes late, as in acq_same_pol draw 1 after its
+  reinit (DD mode at 3,915 clocks), LOCKED comes at about 4,180, 392 clocks after the polled
+  entry to DD.
 - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` (P = 128) passed 45
   of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
   clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46), on the tree before the
