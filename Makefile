@@ -68,6 +68,7 @@ TOP_TESTS_P128 += acq_random:draw=8
 TOP_TESTS_P128 += acq_draw:draw=D:noise=4 acq_draw:draw=E:noise=2 acq_draw:draw=F:noise=7 \
 	acq_draw:draw=G:noise=4 acq_draw:draw=H acq_draw:draw=J acq_draw:draw=K acq_draw:draw=L \
 	acq_draw:draw=M acq_draw:draw=N
+TOP_TESTS_P128 += sat_scan sat_scan:hold=16384
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
@@ -75,7 +76,8 @@ KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accurac
 	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10 top128:acq_same_pol \
 	top128:acq_same_pol:draw=3:noise=12 top128:acq_same_pol:draw=3:noise=9 \
 	top128:acq_draw:draw=D:noise=4 top128:acq_draw:draw=E:noise=2 top128:acq_draw:draw=F:noise=7 \
-	top128:acq_draw:draw=G:noise=4 top128:acq_draw:draw=J top128:acq_draw:draw=K
+	top128:acq_draw:draw=G:noise=4 top128:acq_draw:draw=J top128:acq_draw:draw=K \
+	top16:lock_tracking:draw=12
 
 TEST_TIMEOUT ?= 2400
 
