@@ -44,7 +44,8 @@ P = 16. All sizes, widths and depths are in ``kd_pkg``.
      - 2 x 2P T/2 samples, complex 10-bit
    * - MIMO output on
      - 2 x P symbols, complex 13-bit (``kd_sym_t``, ``SYM_W``), each component within
-       +/-2,880 at the MIMO output. Decisions lie on +/-256 and +/-768 (16QAM) or +/-512 (QPSK).
+       +/-3,761 and the magnitude at most 4,073 at the MIMO output. Decisions lie on +/-256 and
+       +/-768 (16QAM) or +/-512 (QPSK).
    * - taps
      - complex 12-bit, 1.0 = 1024
 
@@ -86,7 +87,9 @@ Only one clamp on the symbol path can act, the one at the kd_mimo output. Every 
 works in the symbol word of ``SYM_W`` = 13 bits per component and saturates only at the rails of
 that word (-4096 and +4095), which a symbol that passed the clamp cannot reach.
 
-- kd_mimo clamps each component to +/-``SYM_CLAMP`` = 2,880, which is 45/64 of the rail. A
+- kd_mimo passes a symbol inside the square of +/-``SYM_CLAMP`` = 2,880 (45/64 of the rail) or
+  inside the regular octagon inscribed in the circle of radius 4,073 (components within 3,761,
+  ``|re| + |im|`` within 5,319), and clamps each component of any other symbol to 2,880. A
   symbol then has a magnitude of at most 4,073.
 - kd_foe rotates with its table (1.0 = 2048) and rounds once. That grows a magnitude by at most
   0.035 % plus 0.71 LSB, to 4,075.
@@ -95,10 +98,12 @@ that word (-4096 and +4095), which a symbol that passed the clamp cannot reach.
 - kd_demap conjugates and negates in 14 bits.
 
 A unit that adds a rotation, a gain or a sum to the path must recheck this bound, and a change of
-``SYM_W`` moves ``SYM_CLAMP`` with it. The clamp sits 15 dB above the output RMS of 512 per
-component that unit taps give at the AGC target, far above the symbols that a realistic tap set
-produces during acquisition. The largest one seen at the top level, 2,069 in magnitude with static
-taps at the wrong T/2 position, is below the clamp on both components.
+``SYM_W`` moves ``SYM_CLAMP`` and the octagon with it. The octagon's faces lie 7.35 standard
+deviations above the output RMS of 512 per component that unit taps give at the AGC target. That
+is the headroom the CD scan needs, because the reset spike stays in use through the scan and a
+hypothesis far from the link's CD leaves a signal close to Gaussian (kd_mimo note, saturation
+event). The largest symbol seen at the top level with a compensated signal, 2,069 in magnitude
+with static taps at the wrong T/2 position, lies inside the square.
 
 Side consumers of the symbols keep their own ranges, and their limits are not saturation events:
 kd_frame quantizes to ``z / 64`` and saturates to 6 bits, the kd_foe estimator clips its scaled

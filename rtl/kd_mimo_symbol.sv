@@ -73,14 +73,15 @@ module kd_mimo_symbol
   logic signed [ACC_W-1:0] oct_re_s4[ OCTS];
   logic signed [ACC_W-1:0] oct_im_s4[ OCTS];
 
+  // The odd pair takes the rounding half in place of a partner, so s6 needs no rounding add.
   always_comb begin
     for (int quad = 0; quad < QUADS; quad++) begin
       if (2 * quad + 1 < PAIRS) begin
         quad_re[quad] = pair_re_s3[2*quad] + pair_re_s3[2*quad+1];
         quad_im[quad] = pair_im_s3[2*quad] + pair_im_s3[2*quad+1];
       end else begin
-        quad_re[quad] = pair_re_s3[2*quad];
-        quad_im[quad] = pair_im_s3[2*quad];
+        quad_re[quad] = pair_re_s3[2*quad] + ROUND_HALF;
+        quad_im[quad] = pair_im_s3[2*quad] + ROUND_HALF;
       end
     end
   end
@@ -101,52 +102,73 @@ module kd_mimo_symbol
     acc_im_s5 <= (oct_im_s4[0] + oct_im_s4[1]) + (oct_im_s4[2] + oct_im_s4[3]);
   end
 
-  // ROUND AND CLAMP
-  // The clamp is symmetric and sits well inside the word, so every later rotation, negation
-  // and conjugation of a clamped symbol stays in range. The clamp tests compare the unrounded
-  // sum with thresholds, in parallel with the rounding add, so the stage holds one add level.
-  localparam logic signed [ACC_W-1:0] OVER_HIGH = ((CLAMP_MAX + 1) <<< GAIN_SHIFT) - ROUND_HALF;
-  localparam logic signed [ACC_W-1:0] OVER_LOW = (CLAMP_MIN <<< GAIN_SHIFT) - ROUND_HALF;
+  // CLAMP
+  // The sums already hold the rounding half, so each symbol component is the sum shifted right
+  // by 7. The square and axis tests compare the sums with thresholds. The corner sum needs only
+  // the low SYM_W bits, because it decides nothing once a component passes the axis limit.
+  localparam int CORNER_W = SYM_W + 2;
+  localparam logic signed [ACC_W-1:0] SQUARE_HIGH = (CLAMP_MAX + 1) <<< GAIN_SHIFT;
+  localparam logic signed [ACC_W-1:0] SQUARE_LOW = CLAMP_MIN <<< GAIN_SHIFT;
+  localparam logic signed [ACC_W-1:0] AXIS_HIGH = ACC_W'(SYM_AXIS_LIMIT + 1) <<< GAIN_SHIFT;
+  localparam logic signed [ACC_W-1:0] AXIS_LOW = ACC_W'(-SYM_AXIS_LIMIT) <<< GAIN_SHIFT;
+  localparam logic signed [CORNER_W-1:0] CORNER_OVER = CORNER_W'(-(SYM_DIAGONAL_LIMIT + 1));
 
-  logic signed [SYM_W-1:0] round_re;  // only the bits kept when the clamp does not act
-  logic signed [SYM_W-1:0] round_im;
-  logic signed [SYM_W-1:0] clamp_re;
-  logic signed [SYM_W-1:0] clamp_im;
-  logic                    high_re;
-  logic                    high_im;
-  logic                    low_re;
-  logic                    low_im;
+  logic signed [  SYM_W-1:0] low_re_bits;
+  logic signed [  SYM_W-1:0] low_im_bits;
+  logic        [  SYM_W-1:0] folded_re;  // |re| - 1 for a negative value
+  logic        [  SYM_W-1:0] folded_im;
+  logic signed [CORNER_W-1:0] corner_margin;  // |re| + |im| - SYM_DIAGONAL_LIMIT - 1
+  logic                      high_re;
+  logic                      high_im;
+  logic                      low_re;
+  logic                      low_im;
+  logic                      axis_re;
+  logic                      axis_im;
+  logic                      corner;
+  logic                      outside;
+  logic signed [  SYM_W-1:0] clamp_re;
+  logic signed [  SYM_W-1:0] clamp_im;
 
   always_comb begin
-    round_re = SYM_W'((acc_re_s5 + ROUND_HALF) >>> GAIN_SHIFT);
-    round_im = SYM_W'((acc_im_s5 + ROUND_HALF) >>> GAIN_SHIFT);
+    low_re_bits   = SYM_W'(acc_re_s5 >>> GAIN_SHIFT);
+    low_im_bits   = SYM_W'(acc_im_s5 >>> GAIN_SHIFT);
 
-    high_re  = acc_re_s5 >= OVER_HIGH;
-    high_im  = acc_im_s5 >= OVER_HIGH;
-    low_re   = acc_re_s5 < OVER_LOW;
-    low_im   = acc_im_s5 < OVER_LOW;
+    high_re       = acc_re_s5 >= SQUARE_HIGH;
+    high_im       = acc_im_s5 >= SQUARE_HIGH;
+    low_re        = acc_re_s5 < SQUARE_LOW;
+    low_im        = acc_im_s5 < SQUARE_LOW;
+    axis_re       = acc_re_s5 >= AXIS_HIGH || acc_re_s5 < AXIS_LOW;
+    axis_im       = acc_im_s5 >= AXIS_HIGH || acc_im_s5 < AXIS_LOW;
 
-    if (high_re) begin
+    folded_re     = low_re_bits ^ {SYM_W{low_re_bits[SYM_W-1]}};
+    folded_im     = low_im_bits ^ {SYM_W{low_im_bits[SYM_W-1]}};
+    corner_margin = CORNER_W'(folded_re) + CORNER_W'(folded_im)
+        + CORNER_W'(low_re_bits[SYM_W-1]) + CORNER_W'(low_im_bits[SYM_W-1]) + CORNER_OVER;
+    corner        = !corner_margin[CORNER_W-1];
+
+    outside       = (high_re || low_re || high_im || low_im) && (axis_re || axis_im || corner);
+
+    if (outside && high_re) begin
       clamp_re = SYM_W'(CLAMP_MAX);
-    end else if (low_re) begin
+    end else if (outside && low_re) begin
       clamp_re = SYM_W'(CLAMP_MIN);
     end else begin
-      clamp_re = round_re;
+      clamp_re = low_re_bits;
     end
 
-    if (high_im) begin
+    if (outside && high_im) begin
       clamp_im = SYM_W'(CLAMP_MAX);
-    end else if (low_im) begin
+    end else if (outside && low_im) begin
       clamp_im = SYM_W'(CLAMP_MIN);
     end else begin
-      clamp_im = round_im;
+      clamp_im = low_im_bits;
     end
   end
 
   always_ff @(posedge clk) begin
     symbol_s6.re <= clamp_re;
     symbol_s6.im <= clamp_im;
-    sat_s6       <= high_re || low_re || high_im || low_im;
+    sat_s6       <= outside;
   end
 
 endmodule

@@ -26,9 +26,14 @@ package kd_pkg;
   localparam int BIN_W = 12;  // compensated bins handed to the TED
   localparam int TAP_W = 12;
   localparam int SYM_W = 13;  // symbols from the MIMO output on
-  // The MIMO clamps each component to SYM_CLAMP, so a symbol's magnitude stays below
-  // SYM_CLAMP * sqrt(2) = 4073, and the rotations after it cannot reach the rail of the word.
+  // The MIMO passes a symbol inside the square of SYM_CLAMP or inside the octagon of
+  // SYM_AXIS_LIMIT and SYM_DIAGONAL_LIMIT, and clamps each component of any other to SYM_CLAMP.
+  // The octagon lies inside the circle of SYM_CLAMP * sqrt(2) = 4073, so no symbol's magnitude
+  // passes 4073 and the rotations after the MIMO cannot reach the rail of the word. The octagon
+  // gives the uncompensated signal of the CD scan 7.3 standard deviations of headroom.
   localparam int SYM_CLAMP = 2 ** (SYM_W - 1) * 45 / 64;
+  localparam int SYM_AXIS_LIMIT = SYM_CLAMP * 1306 / 1000;  // 4073 cos(22.5 deg)
+  localparam int SYM_DIAGONAL_LIMIT = SYM_CLAMP * 1847 / 1000;  // |re| + |im|
   localparam int LLR_W = 6;
   localparam int LLR_PER_SYM = 4;
   localparam int CLKCTL_W = 16;

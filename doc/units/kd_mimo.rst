@@ -59,7 +59,7 @@ A word presented in cycle ``n`` leaves on ``mimo_foe_data`` in cycle ``n + 9``.
    * - s5
      - tree levels 5 and 6, the full sum
    * - s6
-     - rounding and clamping to +/-2,880, saturation flag per symbol
+     - clamp to the passing region (Arithmetic), saturation flag per symbol
    * - s7
      - aligner lane mux, saturation OR per 16 symbols
    * - s8
@@ -101,10 +101,12 @@ saturation OR and the sideband.
 
 Every multiply sits alone in s2, with operands of 10 x 13 and 12 x 11 bits. Stages s3 to s5
 each hold two adder levels of at most 28 bits. A 32-bit add takes 1.1 ns at the slow corner, so
-two levels take about 2.2 ns of the 2,604 ps period, and the tree needs no further register. s6
-compares the unrounded sum with the two clamp thresholds in parallel with the 20-bit rounding
-add, so it holds one add level and a three-way select. s8 holds no logic. If layout finds a tree
-stage too slow, a third tree register can take its place and the depth stays at 9.
+two levels take about 2.2 ns of the 2,604 ps period, and the tree needs no further register. The
+rounding half enters the tree at level 3 as the partner of the odd pair, so the sum reaches s6
+already rounded and s6 needs no rounding add. s6 compares the sum with four thresholds and,
+in parallel, forms the 15-bit corner sum ``|re| + |im|`` as one carry-save level and one carry
+chain, then selects. s8 holds no logic. If layout finds a tree stage too slow, a third tree
+register can take its place and the depth stays at 9.
 
 The hierarchical synthesis of ``make synth`` run on the slice alone (``P=16
 UNITS=kd_mimo_symbol`` in ``syn/``) gives 83,902 cells and a worst setup slack of +886 ps at
@@ -129,17 +131,34 @@ bounded by 2^21 and the 30-term sum by 30 x 2^21 < 2^26, so nothing wraps before
 the sum is exact. A model can therefore use the plain four-multiply product and any summation
 order.
 
-The exact sum ``s`` (real and imaginary parts alike) becomes a symbol by
+The exact sums ``s_re`` and ``s_im`` become a symbol by
 
-- ``v = floor((s + 64) / 128)``, which is a shift right by 7 with rounding half up,
-- ``Q(s) = v`` clamped to the range -2880 to +2880 (``SYM_CLAMP``), in the 13-bit symbol word.
+- ``v = floor((s + 64) / 128)`` per component, which is a shift right by 7 with rounding half up,
+- ``Q(s) = v`` when ``v`` lies in the passing region, in the 13-bit symbol word,
+- otherwise each component of ``v`` clamped to the range -2880 to +2880 (``SYM_CLAMP``), and the
+  symbol is saturated.
+
+The passing region is the union of two sets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Condition
+   * - square
+     - ``|v_re| <= 2880`` and ``|v_im| <= 2880`` (``SYM_CLAMP``)
+   * - octagon
+     - ``|v_re| <= 3761`` and ``|v_im| <= 3761`` (``SYM_AXIS_LIMIT``) and
+       ``|v_re| + |v_im| <= 5319`` (``SYM_DIAGONAL_LIMIT``)
 
 The shift of 7 rather than 10 gives the unit a fixed gain of 8. Samples arrive at an RMS of
 about 64 per component and the decision grid sits at 256 to 768 (QPSK at 512), so a main tap
-near 1.0 already lands on the grid. The clamp is symmetric and sits at 45/64 of the rail of
-the word, so a symbol has a magnitude of at most 4,073. The rotations of kd_foe and kd_cpr and
-the negations of kd_demap therefore never reach the rail, as the microarchitecture note sets out
-under clamps along the symbol path.
+near 1.0 already lands on the grid. ``SYM_CLAMP`` is 45/64 of the rail of the word. The octagon
+is the regular octagon inscribed in the circle of radius ``2880 sqrt 2``, so every symbol that
+leaves the unit, passed or clamped, has a magnitude of at most 4,073 and ``|re| + |im|`` of at
+most 5,760. The rotations of kd_foe and kd_cpr and the negations of kd_demap therefore never
+reach the rail, as the microarchitecture note sets out under clamps along the symbol path.
+A clamped symbol always changes, because a symbol with both components within 2,880 passes.
 
 Taps
 ----
@@ -199,11 +218,17 @@ filter word ``k`` was clamped and filter word ``k`` is clean (``c_k AND c_(k-1)`
 symbol that the aligner moves into the next output word is reported with its own filter word.
 Gating by ``clean`` also keeps unknown history after reset away from the saturation counter.
 
-The clamp at 2,880 sits 15 dB above an output RMS of 512 per component, which is what the
-reset spike gives for an input RMS of 64. With taps that put the output on the 16QAM grid, the
-outer level of 768 leaves 11.5 dB of headroom. The largest symbol seen at the top level, 2,069 in
-magnitude with static taps at the wrong T/2 position (top128 smoke_16qam), stays below the clamp
-on both components.
+Headroom. The reset spike gives an output RMS of 512 per component for an input RMS of 64,
+and it stays in use through the CD scan, where a hypothesis far from the link's CD (3,648 ps/nm
+left at the +2,048 ps/nm hypothesis on a -1,600 ps/nm link) leaves a signal close to Gaussian.
+The faces of the octagon lie 3,761 from the origin, 7.35 standard deviations at 512. For a
+complex Gaussian symbol with 512 per component, the probability of leaving the passing region is
+6.6e-13 (1.5e-12 at 520), against 3.7e-8 for the square of 2,880 alone. One scan passes 878
+words of 2P symbols, so at P = 128 a saturation count in a scan has a probability of 1.5e-7
+(3.5e-7 at 520), which is the figure we design for, against 8e-3 for the square alone. With taps
+that put the output on the 16QAM grid, the outer level of 768 leaves 11.5 dB. The largest
+symbol seen at the top level, 2,069 in magnitude with static taps at the wrong T/2 position
+(top128 smoke_16qam), stays inside the square.
 
 Reset
 -----
@@ -243,12 +268,15 @@ unknowns.
      - invalid and unclean words at random, including the case of both settings at -2
    * - clamp threshold
      - product sums exactly on the clamp threshold
+   * - clamp limits
+     - symbols on both sides of the axis and diagonal limits and of the square's edge inside and
+       outside the octagon, both signs
    * - reset
      - reset in mid-traffic, outputs at rest during reset, a tap write in the first cycle after it
 
 Results of ``make unit`` with seed 1 (the Makefile default). The P = 16 row is from the slice
-form. The P = 128 row is from the flat form and a testbench without the clamp threshold case, and
-has not been run again.
+form. The P = 128 row is from the flat form, the square clamp alone and a testbench without the
+clamp threshold and clamp limits cases, and has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -260,10 +288,10 @@ has not been run again.
      - tap loads
      - result
    * - 16
-     - 1,959
-     - 62,616
-     - 195
-     - 78
+     - 2,469
+     - 78,938
+     - 511
+     - 84
      - pass
    * - 128
      - 1,884

@@ -67,6 +67,25 @@ static int cplx_pack(kd_bx_cplx_t value, int width) {
 #define KD_BX_SYM_MAX ((1 << (KD_BX_SYM_W - 1)) - 1)
 #define KD_BX_SYM_MIN (-(1 << (KD_BX_SYM_W - 1)))
 #define KD_BX_SYM_CLAMP ((1 << (KD_BX_SYM_W - 1)) * 45 / 64)
+#define KD_BX_SYM_AXIS_LIMIT (KD_BX_SYM_CLAMP * 1306 / 1000)
+#define KD_BX_SYM_DIAGONAL_LIMIT (KD_BX_SYM_CLAMP * 1847 / 1000)
+
+/* A symbol inside the square of the clamp or inside the octagon passes, and any other has each
+   component clamped to the square. */
+static void mimo_clamp(long long re, long long im, int *out_re, int *out_im, int *clipped) {
+  long long mag_re = re < 0 ? -re : re;
+  long long mag_im = im < 0 ? -im : im;
+  int square = mag_re <= KD_BX_SYM_CLAMP && mag_im <= KD_BX_SYM_CLAMP;
+  int octagon = mag_re <= KD_BX_SYM_AXIS_LIMIT && mag_im <= KD_BX_SYM_AXIS_LIMIT &&
+                mag_re + mag_im <= KD_BX_SYM_DIAGONAL_LIMIT;
+  if (square || octagon) {
+    *out_re = (int)re;
+    *out_im = (int)im;
+    return;
+  }
+  *out_re = clamp_int(re, -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, clipped);
+  *out_im = clamp_int(im, -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, clipped);
+}
 
 /* KD_DEMAP */
 void kd_bx_demap_init(kd_bx_demap_t *unit, int p) {
@@ -387,10 +406,8 @@ void kd_bx_mimo_step(kd_bx_mimo_t *unit, const kd_bx_mimo_in_t *in, kd_bx_mimo_o
           sum_im += (long long)w.re * x.im + (long long)w.im * x.re;
         }
       }
-      word.filter[row][lane].re =
-          clamp_int(floor_div(sum_re + 64, 128), -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, &clipped);
-      word.filter[row][lane].im =
-          clamp_int(floor_div(sum_im + 64, 128), -KD_BX_SYM_CLAMP, KD_BX_SYM_CLAMP, &clipped);
+      mimo_clamp(floor_div(sum_re + 64, 128), floor_div(sum_im + 64, 128),
+                 &word.filter[row][lane].re, &word.filter[row][lane].im, &clipped);
       word.filter_known[row][lane] = known;
     }
   }

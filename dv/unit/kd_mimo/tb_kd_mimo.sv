@@ -6,6 +6,8 @@ module tb_kd_mimo;
   localparam int TAP_COUNT = NPOL * NPOL * NTAP;
   localparam int CENTRE = NTAP / 2;
   localparam longint SYM_LIMIT = longint'(SYM_CLAMP);
+  localparam longint AXIS_LIMIT = longint'(SYM_AXIS_LIMIT);
+  localparam longint DIAGONAL_LIMIT = longint'(SYM_DIAGONAL_LIMIT);
   localparam real GAIN_DIVISOR = 128.0;  // sum / 2^7, rounded half up
   localparam int ALIGN_BASE = 2;  // lane j of align d carries filter output j - 2 - d
   localparam int MAX_CYCLES = 20000;
@@ -16,10 +18,12 @@ module tb_kd_mimo;
   localparam int AMP_FULL = 2;  // uniform over the whole 10-bit range
   localparam int AMP_CORNER = 3;  // only -512 and +511
   localparam int AMP_EDGE = 4;  // every sample 448 + 448j
+  localparam int AMP_LEVEL = 5;  // every sample 128 + 0j, so a tap sum lands on the output
   // A single tap of 823 on samples of 448 gives a product sum of 368,704, which is exactly the
   // clamp threshold (2,881 x 128 - 64).
   localparam int EDGE_SAMPLE = 448;
   localparam int EDGE_TAP = 823;
+  localparam int LEVEL_SAMPLE = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -193,6 +197,7 @@ module tb_kd_mimo;
       end
       AMP_FULL:  value = random_range(-512, 511);
       AMP_EDGE:  value = EDGE_SAMPLE;
+      AMP_LEVEL: value = LEVEL_SAMPLE;
       default:   value = ($urandom_range(0, 1) == 1) ? 511 : -512;
     endcase
     return value;
@@ -237,8 +242,18 @@ module tb_kd_mimo;
   endfunction
 
   // FILTER REFERENCE
-  // y_r[m] = Q(sum_c sum_t w[r][c][t] x_c[2m + 1 - t]), Q = floor((s + 64) / 128) clamped to
-  // +/-2047, using the set in use for the word.
+  function automatic bit symbol_inside(longint re, longint im);
+    longint mag_re;
+    longint mag_im;
+    mag_re = re < 0 ? -re : re;
+    mag_im = im < 0 ? -im : im;
+    if (mag_re <= SYM_LIMIT && mag_im <= SYM_LIMIT) return 1'b1;
+    return mag_re <= AXIS_LIMIT && mag_im <= AXIS_LIMIT && mag_re + mag_im <= DIAGONAL_LIMIT;
+  endfunction
+
+  // y_r[m] = Q(sum_c sum_t w[r][c][t] x_c[2m + 1 - t]), Q = floor((s + 64) / 128), using the set
+  // in use for the word. A symbol outside both the square of SYM_CLAMP and the octagon has each
+  // component clamped to SYM_CLAMP.
   function automatic void compute_filter_word(int word);
     bit any_sat;
     any_sat = 1'b0;
@@ -269,14 +284,13 @@ module tb_kd_mimo;
         scaled_im  = $floor((real'(sum_im) + 64.0) / GAIN_DIVISOR);
         rounded_re = longint'(scaled_re);
         rounded_im = longint'(scaled_im);
-        if (rounded_re > SYM_LIMIT || rounded_re < -SYM_LIMIT
-            || rounded_im > SYM_LIMIT || rounded_im < -SYM_LIMIT) begin
+        if (!symbol_inside(rounded_re, rounded_im)) begin
           any_sat = 1'b1;
+          if (rounded_re > SYM_LIMIT) rounded_re = SYM_LIMIT;
+          if (rounded_re < -SYM_LIMIT) rounded_re = -SYM_LIMIT;
+          if (rounded_im > SYM_LIMIT) rounded_im = SYM_LIMIT;
+          if (rounded_im < -SYM_LIMIT) rounded_im = -SYM_LIMIT;
         end
-        if (rounded_re > SYM_LIMIT) rounded_re = SYM_LIMIT;
-        if (rounded_re < -SYM_LIMIT) rounded_re = -SYM_LIMIT;
-        if (rounded_im > SYM_LIMIT) rounded_im = SYM_LIMIT;
-        if (rounded_im < -SYM_LIMIT) rounded_im = -SYM_LIMIT;
         filter_re[ring(word)][out_pol][lane] = int'(rounded_re);
         filter_im[ring(word)][out_pol][lane] = int'(rounded_im);
       end
@@ -442,7 +456,7 @@ module tb_kd_mimo;
         int re;
         int im;
         re = random_sample(amplitude);
-        im = random_sample(amplitude);
+        im = amplitude == AMP_LEVEL ? 0 : random_sample(amplitude);
         if (re > 511) re = 511;
         if (re < -512) re = -512;
         if (im > 511) im = 511;
@@ -584,6 +598,26 @@ module tb_kd_mimo;
     @(posedge clk);
   endtask
 
+  // With every sample at 128 + 0j, the centre taps of row r from both inputs add up to the
+  // symbol of output r, so each row gets one chosen symbol.
+  task automatic level_pair(longint re0, longint im0, longint re1, longint im1);
+    longint targets[NPOL][2];
+    targets = '{'{re0, im0}, '{re1, im1}};
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, '0);
+    for (int out_pol = 0; out_pol < NPOL; out_pol++) begin
+      for (int in_pol = 0; in_pol < NPOL; in_pol++) begin
+        kd_tap_t tap;
+        tap.re = TAP_W'(in_pol == 0 ? targets[out_pol][0] / 2
+                                    : targets[out_pol][0] - targets[out_pol][0] / 2);
+        tap.im = TAP_W'(in_pol == 0 ? targets[out_pol][1] / 2
+                                    : targets[out_pol][1] - targets[out_pol][1] / 2);
+        write_tap((out_pol * NPOL + in_pol) * NTAP + CENTRE, tap);
+      end
+    end
+    load_taps();
+    run(20);
+  endtask
+
   // Reads return the set in use, so after writes without a load they still show it.
   task automatic read_back_all(kd_tap_t expected[TAP_COUNT]);
     for (int addr = 0; addr < TAP_COUNT; addr++) begin
@@ -711,6 +745,18 @@ module tb_kd_mimo;
       run(20);
       amplitude = AMP_NOISE;
     end
+
+    // Symbols on each side of the square, axis and diagonal limits, both signs
+    $display("clamp limits");
+    amplitude = AMP_LEVEL;
+    level_pair(AXIS_LIMIT, 0, AXIS_LIMIT + 1, 0);
+    level_pair(AXIS_LIMIT, DIAGONAL_LIMIT - AXIS_LIMIT, AXIS_LIMIT, DIAGONAL_LIMIT - AXIS_LIMIT + 1);
+    level_pair(SYM_LIMIT, SYM_LIMIT, SYM_LIMIT + 1, DIAGONAL_LIMIT - SYM_LIMIT);
+    level_pair(SYM_LIMIT + 1, DIAGONAL_LIMIT - SYM_LIMIT - 1, SYM_LIMIT + 1,
+               DIAGONAL_LIMIT - SYM_LIMIT);
+    level_pair(-AXIS_LIMIT, -(DIAGONAL_LIMIT - AXIS_LIMIT), -(AXIS_LIMIT + 1), 0);
+    level_pair(-(SYM_LIMIT + 1), SYM_LIMIT, (DIAGONAL_LIMIT - SYM_LIMIT), -(SYM_LIMIT + 1));
+    amplitude = AMP_NOISE;
 
     // Reset in mid-traffic, with a tap write in the first cycle after it ends
     $display("reset in mid-traffic");
