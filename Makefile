@@ -65,6 +65,7 @@ TOP_TESTS_P128 += acq_random:draw=10
 TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
 TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_input:draw=101
 TOP_TESTS_P128 += acq_random:draw=8
+TOP_TESTS_P128 += sat_scan sat_scan:hold=16384
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \

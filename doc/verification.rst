@@ -1078,6 +1078,16 @@ Tests
        one clip in 10^4 samples). Every SAT counter is read every 256 clocks for 8,192 clocks and
        must stay 0, the clip rate must stay inside the specified range, and DD with lock must be
        reached.
+   * - sat_scan (P = 128)
+     - 16QAM at 16 dB, -1,600 ps/nm, -2.5 GHz, 30 ps DGD between fixed SOPs, sampling phase 0.3,
+       30 LSB RMS per lane, the sequencer launched from reset as in acq_same_pol, so the scan's
+       +2,048 ps/nm hypothesis leaves 3,648 ps/nm on the link. Every SAT counter must read 0 and
+       the clip rate must stay inside the specified range. It prints the RMS and the largest
+       component at the kd_cdcomp, kd_timing and kd_mimo outputs over the scan, and the number of
+       spike symbols (8 times an even T/2 sample) outside the square of 2,880 and outside the
+       MIMO's passing region. ``+hold=N`` holds the +2,048 ps/nm set for N clocks instead, with
+       the CD register written and the sequencer, scan and adaptation off. ``+noise=N`` and
+       ``+rms=R`` set the noise seed and the input RMS.
 
 The four links of acq_same_pol share the rest of the channel. Each draw has its own pair of
 Jones matrices in the test, except draws 1 and 2, which share one pair.

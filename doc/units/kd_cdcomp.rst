@@ -556,7 +556,17 @@ Saturation event
 ``cdcomp_ctrl_sat`` is high in a cycle when the output word leaving in that cycle had a
 saturated sample or the bins leaving in that cycle had a saturated bin, counting only words
 whose clean bit is set. Unclean words can carry unknown history after reset, and gating them
-keeps the event known. For in-range inputs (RMS 64 LSB) neither output saturates.
+keeps the event known. For in-range inputs neither output saturates.
+
+The output limit of 511 lies 8 standard deviations above the AGC target's RMS of 64 per
+component. That holds through the CD scan, where a hypothesis far from the link's CD leaves an
+output close to Gaussian. A Gaussian component passes 8 standard deviations with a probability of
+1.3e-15, so the 562,560 output components of one scan at ``P = 128`` saturate with a probability
+below 1e-9. The exported bins are sums over a whole block and close to Gaussian at every
+hypothesis, with their limit 24 dB above their RMS. Over the scan of the top-level test sat_scan
+(-1,600 ps/nm on the link, 30 LSB RMS per lane) the output RMS was 60.4 per component and the
+largest component 287, 4.75 times the RMS. With the +2,048 ps/nm set held for 16,384 clocks
+(``+hold=16384``) they were 63.9 and 339 (5.30 times the RMS) over 10.5 million components.
 
 The saturation flags are therefore data and have no reset. So are bank 1, which is read only
 after a fill has written it because the bank select resets to bank 0, and the generator's CD

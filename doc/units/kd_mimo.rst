@@ -225,7 +225,10 @@ The faces of the octagon lie 3,761 from the origin, 7.35 standard deviations at 
 complex Gaussian symbol with 512 per component, the probability of leaving the passing region is
 6.6e-13 (1.5e-12 at 520), against 3.7e-8 for the square of 2,880 alone. One scan passes 878
 words of 2P symbols, so at P = 128 a saturation count in a scan has a probability of 1.5e-7
-(3.5e-7 at 520), which is the figure we design for, against 8e-3 for the square alone. With taps
+(3.5e-7 at 520), which is the figure we design for, against 8e-3 for the square alone. In the
+top-level test sat_scan the spike output had an RMS of 479 over the scan and of 510 with the
++2,048 ps/nm set held for 16,384 clocks, where the largest component was 2,632 (5.16 times the
+RMS) over 4.19 million symbols, none outside the square. With taps
 that put the output on the 16QAM grid, the outer level of 768 leaves 11.5 dB. The largest
 symbol seen at the top level, 2,069 in magnitude with static taps at the wrong T/2 position
 (top128 smoke_16qam), stays inside the square.

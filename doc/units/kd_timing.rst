@@ -483,6 +483,14 @@ a valid word, integrator clamp and control-word clamp. An integrator clamp on th
 end of clock ``t``, or a control word clamped at the end of ``t`` (the word on
 ``timing_synth_clkctl`` in ``t + 1``), shows on ``timing_ctrl_sat`` in clock ``t + 2``.
 
+The resampler and interpolator keep the RMS of a band-limited input, so their limit of 511 lies 8
+standard deviations above the AGC target's RMS of 64. The signal of the CD scan is close to
+Gaussian at a hypothesis far from the link's CD, and its 900,096 output components of one scan at
+P = 128 pass 511 with a probability of about 1e-9. Over the scan of the top-level test sat_scan the
+output RMS was 60.0 per component and the largest component 313, 5.22 times the RMS, and with the
++2,048 ps/nm set held for 16,384 clocks 63.8 and 335 (5.25 times the RMS) over 16.8 million
+components.
+
 Loop control
 ------------
 

@@ -1201,6 +1201,205 @@ task automatic test_acq_same_pol();
   test_checked = 1'b1;
 endtask
 
+// SATURATION THROUGH THE CD SCAN
+// A scan hypothesis far from the link's CD leaves a nearly Gaussian signal at the equalizer, which
+// still holds its reset spike. The draw has -1,600 ps/nm on the link, so the +2,048 ps/nm
+// hypothesis leaves 3,648 ps/nm. The sequencer runs from reset as in acq_same_pol. Every
+// saturation counter must read zero and the input must stay in range.
+// +noise=N fixes the noise seed in place of the suite seed and +rms=R sets the input RMS.
+// +hold=N holds the +2,048 ps/nm set for N clocks instead, with the CD register at +2,048 and
+// the sequencer, scan, adaptation and timing loop off, so the equalizer keeps its spike and the
+// loop stands still as it does in the scan.
+localparam real SAT_SCAN_CD = -1600.0;
+localparam real SAT_SCAN_FO_HZ = -2.5e9;
+localparam real SAT_SCAN_PHASE = 0.3;
+localparam real SAT_SCAN_RMS = 30.0;
+localparam int SAT_SCAN_HOLD_CD = 2048;
+localparam real SAT_SCAN_SOP1[2][2][2] = '{
+    '{'{-0.019594, -0.854382}, '{-0.360291, 0.373950}},
+    '{'{0.360291, 0.373950}, '{-0.019594, 0.854382}}
+};
+localparam real SAT_SCAN_SOP2[2][2][2] = '{
+    '{'{-0.867445, -0.325637}, '{0.098761, 0.362968}},
+    '{'{-0.098761, 0.362968}, '{-0.867445, 0.325637}}
+};
+
+// Per stage, the RMS and the largest component in the scan, over clean words. With the reset
+// spike the MIMO symbol before its clamp is 8 times an even T/2 sample, so the test also counts
+// the symbols that leave the square of SYM_CLAMP and those that leave the passing region.
+typedef struct {
+  real    power;
+  longint samples;
+  int     peak;
+} scan_stage_t;
+
+scan_stage_t scan_stages[3];
+longint scan_square_out;
+longint scan_region_out;
+longint scan_symbols;
+bit scan_watch;
+bit scan_every_state;  // watch outside CD_SCAN as well
+
+function automatic void scan_stage_add(int stage, int re, int im);
+  int mag_re;
+  int mag_im;
+  mag_re = re < 0 ? -re : re;
+  mag_im = im < 0 ? -im : im;
+  scan_stages[stage].power += real'(re) * real'(re) + real'(im) * real'(im);
+  scan_stages[stage].samples += 2;
+  if (mag_re > scan_stages[stage].peak) scan_stages[stage].peak = mag_re;
+  if (mag_im > scan_stages[stage].peak) scan_stages[stage].peak = mag_im;
+endfunction
+
+function automatic void scan_spike_add(int re, int im);
+  int mag_re;
+  int mag_im;
+  mag_re = 8 * (re < 0 ? -re : re);
+  mag_im = 8 * (im < 0 ? -im : im);
+  scan_symbols++;
+  if (mag_re > SYM_CLAMP || mag_im > SYM_CLAMP) begin
+    scan_square_out++;
+    if (mag_re > SYM_AXIS_LIMIT || mag_im > SYM_AXIS_LIMIT
+        || mag_re + mag_im > SYM_DIAGONAL_LIMIT)
+      scan_region_out++;
+  end
+endfunction
+
+task automatic scan_monitor();
+  foreach (scan_stages[stage]) scan_stages[stage] = '{power: 0.0, samples: 0, peak: 0};
+  scan_square_out = 0;
+  scan_region_out = 0;
+  scan_symbols = 0;
+  while (scan_watch) begin
+    @(posedge clk);
+    if (!scan_every_state && dut.ctrl_all_seq.state != SEQ_CD_SCAN) continue;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      if (dut.cdcomp_timing_sb.valid && dut.cdcomp_timing_sb.clean)
+        for (int index = 0; index < S; index++)
+          scan_stage_add(0, int'(dut.cdcomp_timing_data[pol][index].re),
+                         int'(dut.cdcomp_timing_data[pol][index].im));
+      if (dut.timing_mimo_sb.valid && dut.timing_mimo_sb.clean)
+        for (int index = 0; index < T2; index++) begin
+          scan_stage_add(1, int'(dut.timing_mimo_data[pol][index].re),
+                         int'(dut.timing_mimo_data[pol][index].im));
+          if (index % 2 == 0)
+            scan_spike_add(int'(dut.timing_mimo_data[pol][index].re),
+                           int'(dut.timing_mimo_data[pol][index].im));
+        end
+      if (dut.mimo_foe_sb.valid && dut.mimo_foe_sb.clean)
+        for (int index = 0; index < P; index++)
+          scan_stage_add(2, int'(dut.mimo_foe_data[pol][index].re),
+                         int'(dut.mimo_foe_data[pol][index].im));
+    end
+  end
+endtask
+
+task automatic show_scan_stages();
+  string names[3] = '{"cdcomp", "timing", "mimo"};
+  int limits[3] = '{511, 511, SYM_CLAMP};
+  foreach (scan_stages[stage]) begin
+    real rms;
+    rms = scan_stages[stage].samples == 0 ? 0.0
+        : $sqrt(scan_stages[stage].power / real'(scan_stages[stage].samples));
+    $display("RESULT sat_scan_stage %s rms=%0.1f peak=%0d peak_over_rms=%0.2f limit_over_rms=%0.2f components=%0d",
+             names[stage], rms, scan_stages[stage].peak,
+             rms > 0.0 ? real'(scan_stages[stage].peak) / rms : 0.0,
+             rms > 0.0 ? real'(limits[stage]) / rms : 0.0, scan_stages[stage].samples);
+  end
+  $display("RESULT sat_scan_spike symbols=%0d outside_square=%0d outside_region=%0d", scan_symbols,
+           scan_square_out, scan_region_out);
+endtask
+
+task automatic test_sat_scan();
+  logic [31:0] counts[8];
+  logic [31:0] clips;
+  longint release_clock;
+  longint hold;
+  logic [31:0] hold_mode;
+  real rms;
+  real clip_rate;
+  bit done;
+  bit saturated;
+
+  if (!$value$plusargs("hold=%d", hold)) hold = 0;
+  void'($value$plusargs("noise=%d", seed));
+  if (!$value$plusargs("rms=%f", rms)) rms = SAT_SCAN_RMS;
+  mode_16qam = 1'b1;
+  esn0_db = 16.0;
+  cd_ps_nm = SAT_SCAN_CD;
+  clock_phase = SAT_SCAN_PHASE;
+  kd_model_set("adc_rms", rms);
+  kd_model_set("fo_hz", SAT_SCAN_FO_HZ);
+  kd_model_set("dgd_ps", 30.0);
+  kd_model_set("jones_sop", 1.0);
+  for (int row = 0; row < 2; row++)
+    for (int col = 0; col < 2; col++) begin
+      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAT_SCAN_SOP1[row][col][0]);
+      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAT_SCAN_SOP1[row][col][1]);
+      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAT_SCAN_SOP2[row][col][0]);
+      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAT_SCAN_SOP2[row][col][1]);
+    end
+  $display("scan saturation: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, %0.1f LSB RMS, seed %0d",
+           esn0_db, cd_ps_nm, SAT_SCAN_FO_HZ / 1.0e9, clock_phase, rms, seed);
+  configure_model();
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_clock = cycle;
+  while (cycle - release_clock < SAME_POL_SETUP_AT) @(posedge clk);
+  reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
+  if (hold > 0) begin
+    hold_mode = acq_mode(1'b0, 1'b0, 1'b0, 1'b0);
+    hold_mode[3] = 1'b0;
+    reg_write(ADDR_CD, 32'(SAT_SCAN_HOLD_CD) & 32'h0000_FFFF);
+    acq_commit(hold_mode, ADAPT_RESET);
+    repeat (LATENCY) @(posedge clk);
+    scan_every_state = 1'b1;
+    scan_watch = 1'b1;
+    fork
+      scan_monitor();
+    join_none
+    repeat (hold) @(posedge clk);
+    scan_watch = 1'b0;
+    done = 1'b0;
+  end else begin
+    reg_write(ADDR_CD, 32'h0);
+    scan_every_state = 1'b0;
+    scan_watch = 1'b1;
+    fork
+      scan_monitor();
+    join_none
+    seq_launch(32'h0000_0E7F, ADAPT_RESET);
+    seq_poll(2 * ACQ_TARGET_CLOCKS, done);
+    if (!done) acq_done = cycle - 1;
+    scan_watch = 1'b0;
+    show_seq_log();
+  end
+  show_scan_stages();
+
+  saturated = 1'b0;
+  for (int index = 0; index < 8; index++) begin
+    reg_read(ADDR_SAT_INGEST + 16'(4 * index), counts[index]);
+    if (counts[index] != 0) saturated = 1'b1;
+  end
+  reg_read(ADDR_CLIPS, clips);
+  clip_rate = real'(clips) / (real'(cycle - release_clock) * real'(NLANE * S));
+  $display(
+      "RESULT sat_scan rms=%0.1f seed=%0d hold=%0d clip_rate=%0.2e acquired=%0b ingest %0d cdcomp %0d timing %0d mimo %0d adapt %0d foe %0d cpr %0d demap %0d",
+      rms, seed, hold, clip_rate, done, counts[0], counts[1], counts[2], counts[3], counts[4], counts[5],
+      counts[6], counts[7]);
+  if (saturated)
+    tb_error($sformatf(
+             "saturation: ingest %0d cdcomp %0d timing %0d mimo %0d adapt %0d foe %0d cpr %0d demap %0d",
+             counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6],
+             counts[7]));
+  if (clip_rate > SAT_CLIP_LIMIT)
+    tb_error($sformatf("clip rate %0.2e, the input is outside the specified range", clip_rate));
+  test_checked = 1'b1;
+endtask
+
 task automatic run_acq_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1219,6 +1418,7 @@ task automatic run_acq_test(input string name, output bit found);
     "acq_foe_load": test_acq_foe_load();
     "timing_step_low_snr": test_timing_step_low_snr();
     "acq_same_pol": test_acq_same_pol();
+    "sat_scan": test_sat_scan();
     "frame_zero_energy": test_frame_zero_energy();
     default: found = 1'b0;
   endcase
