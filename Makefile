@@ -119,7 +119,7 @@ BUILD_DATE = @touch -r $(@D)/.build_start $@
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy loss loss_tracking snr_model dgd_cases timing_sop unit unit128 top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy cma_converge loss loss_tracking snr_model dgd_cases timing_sop unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr netlist clean
 
 all: lint elab test
@@ -225,6 +225,17 @@ snr_model: $(BUILD)/accuracy/accuracy_check
 $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c) -lm
+
+# Blind convergence of the same-algorithm receiver, outside CI: the CMA state time of the first
+# pass of the convergence test on the listed draws and on 48 random draws of the target's
+# conditions, 16QAM at 16 dB with 30 ps DGD at P = 128.
+cma_converge: $(BUILD)/accuracy/cma_check
+	$(BUILD)/accuracy/cma_check --cases dv/tests/cases/cma_draws.txt
+	$(BUILD)/accuracy/cma_check --random 48 --seed 3
+
+$(BUILD)/accuracy/cma_check: dv/model/cma_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/cma_check.c $(wildcard dv/model/kd_model*.c) -lm
 
 # LOSS SPLIT AT THE STATIC ACCURACY FIGURE
 # The same-algorithm receiver and the chained bit-exact data path on seed 1 at the static figure

@@ -161,6 +161,27 @@ module kd_adapt
     endcase
   end
 
+  // RATE OF THE WORD
+  // CMA before the gear shift carries a rate tied to MU_CMA, which speeds the slow modes of
+  // the blind start without raising the step of the fast ones past the 44-clock loop bound.
+  logic [SHIFT_W-1:0] rate_s9;
+  logic [SHIFT_W-1:0] rate_leak_s9;
+  logic [SHIFT_W:0] cma_rate;
+
+  assign cma_rate = (SHIFT_W + 1)'(word_cfg.mu_cma) + (SHIFT_W + 1)'(CMA_RATE_OFFSET);
+
+  always_comb begin
+    rate_leak_s9 = word_cfg.rate_leak;
+    case (mode_s9)
+      ADAPT_PILOT, ADAPT_DD: rate_s9 = word_cfg.rate_shift;
+      ADAPT_CMA: begin
+        rate_s9 = (cma_geared || cma_rate[SHIFT_W]) ? '0 : cma_rate[SHIFT_W-1:0];
+        rate_leak_s9 = SHIFT_W'(CMA_RATE_LEAK);
+      end
+      default: rate_s9 = '0;
+    endcase
+  end
+
   // A reacquire drops every word in flight, so no old gradient lands on the reloaded set.
   kd_adapt_ctl_t ctl_q[STAGE_MIMO+1:STAGE_UPDATE];
 
@@ -176,8 +197,8 @@ module kd_adapt
           qam16: word_cfg.qam16,
           mu: mu_s9,
           leak: word_cfg.leak_shift,
-          rate: (mode_s9 == ADAPT_PILOT || mode_s9 == ADAPT_DD) ? word_cfg.rate_shift : '0,
-          rate_leak: word_cfg.rate_leak,
+          rate: rate_s9,
+          rate_leak: rate_leak_s9,
           block: block_s9
       };
       for (int stage = STAGE_MIMO + 2; stage <= STAGE_UPDATE; stage++) begin
@@ -266,10 +287,15 @@ module kd_adapt
       .gradient_s42(gradient_s42)
   );
 
-  // START SPIKE
+  // START SET
   // The timing loop may settle with the centre tap between symbols. The start load then moves
-  // the shadow set one tap towards tap 0, onto the parity that carries the symbol centres.
+  // the shadow set one tap towards tap 0, onto the parity that carries the symbol centres. It
+  // also turns the set onto the Stokes axis nearest the transmitted polarizations, so CMA does
+  // not start from an even mix of both on each output.
   logic start_shift;
+  logic [1:0] start_axis;
+  logic start_shift_q;
+  logic [1:0] start_axis_q;
   logic start_load;
   logic start_move;
 
@@ -279,14 +305,26 @@ module kd_adapt
       .timing_adapt_data(timing_adapt_data),
       .timing_adapt_sb  (timing_adapt_sb),
       .start_pick       (ctrl_all_seq.start_pick),
-      .start_shift      (start_shift)
+      .start_shift      (start_shift),
+      .start_axis       (start_axis)
   );
 
-  // The verdict register is combined only inside the tap store, so no logic sits between the
-  // two submodules. A start load acts only while adaptation is held, which keeps it apart from a
-  // reinit.
+  // The taps form the start set one cycle ahead from the verdict, so a start load acts on the
+  // verdict of the cycle before. The verdict is combined only inside the tap store, so no logic
+  // sits between the two submodules. A start load acts only while adaptation is held, which
+  // keeps it apart from a reinit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_shift_q <= 1'b0;
+      start_axis_q  <= 2'd0;
+    end else begin
+      start_shift_q <= start_shift;
+      start_axis_q  <= start_axis;
+    end
+  end
+
   assign start_load = ctrl_all_seq.start_load && active_q.adapt_enable && !running;
-  assign start_move = start_load && start_shift;
+  assign start_move = start_load && (start_shift_q || start_axis_q != 2'd0);
 
   // SINGULARITY REQUESTS
   logic same_pol_q;
@@ -382,7 +420,10 @@ module kd_adapt
       .ctrl_adapt_tap_load  (ctrl_adapt_tap_load),
       .seq_reload           (ctrl_all_seq.reacquire),
       .start_load           (start_load),
-      .start_shift          (start_shift),
+      .start_shift          (start_shift_q),
+      .start_axis           (start_axis_q),
+      .start_shift_next     (start_shift),
+      .start_axis_next      (start_axis),
       .update_s43           (ctl_q[STAGE_UPDATE].run),
       .update_gradient_s42  (gradient_s42),
       .update_mu_s42        (ctl_q[STAGE_GRADIENT].mu),

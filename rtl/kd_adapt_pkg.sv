@@ -25,6 +25,8 @@ package kd_adapt_pkg;
   localparam int SHIFT_W = 4;
   localparam int CMA_GEAR = 4096;  // CMA words before MU_CMA_TRACK replaces MU_CMA
   localparam int CMA_GEAR_W = $clog2(CMA_GEAR + 1);
+  localparam int CMA_RATE_OFFSET = 7;  // CMA rate shift above MU_CMA
+  localparam int CMA_RATE_LEAK = 8;
   localparam int INDEX_W = 10;  // carrier phase, 2*pi = 1024
   localparam int LEVEL_W = 3;  // decision level in units of 256
   localparam int ENERGY_W = 26;  // energy of one tap over a row
@@ -35,6 +37,9 @@ package kd_adapt_pkg;
   localparam int START_PAIRS = 16;  // T/2 sample pairs per word in the start measure
   localparam int START_DROP = 2;  // sample LSBs dropped before the start measure squares
   localparam int START_SUM_W = 32;
+  localparam int STOKES_DROP = 4;  // Stokes component LSBs dropped before the start measure squares
+  localparam int STOKES_W = 14;
+  localparam int START_SCALE = 11585;  // 2^14 / sqrt(2), the start rotation's weight of each row
   localparam int PILOT_TERM_W = SYM_W + 1;  // known-symbol term of one lane
 
   // STAGES
@@ -78,7 +83,7 @@ package kd_adapt_pkg;
     logic qam16;
     logic [SHIFT_W-1:0] mu;
     logic [SHIFT_W-1:0] leak;
-    logic [SHIFT_W-1:0] rate;  // tap rate shift, 0 outside the pilot and DD modes
+    logic [SHIFT_W-1:0] rate;  // tap rate shift, 0 for none
     logic [SHIFT_W-1:0] rate_leak;
     logic [BLOCK_W-1:0] block;
   } kd_adapt_ctl_t;

@@ -16,7 +16,12 @@ module kd_adapt_tap
     input  logic                              reload,
     input  logic                              move_load,
     input  logic                              move_shift,
+    input  logic        [                1:0] move_axis,
+    input  logic                              move_shift_next,   // verdict for the next cycle
+    input  logic        [                1:0] move_axis_next,
     input  kd_tap_t                           move_source,       // shadow of the next tap
+    input  kd_tap_t                           move_other,        // shadow of this tap in the other row
+    input  kd_tap_t                           move_other_source, // and of the next tap there
     // An X-row tap has no reinit, so it leaves the reinit inputs unread.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                              reinit,
@@ -158,6 +163,41 @@ module kd_adapt_tap
 
   assign clamped = clamped_re || clamped_im;
 
+  // START SET
+  // Taken from the shadows and the verdict one cycle ahead, so a start move loads a register. The
+  // rotation onto the S2 or S3 axis weighs each row by 1/sqrt(2). For the X row it is
+  // (a + b) or (a - jb), for the Y row (a - b) or (a - jb), with a this row and b the other.
+  function automatic logic signed [ACC_W-1:0] scaled(logic signed [TAP_W:0] value);
+    logic signed [TAP_W+15:0] product;
+    product = value * (TAP_W + 16)'(START_SCALE);
+    if (product > (TAP_W + 16)'(ACC_MAX)) return ACC_W'(ACC_MAX);
+    if (product < (TAP_W + 16)'(ACC_MIN)) return ACC_W'(ACC_MIN);
+    return ACC_W'(product);
+  endfunction
+
+  kd_tap_t shadow_q;
+  kd_acc_t start_value_q;
+
+  always_ff @(posedge clk) begin
+    kd_tap_t own;
+    kd_tap_t other;
+    own   = move_shift_next ? move_source : shadow_q;
+    other = move_shift_next ? move_other_source : move_other;
+    case (move_axis_next)
+      2'd1: begin
+        start_value_q.re <= scaled(MIRROR ? (TAP_W + 1)'(own.re) - (TAP_W + 1)'(other.re)
+                                          : (TAP_W + 1)'(own.re) + (TAP_W + 1)'(other.re));
+        start_value_q.im <= scaled(MIRROR ? (TAP_W + 1)'(own.im) - (TAP_W + 1)'(other.im)
+                                          : (TAP_W + 1)'(own.im) + (TAP_W + 1)'(other.im));
+      end
+      2'd2: begin
+        start_value_q.re <= scaled((TAP_W + 1)'(own.re) + (TAP_W + 1)'(other.im));
+        start_value_q.im <= scaled((TAP_W + 1)'(own.im) - (TAP_W + 1)'(other.re));
+      end
+      default: start_value_q <= widen(own);
+    endcase
+  end
+
   // MIRROR
   kd_acc_t reinit_value;
 
@@ -175,13 +215,12 @@ module kd_adapt_tap
   // ACCUMULATOR AND SHADOW
   // A write to the shadow in a load cycle is not part of that load.
   // A load, reacquire or start move drops the reinit and the update of its cycle.
-  kd_tap_t shadow_q;
   logic    load;
   logic    move;
   logic    reinit_apply;
 
   assign load         = tap_load || reload;
-  assign move         = move_load && move_shift;
+  assign move         = move_load && (move_shift || move_axis != 2'd0);
   assign reinit_apply = MIRROR && reinit;
 
   kd_acc_t acc_next;
@@ -191,7 +230,7 @@ module kd_adapt_tap
     if (load) begin
       acc_next = widen(shadow_q);
     end else if (move) begin
-      acc_next = widen(move_source);
+      acc_next = start_value_q;
     end else if (reinit_apply) begin
       acc_next = reinit_value;
     end else if (update) begin

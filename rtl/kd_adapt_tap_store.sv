@@ -12,6 +12,9 @@ module kd_adapt_tap_store
     input  logic                                           seq_reload,
     input  logic                                           start_load,
     input  logic                                           start_shift,
+    input  logic        [         1:0]                     start_axis,
+    input  logic                                           start_shift_next,
+    input  logic        [         1:0]                     start_axis_next,
     input  logic                                           update_s43,
     input  kd_grad_t    [    NPOL-1:0][NPOL-1:0][NTAP-1:0] update_gradient_s42,
     input  logic        [ SHIFT_W-1:0]                     update_mu_s42,
@@ -46,7 +49,7 @@ module kd_adapt_tap_store
   // A load, reacquire or start move takes the whole shadow and drops the update and reinit of its
   // cycle. A reinit rewrites the Y row from the X row as it stands, and the X row still takes its
   // update. Each of them clears every tap rate, and so does the end of CMA.
-  assign start_move   = start_load && start_shift;
+  assign start_move   = start_load && (start_shift || start_axis != 2'd0);
   assign load_any     = ctrl_adapt_tap_load || seq_reload || start_move;
   assign reinit_apply = reinit_take && !load_any;
   assign rate_clear   = load_any || reinit_apply || rate_restart;
@@ -72,8 +75,8 @@ module kd_adapt_tap_store
   end
 
   // MOVE SOURCES
-  // A start move takes every tap from the shadow of the next one, so the set moves one tap
-  // towards tap 0 and the last tap is cleared.
+  // A start move with the shift takes every tap from the shadow of the next one, so the set
+  // moves one tap towards tap 0 and the last tap is cleared.
   kd_tap_t [NPOL-1:0][NPOL-1:0][NTAP-1:0] move_source;
 
   for (genvar out_pol = 0; out_pol < NPOL; out_pol++) begin : g_move_out
@@ -103,7 +106,12 @@ module kd_adapt_tap_store
             .reload          (seq_reload),
             .move_load       (start_load),
             .move_shift      (start_shift),
+            .move_axis       (start_axis),
+            .move_shift_next (start_shift_next),
+            .move_axis_next  (start_axis_next),
             .move_source     (move_source[out_pol][in_pol][tap]),
+            .move_other      (shadows[NPOL-1-out_pol][in_pol][tap]),
+            .move_other_source(move_source[NPOL-1-out_pol][in_pol][tap]),
             .reinit          (reinit_take),
             .reinit_source   (mirror_source[in_pol][tap]),
             .reinit_offset   (reinit_offset),

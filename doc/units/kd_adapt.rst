@@ -93,8 +93,27 @@ active copy and ``ctrl_all_seq`` in that cycle, and travels with the word:
 - mode: ``adapt_force ? adapt_force_mode : ctrl_all_seq.adapt_mode``,
 - MODE_16QAM, the step shift ``mu`` of that mode (MU_CMA, MU_RDE, MU_PILOT or MU_DD, with
   MU_CMA_TRACK in place of MU_CMA past the gear shift below) and LEAK_SHIFT,
-- the rate shift ``rho``, which is ADAPT_RATE.RATE_SHIFT in the pilot and DD modes and 0 in CMA
-  and RDE, and the rate leak ``kappa = RATE_LEAK``,
+- the rate shift ``rho`` and the rate leak ``kappa`` (see the tap rate below):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - mode
+       - ``rho``
+       - ``kappa``
+     * - CMA before the gear shift
+       - MU_CMA + 7, or 0 when that is above 15
+       - 8
+     * - CMA past the gear shift
+       - 0
+       - 8
+     * - RDE
+       - 0
+       - RATE_LEAK
+     * - pilot and DD
+       - ADAPT_RATE.RATE_SHIFT
+       - RATE_LEAK
+
 - ``pos`` and ``pos_valid``, and ``frame_adapt_ref_map``,
 - the run bit, ``valid AND clean AND ADAPT_ENABLE AND adapt_run AND NOT freeze``. For the pilot
   mode ``pos_valid`` must also be 1.
@@ -391,6 +410,17 @@ against both the tracking target and the tap motion on the adapt_dgd channel, an
 on the worst seed is about 4 %. In pilot mode the rate integrates only the known symbols, so its
 gain there is small.
 
+CMA rate. Blind convergence is slow for a reason of its own. CMA on 16QAM pulls the gain of a
+row about four times harder than it pulls apart two sources or a symbol and its neighbour
+(second derivatives of the cost ``4 kappa_s`` against ``2 (2 - kappa_s)`` with the 16QAM
+kurtosis ``kappa_s`` = 1.32), and the fast gain mode holds MU_CMA at 4 through the 44-clock
+loop. MU_CMA 3 diverges in the same-algorithm receiver. CMA before the gear shift therefore also
+carries a rate, with ``rho = MU_CMA + 7`` and ``kappa = 8``. In normalized units that is
+``b = a / 128`` with a leak over 256 updates, which triples the gain of modes slower than about
+256 clocks and leaves the fast modes almost as they were. ``rho`` = MU_CMA + 6 rang and diverged
+on some draws, and MU_CMA + 8 gave less. Past the gear shift the rate is not added and holds
+(``rho`` = 0), and the clear at the end of CMA empties it before RDE.
+
 A rate of 0.67 tap LSB per update carries a tap of 1024 at 500 krad/s. The clamp at
 ``2^24 - 1`` is 4 tap LSB per update, which leaves room for full-scale taps and faster rotation.
 The rate saturates symmetrically and never wraps.
@@ -563,7 +593,7 @@ element, so no variable part-select spans the word.
    * - ``kd_adapt_tap_store``, ``kd_adapt_tap``
      - 1, 60
      - step shift, rate step, rate part and leak parts of one tap (``L + 42``), its
-       accumulator, rate, shadow, step and clamps (``L + 43``)
+       accumulator, rate, shadow, step and clamps (``L + 43``), and its start set
    * - ``kd_adapt_mirror``
      - 30, one in each Y-row tap
      - mirror select of one Y-row tap for a reinit
@@ -578,8 +608,9 @@ element, so no variable part-select spans the word.
      - coarse cross and power products of one X and Y symbol pair (``L + 10``)
    * - ``kd_adapt_start``
      - 1
-     - start measure, samples registered (``L``), pair powers (``L + 1``), word sums
-       (``L + 2``, ``L + 3``), window sums (``L + 4``) and the verdict (``L + 5``)
+     - start measure, samples registered (``L``), pair powers and Stokes components
+       (``L + 1``), Stokes squares and group sums (``L + 2``), word sums (``L + 2``, ``L + 3``),
+       window sums (``L + 4``) and the verdicts (``L + 5``)
 
 The tap and gradient slices get their position as wiring or as a constant input (the tap
 address, the tap offset from the centre) rather than as a parameter. Every copy then has the same
@@ -628,8 +659,8 @@ Events that change the accumulators, by priority, in one cycle ``c``:
      - every tap from the shadow set as it stood in ``c``, fraction bits 0; an update and a
        reinit of the same cycle are lost
    * - start move (see below)
-     - every tap ``t`` from shadow tap ``t + 1`` of its row as it stood in ``c``, tap 14 zero,
-       fraction bits 0; an update and a reinit of the same cycle are lost
+     - every tap from the start set, formed from the shadow set as it stood in ``c - 1``; an
+       update and a reinit of the same cycle are lost
    * - reinit taken
      - Y row from the mirror of the X row in use in ``c``; the X row takes its update of ``c``
        if there is one
@@ -653,23 +684,34 @@ raises it.
 - A load, reacquire, start move or taken reinit in cycle ``c`` also clears every rate at the end
   of ``c`` (tap rate above).
 
-Start spike
------------
+Start set
+---------
 
-The timing detector settles at one of two lock points a T/2 sample apart. At one of them the
-centre tap samples the symbol centres, and at the other it samples halfway between symbols,
-where the centre spike gives an output SINR near -1 dB. CMA leaves that symmetric start slowly
-(about 1,700 clocks at 14.4 dB Es/N0), while a spike one tap away starts near the
-signal's own SINR. At the start of CMA we therefore measure which T/2 parity carries the symbol
-centres and move the start set onto it.
+The start set is the shadow set (the centre spike after reset) moved and turned by two verdicts
+of a measure at the head of CMA.
 
-The measure uses the ripple of the received power at the symbol rate. The summed power of both
-polarizations is largest at the symbol centres, whatever the SOP or the frequency offset. In
-the same-algorithm receiver at 14.39 dB Es/N0 with AWGN only, the odd parity read 1.10 to 1.13
-times the even one where the spike sat between symbols (P = 128, seeds 1 to 7) and 0.88 to 0.91
-where it sat on them (P = 16, seeds 1 to 8). With about a symbol of DGD the two principal
+Spike parity. The timing detector settles at one of two lock points a T/2 sample apart. At one
+of them the centre tap samples the symbol centres, and at the other it samples halfway between
+symbols, where the centre spike gives an output SINR near -1 dB. CMA leaves that symmetric start
+slowly (about 1,700 clocks at 14.4 dB Es/N0), while a spike one tap away starts near the
+signal's own SINR. The summed power of both polarizations is largest at the symbol centres,
+whatever the SOP or the frequency offset, so the measure compares the power of the two parities.
+In the same-algorithm receiver at 14.39 dB Es/N0 with AWGN only, the odd parity read 1.10 to
+1.13 times the even one where the spike sat between symbols (P = 128, seeds 1 to 7) and 0.88 to
+0.91 where it sat on them (P = 16, seeds 1 to 8). With about a symbol of DGD the two principal
 states put their centres on the same parity and the ripple still points to it. Near 1.5
 symbols of DGD the ripple fades, and then neither parity is better.
+
+Polarization axis. A spike gives each output the input polarization as it arrives. Where the
+SOP sends each transmitted polarization evenly into both inputs (X of the output near a polar
+angle of 90 degrees), each output starts as an even mix of the two. That is a saddle of CMA, and
+the rows leave it only as fast as noise and the slow modes of the update let them. The Stokes
+vector ``S = (|x|^2 - |y|^2, 2 Re(x y*), 2 Im(x y*))`` of the input samples spreads least along
+the axis of the transmitted polarizations. For 16QAM its variance along that axis is 0.64 and
+across it 2, in units of the squared power. The measure sums the square of each component and
+turns the start set onto the coordinate axis of least spread. It does not need the carrier or
+the timing, and it is blind to the common phase. A coordinate axis is at most 55 degrees from
+the true one on the sphere, which is far enough from the saddle.
 
 In every cycle ``L`` with ``ctrl_all_seq.start_pick`` high, the word on ``timing_adapt_data``
 is measured when its ``valid`` and ``clean`` bits are set, and counts as zero otherwise. With
@@ -677,39 +719,86 @@ is measured when its ``valid`` and ``clean`` bits are set, and counts as zero ot
 
 .. code-block:: text
 
-   E = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k]|^2         (even, the centre-tap parity)
-   O = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k + 1]|^2     (odd)
+   E  = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k]|^2         (even, the centre-tap parity)
+   O  = sum over k = 0 .. 15 and c = 0, 1 of |x'_c[2k + 1]|^2     (odd)
+   s1 = |x'_0[i]|^2 - |x'_1[i]|^2
+   s2 = 2 (x'_0[i].re x'_1[i].re + x'_0[i].im x'_1[i].im)
+   s3 = 2 (x'_0[i].im x'_1[i].re - x'_0[i].re x'_1[i].im)
+   Q_a = sum over i = 0 .. 31 of (s_a >>> 4)^2                    (a = 1, 2, 3)
 
 Sample ``2k`` is on the parity of tap 7 for every output lane and aligner setting. The first
 cycle of a run of ``start_pick`` (high, and low in the cycle before or the first cycle after
-reset) replaces the two window sums by its ``E`` and ``O``, and every later cycle of the run
-adds them. The sums are 32 bits and saturate.
+reset) replaces the five window sums by its ``E``, ``O`` and ``Q_a``, and every later cycle of
+the run adds them. The sums are 32 bits and saturate. The verdicts are the shift ``O > E`` and
+the axis, S3 when ``Q_3`` is below both other sums, otherwise S2 when ``Q_2 < Q_1``, otherwise
+S1.
 
-A start load is ``ctrl_all_seq.start_load`` high in cycle ``c``. It takes the window sums as
-they stood after the words of cycles up to ``c - 6``. It moves the set when ``O > E``,
-ADAPT_ENABLE of the active copy (before any load in that cycle) is 1 and adaptation is held
-(``adapt_run`` low or ``freeze`` high). The move loads every
-accumulator from the shadow tap one position higher in its row, so a centre spike lands on tap
-6, and clears tap 14. Otherwise the start load has no effect. A software load or a reacquire in
-the same cycle wins over the move. A reinit is taken only while adaptation runs, so it never
-meets a move. The verdict register and the start load meet only inside the tap store and the
-taps, so no logic sits between two submodules. The move
-raises ``adapt_mimo_taps_load`` in ``c + 1`` like any load, does not touch the shadow, and
-leaves the COG accumulator, the row centres and the singularity window as they are.
+A start load is ``ctrl_all_seq.start_load`` high in cycle ``c``. It takes the verdicts of the
+window sums as they stood after the words of cycles up to ``c - 7``. It moves the set when the
+shift is 1 or the axis is not S1, ADAPT_ENABLE of the active copy (before any load in that
+cycle) is 1 and adaptation is held (``adapt_run`` low or ``freeze`` high). Otherwise the start
+load has no effect. The move loads every accumulator from the shadow set as it stood in
+``c - 1``. With ``a`` the shadow tap of the same row and ``b`` the one of the other output row
+(same input and position), both one position higher with the shift and zero past tap 14:
+
+.. list-table::
+   :header-rows: 1
+
+   * - axis
+     - X-row accumulator
+     - Y-row accumulator
+   * - S1
+     - ``a * 2^14``
+     - ``a * 2^14``
+   * - S2
+     - ``(a + b) * 11585``
+     - ``(a - b) * 11585``
+   * - S3
+     - ``(a - jb) * 11585``
+     - ``(a - jb) * 11585``
+
+per component, clamped to the accumulator range. 11585 is ``2^14 / sqrt(2)`` rounded, so a
+centre spike turned onto S2 reads 724 on both taps of the X row at tap 7 (tap 6 with the shift).
+The taps form the set in every cycle from the shadow and the verdicts of that cycle, one cycle
+ahead of the load, so the load itself only selects a register. A software write to the shadow in
+``c - 1`` or ``c`` is not part of the move.
+
+A software load or a reacquire in the same cycle wins over the move. A reinit is taken only
+while adaptation runs, so it never meets a move. The verdicts and the start load meet only
+inside the tap store and the taps, so no logic sits between two submodules. The move raises
+``adapt_mimo_taps_load`` in ``c + 1`` like any load, does not touch the shadow, and leaves the
+COG accumulator, the row centres and the singularity window as they are.
 
 The sequencer holds ``adapt_run`` low while it measures, gives the start load five clocks after
 the last measured word and raises ``adapt_run`` twelve clocks after the load, so no word
-filtered by the old set updates the moved one (kd_ctrl note). The window sums do not clear on a
-reacquire, because the next run of ``start_pick`` replaces them.
+filtered by the old set updates the moved one (kd_ctrl note). The load reads 63 of the 64
+measured words. The window sums do not clear on a reacquire, because the next run of
+``start_pick`` replaces them.
 
 The move goes towards tap 0 only. Both neighbours of tap 7 sit on the symbol centres, and the
 COG row centre follows the spike to -1 within a few clocks.
 
-In the design at P = 128 (``build/top128/Vtb +test=accuracy_adapt +seed=1``, at 14.34 dB on an
-earlier tree), both offsets moved the spike. CMA took 276 clocks at 0 Hz and 297 at +2.5 GHz, against 1,428 and
-1,833 from the centre spike at 14.39 dB before the move existed, the row centres read 6.00 and 6.01 at the
-start of the count and 5.99 to 6.00 at its end, and the sequencer reached DD with lock in 1,229
-clocks in both runs.
+Blind convergence. We ran the same-algorithm receiver (``cma_check``, P = 128, 16QAM at 16 dB,
+30 ps DGD, CMA held up to 1,856 clocks) on the draws of ``dv/tests/cases/cma_draws.txt`` and on
+random draws of the acquisition target's conditions (CD and offset signs, SOP1 and SOP2 uniform,
+sampling phase in [0, 1)). The figure is the CMA state time at which a model of the kd_ctrl
+convergence test first passes on both outputs, in steps of its 64-clock window. The draws that
+stay above 1,000 clocks are slow for the DGD rather than the SOP. Their outputs start as the two
+principal states about 0.7 symbols either side of the sampling point, which no single-tap start
+set removes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - start and update
+     - draws G, H, J, K, L (noise seed 1)
+     - 48 random draws, seed 3, median and worst
+   * - centre spike with the parity shift, no CMA rate
+     - 1,407, 575, 895, 1,919 (past the hold), 1,343
+     - 767 and 1,919, 17 draws above 1,000
+   * - with the CMA rate and the start axis
+     - 319, 447, 767, 511, 319
+     - 447 and 1,343, 3 draws above 1,000
 
 Centre of gravity
 -----------------

@@ -146,11 +146,14 @@ module kd_adapt_checker
   assign update_load = pending_q[MIMO_TO_LOAD].run;
 
   // START MOVE
-  // Powers of the even and the odd T/2 samples of the first pairs of each word, summed over a
-  // start window. The verdict that a start load reads covers the words up to six clocks before.
+  // Powers of the even and the odd T/2 samples of the first pairs of each word, and the squares
+  // of the Stokes components of those samples, summed over a start window. The verdict that a
+  // start load reads covers the words up to seven clocks before.
   localparam int START_PAIRS = kd_adapt_pkg::START_PAIRS;
   localparam int START_DROP = kd_adapt_pkg::START_DROP;
-  localparam int START_VERDICT_LAG = 5;
+  localparam int STOKES_DROP = kd_adapt_pkg::STOKES_DROP;
+  localparam longint START_SCALE = kd_adapt_pkg::START_SCALE;
+  localparam int START_VERDICT_LAG = 6;
 
   function automatic longint parity_power(int parity);
     longint total = 0;
@@ -168,24 +171,50 @@ module kd_adapt_checker
     return total;
   endfunction
 
+  function automatic longint stokes_power(int axis);
+    longint total = 0;
+    for (int index = 0; index < 2 * START_PAIRS; index++) begin
+      longint xr, xi, yr, yi, part;
+      xr = longint'(int'(timing_adapt_data[0][index].re) >>> START_DROP);
+      xi = longint'(int'(timing_adapt_data[0][index].im) >>> START_DROP);
+      yr = longint'(int'(timing_adapt_data[1][index].re) >>> START_DROP);
+      yi = longint'(int'(timing_adapt_data[1][index].im) >>> START_DROP);
+      case (axis)
+        0: part = xr * xr + xi * xi - yr * yr - yi * yi;
+        1: part = 2 * (xr * yr + xi * yi);
+        default: part = 2 * (xi * yr - xr * yi);
+      endcase
+      part = part >>> STOKES_DROP;
+      total += part * part;
+    end
+    return total;
+  endfunction
+
   function automatic longint saturate_sum(longint value);
     return value > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : value;
   endfunction
 
+  typedef struct packed {
+    logic shift;
+    logic [1:0] axis;
+  } start_verdict_t;
+
   longint start_sum_q[2];
+  longint stokes_sum_q[3];
   logic start_pick_last_q;
-  logic start_odd_more;
-  logic [START_VERDICT_LAG:1] start_verdict_q;
+  start_verdict_t start_verdict;
+  start_verdict_t [START_VERDICT_LAG:1] start_verdict_q;
   logic start_move_model;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_sum_q       <= '{0, 0};
+      stokes_sum_q      <= '{0, 0, 0};
       start_pick_last_q <= 1'b0;
       start_verdict_q   <= '0;
     end else begin
       start_pick_last_q <= ctrl_all_seq.start_pick;
-      start_verdict_q   <= {start_verdict_q[START_VERDICT_LAG-1:1], start_odd_more};
+      start_verdict_q   <= {start_verdict_q[START_VERDICT_LAG-1:1], start_verdict};
       if (ctrl_all_seq.start_pick) begin
         for (int parity = 0; parity < 2; parity++) begin
           longint word;
@@ -193,19 +222,65 @@ module kd_adapt_checker
           start_sum_q[parity] <= start_pick_last_q ? saturate_sum(start_sum_q[parity] + word)
               : word;
         end
+        for (int axis = 0; axis < 3; axis++) begin
+          longint word;
+          word = (timing_adapt_sb.valid && timing_adapt_sb.clean) ? stokes_power(axis) : 0;
+          stokes_sum_q[axis] <= start_pick_last_q ? saturate_sum(stokes_sum_q[axis] + word) : word;
+        end
       end
     end
   end
 
-  assign start_odd_more = start_sum_q[1] > start_sum_q[0];
-  assign start_move_model = ctrl_all_seq.start_load && start_verdict_q[START_VERDICT_LAG]
+  always_comb begin
+    start_verdict.shift = start_sum_q[1] > start_sum_q[0];
+    if (stokes_sum_q[2] < stokes_sum_q[0] && stokes_sum_q[2] < stokes_sum_q[1]) begin
+      start_verdict.axis = 2'd2;
+    end else if (stokes_sum_q[1] < stokes_sum_q[0]) begin
+      start_verdict.axis = 2'd1;
+    end else begin
+      start_verdict.axis = 2'd0;
+    end
+  end
+
+  assign start_move_model = ctrl_all_seq.start_load
+      && (start_verdict_q[START_VERDICT_LAG].shift || start_verdict_q[START_VERDICT_LAG].axis != 2'd0)
       && cfg_model_q.enable && !(ctrl_all_seq.adapt_run && !ctrl_all_seq.freeze);
 
-  function automatic kd_tap_t [TAP_COUNT-1:0] moved(kd_tap_t [TAP_COUNT-1:0] taps);
+  // The taps in use after a start move, from the shadow one clock before the load
+  function automatic int start_tap(longint value);
+    longint product;
+    product = value * START_SCALE;
+    if (product > (64'sd2048 <<< 14) - 1) product = (64'sd2048 <<< 14) - 1;
+    if (product < -(64'sd2047 <<< 14)) product = -(64'sd2047 <<< 14);
+    return int'(product >>> 14);
+  endfunction
+
+  function automatic kd_tap_t [TAP_COUNT-1:0] moved(kd_tap_t [TAP_COUNT-1:0] taps,
+                                                    start_verdict_t verdict);
     kd_tap_t [TAP_COUNT-1:0] result;
     for (int row = 0; row < NPOL * NPOL; row++) begin
+      int other_row;
+      other_row = (NPOL - 1 - row / NPOL) * NPOL + row % NPOL;
       for (int tap = 0; tap < NTAP; tap++) begin
-        result[row*NTAP+tap] = tap + 1 < NTAP ? taps[row*NTAP+tap+1] : '0;
+        int source;
+        kd_tap_t own;
+        kd_tap_t other;
+        source = verdict.shift ? tap + 1 : tap;
+        own   = source < NTAP ? taps[row*NTAP+source] : '0;
+        other = source < NTAP ? taps[other_row*NTAP+source] : '0;
+        case (verdict.axis)
+          2'd1: begin
+            result[row*NTAP+tap].re = TAP_W'(start_tap(row / NPOL != 0
+                ? longint'(own.re) - longint'(other.re) : longint'(own.re) + longint'(other.re)));
+            result[row*NTAP+tap].im = TAP_W'(start_tap(row / NPOL != 0
+                ? longint'(own.im) - longint'(other.im) : longint'(own.im) + longint'(other.im)));
+          end
+          2'd2: begin
+            result[row*NTAP+tap].re = TAP_W'(start_tap(longint'(own.re) + longint'(other.im)));
+            result[row*NTAP+tap].im = TAP_W'(start_tap(longint'(own.im) - longint'(other.re)));
+          end
+          default: result[row*NTAP+tap] = own;
+        endcase
       end
     end
     return result;
@@ -237,8 +312,9 @@ module kd_adapt_checker
 
   a_start_moves_shadow :
   assert property (run_started && $past(start_move_model) && !$past(ctrl_adapt_tap_load)
-                   && !$past(ctrl_all_seq.reacquire) |-> taps_flat == moved($past(shadow_model)))
-  else $error("kd_adapt: a start move did not hand over the shadow set one tap earlier");
+                   && !$past(ctrl_all_seq.reacquire)
+                   |-> taps_flat == moved($past(shadow_model, 2), $past(start_verdict_q[START_VERDICT_LAG])))
+  else $error("kd_adapt: a start move did not hand over the start set from the shadow");
 
   // Software may load -2048, so the range rule holds for sets made by an update or a reinit.
   // A set is new in the clock of its load pulse and came from the shadow when a load, reacquire

@@ -35,9 +35,10 @@
 #define RX_UPDATE_DELAY 44
 
 /* CMA START
- * Clocks of the start measure at the head of CMA, the clock of the start load and the first
- * clock that adapts, as the sequencer gives them. */
+ * Clocks of the start measure at the head of CMA, the words of it that the start load reads,
+ * the clock of the start load and the first clock that adapts, as the sequencer gives them. */
 #define RX_START_CLOCKS 64
+#define RX_START_WORDS (RX_START_CLOCKS - 1)
 #define RX_START_LOAD 69
 #define RX_START_RUN 81
 #define RX_START_PAIRS 16
@@ -65,6 +66,8 @@ enum { FRAME_SEARCH, FRAME_FINE, FRAME_CONFIRM, FRAME_LOCKED };
 #define RX_MU_DD 3
 #define RX_MU_CMA_TRACK 8
 #define RX_CMA_GEAR 4096
+#define RX_CMA_RATE_OFFSET 7
+#define RX_CMA_RATE_LEAK 8
 #define RX_LEAK_SHIFT 15
 #define RX_RATE_SHIFT 13
 #define RX_RATE_LEAK 11
@@ -213,6 +216,7 @@ typedef struct {
   double cog;
   int row_centre[2];          /* COG centre of each output row, in taps from tap 7 */
   double start_power[2];      /* start measure, power on the spike's T/2 parity and on the other */
+  double start_stokes[3];     /* start measure, squares of the Stokes components S1, S2, S3 */
   int start_shift;            /* spike moved one tap earlier by the last start load */
   int adapt_enable;
   double change_taps[2][2][KD_NTAP][2];  /* rounded taps at the start of the tap-change span */
@@ -244,6 +248,14 @@ typedef struct {
   cplx *cpr_out[2];
 
   frame_t frame;
+
+  /* convergence test of kd_ctrl_converge on the MIMO output */
+  long long converge_words;
+  double converge_mean[2];
+  double converge_spread[2];
+  double converge_power[2];
+  double converge_next[2];
+  long long converge_time;
 
   /* sequencer */
   int seq;
@@ -314,6 +326,7 @@ void kd_rx_defaults(kd_rx_config *config) {
   config->rate_shift = RX_RATE_SHIFT;
   config->rate_leak = RX_RATE_LEAK;
   config->cog_shift = RX_COG_SHIFT;
+  config->clock_phase = -1.0;
 }
 
 /* RESAMPLER TABLE
@@ -407,12 +420,16 @@ static void centre_spike(rx_t *rx) {
   rx->taps[0][0][KD_TAP_CENTRE][0] = 1024.0;
   rx->taps[1][1][KD_TAP_CENTRE][0] = 1024.0;
   rx->start_power[0] = rx->start_power[1] = 0.0;
+  memset(rx->start_stokes, 0, sizeof(rx->start_stokes));
 }
 
 /* CMA START
  * The timing loop settles with the T/2 samples on the symbol grid, but either parity may carry
  * the symbol centres. The centres hold more power than the points between symbols, so the
- * spike moves one tap earlier when its own parity holds less. */
+ * spike moves one tap earlier when its own parity holds less. The Stokes vector of the samples
+ * spreads least along the axis of the transmitted polarizations, so the start set is turned
+ * onto the coordinate axis (S1, S2 or S3) of least spread, which keeps CMA from starting with
+ * each output an even mix of both. */
 static cplx half_at(const rx_t *rx, int pol, long long index);
 
 static void start_measure(rx_t *rx, long long w) {
@@ -424,20 +441,41 @@ static void start_measure(rx_t *rx, long long w) {
       rx->start_power[0] += cabs2(half_at(rx, pol, index));
       rx->start_power[1] += cabs2(half_at(rx, pol, index + 1));
     }
+  for (pair = 0; pair < 2 * RX_START_PAIRS; pair++) {
+    long long index = 2LL * rx->p * w + pair;
+    cplx x = half_at(rx, 0, index);
+    cplx y = half_at(rx, 1, index);
+    cplx cross = cmulc(x, y);
+    double s1 = cabs2(x) - cabs2(y);
+    rx->start_stokes[0] += s1 * s1;
+    rx->start_stokes[1] += 4.0 * cross.re * cross.re;
+    rx->start_stokes[2] += 4.0 * cross.im * cross.im;
+  }
 }
 
+/* Rows of the start set at tap t for each axis, scaled by 1024: the X row takes (x + y) or
+ * (x - jy) and the Y row (y - x) or (y - jx), each weighed by 1/sqrt(2). */
 static void start_load(rx_t *rx) {
   double ratio = rx->start_power[0] > 0.0 ? rx->start_power[1] / rx->start_power[0] : 0.0;
+  double weight = 1024.0 * sqrt(0.5);
+  int axis = 0;
+  int t;
   rx->start_shift = rx->start_power[1] > rx->start_power[0];
+  if (rx->start_stokes[2] < rx->start_stokes[0] && rx->start_stokes[2] < rx->start_stokes[1]) axis = 2;
+  else if (rx->start_stokes[1] < rx->start_stokes[0]) axis = 1;
   centre_spike(rx);
-  if (rx->start_shift) {
-    rx->taps[0][0][KD_TAP_CENTRE][0] = 0.0;
-    rx->taps[1][1][KD_TAP_CENTRE][0] = 0.0;
-    rx->taps[0][0][KD_TAP_CENTRE - 1][0] = 1024.0;
-    rx->taps[1][1][KD_TAP_CENTRE - 1][0] = 1024.0;
+  t = KD_TAP_CENTRE - rx->start_shift;
+  rx->taps[0][0][KD_TAP_CENTRE][0] = rx->taps[1][1][KD_TAP_CENTRE][0] = 0.0;
+  rx->taps[0][0][t][0] = rx->taps[1][1][t][0] = axis ? weight : 1024.0;
+  if (axis == 1) {
+    rx->taps[0][1][t][0] = weight;
+    rx->taps[1][0][t][0] = -weight;
+  } else if (axis == 2) {
+    rx->taps[0][1][t][1] = -weight;
+    rx->taps[1][0][t][1] = -weight;
   }
   if (rx->cfg.trace)
-    printf("adapt: start spike on tap %d, odd to even power %.3f\n", KD_TAP_CENTRE - rx->start_shift, ratio);
+    printf("adapt: start spike on tap %d, odd to even power %.3f, axis S%d\n", t, ratio, axis + 1);
 }
 
 static void static_taps(rx_t *rx) {
@@ -1033,6 +1071,10 @@ static void adapt_apply(rx_t *rx, long long w) {
   mode = rx->mode_word[source & (RX_WORD_RING - 1)];
   step = ldexp(1.0, -(rx->gear_word[source & (RX_WORD_RING - 1)] ? rx->cfg.mu_cma_track : rx->cfg.mu_shift[mode]) - 14);
   if ((mode == MODE_PILOT || mode == MODE_DD) && rx->cfg.rate_shift > 0) rate_step = ldexp(1.0, -rx->cfg.rate_shift - 14);
+  if (mode == MODE_CMA && !rx->gear_word[source & (RX_WORD_RING - 1)] && rx->cfg.mu_shift[MODE_CMA] + RX_CMA_RATE_OFFSET <= 15) {
+    rate_step = ldexp(1.0, -rx->cfg.mu_shift[MODE_CMA] - RX_CMA_RATE_OFFSET - 14);
+    rate_leak = ldexp(1.0, -RX_CMA_RATE_LEAK);
+  }
   for (r = 0; r < 2; r++)
     for (c = 0; c < 2; c++)
       for (t = 0; t < KD_NTAP; t++) {
@@ -1297,6 +1339,47 @@ static void frame_quadrant(rx_t *rx, long long w) {
   rx->armed = 1;
   rx->candidate[0] = rx->candidate[1] = 0;
   fr->quadrant_sent = 1;
+}
+
+/* CONVERGENCE TEST
+ * kd_ctrl_converge on eight lanes of each output: the spread of |z|^2 around the mean of the
+ * window before, against the power, in windows of 64 words. The receiver only records the CMA
+ * state time of the first window that passes on both outputs. */
+static void converge_test(rx_t *rx, long long w) {
+  long long k = rx->converge_words % 64;
+  int window = rx->converge_words >= 64;
+  int pass = 1;
+  int r;
+  int lane;
+  if (rx->converge_words == 0)
+    for (r = 0; r < 2; r++) rx->converge_next[r] = rx->converge_spread[r] = rx->converge_power[r] = 0.0;
+  for (r = 0; r < 2; r++)
+    for (lane = 0; lane < 8; lane++) {
+      cplx y = rx->mimo_out[r][((long long)rx->p * w + lane * rx->p / 8) & (RX_SYMBOL_RING - 1)];
+      double re = fmin(255.0, floor(fabs(y.re) / 16.0));
+      double im = fmin(255.0, floor(fabs(y.im) / 16.0));
+      double power = re * re + im * im;
+      rx->converge_next[r] += power;
+      if (window && k < 63) {
+        rx->converge_spread[r] += fabs(power - rx->converge_mean[r]);
+        rx->converge_power[r] += power;
+      }
+    }
+  rx->converge_words++;
+  if (k < 63) return;
+  if (rx->cfg.trace > 1 && window)
+    printf("converge %lld: spread %.3f %.3f\n", rx->seq_time, 2.0 * rx->converge_spread[0] / fmax(1.0, rx->converge_power[0]),
+           2.0 * rx->converge_spread[1] / fmax(1.0, rx->converge_power[1]));
+  for (r = 0; r < 2; r++) {
+    double limit = rx->cfg.mode_16qam ? 17.0 : 9.0;
+    if (!window || 32.0 * rx->converge_spread[r] >= limit * rx->converge_power[r]) pass = 0;
+    rx->converge_mean[r] = floor(rx->converge_next[r] / 512.0);
+    rx->converge_next[r] = rx->converge_spread[r] = rx->converge_power[r] = 0.0;
+  }
+  if (pass && rx->converge_time < 0) {
+    rx->converge_time = rx->seq_time;
+    if (rx->cfg.trace) printf("converge: test passed at clock %lld, CMA state time %lld\n", w, rx->seq_time);
+  }
 }
 
 /* SEQUENCER */
@@ -1697,6 +1780,19 @@ static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
   m->sop_rate_rad_s = config->sop_rate_rad_s;
   m->linewidth_hz = config->linewidth_hz;
   m->phase_rad = config->phase_rad;
+  if (config->clock_phase >= 0.0) m->clock_phase = config->clock_phase;
+  if (config->jones_sop) {
+    int matrix;
+    int row;
+    int col;
+    m->jones_sop = 1;
+    for (matrix = 0; matrix < 2; matrix++)
+      for (row = 0; row < 2; row++)
+        for (col = 0; col < 2; col++) {
+          m->jones[matrix][row][col].re = config->jones[matrix][row][col][0];
+          m->jones[matrix][row][col].im = config->jones[matrix][row][col][1];
+        }
+  }
   kd_model_init(m);
   rx->model = m;
 
@@ -1717,6 +1813,7 @@ static void setup(rx_t *rx, kd_model_t *m, const kd_rx_config *config) {
   rx->load_word = -1;
   rx->done_clock = -1;
   rx->count_start = -1;
+  rx->converge_time = -1;
   rx->adapt_enable = !config->static_taps;
   if (config->static_taps) {
     rx->seq = SEQ_IDLE;
@@ -1751,7 +1848,9 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     front_end(rx, w);
     mimo(rx, w);
 
-    if (rx->seq == SEQ_CMA && rx->seq_time < RX_START_CLOCKS) start_measure(rx, w);
+    if (rx->seq == SEQ_CMA) converge_test(rx, w);
+    else rx->converge_words = 0;
+    if (rx->seq == SEQ_CMA && rx->seq_time < RX_START_WORDS) start_measure(rx, w);
     if (rx->seq == SEQ_CMA && rx->seq_time == RX_START_LOAD) start_load(rx);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
     if (w > 0 && rx->mode_word[(w - 1) & (RX_WORD_RING - 1)] == MODE_CMA && rx->mode_word[w & (RX_WORD_RING - 1)] != MODE_CMA)
@@ -1827,6 +1926,7 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     result->word_mean = rx->port_sum / n;
     result->word_rms = sqrt(fmax(0.0, rx->port_square / n - result->word_mean * result->word_mean));
   }
+  result->converge_time = rx->converge_time;
   result->erasure_bits = rx->erasure_bits;
   result->erasure_errors = rx->erasure_errors;
   result->mer_db = rx->error_power > 0.0 ? 10.0 * log10(rx->signal_power / rx->error_power) : 0.0;

@@ -42,6 +42,9 @@ typedef struct {
   double coarse_error;  /* added to the coarse offset at its load, rad/symbol */
   int snr_report;       /* 1: print the noise estimates of every superframe */
   int tap_change_clocks; /* print the relative change of the rounded taps over every such span, 0 for none */
+  int jones_sop;        /* 1: field SOP2 x DGD x SOP1 from jones in place of the SOP angles */
+  double jones[2][2][2][2];  /* [SOP1, SOP2][row][column][re, im] */
+  double clock_phase;   /* initial sampling phase, negative for the model's default */
   int trace;
 } kd_rx_config;
 
@@ -77,6 +80,7 @@ typedef struct {
   int cma_align[2];
   double taps[2][2][KD_RX_TAPS][2];
   int align[2];
+  long long converge_time;   /* CMA state time of the first pass of the convergence test, -1 if none */
   double mer_db;             /* modulation error ratio of the counted data symbols */
   long long erasure_bits;    /* 16QAM bits that kd_demap would leave as zero LLRs at 4 steps per nat */
   long long erasure_errors;  /* and the hard-decision errors among them */

@@ -35,7 +35,9 @@ extern "C" {
 #define REF_DECISION_DELAY 8
 #define REF_START_PAIRS 16
 #define REF_START_DROP 2
-#define REF_START_LAG 6    /* a start load reads the window words up to this many cycles back */
+#define REF_START_LAG 7    /* a start load reads the window words up to this many cycles back */
+#define REF_STOKES_DROP 4
+#define REF_START_SCALE 11585LL             /* 2^14 / sqrt(2) */
 #define REF_START_LIMIT 0xFFFFFFFFLL
 
 enum { MODE_CMA, MODE_RDE, MODE_PILOT, MODE_DD };
@@ -61,6 +63,7 @@ typedef struct {
   int freeze, reacquire, adapt_run, adapt_mode;
   int start_pick, start_load;
   int start_odd_more;  /* odd parity ahead in the start sums after this cycle's word */
+  int start_axis;      /* Stokes axis of least spread after this cycle's word */
 
   /* fate of the word whose L is this slot, fixed in L + 9 */
   int block;
@@ -76,6 +79,8 @@ static const int ref_cfg_reset[13] = {0, 0, 4, 4, 2, 3, 15, 8, 0, 0, 8, 13, 11};
 
 /* CMA words before MU_CMA_TRACK takes over from MU_CMA */
 #define REF_CMA_GEAR 4096
+#define REF_CMA_RATE_OFFSET 7              /* CMA rate shift above MU_CMA */
+#define REF_CMA_RATE_LEAK 8
 static int ref_cma_words, ref_geared_words;
 
 static int ref_p = 16;
@@ -119,6 +124,10 @@ static long long ref_decision_at;  /* request cycle of a singular window, -1 for
 
 /* START MEASURE */
 static long long ref_start_sum[2];
+static long long ref_stokes_sum[3];
+static int ref_shadow_last_re[REF_TAPS], ref_shadow_last_im[REF_TAPS];  /* as it stood a cycle back */
+static long long ref_axis_moves[3];
+static long long ref_start_stays;  /* start loads that found the set where it was */
 static int ref_start_pick_last;
 
 /* counters for the testbench */
@@ -188,26 +197,72 @@ static long long ref_start_power(const ref_slot_t *slot, int parity) {
   return total;
 }
 
+/* Squares of the Stokes components S1, S2 and S3 of every measured sample of the word */
+static void ref_stokes_power(const ref_slot_t *slot, long long power[3]) {
+  power[0] = power[1] = power[2] = 0;
+  for (int index = 0; index < 2 * REF_START_PAIRS; index++) {
+    long long xr = ref_shift(slot->t2_re[0][index], REF_START_DROP);
+    long long xi = ref_shift(slot->t2_im[0][index], REF_START_DROP);
+    long long yr = ref_shift(slot->t2_re[1][index], REF_START_DROP);
+    long long yi = ref_shift(slot->t2_im[1][index], REF_START_DROP);
+    long long stokes[3] = {xr * xr + xi * xi - yr * yr - yi * yi, 2 * (xr * yr + xi * yi), 2 * (xi * yr - xr * yi)};
+    for (int axis = 0; axis < 3; axis++) {
+      long long part = ref_shift(stokes[axis], REF_STOKES_DROP);
+      power[axis] += part * part;
+    }
+  }
+}
+
 static void ref_start_measure(ref_slot_t *now) {
   if (now->start_pick) {
+    long long stokes[3] = {0, 0, 0};
+    int measured = now->t2_valid && now->t2_clean;
     for (int parity = 0; parity < 2; parity++) {
-      long long word = now->t2_valid && now->t2_clean ? ref_start_power(now, parity) : 0;
+      long long word = measured ? ref_start_power(now, parity) : 0;
       long long sum = ref_start_pick_last ? ref_start_sum[parity] + word : word;
       ref_start_sum[parity] = sum > REF_START_LIMIT ? REF_START_LIMIT : sum;
+    }
+    if (measured) ref_stokes_power(now, stokes);
+    for (int axis = 0; axis < 3; axis++) {
+      long long sum = ref_start_pick_last ? ref_stokes_sum[axis] + stokes[axis] : stokes[axis];
+      ref_stokes_sum[axis] = sum > REF_START_LIMIT ? REF_START_LIMIT : sum;
     }
   }
   ref_start_pick_last = now->start_pick;
   now->start_odd_more = ref_start_sum[1] > ref_start_sum[0];
+  now->start_axis = ref_stokes_sum[2] < ref_stokes_sum[0] && ref_stokes_sum[2] < ref_stokes_sum[1] ? 2
+                     : ref_stokes_sum[1] < ref_stokes_sum[0] ? 1 : 0;
 }
 
-/* The set moves one tap towards tap 0 and the last tap of every row clears. */
-static void ref_move_shadow(void) {
+static long long ref_start_scaled(long long value) {
+  long long product = value * REF_START_SCALE;
+  return ref_clamp(product, -(2047LL << REF_FRACTION), (2048LL << REF_FRACTION) - 1);
+}
+
+/* The start set from the shadow as it stood a cycle back: with the shift every tap takes the
+ * next one and the last tap of every row clears, and the axis turns the two rows into each
+ * other with a weight of 1/sqrt(2). */
+static void ref_move_shadow(int shift, int axis) {
   for (int row = 0; row < REF_NPOL * REF_NPOL; row++) {
+    int out_pol = row / REF_NPOL;
+    int other_row = (REF_NPOL - 1 - out_pol) * REF_NPOL + row % REF_NPOL;
     for (int tap = 0; tap < REF_NTAP; tap++) {
       int index = row * REF_NTAP + tap;
-      int source = tap + 1 < REF_NTAP ? index + 1 : -1;
-      ref_acc_re[index] = source < 0 ? 0 : (long long)ref_shadow_re[source] * (1LL << REF_FRACTION);
-      ref_acc_im[index] = source < 0 ? 0 : (long long)ref_shadow_im[source] * (1LL << REF_FRACTION);
+      int source = shift ? (tap + 1 < REF_NTAP ? tap + 1 : -1) : tap;
+      long long a_re = source < 0 ? 0 : ref_shadow_last_re[row * REF_NTAP + source];
+      long long a_im = source < 0 ? 0 : ref_shadow_last_im[row * REF_NTAP + source];
+      long long b_re = source < 0 ? 0 : ref_shadow_last_re[other_row * REF_NTAP + source];
+      long long b_im = source < 0 ? 0 : ref_shadow_last_im[other_row * REF_NTAP + source];
+      if (axis == 1) {
+        ref_acc_re[index] = ref_start_scaled(out_pol ? a_re - b_re : a_re + b_re);
+        ref_acc_im[index] = ref_start_scaled(out_pol ? a_im - b_im : a_im + b_im);
+      } else if (axis == 2) {
+        ref_acc_re[index] = ref_start_scaled(a_re + b_im);
+        ref_acc_im[index] = ref_start_scaled(a_im - b_re);
+      } else {
+        ref_acc_re[index] = a_re * (1LL << REF_FRACTION);
+        ref_acc_im[index] = a_im * (1LL << REF_FRACTION);
+      }
     }
   }
 }
@@ -242,6 +297,8 @@ void adapt_ref_reset(int p) {
   memset(ref_shadow_im, 0, sizeof ref_shadow_im);
   ref_shadow_re[REF_CENTRE] = 1024;
   ref_shadow_re[3 * REF_NTAP + REF_CENTRE] = 1024;
+  memcpy(ref_shadow_last_re, ref_shadow_re, sizeof ref_shadow_re);
+  memcpy(ref_shadow_last_im, ref_shadow_im, sizeof ref_shadow_im);
   ref_load_shadow();
   ref_rdata_re = ref_rdata_im = 0;
   ref_load_out = ref_reinit_out = ref_sat_out = 0;
@@ -253,6 +310,9 @@ void adapt_ref_reset(int p) {
   ref_frame_request = 0;
   ref_decision_at = -1;
   ref_start_sum[0] = ref_start_sum[1] = 0;
+  memset(ref_stokes_sum, 0, sizeof ref_stokes_sum);
+  memset(ref_axis_moves, 0, sizeof ref_axis_moves);
+  ref_start_stays = 0;
   ref_start_pick_last = 0;
   ref_prbs15(0x4E37, 128, ref_train[0]);
   ref_prbs15(0x2A5A, 128, ref_train[1]);
@@ -587,6 +647,11 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     word->mode = mode;
     word->rate = mode == MODE_PILOT || mode == MODE_DD ? cfg.rate_shift : 0;
     word->rate_leak = cfg.rate_leak;
+    if (mode == MODE_CMA) {
+      int shift = cfg.mu[MODE_CMA] + REF_CMA_RATE_OFFSET;
+      word->rate = ref_cma_words >= REF_CMA_GEAR || shift > 15 ? 0 : shift;
+      word->rate_leak = REF_CMA_RATE_LEAK;
+    }
     word->mode_16qam = cfg.mode_16qam;
     word->mu = cfg.mu[mode];
     if (mode == MODE_CMA && ref_cma_words >= REF_CMA_GEAR) word->mu = cfg.mu_cma_track;
@@ -646,8 +711,9 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   if (ref_frame_request) ref_frame_requests++;
   if (ref_decision_at == c) ref_measure_requests++;
   load = tap_load || now->reacquire;
-  move = now->start_load && enable_before && !(now->adapt_run && !now->freeze) &&
-         c >= REF_START_LAG && ref_slot(c - REF_START_LAG)->start_odd_more;
+  move = now->start_load && enable_before && !(now->adapt_run && !now->freeze) && c >= REF_START_LAG &&
+         (ref_slot(c - REF_START_LAG)->start_odd_more || ref_slot(c - REF_START_LAG)->start_axis != 0);
+  if (now->start_load && enable_before && !(now->adapt_run && !now->freeze) && !move) ref_start_stays++;
   reinit = request && cfg.adapt_enable && now->adapt_run && !now->freeze && !load && !move &&
            ref_hold_off == 0;
   if (request) {
@@ -662,8 +728,9 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     ref_load_shadow();
     update = 0;
   } else if (move) {
-    ref_move_shadow();
+    ref_move_shadow(ref_slot(c - REF_START_LAG)->start_odd_more, ref_slot(c - REF_START_LAG)->start_axis);
     ref_start_moves++;
+    ref_axis_moves[ref_slot(c - REF_START_LAG)->start_axis]++;
     update = 0;
   } else {
     if (update) {
@@ -807,6 +874,8 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   ref_same_pol_last = now->reacquire ? 0 : now->same_pol;
 
   /* shadow write after the load has copied it */
+  memcpy(ref_shadow_last_re, ref_shadow_re, sizeof ref_shadow_re);
+  memcpy(ref_shadow_last_im, ref_shadow_im, sizeof ref_shadow_im);
   if (tap_write && tap_addr < REF_TAPS) {
     ref_shadow_re[tap_addr] = tap_re;
     ref_shadow_im[tap_addr] = tap_im;
@@ -850,6 +919,10 @@ int adapt_ref_count(int which) {
     case 13: return ref_rate_clears;
     case 14: return ref_rate_restarts;
     case 15: return ref_rate_clamps;
+    case 17: return ref_axis_moves[0];
+    case 18: return ref_axis_moves[1];
+    case 19: return ref_axis_moves[2];
+    case 20: return ref_start_stays;
     default: return ref_cog_clamps;
   }
 }

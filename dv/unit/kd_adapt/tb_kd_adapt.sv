@@ -1138,6 +1138,28 @@ module tb_kd_adapt;
     run(20);
     spike_load();
     start_window(64, 4, 1'b0);
+
+    // Start sets kept on S1 and turned onto S2 and S3, where each polarization is mixed evenly
+    // into both outputs
+    phase("start axis");
+    seq_next.adapt_run = 1'b0;
+    for (int delay = 0; delay < 2; delay++) begin
+      env_channel(1, 250, 0, 0, 15, delay, delay, 0);
+      spike_load();
+      run(30);
+      start_window(64, 5, 1'b0);
+    end
+    env_channel(1, 250, 45000, 0, 15, 0, 0, 0);
+    run(30);
+    start_window(64, 5, 1'b0);
+    env_channel(1, 250, 45000, 90000, 15, 1, 1, 0);
+    run(30);
+    start_window(64, 5, 1'b0);
+    for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, kd_tap_t'({12'(addr * 37 - 1000), 12'(700 - addr * 29)}));
+    load_taps();
+    run(30);
+    start_window(64, 5, 1'b0);
+    seq_next.adapt_run = 1'b1;
     env_channel(0, 250, 25000, -15000, 15, 0, 0, 0);
     spike_load();
     run(100);
@@ -1151,7 +1173,9 @@ module tb_kd_adapt;
              adapt_ref_count(7));
     $display("model: %0d row centre steps, %0d COG clamps, %0d CMA words past the gear shift",
              adapt_ref_count(8), adapt_ref_count(9), adapt_ref_count(10));
-    $display("model: %0d start moves", adapt_ref_count(11));
+    $display("model: %0d start moves (%0d, %0d and %0d onto S1, S2 and S3), %0d start loads that kept the set",
+             adapt_ref_count(11), adapt_ref_count(17), adapt_ref_count(18), adapt_ref_count(19),
+             adapt_ref_count(20));
     $display("model: %0d rate updates, %0d clears of a moving rate (%0d at the end of CMA), %0d rate clamps",
              adapt_ref_count(12), adapt_ref_count(13), adapt_ref_count(14), adapt_ref_count(15));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
@@ -1168,7 +1192,9 @@ module tb_kd_adapt;
     if (adapt_ref_count(8) == 0) report("no COG row centre step");
     if (adapt_ref_count(10) == 0) report("CMA never reached the gear shift");
     if (delays_measured != 4) report("update delay not measured in every mode");
-    if (adapt_ref_count(11) == 0 || adapt_ref_count(11) >= 9) report("start loads all moved or none did");
+    if (adapt_ref_count(11) == 0 || adapt_ref_count(20) == 0) report("start loads all moved or none did");
+    if (adapt_ref_count(17) == 0 || adapt_ref_count(18) == 0 || adapt_ref_count(19) == 0)
+      report("a start axis was never taken");
     if (adapt_ref_count(12) < 1000) report("too few updates moved a tap rate");
     if (adapt_ref_count(13) < 3) report("too few clears of a moving tap rate");
     if (adapt_ref_count(14) == 0) report("the end of CMA never cleared a moving tap rate");
