@@ -65,11 +65,13 @@ TOP_TESTS_P128 += acq_random:draw=10
 TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
 TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_input:draw=101
 TOP_TESTS_P128 += acq_random:draw=8
+TOP_TESTS_P128 += adapt_converge:draw=1 adapt_converge:draw=2 adapt_converge:draw=3 adapt_converge:draw=4 \
+	adapt_converge:draw=5
 
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
-	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10
+	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10 top128:adapt_converge:draw=3
 
 TEST_TIMEOUT ?= 2400
 

@@ -152,7 +152,7 @@ module kd_adapt_checker
   localparam int START_PAIRS = kd_adapt_pkg::START_PAIRS;
   localparam int START_DROP = kd_adapt_pkg::START_DROP;
   localparam int STOKES_DROP = kd_adapt_pkg::STOKES_DROP;
-  localparam longint START_SCALE = kd_adapt_pkg::START_SCALE;
+  localparam longint START_SCALE = longint'(kd_adapt_pkg::START_SCALE);
   localparam int START_VERDICT_LAG = 6;
 
   function automatic longint parity_power(int parity);
@@ -175,10 +175,10 @@ module kd_adapt_checker
     longint total = 0;
     for (int index = 0; index < 2 * START_PAIRS; index++) begin
       longint xr, xi, yr, yi, part;
-      xr = longint'(int'(timing_adapt_data[0][index].re) >>> START_DROP);
-      xi = longint'(int'(timing_adapt_data[0][index].im) >>> START_DROP);
-      yr = longint'(int'(timing_adapt_data[1][index].re) >>> START_DROP);
-      yi = longint'(int'(timing_adapt_data[1][index].im) >>> START_DROP);
+      xr = longint'(timing_adapt_data[0][index].re) >>> START_DROP;
+      xi = longint'(timing_adapt_data[0][index].im) >>> START_DROP;
+      yr = longint'(timing_adapt_data[1][index].re) >>> START_DROP;
+      yi = longint'(timing_adapt_data[1][index].im) >>> START_DROP;
       case (axis)
         0: part = xr * xr + xi * xi - yr * yr - yi * yi;
         1: part = 2 * (xr * yr + xi * yi);

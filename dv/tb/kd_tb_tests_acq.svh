@@ -1137,37 +1137,31 @@ localparam real SAME_POL_SOP2[SAME_POL_DRAWS][2][2][2] = '{
 };
 localparam int SAME_POL_SETUP_AT = 30;  // clock after the release of reset
 
-task automatic test_acq_same_pol();
-  int draw;
+// Sets up a link of 16QAM at 16 dB with 30 ps DGD between two fixed Jones matrices, launches
+// the sequencer from reset and polls for DD with lock. The DD mode clock is -1 without it.
+task automatic run_jones_draw(input string name, input real cd, input real fo_hz, input real phase,
+                              input real sop1[2][2][2], input real sop2[2][2][2],
+                              output longint dd_mode, output longint reacqs, output longint reinits);
   bit done;
   longint release_clock;
-  longint reacqs;
-  longint reinits;
   longint register_total;
-  longint dd_mode;
 
-  if (!$value$plusargs("draw=%d", draw)) draw = 1;
-  void'($value$plusargs("noise=%d", seed));
-  if (draw < 1 || draw > SAME_POL_DRAWS) begin
-    tb_error($sformatf("no same-polarization draw %0d", draw));
-    return;
-  end
   mode_16qam = 1'b1;
   esn0_db = 16.0;
-  cd_ps_nm = SAME_POL_CD[draw-1];
-  clock_phase = SAME_POL_PHASE[draw-1];
-  kd_model_set("fo_hz", SAME_POL_FO_HZ[draw-1]);
+  cd_ps_nm = cd;
+  clock_phase = phase;
+  kd_model_set("fo_hz", fo_hz);
   kd_model_set("dgd_ps", 30.0);
   kd_model_set("jones_sop", 1.0);
   for (int row = 0; row < 2; row++)
     for (int col = 0; col < 2; col++) begin
-      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAME_POL_SOP1[draw-1][row][col][0]);
-      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAME_POL_SOP1[draw-1][row][col][1]);
-      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAME_POL_SOP2[draw-1][row][col][0]);
-      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAME_POL_SOP2[draw-1][row][col][1]);
+      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), sop1[row][col][0]);
+      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), sop1[row][col][1]);
+      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), sop2[row][col][0]);
+      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), sop2[row][col][1]);
     end
-  $display("same-polarization start, draw %0d: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
-           draw, esn0_db, cd_ps_nm, SAME_POL_FO_HZ[draw-1] / 1.0e9, clock_phase, seed);
+  $display("%s: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, seed %0d",
+           name, esn0_db, cd_ps_nm, fo_hz / 1.0e9, clock_phase, seed);
   configure_model();
 
   @(posedge clk);
@@ -1185,10 +1179,27 @@ task automatic test_acq_same_pol();
   read_counter(ADDR_REACQS, reacqs);
   read_counter(ADDR_REINITS, reinits);
   read_counter(ADDR_ACQ_TOTAL, register_total);
-  dd_mode = register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT);
+  dd_mode = done ? register_total - (ACQ_DD_CLOCKS - ACQ_DD_MODE_AT) : -1;
+endtask
+
+task automatic test_acq_same_pol();
+  int draw;
+  longint reacqs;
+  longint reinits;
+  longint dd_mode;
+
+  if (!$value$plusargs("draw=%d", draw)) draw = 1;
+  void'($value$plusargs("noise=%d", seed));
+  if (draw < 1 || draw > SAME_POL_DRAWS) begin
+    tb_error($sformatf("no same-polarization draw %0d", draw));
+    return;
+  end
+  run_jones_draw($sformatf("same-polarization start, draw %0d", draw), SAME_POL_CD[draw-1],
+                 SAME_POL_FO_HZ[draw-1], SAME_POL_PHASE[draw-1], SAME_POL_SOP1[draw-1],
+                 SAME_POL_SOP2[draw-1], dd_mode, reacqs, reinits);
   $display("RESULT acq_same_pol draw=%0d acq_dd_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d",
-           draw, done ? dd_mode : -1, ACQ_TARGET_CLOCKS, reacqs, reinits);
-  if (!done) begin
+           draw, dd_mode, ACQ_TARGET_CLOCKS, reacqs, reinits);
+  if (dd_mode < 0) begin
     tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
                        2 * ACQ_TARGET_CLOCKS, reacqs));
     return;
@@ -1198,6 +1209,72 @@ task automatic test_acq_same_pol();
   if (dd_mode > ACQ_TARGET_CLOCKS)
     tb_error($sformatf("DD mode with lock after %0d clocks, target %0d", dd_mode,
                        ACQ_TARGET_CLOCKS));
+  test_checked = 1'b1;
+endtask
+
+// BLIND CONVERGENCE ON HARD SOPS
+// Links on which CMA from the start set was slow to pass the convergence test, most with the
+// SOP of X at the output near a polar angle of 90 degrees. The first CMA visit must end on a
+// pass of the test and a detection after it within CONVERGE_CMA_BOUND clocks, which leaves the
+// rest of the acquisition its time within the target.
+localparam int CONVERGE_DRAWS = 5;
+localparam int CONVERGE_CMA_BOUND = 1024 + SF_WORDS;
+localparam real CONVERGE_CD[CONVERGE_DRAWS] = '{-1600.0, -1600.0, -1600.0, 1600.0, 1600.0};
+localparam real CONVERGE_FO_HZ[CONVERGE_DRAWS] = '{-2.5e9, 2.5e9, -2.5e9, 2.5e9, 2.5e9};
+localparam real CONVERGE_PHASE[CONVERGE_DRAWS] = '{0.745, 0.548, 0.415, 0.601, 0.3};
+localparam real CONVERGE_SOP1[CONVERGE_DRAWS][2][2][2] = '{
+    '{'{'{-0.017120, 0.255921}, '{0.364346, 0.895245}},
+      '{'{-0.364346, 0.895245}, '{-0.017120, -0.255921}}},
+    '{'{'{-0.386514, -0.204293}, '{0.897448, -0.058797}},
+      '{'{-0.897448, -0.058797}, '{-0.386514, 0.204293}}},
+    '{'{'{-0.673819, -0.400576}, '{-0.059558, -0.618029}},
+      '{'{0.059558, -0.618029}, '{-0.673819, 0.400576}}},
+    '{'{'{0.605776, -0.016609}, '{0.073673, -0.792043}},
+      '{'{-0.073673, -0.792043}, '{0.605776, 0.016609}}},
+    '{'{'{-0.149616, 0.089846}, '{-0.840788, -0.512462}},
+      '{'{0.840788, -0.512462}, '{-0.149616, -0.089846}}}
+};
+localparam real CONVERGE_SOP2[CONVERGE_DRAWS][2][2][2] = '{
+    '{'{'{-0.582631, 0.371866}, '{0.524997, 0.496624}},
+      '{'{-0.524997, 0.496624}, '{-0.582631, -0.371866}}},
+    '{'{'{-0.812961, -0.037549}, '{-0.456433, -0.359659}},
+      '{'{0.456433, -0.359659}, '{-0.812961, 0.037549}}},
+    '{'{'{0.502699, 0.125373}, '{0.583164, 0.625696}},
+      '{'{-0.583164, 0.625696}, '{0.502699, -0.125373}}},
+    '{'{'{0.177520, 0.566612}, '{-0.770049, 0.233371}},
+      '{'{0.770049, 0.233371}, '{0.177520, -0.566612}}},
+    '{'{'{0.712065, 0.027853}, '{-0.094773, -0.695130}},
+      '{'{0.094773, -0.695130}, '{0.712065, -0.027853}}}
+};
+
+task automatic test_adapt_converge();
+  int draw;
+  longint reacqs;
+  longint reinits;
+  longint dd_mode;
+  longint cma_clocks;
+
+  if (!$value$plusargs("draw=%d", draw)) draw = 1;
+  if (draw < 1 || draw > CONVERGE_DRAWS) begin
+    tb_error($sformatf("no convergence draw %0d", draw));
+    return;
+  end
+  run_jones_draw($sformatf("convergence draw %0d", draw), CONVERGE_CD[draw-1],
+                 CONVERGE_FO_HZ[draw-1], CONVERGE_PHASE[draw-1], CONVERGE_SOP1[draw-1],
+                 CONVERGE_SOP2[draw-1], dd_mode, reacqs, reinits);
+
+  // First CMA visit, up to the next state in the log
+  cma_clocks = -1;
+  for (int index = 0; index < acq_steps.size() && cma_clocks < 0; index++)
+    if (acq_steps[index].state == int'(SEQ_CMA))
+      cma_clocks = (index + 1 < acq_steps.size() ? acq_steps[index+1].clock : acq_done) -
+                   acq_steps[index].clock;
+  $display("RESULT adapt_converge draw=%0d cma_clocks=%0d bound=%0d acq_dd_lock_clocks=%0d reacqs=%0d reinits=%0d",
+           draw, cma_clocks, CONVERGE_CMA_BOUND, dd_mode, reacqs, reinits);
+  if (cma_clocks < 0) tb_error("no CMA visit in the sequencer log");
+  else if (cma_clocks > CONVERGE_CMA_BOUND)
+    tb_error($sformatf("first CMA visit of %0d clocks, bound %0d", cma_clocks, CONVERGE_CMA_BOUND));
+  if (reacqs != 0) tb_error($sformatf("%0d reacquisitions before lock", reacqs));
   test_checked = 1'b1;
 endtask
 
@@ -1219,6 +1296,7 @@ task automatic run_acq_test(input string name, output bit found);
     "acq_foe_load": test_acq_foe_load();
     "timing_step_low_snr": test_timing_step_low_snr();
     "acq_same_pol": test_acq_same_pol();
+    "adapt_converge": test_adapt_converge();
     "frame_zero_energy": test_frame_zero_energy();
     default: found = 1'b0;
   endcase
