@@ -66,7 +66,8 @@ TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
 TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_input:draw=101
 TOP_TESTS_P128 += acq_random:draw=8
 TOP_TESTS_P128 += acq_draw:draw=D:noise=4 acq_draw:draw=E:noise=2 acq_draw:draw=F:noise=7 \
-	acq_draw:draw=G:noise=4 acq_draw:draw=H acq_draw:draw=J acq_draw:draw=K acq_draw:draw=L \
+	acq_draw:draw=G:noise=4:cma_bound=1152 acq_draw:draw=H:cma_bound=1152 \
+	acq_draw:draw=J:cma_bound=1152 acq_draw:draw=K:cma_bound=1152 acq_draw:draw=L:cma_bound=1152 \
 	acq_draw:draw=M acq_draw:draw=N
 TOP_TESTS_P128 += sat_scan sat_scan:hold=16384
 
@@ -76,7 +77,7 @@ KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accurac
 	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10 top128:acq_same_pol \
 	top128:acq_same_pol:draw=3:noise=12 top128:acq_same_pol:draw=3:noise=9 \
 	top128:acq_draw:draw=D:noise=4 top128:acq_draw:draw=E:noise=2 top128:acq_draw:draw=F:noise=7 \
-	top128:acq_draw:draw=G:noise=4 top128:acq_draw:draw=J top128:acq_draw:draw=K \
+	top128:acq_draw:draw=G:noise=4:cma_bound=1152 top128:acq_draw:draw=J:cma_bound=1152 top128:acq_draw:draw=K:cma_bound=1152 \
 	top16:lock_tracking:draw=12
 
 TEST_TIMEOUT ?= 2400
@@ -127,7 +128,7 @@ BUILD_DATE = @touch -r $(@D)/.build_start $@
 
 include dv/bitexact/bitexact.mk
 
-.PHONY: all lint elab test theory tolerance accuracy loss loss_tracking snr_model dgd_cases timing_sop unit unit128 top16 top128 seeds coverage formal mutants \
+.PHONY: all lint elab test theory tolerance accuracy cma_converge loss loss_tracking snr_model dgd_cases timing_sop unit unit128 top16 top128 seeds coverage formal mutants \
 	synth pnr netlist clean
 
 all: lint elab test
@@ -233,6 +234,17 @@ snr_model: $(BUILD)/accuracy/accuracy_check
 $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
 	@mkdir -p $(@D)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/accuracy_check.c $(wildcard dv/model/kd_model*.c) -lm
+
+# Blind convergence of the same-algorithm receiver, outside CI: the CMA state time of the first
+# pass of the convergence test on the listed draws and on 48 random draws of the target's
+# conditions, 16QAM at 16 dB with 30 ps DGD at P = 128.
+cma_converge: $(BUILD)/accuracy/cma_check
+	$(BUILD)/accuracy/cma_check --cases dv/tests/cases/cma_draws.txt
+	$(BUILD)/accuracy/cma_check --random 48 --seed 3
+
+$(BUILD)/accuracy/cma_check: dv/model/cma_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
+	@mkdir -p $(@D)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $@ dv/model/cma_check.c $(wildcard dv/model/kd_model*.c) -lm
 
 # LOSS SPLIT AT THE STATIC ACCURACY FIGURE
 # The same-algorithm receiver and the chained bit-exact data path on seed 1 at the static figure

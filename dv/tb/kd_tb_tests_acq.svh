@@ -1287,6 +1287,18 @@ localparam int ACQ_DRAW_FIELDS = 25;
 localparam int ACQ_DRAW_TIMED_POLL = 3 * ACQ_TARGET_CLOCKS;  // reaches the late locks of a miss
 localparam int ACQ_DRAW_FORCED_POLL = 6 * ACQ_TARGET_CLOCKS;  // a timeout and a forced scan
 
+// FIRST CMA VISIT
+// +cma_bound=N also judges the first CMA visit, which must end within N clocks on a pass of the
+// convergence test and a detection after it. 1,024 clocks and one superframe leave the rest of
+// an acquisition its time within the target.
+function automatic longint first_cma_clocks();
+  for (int index = 0; index < acq_steps.size(); index++)
+    if (acq_steps[index].state == int'(SEQ_CMA))
+      return (index + 1 < acq_steps.size() ? acq_steps[index+1].clock : acq_done) -
+             acq_steps[index].clock;
+  return -1;
+endfunction
+
 function automatic void split_words(input string line, output string words[$]);
   int start;
   start = -1;
@@ -1336,9 +1348,12 @@ task automatic test_acq_draw();
   longint port_lock;
   longint reacqs;
   longint reinits;
+  longint cma_clocks;
+  int cma_bound;
   real pol_ber[NPOL];
 
   if (!$value$plusargs("draw=%s", name)) name = "D";
+  if (!$value$plusargs("cma_bound=%d", cma_bound)) cma_bound = 0;
   void'($value$plusargs("noise=%d", seed));
   read_acq_draw(name, words);
   if (words.size() != ACQ_DRAW_FIELDS) begin
@@ -1366,20 +1381,23 @@ task automatic test_acq_draw();
   dd_mode = polled_dd_clocks();
   port_lock = port_lock_clocks(done);
   show_seq_log();
+  cma_clocks = first_cma_clocks();
   read_counter(ADDR_REACQS, reacqs);
   read_counter(ADDR_REINITS, reinits);
   if (done && reacqs == 0) show_state_times(1'b1, 1'b1);
   after_lock_ber(done, pol_ber);
 
   for (int index = 0; index < 8; index++) reg_read(ADDR_SAT_INGEST + 16'(4 * index), counts[index]);
-  $display("RESULT acq_draw draw=%s dd_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d lock_worst=%0d lock_limit=%0d ber_x=%0.2e ber_y=%0.2e sat_ingest=%0d sat_cdcomp=%0d sat_timing=%0d sat_mimo=%0d sat_adapt=%0d sat_foe=%0d sat_cpr=%0d sat_demap=%0d",
-           name, dd_mode, port_lock, timed ? ACQ_TARGET_CLOCKS : 0, reacqs, reinits, lock_worst,
+  $display("RESULT acq_draw draw=%s first_cma_clocks=%0d dd_clocks=%0d port_lock_clocks=%0d target=%0d reacqs=%0d reinits=%0d lock_worst=%0d lock_limit=%0d ber_x=%0.2e ber_y=%0.2e sat_ingest=%0d sat_cdcomp=%0d sat_timing=%0d sat_mimo=%0d sat_adapt=%0d sat_foe=%0d sat_cpr=%0d sat_demap=%0d",
+           name, cma_clocks, dd_mode, port_lock, timed ? ACQ_TARGET_CLOCKS : 0, reacqs, reinits, lock_worst,
            lock_worst_limit, pol_ber[0], pol_ber[1], counts[0], counts[1], counts[2], counts[3],
            counts[4], counts[5], counts[6], counts[7]);
   if (!done)
     tb_error($sformatf("no DD with lock %0d clocks after the launch, %0d reacquisitions",
                        timed ? ACQ_DRAW_TIMED_POLL : ACQ_DRAW_FORCED_POLL, reacqs));
   else if (timed) expect_acq_target("", dd_mode, port_lock);
+  if (cma_bound > 0 && (cma_clocks < 0 || cma_clocks > cma_bound))
+    tb_error($sformatf("first CMA visit of %0d clocks, bound %0d", cma_clocks, cma_bound));
   expect_saturation_zero("at the end");
   test_checked = 1'b1;
 endtask
