@@ -1515,7 +1515,7 @@ task automatic test_sat_scan();
   logic [31:0] counts[8];
   logic [31:0] clips;
   longint release_clock;
-  longint hold;
+  int hold;
   logic [31:0] hold_mode;
   real rms;
   real clip_rate;
@@ -1531,15 +1531,7 @@ task automatic test_sat_scan();
   clock_phase = SAT_SCAN_PHASE;
   kd_model_set("adc_rms", rms);
   kd_model_set("fo_hz", SAT_SCAN_FO_HZ);
-  kd_model_set("dgd_ps", 30.0);
-  kd_model_set("jones_sop", 1.0);
-  for (int row = 0; row < 2; row++)
-    for (int col = 0; col < 2; col++) begin
-      kd_model_set($sformatf("sop1_%0d%0d_re", row, col), SAT_SCAN_SOP1[row][col][0]);
-      kd_model_set($sformatf("sop1_%0d%0d_im", row, col), SAT_SCAN_SOP1[row][col][1]);
-      kd_model_set($sformatf("sop2_%0d%0d_re", row, col), SAT_SCAN_SOP2[row][col][0]);
-      kd_model_set($sformatf("sop2_%0d%0d_im", row, col), SAT_SCAN_SOP2[row][col][1]);
-    end
+  set_jones_field(30.0, SAT_SCAN_SOP1, SAT_SCAN_SOP2);
   $display("scan saturation: 16QAM, %0.1f dB, CD %0.0f ps/nm, %0.1f GHz, DGD 30 ps, sampling phase %0.3f, %0.1f LSB RMS, seed %0d",
            esn0_db, cd_ps_nm, SAT_SCAN_FO_HZ / 1.0e9, clock_phase, rms, seed);
   configure_model();
@@ -1549,7 +1541,7 @@ task automatic test_sat_scan();
   repeat (16) @(posedge clk);
   rst_n <= 1'b1;
   release_clock = cycle;
-  while (cycle - release_clock < SAME_POL_SETUP_AT) @(posedge clk);
+  while (cycle - release_clock < ACQ_SETUP_AT) @(posedge clk);
   reg_write(ADDR_IRQ_MASK, 32'(1) << IRQ_LOCK_GAINED_BIT);
   if (hold > 0) begin
     hold_mode = acq_mode(1'b0, 1'b0, 1'b0, 1'b0);
