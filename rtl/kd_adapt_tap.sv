@@ -164,9 +164,10 @@ module kd_adapt_tap
   assign clamped = clamped_re || clamped_im;
 
   // START SET
-  // Taken from the shadows and the verdict one cycle ahead, so a start move loads a register. The
-  // rotation onto the S2 or S3 axis weighs each row by 1/sqrt(2). For the X row it is
-  // (a + b) or (a - jb), for the Y row (a - b) or (a - jb), with a this row and b the other.
+  // The verdict comes one cycle ahead, so the shadows it picks are registered here and the sums
+  // are formed in the load cycle, which keeps the late verdict off the adders. The rotation onto
+  // the S2 or S3 axis weighs each row by 1/sqrt(2). For the X row it is (a + b) or (a - jb), for
+  // the Y row (a - b) or (a - jb), with a this row and b the other.
   function automatic logic signed [ACC_W-1:0] scaled(logic signed [TAP_W:0] value);
     logic signed [TAP_W+15:0] product;
     product = value * (TAP_W + 16)'(START_SCALE);
@@ -175,26 +176,37 @@ module kd_adapt_tap
     return ACC_W'(product);
   endfunction
 
-  kd_tap_t shadow_q;
-  kd_acc_t start_value_q;
+  kd_tap_t    shadow_q;
+  kd_tap_t    start_own_q;
+  kd_tap_t    start_other_q;
+  logic [1:0] start_axis_q;
+  kd_acc_t    start_value;
 
-  always_ff @(posedge clk) begin
-    kd_tap_t own;
-    kd_tap_t other;
-    own   = move_shift_next ? move_source : shadow_q;
-    other = move_shift_next ? move_other_source : move_other;
-    case (move_axis_next)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_own_q   <= '0;
+      start_other_q <= '0;
+      start_axis_q  <= '0;
+    end else begin
+      start_own_q   <= move_shift_next ? move_source : shadow_q;
+      start_other_q <= move_shift_next ? move_other_source : move_other;
+      start_axis_q  <= move_axis_next;
+    end
+  end
+
+  always_comb begin
+    unique case (start_axis_q)
       2'd1: begin
-        start_value_q.re <= scaled(MIRROR ? (TAP_W + 1)'(own.re) - (TAP_W + 1)'(other.re)
-                                          : (TAP_W + 1)'(own.re) + (TAP_W + 1)'(other.re));
-        start_value_q.im <= scaled(MIRROR ? (TAP_W + 1)'(own.im) - (TAP_W + 1)'(other.im)
-                                          : (TAP_W + 1)'(own.im) + (TAP_W + 1)'(other.im));
+        start_value.re = scaled(MIRROR ? (TAP_W + 1)'(start_own_q.re) - (TAP_W + 1)'(start_other_q.re)
+                                       : (TAP_W + 1)'(start_own_q.re) + (TAP_W + 1)'(start_other_q.re));
+        start_value.im = scaled(MIRROR ? (TAP_W + 1)'(start_own_q.im) - (TAP_W + 1)'(start_other_q.im)
+                                       : (TAP_W + 1)'(start_own_q.im) + (TAP_W + 1)'(start_other_q.im));
       end
       2'd2: begin
-        start_value_q.re <= scaled((TAP_W + 1)'(own.re) + (TAP_W + 1)'(other.im));
-        start_value_q.im <= scaled((TAP_W + 1)'(own.im) - (TAP_W + 1)'(other.re));
+        start_value.re = scaled((TAP_W + 1)'(start_own_q.re) + (TAP_W + 1)'(start_other_q.im));
+        start_value.im = scaled((TAP_W + 1)'(start_own_q.im) - (TAP_W + 1)'(start_other_q.re));
       end
-      default: start_value_q <= widen(own);
+      default: start_value = widen(start_own_q);
     endcase
   end
 
@@ -230,7 +242,7 @@ module kd_adapt_tap
     if (load) begin
       acc_next = widen(shadow_q);
     end else if (move) begin
-      acc_next = start_value_q;
+      acc_next = start_value;
     end else if (reinit_apply) begin
       acc_next = reinit_value;
     end else if (update) begin
