@@ -99,9 +99,7 @@ The window is short on purpose. Tests that turn the link after lock (phase_slip,
 acq_lock_loss) do so after a measurement of at least a quarter superframe plus a wait for the
 next superframe start, so their planned bursts fall outside it, and a relock after them opens a
 window of its own. A slip of the phase search at a low Es/N0 is not a lock-time burst either,
-and a 64-clock window makes one unlikely to fall inside. A first version that checked every beat
-up to the first superframe start flagged one beat 702 clocks after a relock in 16QAM at
-14.11 dB at P = 16, far from the turned words and most likely such a slip (not traced).
+and a 64-clock window makes one unlikely to fall inside.
 
 .. list-table:: Burst limits
    :header-rows: 1
@@ -127,16 +125,14 @@ of wrong bits seen in any polarization of a beat, with its polarization, its dis
 rise in clocks and its limit. A window with bursts also prints how many polarization beats had
 one and over which clocks after the rise.
 
-Before LOCKED waited for the initial quadrant (interface specification, Lock indication), the check failed wherever the output quadrant of a polarization at lock is
-not the one kd_frame resolves. The burst covers the first 27 clocks after the rise at P = 16 and
+LOCKED waits for the initial quadrant (interface specification, Lock indication), because the
+output quadrant of a polarization at lock need not be the one kd_frame resolves. In a build
+whose LOCKED rose without that wait, the check failed wherever the two differed. The burst covers the first 27 clocks after the rise at P = 16 and
 the first 26 at P = 128, in one or both polarizations (acq_foe_load run at P = 16 had bursts in
 59 of the 128 polarization beats of its window, up to its last clock), with a quarter turn (16 of 32 bits in
 QPSK) or a half turn (32 of 32 in QPSK, about half of the bits in 16QAM). The words after it are
-clean. Seed 1, ``make top16`` and ``make top128`` with the lists narrowed to these tests, and
-``make seeds`` on seed 1 for the conjugated links. With the lock indication, the two conjugated
-16QAM entries of ``make seeds`` (30 dB and 14.11 dB) were refused on every seed from 1 to 5, lock
-lost at most 176 clocks after the conjugation against a bound of 235, run with the ``make seeds``
-script on a P = 128 model of the present RTL:
+clean. The runs were seed 1, ``make top16`` and ``make top128`` with the lists narrowed to these
+tests, and ``make seeds`` on seed 1 for the conjugated links:
 
 .. list-table:: Largest wrong bits per polarization and beat after the rise of locked
    :header-rows: 1
@@ -378,8 +374,9 @@ what the settled rate gives (1.7).
      - 515 clocks after the polled entry to DD where the sequencer runs
      - 3 of 64 (limit 17) in acq_accuracy, 0 in the others, 0 chain mismatches
 
-Without a reinitialization, the words after the rise could still be wrong while LOCKED rose on
-the initial quadrant. We ran two acquisitions from reset over noise draws on that RTL (``make top16`` and ``make top128`` with the lists
+With LOCKED on the initial quadrant alone, the words after the rise could still be wrong where
+the sequencer reached DD without a reinitialization. We ran two acquisitions from reset over
+noise draws on that RTL (``make top16`` and ``make top128`` with the lists
 narrowed, suite seed 1, ``+draw=`` 1 to 96 at P = 16 and 1 to 16 at P = 128):
 
 .. list-table:: Lock windows with bursts over noise draws
@@ -425,7 +422,7 @@ after an acquisition it is far higher: lock_tracking counted 43 corrections over
 superframes after ACQUIRED in its 32 runs (8,192 clocks), 5.2e-3 per clock, or a slip in 29 % of
 windows.
 
-We looked for a rule by which the check would let one slip in lock pass and still fail the words
+On that RTL we looked for a rule by which the check would let one slip in lock pass and still fail the words
 that are wrong because of the lock: one run of consecutive burst beats per polarization, no
 burst in the clocks up to the second pilot after the first locked word (2 clocks at P = 128, 9
 at P = 16), no more beats than a slip corrected within the kd_cpr note's bound touches, a clean
@@ -434,7 +431,7 @@ beat after the run, and only where the theoretical BER at the rise is at least 5
 beat 22 % wrong, the unconverged row of acq_same_pol draw 1 (16 dB) and the slips at 20 dB. It is
 not sound, and the check stays as it is, for two reasons:
 
-- After an acquisition by the sequencer, the words of the window are equalized during RDE, and
+- After an acquisition by the sequencer, the words of the window were equalized during RDE, and
   the clustering above shows that most slips there come from the lock sequence and not from
   noise. The same slips at 14 dB would be passed as ordinary ones, although they are the fault
   that lock_dgd shows at 20 dB.
@@ -443,11 +440,12 @@ not sound, and the check stays as it is, for two reasons:
   fixed seeds, so a window that fails on a slip fails every time and can be traced like any
   other failure.
 
-If ``locked`` rose only on words equalized after RDE, the rule above could be revisited with a
-slip rate measured in the new window.
+``locked`` now rises one pilot run after ACQUIRED, on words equalized well after RDE. The rule
+has not been tried against a slip rate measured in that window.
 
-With the run counted from ACQUIRED, we swept the P = 16 acquisitions from reset again over
-draws, each run on its own with ``dv/run_top.sh`` on the P = 16 Vtb:
+With the run counted from ACQUIRED, but before the pilot step adapted on decisions, we swept
+the P = 16 acquisitions from reset again over draws, each run on its own with
+``dv/run_top.sh`` on the P = 16 Vtb:
 
 .. list-table:: Lock burst check over draws at P = 16, run counted from ACQUIRED
    :header-rows: 1
@@ -468,12 +466,12 @@ draws, each run on its own with ``dv/run_top.sh`` on the P = 16 Vtb:
      - 8 acq_zero_input runs, none on the lock check (Acquisition)
      - 0 of 64 (8)
 
-The acquisition rows were run before the reduced build's TIMING reset changed, and the
-Acquisition notes give the same seeds after it.
+The acquisition rows were run with the reduced build's earlier TIMING reset (Acquisition).
 
 Every lock_dgd draw reached DD with lock with REACQS at 0, in 3,677 or 4,703 clocks (one
 superframe more on 38 draws). Draws 128, 151 and 379 reinitialized the Y row once, and 12 draws
-counted slips before ACQUIRED, none after it. The bursts of the earlier table are gone. In a
+counted slips before ACQUIRED, none after it. The draws with bursts in the earlier table were
+clean. In a
 build outside the suite with the window stretched to 1,900 clocks, draws 1 to 60, 128, 151 and
 379 had at most 2 wrong bits per polarization over the 121,600 bits of the window.
 
@@ -3451,155 +3449,66 @@ run at 13.903 dB.
 Acquisition
 ~~~~~~~~~~~
 
-On the present tree, read from a P = 128 run of the ``make top128`` list and from ``make seeds
-SEEDS="1 ... 48" SEED_TESTS=acq_random``:
+The acquisition tests run the sequencer from its launch, and each judges the rise of LOCKED at
+the port against STATUS.ACQUIRED and one pilot run (Words after lock). Their checks are given in
+the test list above.
 
-- We traced acq_random seed 8 on the present tree (``build/top128/Vtb +test=acq_random
-  +draw=8``) with temporary prints of kd_adapt's taps, block symbols, errors, input windows and
-  gradients on every clock from the start of CMA, and checked them against CMA in double
-  precision on the recorded windows. The state times were CMA 1,929 clocks, FOE 135 to the
-  reinit, CMA 633, FOE 147, FRAME 114, so the second CMA visit ended well before its 960-clock
-  hold, which means the convergence test passed. We found the following.
+- acq_time checks DD mode and the rise of LOCKED within 4,096 clocks of the launch in cases 0
+  to 3, and case 0 again at its worst superframe phase (``acq_time:case=0:worst_phase``). The
+  worst phase is searched at the conditions of case 0 only, and cases 1 to 3 run at their fixed
+  phases. The search needs the timing loop to stand still in the CD scan. With the loop running
+  through the scan, its probe acquisitions found no phase at which the training is missed.
+- acq_random checks the same target on one random link per seed (``make seeds
+  SEED_TESTS=acq_random``), and ``make test`` keeps draws 8 and 10, both in ``KNOWN_FAIL``. On
+  both the Y row is reinitialized after the first FOE visit, and the mirrored row converges
+  slowly or not at all. The cause is in the mirror itself. It conjugates the X row, so every
+  phase that the X row removes from both polarizations alike reaches the Y row with the
+  opposite sign. The X row removes the CD that the scan left, so the new row starts with twice
+  that dispersion of the wrong sign (184 ps/nm left on draw 10, read with
+  temporary prints, so 368 ps/nm of the wrong sign). The X row does not hold that common phase apart from its
+  polarization part, so no mirror point or offset can remove it. A mend needs a new estimate of
+  that phase, for example of the residual CD.
+- We traced draw 8 with temporary prints of kd_adapt's taps, block symbols, errors, input
+  windows and gradients on every clock from the start of CMA, on the tree before the CMA rate
+  and the start axis of kd_adapt, and checked them against CMA in double precision on the
+  recorded windows. The second CMA visit ended at 633 clocks on a pass of the convergence test.
 
-  - The design adapts the new row as the unit note says. Every sampled gradient (44 words
-    around the reinit) equals the sum of the block errors times the conjugate window samples,
-    the outputs rebuilt from taps and windows match the MIMO symbols to within rounding, and
-    every word of the second CMA visit updates at MU_CMA 4 and LEAK_SHIFT 15. The 44 words in flight at the reinit, whose errors come from the old row, move
-    the new row but leave its modulus spread at 0.68. The COG steer moved by 372 LSB (0.006 of
-    a T/2 sample) over the next 512 clocks, and the Y row centre moved from -1 to 0 within a few
-    clocks and stayed there.
+  - Every sampled gradient (44 words around the reinit) equals the sum of the block errors
+    times the conjugate window samples, and the outputs rebuilt from taps and windows match the
+    MIMO symbols to within rounding. The 44 words in flight at the reinit, whose errors come
+    from the old row, move the new row but leave its modulus spread at 0.68.
   - CMA in double precision from the same mirrored row on the same input windows takes Y's
     spread from 0.67 to 0.50 in 450 to 512 clocks, with or without the 44-clock loop delay. The
-    design took 0.68 to 0.50 in 512 clocks. The time goes into the start, not into the update.
+    design took 0.68 to 0.50 in 512 clocks, so the time goes into the start, not into the
+    update.
   - The mirrored row is orthogonal to X (its output correlates with X by 0.04), but no mirror
     point gives a good row. Mirrors about every point from tap 4 to tap 10 in half-tap steps
     read spreads of 0.67 to 0.72 over the 128 clocks after the reinit, against 0.50 for X.
   - The Y row that CMA reached 1,000 clocks after the reinit is the mirrored row times one
     all-pass factor per frequency (the rest is below 1 % of the power inside the signal band).
-    The phase of that factor is a parabola about the carrier, with its vertex at -0.028 cycles
-    per T/2 sample against -0.025 for -2.5 GHz and 0.03 rad RMS off the fit. That is the
-    dispersion of about 170 ps/nm. The fitted parabola alone, applied to the mirrored row,
-    gives a spread of 0.49 over the same 128 clocks, against 0.69 for the mirror and 0.48 for
-    the converged row.
+    The phase of that factor is a parabola about the carrier with 0.03 rad RMS off the fit,
+    which is a dispersion of about 170 ps/nm. The fitted parabola alone, applied to the
+    mirrored row, gives a spread of 0.49 over the same 128 clocks, against 0.69 for the mirror
+    and 0.48 for the converged row.
 
-  The cause is in the mirror itself. It conjugates the X row, so every phase that the X row
-  removes from both polarizations alike reaches the Y row with the opposite sign. The X row
-  removes the CD that the scan left (about 86 ps/nm on this draw, where the scan has an RMS
-  error of about 70 ps/nm), so the mirrored row starts with twice that dispersion of the wrong
-  sign, and CMA needs some 500 clocks to remove it. The X row does not hold that common phase
-  apart from its polarization part, so no mirror point or offset can remove it. Mending it
-  needs a new estimate of that phase, for example of the residual CD, which is a new feature,
-  and nothing has been changed. ``top128:acq_random:draw=8`` holds the draw in the suite and is
-  in ``KNOWN_FAIL``. The CD register after the scan was not read on this run.
-- Under the sequencer ``locked`` rises one pilot run after ACQUIRED, 391 to 396 clocks after
-  the polled entry to DD at P = 128 (DD state time about 384) when no correction breaks the run
-  (Words after lock). LOCKED at the port comes 2,423 to 2,774 clocks after the launch in
-  acq_time cases 0 to 3 and at 2,789 at the worst phase of case 0, and acq_time judges the rise
-  against ACQUIRED and one run. Where DD mode comes late, as in acq_same_pol draw 1 after its
-  reinit (DD mode at 3,915 clocks), LOCKED comes at about 4,180, 392 clocks after the polled
-  entry to DD.
-- ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`` (P = 128) passed 45
-  of 48 seeds, DD with lock in 2,251 to 3,915 clocks with no reacquisition, TIMING 264 to 393
-  clocks on every visit and a worst lock burst of 25 of 512 bits (seed 46), on the tree before the
-  settling wait of LOCKED. With the wait the same seeds gave the same verdicts and DD
-  clocks, with a worst lock burst of 10 of 512. They have not been run since the pilot step
-  adapts on decisions and the wait was removed. Seeds 25 to 48 ran
-  for the first time. Six seeds reinitialized the Y row
-  after their first FOE visit, and every one of them took 3,531 clocks or more:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Seed
-       - CD, offset, phase
-       - CD left by the scan (ps/nm)
-       - CMA after the reinit (clocks)
-       - Result
-     * - 48
-       - +1,600, -2.5 GHz, 0.106
-       - +32
-       - 249
-       - DD with lock at 3,915
-     * - 12
-       - +1,600, -2.5 GHz, 0.637
-       - -64
-       - 504
-       - DD with lock at 3,531
-     * - 37
-       - -1,600, -2.5 GHz, 0.556
-       - -80
-       - 633
-       - DD with lock at 3,787
-     * - 8
-       - -1,600, -2.5 GHz, 0.901
-       - -80
-       - 633
-       - DD with lock at 4,299, over the target
-     * - 36
-       - -1,600, -2.5 GHz, 0.085
-       - -152
-       - 1,017, test not passed
-       - lock lost 570 clocks into DD, DD with lock at 7,627 after a reacquisition
-     * - 10
-       - +1,600, -2.5 GHz, 0.286
-       - -184
-       - 1,017, test not passed
-       - lock lost 2,067 clocks into DD, no DD with lock within 8,192 clocks
-
-  The CD left by the scan is the true CD less CD_IN_USE, read with temporary prints. The time the
-  new row needs grows with it, and the two largest leave the row unconverged. So does the start
-  of the new row. The ratio of the RMS spread of Y's output power to its mean over the 200 clocks
-  after the mirror peaks at 0.67, 0.79, 0.85, 0.87, 0.94 and 0.97 in the order of the table
-  (0.60 for a converged output at 16 dB, 1.0 for Gaussian noise). The mirror
-  conjugates the X row, so the CD that the X row takes up reaches the Y row with the opposite
-  sign, and the new row starts with twice the CD left by the scan. For seed 36
-  acq_dd_lock_clocks reads 2,502, because ACQ_TOTAL restarts at the reacquisition, and the test
-  reports the mismatch with the polled clocks. Seed 46 passes, but Y has a BER of 1.03e-2 over the
-  two superframes after ACQUIRED against 1.2e-3 to 3.1e-3 on every other output, which the test
-  prints and does not judge. It was not traced.
-- We traced acq_random seed 10 with temporary prints in the testbench (sequencer, convergence
-  test, kd_frame results and pilot groups, kd_lock's run, kd_cpr corrections, and every 64
-  clocks the modulus spread of the MIMO outputs, their correlation at lags of -4 to +4 symbols
-  and the wrong bits of each port polarization against both transmitted ones). Seed 36 shows the
-  same course.
-
-  - The first CMA visit puts both outputs on one polarization (correlation 0.96 to 0.99 at a lag
-    of one symbol), and the convergence test passes on both. The first FOE result has the same
-    reference on both outputs, and the Y row is mirrored with offset 0.
-  - The mirrored row never passes the test (spread 0.67 to 0.83 of the mean, limit 0.53). Its
-    output correlates with X by at most 0.11 at any lag, and the ratio of the RMS spread of its
-    power to the mean is 0.93 to 0.97 in the first 200 clocks (1.0 for Gaussian noise, 0.60 for X),
-    falling only to 0.89 in 960 clocks. On seeds 12 and 48 the mirrored row starts at 0.63 to
-    0.79 and passes within 390 and 200 clocks.
-  - At REINIT_HOLD detection opens without the test. The next training reaches kd_frame's
-    threshold on the mirrored row with about half the metric of X, FOE loads the offset and
-    FRAME confirms it with the swap, and DD starts at clock 4,575.
-  - In DD the mirrored row's output (X at the port, because of the swap) has 27 to 34 % of its
-    bits wrong in every 64-clock window, 37 to 67 % of its pilots wrong and 15 to 35 slip
-    corrections per 64 clocks, and the other polarization 0.1 to 0.3 %. kd_lock's run restarts
-    all the time, so LOCKED never rises, which is right. kd_frame's confirmations all pass, and
-    timing stays locked.
-  - The pilot agreement check counts 4 to 24 lone pilots per group on that output against its
-    limit of 15, and at clock 6,638, about 2,060 clocks into DD, two bad groups in a row end the
-    frame lock. The sequencer reacquires at TIMING, and the next CMA visit has not ended by the
-    8,192-clock limit.
-
-  The lock is lost because the sequence goes on from a mirrored row that has not converged, and
-  the row has not converged because the mirror starts it with twice the CD left by the scan
-  (368 ps/nm of the wrong sign here). The REINIT_HOLD exit then takes the sequence to DD on that
-  row, where no pilot run can complete. ``top128:acq_random:draw=10`` holds the draw in the suite
-  and is in ``KNOWN_FAIL``. No design change was made.
-- Over noise seeds 1 to 13, before the sequencer returned to CMA after a reinitialized row,
-  draw 3 of acq_same_pol failed on seeds 6, 7, 9, 10, 11 and 12 and draw 4 on seeds 2 and 13,
-  with wrong words after the rise or a reacquisition from CD_SCAN. The suite keeps three of
-  them, ``top128:acq_same_pol:draw=3:noise=12``, ``draw=3:noise=9`` and ``draw=4:noise=13``,
-  which reach DD mode in 3,531, 3,915 and 2,507 clocks on the present tree and LOCKED at the
-  port in 4,180, 4,564 and 3,156 (``make top128``). The first two fail on the port's lock.
-- acq_draw runs ten fixed links, each with its own noise seed in the list (``make top128``
-  narrowed to acq_draw, acq_same_pol, acq_random, acq_time and acq_accuracy). The noise seeds
-  of draws D to G were found with the P = 128 Vtb on its own (``+test=acq_draw +draw=X
-  +seed=N``) over noise seeds 1 to 5 for D, E and G, 1 to 9 for F, H and M, and 1 and 6 to 9
-  for L and N. Times are clocks from the launch.
+- On draw 10, traced on the tree before detection opened on the convergence test alone, the
+  mirrored row never passed the test (spread 0.67 to 0.83 of the
+  mean against 0.53), and its output correlated with X by at most 0.11 at any lag of -4 to +4
+  symbols. A CMA visit after a reinit without a pass ends on REINIT_BOUND with a reacquisition
+  at CD_SCAN (kd_ctrl note).
+- Over seeds 1 to 48 on the tree before detection opened on the convergence test alone, six
+  seeds reinitialized the Y row, and the CMA time after the reinit grew with the CD left by the
+  scan, from 249 clocks at +32 ps/nm to no pass at -152 and -184 ps/nm (seeds 36 and 10).
+- acq_same_pol runs four links on which CMA converges both outputs on one polarization. The
+  suite keeps three noise seeds of draws 3 and 4 (``draw=3:noise=12``, ``draw=3:noise=9`` and
+  ``draw=4:noise=13``) that failed with wrong words after the rise or a reacquisition from
+  CD_SCAN. ``top128:acq_same_pol`` and the two draw 3 entries are in ``KNOWN_FAIL``.
+- acq_draw runs ten fixed links from the case file, each with its own noise seed in the list.
+  Draws G, H, J, K and L also judge the first CMA visit, which must end within 1,152 clocks on
+  a pass of the convergence test and a detection (``cma_bound=1152``). The noise seeds of draws
+  D to G were found with the P = 128 Vtb on its own (``+test=acq_draw +draw=X +seed=N``) over
+  noise seeds 1 to 5 for D, E and G, 1 to 9 for F, H and M, and 1 and 6 to 9 for L and N. The
+  entries of D, E, F, G, J and K are in ``KNOWN_FAIL``.
 
   .. list-table::
      :header-rows: 1
@@ -3607,87 +3516,48 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
      * - Draw
        - Link
        - Noise
-       - DD mode
-       - LOCKED
-       - Seen
      * - D
        - -1,600 ps/nm, +2.5 GHz, 0.868
        - 4
-       - 4,939
-       - 5,592
-       - Y row reinitialized after 1,863 clocks of CMA, second CMA visit 1,017 clocks, FOE
-         with its retry (402 clocks). Fails on seeds 3, 4 and 5 and passes on 1 and 2 (4,052).
      * - E
        - -1,600 ps/nm, +2.5 GHz, 0.907
        - 2
-       - 3,661
-       - 4,308
-       - Reinitialized. Passes on seeds 1, 3, 4 and 5, without a reinit.
      * - F
        - -1,600 ps/nm, +2.5 GHz, 0.004
        - 7
-       - 4,045
-       - 4,692
-       - Reinitialized on every seed. Fails on seeds 7, 8 and 9 and passes on 1 to 6.
      * - G
        - -1,600 ps/nm, -2.5 GHz, 0.745
        - 4
-       - 3,916
-       - 4,564
-       - One CMA visit of 2,301 clocks with a reinit. Passes on seeds 1, 2, 3 and 5.
      * - H
        - -1,600 ps/nm, +2.5 GHz, 0.548
        - 1
-       - 2,509
-       - 3,156
-       - Passes on every seed run.
      * - J
        - -1,600 ps/nm, -2.5 GHz, 0.415
        - 1
-       - 3,532
-       - 4,180
-       - CMA 1,899 clocks, no reinit. Fails on the port's lock.
      * - K
        - +1,600 ps/nm, +2.5 GHz, 0.601
        - 1
-       - 3,532
-       - 4,180
-       - CMA 1,974 clocks, no reinit. Fails on the port's lock.
      * - L
        - +1,600 ps/nm, +2.5 GHz, 0.3
        - 1
-       - 3,148
-       - 3,796
-       - Passes on every seed run.
      * - M
        - -1,600 ps/nm, -2.5 GHz, 0.3
        - 1
-       - 2,635
-       - 3,284
-       - Every SAT counter 0 on every seed run.
      * - N
-       - 18 dB, -1,600 ps/nm, +2.5 GHz, 0.3, no DGD, CD register +1,600, scan off
+       - 18 dB, -1,600 ps/nm, +2.5 GHz, 0.3, no DGD, CD register +1,600, scan off, not judged
+         against the target
        - 1
-       - 3,148
-       - 3,795
-       - TIMING ran into its bound, the forced scan followed, one reacquisition. Every SAT
-         counter 0 on every seed run. Not judged against the target.
 
-  Every draw that reached lock passed the lock burst check (worst 10 of 512 bits). On the suite
-  seed, draws D to H reach DD mode with LOCKED by 4,052 clocks, so whether a draw reinitializes
-  and how long the mirrored row takes depend on the noise draw as much as on the link. The
-  noise seeds of the list entries show the faults of the links, and the suite seed does not.
-- ``acq_foe_load`` runs a draw on which the same-algorithm receiver, before the coarse change,
-  loaded the offset up to 1.6e-2 rad per symbol off, and the design loaded it 4.3e-4 off there
-  before the coarse offset took the training halves (9.1e-4 at P = 16). With them it loaded
-  1e-5 off in the CI command's run and 2e-5 off at 14.323 dB, both on earlier trees, and 3e-5
-  off at 13.903 dB (``make top128``, seed 1, before the FOE retry). No test reproduces a bad load in the design, so the test checks the bound
-  of the kd_foe note on one draw only.
-- ``top128:acq_time:case=0:worst_phase`` failed before the timing loop stood still in the CD scan,
-  because its probe acquisitions found no superframe phase at which the training is missed. With
-  the loop stopped it passes on seed 1: the probes exited CMA at 1,884 to 2,132 clocks, the
-  phase 14,336 exits at 2,132 against 2,005 one word earlier, and the acquisition at that phase
-  reaches DD with lock at 2,522 clocks with no reacquisition.
+- acq_foe_load checks the coarse offset load against the bound of the kd_foe note on one draw,
+  on which the same-algorithm receiver with the coarse offset taken from the training's
+  differential correlation alone loaded it up to 1.6e-2 rad per symbol off. That correlation
+  picks up the other polarization's training while CMA still mixes the outputs, so the coarse
+  offset takes its fine part from the correlation of the two training halves (kd_frame note).
+  Over 591 SOP draws of the same-algorithm receiver this brings the largest load error from
+  1.68e-2 to 1.9e-3 rad per symbol. The result is right only while the differential
+  correlation is within 0.0245 rad per symbol of the offset, and the largest error of that
+  correlation seen in the model is 1.68e-2. No test reproduces a bad load in the design.
+- ``make seeds`` has not been run whole on the present tree.
 - The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
   polarization that starts later after lock is left to the BER tests (Words after lock).
 - The lock burst check judges each beat on its own against a limit of at least an eighth of
@@ -3695,61 +3565,19 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   and a polarization with 3 % of its bits wrong at random over the whole window passes with
   a probability of 0.96. Zero LLRs in a locked beat never count, and lock_dgd and
   lock_tracking measure no words after the window.
-- The worst superframe phase is searched at the conditions of acq_time case 0 only. Cases 1 to 3
-  run at their fixed phases.
-- ``make seeds`` was last run whole on seeds 1 to 5 on an earlier tree, with the accuracy and
-  tracking tests at 14.098 and 14.323 dB. At 13.903 dB it was run only narrowed to accuracy_adapt
-  and the tracking entries on seeds 2 and 3 (Accuracy and tracking), and with the FOE retry only
-  narrowed to acq_accuracy on seeds 2 and 3 at 14.323 dB (below). On a tree before the last change to
-  the start move of kd_adapt, accuracy_adapt at -2.5 GHz on seed 2 read 1.298e-2, because
-  kd_frame's coarse offset load was about 1.05e-2 rad per symbol off after CMA ended at 1,938
-  clocks, and the frequency loop takes out only a quarter of that within the count (kd_foe note).
-  With the start move it read 1.006e-2, later 9.956e-3 at 14.323 dB, and 1.3232e-2 at 13.903 dB. The cause was the training's differential correlation, which picks up
-  the other polarization's training while CMA still mixes the outputs. The coarse offset now takes
-  its fine part from the correlation of the two training halves (kd_frame note), which brings the
-  largest load error over 591 SOP draws of the same-algorithm receiver from 1.68e-2 to 1.9e-3 rad
-  per symbol. The result is right only while the differential correlation is within
-  0.0245 rad per symbol of the offset, and the largest error of that correlation seen in the model
-  is 1.68e-2.
-- At P = 16, acq_accuracy reacquired once in one or two of its four corners per seed after FOE
-  ran into its bound following an early CMA exit. Launching the sequencer from manual mode sent
-  no reacquire, so kd_frame kept the state it reached before the launch and reported detection
-  at once (kd_frame note). Only the reduced build showed it, because that test runs with no CD
-  there and the scan leaves the trainings intact. The sequencer now sends a reacquire pulse at
-  the launch, which REACQS does not count, and acq_accuracy at P = 16 acquired every corner of
-  seeds 1 and 2 with no reacquisition (the P = 16 Vtb run on its own, ``+test=acq_accuracy``).
-  With the timing loop stopped in the scan its corners reacquired again after TIMING bound
-  misses, until the reduced build's TIMING reset changed (next item). At P = 128 no corner of
-  seeds 1 to 5 reacquires at 14.323 dB (the item after).
-- At P = 16 with the CD scan on and the reduced build's earlier TIMING reset (KP_SHIFT 7,
-  KI_SHIFT 10), TIMING mostly ran into its 512-clock bound, and the sequencer started again
-  from CD_SCAN. Over acq_zero_input, acq_lock_loss and acq_accuracy on suite seeds 1 to 12 (the
-  channel of seq_bring_up, no CD, an eighth of the offset, 0.3 sample and +20 ppm), 199 of 295
-  TIMING visits ended at the bound, acq_zero_input failed on 8 of the 12 seeds (REACQS 8 against
-  5 on suite seed 2) and acq_accuracy reacquired in 33 of its 48 corners. The loop holds word 0
-  through the 879 clocks of the scan, and at +20 ppm the sampling phase drifts by about 0.56 T/2
-  in that time, so TIMING starts from any phase. In probe prints of acq_zero_input on suite seed
-  1, a start near -0.4 T/2 drove the integrator to about -210 during pull-in, against the +336
+- The reduced build resets the timing loop to KP_SHIFT 6 and KI_SHIFT 9 (kd_timing note). The
+  loop holds word 0 through the 879 clocks of the scan, and at +20 ppm the sampling phase drifts
+  by about 0.56 T/2 in that time, so TIMING starts from any phase. With KP_SHIFT 7 and KI_SHIFT
+  10, a start near -0.4 T/2 drove the integrator to about -210 during pull-in, against the +336
   that cancels the clock. The phase then sat at 0.11 to 0.17 T/2, above the 0.1 T/2 lock
-  threshold, while the integrator recovered with a time constant of 512 updates, and TIMING ended
-  at the bound. The reduced build now resets to KP_SHIFT 6 and KI_SHIFT 9 (kd_timing note). On
-  the same seeds and tests every acq_zero_input and acq_lock_loss run passes, and 96 of 98
-  TIMING visits went on to CMA after 207 to 498 clocks (median 333). The two misses (513 clocks)
-  are corner 1 of acq_accuracy on seeds 5 and 8 at 13.903 dB, which reacquired once and then
-  reached DD with lock. acq_accuracy fails on seeds 2, 5 and 8, each on one beat of 17 of 64 bits
-  wrong, 23 to 62 clocks after the rise (the lock burst check, above). The runs were the P = 16
-  Vtb on its own (``+test=NAME +seed=N +chain``). In ``make timing_sop``'s model run by hand
-  (``--scan --p 16``, 64 initial phases on seeds 1 to 4, four SOPs), the first lock after the
-  scan came at worst 475 to 486 clocks at 20 dB and 497 to 523 clocks at 13.903 dB, against 797
-  to 823 at 13.903 dB with the earlier reset.
+  threshold, while the integrator recovered with a time constant of 512 updates, and TIMING
+  mostly ended on its 512-clock bound. In ``make timing_sop``'s model run by hand (``--scan --p
+  16``, 64 initial phases on seeds 1 to 4, four SOPs), the first lock after the scan comes at
+  worst 475 to 486 clocks at 20 dB and 497 to 523 clocks at 13.903 dB, against 797 to 823 at
+  13.903 dB with the earlier reset.
 - At P = 16 the final CD set of the scan restarts the loop about 40 clocks after TIMING begins,
   because the restart waits for the last detector window with bins of the last hypothesis (36
   clocks at P = 16). Those clocks are lost from the TIMING bound.
-- acq_accuracy at P = 128 at 14.323 dB acquired every corner of seeds 1 to 5 with no
-  reacquisition, with DD and lock in 1,962 to 3,562 clocks and 279 to 402 clocks in TIMING
-  (``make seeds SEEDS="1 2 3 4 5" SEED_TESTS=acq_accuracy:esn0=14.323``). The slowest corner was
-  case 3 of seed 3 (-1,600 ps/nm, +2.5 GHz, SOP at 91.3 and 350.3 degrees). At 13.903 dB seed 1,
-  which ``make test`` runs, takes 2,410 to 2,635 clocks, and seeds 2 to 5 have not been run.
 - In the double-precision receiver some SOPs near a polar angle of 90 degrees leave one equalizer
   output broken after CMA (MER about 3 dB, BER near 0.2), for example seed 331 at -2.5 GHz with the
   SOP at 90.88 and 310.49 degrees and a hold of 1,200 clocks. It is an adaptation problem and does
@@ -3760,15 +3588,14 @@ SEEDS="1 ... 48" SEED_TESTS=acq_random``:
   14.323 --symbols 65536``. It acquired at clock 1,539 after one reacquisition and then read an
   MER of 0.78 dB, a BER of 0.35 and 663 slips with the swap flag set. The receiver fails near this
   SOP as well, so we take the cause to lie in the adaptation algorithm rather than in the RTL. We
-  did not trace the design run (CMA rows, coarse load or training detection) and made no fix.
+  did not trace the design run (CMA rows, coarse load or training detection).
 - The start spike follows the power ripple of the two T/2 parities. Near 1.5 symbols of DGD the
-  ripple fades and the choice is arbitrary, and CMA then ran up to 1,622 clocks in acq_accuracy
-  (case 3, seed 3) on an earlier tree and 1,881 clocks at 14.323 dB on a later one. The spike only ever moves towards tap 0, and no top-level test checks the
-  verdict directly.
+  ripple fades and the choice is arbitrary, so CMA can run long there. The spike only ever moves
+  towards tap 0, and no top-level test checks the verdict directly.
 - The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on random
-  symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes it and CMA
-  waits for the hold. The same-algorithm receiver has no convergence test and runs a 2,048-clock
-  CMA hold, so its acquisition differs from the design's.
+  symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes it, and
+  the CMA visit then ends on its bound with a reacquisition. The same-algorithm receiver has no
+  convergence test and runs a 2,048-clock CMA hold, so its acquisition differs from the design's.
 
 Adaptation and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~

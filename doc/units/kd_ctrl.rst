@@ -294,8 +294,8 @@ that many clocks.
 The three states that wait for a training sequence carry one superframe (SF_WORDS clocks) in
 their bound, which keeps the reduced build usable. With the FOE retry and the return to CMA
 after a reinit (both below), the longest attempt at P = 128 is 7,040 clocks: 4,928 up to the last
-clock of DD and 2,112 from CMA after the reinit. CMA has 1,408 clocks more than the architecture
-first gave it. Detection opens only on a pass of the convergence test, and CMA can take up to
+clock of DD and 2,112 from CMA after the reinit. At P = 128 the CMA bound is 1,408 clocks above the
+1,024 of the architecture. Detection opens only on a pass of the convergence test, and CMA can take up to
 about 2,100 clocks to separate the outputs on some SOPs (see the convergence test below). The
 CMA bound lets a pass come as late as about 2,300 clocks into CMA, which is the latest from which
 DD mode with lock can still come within the 4,096 clocks of the requirements (CD_SCAN about 880
@@ -754,12 +754,11 @@ port, which gives it the port budget at that end. The worst of them are:
    * - PSEL and PWDATA to the tap window outputs
      - +873 ps and more
 
-Before the write strobe and the command pulses were registered, the staging lock ran through
-the decode to the command inputs of the commit, capture, counter and sequencer modules and to
-the register file (-369 ps), and the sequencer state ran through the CMA compare to
-``kd_ctrl_converge`` (-171 ps), each between two submodule ports. The read path from PADDR to
-PRDATA has started at the decode and read word flops since those were added, so reads need no
-wait state.
+The write strobe and the command pulses are registered. Without those flops the staging lock
+ran through the decode to the command inputs of the commit, capture, counter and sequencer
+modules and to the register file (-369 ps), and the sequencer state ran through the CMA compare
+to ``kd_ctrl_converge`` (-171 ps), each between two submodule ports. The read path from PADDR to
+PRDATA starts at the decode and read word flops, so reads need no wait state.
 
 Verification
 ------------

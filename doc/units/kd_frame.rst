@@ -568,10 +568,11 @@ kd_cpr output symbol we sum
 - ``S = sum round(|c|)``, the magnitude of each pilot rounded to an integer (20 bits),
 - ``E = sum (Re(c)^2 + Im(c)^2)`` (32 bits).
 
-All three sums are unsigned and exact over the pilots of one superframe, because the clamp of
-the MIMO output keeps every component within +/-2,880. Their largest values are then 252 x 5,760
-for ``R``, 252 x 4,073 for ``S`` and 252 x 16,588,800 for ``E``, each below the maximum of its
-width. A window that runs on past its superframe in a pathological acquisition state (a
+All three sums are unsigned and exact over the pilots of one superframe, because every symbol
+that leaves the MIMO output clamp has a magnitude of at most 4,073 (kd_mimo note), and the
+rotations of kd_foe and kd_cpr keep that magnitude up to their rounding. Their largest values
+are then about 252 x 5,760 for ``R``, 252 x 4,073 for ``S`` and 252 x 16,588,800 for ``E``, each
+below the maximum of its width. A window that runs on past its superframe in a pathological acquisition state (a
 position that steps back before the last pilot) can pass them. Each sum therefore saturates at
 its maximum where it is formed, and a window in which any sum saturated is not clean, so it is
 not used.
