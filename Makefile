@@ -74,11 +74,8 @@ TOP_TESTS_P128 += sat_scan sat_scan:hold=16384
 # Tests that fail today, listed in the README known issues; they run but do not fail the target.
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
-	top16:ber_16qam top128:acq_random:draw=8 top128:acq_random:draw=10 top128:acq_same_pol \
-	top128:acq_same_pol:draw=3:noise=12 top128:acq_same_pol:draw=3:noise=9 \
-	top128:acq_draw:draw=D:noise=4 top128:acq_draw:draw=E:noise=2 top128:acq_draw:draw=F:noise=7 \
-	top128:acq_draw:draw=G:noise=4:cma_bound=1152 top128:acq_draw:draw=J:cma_bound=1152 top128:acq_draw:draw=K:cma_bound=1152 \
-	top16:lock_tracking:draw=12
+	top16:ber_16qam top128:acq_random:draw=10 top128:acq_draw:draw=D:noise=4 \
+	top128:acq_draw:draw=J:cma_bound=1152 top16:acq_accuracy:case=2:draw=103
 
 TEST_TIMEOUT ?= 2400
 

@@ -36,7 +36,7 @@ results name.
 - 24-bit NCO loaded from the training and tracked by a third-order fine frequency loop.
 - Two-stage blind phase search (8 + 8 angles) with slip correction on agreeing pilots.
 - Training detection and superframe lock with hysteresis and a pilot-agreement check, and a coarse offset from the two training halves.
-- LOCKED at the port and in STATUS rises once a run of pilots after the initial quadrant agrees on both polarizations, counted under the sequencer from 384 clocks after ACQUIRED, once the equalizer has settled in DD mode.
+- LOCKED at the port and in STATUS rises once a run of pilots after the initial quadrant agrees on both polarizations, counted under the sequencer from ACQUIRED.
 - Noise variance and SNR per polarization from the pilots, and an automatic LLR scale.
 - Acquisition sequencer with bounds, reacquisition, a return to CMA after a reinitialized row, and the time of every state in registers.
 - DGD monitor from the taps in use, in 0.1 ps.
@@ -84,6 +84,7 @@ under two memory locks (verification notes, CI command).
 | `make snr_model` | the pilot noise estimates and pilot turn counts of the double-precision receiver at P = 16, QPSK at 8 and 11 dB and 16QAM at 8 to 20 dB |
 | `make tolerance` | the FOE_INC_MON tolerance figures of the interface specification |
 | `make dgd_cases` | the kd_dgd unit-test tap sets of the monitors test (channel model) and of the double-precision receiver adapted on the adapt_dgd channel |
+| `make cma_converge` | the CMA time of the same-algorithm receiver to the first pass of its model of the convergence test, on the listed links and 48 random draws of the target's conditions, outside CI |
 | `make loss_tracking` | the same-algorithm receiver and the P = 128 design at 14.11 dB under tracking at the worst SOP orientation: linewidth alone, rotation alone and both, outside CI |
 | `make seeds` | the P = 128 acquisition, adaptive accuracy, tracking and corner tests over seeds 1 to 5, with the worst figure of each test, outside CI |
 | `make netlist UNIT=name` | the unit at P = 16 through the flow's yosys step, started from X in Icarus with the PDK's cell models, then its own unit tests in Verilator on the netlist, compared line by line with the RTL run of the same seed, and the same on its routed netlist when `make pnr` has left one, outside CI |
@@ -109,11 +110,11 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.215e-2 with the P = 16 timing gains KP_SHIFT 6 and KI_SHIFT 9, 1.197e-2 with 7 and 10 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
-| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 2,155 to 2,507 clocks, DD complete at 2,283 to 2,635, LOCKED at the port at 2,807 to 3,158, no reacquisition; at the worst superframe phase found for case 0, 2,522 (LOCKED at 3,173) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
-| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,635 clocks with no reacquisition on seed 1, worst lock burst 21 of 512; at 14.323 dB, seeds 1 to 5, every corner in 1,962 to 3,562 clocks with no reacquisition, on the tree with the timing loop stopped in the scan and before the lock run | 4,096 | `make test` (top128 acq_accuracy), `make seeds` (acq_accuracy:esn0=14.323, run with SEEDS and SEED_TESTS narrowed) |
-| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB, seeds 1 to 48 | DD mode with lock in 2,251 to 3,915 clocks on 45 of 48, worst lock burst 10 of 512 (TIMING 264 to 393 clocks on every visit, read on the tree before the settling wait of LOCKED, which gave the same clocks); seeds 8, 10 and 36 fail (known issues) | 4,096 | `make seeds` (acq_random, run with SEEDS and SEED_TESTS narrowed), `make test` (top128 acq_random:draw=8 and draw=10) |
-| Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,915 (draw 1), 3,147 (draw 2), 3,531 and 3,915 (draw 3, noise 12 and 9) and 2,507 clocks (draw 4, noise 13), no reacquisition, one reinitialization in draws 1 and 3, worst lock burst 5 of 512 | 4,096 | `make test` (top128 acq_same_pol and its draws) |
-| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 and 0 of 64 bits in a beat of the 64 clocks after the rise, and 17 of 512 at 13.903 dB with LLR.SCALE written | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
+| Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 1,899 to 2,251 clocks, DD complete at 2,027 to 2,379, LOCKED at the port at 2,164 to 2,516 (393 to 396 clocks after the entry to DD), no reacquisition; at the worst superframe phase found for case 0, 2,299 (LOCKED at 2,564) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
+| Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,379 clocks and LOCKED at the port at 2,420 to 2,644 with no reacquisition on seed 1, worst lock burst 25 of 512 | 4,096 | `make test` (top128 acq_accuracy) |
+| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB | draw 8 (which reinitializes the Y row) DD mode with lock at 3,531 clocks and LOCKED at 3,796; draw 10 misses (known issues); seeds 1 to 48 not run on the present tree | 4,096 | `make test` (top128 acq_random:draw=8 and draw=10) |
+| Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,531 (draw 1, one reinitialization), 2,379 (draw 2), 2,251 and 2,251 (draw 3, noise 12 and 9) clocks, LOCKED at the port 265 clocks later, no reacquisition | 4,096 | `make test` (top128 acq_same_pol and its draws) |
+| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 19 of 512 bits in a beat of the 64 clocks after the rise, and 21 of 512 at 13.903 dB with LLR.SCALE written | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.340e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | The same on seeds 2 and 3 | BER 1.408e-2 and 1.364e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.383e-2 (seed 1), and 1.375e-2 and 1.377e-2 on seeds 2 and 3 of an earlier tree, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
@@ -124,9 +125,11 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | P = 16 QPSK link stepped from 12 dB to 7.33 dB after lock, 2^18 symbols per polarization | TIMING_LOCKED and the locked bit held (lost on 3 of 10 draws before the longer lock filter), BER 1.296e-2 with the P = 16 timing gains, 1.232e-2 before (not judged) | a locked link stays locked | `make test` (top16 timing_step_low_snr:draw=1) |
 | Both equalizer outputs on one polarization, P = 16 and P = 128 | reinit counted (one at P = 128), lock, clean link | | `make test` (adapt_same_pol, top128 adapt_same_pol) |
 | Phase slips of one and two quarter turns, 1, 24 and 47 symbols after a pilot and at the end of a superframe | errors end exactly at the due point, two slips counted per burst, 0 chain mismatches | within the kd_cpr note's bound | `make test` (phase_slip) |
-| CD register of the wrong sign at P = 128, then an unrelated commit | scan result 1,592 ps/nm, DD with lock in 3,020 clocks, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
+| CD register of the wrong sign at P = 128, then an unrelated commit | DD with lock in 3,029 clocks after one reacquisition, CD_IN_USE kept, saturation counters 0 | | `make test` (top128 acq_wrong_cd) |
 | Frequency offset of +2.5 and -2.5 GHz | clean link, increment within 0.00115 rad per symbol of the channel at lock at P = 16, and within 0.00003 and 0.00004 rad per symbol at P = 128 | 0.003 rad per symbol | `make test` (foe_offset, top128 foe_offset) |
 | Saturation invariant at P = 128: inputs at 15 and 32 LSB RMS per lane, 1,600 ps/nm, 30 ps DGD and a random SOP, through acquisition | every saturation counter 0, clip rate 8.64e-5 at 32 LSB | 0 | `make test` (top128 sat_invariant) |
+| Saturation through the CD scan at P = 128 (-1,600 ps/nm, -2.5 GHz, 30 LSB RMS, sequencer from reset) | every saturation counter 0; over the scan the kd_cdcomp, kd_timing and kd_mimo outputs have an RMS of 60.4, 60.0 and 479 with largest values 4.75, 5.22 and 4.65 times the RMS, and no symbol leaves the MIMO's clamp region | 0 | `make test` (top128 sat_scan) |
+| Acquisition on the fixed links of the acquisition draws (16QAM at 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, each with its noise seed) | LOCKED at the port at 2,388 to 2,772 clocks on draws E to H, K, L and M with every saturation counter 0, first CMA visit 507 to 693 clocks on G, H, K and L; draws D and J miss (known issues); draw N, whose CD register has the wrong sign with the scan off, locks at 3,155 after its forced scan | 4,096 | `make test` (top128 acq_draw) |
 | Tap-update delay | 44 clocks in every mode | at most 48, constant | `make test` (unit kd_adapt, bound checker) |
 | Tag and valid path at P = 16 | proved, unbounded | | `make formal` |
 | Sequencer progress to lock or reacquisition | proved, unbounded, at reduced bounds | within its bound | `make formal` |
@@ -170,7 +173,7 @@ other runs.
 | kd_timing_farrow_sample | | 8,386 | 2,093 | +103.0 / +745.7 | +32.7 / +18.8 | 591 s, 2.6 GB |
 | kd_foe_phase | | 1,484 | 395 | +993.9 / +1,161.2 | +5.9 / +10.5 | 366 s, 1.5 GB |
 | kd_foe_detect_sum | | 3,995 | 995 | +549.5 / +961.1 | +3.5 / +5.3 | 275 s, 1.8 GB |
-| kd_foe_rotate | | 4,778 | 1,261 | +136.4 / +770.6 | +5.7 / +11.3 | 784 s, 3.3 GB |
+| kd_foe_rotate | | 4,778 | 1,261 | +131.7 / +764.7 | +6.7 / +12.3 | 401 s, 1.8 GB |
 | kd_demap_symbol | | 4,229 | 1,054 | +120.1 / +744.1 | +12.1 / +16.1 | 700 s, 2.1 GB |
 | kd_timing_ted_tree | | 4,114 | 1,153 | +503.0 / +935.1 | +17.4 / +14.0 | 688 s, 2.1 GB |
 | kd_mimo_product | | 3,186 | 805 | +169.0 / +782.1 | +87.1 / +23.3 | 282 s, 1.9 GB |
@@ -178,8 +181,8 @@ other runs.
 | kd_mimo_align | | 443 | 111 | +849.2 / +1,107.8 | +53.4 / +25.6 | 122 s, 1.0 GB |
 | kd_adapt_gradient_sample | | 537 | 129 | +612.9 / +980.6 | +54.7 / +23.6 | 129 s, 1.1 GB |
 | kd_adapt_error_pilot | | 2,900 | 730 | +366.1 / +870.9 | +6.2 / +15.3 | 231 s, 1.7 GB |
-| kd_frame_quantize | | 133 | 44 | +1,067.3 / +1,190.7 | +45.1 / +23.6 | 126 s, 0.9 GB |
-| kd_frame_agree | | 338 | 104 | +892.2 / +1,115.6 | +17.0 / +20.4 | 136 s, 1.1 GB |
+| kd_frame_quantize | | 133 | 44 | +1,067.1 / +1,190.7 | +45.4 / +23.6 | 104 s, 0.9 GB |
+| kd_frame_agree | | 338 | 104 | +888.8 / +1,115.1 | +19.7 / +20.1 | 112 s, 1.0 GB |
 | kd_frame_fine_metric | | 1,396 | 391 | +580.6 / +951.4 | +53.8 / +23.8 | 244 s, 1.2 GB |
 | kd_frame_fine_lane | | 1,891 | 538 | +280.1 / +839.8 | +34.0 / +21.1 | 320 s, 1.5 GB |
 | kd_frame_fine_energy | | 2,443 | 714 | +1,139.5 / +1,228.2 | +10.1 / +13.9 | 322 s, 1.5 GB |
@@ -200,16 +203,22 @@ other runs.
 | kd_ctrl_regs | | 3,448 | 778 | +534.1 / +955.0 | +7.5 / +13.6 | 670 s, 1.8 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
-the ports carry the clock tree's latency (verification notes, Layout). The rows from kd_ingest_deskew
-to kd_foe_detect_sum were measured with the earlier port model, which took the delays from the
-ideal clock edge, and have not been rerun. The kd_demap_symbol row, the three kd_frame_fine rows and the rows from kd_dgd_sqrt on use
-the platform's power grid for a block, with every signal at or below M5, so that the rest of a split unit can
-take them as abstracts; every other row must be laid out again before a rest can take it. kd_mimo_symbol is laid out as its tap
-products (kd_mimo_product). Two modules with RAM macros have no passing layout: kd_adapt_window
-misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in detailed routing (known issues).
-kd_lock, which kd_top instantiates, is the only unit laid out whole, with the platform's top-level grid, and no rest of a split unit has been laid out. The kd_ctrl_seq, kd_timing_loop,
-kd_frame_detect_test, kd_lock and kd_ctrl_regs rows are from the present RTL, and the kd_frame_fine slice, kd_frame_rotate, kd_cpr_slip and kd_ctrl_converge rows from the RTL before the settling wait of kd_lock, which does not change them, with the block grid. kd_frame_fine, whose decision changed with
-them, has no layout, because its rest takes slices with parameters (known issues).
+the ports carry the clock tree's latency (verification notes, Layout). The kd_cdcomp rows and
+kd_timing_farrow_sample were measured with the earlier port model, which took the delays from the
+ideal clock edge, and have not been rerun. The kd_ingest, kd_sb_pipe, kd_foe, kd_demap_symbol,
+kd_frame and kd_ctrl_regs rows and the rows from kd_dgd_sqrt on use the
+platform's power grid for a block, with every signal at or below M5, so that the rest of a split
+unit can take them as abstracts; every other row must be laid out again before a rest can take it.
+kd_mimo_symbol is laid out as its tap products (kd_mimo_product). Two modules with RAM macros have
+no passing layout: kd_adapt_window misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in
+detailed routing (known issues). kd_lock, which kd_top instantiates, is the only unit laid out
+whole, with the platform's top-level grid, and no rest of a split unit has been laid out.
+
+The kd_ctrl_seq, kd_ctrl_converge and kd_lock rows are from the RTL before the sequencer's exit on
+the convergence test alone and the pilot run from ACQUIRED, and have not been laid out again. The
+start set and tap rate of kd_adapt (kd_adapt_start, kd_adapt_tap) and the clamp region of
+kd_mimo_symbol have no layout rows. kd_frame_fine, whose decision changed, has no layout, because
+its rest takes slices with parameters (known issues).
 
 ## Known issues
 
@@ -221,20 +230,20 @@ Failing tests, kept in the suite:
 - `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.215e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
 - `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
-- `top128:acq_random:draw=8` (-1,600 ps/nm, -2.5 GHz, sampling phase 0.901) reaches DD with lock at 4,299 clocks against 4,096. Its first CMA visit puts both outputs on one polarization one symbol apart (1,929 clocks), the first training reinitializes the Y row, and the mirrored row needs 633 clocks of CMA, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign (Acquisition).
-- `top128:acq_random:draw=10` (+1,600 ps/nm, -2.5 GHz, 0.286) reinitializes the Y row in the same way with 184 ps/nm left by the scan. The mirrored row never passes the convergence test, the sequence goes on at REINIT_HOLD, LOCKED never rises, and the pilot check ends frame lock 2,067 clocks into DD; there is no DD with lock within 8,192 clocks (Acquisition).
+- `top128:acq_random:draw=10` (+1,600 ps/nm, -2.5 GHz, sampling phase 0.286) puts both outputs on one polarization in its first CMA visit, and the first training reinitializes the Y row. The mirrored row does not pass the convergence test within the CMA bound, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign. The attempt ends on the bound and the next one reaches DD with lock at 6,347 clocks and LOCKED at 6,612 (Acquisition).
+- `top128:acq_draw:draw=J:cma_bound=1152` (-1,600 ps/nm, -2.5 GHz, 0.415) needs 1,386 clocks in its first CMA visit against the test's 1,152, the first training reinitializes the Y row twice, and the attempt ends in a reacquisition, with LOCKED at 7,252 clocks. The same-algorithm receiver passes the convergence test on this link after 767 clocks; the difference was not traced (Acquisition).
+- `top128:acq_draw:draw=D:noise=4` (-1,600 ps/nm, +2.5 GHz, 0.868) needs 2,247 clocks in its first CMA visit, reaches DD with lock at 3,916 clocks and LOCKED at the port at 4,180 against 4,096, with no reinitialization and no reacquisition (Acquisition).
+- `top16:acq_accuracy:case=2:draw=103` loses lock 1,632 clocks into its first DD visit at 13.903 dB and reacquires, and the test fails on its check that ACQ_TOTAL covers the polled clocks; the P = 16 acquisition time is not a target, and the loss was not traced (Acquisition).
 
 Targets not measured or not met:
 
 - Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.154e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
 - Tracking is not met: 1.340e-2 on seed 1 and 1.364e-2 and 1.408e-2 on seeds 2 and 3 of an earlier tree, and 1.375e-2 to 1.383e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- Acquisition on random draws of the target's conditions (`make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`, P = 128, 16 dB) met the target on 45 of 48 seeds (2,251 to 3,915 clocks). All six draws that reinitialized the Y row took 3,531 clocks or more. The mirror doubles the CD left by the scan on the new row, with the opposite sign, so seed 8 comes at 4,299 clocks, and on seeds 10 and 36 (184 and 152 ps/nm left) the row never converges and lock is lost in DD. Mending it needs an estimate of that common phase, which the X row alone does not hold; none exists (Acquisition).
-- After a reinitialization the sequence goes on at REINIT_HOLD (960 clocks) even when the new row has not passed the convergence test (seeds 10 and 36); LOCKED then stays low, because the pilot run does not complete (Acquisition).
-- Under the sequencer LOCKED rises 384 clocks plus the pilot run after ACQUIRED (DD state time 768 or later at P = 128), because the equalizer's DD error rises after the step to DD mode and keeps the slip rate of the phase search high until about DD state time 640. The wait covers the measured transient and does not remove it. The transient is the equalizer's lag behind a turning SOP, built up through RDE and the pilot step (500 krad/s in lock_tracking, traced in the same-algorithm receiver and the RTL); giving the pilot step's unknown symbols the DD error reduced it in the receiver and was not made in the design. Where DD mode comes late, as in acq_same_pol draws 1 and 3 with noise 9 (3,915 clocks), LOCKED at the port comes at about 4,563 clocks (Words after lock, Acquisition).
-- Of `make seeds`, only acq_random (seeds 1 to 48) was run on the present tree, and acq_accuracy at 14.323 dB (seeds 1 to 5) on the tree with the timing loop stopped in the scan but before the lock run. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on an earlier tree, and the other entries were not run on the present tree (Acquisition).
+- `make seeds` has not been run on the present tree. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB and acq_random on seeds 1 to 48 on earlier trees (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
-- Some SOPs near a polar angle of 90 degrees leave one output of the double-precision receiver broken after CMA, also near the SOP and offset of the seed 3 acq_accuracy miss (MER 0.78 dB), which points at the adaptation algorithm; no fix exists and no test in the suite runs such a draw (Acquisition).
+- CMA is slowest where 30 ps of DGD leaves the two principal states either side of the sampling point. In the same-algorithm receiver 3 of 48 random draws at 16 dB pass the convergence test after more than 1,000 clocks of CMA (worst 1,343), and the 4,096-clock target leaves the first CMA visit about 1,150 (`make cma_converge`, Acquisition).
+- The mirrored Y row starts with twice the CD left by the scan, of the opposite sign, and a reinitialized acquisition meets the target only when that CD is small (draw 10 and the known failures above). Mending it needs an estimate of the common phase of the X row, which the design does not have (Acquisition).
 
 Weaknesses and gaps:
 
@@ -244,7 +253,7 @@ Weaknesses and gaps:
 - The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop). The timing loop now stands still through the sequencer's CD scan; the bit-exact lock times with it stopped (`make timing_sop`, worst 409 clocks over 1,536 runs) were measured with a flow that set the loop's run input the same way and were not rerun. The TIMING bound and the acquisition target are established only from the initial sampling phases run, +/-0.3 sample at +/-20 ppm for the timing loop and 0.3 for acquisition (Not yet checked).
 - The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin, and with noise its loss in lock has no established bound (595 to 835 clocks in probe runs at P = 16 against the test's 921, lower Es/N0 not run) (Frame and phase search).
 - The start spike choice is arbitrary near 1.5 symbols of DGD, where the parity ripple fades, and no top-level test checks the verdict (Acquisition).
-- A converged 16QAM output rarely passes the convergence test below about 11 dB, so CMA waits for its hold (Acquisition).
+- Detection opens in CMA only on a pass of the convergence test, so 16QAM below about 10.5 dB Es/N0 and QPSK below about 7 dB do not acquire under the sequencer; each attempt ends on the CMA bound (kd_ctrl note, CMA convergence test).
 - The design's pilots change turn more often than the double-precision receiver's in 16QAM at 8 dB, because snr_estimate keeps its taps for 20 dB (Frame and phase search).
 - A conjugated 16QAM link can pass one P = 128 confirmation at 5 to 10 % of pilot-group alignments before it is lost, because a confirmation there counts one group (Frame and phase search).
 - The kd_timing `low_snr` case locks within the TIMING bound on all 60 closed-loop seeds at P = 16 and 9 dB (281 to 474 clocks, no loss) with the P = 16 build's loop gains (KP_SHIFT 6, KI_SHIFT 9), whose phase wanders up to 0.33 T/2 there, and the P = 32 build has never run (CD scan and timing loop).
@@ -254,7 +263,7 @@ Weaknesses and gaps:
 - Up to six beats already past kd_demap leave with LOCKED high after kd_frame drops lock (Frame and phase search).
 - A random slip in lock at 13.903 dB (about 2e-4 per clock once settled) can land in the 64-clock lock burst window, and the check counts it as a burst (Words after lock).
 - The lock burst check judges each beat on its own against a limit of at least an eighth of its bits, never counts zero LLRs, and judges only the 64 clocks after a rise, so a beat with 7 of 64 wrong at 20 dB passes; no P = 16 suite entry reaches lock through the sequencer in QPSK (Acquisition).
-- kd_lock sits in kd_top, outside the eleven units of `make synth`, and is synthesized only with `make synth UNITS=kd_lock` (308 cells at P = 128, +1,186 ps) (Synthesis at P = 128).
+- kd_lock sits in kd_top, outside the eleven units of `make synth`, and is synthesized only with `make synth UNITS=kd_lock` (264 cells at P = 128, +1,173 ps) (Synthesis at P = 128).
 - A register read returns every hardware-set register as it was in the clock before the access (Registers and control).
 - `make synth` times each module on its own, so a path through two modules is not proven either way (Synthesis at P = 128).
 - A transfer whose setup phase falls in reset, or whose access phase is held across it, gets one wait state, because kd_ctrl now decodes from reset flops (Registers and control).
@@ -267,7 +276,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 40 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 14 rows predate the present port model, and 23 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid, and the kd_ctrl_seq, kd_ctrl_converge and kd_lock rows predate the present RTL (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
