@@ -2312,10 +2312,10 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
    * - kd_foe_rotate
      - 4,778
      - 1,261
-     - +136.4 / +770.6
-     - +5.7 / +11.3
-     - 784 s, 3.3 GB
-     - passes, and WC setup rises from +46.6 ps with the ideal port edge
+     - +131.7 / +764.7
+     - +6.7 / +12.3
+     - 401 s, 1.8 GB
+     - passes, with the block grid (``JOBS=2``)
    * - kd_mimo_product
      - 3,186
      - 805
@@ -2326,10 +2326,10 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
    * - kd_frame_quantize
      - 133
      - 44
-     - +1,067.3 / +1,190.7
-     - +45.1 / +23.6
-     - 126 s, 0.9 GB
-     - passes
+     - +1,067.1 / +1,190.7
+     - +45.4 / +23.6
+     - 104 s, 0.9 GB
+     - passes, with the block grid (``JOBS=2``)
    * - kd_mimo_sample
      - 226
      - 75
@@ -2340,10 +2340,10 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
    * - kd_frame_agree
      - 338
      - 104
-     - +892.2 / +1,115.6
-     - +17.0 / +20.4
-     - 136 s, 1.1 GB
-     - passes
+     - +888.8 / +1,115.1
+     - +19.7 / +20.1
+     - 112 s, 1.0 GB
+     - passes, with the block grid (``JOBS=2``)
    * - kd_adapt_gradient_sample
      - 537
      - 129
@@ -2472,6 +2472,48 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
      - +7.5 / +13.6
      - 670 s, 1.8 GB
      - passes, with the block grid and a core at 40 % utilization
+   * - kd_ingest_deskew
+     - 441
+     - 86
+     - +828.3 / +1,089.9
+     - +56.7 / +22.6
+     - 120 s, 1.0 GB
+     - passes, with the block grid (``JOBS=2``)
+   * - kd_ingest_sum (COUNT 20 IN_W 20 OUT_W 25 STAGES 5)
+     - 3,135
+     - 849
+     - +327.9 / +847.9
+     - +52.7 / +22.5
+     - 420 s, 1.6 GB
+     - passes, with the block grid (``JOBS=2``)
+   * - kd_ingest_sample
+     - 4,961
+     - 1,273
+     - +204.4 / +798.0
+     - +42.8 / +21.9
+     - 691 s, 1.8 GB
+     - passes, with the block grid (``JOBS=2``)
+   * - kd_sb_pipe (DEPTH 2)
+     - 204
+     - 66
+     - +1,157.4 / +1,237.4
+     - +5.1 / +13.1
+     - 129 s, 0.9 GB
+     - passes, with the block grid (``JOBS=2``)
+   * - kd_foe_phase
+     - 1,483
+     - 395
+     - +904.3 / +1,116.6
+     - +70.6 / +23.8
+     - 895 s, 1.5 GB
+     - passes, with the block grid (``JOBS=2``)
+   * - kd_foe_detect_sum
+     - 3,903
+     - 995
+     - +446.1 / +910.6
+     - +50.7 / +22.8
+     - 1,406 s, 1.7 GB
+     - passes, with the block grid (``JOBS=2``)
    * - kd_demap rest
      - 10,837 and 32 abstracts, before placement
      - 72,019
