@@ -3107,10 +3107,10 @@ not the unit.
      - 328 s, 6.1 GB
      - ``make synth UNITS=kd_mimo``
    * - kd_adapt
-     - 2,993,839
+     - 3,384,394
      - +105 ps (kd_adapt_cog_tap)
-     - -236 ps (kd_adapt_gradient, the aligner setting to the sample slices through four buffers)
-     - 320 s, 2.4 GB
+     - -371 ps (kd_adapt_tap_store, the start axis to the rate clear of a tap)
+     - 747 s, 2.4 GB
      - ``make synth UNITS=kd_adapt``
    * - kd_foe
      - 1,244,987
