@@ -2408,13 +2408,12 @@ The rows marked "present RTL" were run with ``JOBS=4`` after the last change to 
      - 352 s, 1.6 GB
      - passes, with the block grid
    * - kd_ctrl_seq
-     - 1,503
-     - 364
-     - +520.0 / +934.1
-     - +6.1 / +13.1
-     - 202 s, 1.2 GB
-     - passes, with the block grid, present RTL with the return to CMA after a reinit (1,413
-       cells, +583.9 / +981.4 and +2.1 / +10.5 ps before it), JOBS=2
+     - 1,471
+     - 354
+     - +536.8 / +953.8
+     - +3.9 / +11.4
+     - 332 s, 1.2 GB
+     - passes, with the block grid, present RTL, JOBS=2
    * - kd_ctrl_commit
      - 1,852
      - 374
@@ -2755,8 +2754,8 @@ Open points
   kd_frame_fine_metric and kd_frame_fine_energy again with the block grid (README table). Both
   kd_cpr_slip abstracts carry the same name, so kd_cpr's rest cannot take both yet.
 - kd_lock on the present RTL is the first unit laid out whole, with the platform's top-level grid
-  (``make pnr MODULE=kd_lock``): 347 cells, 104.5 um^2, +797.0 / +926.3 ps setup and +4.5 /
-  +13.6 ps hold at WC / BC, every net routed, 0 DRC, 114 s, 1.0 GB.
+  (``make pnr MODULE=kd_lock``): 291 cells, 90.5 um^2, +857.7 / +954.1 ps setup and +7.3 /
+  +14.4 ps hold at WC / BC, every net routed, 0 DRC, 175 s, 1.0 GB.
 - kd_frame_fine's rest still needs kd_frame_fine_candidate laid out, kd_frame_argmax with
   ``PARAMS="COUNT 68 VALUE_W 21"``, the rest's reader told to accept parameters on a slice's
   library cell (``-Wno-error=undefined-param-override``, tried outside the repository) and
@@ -3153,9 +3152,8 @@ The units ran one at a time from the present RTL. kd_ctrl, kd_frame, kd_timing a
 run again after the return to CMA after a reinit, the timing loop's run input and the lock run
 (kd_ctrl was run again after it gained the ``ctrl_lock_acquired`` output and gave the same
 figures, 52,822 cells, +511 ps and -164 ps). kd_lock sits in kd_top, outside the eleven units of
-``make synth``, and ``make synth UNITS=kd_lock`` gave 308 cells, +1,186 ps on its register paths
-and +674 ps on its worst port-to-port path on the RTL with the settling counter, which has since
-been removed. The present kd_lock has not been synthesized. Other builds shared the machine at times, which
+``make synth``, and ``make synth UNITS=kd_lock`` gives 264 cells, +1,173 ps on its register paths
+and +802 ps on its worst port-to-port path. Other builds shared the machine at times, which
 changes the run times and not the figures. In kd_cpr, kd_mimo, kd_frame, kd_adapt and kd_ctrl the
 timing copy gives every assign a buffer, because openroad's link walks every name of a net once
 for each of its names and did not get through kd_cpr's top (thousands of port-to-port assigns) in

@@ -107,7 +107,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
 | RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.154e-2 at 0 Hz, 1.610e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.337e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| The same with the sequencer from reset and adaptation | 1.334e-2 at 0 Hz and 1.333e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.215e-2 with the P = 16 timing gains KP_SHIFT 6 and KI_SHIFT 9, 1.197e-2 with 7 and 10 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 1,899 to 2,251 clocks, DD complete at 2,027 to 2,379, LOCKED at the port at 2,164 to 2,516 (393 to 396 clocks after the entry to DD), no reacquisition; at the worst superframe phase found for case 0, 2,299 (LOCKED at 2,564) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
@@ -136,13 +136,13 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps, 14.323 dB adapting from the start spike with the sequencer and the tap rate, against 13.903 dB for the double-precision model, a split of the loss | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.0 % of 4,939 lines and 97.3 % of 5,580 branches, 69 of 69 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.1 % of 5,010 lines and 97.3 % of 5,670 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit and clamp region, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; on the present RTL kd_adapt again (3,384,394 cells, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store) and kd_mimo_symbol (69,889 cells, +275 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
-| CI command on a clean clone, 8 cores, with a niced P = 128 build and `make seeds` run on the machine at the same time | 26 min 33 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores, with synthesis and layout runs on the machine at the same time | 29 min 30 s, every target passed, twelve tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
 The lock and acquisition rows at P = 128 were read from runs of the `make top128` list narrowed to them on the present RTL and from the CI command's run of the present tree; the other `make test` rows at P = 128 come from earlier runs of the list on RTL whose changes since do not reach them, and the CI command's run gave the same verdicts. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
@@ -189,7 +189,7 @@ other runs.
 | kd_frame_rotate | | 9,565 | 2,261 | +618.8 / +919.3 | +7.5 / +13.1 | 1,862 s, 3.2 GB |
 | kd_dgd_sqrt | | 612 | 183 | +857.0 / +1,104.5 | +42.6 / +25.3 | 178 s, 1.2 GB |
 | kd_dgd_cordic | | 2,062 | 536 | +80.1 / +719.3 | +49.8 / +23.1 | 352 s, 1.6 GB |
-| kd_ctrl_seq | | 1,503 | 364 | +520.0 / +934.1 | +6.1 / +13.1 | 202 s, 1.2 GB |
+| kd_ctrl_seq | | 1,471 | 354 | +536.8 / +953.8 | +3.9 / +11.4 | 332 s, 1.2 GB |
 | kd_ctrl_commit | | 1,852 | 374 | +693.8 / +1,021.2 | +13.6 / +17.0 | 416 s, 1.5 GB |
 | kd_ctrl_counters | | 3,390 | 786 | +568.3 / +971.1 | +13.0 / +15.0 | 460 s, 1.8 GB |
 | kd_cpr_unwrap | | 202 | 78 | +984.0 / +1,154.7 | +2.5 / +12.2 | 181 s, 1.0 GB |
@@ -199,7 +199,7 @@ other runs.
 | kd_cpr_slip | POL 0 | 8,827 | 2,203 | +802.0 / +1,079.7 | +5.4 / +8.8 | 785 s, 3.5 GB |
 | kd_cpr_slip | POL 1 | 8,753 | 2,194 | +791.7 / +1,072.3 | +4.3 / +9.6 | 970 s, 2.7 GB |
 | kd_ctrl_converge | | 20,535 | 5,455 | +692.9 / +1,004.2 | +14.5 / +17.5 | 1,877 s, 5.5 GB |
-| kd_lock | | 347 | 105 | +797.0 / +926.3 | +4.5 / +13.6 | 114 s, 1.0 GB |
+| kd_lock | | 291 | 90 | +857.7 / +954.1 | +7.3 / +14.4 | 175 s, 1.0 GB |
 | kd_ctrl_regs | | 3,448 | 778 | +534.1 / +955.0 | +7.5 / +13.6 | 670 s, 1.8 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
@@ -214,8 +214,8 @@ no passing layout: kd_adapt_window misses hold by -10.8 ps and kd_ctrl_capture r
 detailed routing (known issues). kd_lock, which kd_top instantiates, is the only unit laid out
 whole, with the platform's top-level grid, and no rest of a split unit has been laid out.
 
-The kd_ctrl_seq, kd_ctrl_converge and kd_lock rows are from the RTL before the sequencer's exit on
-the convergence test alone and the pilot run from ACQUIRED, and have not been laid out again. The
+The kd_ctrl_seq and kd_lock rows are from the present RTL. The kd_ctrl_converge row is from the
+RTL before its QPSK spread limit changed, and has not been laid out again. The
 start set and tap rate of kd_adapt (kd_adapt_start, kd_adapt_tap) and the clamp region of
 kd_mimo_symbol have no layout rows. kd_frame_fine, whose decision changed, has no layout, because
 its rest takes slices with parameters (known issues).
@@ -227,7 +227,7 @@ not fail the target. Each entry below names the section of the verification note
 
 Failing tests, kept in the suite:
 
-- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.336e-2, 1.337e-2, 1.154e-2 and 1.215e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
+- `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.334e-2, 1.333e-2, 1.154e-2 and 1.215e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
 - `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
 - `top128:acq_random:draw=10` (+1,600 ps/nm, -2.5 GHz, sampling phase 0.286) puts both outputs on one polarization in its first CMA visit, and the first training reinitializes the Y row. The mirrored row does not pass the convergence test within the CMA bound, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign. The attempt ends on the bound and the next one reaches DD with lock at 6,347 clocks and LOCKED at 6,612 (Acquisition).
@@ -276,7 +276,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid, and the kd_ctrl_seq, kd_ctrl_converge and kd_lock rows predate the present RTL (Layout and netlists).
+- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid, and the kd_ctrl_converge row predates the present RTL (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
