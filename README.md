@@ -198,7 +198,7 @@ other runs.
 | kd_frame_detect_test | | 5,105 | 1,328 | +334.2 / +855.9 | +10.1 / +14.0 | 397 s, 2.6 GB |
 | kd_cpr_slip | POL 0 | 8,827 | 2,203 | +802.0 / +1,079.7 | +5.4 / +8.8 | 785 s, 3.5 GB |
 | kd_cpr_slip | POL 1 | 8,753 | 2,194 | +791.7 / +1,072.3 | +4.3 / +9.6 | 970 s, 2.7 GB |
-| kd_ctrl_converge | | 20,535 | 5,455 | +692.9 / +1,004.2 | +14.5 / +17.5 | 1,877 s, 5.5 GB |
+| kd_ctrl_converge | | 20,890 | 5,527 | +697.1 / +1,017.7 | +8.4 / +13.1 | 2,039 s, 5.6 GB |
 | kd_lock | | 291 | 90 | +857.7 / +954.1 | +7.3 / +14.4 | 175 s, 1.0 GB |
 | kd_ctrl_regs | | 3,448 | 778 | +534.1 / +955.0 | +7.5 / +13.6 | 670 s, 1.8 GB |
 
@@ -214,8 +214,7 @@ no passing layout: kd_adapt_window misses hold by -10.8 ps and kd_ctrl_capture r
 detailed routing (known issues). kd_lock, which kd_top instantiates, is the only unit laid out
 whole, with the platform's top-level grid, and no rest of a split unit has been laid out.
 
-The kd_ctrl_seq and kd_lock rows are from the present RTL. The kd_ctrl_converge row is from the
-RTL before its QPSK spread limit changed, and has not been laid out again. The
+The kd_ctrl_seq, kd_ctrl_converge and kd_lock rows are from the present RTL. The
 start set and tap rate of kd_adapt (kd_adapt_start, kd_adapt_tap) and the clamp region of
 kd_mimo_symbol have no layout rows. kd_frame_fine, whose decision changed, has no layout, because
 its rest takes slices with parameters (known issues).
@@ -276,7 +275,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid, and the kd_ctrl_converge row predates the present RTL (Layout and netlists).
+- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
 - The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
