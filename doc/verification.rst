@@ -2749,7 +2749,8 @@ Open points
 - On the RTL before the settling wait of kd_lock (``make pnr``, JOBS=2, block grid, every net
   routed, 0 DRC, passed): kd_cpr_slip with POL 0, 8,827 cells, +802.0 / +1,079.7 ps setup and
   +5.4 / +8.8 ps hold at WC / BC; with POL 1, 8,753 cells, +791.7 / +1,072.3 and +4.3 / +9.6;
-  kd_ctrl_converge, 20,535 cells, +692.9 / +1,004.2 and +14.5 / +17.5 (1,877 s, 5.5 GB);
+  kd_ctrl_converge (laid out again on the present RTL with its QPSK limit of 14/32: 20,890 cells,
+  +697.1 / +1,017.7 and +8.4 / +13.1, 2,039 s, 5.6 GB);
   kd_frame_rotate, 9,565 cells, +618.8 / +919.3 and +7.5 / +13.1; and kd_frame_fine_lane,
   kd_frame_fine_metric and kd_frame_fine_energy again with the block grid (README table). Both
   kd_cpr_slip abstracts carry the same name, so kd_cpr's rest cannot take both yet.
