@@ -423,7 +423,6 @@ module kd_adapt
       .start_shift          (start_shift_q),
       .start_axis           (start_axis_q),
       .start_shift_next     (start_shift),
-      .start_axis_next      (start_axis),
       .update_s43           (ctl_q[STAGE_UPDATE].run),
       .update_gradient_s42  (gradient_s42),
       .update_mu_s42        (ctl_q[STAGE_GRADIENT].mu),

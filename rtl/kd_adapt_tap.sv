@@ -18,7 +18,6 @@ module kd_adapt_tap
     input  logic                              move_shift,
     input  logic        [                1:0] move_axis,
     input  logic                              move_shift_next,   // verdict for the next cycle
-    input  logic        [                1:0] move_axis_next,
     input  kd_tap_t                           move_source,       // shadow of the next tap
     input  kd_tap_t                           move_other,        // shadow of this tap in the other row
     input  kd_tap_t                           move_other_source, // and of the next tap there
@@ -179,23 +178,20 @@ module kd_adapt_tap
   kd_tap_t    shadow_q;
   kd_tap_t    start_own_q;
   kd_tap_t    start_other_q;
-  logic [1:0] start_axis_q;
   kd_acc_t    start_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_own_q   <= '0;
       start_other_q <= '0;
-      start_axis_q  <= '0;
     end else begin
       start_own_q   <= move_shift_next ? move_source : shadow_q;
       start_other_q <= move_shift_next ? move_other_source : move_other;
-      start_axis_q  <= move_axis_next;
     end
   end
 
   always_comb begin
-    unique case (start_axis_q)
+    unique case (move_axis)
       2'd1: begin
         start_value.re = scaled(MIRROR ? (TAP_W + 1)'(start_own_q.re) - (TAP_W + 1)'(start_other_q.re)
                                        : (TAP_W + 1)'(start_own_q.re) + (TAP_W + 1)'(start_other_q.re));
