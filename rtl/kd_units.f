@@ -118,9 +118,11 @@ rtl/kd_ingest_sum.sv
 rtl/kd_lock.sv
 rtl/kd_mimo.sv
 rtl/kd_mimo_align.sv
+rtl/kd_mimo_clamp.sv
 rtl/kd_mimo_product.sv
 rtl/kd_mimo_sample.sv
 rtl/kd_mimo_symbol.sv
+rtl/kd_mimo_tree.sv
 rtl/kd_ram_1r1w.sv
 rtl/kd_ram_sp.sv
 rtl/kd_reset_sync.sv

@@ -1,7 +1,7 @@
 # The sample, symbol and aligner slices are cut to free values and the data and saturation outputs dropped, because
 # the mutated register reaches neither of them. What is left is the sideband pipeline.
 [gold]
-read_slang -DKD_P=16 rtl/kd_pkg.sv rtl/kd_mimo_sample.sv rtl/kd_mimo_product.sv rtl/kd_mimo_symbol.sv rtl/kd_mimo_align.sv rtl/kd_mimo.sv --top kd_mimo --blackboxed-module kd_mimo_sample --blackboxed-module kd_mimo_symbol --blackboxed-module kd_mimo_align
+read_slang -DKD_P=16 rtl/kd_pkg.sv rtl/kd_mimo_sample.sv rtl/kd_mimo_product.sv rtl/kd_mimo_symbol.sv rtl/kd_mimo_tree.sv rtl/kd_mimo_clamp.sv rtl/kd_mimo_align.sv rtl/kd_mimo.sv --top kd_mimo --blackboxed-module kd_mimo_sample --blackboxed-module kd_mimo_symbol --blackboxed-module kd_mimo_align
 hierarchy -top kd_mimo
 proc
 cutpoint -blackbox
@@ -10,7 +10,7 @@ delete -port kd_mimo/mimo_foe_data kd_mimo/mimo_ctrl_sat
 opt_clean
 
 [gate]
-read_slang -DKD_P=16 rtl/kd_pkg.sv rtl/kd_mimo_sample.sv rtl/kd_mimo_product.sv rtl/kd_mimo_symbol.sv rtl/kd_mimo_align.sv rtl/kd_mimo_mutant.sv --top kd_mimo --blackboxed-module kd_mimo_sample --blackboxed-module kd_mimo_symbol --blackboxed-module kd_mimo_align
+read_slang -DKD_P=16 rtl/kd_pkg.sv rtl/kd_mimo_sample.sv rtl/kd_mimo_product.sv rtl/kd_mimo_symbol.sv rtl/kd_mimo_tree.sv rtl/kd_mimo_clamp.sv rtl/kd_mimo_align.sv rtl/kd_mimo_mutant.sv --top kd_mimo --blackboxed-module kd_mimo_sample --blackboxed-module kd_mimo_symbol --blackboxed-module kd_mimo_align
 hierarchy -top kd_mimo
 proc
 cutpoint -blackbox
