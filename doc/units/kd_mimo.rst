@@ -69,10 +69,11 @@ A word presented in cycle ``n`` leaves on ``mimo_foe_data`` in cycle ``n + 9``.
 
 Stages s2 to s6 form ``kd_mimo_symbol``, the slice for one output symbol, which is instantiated
 2P times. It carries 90 multipliers, so the unit has 2,880 at P = 16 and 23,040 at P = 128. At
-about 68,000 cells the symbol slice is too large for one layout run, so each of its 30 complex
-products is a slice of its own (``kd_mimo_product``, three multiplies and their s2 registers).
-Layout can take the product slice alone and the rest of the symbol slice with the products as
-abstracts.
+about 68,000 cells the symbol slice is too large for one layout run, so it holds only slices and
+their wiring: the 30 complex products (``kd_mimo_product``, three multiplies and their s2
+registers), the adder tree (``kd_mimo_tree``, s3 to s5) and the clamp (``kd_mimo_clamp``, s6).
+Each of them ends in its own registers, and the clamp takes the s5 sums registered in the tree,
+so layout can take each slice alone and the symbol slice with the three as abstracts.
 
 Every other datapath that repeats per sample or symbol is a slice module in a generate loop too,
 and each slice takes its inputs as part-selects of packed words. The top of the unit holds only
@@ -90,11 +91,17 @@ saturation OR and the sideband.
      - input register and the two data pre-sums of one T/2 sample (s1)
    * - ``kd_mimo_symbol``
      - 2 x P
-     - 30 complex products, adder tree, rounding and clamp of one output symbol (s2 to s6), on
-       window positions ``2j`` to ``2j + 14`` of both inputs
+     - one output symbol (s2 to s6) from window positions ``2j`` to ``2j + 14`` of both inputs,
+       as the three slices below
    * - ``kd_mimo_product``
      - 30 per symbol slice
      - the three real multiplies of one complex tap product (s2)
+   * - ``kd_mimo_tree``
+     - 1 per symbol slice
+     - tree levels 1 to 6 with the rounding half (s3 to s5)
+   * - ``kd_mimo_clamp``
+     - 1 per symbol slice
+     - shift, passing-region test, clamp and saturation flag (s6)
    * - ``kd_mimo_align``
      - 2 x P
      - five-way lane mux of the aligner for one output lane (s7)
