@@ -234,10 +234,12 @@ $(BUILD)/accuracy/accuracy_check: dv/model/accuracy_check.c $(wildcard dv/model/
 
 # Blind convergence of the same-algorithm receiver, outside CI: the CMA state time of the first
 # pass of the convergence test on the listed draws and on 48 random draws of the target's
-# conditions, 16QAM at 16 dB with 30 ps DGD at P = 128.
+# conditions, 16QAM at 16 dB with 30 ps DGD at P = 128. The receiver has no CD scan, so the last
+# run repeats the random draws with a Gaussian error of 76 ps/nm RMS on the CD in use.
 cma_converge: $(BUILD)/accuracy/cma_check
 	$(BUILD)/accuracy/cma_check --cases dv/tests/cases/cma_draws.txt
 	$(BUILD)/accuracy/cma_check --random 48 --seed 3
+	$(BUILD)/accuracy/cma_check --random 48 --seed 3 --scan-rms 76
 
 $(BUILD)/accuracy/cma_check: dv/model/cma_check.c $(wildcard dv/model/kd_model*.c dv/model/*.h)
 	@mkdir -p $(@D)

@@ -400,7 +400,7 @@ static void cd_coefficients(rx_t *rx) {
   const double lambda = 1550e-9;
   const double light = 299792458.0;
   double k_cd = RX_PI * lambda * lambda / light;
-  double d = rx->cfg.cd_ps_nm * 1e-3;
+  double d = (rx->cfg.cd_ps_nm + rx->cfg.cd_error_ps_nm) * 1e-3;
   int k;
   for (k = 0; k < rx->n; k++) {
     double f = (k < rx->n / 2 ? k : k - rx->n) * 240e6;

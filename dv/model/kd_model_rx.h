@@ -13,7 +13,8 @@ typedef struct {
   unsigned seed;
   double esn0_db;       /* Es/N0 per polarization */
   double fo_hz;         /* carrier offset at the model's own symbol rate */
-  double cd_ps_nm;      /* channel CD, also the CD in use */
+  double cd_ps_nm;      /* channel CD */
+  double cd_error_ps_nm; /* CD in use minus the channel CD, as a scan result leaves it */
   double dgd_ps;        /* channel DGD */
   double sop_theta_deg; /* channel SOP on the Poincare sphere */
   double sop_phi_deg;
