@@ -750,8 +750,8 @@ task automatic acq_setup(input acq_case_t setting);
            setting.sf_phase, setting.seed);
 endtask
 
-// Scan result against the channel at P = 128, from the monitor accuracy table of the interface
-// specification
+// Scan result against the channel at P = 128. CD_SCAN_RESULT carries no tolerance, so this limit
+// is the tests' own.
 localparam real CD_SCAN_TOLERANCE = 200.0;
 
 task automatic expect_cd_near(input logic [15:0] addr, input real expected, input real tolerance,
