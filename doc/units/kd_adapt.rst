@@ -801,12 +801,13 @@ set removes.
      - 447 and 1,343, 3 draws above 1,000
 
 These figures hold for a link whose CD the receiver removes exactly. The design starts CMA on
-the result of the CD scan instead, and CMA slows where that result is off by 200 ps/nm or more,
-because the taps then have to build a dispersive response across the span from a single spike.
-The receiver therefore takes an error on the CD in use (``--cd-error``, and a Gaussian error per
-random draw with ``--scan-rms``). We read the scan result of the P = 128 acquisition draws
-(``acq_draw``, suite seed 1, noise seed 4 on D and G) with a temporary print and ran the receiver
-on each link with that error, over its noise seeds 1 to 8.
+the result of the CD scan, and CMA slows where that result is off by 200 ps/nm or more, because
+the taps then have to build a dispersive response across the span from a single spike. The
+receiver takes an error on the CD in use (``--cd-error``, or a Gaussian error per random draw
+with ``--scan-rms``). With 76 ps/nm RMS the 48 random draws give a median of 511 and a worst of
+1,279 clocks, 4 draws above 1,000 (``make cma_converge``). The table gives the scan results that
+the P = 128 acquisition draws read (``acq_draw``, suite seed 1) and the receiver on each link with
+that error over its noise seeds 1 to 8.
 
 .. list-table::
    :header-rows: 1
@@ -854,22 +855,13 @@ on each link with that error, over its noise seeds 1 to 8.
      - 319 to 383
      - 255 to 319
 
-The P = 128 figure is the whole visit up to the detection that ends it, and the receiver's is the
-state time of the first pass of the test. The two slow draws are the two with the largest scan
-error, about 220 ps/nm, which is above the largest error of the kd_cdcomp note's estimate
-(blind CD scan, 187 ps/nm). On draw J the design lies inside the receiver's spread at the
-scan's error, so the 767 clocks of the table above belong to a link with no CD left and do not
-show a difference between the design and the receiver. On draw D the design's test passes at
-2,096 clocks of CMA, about 560 above the receiver's spread, and that remainder was not traced.
-With a scan error of 76 ps/nm RMS (drawn errors from -168 to 176 ps/nm) the 48 random draws
-give a median of 511 and a worst of 1,279 clocks, 4 draws above 1,000 (``make cma_converge``).
-
-None of these shortened CMA in the receiver on draws D, J and K with errors of -200, 0 and 200
-ps/nm (noise seeds 1 to 3): 1.5 or 2 times the CMA step over the first 400 or 800 clocks, 0.7
-times the step throughout, ``rho`` = MU_CMA + 6, ``rho`` = MU_CMA + 8 with a rate leak of 11,
-and a rate leak of 10 or 12. Nor did COG_SHIFT 6 or 10 or no steer with an error of 220 ps/nm
-on D and J (noise seeds 1 to 4). A larger step ran longer or never passed, so the step and the
-rate stay as they are.
+The P = 128 figure is the whole visit up to the detection that ends it, and the receiver's is
+the state time of the first pass of the test. The two slow draws have the largest scan errors,
+above the largest of the kd_cdcomp note's estimate (187 ps/nm). On draw J the design lies inside
+the receiver's spread at that error. On draw D the design's test first passes at 2,096 clocks of
+CMA, about 560 above the receiver's spread, and the remainder has not been traced. A larger CMA
+step at the head of the visit, a smaller one, other rate shifts and leaks, and other COG shifts
+did not shorten the visit in the receiver at these errors, so the step and rate stay as they are.
 
 Centre of gravity
 -----------------
