@@ -54,10 +54,20 @@ module kd_adapt_tap_store
   assign rate_clear   = load_any || reinit_apply || rate_restart;
 
   // MIRROR SOURCES
+  // The mirror conjugates, so it reads a copy of the X row whose common phase curvature has been
+  // reversed, and the new row starts without the doubled CD that the scan left.
   // w_yy(t) = conj(w_xx(m)) and w_yx(t) = -conj(w_xy(m)) with m = 14 + 2n - t, so each Y-row
-  // tap reads the X-row tap of the other input pol. Entry k holds the source for n = k as a
+  // tap reads the source tap of the other input pol. Entry k holds the source for n = k as a
   // signed offset, or zero where m falls outside the row.
+  kd_tap_t [NPOL-1:0][NTAP-1:0]                      mirror_row;
   kd_tap_t [NPOL-1:0][NTAP-1:0][(1 << OFFSET_W)-1:0] mirror_source;
+
+  kd_adapt_mirror_source u_mirror_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .row   (taps[0]),
+      .source(mirror_row)
+  );
 
   for (genvar in_pol = 0; in_pol < NPOL; in_pol++) begin : g_mirror
     for (genvar tap = 0; tap < NTAP; tap++) begin : g_tap
@@ -65,7 +75,7 @@ module kd_adapt_tap_store
         localparam int OFFSET = (entry < (1 << (OFFSET_W - 1))) ? entry : entry - (1 << OFFSET_W);
         localparam int SOURCE = 2 * CENTRE + 2 * OFFSET - tap;
         if (SOURCE >= 0 && SOURCE < NTAP) begin : g_inside
-          assign mirror_source[in_pol][tap][entry] = taps[0][NPOL-1-in_pol][SOURCE];
+          assign mirror_source[in_pol][tap][entry] = mirror_row[NPOL-1-in_pol][SOURCE];
         end else begin : g_outside
           assign mirror_source[in_pol][tap][entry] = '0;
         end

@@ -2,6 +2,7 @@ rtl/kd_pkg.sv
 rtl/kd_seq_pkg.sv
 rtl/kd_regs_pkg.sv
 rtl/kd_adapt_pkg.sv
+rtl/kd_adapt_mirror_table_pkg.sv
 rtl/kd_cdcomp_table_pkg.sv
 rtl/kd_cdcomp_pkg.sv
 rtl/kd_cpr_pkg.sv
@@ -26,6 +27,7 @@ rtl/kd_adapt_gradient_tap.sv
 rtl/kd_adapt_known.sv
 rtl/kd_adapt_known_lane.sv
 rtl/kd_adapt_mirror.sv
+rtl/kd_adapt_mirror_source.sv
 rtl/kd_adapt_singular.sv
 rtl/kd_adapt_singular_symbol.sv
 rtl/kd_adapt_start.sv
