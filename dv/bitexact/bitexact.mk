@@ -67,3 +67,23 @@ bitexact-front: $(BX_FRONT_BINS)
 	    $(BUILD)/bitexact/$$u/Vtb +seed=$(SEED) || fail=1; \
 	done; exit $$fail
 # END OF FRONT END
+
+# BIT-EXACT CHECK OF THE MIRROR SOURCE
+# The kd_adapt unit test reads the same C model for the source row of every reinit.
+BX_MIRROR_BIN := $(BUILD)/bitexact/kd_adapt_mirror_source/Vtb
+BX_MIRROR_DEPS := dv/model/kd_bitexact_mirror.c dv/model/kd_bitexact_mirror.h \
+	dv/model/kd_adapt_mirror_table.h
+
+.PHONY: bitexact-mirror
+
+bitexact: bitexact-mirror
+
+$(BX_MIRROR_BIN): dv/bitexact/tb_bx_mirror_source.sv $(BX_MIRROR_DEPS) $(RTL_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(BX_SIM_FLAGS) -Mdir $(@D)/obj -o ../Vtb -f rtl/kd_p16.f \
+		dv/bitexact/tb_bx_mirror_source.sv dv/model/kd_bitexact_mirror.c \
+		--top-module tb_bx_mirror_source > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+bitexact-mirror: $(BX_MIRROR_BIN)
+	@dv/run_test.sh bitexact:kd_adapt_mirror_source $(BUILD)/bitexact/kd_adapt_mirror_source/run.log 0 \
+	  $(TEST_TIMEOUT) $(BX_MIRROR_BIN) +seed=$(SEED)
