@@ -27,7 +27,8 @@ module kd_adapt_checker
     input logic                                           adapt_mimo_taps_load,
     input logic signed [ COG_W-1:0]                       adapt_timing_cog,
     input logic                                           adapt_ctrl_reinit,
-    input logic                                           adapt_ctrl_sat
+    input logic                                           adapt_ctrl_sat,
+    input kd_tap_t     [  NPOL-1:0][  NTAP-1:0]           mirror_row
 );
 
   // The checker's own models reset with the unit and the reset also disables the assertions.
@@ -349,7 +350,12 @@ module kd_adapt_checker
   endfunction
 
   // REINIT
-  // The new Y row is the mirror of the X row of the cycle before, about an even centre offset.
+  // The new Y row is the mirror of the source row of the cycle before, about an even centre
+  // offset. The source row is checked against its model in the unit testbench.
+  kd_tap_t [TAP_COUNT-1:0] mirror_flat;
+
+  assign mirror_flat = {{(2 * NTAP) {kd_tap_t'('0)}}, mirror_row};
+
   function automatic logic mirror_ok(kd_tap_t [TAP_COUNT-1:0] current, kd_tap_t [TAP_COUNT-1:0] previous);
     for (int offset = -6; offset <= 6; offset += 2) begin
       logic same;
@@ -417,8 +423,12 @@ module kd_adapt_checker
   else $error("kd_adapt: reinit in a load or reacquire cycle, or while adaptation is held");
 
   a_reinit_mirror :
-  assert property (run_started && adapt_ctrl_reinit |-> mirror_ok(taps_flat, $past(taps_flat)))
-  else $error("kd_adapt: Y row after a reinit is not the mirror of the X row");
+  assert property (run_started && adapt_ctrl_reinit |-> mirror_ok(taps_flat, $past(mirror_flat)))
+  else $error("kd_adapt: Y row after a reinit is not the mirror of the source row");
+
+  a_mirror_row_range :
+  assert property (taps_range_ok(mirror_flat))
+  else $error("kd_adapt: a mirror source tap reached -2048");
 
   // SATURATION AND COG
   a_sat_with_update :
@@ -469,4 +479,7 @@ module kd_adapt_checker
 
 endmodule
 
-bind kd_adapt kd_adapt_checker u_kd_adapt_checker (.*);
+bind kd_adapt kd_adapt_checker u_kd_adapt_checker (
+    .*,
+    .mirror_row(u_tap_store.mirror_row)
+);

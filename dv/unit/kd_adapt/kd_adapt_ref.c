@@ -3,6 +3,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/kd_bitexact_mirror.c"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -121,6 +123,13 @@ static int ref_hold_off;
 static int ref_same_pol_last;
 static int ref_frame_request;
 static long long ref_decision_at;  /* request cycle of a singular window, -1 for none */
+
+/* MIRROR SOURCE */
+static int ref_mirror_row[REF_NPOL][REF_NTAP][2];  /* in use, {re, im} per X-row entry and tap */
+static int ref_mirror_snapshot[REF_NPOL][REF_NTAP][2];
+static int ref_mirror_row_index;                   /* kernel index of the row in use */
+static int ref_mirror_index, ref_mirror_next_index;
+static int ref_mirror_kernels; /* reinits whose source took a kernel other than the unit tap */
 
 /* START MEASURE */
 static long long ref_start_sum[2];
@@ -272,6 +281,9 @@ void adapt_ref_reset(int p) {
   ref_p = p;
   ref_nblock = p / REF_BLOCK;
   ref_cycle = 0;
+  memset(ref_mirror_row, 0, sizeof ref_mirror_row);
+  ref_mirror_row[0][REF_CENTRE][0] = 1024;
+  ref_mirror_row_index = ref_mirror_index = ref_mirror_next_index = 0;
   memset(&ref_in, 0, sizeof ref_in);
   memset(ref_ring, 0, sizeof ref_ring);
   memset(ref_from_update, 0, sizeof ref_from_update);
@@ -684,6 +696,23 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
   }
   ref_measure(now);
 
+  /* mirror source: the X row taken at the start of a cycle, filtered with the kernel index of the
+   * cycle before, is in use from KD_BX_MIRROR_LATENCY clocks later */
+  if (c % KD_BX_MIRROR_CYCLE == 0) {
+    int angle;
+    for (int entry = 0; entry < REF_NPOL; entry++)
+      for (int t = 0; t < REF_NTAP; t++) {
+        ref_mirror_snapshot[entry][t][0] = taps_re[ref_index(0, entry, t)];
+        ref_mirror_snapshot[entry][t][1] = taps_im[ref_index(0, entry, t)];
+      }
+    ref_mirror_index = ref_mirror_next_index;
+    ref_mirror_next_index = kd_bx_mirror_estimate(ref_mirror_snapshot, &angle);
+  }
+  if (c % KD_BX_MIRROR_CYCLE == KD_BX_MIRROR_LATENCY) {
+    kd_bx_mirror_filter(ref_mirror_snapshot, ref_mirror_index, ref_mirror_row);
+    ref_mirror_row_index = ref_mirror_index;
+  }
+
   /* read port */
   if (tap_addr < REF_TAPS) {
     ref_rdata_re = taps_re[tap_addr];
@@ -769,10 +798,10 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
         int yy = ref_index(1, 1, t), yx = ref_index(1, 0, t);
         long long yy_re = 0, yy_im = 0, yx_re = 0, yx_im = 0;
         if (m >= 0 && m < REF_NTAP) {
-          yy_re = taps_re[ref_index(0, 0, m)];
-          yy_im = -taps_im[ref_index(0, 0, m)];
-          yx_re = -taps_re[ref_index(0, 1, m)];
-          yx_im = taps_im[ref_index(0, 1, m)];
+          yy_re = ref_mirror_row[0][m][0];
+          yy_im = -ref_mirror_row[0][m][1];
+          yx_re = -ref_mirror_row[1][m][0];
+          yx_im = ref_mirror_row[1][m][1];
         }
         ref_acc_re[yy] = yy_re * (1LL << REF_FRACTION);
         ref_acc_im[yy] = yy_im * (1LL << REF_FRACTION);
@@ -780,6 +809,7 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
         ref_acc_im[yx] = yx_im * (1LL << REF_FRACTION);
       }
       ref_reinit_count++;
+      if (ref_mirror_row_index != 0) ref_mirror_kernels++;
     }
   }
 
@@ -920,6 +950,7 @@ int adapt_ref_count(int which) {
     case 13: return ref_rate_clears;
     case 14: return ref_rate_restarts;
     case 15: return ref_rate_clamps;
+    case 16: return ref_mirror_kernels;
     case 17: return ref_axis_moves[0];
     case 18: return ref_axis_moves[1];
     case 19: return ref_axis_moves[2];

@@ -651,6 +651,20 @@ module tb_kd_adapt;
     load_taps();
   endtask
 
+  // Loads the written taps, raises the frame report hold clocks later with the words still
+  // invalid, then restarts from the spike.
+  task automatic frame_reinit_after_load(int hold);
+    load_taps();
+    run(hold);
+    same_pol_next = 1'b1;
+    run(1);
+    same_pol_next = 1'b0;
+    run(20);
+    invalid_percent = 0;
+    spike_load();
+    run(100);
+  endtask
+
   // A start measure of some clocks, then the start load after a wait, with a software load in
   // the same clock when asked. The verdict and the move come from the model.
   task automatic start_window(int pick_clocks, int wait_clocks, bit with_load);
@@ -968,15 +982,22 @@ module tb_kd_adapt;
     invalid_percent = 100;
     for (int addr = 0; addr < TAP_COUNT; addr++) write_tap(addr, '0);
     write_tap(CENTRE + 5, '{re: 12'sd600, im: 12'sd0});
-    load_taps();
-    run(20);
-    same_pol_next = 1'b1;
-    run(1);
-    same_pol_next = 1'b0;
-    run(20);
-    invalid_percent = 0;
-    spike_load();
-    run(100);
+    frame_reinit_after_load(20);
+
+    // Frame reinits from X rows with a chirp of either sign, held for three cycles of the mirror
+    // source, so that its estimate and then its filter have seen the row and the source takes a
+    // kernel other than the unit tap
+    for (int sign = -1; sign <= 1; sign += 2) begin
+      invalid_percent = 100;
+      for (int tap = 0; tap < NTAP; tap++) begin
+        real angle;
+        angle = 0.12 * sign * (tap - CENTRE) * (tap - CENTRE);
+        write_tap(tap, '{re: 12'($rtoi(700.0 * $cos(angle))), im: 12'($rtoi(700.0 * $sin(angle)))});
+        write_tap(NTAP + tap, '{re: 12'($rtoi(-250.0 * $sin(angle + 0.4))),
+                                im: 12'($rtoi(250.0 * $cos(angle + 0.4)))});
+      end
+      frame_reinit_after_load(3 * 148);
+    end
 
     // Software loads meeting updates, back to back and with writes in the load cycle
     phase("software loads during adaptation");
@@ -1176,6 +1197,7 @@ module tb_kd_adapt;
     $display("model: %0d start moves (%0d, %0d and %0d onto S1, S2 and S3), %0d start loads that kept the set",
              adapt_ref_count(11), adapt_ref_count(17), adapt_ref_count(18), adapt_ref_count(19),
              adapt_ref_count(20));
+    $display("model: %0d reinits from a source with a phase kernel", adapt_ref_count(16));
     $display("model: %0d rate updates, %0d clears of a moving rate (%0d at the end of CMA), %0d rate clamps",
              adapt_ref_count(12), adapt_ref_count(13), adapt_ref_count(14), adapt_ref_count(15));
     $display("compared %0d cycles, %0d with a tap mismatch; %0d load pulses, %0d software loads",
@@ -1186,6 +1208,7 @@ module tb_kd_adapt;
     if (adapt_ref_count(2) == 0) report("no frame reinit request");
     if (adapt_ref_count(3) == 0) report("no measured reinit request");
     if (adapt_ref_count(1) < 2) report("too few reinits");
+    if (adapt_ref_count(16) < 2) report("too few reinits from a source with a phase kernel");
     if (adapt_ref_count(6) == 0) report("no accumulator clamp");
     if (adapt_ref_count(7) == 0) report("no word cancelled by a reacquire");
     if (cog_nonzero == 0) report("COG never moved");
