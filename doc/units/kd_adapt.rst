@@ -597,6 +597,9 @@ element, so no variable part-select spans the word.
    * - ``kd_adapt_mirror``
      - 30, one in each Y-row tap
      - mirror select of one Y-row tap for a reinit
+   * - ``kd_adapt_mirror_source``
+     - 1
+     - source row of the mirror, new every 148 clocks
    * - ``kd_adapt_tap_read``
      - 1
      - register read-back mux over the 60 taps
@@ -662,8 +665,8 @@ Events that change the accumulators, by priority, in one cycle ``c``:
      - every tap from the start set, formed from the shadow set as it stood in ``c - 1``; an
        update and a reinit of the same cycle are lost
    * - reinit taken
-     - Y row from the mirror of the X row in use in ``c``; the X row takes its update of ``c``
-       if there is one
+     - Y row from the mirror of the source row in use in ``c``; the X row takes its update of
+       ``c`` if there is one
    * - update
      - every accumulator and, for a word with ``rho`` > 0, every rate as given above
 
@@ -906,25 +909,111 @@ Dx < 5 Ex             4
 otherwise             6
 ====================  ====
 
-The first matching row wins. The Y row is mirrored about tap ``7 + n`` from the X row in use in
-``c``, for ``t = 0 .. 14`` with ``m = 14 + 2n - t``:
+The first matching row wins. The Y row is mirrored about tap ``7 + n`` from the source row ``s``
+in use in ``c`` (see below), for ``t = 0 .. 14`` with ``m = 14 + 2n - t``:
 
 .. code-block:: text
 
-   w[1][1][t] = (w[0][0][m].re, -w[0][0][m].im)       if 0 <= m <= 14, else 0
-   w[1][0][t] = (-w[0][1][m].re, w[0][1][m].im)       if 0 <= m <= 14, else 0
+   w[1][1][t] = (s[0][m].re, -s[0][m].im)       if 0 <= m <= 14, else 0
+   w[1][0][t] = (-s[1][m].re, s[1][m].im)       if 0 <= m <= 14, else 0
 
-which is ``w_yy(n) = conj(w_xx(-n))`` and ``w_yx(n) = -conj(w_xy(-n))`` about the X row's centre.
-Negation is safe because updated taps never reach -2048. A tap of -2048 loaded by software and
-mirrored before any update would wrap, so software should not write -2048. The Y accumulators take these taps with
-fraction bits 0.
+which is ``w_yy(n) = conj(s_xx(-n))`` and ``w_yx(n) = -conj(s_xy(-n))`` about the X row's centre.
+The source taps are clamped to +/-2047, so the negation never wraps. The Y accumulators take
+these taps with fraction bits 0.
 
-The mirror is exact only when the phase that the X row removes from both polarizations alike is
-a delay of a whole number of T/2 samples. Any other common phase, such as the CD that the scan
-leaves, reaches the Y row with the opposite sign, because the mirror conjugates. A mirrored row
-therefore starts with twice that phase error, and CMA has to remove it (about 500 clocks for the
-dispersion of 170 ps/nm traced in the verification notes, section Acquisition). The X row does
-not hold that phase apart from its polarization part, so no choice of ``n`` removes it.
+Mirror source
+-------------
+
+The mirror conjugates, so any phase that the X row removes from both polarizations alike reaches
+the Y row with the opposite sign. A plain mirror of the X row would start the Y row with twice
+the CD that the scan left, of the wrong sign. The common phase of a row is not visible tap by tap,
+but its curvature across frequency is. For a row ``(H_xx(f), H_xy(f))`` that inverts a unitary
+field with first-order DGD, the sum ``C(f) = H_xx(f) conj(H_xx(f + d)) + H_xy(f) conj(H_xy(f + d))``
+has a phase that varies with ``f`` only through the common phase, so the phase of
+``C(f) conj(C(f + d))`` is its second difference. A residual CD gives a parabola, and
+``kd_adapt_mirror_source`` keeps a copy of the X row with that parabola reversed, so its mirror
+starts with the right sign of CD.
+
+The unit runs in cycles of 148 clocks from reset, made of two rounds of 74. At the end of cycle
+phase 0 it copies the X row in use. In the first round eight complex lanes compute the bins of
+the estimate from that copy, and in the second round the same lanes filter the copy with the
+kernel whose index was latched at the end of phase 74. That index comes from the estimate of the
+copy before, because the estimate of a copy ends at phase 99. The source register takes the
+result at the end of phase 136. A reinit therefore mirrors an X row taken 137 to 284 clocks
+earlier, filtered with the curvature of a row 148 clocks older still. After reset the source is
+the reset set's X row.
+
+The steps below use ``x[e][t]`` for the copied row (``e`` = 0 for ``w_xx``, 1 for ``w_xy``).
+Every shift floors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - value
+     - width
+   * - bins
+     - ``H[e][m] = (sum_t x[e][t] W^(m t)) >>> 12`` for ``m`` = 0 .. 15, then 0 and 1 again, with
+       ``W^k`` = ``(cos, -sin)(2 pi k / 16)`` in Q1.10 (1024, 946, 724, 392, 0)
+     - 16 bits
+   * - neighbour products
+     - ``C[m] = (sum_e H[e][m] conj(H[e][m+1])) >>> 8``, ``m`` = 0 .. 16
+     - 22 bits
+   * - curvature sum
+     - ``S = sum_m (C[m] conj(C[m+1]) >>> 8)``, ``m`` = 0 .. 15, each term shifted before the add
+     - 40 bits
+   * - angle
+     - ``a``, the angle of ``S`` in 2^-16 turns by vectoring CORDIC: a quarter-turn pre-rotation
+       when ``S.re < 0`` (``+16384`` for ``S.im >= 0``, else ``-16384``), then 14 steps of
+       ``atan(2^-i)`` = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, each
+       turning towards ``y = 0`` and taking ``y >= 0`` as positive
+     - 42 bits
+   * - kernel index
+     - ``k = (a + 64) >>> 7``, clamped to +/-64
+     - 8 bits
+   * - source
+     - ``s[e][t] = (sum_n g_k[n] x[e][t - n] + 512) >>> 10`` over ``n`` = -14 .. 14, with ``x``
+       zero outside the row, clamped to +/-2047
+     - 30 bits
+
+The kernels ``g_k`` are the 29 central taps, in Q1.10 rounded half away from zero, of the all-pass
+response ``exp(-j 2 q_k f^2)`` for ``f`` in cycles per T/2 sample, with ``q_k = 1.10 x 128 x
+(2 pi k / 512)``. The factor 1.10 makes up for the curvature that a 15-tap row reads low. A row
+without common curvature gives ``k = 0``, whose kernel is the unit tap, so its source is the X
+row itself.
+
+Each kernel is even in ``n``, and ``g_-k`` is the conjugate of ``g_k``, so the table holds only
+``k`` = 0 .. 64 and ``n`` = 0 .. 14 (975 words of 24 bits). ``rtl/gen/gen_kd_adapt_mirror_table.py``
+checks both symmetries on the rounded values and writes the table into ``kd_adapt_mirror_table_pkg``
+and into the header of the bit-exact model. The package nests the table in cases by ``n``, by the
+upper five index bits and by the lower two, so synthesis infers no memory from it.
+
+The schedule within a cycle is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phases
+     - work
+   * - 1 to 72
+     - one lane group a clock: taps 0 to 7 and 8 to 14 of ``e`` = 0, then of ``e`` = 1, for bins
+       0 .. 17, each lane multiplying a tap by its twiddle
+   * - 3 to 84
+     - lane products summed in halves, then per bin. Each pair of bins gives ``C[m]`` over the
+       next four clocks on two multipliers, and each pair of ``C`` gives a term over two more
+   * - 75 to 134
+     - four groups of eight output taps (in the order of the bin groups), each over ``n`` = 0 .. 14.
+       The lanes multiply the kernel word ``g_k[n]`` by ``x[t - n] + x[t + n]`` (by ``x[t]``
+       alone for ``n`` = 0), taken from two lines that shift one tap a clock and reload at the
+       start of every group
+   * - 85 to 99
+     - CORDIC, the quarter turn and then one step a clock
+   * - 136
+     - rounding of the last group, and the whole row into the source register
+
+The source corrects only the common phase that the X row shows as curvature, and the kernel is
+centred on zero frequency rather than on the carrier. Any other common phase still reaches the
+new row reversed, and CMA has to remove it.
 
 The zero-lag measure does not see two outputs that carry the same polarization several symbols
 apart. That case is left to kd_frame's report.
@@ -996,7 +1085,8 @@ words in flight. It asserts that
   no tap of a set made by an update or a reinit reaches -2048 (software may load -2048),
 - a reinit pulse lasts one clock, comes with a load pulse, is at least 33 clocks after the last
   one unless a reacquire came between, never follows a load or reacquire command or a held adaptation, and leaves a Y row that is
-  the mirror of the previous X row about an even centre offset,
+  the mirror of the source row of the cycle before about an even centre offset, and no source
+  tap reaches -2048,
 - a start load moves the shadow set one tap exactly when the checker's own window sums, taken
   from ``timing_adapt_data``, give ``O > E``, ADAPT_ENABLE is 1 and adaptation is held,
 - a saturation event comes only with an update, the COG steer moves only six clocks after an
