@@ -63,7 +63,7 @@ TOP_TESTS_P128 += acq_same_pol:draw=3:noise=12 acq_same_pol:draw=3:noise=9 acq_s
 TOP_TESTS_P128 += lock_tracking:draw=10 lock_tracking:draw=2:llr_written:esn0=13.903
 TOP_TESTS_P128 += acq_random:draw=10
 TOP_TESTS_P16 += lock_dgd:draw=75 lock_dgd:draw=16
-TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_zero_input:draw=101
+TOP_TESTS_P16 += lock_tracking:draw=12 acq_accuracy:case=2:draw=103 acq_accuracy:case=3:draw=102 acq_zero_input:draw=101
 TOP_TESTS_P128 += acq_random:draw=8
 TOP_TESTS_P128 += acq_draw:draw=D:noise=4 acq_draw:draw=E:noise=2 acq_draw:draw=F:noise=7 \
 	acq_draw:draw=G:noise=4:cma_bound=1152 acq_draw:draw=H:cma_bound=1152 \
@@ -75,7 +75,7 @@ TOP_TESTS_P128 += sat_scan sat_scan:hold=16384
 KNOWN_FAIL := top128:accuracy:fo_ghz=2.5 top128:accuracy:fo_ghz=0 top128:accuracy_adapt:fo_ghz=0 \
 	top128:accuracy_adapt:fo_ghz=2.5 top128:timing_low_snr:qam top128:tracking top128:tracking:worst \
 	top16:ber_16qam top128:acq_random:draw=10 top128:acq_draw:draw=D:noise=4 \
-	top128:acq_draw:draw=J:cma_bound=1152 top16:acq_accuracy:case=2:draw=103
+	top128:acq_draw:draw=J:cma_bound=1152 top16:acq_accuracy:case=2:draw=103 top16:acq_accuracy:case=3:draw=102
 
 TEST_TIMEOUT ?= 2400
 
