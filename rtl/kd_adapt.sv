@@ -366,18 +366,17 @@ module kd_adapt
   end
 
   // END OF CMA
-  // The first word decided outside CMA clears the tap rates one clock later, so pilot and DD
-  // adaptation always starts from a zero rate.
-  logic mode_cma_q;
+  // The tap rates are cleared when the first word decided outside CMA reaches the gradient
+  // stage, so pilot and DD adaptation starts from a zero rate. A clear at the decision would let
+  // the CMA words still in the loop build the rate up again.
   logic rate_restart_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_cma_q     <= 1'b0;
       rate_restart_q <= 1'b0;
     end else begin
-      mode_cma_q     <= mode_s9 == ADAPT_CMA;
-      rate_restart_q <= mode_cma_q && mode_s9 != ADAPT_CMA;
+      rate_restart_q <= ctl_q[STAGE_GRADIENT].mode == ADAPT_CMA
+          && ctl_q[STAGE_GRADIENT-1].mode != ADAPT_CMA;
     end
   end
 

@@ -440,9 +440,11 @@ adapt_cog (seed 1) read a steer term of 130 with a spread of 113 and a centre of
 passes, and the larger spread has not been traced.
 
 Clears. Every rate is cleared at the end of the cycle of a software load, a reacquire, a start
-move or a taken reinit, and in the cycle after the first word decided outside CMA (the mode in
-``L + 9`` is not CMA and was CMA in the cycle before, for example the entry to RDE or, in QPSK,
-to the pilot mode). The first update after a clear adds no rate. A reinit clears the rates of
+move or a taken reinit, and in the cycle in which the first word decided outside CMA reaches
+the gradient stage (the word decided in ``c - 33`` is not in CMA and the one decided in
+``c - 34`` is, for example at the entry to RDE or, in QPSK, to the pilot mode). The last CMA
+word's update then leaves no rate behind, so pilot and DD adaptation start from a zero rate. A
+clear at the decision itself would let the CMA words still in the loop build the rate up again. The first update after a clear adds no rate. A reinit clears the rates of
 both rows, because the mirrored Y row starts afresh and the link is then being rebuilt anyway.
 
 CMA gear shift

@@ -1068,6 +1068,13 @@ static void adapt_apply(rx_t *rx, long long w) {
   memcpy(seen, rx->rate_seen, sizeof(seen));
   memcpy(rx->rate_seen, rx->rate, sizeof(rx->rate_seen));
 
+  /* the first word decided outside CMA starts its update from a zero rate */
+  if (source > 0 && rx->mode_word[(source - 1) & (RX_WORD_RING - 1)] == MODE_CMA &&
+      rx->mode_word[source & (RX_WORD_RING - 1)] != MODE_CMA) {
+    clear_rate(rx);
+    memset(seen, 0, sizeof(seen));
+  }
+
   if (source < 0 || !rx->pending_valid[slot]) return;
   rx->pending_valid[slot] = 0;
   mode = rx->mode_word[source & (RX_WORD_RING - 1)];
@@ -1855,8 +1862,6 @@ int kd_rx_run(const kd_rx_config *config, kd_rx_result *result) {
     if (rx->seq == SEQ_CMA && rx->seq_time < RX_START_WORDS) start_measure(rx, w);
     if (rx->seq == SEQ_CMA && rx->seq_time == RX_START_LOAD) start_load(rx);
     rx->mode_word[w & (RX_WORD_RING - 1)] = adapt_mode(rx);
-    if (w > 0 && rx->mode_word[(w - 1) & (RX_WORD_RING - 1)] == MODE_CMA && rx->mode_word[w & (RX_WORD_RING - 1)] != MODE_CMA)
-      clear_rate(rx);
     rx->run_word[w & (RX_WORD_RING - 1)] = rx->adapt_enable && rx->seq != SEQ_TIMING &&
                                            !(rx->seq == SEQ_CMA && rx->seq_time < RX_START_RUN);
     rx->gear_word[w & (RX_WORD_RING - 1)] = 0;

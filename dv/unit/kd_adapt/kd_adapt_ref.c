@@ -29,6 +29,7 @@ extern "C" {
 #define REF_AT_NCO 15
 #define REF_AT_BLOCK_PHASE 31
 #define REF_AT_UPDATE 43
+#define REF_RESTART_LAG 33 /* mode of the word at the gradient stage */
 #define REF_CANCEL_SPAN 33
 #define REF_COG_READY 5
 #define REF_CENTRE_READ 2
@@ -105,7 +106,7 @@ static long long ref_acc_re[REF_TAPS], ref_acc_im[REF_TAPS];
 static long long ref_rate_re[REF_TAPS], ref_rate_im[REF_TAPS];
 static long long ref_rate_before_re[REF_TAPS], ref_rate_before_im[REF_TAPS];
 static int ref_rate_cleared_before;
-static int ref_mode_was_cma, ref_rate_restart;
+static int ref_mode_history[REF_RING], ref_rate_restart;
 
 /* OUTPUTS */
 static int ref_rdata_re, ref_rdata_im;
@@ -162,6 +163,9 @@ static long long ref_clamp(long long value, long long low, long long high) {
 static ref_slot_t *ref_slot(long long cycle) {
   return &ref_ring[((cycle % REF_RING) + REF_RING) % REF_RING];
 }
+
+/* mode decided in a cycle, CMA (the reset value of the stage registers) before the first */
+static int ref_mode_at(long long cycle) { return cycle < 0 ? MODE_CMA : ref_mode_history[cycle % REF_RING]; }
 
 static int ref_tap_re(int index) { return (int)ref_shift(ref_acc_re[index], REF_FRACTION); }
 static int ref_tap_im(int index) { return (int)ref_shift(ref_acc_im[index], REF_FRACTION); }
@@ -303,7 +307,7 @@ void adapt_ref_reset(int p) {
   memset(ref_rate_before_re, 0, sizeof ref_rate_before_re);
   memset(ref_rate_before_im, 0, sizeof ref_rate_before_im);
   ref_rate_cleared_before = 0;
-  ref_mode_was_cma = 0;
+  memset(ref_mode_history, 0, sizeof ref_mode_history);
   ref_rate_restart = 0;
   memset(ref_shadow_re, 0, sizeof ref_shadow_re);
   memset(ref_shadow_im, 0, sizeof ref_shadow_im);
@@ -841,8 +845,9 @@ void adapt_ref_clock(int tap_write, int tap_addr, int tap_re, int tap_im, int ta
     ref_rate_clamps += clamped;
   }
   ref_rate_cleared_before = rate_clear;
-  ref_rate_restart = ref_mode_was_cma && mode_now != MODE_CMA;
-  ref_mode_was_cma = mode_now == MODE_CMA;
+  ref_mode_history[c % REF_RING] = mode_now;
+  ref_rate_restart = ref_mode_at(c - REF_RESTART_LAG) == MODE_CMA &&
+                     ref_mode_at(c - REF_RESTART_LAG + 1) != MODE_CMA;
 
   /* centre of gravity from the set of c - 5, against the row centres read in c - 3 */
   if (c >= REF_CENTRE_READ) {
