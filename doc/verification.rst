@@ -887,7 +887,7 @@ Tests
        locked bit at the port must both come within 4,096 clocks, as in acq_time, with REACQS at
        0, and the state times are logged. ``+draw=`` selects
        one of four links (below), and ``+noise=`` sets the noise seed in place of the suite seed.
-   * - acq_random (P = 128, ``make seeds``, and draws 8 and 10 in ``make test``)
+   * - acq_random (P = 128, ``make seeds``, and draws 8, 10 and 36 in ``make test``)
      - One draw of the acquisition target's conditions from the test seed: the sign of CD at
        1,600 ps/nm and of the offset at 2.5 GHz, a field of SOP2 x DGD (30 ps) x SOP1 with both
        Jones matrices uniform on SU(2), and an initial sampling phase uniform in [0, 1) sample.
@@ -898,7 +898,7 @@ Tests
        within 4,096 clocks, as in acq_time, with REACQS at 0, and the lock burst check applies as
        in every test.
        The RESULT line also gives REINITS, the FOE retries, the worst count of the lock burst
-       check and the BER of each output over two superframes after ACQUIRED, which is printed and
+       check and the BER of each output over two superframes after the lock burst window, which is printed and
        not judged. No register shows a retry, so a polled FOE visit longer than the first FOE
        bound (192 clocks) is counted as one.
    * - acq_draw (P = 128)
@@ -2629,7 +2629,7 @@ before the other bodies.
      - kd_timing (7,353), kd_timing_ted (32,273), kd_timing_resamp (700), kd_timing_farrow (179)
    * - kd_adapt
      - 2,915,130
-     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882, laid out), kd_adapt_window (870 and 34 RAM macros, fails hold at the macros after clock tree synthesis), kd_adapt_gradient_sample (489, laid out), 16 kd_adapt_error_phase bodies (150 to 775)
+     - kd_adapt_gradient_tap (36,327), kd_adapt_error_symbol (8,704, laid out), kd_adapt_cog_tap (7,742), kd_adapt_known (7,201), kd_adapt_singular_symbol (3,242), four kd_adapt_tap bodies (1,965 to 2,858, SPIKE 0 MIRROR 1 laid out), kd_adapt_tap_read (2,291), kd_adapt_error_pilot (1,882, laid out), kd_adapt_window (870 and 34 RAM macros, fails hold at the macros after clock tree synthesis), kd_adapt_gradient_sample (489, laid out), 16 kd_adapt_error_phase bodies (150 to 775), and on the present RTL kd_adapt_start (285,052 instances in the flow's own synthesis, stopped in clock tree synthesis as too large for one run) and kd_adapt_mirror_source, which this count predates
      - kd_adapt (1,878), kd_adapt_cog (13,752), kd_adapt_singular (11,678), kd_adapt_gradient (3,464), kd_adapt_error (2,453 and its RAM), kd_adapt_tap_store (34)
    * - kd_foe
      - 359,281
@@ -2653,8 +2653,8 @@ before the other bodies.
      - kd_ctrl (36)
    * - kd_mimo
      - not synthesized at P = 16
-     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_sample and kd_mimo_align (laid out)
-     - kd_mimo, kd_mimo_symbol (the adder tree, rounding and clamp)
+     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_tree (the adder tree with the rounding half), kd_mimo_clamp (laid out), kd_mimo_sample and kd_mimo_align (laid out)
+     - kd_mimo, kd_mimo_symbol (wiring of its slices)
    * - kd_cpr
      - 1,418,865
      - kd_cpr_fine_window (18,393), kd_cpr_fine_select with NWINDOW 1 (14,174 with its kd_cpr_coarse_rotations), kd_cpr_coarse_window (10,991), kd_cpr_search_symbol (9,819), kd_cpr_slip in two bodies (7,198 for POL 0 and 6,733 for POL 1, each with two kd_cpr_slip_pilot, both laid out), kd_cpr_rotate_lane (2,716), kd_cpr_argmin (918, laid out), kd_cpr_unwrap (116, laid out)
@@ -2757,6 +2757,12 @@ Open points
 - kd_lock on the present RTL is the first unit laid out whole, with the platform's top-level grid
   (``make pnr MODULE=kd_lock``): 291 cells, 90.5 um^2, +857.7 / +954.1 ps setup and +7.3 /
   +14.4 ps hold at WC / BC, every net routed, 0 DRC, 175 s, 1.0 GB.
+- kd_adapt_start at P = 16 reaches 285,052 instances in the flow's own synthesis, which runs
+  without ABC, against 164,908 cells for the module at P = 128 in ``make synth``. Its run passed
+  floorplan and global placement and was stopped in clock tree synthesis after 65 minutes for
+  lack of time. It must be split into slices. kd_adapt_mirror_source (64,464 cells at
+  P = 128) has not been run, and kd_adapt_tap_store holds it and 60 kd_adapt_tap instances, so
+  its rest waits on both.
 - kd_frame_fine's rest still needs kd_frame_fine_candidate laid out, kd_frame_argmax with
   ``PARAMS="COUNT 68 VALUE_W 21"``, the rest's reader told to accept parameters on a slice's
   library cell (``-Wno-error=undefined-param-override``, tried outside the repository) and
@@ -2964,8 +2970,9 @@ Not yet checked
   uses a channel whose tap centre sits away from the detector's lock point.
 - Timing lock and acquisition from other initial sampling phases. The timing loop has run from
   +20 ppm and 0.3 sample and from -20 ppm and -0.3 sample (kd_timing unit test, timing_lock_time),
-  and every acquisition test of ``make test`` starts from 0.3 sample. Only acq_random in
-  ``make seeds`` draws the phase, on 48 seeds so far (Acquisition).
+  and the acquisition tests of ``make test`` start from 0.3 sample except the fixed draws of
+  acq_random, acq_same_pol and acq_draw. Only acq_random in ``make seeds`` draws the phase, on
+  48 seeds so far (Acquisition).
 - The tests' DGD limit of 0.025 T on channels other than that of adapt_dgd. The register has no
   stated tolerance (interface specification, Monitor accuracy).
 
@@ -3179,7 +3186,7 @@ one to four buffers that the timing run places on a wire with a large fanout.
 
 The paths that the design review named read as follows. The timing loop's worst path is +155 ps,
 from ``loop_ki_shift`` through 24 cells, and the report does not show whether it runs through the
-loop sums. The MIMO adder tree sits in kd_mimo_symbol at +242 ps. The capture read mux is a
+loop sums. The MIMO adder tree (now kd_mimo_tree) was at +242 ps in kd_mimo_symbol. The capture read mux is a
 through path of +667 ps from the RAM read data to the APB read data, and kd_ctrl_capture's
 register paths have +720 ps. kd_frame's four-input adds sit in kd_frame_detect_lane, the worst
 module of the kd_frame run at +70 ps. The CD coefficient generator (kd_cdcomp_coef) passes inside
@@ -3260,7 +3267,7 @@ acquisition times and BER in the last digits.
      - 4,096
      - ``make seeds``
    * - Acquisition at P = 128 on random draws of CD sign, offset sign, SOP pair and sampling phase (16QAM, 16 dB), seeds 1 to 48
-     - DD mode with lock in 2,251 to 3,915 clocks with no reacquisition in 45 of 48 runs, TIMING 264 to 393 clocks on every visit, worst lock burst 25 of 512. Seed 8 comes at 4,299 clocks after a reinitialization of the Y row, and seeds 10 and 36 lose lock in DD on a mirrored row that has not converged and reacquire (Acquisition)
+     - DD mode with lock in 1,995 to 2,635 clocks and LOCKED at 2,260 to 2,900 on the 45 draws without a reinitialization, and at 3,275, 3,403 and 3,147 (LOCKED at 3,540, 3,668 and 3,412) on seeds 8, 10 and 12, which reinitialize the Y row. No reacquisition, TIMING 266 to 395 clocks on every visit, worst lock burst 19 of 512 (Acquisition)
      - 4,096
      - ``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random``
    * - Acquisition at P = 128 with the scan on at 14.323 dB (16QAM), +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD, random SOP, four corners, seeds 1 to 5
@@ -3500,56 +3507,38 @@ the test list above.
   phases. The search needs the timing loop to stand still in the CD scan. With the loop running
   through the scan, its probe acquisitions found no phase at which the training is missed.
 - acq_random checks the same target on one random link per seed (``make seeds
-  SEED_TESTS=acq_random``), and ``make test`` keeps draws 8 and 10, both in ``KNOWN_FAIL``. On
-  both the Y row is reinitialized after the first FOE visit, and the mirrored row converges
-  slowly or not at all. The cause is in the mirror itself. It conjugates the X row, so every
-  phase that the X row removes from both polarizations alike reaches the Y row with the
-  opposite sign. The X row removes the CD that the scan left, so the new row starts with twice
-  that dispersion of the wrong sign (184 ps/nm left on draw 10, read with
-  temporary prints, so 368 ps/nm of the wrong sign). The X row does not hold that common phase apart from its
-  polarization part, so no mirror point or offset can remove it. A mend needs a new estimate of
-  that phase, for example of the residual CD.
-- We traced draw 8 with temporary prints of kd_adapt's taps, block symbols, errors, input
-  windows and gradients on every clock from the start of CMA, on the tree before the CMA rate
-  and the start axis of kd_adapt, and checked them against CMA in double precision on the
-  recorded windows. The second CMA visit ended at 633 clocks on a pass of the convergence test.
+  SEED_TESTS=acq_random``), and ``make test`` keeps draws 8, 10 and 36. On draws 8 and 10 the
+  first training finds both outputs on one polarization and reinitializes the Y row, so they
+  check the mirror source (kd_adapt note). Over seeds 1 to 48 three draws reinitialize (8, 10
+  and 12), and every draw meets the target with no reacquisition (Results in detail).
+- The mirror source rests on a trace of draw 8 with the plain mirror, with temporary prints of
+  kd_adapt's taps, block symbols, errors, input windows and gradients on every clock from the
+  start of CMA, checked against CMA in double precision on the recorded windows.
 
-  - Every sampled gradient (44 words around the reinit) equals the sum of the block errors
-    times the conjugate window samples, and the outputs rebuilt from taps and windows match the
-    MIMO symbols to within rounding. The 44 words in flight at the reinit, whose errors come
-    from the old row, move the new row but leave its modulus spread at 0.68.
-  - CMA in double precision from the same mirrored row on the same input windows takes Y's
-    spread from 0.67 to 0.50 in 450 to 512 clocks, with or without the 44-clock loop delay. The
-    design took 0.68 to 0.50 in 512 clocks, so the time goes into the start, not into the
-    update.
-  - The mirrored row is orthogonal to X (its output correlates with X by 0.04), but no mirror
-    point gives a good row. Mirrors about every point from tap 4 to tap 10 in half-tap steps
-    read spreads of 0.67 to 0.72 over the 128 clocks after the reinit, against 0.50 for X.
-  - The Y row that CMA reached 1,000 clocks after the reinit is the mirrored row times one
-    all-pass factor per frequency (the rest is below 1 % of the power inside the signal band).
-    The phase of that factor is a parabola about the carrier with 0.03 rad RMS off the fit,
-    which is a dispersion of about 170 ps/nm. The fitted parabola alone, applied to the
-    mirrored row, gives a spread of 0.49 over the same 128 clocks, against 0.69 for the mirror
-    and 0.48 for the converged row.
+  - The gradients and the outputs rebuilt from taps and windows matched the design to within
+    rounding, and CMA in double precision from the same mirrored row took as long as the
+    design, so the time went into the start of the row, not into the update.
+  - The mirrored row was orthogonal to X, but its modulus spread stayed at 0.67 to 0.72 for
+    every mirror point from tap 4 to tap 10, against 0.50 for X.
+  - The Y row that CMA reached 1,000 clocks after the reinit was the mirrored row times one
+    all-pass factor per frequency, whose phase is a parabola about the carrier (about
+    170 ps/nm, twice the CD that the scan left, of the opposite sign). That parabola alone,
+    applied to the mirrored row, gave a spread of 0.49 against 0.48 for the converged row.
 
-- On draw 10, traced on the tree before detection opened on the convergence test alone, the
-  mirrored row never passed the test (spread 0.67 to 0.83 of the
-  mean against 0.53), and its output correlated with X by at most 0.11 at any lag of -4 to +4
-  symbols. A CMA visit after a reinit without a pass ends on REINIT_BOUND with a reacquisition
-  at CD_SCAN (kd_ctrl note).
-- Over seeds 1 to 48 on the tree before detection opened on the convergence test alone, six
-  seeds reinitialized the Y row, and the CMA time after the reinit grew with the CD left by the
-  scan, from 249 clocks at +32 ps/nm to no pass at -152 and -184 ps/nm (seeds 36 and 10).
+  With the mirror source, CMA after the reinit takes 246 clocks on draw 8 and 633 on draw 10,
+  where the plain mirror took 504 and never passed (``make test``, top128 acq_random).
 - acq_same_pol runs four links on which CMA converges both outputs on one polarization. The
   suite keeps three noise seeds of draws 3 and 4 (``draw=3:noise=12``, ``draw=3:noise=9`` and
   ``draw=4:noise=13``) that failed with wrong words after the rise or a reacquisition from
-  CD_SCAN. ``top128:acq_same_pol`` and the two draw 3 entries are in ``KNOWN_FAIL``.
-- acq_draw runs ten fixed links from the case file, each with its own noise seed in the list.
-  Draws G, H, J, K and L also judge the first CMA visit, which must end within 1,152 clocks on
-  a pass of the convergence test and a detection (``cma_bound=1152``). The noise seeds of draws
-  D to G were found with the P = 128 Vtb on its own (``+test=acq_draw +draw=X +seed=N``) over
-  noise seeds 1 to 5 for D, E and G, 1 to 9 for F, H and M, and 1 and 6 to 9 for L and N. The
-  entries of D, E, F, G, J and K are in ``KNOWN_FAIL``.
+  CD_SCAN on an earlier tree. Every acq_same_pol entry passes.
+- acq_draw runs ten fixed links from the case file. Draws D to G carry a noise seed of their
+  own (``noise=``), and the others run on the suite seed (1 in the table). Draws G, H, J, K and
+  L also judge the first CMA visit, which must end within 1,152 clocks on a pass of the
+  convergence test and a detection (``cma_bound=1152``). The noise seeds of D to G were found
+  with the P = 128 Vtb on its own (``+test=acq_draw +draw=X +seed=N``) over noise seeds 1 to 5
+  for D, E and G and 1 to 9 for F. The entries of D and J are in ``KNOWN_FAIL``. On both the CD
+  scan leaves more than 200 ps/nm (-1,384 and -1,376 ps/nm for -1,600), which slows CMA (kd_adapt
+  note, Blind convergence).
 
   .. list-table::
      :header-rows: 1
@@ -3598,7 +3587,7 @@ the test list above.
   1.68e-2 to 1.9e-3 rad per symbol. The result is right only while the differential
   correlation is within 0.0245 rad per symbol of the offset, and the largest error of that
   correlation seen in the model is 1.68e-2. No test reproduces a bad load in the design.
-- ``make seeds`` has not been run whole on the present tree.
+- ``make seeds`` has run acq_random on seeds 1 to 48 on the present tree, and no other entry.
 - The lock burst check judges the first 64 clocks after each rise of LOCKED, so a turned
   polarization that starts later after lock is left to the BER tests (Words after lock).
 - The lock burst check judges each beat on its own against a limit of at least an eighth of
@@ -3635,8 +3624,9 @@ the test list above.
   towards tap 0, and no top-level test checks the verdict directly.
 - The convergence test's 16QAM limit (0.53 of the mean) comes from a model of the test on random
   symbols with Gaussian noise. Below about 11 dB a converged 16QAM output rarely passes it, and
-  the CMA visit then ends on its bound with a reacquisition. The same-algorithm receiver has no
-  convergence test and runs a 2,048-clock CMA hold, so its acquisition differs from the design's.
+  the CMA visit then ends on its bound with a reacquisition. The same-algorithm receiver models
+  the test and records its first pass, but does not open detection on it, and ``make accuracy``
+  runs it with a 2,048-clock CMA hold, so its acquisition differs from the design's.
 
 Adaptation and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3659,13 +3649,21 @@ Adaptation and monitors
   sample of the tracking error.
 - adapt_cog uses a DGD and PDL channel as a stand-in for a static detector bias, which gives a
   weak steer. Most top-level results are from one seed.
+- The end of CMA clears the tap rates when the first word outside CMA reaches the gradient
+  stage, because a clear at the decision let the CMA words in the loop rebuild the rate, which
+  drove one output into the low-gain equilibrium of 16QAM DD on 5 of 44 P = 16 acq_accuracy runs
+  (cases 0 to 3, draws 100 to 110). The clears of a software load, a start move and a reinit
+  still come at once, with words of the old set in the loop, and only the end of CMA was traced.
 
 CD scan and timing loop
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 - The CD scan has an RMS error of about 70 ps/nm at P = 128 in a floating-point model of its
   metric, and its results in the acquisition runs were 1,568, 1,592, 1,616, -1,464, -1,536 and
-  -1,584 ps/nm against +/-1,600. At P = 16 the metric is flat and the result is noise.
+  -1,584 ps/nm against +/-1,600, and 1,544 to 1,584 and -1,376 to -1,528 on acq_draw D, G, H,
+  J, K and L. Every one of those at -1,600 came back less negative, and D and J (216 and
+  224 ps/nm off) exceed the kd_cdcomp note's largest estimated error of 187. At P = 16 the
+  metric is flat and the result is noise.
 - The clock tone of the timing detector does not depend on the SOP. The detector takes the angle
   of the determinant of the 2 x 2 cyclic correlation, and a Jones rotation ahead of or behind
   the DGD scales that determinant by a unit factor only, so the clock tone cannot cancel between
@@ -3694,11 +3692,9 @@ CD scan and timing loop
   five above and the accuracy corner), with the loop stopped until TIMING as under the
   sequencer. The first lock came at a median of 327 to 332 clocks into TIMING and at worst 409,
   which leaves 103 clocks of the 512-clock TIMING bound unused.
-- In the design, acq_random spent 264 to 393 clocks in each of 50 TIMING visits over seeds 1 to
-  48, with no TIMING bound miss (``make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random``, P = 128).
-  Seed 18 reaches DD with lock at 2,763 clocks with no reacquisition. The two reacquisitions, on
-  seeds 10 and 36, follow a loss of frame lock in DD on a mirrored row that had not converged
-  (Acquisition).
+- In the design, acq_random spent 266 to 395 clocks in each of its 48 TIMING visits over seeds 1
+  to 48, with no TIMING bound miss and no reacquisition (``make seeds SEEDS="1 ... 48"
+  SEED_TESTS=acq_random``, P = 128).
 - At 7.33 dB in QPSK the late first locks come from noise and not from the SOP. In
   ``make timing_sop`` the error phasors averaged to a length of 0.834 to 0.841 at every SOP and
   without DGD. Restarted from +20 ppm at 8 phases on seeds 1 to 12, the loop first locked after
@@ -3775,12 +3771,11 @@ Registers and control
 Layout and netlists
 ~~~~~~~~~~~~~~~~~~~
 
-- Layout (``make pnr``) has run on 28 slice bodies at P = 16, and every one in the README's table
-  passes. No unit and no rest of a split unit has been laid out whole, the other parameter sets
-  of the parameterised slices have not been run, and kd_cpr, kd_dgd and kd_ctrl have no layout
-  run. The 16 rows that predate the present port model (every row but kd_foe_rotate,
-  kd_timing_ted_tree and the kd_mimo, kd_adapt and kd_frame slices) have not been rerun with it.
-  The run plan and the open points are under Layout.
+- Layout (``make pnr``) has passed on 44 slice bodies and on kd_lock at P = 16 (README table).
+  No other unit and no rest of a split unit has been laid out whole, and the other parameter
+  sets of the parameterised slices have not been run. The 8 rows that predate the present port
+  model (the kd_cdcomp rows and kd_timing_farrow_sample) have not been rerun with it. The run
+  plan and the open points are under Layout.
 - With the port delays taken from the clock at one of the module's own flops, kd_timing_ted_tree
   passes. kd_adapt_window still misses hold by -10.8 ps after 4,004 repair buffers, on the
   register files' write-data pins, with the wide macro halo and 15 % utilization (best of two
@@ -3794,9 +3789,8 @@ Layout and netlists
   (see RAM macros).
 - ``make pnr SLICES=`` lays out the rest of a split unit with its slices as abstract views.
   kd_demap's rest synthesizes that way (9,884 cells and 32 kd_demap_symbol abstracts) but has not
-  been laid out. The rest of kd_mimo_symbol, with its 30 tap products (kd_mimo_product) as
-  abstracts, synthesizes to 16,058 cells and stops in the power grid step (PDN-0233), which made no
-  shape over the abstracts, and the cause has not been found. A slice with several parameter sets
+  been laid out. kd_mimo_symbol is now its 30 tap products, its adder tree (kd_mimo_tree) and its clamp
+  (kd_mimo_clamp) as slices, and its rest has not been laid out. A slice with several parameter sets
   cannot be taken as an abstract yet.
 - No netlist has run a top-level test, because the whole design is far past what Verilator and
   Icarus take as a netlist. The yosys netlists of kd_dgd, kd_ctrl and kd_demap and the

@@ -115,10 +115,10 @@ in parallel, forms the 15-bit corner sum ``|re| + |im|`` as one carry-save level
 chain, then selects. s8 holds no logic. If layout finds a tree stage too slow, a third tree
 register can take its place and the depth stays at 9.
 
-The hierarchical synthesis of ``make synth`` run on the slice alone (``P=16
-UNITS=kd_mimo_symbol`` in ``syn/``) gives 83,902 cells and a worst setup slack of +886 ps at
-the slow corner before placement. The worst path runs from an input port, with its 30 %
-input delay, through a multiply into s2, so every tree and clamp stage has more slack than that.
+The hierarchical synthesis of the slice alone at ``P = 128`` (``make synth
+UNITS=kd_mimo_symbol``) gives 70,266 cells and a worst register path slack of +275 ps at the slow
+corner before placement, in ``kd_mimo_product``, so every tree and clamp stage has more slack
+than that. Its port-to-port paths, wires and buffers between the slices, reach -129 ps.
 
 Arithmetic
 ----------

@@ -107,14 +107,14 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 |---|---|---|---|
 | Tag latency, every top-level test at P = 16 and P = 128 | 105 clocks, one constant | at most 120, constant | `make test` |
 | RTL BER at P = 128 at the accuracy Es/N0 (13.903 dB, where the double-precision model gives 1.0e-2), 2^20 symbols per polarization, static MMSE taps | 1.154e-2 at 0 Hz, 1.610e-2 at +2.5 GHz (not met, known issues) | 1.1e-2 | `make test` (top128 accuracy) |
-| The same with the sequencer from reset and adaptation | 1.334e-2 at 0 Hz and 1.333e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
+| The same with the sequencer from reset and adaptation | 1.336e-2 at 0 Hz and 1.333e-2 at +2.5 GHz, acquisition in 1,367 clocks as the test counts it, with no reacquisition (not met) | 1.1e-2 | `make test` (top128 accuracy_adapt) |
 | The same at 0, +2.5 and -2.5 GHz, seeds 2 and 3 | 1.323e-2 to 1.342e-2, DD with lock in 1,229 to 1,355 clocks with no reacquisition, on an earlier tree (not met) | 1.1e-2 | `make seeds` (accuracy_adapt, run with SEEDS and SEED_TESTS narrowed) |
 | RTL BER at P = 16 at 13.903 dB, 2^17 symbols per polarization | 1.215e-2 with the P = 16 timing gains KP_SHIFT 6 and KI_SHIFT 9, 1.197e-2 with 7 and 10 (not met) | 1.1e-2 | `make test` (top16 ber_16qam) |
 | Acquisition at P = 128 with the sequencer, +/-1,600 ps/nm, 30 ps DGD, +/-2.5 GHz, random SOP, four superframe phases | DD mode with lock in 1,899 to 2,251 clocks, DD complete at 2,027 to 2,379, LOCKED at the port at 2,164 to 2,516 (393 to 396 clocks after the entry to DD), no reacquisition; at the worst superframe phase found for case 0, 2,299 (LOCKED at 2,564) | 4,096 | `make test` (top128 acq_time, acq_time:case=0:worst_phase) |
 | Acquisition at P = 128 at the accuracy Es/N0 with the CD scan on, four corners of CD and offset, 30 ps DGD, random SOP | DD mode with lock in 2,155 to 2,379 clocks and LOCKED at the port at 2,420 to 2,644 with no reacquisition on seed 1, worst lock burst 25 of 512 | 4,096 | `make test` (top128 acq_accuracy) |
-| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB | draw 8 (which reinitializes the Y row) DD mode with lock at 3,531 clocks and LOCKED at 3,796; draw 10 misses (known issues); seeds 1 to 48 not run on the present tree | 4,096 | `make test` (top128 acq_random:draw=8 and draw=10) |
+| Acquisition on random draws of the target's conditions (CD and offset signs, SOP pair around 30 ps DGD, sampling phase in [0, 1)), 16QAM at 16 dB | seeds 1 to 48 all meet the target with no reacquisition: 45 draws reach DD mode with lock at 1,995 to 2,635 clocks and LOCKED at 2,260 to 2,900, and draws 8, 10 and 12, which reinitialize the Y row, reach LOCKED at 3,540, 3,668 and 3,412; worst lock burst 19 of 512 | 4,096 | `make seeds SEEDS="1 ... 48" SEED_TESTS=acq_random`, `make test` (top128 acq_random draws 8, 10 and 36) |
 | Acquisition after CMA puts both outputs on one polarization (16QAM, 16 dB, +/-1,600 ps/nm, +/-2.5 GHz, 30 ps DGD between fixed SOPs, four links, two with fixed noise draws) | DD mode with lock in 3,531 (draw 1, one reinitialization), 2,379 (draw 2), 2,251 and 2,251 (draw 3, noise 12 and 9) clocks, LOCKED at the port 265 clocks later, no reacquisition | 4,096 | `make test` (top128 acq_same_pol and its draws) |
-| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 19 of 512 bits in a beat of the 64 clocks after the rise, and 21 of 512 at 13.903 dB with LLR.SCALE written | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
+| Words after LOCKED without a reinitialization: P = 128 tracking channel from reset at 14.098 dB with the automatic LLR scale, P = 16 30 ps DGD at 20 dB | worst 17 of 512 bits in a beat of the 64 clocks after the rise, and 20 of 512 at 13.903 dB with LLR.SCALE written, 0 of 64 at P = 16 | below the burst limit | `make test` (top128 lock_tracking:draw=10 and draw=2, top16 lock_dgd:draw=75 and draw=16) |
 | Tracking at P = 128 with 500 krad/s SOP rotation and 500 kHz linewidth under DD at 13.903 dB, 2^20 symbols per polarization | BER 1.340e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking) |
 | The same on seeds 2 and 3 | BER 1.408e-2 and 1.364e-2, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make seeds` (tracking, run with SEEDS and SEED_TESTS narrowed) |
 | Tracking at the worst SOP orientation (rotation about S2 of the outputs), P = 128, seeds 1 to 3 | BER 1.383e-2 (seed 1), and 1.375e-2 and 1.377e-2 on seeds 2 and 3 of an earlier tree, no uncorrected slip (not met) | 1.3e-2, no uncorrected slip | `make test` (top128 tracking:worst), `make seeds` (tracking:worst, run with SEEDS and SEED_TESTS narrowed) |
@@ -138,7 +138,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.1 % of 5,010 lines and 97.3 % of 5,670 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit and clamp region, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; on the present RTL kd_adapt again (3,384,394 cells, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store) and kd_mimo_symbol (69,889 cells, +275 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
+| Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit, clamp region and mirror source, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; kd_adapt again on the RTL before the mirror source and the end-of-CMA rate clear (3,384,394 cells, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store); on the present RTL kd_adapt_tap_store with the mirror source (484,339 cells, +235 ps, port-to-port -167 ps), kd_adapt_mirror_source (64,464, +1,130 ps), kd_mimo_symbol with its tree and clamp slices (70,266, +275 ps, port-to-port -129 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_adapt_tap_store kd_adapt_mirror_source kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
@@ -201,6 +201,9 @@ other runs.
 | kd_ctrl_converge | | 20,890 | 5,527 | +697.1 / +1,017.7 | +8.4 / +13.1 | 2,039 s, 5.6 GB |
 | kd_lock | | 291 | 90 | +857.7 / +954.1 | +7.3 / +14.4 | 175 s, 1.0 GB |
 | kd_ctrl_regs | | 3,448 | 778 | +534.1 / +955.0 | +7.5 / +13.6 | 670 s, 1.8 GB |
+| kd_adapt_error_symbol | | 11,986 | 3,132 | +76.4 / +740.8 | +5.6 / +11.0 | 1,578 s, 3.6 GB |
+| kd_adapt_tap | SPIKE 0 MIRROR 1 | 11,124 | 2,533 | +140.0 / +747.6 | +9.5 / +12.1 | 1,370 s, 3.2 GB |
+| kd_mimo_clamp | | 458 | 128 | +730.5 / +1,043.6 | +11.3 / +19.0 | 143 s, 1.0 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
 the ports carry the clock tree's latency (verification notes, Layout). The kd_cdcomp rows and
@@ -209,14 +212,18 @@ ideal clock edge, and have not been rerun. The kd_ingest, kd_sb_pipe, kd_foe, kd
 kd_frame and kd_ctrl_regs rows and the rows from kd_dgd_sqrt on use the
 platform's power grid for a block, with every signal at or below M5, so that the rest of a split
 unit can take them as abstracts; every other row must be laid out again before a rest can take it.
-kd_mimo_symbol is laid out as its tap products (kd_mimo_product). Two modules with RAM macros have
+kd_mimo_symbol is split into its tap products (kd_mimo_product), its adder tree (kd_mimo_tree) and
+its clamp (kd_mimo_clamp). Two modules with RAM macros have
 no passing layout: kd_adapt_window misses hold by -10.8 ps and kd_ctrl_capture ran out of memory in
 detailed routing (known issues). kd_lock, which kd_top instantiates, is the only unit laid out
 whole, with the platform's top-level grid, and no rest of a split unit has been laid out.
 
-The kd_ctrl_seq, kd_ctrl_converge and kd_lock rows are from the present RTL. The
-start set and tap rate of kd_adapt (kd_adapt_start, kd_adapt_tap) and the clamp region of
-kd_mimo_symbol have no layout rows. kd_frame_fine, whose decision changed, has no layout, because
+The kd_ctrl_seq, kd_ctrl_converge, kd_lock, kd_adapt_error_symbol, kd_adapt_tap and kd_mimo_clamp
+rows are from the present RTL. The kd_adapt_tap row is one of its four parameter sets, a Y-row tap
+away from the centre, which carries the start set, the tap rate and the mirror input.
+kd_adapt_start is too large for one run (285,052 instances in the flow's own synthesis at P = 16,
+stopped in clock tree synthesis), and the mirror source (kd_adapt_mirror_source) and the rest of
+kd_adapt_tap_store have no layout (known issues). kd_frame_fine, whose decision changed, has no layout, because
 its rest takes slices with parameters (known issues).
 
 ## Known issues
@@ -229,26 +236,25 @@ Failing tests, kept in the suite:
 - `top128:accuracy:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=0`, `top128:accuracy_adapt:fo_ghz=2.5`, `top128:timing_low_snr:qam` and `top16:ber_16qam` read 1.154e-2, 1.334e-2, 1.333e-2, 1.154e-2 and 1.215e-2 against 1.1e-2 at 13.903 dB, the Es/N0 where the double-precision model gives 1.0e-2 (Accuracy and tracking).
 - `top128:accuracy:fo_ghz=2.5` reads 1.610e-2 against 1.1e-2 at 13.903 dB, because static MMSE taps do not take up the image of the roll-off edge (Accuracy and tracking).
 - `top128:tracking` and `top128:tracking:worst` read 1.340e-2 and 1.383e-2 against 1.3e-2 at 13.903 dB, with no uncorrected slip (Accuracy and tracking).
-- `top128:acq_random:draw=10` (+1,600 ps/nm, -2.5 GHz, sampling phase 0.286) puts both outputs on one polarization in its first CMA visit, and the first training reinitializes the Y row. The mirrored row does not pass the convergence test within the CMA bound, because the mirror conjugates the X row and so starts the new row with twice the CD left by the scan, of the opposite sign. The attempt ends on the bound and the next one reaches DD with lock at 6,347 clocks and LOCKED at 6,612 (Acquisition).
-- `top128:acq_draw:draw=J:cma_bound=1152` (-1,600 ps/nm, -2.5 GHz, 0.415) needs 1,386 clocks in its first CMA visit against the test's 1,152, the first training reinitializes the Y row twice, and the attempt ends in a reacquisition, with LOCKED at 7,252 clocks. The same-algorithm receiver passes the convergence test on this link after 767 clocks; the difference was not traced (Acquisition).
-- `top128:acq_draw:draw=D:noise=4` (-1,600 ps/nm, +2.5 GHz, 0.868) needs 2,247 clocks in its first CMA visit, reaches DD with lock at 3,916 clocks and LOCKED at the port at 4,180 against 4,096, with no reinitialization and no reacquisition (Acquisition).
-- `top16:acq_accuracy:case=2:draw=103` loses lock 1,632 clocks into its first DD visit at 13.903 dB and reacquires, and the test fails on its check that ACQ_TOTAL covers the polled clocks; the P = 16 acquisition time is not a target, and the loss was not traced (Acquisition).
+- `top128:acq_draw:draw=J:cma_bound=1152` (-1,600 ps/nm, -2.5 GHz, 0.415) needs 1,386 clocks in its first CMA visit against the test's 1,152, because the CD scan returns -1,376 ps/nm there, 224 ps/nm off, and with that error the same-algorithm receiver needs 1,023 to 1,791 clocks over its noise seeds 1 to 8. The first training then reinitializes the Y row twice, the mirrored row runs CMA to its bound, and the attempt ends in a reacquisition, with LOCKED at 7,764 clocks (Acquisition).
+- `top128:acq_draw:draw=D:noise=4` (-1,600 ps/nm, +2.5 GHz, 0.868) needs 2,247 clocks in its first CMA visit, reaches DD with lock at 3,916 clocks and LOCKED at the port at 4,180 against 4,096, with no reinitialization and no reacquisition. The CD scan returns -1,384 ps/nm there, 216 ps/nm off. With that error the same-algorithm receiver passes the convergence test at 1,023 to 1,535 clocks against the design's 2,096, and the rest of the difference was not traced (Acquisition).
 
 Targets not measured or not met:
 
 - Accuracy is not met: the RTL misses 1.1e-2 at the model's 1.0e-2 point on every seed run (1.154e-2 static, 1.323e-2 to 1.342e-2 adaptive). The same-algorithm receiver itself reads 1.145e-2 there and needs 0.20 dB (static) or 0.42 dB (adaptive) more (`make accuracy`), so meeting the target needs a change of algorithm (Accuracy and tracking).
 - Tracking is not met: 1.340e-2 on seed 1 and 1.364e-2 and 1.408e-2 on seeds 2 and 3 of an earlier tree, and 1.375e-2 to 1.383e-2 at the worst orientation, against 1.3e-2, with no uncorrected slip (Accuracy and tracking).
 - The worst superframe phase is searched at the conditions of acq_time case 0 only, and cases 1 to 3 run at their fixed phases (Acquisition).
-- `make seeds` has not been run on the present tree. accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB and acq_random on seeds 1 to 48 on earlier trees (Acquisition).
+- `make seeds` has been run on the present tree for acq_random only (seeds 1 to 48). accuracy_adapt, tracking and tracking:worst on seeds 2 and 3 were run at 13.903 dB on earlier trees (Acquisition).
 - The coarse offset is right only while the training's differential correlation is within 0.0245 rad per symbol of the offset, against a largest error of 1.68e-2 seen in the model (Acquisition).
-- CMA is slowest where 30 ps of DGD leaves the two principal states either side of the sampling point. In the same-algorithm receiver 3 of 48 random draws at 16 dB pass the convergence test after more than 1,000 clocks of CMA (worst 1,343), and the 4,096-clock target leaves the first CMA visit about 1,150 (`make cma_converge`, Acquisition).
-- The mirrored Y row starts with twice the CD left by the scan, of the opposite sign, and a reinitialized acquisition meets the target only when that CD is small (draw 10 and the known failures above). Mending it needs an estimate of the common phase of the X row, which the design does not have (Acquisition).
+- CMA is slowest where 30 ps of DGD leaves the two principal states either side of the sampling point, and where the CD scan leaves 200 ps/nm or more. In the same-algorithm receiver 3 of 48 random draws at 16 dB pass the convergence test after more than 1,000 clocks of CMA (worst 1,343), and 4 of 48 (worst 1,279) with a scan error of 76 ps/nm RMS on the CD in use, while the 4,096-clock target leaves the first CMA visit about 1,150 (`make cma_converge`, Acquisition). The scan's error at -1,600 ps/nm reached 216 and 224 ps/nm on draws D and J, above the kd_cdcomp note's estimate of 187, and a more accurate scan has not been built (CD scan and timing loop).
+- The mirror source reverses only the curvature of the X row's common phase about zero frequency, from an X row 137 to 284 clocks old. On draw J the mirrored row still runs CMA to its bound, and on F (noise 1 to 3), acq_same_pol draw 1 and acq_random draw 12 the reinitialized acquisitions take as long as with the plain mirror (kd_adapt note, Mirror source).
 
 Weaknesses and gaps:
 
 - `adapt_dgd` meets its CMA settle check only late and narrowly, because some taps are held by the leakage alone (Adaptation and monitors).
 - The bit-exact chain takes the kd_frame, kd_adapt and kd_ctrl outputs from the design, and checks every LLR only at P = 16 and in four P = 128 tests (Testbench and flow).
 - The CD scan has an RMS error of about 70 ps/nm at P = 128, and at P = 16 its metric is flat and the result is noise (CD scan and timing loop).
+- The rate clears of a software load, a start move and a reinit come at once, with words of the old set still in the loop, while the end of CMA waits for them; only the end of CMA was traced (Adaptation and monitors).
 - The first timing lock came after the 512-clock TIMING bound in three of nine closed loops at 7.33 dB and P = 128, and `timing_low_snr` has run on one seed (CD scan and timing loop). The timing loop now stands still through the sequencer's CD scan; the bit-exact lock times with it stopped (`make timing_sop`, worst 409 clocks over 1,536 runs) were measured with a flow that set the loop's run input the same way and were not rerun. The TIMING bound and the acquisition target are established only from the initial sampling phases run, +/-0.3 sample at +/-20 ppm for the timing loop and 0.3 for acquisition (Not yet checked).
 - The kd_frame pilot-check limits come from models, so a conjugated 16QAM link is refused by a small margin, and with noise its loss in lock has no established bound (595 to 835 clocks in probe runs at P = 16 against the test's 921, lower Es/N0 not run) (Frame and phase search).
 - The start spike choice is arbitrary near 1.5 symbols of DGD, where the parity ripple fades, and no top-level test checks the verdict (Acquisition).
@@ -275,10 +281,11 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 41 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 44 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid (Layout and netlists).
+- kd_adapt_start (285,052 instances at P = 16 in the flow's own synthesis) is too large for one layout run and was stopped in clock tree synthesis, so it must be split into slices; kd_adapt_mirror_source (64,464 cells at P = 128) and the rest of kd_adapt_tap_store have not been laid out, and kd_adapt's own changes (the end-of-CMA rate clear) sit in its rest, which has no layout (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
-- The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest and kd_mimo_symbol's adder tree have no layout (Layout and netlists).
+- The rest of a split unit no longer reports PDN-0233 with the block grid on its slices, but kd_demap's rest ran in the power grid step for 30 minutes up to 7.5 GB and was stopped after one attempt, so kd_demap's rest has no layout (Layout and netlists).
 - kd_ctrl_apb fails layout on its own (-273.6 ps WC setup, -15.0 ps hold), because its APB decode and pwdata pass straight from its inputs to its outputs under the 50 % port budget of a cut, so it can only be laid out inside kd_ctrl's rest (Layout and netlists).
 - The RAM macro body is never simulated, because the macros have no usable simulation models, and their libraries have one corner (Layout and netlists).
 - A slice with several parameter sets cannot be taken as an abstract yet (Layout and netlists).
