@@ -2653,7 +2653,7 @@ before the other bodies.
      - kd_ctrl (36)
    * - kd_mimo
      - not synthesized at P = 16
-     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_tree (the adder tree with the rounding half), kd_mimo_clamp (laid out), kd_mimo_sample and kd_mimo_align (laid out)
+     - kd_mimo_product (30 per symbol slice, laid out), kd_mimo_tree (the adder tree with the rounding half, laid out), kd_mimo_clamp (laid out), kd_mimo_sample and kd_mimo_align (laid out)
      - kd_mimo, kd_mimo_symbol (wiring of its slices)
    * - kd_cpr
      - 1,418,865
@@ -3114,10 +3114,10 @@ not the unit.
      - 328 s, 6.1 GB
      - ``make synth UNITS=kd_mimo``
    * - kd_adapt
-     - 3,384,394
+     - 3,447,344
      - +105 ps (kd_adapt_cog_tap)
      - -371 ps (kd_adapt_tap_store, the start axis to the rate clear of a tap)
-     - 747 s, 2.4 GB
+     - 823 s, 2.6 GB
      - ``make synth UNITS=kd_adapt``
    * - kd_foe
      - 1,244,987
@@ -3771,7 +3771,7 @@ Registers and control
 Layout and netlists
 ~~~~~~~~~~~~~~~~~~~
 
-- Layout (``make pnr``) has passed on 44 slice bodies and on kd_lock at P = 16 (README table).
+- Layout (``make pnr``) has passed on 45 slice bodies and on kd_lock at P = 16 (README table).
   No other unit and no rest of a split unit has been laid out whole, and the other parameter
   sets of the parameterised slices have not been run. The 8 rows that predate the present port
   model (the kd_cdcomp rows and kd_timing_farrow_sample) have not been rerun with it. The run

@@ -138,7 +138,7 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
 | Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.1 % of 5,010 lines and 97.3 % of 5,670 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit, clamp region and mirror source, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; kd_adapt again on the RTL before the mirror source and the end-of-CMA rate clear (3,384,394 cells, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store); on the present RTL kd_adapt_tap_store with the mirror source (484,339 cells, +235 ps, port-to-port -167 ps), kd_adapt_mirror_source (64,464, +1,130 ps), kd_mimo_symbol with its tree and clamp slices (70,266, +275 ps, port-to-port -129 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_adapt_tap_store kd_adapt_mirror_source kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
+| Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit, clamp region and mirror source, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; on the present RTL kd_adapt again (3,447,344 cells with the mirror source, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store), kd_adapt_tap_store (484,339 cells, +235 ps, port-to-port -167 ps) and kd_adapt_mirror_source (64,464, +1,130 ps) on their own, kd_mimo_symbol with its tree and clamp slices (70,266, +275 ps, port-to-port -129 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_adapt_tap_store kd_adapt_mirror_source kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
@@ -204,6 +204,7 @@ other runs.
 | kd_adapt_error_symbol | | 11,986 | 3,132 | +76.4 / +740.8 | +5.6 / +11.0 | 1,578 s, 3.6 GB |
 | kd_adapt_tap | SPIKE 0 MIRROR 1 | 11,124 | 2,533 | +140.0 / +747.6 | +9.5 / +12.1 | 1,370 s, 3.2 GB |
 | kd_mimo_clamp | | 458 | 128 | +730.5 / +1,043.6 | +11.3 / +19.0 | 143 s, 1.0 GB |
+| kd_mimo_tree | | 18,861 | 4,666 | +22.7 / +707.3 | +44.8 / +24.4 | 1,623 s, 5.0 GB |
 
 Every port delay is taken from the clock at one of the module's own flops, so the hold checks at
 the ports carry the clock tree's latency (verification notes, Layout). The kd_cdcomp rows and
@@ -218,8 +219,8 @@ no passing layout: kd_adapt_window misses hold by -10.8 ps and kd_ctrl_capture r
 detailed routing (known issues). kd_lock, which kd_top instantiates, is the only unit laid out
 whole, with the platform's top-level grid, and no rest of a split unit has been laid out.
 
-The kd_ctrl_seq, kd_ctrl_converge, kd_lock, kd_adapt_error_symbol, kd_adapt_tap and kd_mimo_clamp
-rows are from the present RTL. The kd_adapt_tap row is one of its four parameter sets, a Y-row tap
+The kd_ctrl_seq, kd_ctrl_converge, kd_lock, kd_adapt_error_symbol, kd_adapt_tap, kd_mimo_clamp and
+kd_mimo_tree rows are from the present RTL. The kd_adapt_tap row is one of its four parameter sets, a Y-row tap
 away from the centre, which carries the start set, the tap rate and the mirror input.
 kd_adapt_start is too large for one run (285,052 instances in the flow's own synthesis at P = 16,
 stopped in clock tree synthesis), and the mirror source (kd_adapt_mirror_source) and the rest of
@@ -281,7 +282,7 @@ Weaknesses and gaps:
 - `make mutants` fails before building anything when a row's line no longer holds its old text, naming the row, its line and both texts, so every RTL change that moves a line needs the table edited (Testbench and flow).
 - Coverage leaves out the tests of KNOWN_FAIL, because a failing test stops before it writes its data (Testbench and flow).
 - The testbench lint elaborates each of the 26 testbench tops in a run of its own, side by side, which costs CPU time in CI (Testbench and flow).
-- Layout has passed on 44 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid (Layout and netlists).
+- Layout has passed on 45 slice bodies and on kd_lock, and no other unit is laid out whole or by all its parts; kd_dgd_dft, the kd_dgd rest, the kd_frame rest, kd_frame_fine's rest, kd_frame_fine_candidate and kd_cpr beyond kd_cpr_unwrap, kd_cpr_argmin and kd_cpr_slip have no layout run, 8 rows predate the present port model, 14 rows predate the block power grid (Layout and netlists).
 - kd_adapt_start (285,052 instances at P = 16 in the flow's own synthesis) is too large for one layout run and was stopped in clock tree synthesis, so it must be split into slices; kd_adapt_mirror_source (64,464 cells at P = 128) and the rest of kd_adapt_tap_store have not been laid out, and kd_adapt's own changes (the end-of-CMA rate clear) sit in its rest, which has no layout (Layout and netlists).
 - kd_adapt_window misses hold by -10.8 ps after two attempts, on the register files' write-data pins when the hold repair reaches its buffer limit (Layout and netlists).
 - kd_ctrl_capture has no routed layout, because detailed routing reached 11.5 GB and was stopped for lack of memory after clock tree synthesis and global routing had passed (Layout and netlists).
