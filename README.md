@@ -136,15 +136,15 @@ error and is taken with LLR.SCALE written for 4 steps per nat from the channel n
 | Double-precision model against Gray theory at BER 1e-2 and 1e-3 | QPSK -0.008 and +0.021 dB, 16QAM +0.008 and -0.001 dB | within 0.1 dB | `make theory` |
 | Es/N0 at which the same-algorithm receiver gives a DP-16QAM BER of 1.0e-2 at P = 128, 2^20 symbols per polarization | 14.098 dB with static MMSE taps, 14.323 dB adapting from the start spike with the sequencer and the tap rate, against 13.903 dB for the double-precision model, a split of the loss | | `make accuracy` |
 | Every LLR of the passing P = 16 top-level tests against the chained bit-exact models | 0 mismatches | 0 | `make test` (top16) |
-| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.1 % of 5,010 lines and 97.3 % of 5,670 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, passing unit tests and the passing P = 16 top-level tests | 98.1 % of 5,334 lines and 97.4 % of 6,062 branches, 68 of 68 cover points | 90 %, every cover point | `make coverage` |
 | Mutants (deliberate test bugs on copies of the tree), the 53 enabled rows of 55 | 49 killed, 4 proved equivalent with eqy (rows 32, 49, 53, 54), rows 19 and 42 waived and not run | every enabled row killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis at P = 128 before placement, eleven units, slow corner | 58,644,286 cells on the RTL before the present start set, convergence exit, clamp region and mirror source, every register path met, worst +70 ps (kd_frame_detect_lane), port-to-port paths (wires and buffers) down to -238 ps; on the present RTL kd_adapt again (3,447,344 cells with the mirror source, worst +105 ps, port-to-port -371 ps in kd_adapt_tap_store), kd_adapt_tap_store (484,339 cells, +235 ps, port-to-port -167 ps) and kd_adapt_mirror_source (64,464, +1,130 ps) on their own, kd_mimo_symbol with its tree and clamp slices (70,266, +275 ps, port-to-port -129 ps), kd_ctrl_seq (971, +1,013 ps) and kd_ctrl_converge (19,546, +1,341 ps) on their own | 2,604 ps (384 MHz) | `make synth`, `make synth UNITS="kd_adapt kd_adapt_tap_store kd_adapt_mirror_source kd_mimo_symbol kd_ctrl_seq kd_ctrl_converge"` |
 | Synthesized netlist of kd_dgd at P = 16 (53,608 cells), from X through reset and one estimate, then its unit test | every flop but the excepted CORDIC angle register and every control output known (897 output and 5,120 flop checks), `kd_dgd:default` transcript identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_dgd` |
 | Synthesized netlist of kd_ctrl at P = 16 (29,807 cells and the capture RAM model), from X, a read of every register, then its unit test | every control output, register read and flop but the excepted convergence registers known (254 output and 4,947 flop checks), `kd_ctrl:default` passes with 39,630 checked transfers and a transcript identical to the RTL run of the same seed | every control output known after reset from X | `make netlist UNIT=kd_ctrl` |
 | Synthesized netlist of kd_demap at P = 16 (121,326 cells), and the routed kd_demap_symbol inside kd_demap's testbench | X test passes (136 output and 5,882 flop checks, 86 in the routed slice), `kd_demap:default` passes with 512,000 LLRs on both, transcripts identical to the RTL run | every control output known after reset from X | `make netlist UNIT=kd_demap`, with `SLICE=kd_demap_symbol NETLIST=<routed netlist>` |
-| CI command on a clean clone, 8 cores, with synthesis and layout runs on the machine at the same time | 29 min 30 s, every target passed, twelve tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
+| CI command on a clean clone, 8 cores, with synthesis and layout runs on the machine at the same time | 21 min 6 s, every target passed, ten tests XFAIL as listed | 30 minutes aimed, 120 at most | `.ci/run` |
 
-The lock and acquisition rows at P = 128 were read from runs of the `make top128` list narrowed to them on the present RTL and from the CI command's run of the present tree; the other `make test` rows at P = 128 come from earlier runs of the list on RTL whose changes since do not reach them, and the CI command's run gave the same verdicts. The
+The `make test` rows were read from a run of the whole `make top128` and `make top16` lists on the present RTL, and the CI command's run of the present tree gave the same verdicts. The
 per-unit synthesis figures are in the verification notes (Synthesis at P = 128).
 
 ## Layout at P = 16
