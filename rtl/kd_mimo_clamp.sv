@@ -14,7 +14,7 @@ module kd_mimo_clamp
   // The output is the sum shifted right by 7, not 10, which gives the butterfly a fixed gain
   // of 8. Samples arrive at an RMS of 64 and the decision grid sits at 256 to 768, so a unity
   // tap must already land near the grid.
-  localparam int GAIN_SHIFT = 7;
+  localparam int GAIN_SHIFT = MIMO_GAIN_SHIFT;
   localparam logic signed [ACC_W-1:0] CLAMP_MAX = ACC_W'(SYM_CLAMP);
   localparam logic signed [ACC_W-1:0] CLAMP_MIN = -CLAMP_MAX;
 

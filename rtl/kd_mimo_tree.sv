@@ -15,7 +15,7 @@ module kd_mimo_tree
     output logic signed [ ACC_W-1:0]            acc_im_s5
 );
 
-  localparam int GAIN_SHIFT = 7;  // the clamp's shift
+  localparam int GAIN_SHIFT = MIMO_GAIN_SHIFT;
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (GAIN_SHIFT - 1);
 
   localparam int PAIRS = TERMS / 2;  // 15

@@ -34,6 +34,7 @@ package kd_pkg;
   localparam int SYM_CLAMP = 2 ** (SYM_W - 1) * 45 / 64;
   localparam int SYM_AXIS_LIMIT = SYM_CLAMP * 1306 / 1000;  // 4073 cos(22.5 deg)
   localparam int SYM_DIAGONAL_LIMIT = SYM_CLAMP * 1847 / 1000;  // |re| + |im|
+  localparam int MIMO_GAIN_SHIFT = 7;  // MIMO sum to symbol
   localparam int LLR_W = 6;
   localparam int LLR_PER_SYM = 4;
   localparam int CLKCTL_W = 16;
